@@ -1,0 +1,2 @@
+-f rtl/gsf_units.f
+rtl/top/gsf_top_small.v

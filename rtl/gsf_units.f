@@ -1,0 +1,17 @@
+-f rtl/gsf_common.f
+rtl/ingress/gsf_seg.v
+rtl/ingress/gsf_voq_mgr.v
+rtl/ingress/gsf_credit_tbl.v
+rtl/ingress/gsf_tx_sched.v
+rtl/ingress/gsf_spray.v
+rtl/ingress/gsf_ibuf_arb.v
+rtl/link/gsf_replay_ram.v
+rtl/link/gsf_link_tx.v
+rtl/link/gsf_link_rx.v
+rtl/egress/gsf_ebuf_arb.v
+rtl/egress/gsf_reseq.v
+rtl/egress/gsf_reasm.v
+rtl/egress/gsf_egr_sched.v
+rtl/egress/gsf_peer_ctl.v
+rtl/top/gsf_regs.v
+rtl/top/gsf_top.v

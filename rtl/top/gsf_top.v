@@ -1,0 +1,1103 @@
+// ============================================================================
+// gsf_top.v
+// Garryowen-SF cell-fabric access controller top level
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_top #(
+    parameter NODES      = 16,
+    parameter CLASSES    = 4,
+    parameter LINKS      = 4,
+    parameter IBUF_CELLS = 1024,
+    parameter EBUF_CELLS = 1024
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+
+    // Packet port in
+    input  wire                        s_axis_tvalid,
+    output wire                        s_axis_tready,
+    input  wire [63:0]                 s_axis_tdata,
+    input  wire [7:0]                  s_axis_tkeep,
+    input  wire                        s_axis_tlast,
+    input  wire [`GSF_NODE_W-1:0]      s_axis_tdest,
+    input  wire [`GSF_CLASS_W-1:0]     s_axis_tuser,
+
+    // Packet port out
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [63:0]                 m_axis_tdata,
+    output wire [7:0]                  m_axis_tkeep,
+    output wire                        m_axis_tlast,
+    output wire [`GSF_NODE_W-1:0]      m_axis_tid,
+    output wire [`GSF_CLASS_W-1:0]     m_axis_tuser,
+
+    // APB4 control port
+    input  wire                        s_apb_psel,
+    input  wire                        s_apb_penable,
+    input  wire                        s_apb_pwrite,
+    input  wire [11:0]                 s_apb_paddr,
+    input  wire [31:0]                 s_apb_pwdata,
+    input  wire [3:0]                  s_apb_pstrb,
+    input  wire [2:0]                  s_apb_pprot,
+    output wire [31:0]                 s_apb_prdata,
+    output wire                        s_apb_pready,
+    output wire                        s_apb_pslverr,
+    output wire                        irq,
+
+    // Fabric links, PCS words
+    output wire [LINKS*32-1:0]         pcs_tx_data,
+    output wire [LINKS-1:0]            pcs_tx_ctl,
+    input  wire [LINKS-1:0]            pcs_tx_ready,
+    input  wire [LINKS*32-1:0]         pcs_rx_data,
+    input  wire [LINKS-1:0]            pcs_rx_ctl,
+    input  wire [LINKS-1:0]            pcs_rx_valid,
+    input  wire [LINKS-1:0]            pcs_lane_up
+);
+
+  localparam VOQ_W  = $clog2(NODES * CLASSES);
+  localparam FLOW_W = $clog2(NODES * CLASSES);
+  localparam SW     = `GSF_SLOT_W;
+  localparam HW     = `GSF_HALF_W;
+  localparam DW     = `GSF_IDESC_W;
+
+  // ----------------------------------------------------------------------------
+  // Configuration and status
+  // ----------------------------------------------------------------------------
+  wire                        cfg_enable;
+  wire [`GSF_NODE_W-1:0]      cfg_node_id;
+  wire [NODES-1:0]            cfg_peer_present;
+  wire [`GSF_CLASS_W-1:0]     cfg_strict_level;
+  wire [CLASSES*8-1:0]        cfg_quantum;
+  wire [CLASSES*8-1:0]        cfg_class_weight;
+  wire [15:0]                 cfg_shaper_rate;
+  wire [15:0]                 cfg_shaper_burst;
+  wire [15:0]                 cfg_age_time;
+  wire [15:0]                 cfg_refresh_time;
+  wire [15:0]                 cfg_loss_timeout;
+  wire [15:0]                 cfg_resync_timer;
+  wire [7:0]                  cfg_ctrl_gap;
+  wire [15:0]                 cfg_replay_timeout;
+  wire [15:0]                 cfg_ack_timer;
+  wire                        scrub_en;
+
+  wire                        voq_init_done;
+  wire                        credit_init_done;
+  wire                        reseq_init_done;
+  wire                        reasm_init_done;
+  wire                        esched_init_done;
+  wire                        init_done;
+
+  wire [`GSF_EV_COUNT-1:0]    ev_node;
+  wire [LINKS*`GSF_LEV_COUNT-1:0] ev_link;
+  wire [`GSF_ECC_COUNT-1:0]   ecc_corr;
+  wire [`GSF_ECC_COUNT-1:0]   ecc_uncorr;
+  wire [`GSF_ECC_COUNT-1:0]   ecc_repair;
+
+  assign init_done = voq_init_done & credit_init_done & reseq_init_done
+                   & reasm_init_done & esched_init_done;
+
+  // ----------------------------------------------------------------------------
+  // Interconnect
+  // ----------------------------------------------------------------------------
+  // Segmenter and VOQ manager
+  wire                        adm_req_valid;
+  wire                        adm_req_ready;
+  wire [VOQ_W-1:0]            adm_req_voq;
+  wire                        adm_rsp_valid;
+  wire                        adm_rsp_accept;
+  wire                        free_valid;
+  wire [SW-1:0]               free_slot;
+  wire                        free_pop;
+  wire                        lnk_wr_valid;
+  wire                        lnk_wr_ready;
+  wire [SW-1:0]               lnk_wr_slot;
+  wire [SW-1:0]               lnk_wr_next;
+  wire [`GSF_POS_W-1:0]       lnk_wr_pos;
+  wire [`GSF_BCNT_W-1:0]      lnk_wr_bcnt;
+  wire [`GSF_CRC16_W-1:0]     lnk_wr_crc;
+  wire                        seg_buf_wr_valid;
+  wire                        seg_buf_wr_ready;
+  wire [SW-1:0]               seg_buf_wr_slot;
+  wire                        seg_buf_wr_half;
+  wire [HW-1:0]               seg_buf_wr_data;
+  wire                        spl_valid;
+  wire                        spl_ready;
+  wire [VOQ_W-1:0]            spl_voq;
+  wire [SW-1:0]               spl_head;
+  wire [SW-1:0]               spl_tail;
+  wire [7:0]                  spl_cells;
+  wire                        drop_valid;
+  wire                        drop_ready;
+  wire [SW-1:0]               drop_head;
+  wire [7:0]                  drop_cells;
+
+  // VOQ manager and credit table
+  wire                        pkt_valid;
+  wire [VOQ_W-1:0]            pkt_voq;
+  wire [SW-1:0]               pkt_first;
+  wire [7:0]                  pkt_cells;
+  wire                        cur_req_valid;
+  wire                        cur_req_ready;
+  wire                        cur_req_write;
+  wire [SW-1:0]               cur_req_slot;
+  wire [SW-1:0]               cur_req_next;
+  wire                        cur_rsp_valid;
+  wire [7:0]                  cur_rsp_cells;
+  wire [SW-1:0]               cur_rsp_next;
+  wire                        flush_done_valid;
+  wire [VOQ_W-1:0]            flush_done_voq;
+  wire [15:0]                 flush_done_cells;
+
+  // Scheduler
+  wire                        ne_valid;
+  wire [VOQ_W-1:0]            ne_voq;
+  wire                        bal_valid;
+  wire [VOQ_W-1:0]            bal_voq;
+  wire                        deq_valid;
+  wire [VOQ_W-1:0]            deq_voq;
+  wire                        deq_cnt_valid;
+  wire [VOQ_W-1:0]            deq_cnt_voq;
+  wire                        deq_cnt_more;
+  wire                        deq_rsp_valid;
+  wire [SW-1:0]               deq_rsp_slot;
+  wire [`GSF_POS_W-1:0]       deq_rsp_pos;
+  wire [`GSF_BCNT_W-1:0]      deq_rsp_bcnt;
+  wire [`GSF_CRC16_W-1:0]     deq_rsp_crc;
+  wire                        cdq_valid;
+  wire [VOQ_W-1:0]            cdq_voq;
+  wire                        cdq_rsp_valid;
+  wire [VOQ_W-1:0]            cdq_rsp_voq;
+  wire [`GSF_FSEQ_W-1:0]      cdq_rsp_fseq;
+  wire                        cdq_rsp_more;
+  wire [NODES-1:0]            dest_frozen;
+  wire [NODES-1:0]            dest_unreachable;
+  wire                        sched_desc_valid;
+  wire                        sched_desc_ready;
+  wire [DW-1:0]               sched_desc;
+
+  // Spray and transmitters
+  wire [LINKS-1:0]            link_admit;
+  wire [NODES*`GSF_MASK_W-1:0] peer_mask;
+  wire                        pc_cell_valid;
+  wire                        pc_cell_ready;
+  wire [DW-1:0]               pc_cell_desc;
+  wire                        back_valid;
+  wire                        back_ready;
+  wire [DW-1:0]               back_desc;
+  wire [LINKS-1:0]            tx_desc_valid;
+  wire [LINKS-1:0]            tx_desc_ready;
+  wire [DW-1:0]               tx_desc;
+  wire [LINKS*5-1:0]          tx_start_wait;
+  wire [LINKS-1:0]            tx_back_valid;
+  wire [LINKS-1:0]            tx_back_ready;
+  wire [LINKS*DW-1:0]         tx_back_desc;
+
+  // Ingress buffer
+  wire                        pc_buf_wr_valid;
+  wire                        pc_buf_wr_ready;
+  wire [SW-1:0]               pc_buf_wr_slot;
+  wire                        pc_buf_wr_half;
+  wire [HW-1:0]               pc_buf_wr_data;
+  wire [LINKS-1:0]            tx_rd_valid;
+  wire [LINKS*SW-1:0]         tx_rd_slot;
+  wire [LINKS-1:0]            tx_rd_half;
+  wire [LINKS-1:0]            tx_rsp_valid;
+  wire [LINKS-1:0]            tx_rsp_uncorr;
+  wire [LINKS*HW-1:0]         tx_rsp_data;
+
+  // Replay RAM
+  wire [LINKS-1:0]            rp_req;
+  wire [LINKS-1:0]            rp_we;
+  wire [LINKS*5-1:0]          rp_addr;
+  wire [LINKS*(DW+1)-1:0]     rp_wdata;
+  wire [LINKS-1:0]            rp_gnt;
+  wire [LINKS-1:0]            rp_rvalid;
+  wire [DW:0]                 rp_rdata;
+
+  // Slot release and control pool
+  wire [LINKS-1:0]            rel_valid;
+  wire [LINKS-1:0]            rel_ready;
+  wire [LINKS*SW-1:0]         rel_slot;
+  wire [LINKS-1:0]            rel_ctrl;
+  wire                        cpool_valid;
+  wire [SW-1:0]               cpool_slot;
+  wire                        cpool_pop;
+
+  // Link pairs
+  wire [LINKS*3-1:0]          link_state;
+  wire [LINKS*`GSF_IDLE_STATE_W-1:0] train_state;
+  wire [LINKS*`GSF_IDLE_STATE_W-1:0] peer_train_state;
+  wire [LINKS-1:0]            rx_activity;
+  wire [LINKS*`GSF_NODE_W-1:0] peer_node_id;
+  wire [LINKS*`GSF_PLANE_W-1:0] peer_plane;
+  wire [LINKS-1:0]            replay_empty;
+  wire [LINKS-1:0]            lcw_rx_valid;
+  wire [LINKS*`GSF_LSEQ_W-1:0] lcw_rx_ack;
+  wire [LINKS-1:0]            lcw_rx_nak;
+  wire [LINKS*`GSF_LSEQ_W-1:0] lcw_rx_limit;
+  wire [LINKS-1:0]            lcw_tx_req;
+  wire [LINKS*`GSF_LSEQ_W-1:0] lcw_tx_ack;
+  wire [LINKS-1:0]            lcw_tx_nak;
+  wire [LINKS*`GSF_LSEQ_W-1:0] lcw_tx_limit;
+  wire [LINKS-1:0]            lcw_tx_done;
+
+  // Egress slots and buffer
+  wire [LINKS-1:0]            dslot_valid;
+  wire [LINKS*SW-1:0]         dslot;
+  wire [LINKS-1:0]            dslot_pop;
+  wire [LINKS-1:0]            cslot_valid;
+  wire [LINKS*SW-1:0]         cslot;
+  wire [LINKS-1:0]            cslot_pop;
+  wire [LINKS-1:0]            rx_wr_valid;
+  wire [LINKS-1:0]            rx_wr_ready;
+  wire [LINKS*SW-1:0]         rx_wr_slot;
+  wire [LINKS-1:0]            rx_wr_half;
+  wire [LINKS*HW-1:0]         rx_wr_data;
+  wire [LINKS-1:0]            ret_valid;
+  wire [LINKS-1:0]            ret_ready;
+  wire [LINKS*SW-1:0]         ret_slot;
+  wire [LINKS-1:0]            ret_ctrl;
+  wire [LINKS-1:0]            rx_data_valid;
+  wire [LINKS-1:0]            rx_data_ready;
+  wire [LINKS*`GSF_EDESC_W-1:0] rx_data_desc;
+  wire [LINKS-1:0]            rx_ctrl_valid;
+  wire [LINKS-1:0]            rx_ctrl_ready;
+  wire [LINKS*`GSF_ECDESC_W-1:0] rx_ctrl_desc;
+  wire                        crc_rd_valid;
+  wire                        crc_rd_ready;
+  wire [SW-1:0]               crc_rd_slot;
+  wire                        crc_rd_half;
+  wire                        crc_rsp_valid;
+  wire                        crc_rsp_uncorr;
+  wire [HW-1:0]               crc_rsp_data;
+  wire                        out_rd_valid;
+  wire                        out_rd_ready;
+  wire [SW-1:0]               out_rd_slot;
+  wire                        out_rd_half;
+  wire                        out_rsp_valid;
+  wire                        out_rsp_uncorr;
+  wire [HW-1:0]               out_rsp_data;
+  wire                        pc_rd_valid;
+  wire                        pc_rd_ready;
+  wire [SW-1:0]               pc_rd_slot;
+  wire                        pc_rd_half;
+  wire                        pc_rsp_valid;
+  wire                        pc_rsp_uncorr;
+  wire [HW-1:0]               pc_rsp_data;
+  wire                        pc_free_valid;
+  wire                        pc_free_ready;
+  wire [SW-1:0]               pc_free_slot;
+
+  // Resequencer, reassembly and egress scheduler
+  wire                        rel_desc_valid;
+  wire                        rel_desc_ready;
+  wire [`GSF_RDESC_W-1:0]     rel_desc;
+  wire                        rsq_free_valid;
+  wire                        rsq_free_ready;
+  wire [SW-1:0]               rsq_free_slot;
+  wire                        acct_valid;
+  wire [FLOW_W-1:0]           acct_flow;
+  wire                        acct_lost;
+  wire                        leave_valid;
+  wire [FLOW_W-1:0]           leave_flow;
+  wire                        arm_valid;
+  wire                        arm_ready;
+  wire [FLOW_W-1:0]           arm_flow;
+  wire [`GSF_FSEQ_W-1:0]      arm_seq;
+  wire                        nxt_req_valid;
+  wire                        nxt_req_ready;
+  wire [FLOW_W-1:0]           nxt_req_flow;
+  wire                        nxt_rsp_valid;
+  wire [`GSF_FSEQ_W-1:0]      nxt_rsp_seq;
+  wire                        nxt_rsp_idle;
+  wire [1:0]                  space_cells;
+  wire [SW:0]                 ibuf_free;
+  wire [SW:0]                 ebuf_free;
+  wire [SW:0]                 ebuf_unreserved;
+
+  // Credit entries
+  wire                        ice_out_valid;
+  wire                        ice_out_ready;
+  wire [`GSF_CENT_W-1:0]      ice_out;
+  wire                        ice_in_valid;
+  wire                        ice_in_ready;
+  wire [`GSF_CENT_W-1:0]      ice_in;
+  wire                        ece_out_valid;
+  wire                        ece_out_ready;
+  wire [`GSF_CENT_W-1:0]      ece_out;
+  wire                        ece_in_valid;
+  wire                        ece_in_ready;
+  wire [`GSF_CENT_W-1:0]      ece_in;
+
+  // Register file side
+  wire                        flush_valid;
+  wire                        flush_ready;
+  wire [VOQ_W-1:0]            flush_voq;
+  wire                        ind_req_valid;
+  wire                        ind_req_ready;
+  wire                        ind_req_write;
+  wire [VOQ_W-1:0]            ind_req_voq;
+  wire [15:0]                 ind_req_wdata;
+  wire                        ind_rsp_valid;
+  wire [15:0]                 ind_rsp_threshold;
+  wire [15:0]                 ind_rsp_occupancy;
+  wire                        mask_acked;
+  wire [`GSF_MASK_W-1:0]      local_mask;
+  wire                        resync_all;
+  wire [NODES-1:0]            peer_resync;
+
+  // ----------------------------------------------------------------------------
+  // Ingress path
+  // ----------------------------------------------------------------------------
+  gsf_seg #(
+      .NODES      (NODES),
+      .CLASSES    (CLASSES),
+      .IBUF_CELLS (IBUF_CELLS)
+  ) u_seg (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_enable      (cfg_enable),
+      .init_done       (init_done),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tkeep    (s_axis_tkeep),
+      .s_axis_tlast    (s_axis_tlast),
+      .s_axis_tdest    (s_axis_tdest),
+      .s_axis_tuser    (s_axis_tuser),
+      .adm_req_valid   (adm_req_valid),
+      .adm_req_ready   (adm_req_ready),
+      .adm_req_voq     (adm_req_voq),
+      .adm_rsp_valid   (adm_rsp_valid),
+      .adm_rsp_accept  (adm_rsp_accept),
+      .free_valid      (free_valid),
+      .free_slot       (free_slot),
+      .free_pop        (free_pop),
+      .lnk_wr_valid    (lnk_wr_valid),
+      .lnk_wr_ready    (lnk_wr_ready),
+      .lnk_wr_slot     (lnk_wr_slot),
+      .lnk_wr_next     (lnk_wr_next),
+      .lnk_wr_pos      (lnk_wr_pos),
+      .lnk_wr_bcnt     (lnk_wr_bcnt),
+      .lnk_wr_crc      (lnk_wr_crc),
+      .buf_wr_valid    (seg_buf_wr_valid),
+      .buf_wr_ready    (seg_buf_wr_ready),
+      .buf_wr_slot     (seg_buf_wr_slot),
+      .buf_wr_half     (seg_buf_wr_half),
+      .buf_wr_data     (seg_buf_wr_data),
+      .spl_valid       (spl_valid),
+      .spl_ready       (spl_ready),
+      .spl_voq         (spl_voq),
+      .spl_head        (spl_head),
+      .spl_tail        (spl_tail),
+      .spl_cells       (spl_cells),
+      .drop_valid      (drop_valid),
+      .drop_ready      (drop_ready),
+      .drop_head       (drop_head),
+      .drop_cells      (drop_cells),
+      .ev_pkt_in       (ev_node[`GSF_EV_PKT_IN]),
+      .ev_drop_runt    (ev_node[`GSF_EV_DROP_RUNT]),
+      .ev_drop_giant   (ev_node[`GSF_EV_DROP_GIANT]),
+      .ev_drop_refused (ev_node[`GSF_EV_DROP_REFUSED]),
+      .ev_drop_nobuf   (ev_node[`GSF_EV_DROP_NOBUF]),
+      .ev_drop_dest    (ev_node[`GSF_EV_DROP_DEST])
+  );
+
+  gsf_voq_mgr #(
+      .NODES      (NODES),
+      .CLASSES    (CLASSES),
+      .LINKS      (LINKS),
+      .IBUF_CELLS (IBUF_CELLS)
+  ) u_voq_mgr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (voq_init_done),
+      .scrub_en          (scrub_en),
+      .adm_req_valid     (adm_req_valid),
+      .adm_req_ready     (adm_req_ready),
+      .adm_req_voq       (adm_req_voq),
+      .adm_rsp_valid     (adm_rsp_valid),
+      .adm_rsp_accept    (adm_rsp_accept),
+      .free_valid        (free_valid),
+      .free_slot         (free_slot),
+      .free_pop          (free_pop),
+      .lnk_wr_valid      (lnk_wr_valid),
+      .lnk_wr_ready      (lnk_wr_ready),
+      .lnk_wr_slot       (lnk_wr_slot),
+      .lnk_wr_next       (lnk_wr_next),
+      .lnk_wr_pos        (lnk_wr_pos),
+      .lnk_wr_bcnt       (lnk_wr_bcnt),
+      .lnk_wr_crc        (lnk_wr_crc),
+      .spl_valid         (spl_valid),
+      .spl_ready         (spl_ready),
+      .spl_voq           (spl_voq),
+      .spl_head          (spl_head),
+      .spl_tail          (spl_tail),
+      .spl_cells         (spl_cells),
+      .drop_valid        (drop_valid),
+      .drop_ready        (drop_ready),
+      .drop_head         (drop_head),
+      .drop_cells        (drop_cells),
+      .pkt_valid         (pkt_valid),
+      .pkt_voq           (pkt_voq),
+      .pkt_first         (pkt_first),
+      .pkt_cells         (pkt_cells),
+      .cur_req_valid     (cur_req_valid),
+      .cur_req_ready     (cur_req_ready),
+      .cur_req_write     (cur_req_write),
+      .cur_req_slot      (cur_req_slot),
+      .cur_req_next      (cur_req_next),
+      .cur_rsp_valid     (cur_rsp_valid),
+      .cur_rsp_cells     (cur_rsp_cells),
+      .cur_rsp_next      (cur_rsp_next),
+      .deq_valid         (deq_valid),
+      .deq_voq           (deq_voq),
+      .deq_cnt_valid     (deq_cnt_valid),
+      .deq_cnt_voq       (deq_cnt_voq),
+      .deq_cnt_more      (deq_cnt_more),
+      .deq_rsp_valid     (deq_rsp_valid),
+      .deq_rsp_slot      (deq_rsp_slot),
+      .deq_rsp_pos       (deq_rsp_pos),
+      .deq_rsp_bcnt      (deq_rsp_bcnt),
+      .deq_rsp_crc       (deq_rsp_crc),
+      .ne_valid          (ne_valid),
+      .ne_voq            (ne_voq),
+      .flush_valid       (flush_valid),
+      .flush_ready       (flush_ready),
+      .flush_voq         (flush_voq),
+      .flush_done_valid  (flush_done_valid),
+      .flush_done_voq    (flush_done_voq),
+      .flush_done_cells  (flush_done_cells),
+      .rel_valid         (rel_valid),
+      .rel_ready         (rel_ready),
+      .rel_slot          (rel_slot),
+      .rel_ctrl          (rel_ctrl),
+      .cpool_valid       (cpool_valid),
+      .cpool_slot        (cpool_slot),
+      .cpool_pop         (cpool_pop),
+      .ind_req_valid     (ind_req_valid),
+      .ind_req_ready     (ind_req_ready),
+      .ind_req_write     (ind_req_write),
+      .ind_req_voq       (ind_req_voq),
+      .ind_req_wdata     (ind_req_wdata),
+      .ind_rsp_valid     (ind_rsp_valid),
+      .ind_rsp_threshold (ind_rsp_threshold),
+      .ind_rsp_occupancy (ind_rsp_occupancy),
+      .free_count        (ibuf_free),
+      .ecc_corr          (ecc_corr[`GSF_ECC_VOQ]),
+      .ecc_uncorr        (ecc_uncorr[`GSF_ECC_VOQ]),
+      .ecc_repair        (ecc_repair[`GSF_ECC_VOQ])
+  );
+
+  gsf_credit_tbl #(
+      .NODES   (NODES),
+      .CLASSES (CLASSES)
+  ) u_credit_tbl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (credit_init_done),
+      .scrub_en         (scrub_en),
+      .cfg_age_time     (cfg_age_time),
+      .cfg_refresh_time (cfg_refresh_time),
+      .pkt_valid        (pkt_valid),
+      .pkt_voq          (pkt_voq),
+      .pkt_first        (pkt_first),
+      .pkt_cells        (pkt_cells),
+      .cur_req_valid    (cur_req_valid),
+      .cur_req_ready    (cur_req_ready),
+      .cur_req_write    (cur_req_write),
+      .cur_req_slot     (cur_req_slot),
+      .cur_req_next     (cur_req_next),
+      .cur_rsp_valid    (cur_rsp_valid),
+      .cur_rsp_cells    (cur_rsp_cells),
+      .cur_rsp_next     (cur_rsp_next),
+      .flush_done_valid (flush_done_valid),
+      .flush_done_voq   (flush_done_voq),
+      .flush_done_cells (flush_done_cells),
+      .cdq_valid        (cdq_valid),
+      .cdq_voq          (cdq_voq),
+      .cdq_rsp_valid    (cdq_rsp_valid),
+      .cdq_rsp_voq      (cdq_rsp_voq),
+      .cdq_rsp_fseq     (cdq_rsp_fseq),
+      .cdq_rsp_more     (cdq_rsp_more),
+      .bal_valid        (bal_valid),
+      .bal_voq          (bal_voq),
+      .ce_out_valid     (ice_out_valid),
+      .ce_out_ready     (ice_out_ready),
+      .ce_out           (ice_out),
+      .ce_in_valid      (ice_in_valid),
+      .ce_in_ready      (ice_in_ready),
+      .ce_in            (ice_in),
+      .dest_frozen      (dest_frozen),
+      .ev_request       (ev_node[`GSF_EV_REQUEST]),
+      .ev_return        (ev_node[`GSF_EV_RETURN]),
+      .ev_grant_late    (ev_node[`GSF_EV_GRANT_LATE]),
+      .ecc_corr         (ecc_corr[`GSF_ECC_CREDIT]),
+      .ecc_uncorr       (ecc_uncorr[`GSF_ECC_CREDIT]),
+      .ecc_repair       (ecc_repair[`GSF_ECC_CREDIT])
+  );
+
+  gsf_tx_sched #(
+      .NODES   (NODES),
+      .CLASSES (CLASSES)
+  ) u_tx_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .cfg_strict_level (cfg_strict_level),
+      .cfg_quantum      (cfg_quantum),
+      .ne_valid         (ne_valid),
+      .ne_voq           (ne_voq),
+      .bal_valid        (bal_valid),
+      .bal_voq          (bal_voq),
+      .dest_blocked     (dest_frozen | dest_unreachable),
+      .deq_valid        (deq_valid),
+      .deq_voq          (deq_voq),
+      .deq_cnt_valid    (deq_cnt_valid),
+      .deq_cnt_voq      (deq_cnt_voq),
+      .deq_cnt_more     (deq_cnt_more),
+      .deq_rsp_valid    (deq_rsp_valid),
+      .deq_rsp_slot     (deq_rsp_slot),
+      .deq_rsp_pos      (deq_rsp_pos),
+      .deq_rsp_bcnt     (deq_rsp_bcnt),
+      .deq_rsp_crc      (deq_rsp_crc),
+      .cdq_valid        (cdq_valid),
+      .cdq_voq          (cdq_voq),
+      .cdq_rsp_valid    (cdq_rsp_valid),
+      .cdq_rsp_voq      (cdq_rsp_voq),
+      .cdq_rsp_fseq     (cdq_rsp_fseq),
+      .cdq_rsp_more     (cdq_rsp_more),
+      .m_desc_valid     (sched_desc_valid),
+      .m_desc_ready     (sched_desc_ready),
+      .m_desc           (sched_desc)
+  );
+
+  gsf_spray #(
+      .NODES (NODES),
+      .LINKS (LINKS)
+  ) u_spray (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .link_admit       (link_admit),
+      .peer_mask        (peer_mask),
+      .s_data_valid     (sched_desc_valid),
+      .s_data_ready     (sched_desc_ready),
+      .s_data_desc      (sched_desc),
+      .s_ctrl_valid     (pc_cell_valid),
+      .s_ctrl_ready     (pc_cell_ready),
+      .s_ctrl_desc      (pc_cell_desc),
+      .s_back_valid     (back_valid),
+      .s_back_ready     (back_ready),
+      .s_back_desc      (back_desc),
+      .m_tx_valid       (tx_desc_valid),
+      .m_tx_ready       (tx_desc_ready),
+      .m_tx_desc        (tx_desc),
+      .tx_start_wait    (tx_start_wait),
+      .dest_unreachable (dest_unreachable)
+  );
+
+  gsf_ibuf_arb #(
+      .LINKS      (LINKS),
+      .IBUF_CELLS (IBUF_CELLS)
+  ) u_ibuf_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .scrub_en      (scrub_en),
+      .seg_wr_valid  (seg_buf_wr_valid),
+      .seg_wr_ready  (seg_buf_wr_ready),
+      .seg_wr_slot   (seg_buf_wr_slot),
+      .seg_wr_half   (seg_buf_wr_half),
+      .seg_wr_data   (seg_buf_wr_data),
+      .pc_wr_valid   (pc_buf_wr_valid),
+      .pc_wr_ready   (pc_buf_wr_ready),
+      .pc_wr_slot    (pc_buf_wr_slot),
+      .pc_wr_half    (pc_buf_wr_half),
+      .pc_wr_data    (pc_buf_wr_data),
+      .tx_rd_valid   (tx_rd_valid),
+      .tx_rd_slot    (tx_rd_slot),
+      .tx_rd_half    (tx_rd_half),
+      .tx_rsp_valid  (tx_rsp_valid),
+      .tx_rsp_uncorr (tx_rsp_uncorr),
+      .tx_rsp_data   (tx_rsp_data),
+      .ecc_corr      (ecc_corr[`GSF_ECC_IBUF]),
+      .ecc_uncorr    (ecc_uncorr[`GSF_ECC_IBUF])
+  );
+
+  assign ecc_repair[`GSF_ECC_IBUF]   = 1'b0;
+  assign ecc_repair[`GSF_ECC_REPLAY] = 1'b0;
+  assign ecc_repair[`GSF_ECC_EBUF]   = 1'b0;
+
+  // ----------------------------------------------------------------------------
+  // Links
+  // ----------------------------------------------------------------------------
+  gsf_replay_ram #(
+      .LINKS (LINKS)
+  ) u_replay_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .scrub_en   (scrub_en),
+      .rp_req     (rp_req),
+      .rp_we      (rp_we),
+      .rp_addr    (rp_addr),
+      .rp_wdata   (rp_wdata),
+      .rp_gnt     (rp_gnt),
+      .rp_rvalid  (rp_rvalid),
+      .rp_rdata   (rp_rdata),
+      .ecc_corr   (ecc_corr[`GSF_ECC_REPLAY]),
+      .ecc_uncorr (ecc_uncorr[`GSF_ECC_REPLAY])
+  );
+
+  // Descriptors handed back by failed links, one at a time
+  wire [LINKS-1:0]            tx_back_ready_raw;
+  wire [$clog2(LINKS)-1:0]    back_idx;
+
+  gsf_rr_arb #(
+      .N (LINKS)
+  ) u_back_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (tx_back_valid),
+      .grant     (tx_back_ready_raw),
+      .grant_idx (back_idx),
+      .accept    (back_valid & back_ready)
+  );
+
+  assign back_valid    = |tx_back_valid;
+  assign back_desc     = tx_back_desc[back_idx*DW+:DW];
+  assign tx_back_ready = tx_back_ready_raw & {LINKS{back_ready}};
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_link
+      gsf_link_tx #(
+          .LINK_ID (link)
+      ) u_link_tx (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .link_state         (link_state[link*3+:3]),
+          .train_state        (train_state[link*`GSF_IDLE_STATE_W+:`GSF_IDLE_STATE_W]),
+          .cfg_node_id        (cfg_node_id),
+          .cfg_replay_timeout (cfg_replay_timeout),
+          .s_desc_valid       (tx_desc_valid[link]),
+          .s_desc_ready       (tx_desc_ready[link]),
+          .s_desc             (tx_desc),
+          .start_wait         (tx_start_wait[link*5+:5]),
+          .m_back_valid       (tx_back_valid[link]),
+          .m_back_ready       (tx_back_ready[link]),
+          .m_back_desc        (tx_back_desc[link*DW+:DW]),
+          .buf_rd_valid       (tx_rd_valid[link]),
+          .buf_rd_slot        (tx_rd_slot[link*SW+:SW]),
+          .buf_rd_half        (tx_rd_half[link]),
+          .buf_rsp_valid      (tx_rsp_valid[link]),
+          .buf_rsp_uncorr     (tx_rsp_uncorr[link]),
+          .buf_rsp_data       (tx_rsp_data[link*HW+:HW]),
+          .rp_req             (rp_req[link]),
+          .rp_we              (rp_we[link]),
+          .rp_addr            (rp_addr[link*5+:5]),
+          .rp_wdata           (rp_wdata[link*(DW+1)+:(DW+1)]),
+          .rp_gnt             (rp_gnt[link]),
+          .rp_rvalid          (rp_rvalid[link]),
+          .rp_rdata           (rp_rdata),
+          .lcw_rx_valid       (lcw_rx_valid[link]),
+          .lcw_rx_ack         (lcw_rx_ack[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_rx_nak         (lcw_rx_nak[link]),
+          .lcw_rx_limit       (lcw_rx_limit[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_req         (lcw_tx_req[link]),
+          .lcw_tx_ack         (lcw_tx_ack[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_nak         (lcw_tx_nak[link]),
+          .lcw_tx_limit       (lcw_tx_limit[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_done        (lcw_tx_done[link]),
+          .rel_valid          (rel_valid[link]),
+          .rel_ready          (rel_ready[link]),
+          .rel_slot           (rel_slot[link*SW+:SW]),
+          .rel_ctrl           (rel_ctrl[link]),
+          .pcs_tx_data        (pcs_tx_data[link*32+:32]),
+          .pcs_tx_ctl         (pcs_tx_ctl[link]),
+          .pcs_tx_ready       (pcs_tx_ready[link]),
+          .replay_empty       (replay_empty[link]),
+          .ev_cell_tx         (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_CELL_TX]),
+          .ev_replay          (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_REPLAY]),
+          .ev_replay_limit    (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_REPLAY_LIM]),
+          .ev_cell_lost       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_CELL_LOST]),
+          .ev_underrun        (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_UNDERRUN])
+      );
+
+      gsf_link_rx #(
+          .LINK_ID (link)
+      ) u_link_rx (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .link_state       (link_state[link*3+:3]),
+          .cfg_ack_timer    (cfg_ack_timer),
+          .pcs_rx_valid     (pcs_rx_valid[link]),
+          .pcs_rx_data      (pcs_rx_data[link*32+:32]),
+          .pcs_rx_ctl       (pcs_rx_ctl[link]),
+          .peer_train_state (peer_train_state[link*`GSF_IDLE_STATE_W+:`GSF_IDLE_STATE_W]),
+          .peer_node_id     (peer_node_id[link*`GSF_NODE_W+:`GSF_NODE_W]),
+          .peer_plane       (peer_plane[link*`GSF_PLANE_W+:`GSF_PLANE_W]),
+          .rx_activity      (rx_activity[link]),
+          .lcw_rx_valid     (lcw_rx_valid[link]),
+          .lcw_rx_ack       (lcw_rx_ack[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_rx_nak       (lcw_rx_nak[link]),
+          .lcw_rx_limit     (lcw_rx_limit[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_req       (lcw_tx_req[link]),
+          .lcw_tx_ack       (lcw_tx_ack[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_nak       (lcw_tx_nak[link]),
+          .lcw_tx_limit     (lcw_tx_limit[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
+          .lcw_tx_done      (lcw_tx_done[link]),
+          .dslot_valid      (dslot_valid[link]),
+          .dslot            (dslot[link*SW+:SW]),
+          .dslot_pop        (dslot_pop[link]),
+          .cslot_valid      (cslot_valid[link]),
+          .cslot            (cslot[link*SW+:SW]),
+          .cslot_pop        (cslot_pop[link]),
+          .buf_wr_valid     (rx_wr_valid[link]),
+          .buf_wr_ready     (rx_wr_ready[link]),
+          .buf_wr_slot      (rx_wr_slot[link*SW+:SW]),
+          .buf_wr_half      (rx_wr_half[link]),
+          .buf_wr_data      (rx_wr_data[link*HW+:HW]),
+          .ret_valid        (ret_valid[link]),
+          .ret_ready        (ret_ready[link]),
+          .ret_slot         (ret_slot[link*SW+:SW]),
+          .ret_ctrl         (ret_ctrl[link]),
+          .m_data_valid     (rx_data_valid[link]),
+          .m_data_ready     (rx_data_ready[link]),
+          .m_data_desc      (rx_data_desc[link*`GSF_EDESC_W+:`GSF_EDESC_W]),
+          .m_ctrl_valid     (rx_ctrl_valid[link]),
+          .m_ctrl_ready     (rx_ctrl_ready[link]),
+          .m_ctrl_desc      (rx_ctrl_desc[link*`GSF_ECDESC_W+:`GSF_ECDESC_W]),
+          .ev_cell_rx       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_CELL_RX]),
+          .ev_crc_err       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_CRC_ERR]),
+          .ev_seq_err       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_SEQ_ERR]),
+          .ev_no_slot       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_NO_SLOT]),
+          .ev_lcw_err       (ev_link[link*`GSF_LEV_COUNT+`GSF_LEV_LCW_ERR])
+      );
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Egress path
+  // ----------------------------------------------------------------------------
+  gsf_ebuf_arb #(
+      .LINKS      (LINKS),
+      .EBUF_CELLS (EBUF_CELLS)
+  ) u_ebuf_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scrub_en       (scrub_en),
+      .rx_wr_valid    (rx_wr_valid),
+      .rx_wr_ready    (rx_wr_ready),
+      .rx_wr_slot     (rx_wr_slot),
+      .rx_wr_half     (rx_wr_half),
+      .rx_wr_data     (rx_wr_data),
+      .crc_rd_valid   (crc_rd_valid),
+      .crc_rd_ready   (crc_rd_ready),
+      .crc_rd_slot    (crc_rd_slot),
+      .crc_rd_half    (crc_rd_half),
+      .crc_rsp_valid  (crc_rsp_valid),
+      .crc_rsp_uncorr (crc_rsp_uncorr),
+      .crc_rsp_data   (crc_rsp_data),
+      .out_rd_valid   (out_rd_valid),
+      .out_rd_ready   (out_rd_ready),
+      .out_rd_slot    (out_rd_slot),
+      .out_rd_half    (out_rd_half),
+      .out_rsp_valid  (out_rsp_valid),
+      .out_rsp_uncorr (out_rsp_uncorr),
+      .out_rsp_data   (out_rsp_data),
+      .pc_rd_valid    (pc_rd_valid),
+      .pc_rd_ready    (pc_rd_ready),
+      .pc_rd_slot     (pc_rd_slot),
+      .pc_rd_half     (pc_rd_half),
+      .pc_rsp_valid   (pc_rsp_valid),
+      .pc_rsp_uncorr  (pc_rsp_uncorr),
+      .pc_rsp_data    (pc_rsp_data),
+      .ev_write_late  (ev_node[`GSF_EV_WRITE_LATE]),
+      .ecc_corr       (ecc_corr[`GSF_ECC_EBUF]),
+      .ecc_uncorr     (ecc_uncorr[`GSF_ECC_EBUF])
+  );
+
+  gsf_reseq #(
+      .NODES   (NODES),
+      .CLASSES (CLASSES),
+      .LINKS   (LINKS)
+  ) u_reseq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (reseq_init_done),
+      .scrub_en         (scrub_en),
+      .cfg_loss_timeout (cfg_loss_timeout),
+      .s_data_valid     (rx_data_valid),
+      .s_data_ready     (rx_data_ready),
+      .s_data_desc      (rx_data_desc),
+      .m_rel_valid      (rel_desc_valid),
+      .m_rel_ready      (rel_desc_ready),
+      .m_rel_desc       (rel_desc),
+      .free_valid       (rsq_free_valid),
+      .free_ready       (rsq_free_ready),
+      .free_slot        (rsq_free_slot),
+      .acct_valid       (acct_valid),
+      .acct_flow        (acct_flow),
+      .acct_lost        (acct_lost),
+      .leave_valid      (leave_valid),
+      .leave_flow       (leave_flow),
+      .arm_valid        (arm_valid),
+      .arm_ready        (arm_ready),
+      .arm_flow         (arm_flow),
+      .arm_seq          (arm_seq),
+      .nxt_req_valid    (nxt_req_valid),
+      .nxt_req_ready    (nxt_req_ready),
+      .nxt_req_flow     (nxt_req_flow),
+      .nxt_rsp_valid    (nxt_rsp_valid),
+      .nxt_rsp_seq      (nxt_rsp_seq),
+      .nxt_rsp_idle     (nxt_rsp_idle),
+      .ev_duplicate     (ev_node[`GSF_EV_DUPLICATE]),
+      .ev_stale         (ev_node[`GSF_EV_STALE]),
+      .ev_beyond        (ev_node[`GSF_EV_BEYOND]),
+      .ev_lost          (ev_node[`GSF_EV_LOST]),
+      .ecc_corr         (ecc_corr[`GSF_ECC_RESEQ]),
+      .ecc_uncorr       (ecc_uncorr[`GSF_ECC_RESEQ]),
+      .ecc_repair       (ecc_repair[`GSF_ECC_RESEQ])
+  );
+
+  gsf_reasm #(
+      .NODES      (NODES),
+      .CLASSES    (CLASSES),
+      .LINKS      (LINKS),
+      .EBUF_CELLS (EBUF_CELLS)
+  ) u_reasm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (reasm_init_done),
+      .scrub_en       (scrub_en),
+      .cfg_enable     (cfg_enable),
+      .s_rel_valid    (rel_desc_valid),
+      .s_rel_ready    (rel_desc_ready),
+      .s_rel_desc     (rel_desc),
+      .crc_rd_valid   (crc_rd_valid),
+      .crc_rd_ready   (crc_rd_ready),
+      .crc_rd_slot    (crc_rd_slot),
+      .crc_rd_half    (crc_rd_half),
+      .crc_rsp_valid  (crc_rsp_valid),
+      .crc_rsp_uncorr (crc_rsp_uncorr),
+      .crc_rsp_data   (crc_rsp_data),
+      .out_rd_valid   (out_rd_valid),
+      .out_rd_ready   (out_rd_ready),
+      .out_rd_slot    (out_rd_slot),
+      .out_rd_half    (out_rd_half),
+      .out_rsp_valid  (out_rsp_valid),
+      .out_rsp_uncorr (out_rsp_uncorr),
+      .out_rsp_data   (out_rsp_data),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tid     (m_axis_tid),
+      .m_axis_tuser   (m_axis_tuser),
+      .dslot_valid    (dslot_valid),
+      .dslot          (dslot),
+      .dslot_pop      (dslot_pop),
+      .cslot_valid    (cslot_valid),
+      .cslot          (cslot),
+      .cslot_pop      (cslot_pop),
+      .ret_valid      (ret_valid),
+      .ret_ready      (ret_ready),
+      .ret_slot       (ret_slot),
+      .ret_ctrl       (ret_ctrl),
+      .rsq_free_valid (rsq_free_valid),
+      .rsq_free_ready (rsq_free_ready),
+      .rsq_free_slot  (rsq_free_slot),
+      .pc_free_valid  (pc_free_valid),
+      .pc_free_ready  (pc_free_ready),
+      .pc_free_slot   (pc_free_slot),
+      .space_cells    (space_cells),
+      .free_count     (ebuf_free),
+      .ev_pkt_out     (ev_node[`GSF_EV_PKT_OUT]),
+      .ev_crc_bad     (ev_node[`GSF_EV_CRC_BAD]),
+      .ev_incomplete  (ev_node[`GSF_EV_INCOMPLETE]),
+      .ev_headless    (ev_node[`GSF_EV_HEADLESS]),
+      .ecc_corr       (ecc_corr[`GSF_ECC_REASM]),
+      .ecc_uncorr     (ecc_uncorr[`GSF_ECC_REASM]),
+      .ecc_repair     (ecc_repair[`GSF_ECC_REASM])
+  );
+
+  gsf_egr_sched #(
+      .NODES      (NODES),
+      .CLASSES    (CLASSES),
+      .EBUF_CELLS (EBUF_CELLS)
+  ) u_egr_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (esched_init_done),
+      .scrub_en         (scrub_en),
+      .cfg_enable       (cfg_enable),
+      .cfg_shaper_rate  (cfg_shaper_rate),
+      .cfg_shaper_burst (cfg_shaper_burst),
+      .cfg_class_weight (cfg_class_weight),
+      .cfg_refresh_time (cfg_refresh_time),
+      .ce_in_valid      (ece_in_valid),
+      .ce_in_ready      (ece_in_ready),
+      .ce_in            (ece_in),
+      .ce_out_valid     (ece_out_valid),
+      .ce_out_ready     (ece_out_ready),
+      .ce_out           (ece_out),
+      .acct_valid       (acct_valid),
+      .acct_flow        (acct_flow),
+      .acct_lost        (acct_lost),
+      .leave_valid      (leave_valid),
+      .leave_flow       (leave_flow),
+      .space_cells      (space_cells),
+      .unreserved       (ebuf_unreserved),
+      .ev_grant         (ev_node[`GSF_EV_GRANT]),
+      .ev_reserve_wait  (ev_node[`GSF_EV_RESERVE_WAIT]),
+      .ecc_corr         (ecc_corr[`GSF_ECC_GRANT]),
+      .ecc_uncorr       (ecc_uncorr[`GSF_ECC_GRANT]),
+      .ecc_repair       (ecc_repair[`GSF_ECC_GRANT])
+  );
+
+  gsf_peer_ctl #(
+      .NODES   (NODES),
+      .CLASSES (CLASSES),
+      .LINKS   (LINKS)
+  ) u_peer_ctl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .cfg_node_id      (cfg_node_id),
+      .cfg_peer_present (cfg_peer_present),
+      .cfg_resync_timer (cfg_resync_timer),
+      .cfg_ctrl_gap     (cfg_ctrl_gap),
+      .local_mask       (local_mask),
+      .resync_all       (resync_all),
+      .s_ice_valid      (ice_out_valid),
+      .s_ice_ready      (ice_out_ready),
+      .s_ice            (ice_out),
+      .m_ice_valid      (ice_in_valid),
+      .m_ice_ready      (ice_in_ready),
+      .m_ice            (ice_in),
+      .s_ece_valid      (ece_out_valid),
+      .s_ece_ready      (ece_out_ready),
+      .s_ece            (ece_out),
+      .m_ece_valid      (ece_in_valid),
+      .m_ece_ready      (ece_in_ready),
+      .m_ece            (ece_in),
+      .cpool_valid      (cpool_valid),
+      .cpool_slot       (cpool_slot),
+      .cpool_pop        (cpool_pop),
+      .buf_wr_valid     (pc_buf_wr_valid),
+      .buf_wr_ready     (pc_buf_wr_ready),
+      .buf_wr_slot      (pc_buf_wr_slot),
+      .buf_wr_half      (pc_buf_wr_half),
+      .buf_wr_data      (pc_buf_wr_data),
+      .m_cell_valid     (pc_cell_valid),
+      .m_cell_ready     (pc_cell_ready),
+      .m_cell_desc      (pc_cell_desc),
+      .s_ctrl_valid     (rx_ctrl_valid),
+      .s_ctrl_ready     (rx_ctrl_ready),
+      .s_ctrl_desc      (rx_ctrl_desc),
+      .buf_rd_valid     (pc_rd_valid),
+      .buf_rd_ready     (pc_rd_ready),
+      .buf_rd_slot      (pc_rd_slot),
+      .buf_rd_half      (pc_rd_half),
+      .buf_rsp_valid    (pc_rsp_valid),
+      .buf_rsp_uncorr   (pc_rsp_uncorr),
+      .buf_rsp_data     (pc_rsp_data),
+      .free_valid       (pc_free_valid),
+      .free_ready       (pc_free_ready),
+      .free_slot        (pc_free_slot),
+      .arm_valid        (arm_valid),
+      .arm_ready        (arm_ready),
+      .arm_flow         (arm_flow),
+      .arm_seq          (arm_seq),
+      .nxt_req_valid    (nxt_req_valid),
+      .nxt_req_ready    (nxt_req_ready),
+      .nxt_req_flow     (nxt_req_flow),
+      .nxt_rsp_valid    (nxt_rsp_valid),
+      .nxt_rsp_seq      (nxt_rsp_seq),
+      .nxt_rsp_idle     (nxt_rsp_idle),
+      .peer_mask        (peer_mask),
+      .mask_acked       (mask_acked),
+      .peer_resync      (peer_resync),
+      .ev_ctrl_tx       (ev_node[`GSF_EV_CTRL_TX]),
+      .ev_ctrl_rx       (ev_node[`GSF_EV_CTRL_RX]),
+      .ev_stale_epoch   (ev_node[`GSF_EV_STALE_EPOCH]),
+      .ev_resync        (ev_node[`GSF_EV_RESYNC]),
+      .ev_ctrl_drop     (ev_node[`GSF_EV_CTRL_DROP])
+  );
+
+  // ----------------------------------------------------------------------------
+  // Register file and link health
+  // ----------------------------------------------------------------------------
+  gsf_regs #(
+      .NODES      (NODES),
+      .CLASSES    (CLASSES),
+      .LINKS      (LINKS),
+      .IBUF_CELLS (IBUF_CELLS),
+      .EBUF_CELLS (EBUF_CELLS)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_apb_psel         (s_apb_psel),
+      .s_apb_penable      (s_apb_penable),
+      .s_apb_pwrite       (s_apb_pwrite),
+      .s_apb_paddr        (s_apb_paddr),
+      .s_apb_pwdata       (s_apb_pwdata),
+      .s_apb_pstrb        (s_apb_pstrb),
+      .s_apb_pprot        (s_apb_pprot),
+      .s_apb_prdata       (s_apb_prdata),
+      .s_apb_pready       (s_apb_pready),
+      .s_apb_pslverr      (s_apb_pslverr),
+      .irq                (irq),
+      .init_done          (init_done),
+      .cfg_enable         (cfg_enable),
+      .cfg_node_id        (cfg_node_id),
+      .cfg_peer_present   (cfg_peer_present),
+      .cfg_strict_level   (cfg_strict_level),
+      .cfg_quantum        (cfg_quantum),
+      .cfg_class_weight   (cfg_class_weight),
+      .cfg_shaper_rate    (cfg_shaper_rate),
+      .cfg_shaper_burst   (cfg_shaper_burst),
+      .cfg_age_time       (cfg_age_time),
+      .cfg_refresh_time   (cfg_refresh_time),
+      .cfg_loss_timeout   (cfg_loss_timeout),
+      .cfg_resync_timer   (cfg_resync_timer),
+      .cfg_ctrl_gap       (cfg_ctrl_gap),
+      .cfg_replay_timeout (cfg_replay_timeout),
+      .cfg_ack_timer      (cfg_ack_timer),
+      .scrub_en           (scrub_en),
+      .flush_valid        (flush_valid),
+      .flush_ready        (flush_ready),
+      .flush_voq          (flush_voq),
+      .ind_req_valid      (ind_req_valid),
+      .ind_req_ready      (ind_req_ready),
+      .ind_req_write      (ind_req_write),
+      .ind_req_voq        (ind_req_voq),
+      .ind_req_wdata      (ind_req_wdata),
+      .ind_rsp_valid      (ind_rsp_valid),
+      .ind_rsp_threshold  (ind_rsp_threshold),
+      .ind_rsp_occupancy  (ind_rsp_occupancy),
+      .pcs_lane_up        (pcs_lane_up),
+      .peer_train_state   (peer_train_state),
+      .rx_activity        (rx_activity),
+      .peer_node_id       (peer_node_id),
+      .peer_plane         (peer_plane),
+      .replay_empty       (replay_empty),
+      .mask_acked         (mask_acked),
+      .link_state         (link_state),
+      .train_state        (train_state),
+      .link_admit         (link_admit),
+      .local_mask         (local_mask),
+      .resync_all         (resync_all),
+      .ev_node            (ev_node),
+      .ev_link            (ev_link),
+      .ecc_corr           (ecc_corr),
+      .ecc_uncorr         (ecc_uncorr),
+      .ecc_repair         (ecc_repair),
+      .ibuf_free          (ibuf_free),
+      .ebuf_free          (ebuf_free),
+      .ebuf_unreserved    (ebuf_unreserved),
+      .peer_resync        (peer_resync)
+  );
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/gsf_secded_enc.v
+rtl/common/gsf_secded_dec.v
+rtl/common/gsf_sram_2p_model.v
+rtl/common/gsf_sram_2p.v
+rtl/common/gsf_ram_2p_core.v
+rtl/common/gsf_ram_2p.v
+rtl/common/gsf_ram_mirror_2p.v
+dv/unit/common/gsf_ram_2p_tb.sv

@@ -1,0 +1,441 @@
+// ============================================================================
+// gsf_ram_2p_tb.sv
+// Testbench for gsf_ram_2p and gsf_ram_mirror_2p
+// ============================================================================
+
+// Both wrappers see the same stimulus. Errors are injected through the
+// models' flip_bit task, in copy 0 of both and in copy 1 of the mirror.
+
+`include "gsf_defs.vh"
+
+module gsf_ram_2p_tb;
+
+  localparam DEPTH = 64;
+  localparam DATA_W = 40;
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam CODE_W = `GSF_ECC_W(DATA_W);
+  localparam RANDOM_CYCLES = 20000;
+  localparam WATCHDOG_CYCLES = 100000;
+
+  reg               clk;
+  reg               rst_n;
+  reg               rd_req;
+  reg  [ADDR_W-1:0] rd_addr;
+  reg               wr_req;
+  reg  [ADDR_W-1:0] wr_addr;
+  reg  [DATA_W-1:0] wr_data;
+  reg               scrub_en;
+
+  wire              s_rvalid;
+  wire [DATA_W-1:0] s_rdata;
+  wire              s_rd_err_corr;
+  wire              s_rd_err_uncorr;
+  wire              s_err_corr;
+  wire              s_err_uncorr;
+
+  wire              m_rvalid;
+  wire [DATA_W-1:0] m_rdata;
+  wire              m_rd_err_corr;
+  wire              m_rd_err_uncorr;
+  wire              m_err_corr;
+  wire              m_err_uncorr;
+  wire              m_err_repair;
+
+  // ----------------------------------------------------------------------------
+  // Devices under test
+  // ----------------------------------------------------------------------------
+  gsf_ram_2p #(
+      .DEPTH (DEPTH),
+      .DATA_W(DATA_W)
+  ) u_single (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (rd_req),
+      .rd_addr      (rd_addr),
+      .rvalid       (s_rvalid),
+      .rdata        (s_rdata),
+      .rd_err_corr  (s_rd_err_corr),
+      .rd_err_uncorr(s_rd_err_uncorr),
+      .wr_req       (wr_req),
+      .wr_addr      (wr_addr),
+      .wr_data      (wr_data),
+      .scrub_en     (scrub_en),
+      .err_corr     (s_err_corr),
+      .err_uncorr   (s_err_uncorr)
+  );
+
+  gsf_ram_mirror_2p #(
+      .DEPTH (DEPTH),
+      .DATA_W(DATA_W)
+  ) u_mirror (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (rd_req),
+      .rd_addr      (rd_addr),
+      .rvalid       (m_rvalid),
+      .rdata        (m_rdata),
+      .rd_err_corr  (m_rd_err_corr),
+      .rd_err_uncorr(m_rd_err_uncorr),
+      .wr_req       (wr_req),
+      .wr_addr      (wr_addr),
+      .wr_data      (wr_data),
+      .scrub_en     (scrub_en),
+      .err_corr     (m_err_corr),
+      .err_uncorr   (m_err_uncorr),
+      .err_repair   (m_err_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Clock, watchdog and error pulse counters
+  // ----------------------------------------------------------------------------
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  integer cycle;
+  integer failures;
+  integer s_corr_count;
+  integer s_uncorr_count;
+  integer m_corr_count;
+  integer m_uncorr_count;
+  integer m_repair_count;
+
+  initial begin
+    cycle = 0;
+    s_corr_count = 0;
+    s_uncorr_count = 0;
+    m_corr_count = 0;
+    m_uncorr_count = 0;
+    m_repair_count = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAIL gsf_ram_2p_tb: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+    if (rst_n) begin
+      s_corr_count   = s_corr_count + s_err_corr;
+      s_uncorr_count = s_uncorr_count + s_err_uncorr;
+      m_corr_count   = m_corr_count + m_err_corr;
+      m_uncorr_count = m_uncorr_count + m_err_uncorr;
+      m_repair_count = m_repair_count + m_err_repair;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Scoreboard and helpers
+  // ----------------------------------------------------------------------------
+  reg [DATA_W-1:0] model[0:DEPTH-1];
+
+  task fail;
+    input [8*80-1:0] message;
+    begin
+      failures = failures + 1;
+      if (failures <= 10) begin
+        $display("ERROR cycle %0d: %0s", cycle, message);
+      end
+    end
+  endtask
+
+  task idle;
+    begin
+      @(negedge clk);
+      rd_req  = 1'b0;
+      rd_addr = {ADDR_W{1'b0}};
+      wr_req  = 1'b0;
+      wr_addr = {ADDR_W{1'b0}};
+      wr_data = {DATA_W{1'b0}};
+    end
+  endtask
+
+  task write_word;
+    input [ADDR_W-1:0] address;
+    input [DATA_W-1:0] value;
+    begin
+      @(negedge clk);
+      rd_req = 1'b0;
+      wr_req = 1'b1;
+      wr_addr = address;
+      wr_data = value;
+      model[address] = value;
+    end
+  endtask
+
+  // Issue a read and check its result in the next cycle, which is left idle
+  task read_check;
+    input [ADDR_W-1:0] address;
+    input expect_s_corr;
+    input expect_s_uncorr;
+    input expect_m_corr;
+    input expect_m_uncorr;
+    begin
+      @(negedge clk);
+      rd_req  = 1'b1;
+      rd_addr = address;
+      wr_req  = 1'b0;
+      idle;
+      if (!s_rvalid || !m_rvalid) fail("rvalid missing");
+      if (!expect_s_uncorr && s_rdata !== model[address]) fail("single copy read data");
+      if (!expect_m_uncorr && m_rdata !== model[address]) fail("mirror read data");
+      if (s_rd_err_corr !== expect_s_corr) fail("single copy rd_err_corr");
+      if (s_rd_err_uncorr !== expect_s_uncorr) fail("single copy rd_err_uncorr");
+      if (m_rd_err_corr !== expect_m_corr) fail("mirror rd_err_corr");
+      if (m_rd_err_uncorr !== expect_m_uncorr) fail("mirror rd_err_uncorr");
+    end
+  endtask
+
+  function [DATA_W-1:0] random_data;
+    input integer unused;
+    reg [63:0] bits;
+    begin
+      bits = {$urandom, $urandom};
+      random_data = bits[DATA_W-1:0];
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Random traffic
+  // ----------------------------------------------------------------------------
+  // Reads and writes never meet on one address in a cycle here. With inject
+  // set, a single bit is flipped now and then in a word that holds no flip
+  // yet, so every word keeps at most one flip per copy until the port
+  // rewrites it. Reads must then return correct data, flagged or not, which
+  // also catches a stale write-back.
+  integer index;
+  integer choice;
+  integer inject_addr;
+  reg pending_read;
+  reg [ADDR_W-1:0] pending_addr;
+  reg [DEPTH-1:0] flipped;
+
+  task random_traffic;
+    input integer cycles;
+    input inject;
+    begin
+      pending_read = 1'b0;
+      flipped = {DEPTH{1'b0}};
+      for (index = 0; index < cycles; index = index + 1) begin
+        @(negedge clk);
+        if (pending_read) begin
+          if (!s_rvalid || !m_rvalid) fail("rvalid missing in traffic");
+          if (s_rdata !== model[pending_addr]) fail("single copy data in traffic");
+          if (m_rdata !== model[pending_addr]) fail("mirror data in traffic");
+          if (s_rd_err_uncorr || m_rd_err_uncorr) fail("uncorrectable flag in traffic");
+          if (!inject && (s_rd_err_corr || m_rd_err_corr)) fail("error flag in traffic");
+        end else if (s_rvalid || m_rvalid) begin
+          fail("rvalid without read");
+        end
+        if (index % 500 == 0) begin
+          scrub_en = ($urandom % 2) != 0;
+        end
+        choice  = $urandom % 4;
+        rd_req  = choice[0];
+        wr_req  = choice[1];
+        rd_addr = $urandom;
+        wr_addr = $urandom;
+        wr_data = random_data(0);
+        if (rd_req && wr_req && rd_addr == wr_addr) begin
+          wr_addr = wr_addr + 1'b1;
+        end
+        pending_read = rd_req;
+        pending_addr = rd_addr;
+        if (wr_req) begin
+          model[wr_addr]   = wr_data;
+          flipped[wr_addr] = 1'b0;
+        end
+        inject_addr = $urandom % DEPTH;
+        if (inject && (index % 20 == 0) && !flipped[inject_addr] &&
+            !(wr_req && {26'd0, wr_addr} == inject_addr)) begin
+          flipped[inject_addr] = 1'b1;
+          u_single.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
+          u_mirror.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
+          u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit(inject_addr, $urandom % CODE_W);
+        end
+      end
+      idle;
+      if (pending_read && s_rdata !== model[pending_addr]) fail("last traffic read");
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Sequence
+  // ----------------------------------------------------------------------------
+  integer base_s_corr;
+  integer base_m_corr;
+  integer base_s_uncorr;
+  integer base_m_uncorr;
+  integer base_m_repair;
+  integer round;
+  reg [ADDR_W-1:0] target;
+  reg [DATA_W-1:0] newer;
+
+  initial begin
+    failures = 0;
+    rst_n    = 1'b0;
+    rd_req   = 1'b0;
+    rd_addr  = {ADDR_W{1'b0}};
+    wr_req   = 1'b0;
+    wr_addr  = {ADDR_W{1'b0}};
+    wr_data  = {DATA_W{1'b0}};
+    scrub_en = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Fill every word
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      write_word(index[ADDR_W-1:0], random_data(0));
+    end
+    idle;
+    if (s_corr_count + s_uncorr_count + m_corr_count + m_uncorr_count + m_repair_count != 0)
+      fail("error pulse during fill");
+
+    // Random traffic with scrub toggling
+    random_traffic(RANDOM_CYCLES, 1'b0);
+    if (s_corr_count + s_uncorr_count + m_corr_count + m_uncorr_count + m_repair_count != 0)
+      fail("error pulse during clean traffic");
+
+    // Single-bit error, corrected on read and written back
+    scrub_en = 1'b0;
+    target   = 5;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, DATA_W + 2);
+    base_s_corr = s_corr_count;
+    base_m_corr = m_corr_count;
+    read_check(target, 1, 0, 1, 0);
+    repeat (3) idle;
+    if (s_corr_count != base_s_corr + 1) fail("single copy err_corr count");
+    if (m_corr_count != base_m_corr + 1) fail("mirror err_corr count");
+    read_check(target, 0, 0, 0, 0);
+
+    // Single-bit error found and fixed by the scrub
+    target = 17;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 0);
+    base_s_corr = s_corr_count;
+    base_m_corr = m_corr_count;
+    scrub_en = 1'b1;
+    repeat (DEPTH + 8) idle;
+    scrub_en = 1'b0;
+    idle;
+    if (s_corr_count != base_s_corr + 1) fail("single copy scrub err_corr count");
+    if (m_corr_count != base_m_corr + 1) fail("mirror scrub err_corr count");
+    read_check(target, 0, 0, 0, 0);
+
+    // Double-bit error in copy 0: flagged by one copy, repaired by the mirror
+    target = 33;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
+    base_s_uncorr = s_uncorr_count;
+    base_m_uncorr = m_uncorr_count;
+    base_m_repair = m_repair_count;
+    read_check(target, 0, 1, 1, 0);
+    repeat (3) idle;
+    if (s_uncorr_count != base_s_uncorr + 1) fail("single copy err_uncorr count");
+    if (m_uncorr_count != base_m_uncorr) fail("mirror err_uncorr on one-copy error");
+    if (m_repair_count != base_m_repair + 1) fail("mirror err_repair count");
+    read_check(target, 0, 1, 0, 0);
+    write_word(target, random_data(0));
+    read_check(target, 0, 0, 0, 0);
+
+    // Double-bit error in copy 1 found by the scrub and repaired
+    target = 40;
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 7);
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, DATA_W + 1);
+    base_m_repair = m_repair_count;
+    scrub_en = 1'b1;
+    repeat (DEPTH + 8) idle;
+    scrub_en = 1'b0;
+    idle;
+    if (m_repair_count != base_m_repair + 1) fail("mirror scrub err_repair count");
+    read_check(target, 0, 0, 0, 0);
+
+    // Double-bit error in both copies
+    target = 50;
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 9);
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 12);
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 20);
+    base_m_uncorr = m_uncorr_count;
+    read_check(target, 0, 0, 0, 1);
+    repeat (3) idle;
+    if (m_uncorr_count != base_m_uncorr + 1) fail("mirror err_uncorr count");
+    write_word(target, random_data(0));
+    read_check(target, 0, 0, 0, 0);
+
+    // Scrub race: the port writes the word in the cycle its scrub read
+    // decodes. The scrub pointer is watched to time the write.
+    rst_n = 1'b0;
+    repeat (2) idle;
+    rst_n  = 1'b1;
+    target = 9;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
+    u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
+    scrub_en = 1'b1;
+    while (u_single.u_core.scrub_addr_reg != target) idle;
+    if (u_mirror.u_core.scrub_addr_reg != target) fail("scrub pointers differ");
+    newer = random_data(0);
+    write_word(target, newer);
+    scrub_en = 1'b0;
+    repeat (4) idle;
+    read_check(target, 0, 0, 0, 0);
+
+    // Scrub race: the write port is busy in the decode cycle, then writes
+    // the word while the write-back is pending
+    rst_n = 1'b0;
+    repeat (2) idle;
+    rst_n  = 1'b1;
+    target = 12;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
+    u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 6);
+    scrub_en = 1'b1;
+    while (u_single.u_core.scrub_addr_reg != target) idle;
+    write_word(0, random_data(0));
+    newer = random_data(0);
+    write_word(target, newer);
+    scrub_en = 1'b0;
+    repeat (4) idle;
+    read_check(target, 0, 0, 0, 0);
+
+    // Read during a write of the same address. The read data is unreliable
+    // by design and is not checked. The write must land, and the wrapper
+    // must not write back anything decoded from the conflicting read.
+    for (round = 0; round < 32; round = round + 1) begin
+      target = $urandom;
+      newer  = random_data(0);
+      @(negedge clk);
+      rd_req = 1'b1;
+      rd_addr = target;
+      wr_req = 1'b1;
+      wr_addr = target;
+      wr_data = newer;
+      model[target] = newer;
+      repeat (4) idle;
+      read_check(target, 0, 0, 0, 0);
+    end
+
+    // Traffic with scattered single-bit errors
+    base_s_uncorr = s_uncorr_count;
+    base_m_uncorr = m_uncorr_count;
+    scrub_en = 1'b1;
+    random_traffic(RANDOM_CYCLES, 1'b1);
+    if (s_uncorr_count != base_s_uncorr || m_uncorr_count != base_m_uncorr)
+      fail("err_uncorr pulse during single-bit traffic");
+
+    // Clean traffic after rewriting every word
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      write_word(index[ADDR_W-1:0], random_data(0));
+    end
+    random_traffic(2000, 1'b0);
+
+    if (failures == 0) begin
+      $display("TEST PASS gsf_ram_2p_tb");
+    end else begin
+      $display("TEST FAIL gsf_ram_2p_tb: %0d check(s) failed", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/common/gsf_rr_arb.v
+dv/unit/common/gsf_rr_arb_tb.sv

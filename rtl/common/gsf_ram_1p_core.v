@@ -1,0 +1,217 @@
+// ============================================================================
+// gsf_ram_1p_core.v
+// Single-port SECDED RAM with scrub, one or two copies
+// ============================================================================
+
+`include "gsf_defs.vh"
+
+// With MIRROR set, every word is held in two SECDED copies in separate
+// arrays and a read returns whichever copy decodes. Copy 0 is u_copy0 and
+// copy 1 is gen_mirror.u_copy1. Error injection goes through the model's
+// flip_bit task in either copy.
+module gsf_ram_1p_core #(
+    parameter DEPTH  = 1024,
+    parameter DATA_W = 32,
+    parameter MIRROR = 0
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     req,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [       DATA_W-1:0] wdata,
+    output wire                     rvalid,
+    output wire [       DATA_W-1:0] rdata,
+    output wire                     rd_err_corr,
+    output wire                     rd_err_uncorr,
+    input  wire                     scrub_en,
+    output reg                      err_corr,
+    output reg                      err_uncorr,
+    output reg                      err_repair
+);
+
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam CODE_W = `GSF_ECC_W(DATA_W);
+  localparam integer LAST_INDEX = DEPTH - 1;
+
+  // ----------------------------------------------------------------------------
+  // Port slot choice
+  // ----------------------------------------------------------------------------
+  reg               wb_pending_reg;
+  reg  [ADDR_W-1:0] wb_addr_reg;
+  reg  [DATA_W-1:0] wb_data_reg;
+  reg  [ADDR_W-1:0] scrub_addr_reg;
+
+  // Port access first, then a pending write-back, then a scrub read
+  wire              wb_go = !req && wb_pending_reg;
+  wire              scrub_go = !req && !wb_pending_reg && scrub_en;
+  wire              port_write = req && we;
+
+  wire              sram_en = req || wb_go || scrub_go;
+  wire              sram_we = port_write || wb_go;
+  wire [ADDR_W-1:0] sram_addr = req ? addr : wb_go ? wb_addr_reg : scrub_addr_reg;
+  wire [DATA_W-1:0] sram_wdata = req ? wdata : wb_data_reg;
+  wire [CODE_W-1:0] sram_wcode;
+  wire [CODE_W-1:0] code0;
+  wire [CODE_W-1:0] code1;
+
+  gsf_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data(sram_wdata),
+      .code(sram_wcode)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Storage
+  // ----------------------------------------------------------------------------
+  gsf_sram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_W)
+  ) u_copy0 (
+      .clk  (clk),
+      .en   (sram_en),
+      .we   (sram_we),
+      .addr (sram_addr),
+      .wdata(sram_wcode),
+      .rdata(code0)
+  );
+
+  generate
+    if (MIRROR != 0) begin : gen_mirror
+      gsf_sram_1p #(
+          .DEPTH(DEPTH),
+          .WIDTH(CODE_W)
+      ) u_copy1 (
+          .clk  (clk),
+          .en   (sram_en),
+          .we   (sram_we),
+          .addr (sram_addr),
+          .wdata(sram_wcode),
+          .rdata(code1)
+      );
+    end else begin : gen_single
+      assign code1 = code0;
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Read tracking
+  // ----------------------------------------------------------------------------
+  reg              read_reg;
+  reg              port_read_reg;
+  reg [ADDR_W-1:0] read_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_reg      <= 1'b0;
+      port_read_reg <= 1'b0;
+    end else begin
+      read_reg      <= sram_en && !sram_we;
+      port_read_reg <= req && !we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sram_en && !sram_we) begin
+      read_addr_reg <= sram_addr;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Decode and copy choice
+  // ----------------------------------------------------------------------------
+  wire [DATA_W-1:0] data0;
+  wire [DATA_W-1:0] data1;
+  wire              single0;
+  wire              single1;
+  wire              double0;
+  wire              double1;
+
+  gsf_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec0 (
+      .code      (code0),
+      .data      (data0),
+      .err_single(single0),
+      .err_double(double0)
+  );
+
+  gsf_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec1 (
+      .code      (code1),
+      .data      (data1),
+      .err_single(single1),
+      .err_double(double1)
+  );
+
+  wire both_bad = double0 && double1;
+  wire one_bad = double0 != double1;
+  wire any_single = single0 || single1;
+  wire needs_fix = !both_bad && (any_single || one_bad);
+
+  assign rvalid        = port_read_reg;
+  assign rdata         = double0 ? data1 : data0;
+  assign rd_err_corr   = port_read_reg && needs_fix;
+  assign rd_err_uncorr = port_read_reg && both_bad;
+
+  // ----------------------------------------------------------------------------
+  // Write-back of corrected words
+  // ----------------------------------------------------------------------------
+  // Port reads and scrub reads both schedule write-backs. One is held at a
+  // time, and an error found while one is pending is left to the next scrub
+  // pass.
+  // A port write to the address in this cycle or any later cycle before the
+  // write-back makes the corrected word stale, so the write-back is dropped.
+  wire wb_set = read_reg && needs_fix && !(port_write && (addr == read_addr_reg));
+  wire wb_cancel = port_write && (addr == wb_addr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_pending_reg <= 1'b0;
+    end else if (wb_set && (!wb_pending_reg || wb_go)) begin
+      wb_pending_reg <= 1'b1;
+    end else if (wb_go || wb_cancel) begin
+      wb_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_set && (!wb_pending_reg || wb_go)) begin
+      wb_addr_reg <= read_addr_reg;
+      wb_data_reg <= rdata;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Scrub walk
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_addr_reg <= {ADDR_W{1'b0}};
+    end else if (scrub_go) begin
+      if (scrub_addr_reg == LAST_INDEX[ADDR_W-1:0]) begin
+        scrub_addr_reg <= {ADDR_W{1'b0}};
+      end else begin
+        scrub_addr_reg <= scrub_addr_reg + 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Error pulses
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_corr   <= 1'b0;
+      err_uncorr <= 1'b0;
+      err_repair <= 1'b0;
+    end else begin
+      err_corr   <= read_reg && any_single;
+      err_uncorr <= read_reg && both_bad;
+      err_repair <= read_reg && one_bad;
+    end
+  end
+
+endmodule

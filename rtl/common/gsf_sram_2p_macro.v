@@ -1,0 +1,338 @@
+// ============================================================================
+// gsf_sram_2p_macro.v
+// One SG13G2 two-port macro by table index
+// ============================================================================
+
+// Port A reads and port B writes. The macro has no conflict handling, so a
+// read of the address being written returns undefined data.
+module gsf_sram_2p_macro #(
+    parameter SELECT      = 0,
+    parameter MACRO_DEPTH = 64,
+    parameter MACRO_WIDTH = 64
+) (
+    input  wire                           clk,
+    input  wire                           rd_en,
+    input  wire [$clog2(MACRO_DEPTH)-1:0] rd_addr,
+    output wire [        MACRO_WIDTH-1:0] rd_data,
+    input  wire                           wr_en,
+    input  wire [$clog2(MACRO_DEPTH)-1:0] wr_addr,
+    input  wire [        MACRO_WIDTH-1:0] wr_data
+);
+
+  localparam MACRO_AW = $clog2(MACRO_DEPTH);
+
+  // The delay selects are tied to 1 and the BIST ports are unused. Port B
+  // only writes, so its read data is left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    case (SELECT)
+      0: begin : gen_256x8
+        RM_IHPSG13_2P_256x8_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      1: begin : gen_256x16
+        RM_IHPSG13_2P_256x16_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      2: begin : gen_256x32
+        RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      3: begin : gen_512x8
+        RM_IHPSG13_2P_512x8_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      4: begin : gen_512x16
+        RM_IHPSG13_2P_512x16_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      5: begin : gen_512x32
+        RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      6: begin : gen_1024x16
+        RM_IHPSG13_2P_1024x16_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+      default:
+      begin : gen_1024x32
+        RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (rd_en),
+            .A_WEN      (1'b0),
+            .A_REN      (1'b1),
+            .A_ADDR     (rd_addr),
+            .A_DIN      ({MACRO_WIDTH{1'b0}}),
+            .A_DLY      (1'b1),
+            .A_DOUT     (rd_data),
+            .A_BM       ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR({MACRO_AW{1'b0}}),
+            .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .A_BIST_BM  ({MACRO_WIDTH{1'b0}}),
+            .B_CLK      (clk),
+            .B_MEN      (wr_en),
+            .B_WEN      (1'b1),
+            .B_REN      (1'b0),
+            .B_ADDR     (wr_addr),
+            .B_DIN      (wr_data),
+            .B_DLY      (1'b1),
+            .B_DOUT     (),
+            .B_BM       ({MACRO_WIDTH{1'b1}}),
+            .B_BIST_CLK (1'b0),
+            .B_BIST_EN  (1'b0),
+            .B_BIST_MEN (1'b0),
+            .B_BIST_WEN (1'b0),
+            .B_BIST_REN (1'b0),
+            .B_BIST_ADDR({MACRO_AW{1'b0}}),
+            .B_BIST_DIN ({MACRO_WIDTH{1'b0}}),
+            .B_BIST_BM  ({MACRO_WIDTH{1'b0}})
+        );
+      end
+    endcase
+  endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

@@ -113,8 +113,11 @@
 `define GSF_ENT_COUNT       25:11
 `define GSF_ENT_SEQ         10:0
 `define GSF_ENT_MASK        5:0
+`define GSF_ENT_GIVEN       10:0
+// State entries only: these overlap the count field, which they do not carry
 `define GSF_ENT_VALID_BIT   25
 `define GSF_ENT_EPOCH       24:17
+`define GSF_EPOCH_NONE      8'd0
 
 `define GSF_ET_EMPTY        3'd0
 `define GSF_ET_REQUEST      3'd1

@@ -9,7 +9,11 @@ rtl/link/gsf_replay_ram.v
 rtl/link/gsf_link_tx.v
 rtl/link/gsf_link_rx.v
 rtl/egress/gsf_ebuf_arb.v
+rtl/egress/gsf_reseq_rel.v
 rtl/egress/gsf_reseq.v
+rtl/egress/gsf_reasm_crc.v
+rtl/egress/gsf_reasm_free.v
+rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
 rtl/egress/gsf_egr_sched.v
 rtl/egress/gsf_peer_ctl.v

@@ -8,65 +8,216 @@ module gsf_ebuf_arb #(
     parameter LINKS      = 4,
     parameter EBUF_CELLS = 1024
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        scrub_en,
+    input wire clk,
+    input wire rst_n,
+    input wire scrub_en,
 
     // Link receiver writes, 10-cycle deadline
-    input  wire [LINKS-1:0]            rx_wr_valid,
-    output wire [LINKS-1:0]            rx_wr_ready,
+    input  wire [            LINKS-1:0] rx_wr_valid,
+    output wire [            LINKS-1:0] rx_wr_ready,
     input  wire [LINKS*`GSF_SLOT_W-1:0] rx_wr_slot,
-    input  wire [LINKS-1:0]            rx_wr_half,
+    input  wire [            LINKS-1:0] rx_wr_half,
     input  wire [LINKS*`GSF_HALF_W-1:0] rx_wr_data,
 
     // Reassembly CRC pass reads
-    input  wire                        crc_rd_valid,
-    output wire                        crc_rd_ready,
-    input  wire [`GSF_SLOT_W-1:0]      crc_rd_slot,
-    input  wire                        crc_rd_half,
-    output wire                        crc_rsp_valid,
-    output wire                        crc_rsp_uncorr,
-    output wire [`GSF_HALF_W-1:0]      crc_rsp_data,
+    input  wire                   crc_rd_valid,
+    output wire                   crc_rd_ready,
+    input  wire [`GSF_SLOT_W-1:0] crc_rd_slot,
+    input  wire                   crc_rd_half,
+    output wire                   crc_rsp_valid,
+    output wire                   crc_rsp_uncorr,
+    output wire [`GSF_HALF_W-1:0] crc_rsp_data,
 
     // Output reads
-    input  wire                        out_rd_valid,
-    output wire                        out_rd_ready,
-    input  wire [`GSF_SLOT_W-1:0]      out_rd_slot,
-    input  wire                        out_rd_half,
-    output wire                        out_rsp_valid,
-    output wire                        out_rsp_uncorr,
-    output wire [`GSF_HALF_W-1:0]      out_rsp_data,
+    input  wire                   out_rd_valid,
+    output wire                   out_rd_ready,
+    input  wire [`GSF_SLOT_W-1:0] out_rd_slot,
+    input  wire                   out_rd_half,
+    output wire                   out_rsp_valid,
+    output wire                   out_rsp_uncorr,
+    output wire [`GSF_HALF_W-1:0] out_rsp_data,
 
     // Peer controller reads (control cells)
-    input  wire                        pc_rd_valid,
-    output wire                        pc_rd_ready,
-    input  wire [`GSF_SLOT_W-1:0]      pc_rd_slot,
-    input  wire                        pc_rd_half,
-    output wire                        pc_rsp_valid,
-    output wire                        pc_rsp_uncorr,
-    output wire [`GSF_HALF_W-1:0]      pc_rsp_data,
+    input  wire                   pc_rd_valid,
+    output wire                   pc_rd_ready,
+    input  wire [`GSF_SLOT_W-1:0] pc_rd_slot,
+    input  wire                   pc_rd_half,
+    output wire                   pc_rsp_valid,
+    output wire                   pc_rsp_uncorr,
+    output wire [`GSF_HALF_W-1:0] pc_rsp_data,
 
     // Status and events
-    output wire                        ev_write_late,
-    output wire                        ecc_corr,
-    output wire                        ecc_uncorr
+    output wire ev_write_late,
+    output wire ecc_corr,
+    output wire ecc_uncorr
 );
 
-  assign rx_wr_ready = {(LINKS-1 + 1){1'b0}};
-  assign crc_rd_ready = 1'b0;
-  assign crc_rsp_valid = 1'b0;
-  assign crc_rsp_uncorr = 1'b0;
-  assign crc_rsp_data = {(`GSF_HALF_W-1 + 1){1'b0}};
-  assign out_rd_ready = 1'b0;
-  assign out_rsp_valid = 1'b0;
-  assign out_rsp_uncorr = 1'b0;
-  assign out_rsp_data = {(`GSF_HALF_W-1 + 1){1'b0}};
-  assign pc_rd_ready = 1'b0;
-  assign pc_rsp_valid = 1'b0;
-  assign pc_rsp_uncorr = 1'b0;
-  assign pc_rsp_data = {(`GSF_HALF_W-1 + 1){1'b0}};
-  assign ev_write_late = 1'b0;
-  assign ecc_corr = 1'b0;
-  assign ecc_uncorr = 1'b0;
+  localparam SW = `GSF_SLOT_W;
+  localparam HW = `GSF_HALF_W;
+  localparam ADDR_W = $clog2(EBUF_CELLS);
+  localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+  localparam READERS = 3;
+  localparam READER_IW = 2;
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] DEADLINE = `GSF_RX_WRITE_DEADLINE;
+
+  // Reader order in the request vectors
+  localparam RD_CRC = 0;
+  localparam RD_OUT = 1;
+  localparam RD_PC = 2;
+
+  wire [   READERS-1:0] rd_valid = {pc_rd_valid, out_rd_valid, crc_rd_valid};
+  wire [   READERS-1:0] rd_half = {pc_rd_half, out_rd_half, crc_rd_half};
+  wire [READERS*SW-1:0] rd_slot = {pc_rd_slot, out_rd_slot, crc_rd_slot};
+  wire [  LINKS*SW-1:0] wr_slot = rx_wr_slot;
+
+  wire [     LINKS-1:0] wr_grant_any;
+  wire [   READERS-1:0] rd_grant_any;
+  wire [   2*LINKS-1:0] wr_grant_bank;
+  wire [ 2*READERS-1:0] rd_grant_bank;
+  wire [      2*HW-1:0] bank_rdata;
+  wire [           1:0] bank_uncorr;
+  wire [           1:0] bank_err_corr;
+  wire [           1:0] bank_err_uncorr;
+
+  // ----------------------------------------------------------------------------
+  // Banks L and R
+  // ----------------------------------------------------------------------------
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire [LINKS-1:0] wr_req = rx_wr_valid & (bank ? rx_wr_half : ~rx_wr_half);
+      wire [READERS-1:0] rd_req = rd_valid & (bank ? rd_half : ~rd_half);
+      wire [LINKS-1:0] wr_grant;
+      wire [LINK_IW-1:0] wr_index;
+      wire [READERS-1:0] rd_grant_raw;
+      wire [READER_IW-1:0] rd_index;
+      wire writing = |wr_req;
+      wire reading = !writing && (|rd_req);
+      // Responses are timed by the grant, not by rvalid
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rd_corr;
+      wire rvalid;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Writes first, so a receiver never waits behind a read
+      gsf_rr_arb #(
+          .N(LINKS)
+      ) u_wr_arb (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req      (wr_req),
+          .grant    (wr_grant),
+          .grant_idx(wr_index),
+          .accept   (writing)
+      );
+
+      gsf_rr_arb #(
+          .N(READERS)
+      ) u_rd_arb (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req      (rd_req),
+          .grant    (rd_grant_raw),
+          .grant_idx(rd_index),
+          .accept   (reading)
+      );
+
+      // The small build addresses with the low slot bits only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SW-1:0] wr_slot_pick = wr_slot[wr_index*SW+:SW];
+      wire [SW-1:0] rd_slot_pick = rd_slot[rd_index*SW+:SW];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      gsf_ram_1p #(
+          .DEPTH (EBUF_CELLS),
+          .DATA_W(HW)
+      ) u_half_ram (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .req          (writing || reading),
+          .we           (writing),
+          .addr         (writing ? wr_slot_pick[ADDR_W-1:0] : rd_slot_pick[ADDR_W-1:0]),
+          .wdata        (rx_wr_data[wr_index*HW+:HW]),
+          .rvalid       (rvalid),
+          .rdata        (bank_rdata[bank*HW+:HW]),
+          .rd_err_corr  (rd_corr),
+          .rd_err_uncorr(bank_uncorr[bank]),
+          .scrub_en     (scrub_en),
+          .err_corr     (bank_err_corr[bank]),
+          .err_uncorr   (bank_err_uncorr[bank])
+      );
+
+      assign wr_grant_bank[bank*LINKS+:LINKS]     = wr_grant & {LINKS{writing}};
+      assign rd_grant_bank[bank*READERS+:READERS] = rd_grant_raw & {READERS{reading}};
+    end
+  endgenerate
+
+  assign wr_grant_any = wr_grant_bank[LINKS-1:0] | wr_grant_bank[2*LINKS-1:LINKS];
+  assign rd_grant_any = rd_grant_bank[READERS-1:0] | rd_grant_bank[2*READERS-1:READERS];
+
+  assign rx_wr_ready  = wr_grant_any;
+  assign crc_rd_ready = rd_grant_any[RD_CRC];
+  assign out_rd_ready = rd_grant_any[RD_OUT];
+  assign pc_rd_ready  = rd_grant_any[RD_PC];
+
+  // ----------------------------------------------------------------------------
+  // Responses, one cycle after the grant
+  // ----------------------------------------------------------------------------
+  reg [READERS-1:0] rsp_valid_reg;
+  reg [READERS-1:0] rsp_half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= {READERS{1'b0}};
+    end else begin
+      rsp_valid_reg <= rd_grant_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_half_reg <= rd_half;
+  end
+
+  assign crc_rsp_valid  = rsp_valid_reg[RD_CRC];
+  assign crc_rsp_data   = bank_rdata[rsp_half_reg[RD_CRC]*HW+:HW];
+  assign crc_rsp_uncorr = rsp_valid_reg[RD_CRC] && bank_uncorr[rsp_half_reg[RD_CRC]];
+  assign out_rsp_valid  = rsp_valid_reg[RD_OUT];
+  assign out_rsp_data   = bank_rdata[rsp_half_reg[RD_OUT]*HW+:HW];
+  assign out_rsp_uncorr = rsp_valid_reg[RD_OUT] && bank_uncorr[rsp_half_reg[RD_OUT]];
+  assign pc_rsp_valid   = rsp_valid_reg[RD_PC];
+  assign pc_rsp_data    = bank_rdata[rsp_half_reg[RD_PC]*HW+:HW];
+  assign pc_rsp_uncorr  = rsp_valid_reg[RD_PC] && bank_uncorr[rsp_half_reg[RD_PC]];
+
+  // ----------------------------------------------------------------------------
+  // Write deadline
+  // ----------------------------------------------------------------------------
+  reg  [LINKS*WAIT_W-1:0] wait_reg;
+  wire [       LINKS-1:0] late;
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_wait
+      wire [WAIT_W-1:0] waited = wait_reg[link*WAIT_W+:WAIT_W];
+      wire stalled = rx_wr_valid[link] && !rx_wr_ready[link];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wait_reg[link*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else if (!stalled) begin
+          wait_reg[link*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else if (waited != {WAIT_W{1'b1}}) begin
+          wait_reg[link*WAIT_W+:WAIT_W] <= waited + 1'b1;
+        end
+      end
+
+      // The tenth cycle without completion counts once
+      assign late[link] = stalled && (waited == DEADLINE - 1'b1);
+    end
+  endgenerate
+
+  assign ev_write_late = |late;
+  assign ecc_corr      = |bank_err_corr;
+  assign ecc_uncorr    = |bank_err_uncorr;
 
 endmodule

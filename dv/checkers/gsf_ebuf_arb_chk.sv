@@ -1,0 +1,107 @@
+// ============================================================================
+// gsf_ebuf_arb_chk.sv
+// Bound checker for gsf_ebuf_arb
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_ebuf_arb_chk #(
+    parameter LINKS = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [            LINKS-1:0] rx_wr_valid,
+    input logic [            LINKS-1:0] rx_wr_ready,
+    input logic [LINKS*`GSF_SLOT_W-1:0] rx_wr_slot,
+    input logic [            LINKS-1:0] rx_wr_half,
+    input logic [                  2:0] rd_valid,
+    input logic [                  2:0] rd_ready,
+    input logic [                  2:0] rd_half,
+    input logic [    3*`GSF_SLOT_W-1:0] rd_slot,
+    input logic [                  2:0] rsp_valid,
+    input logic                         ev_write_late
+);
+
+  localparam integer WRITE_DEADLINE = `GSF_RX_WRITE_DEADLINE;
+
+  // ----------------------------------------------------------------------------
+  // Outputs known
+  // ----------------------------------------------------------------------------
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rx_wr_ready, rd_ready, rsp_valid, ev_write_late}
+  ))
+  else $error("gsf_ebuf_arb_chk: output is X");
+
+  // ----------------------------------------------------------------------------
+  // Requests held by their owners
+  // ----------------------------------------------------------------------------
+  generate
+    for (genvar link = 0; link < LINKS; link++) begin : g_link
+      write_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rx_wr_valid[link] && !rx_wr_ready[link] |=> rx_wr_valid[link] &&
+          $stable(
+          rx_wr_slot[link*`GSF_SLOT_W+:`GSF_SLOT_W]
+      ) && $stable(
+          rx_wr_half[link]
+      ))
+      else $error("gsf_ebuf_arb_chk: write %0d withdrawn or changed", link);
+
+      int waited;
+      always @(posedge clk) begin
+        if (!rst_n) waited <= 0;
+        else waited <= (rx_wr_valid[link] && !rx_wr_ready[link]) ? waited + 1 : 0;
+      end
+
+      write_deadline :
+      assert property (@(posedge clk) disable iff (!rst_n) waited < WRITE_DEADLINE)
+      else $error("gsf_ebuf_arb_chk: write %0d waited %0d cycles", link, waited);
+    end
+
+    for (genvar reader = 0; reader < 3; reader++) begin : g_reader
+      read_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_valid[reader] && !rd_ready[reader] |=> rd_valid[reader] && $stable(
+          rd_half[reader]
+      ) && $stable(
+          rd_slot[reader*`GSF_SLOT_W+:`GSF_SLOT_W]
+      ))
+      else $error("gsf_ebuf_arb_chk: read %0d withdrawn or changed", reader);
+
+      read_answer :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[reader] == $past(
+          rd_valid[reader] && rd_ready[reader]
+      ))
+      else $error("gsf_ebuf_arb_chk: response %0d not one cycle after its grant", reader);
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // One access per bank and cycle
+  // ----------------------------------------------------------------------------
+  bank_left_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      rx_wr_ready & ~rx_wr_half
+  ) + $countones(
+      rd_ready & ~rd_half
+  ) <= 1)
+  else $error("gsf_ebuf_arb_chk: two accesses to bank L in one cycle");
+
+  bank_right_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      rx_wr_ready & rx_wr_half
+  ) + $countones(
+      rd_ready & rd_half
+  ) <= 1)
+  else $error("gsf_ebuf_arb_chk: two accesses to bank R in one cycle");
+
+  ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rx_wr_ready & ~rx_wr_valid) == '0) && ((rd_ready & ~rd_valid) == '0))
+  else $error("gsf_ebuf_arb_chk: ready without a request");
+
+  no_late_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !ev_write_late)
+  else $error("gsf_ebuf_arb_chk: a receiver write missed its deadline");
+
+endmodule

@@ -1,0 +1,208 @@
+// ============================================================================
+// gsf_reasm_chk.sv
+// Bound checker for gsf_reasm
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_reasm_chk #(
+    parameter LINKS      = 4,
+    parameter EBUF_CELLS = 1024
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         init_done,
+    input logic                         s_rel_valid,
+    input logic                         s_rel_ready,
+    input logic                         crc_rd_valid,
+    input logic                         crc_rd_ready,
+    input logic [      `GSF_SLOT_W-1:0] crc_rd_slot,
+    input logic                         crc_rd_half,
+    input logic                         out_rd_valid,
+    input logic                         out_rd_ready,
+    input logic [      `GSF_SLOT_W-1:0] out_rd_slot,
+    input logic                         out_rd_half,
+    input logic                         m_axis_tvalid,
+    input logic                         m_axis_tready,
+    input logic [                 63:0] m_axis_tdata,
+    input logic [                  7:0] m_axis_tkeep,
+    input logic                         m_axis_tlast,
+    input logic [      `GSF_NODE_W-1:0] m_axis_tid,
+    input logic [     `GSF_CLASS_W-1:0] m_axis_tuser,
+    input logic [            LINKS-1:0] dslot_valid,
+    input logic [            LINKS-1:0] dslot_pop,
+    input logic [            LINKS-1:0] cslot_valid,
+    input logic [            LINKS-1:0] cslot_pop,
+    input logic [LINKS*`GSF_SLOT_W-1:0] dslot,
+    input logic [LINKS*`GSF_SLOT_W-1:0] cslot,
+    input logic [                  1:0] space_cells,
+    input logic [        `GSF_SLOT_W:0] free_count,
+    input logic                         ev_pkt_out,
+    input logic                         ev_crc_bad,
+    input logic                         ev_incomplete,
+    input logic                         ev_headless,
+    input logic [ $clog2(EBUF_CELLS):0] list_count,
+    input logic [                  1:0] queue_valid
+);
+
+  localparam integer DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
+
+  // ----------------------------------------------------------------------------
+  // Outputs known
+  // ----------------------------------------------------------------------------
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        init_done,
+        s_rel_ready,
+        crc_rd_valid,
+        out_rd_valid,
+        m_axis_tvalid,
+        dslot_valid,
+        cslot_valid,
+        space_cells,
+        free_count,
+        ev_pkt_out,
+        ev_crc_bad,
+        ev_incomplete,
+        ev_headless
+      }
+  ))
+  else $error("gsf_reasm_chk: output is X");
+
+  beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser}
+  ))
+  else $error("gsf_reasm_chk: beat is X");
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tid
+  ) && $stable(
+      m_axis_tuser
+  ))
+  else $error("gsf_reasm_chk: beat dropped or changed before tready");
+
+  crc_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_rd_valid && !crc_rd_ready |=> crc_rd_valid && $stable(
+      crc_rd_slot
+  ) && $stable(
+      crc_rd_half
+  ))
+  else $error("gsf_reasm_chk: CRC read withdrawn or changed");
+
+  out_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rd_valid && !out_rd_ready |=> out_rd_valid && $stable(
+      out_rd_slot
+  ) && $stable(
+      out_rd_half
+  ))
+  else $error("gsf_reasm_chk: output read withdrawn or changed");
+
+  closed_until_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !s_rel_ready && !m_axis_tvalid && (dslot_valid == '0) && (cslot_valid == '0))
+  else $error("gsf_reasm_chk: transfer before initialization ended");
+
+  dslot_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (dslot_pop & ~dslot_valid) == '0)
+  else $error("gsf_reasm_chk: data slot popped while none offered");
+
+  cslot_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (cslot_pop & ~cslot_valid) == '0)
+  else $error("gsf_reasm_chk: control slot popped while none offered");
+
+  // ----------------------------------------------------------------------------
+  // Beats
+  // ----------------------------------------------------------------------------
+  keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tkeep != 8'h00 && ((m_axis_tkeep & (m_axis_tkeep + 8'h01)) == 8'h00))
+  else $error("gsf_reasm_chk: tkeep %h not contiguous from bit 0", m_axis_tkeep);
+
+  keep_full_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == 8'hFF)
+  else $error("gsf_reasm_chk: partial beat before tlast");
+
+  logic       in_packet;
+  logic [8:0] packet_flow;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      in_packet   <= !m_axis_tlast;
+      packet_flow <= {m_axis_tid, m_axis_tuser};
+    end
+  end
+
+  flow_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && in_packet |-> {m_axis_tid, m_axis_tuser} == packet_flow)
+  else $error("gsf_reasm_chk: tid or tuser changed inside a packet");
+
+  packet_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast))
+  else $error("gsf_reasm_chk: PKT_OUT not at the last beat");
+
+  // ----------------------------------------------------------------------------
+  // Slots
+  // ----------------------------------------------------------------------------
+  free_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> free_count <= DATA_SLOTS)
+  else $error("gsf_reasm_chk: %0d free data slots, more than exist", free_count);
+
+  space_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) space_cells <= 2'd2)
+  else $error("gsf_reasm_chk: space_cells above two");
+
+  list_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) list_count <= DATA_SLOTS)
+  else $error("gsf_reasm_chk: output list longer than the data pool");
+
+  generate
+    for (genvar link = 0; link < LINKS; link++) begin : g_link
+      data_slot_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dslot_valid[link] |-> dslot[link*`GSF_SLOT_W+:`GSF_SLOT_W] >= `GSF_CTRL_SLOTS &&
+          dslot[link*`GSF_SLOT_W+:`GSF_SLOT_W] < EBUF_CELLS)
+      else $error("gsf_reasm_chk: data slot outside the data pool");
+
+      ctrl_slot_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cslot_valid[link] |-> cslot[link*`GSF_SLOT_W+:`GSF_SLOT_W] < `GSF_CTRL_SLOTS)
+      else $error("gsf_reasm_chk: control slot outside the control pool");
+
+      for (genvar other = link + 1; other < LINKS; other++) begin : g_other
+        data_slot_unique :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            dslot_valid[link] && dslot_valid[other] |->
+            dslot[link*`GSF_SLOT_W+:`GSF_SLOT_W] != dslot[other*`GSF_SLOT_W+:`GSF_SLOT_W])
+        else $error("gsf_reasm_chk: one data slot offered to two links");
+
+        ctrl_slot_unique :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            cslot_valid[link] && cslot_valid[other] |->
+            cslot[link*`GSF_SLOT_W+:`GSF_SLOT_W] != cslot[other*`GSF_SLOT_W+:`GSF_SLOT_W])
+        else $error("gsf_reasm_chk: one control slot offered to two links");
+      end
+    end
+  endgenerate
+
+  queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid != 2'b10)
+  else $error("gsf_reasm_chk: output cell queue has a hole");
+
+endmodule

@@ -1,0 +1,145 @@
+// ============================================================================
+// gsf_reseq_chk.sv
+// Bound checker for gsf_reseq
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_reseq_chk #(
+    parameter FLOWS  = 64,
+    parameter LINKS  = 4,
+    parameter FLOW_W = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init_done,
+    input logic [       LINKS-1:0] s_data_valid,
+    input logic [       LINKS-1:0] s_data_ready,
+    input logic                    m_rel_valid,
+    input logic                    m_rel_ready,
+    input logic [`GSF_RDESC_W-1:0] m_rel_desc,
+    input logic                    free_valid,
+    input logic                    free_ready,
+    input logic [ `GSF_SLOT_W-1:0] free_slot,
+    input logic                    acct_valid,
+    input logic                    leave_valid,
+    input logic                    arm_valid,
+    input logic                    arm_ready,
+    input logic                    nxt_req_valid,
+    input logic                    nxt_req_ready,
+    input logic                    nxt_rsp_valid,
+    input logic                    ev_duplicate,
+    input logic                    ev_stale,
+    input logic                    ev_beyond,
+    input logic                    ev_lost,
+    input logic                    stage_acct,
+    input logic                    release_declared,
+    input logic [        FLOW_W:0] timer_count,
+    input logic                    timer_head,
+    input logic                    timer_fetch
+);
+
+  // ----------------------------------------------------------------------------
+  // Outputs known
+  // ----------------------------------------------------------------------------
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        init_done,
+        s_data_ready,
+        m_rel_valid,
+        free_valid,
+        acct_valid,
+        leave_valid,
+        arm_ready,
+        nxt_req_ready,
+        nxt_rsp_valid,
+        ev_duplicate,
+        ev_stale,
+        ev_beyond,
+        ev_lost
+      }
+  ))
+  else $error("gsf_reseq_chk: output is X");
+
+  payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (!m_rel_valid || !$isunknown(
+      m_rel_desc
+  )) && (!free_valid || !$isunknown(
+      free_slot
+  )))
+  else $error("gsf_reseq_chk: payload is X");
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rel_valid && !m_rel_ready |=> m_rel_valid && $stable(
+      m_rel_desc
+  ))
+  else $error("gsf_reseq_chk: release dropped or changed before ready");
+
+  free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_slot
+  ))
+  else $error("gsf_reseq_chk: freed slot dropped or changed before ready");
+
+  ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((s_data_ready & ~s_data_valid) == '0) && (!arm_ready || arm_valid) && (!nxt_req_ready || nxt_req_valid))
+  else $error("gsf_reseq_chk: ready without a request");
+
+  one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {s_data_ready, arm_ready, nxt_req_ready}
+  ) <= 1)
+  else $error("gsf_reseq_chk: more than one operation taken in a cycle");
+
+  closed_until_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> (s_data_ready == '0) && !arm_ready && !nxt_req_ready && !m_rel_valid && !free_valid)
+  else $error("gsf_reseq_chk: transfer before initialization ended");
+
+  init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("gsf_reseq_chk: init_done fell");
+
+  next_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) nxt_rsp_valid == $past(
+      nxt_req_valid && nxt_req_ready, 2
+  ))
+  else $error("gsf_reseq_chk: next response not two cycles after its request");
+
+  // ----------------------------------------------------------------------------
+  // Releases and events
+  // ----------------------------------------------------------------------------
+  lost_has_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rel_valid && m_rel_desc[`GSF_RD_LOST] |-> m_rel_desc[`GSF_RD_SLOT] == '0)
+  else $error("gsf_reseq_chk: lost marker carries a slot");
+
+  one_drop_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {ev_duplicate, ev_stale, ev_beyond}
+  ) <= 1)
+  else $error("gsf_reseq_chk: one arrival raised two drop events");
+
+  acct_single_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_acct && release_declared))
+  else $error("gsf_reseq_chk: arrival and declared loss raised acct together");
+
+  lost_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_lost == release_declared)
+  else $error("gsf_reseq_chk: declared loss without its event");
+
+  // ----------------------------------------------------------------------------
+  // Loss timer FIFO
+  // ----------------------------------------------------------------------------
+  timers_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_count + (timer_head ? 1 : 0) + (timer_fetch ? 1 : 0) <= FLOWS)
+  else $error("gsf_reseq_chk: more loss timers than flows");
+
+endmodule

@@ -1,0 +1,338 @@
+// ============================================================================
+// gsf_reasm_free.v
+// Egress free FIFO, control pool and slot prefetch
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_reasm_free #(
+    parameter LINKS      = 4,
+    parameter EBUF_CELLS = 1024
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire scrub_en,
+    output wire init_done,
+
+    // Prefetched slots for the link receivers
+    output wire [            LINKS-1:0] dslot_valid,
+    output wire [LINKS*`GSF_SLOT_W-1:0] dslot,
+    input  wire [            LINKS-1:0] dslot_pop,
+    output wire [            LINKS-1:0] cslot_valid,
+    output wire [LINKS*`GSF_SLOT_W-1:0] cslot,
+    input  wire [            LINKS-1:0] cslot_pop,
+
+    // Slot returns
+    input  wire [            LINKS-1:0] ret_valid,
+    output wire [            LINKS-1:0] ret_ready,
+    input  wire [LINKS*`GSF_SLOT_W-1:0] ret_slot,
+    input  wire                         rsq_free_valid,
+    output wire                         rsq_free_ready,
+    input  wire [      `GSF_SLOT_W-1:0] rsq_free_slot,
+    input  wire                         pc_free_valid,
+    output wire                         pc_free_ready,
+    input  wire [      `GSF_SLOT_W-1:0] pc_free_slot,
+    input  wire                         out_free_valid,
+    output wire                         out_free_ready,
+    input  wire [      `GSF_SLOT_W-1:0] out_free_slot,
+    input  wire                         disc_free_valid,
+    output wire                         disc_free_ready,
+    input  wire [      `GSF_SLOT_W-1:0] disc_free_slot,
+
+    // Free data slots
+    output wire [`GSF_SLOT_W:0] free_count,
+
+    // Errors
+    output wire ecc_corr,
+    output wire ecc_uncorr,
+    output wire ecc_repair
+);
+
+  localparam SW = `GSF_SLOT_W;
+  localparam ADDR_W = $clog2(EBUF_CELLS);
+  localparam CTRL = `GSF_CTRL_SLOTS;
+  localparam CTRL_W = $clog2(CTRL);
+  localparam DATA_SLOTS = EBUF_CELLS - CTRL;
+  localparam SOURCES = LINKS + 4;
+  localparam SOURCE_IW = $clog2(SOURCES);
+  localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+
+  // Slots 0 to 31 form the control pool, the rest are data slots
+  localparam [SW-1:0] CTRL_END = CTRL;
+  localparam integer DATA_COUNT = DATA_SLOTS;
+  localparam integer DATA_LAST = DATA_SLOTS - 1;
+
+  // ----------------------------------------------------------------------------
+  // Return sources {discard, output, peer controller, resequencer, receivers}
+  // ----------------------------------------------------------------------------
+  wire [SOURCES-1:0] source_valid = {
+    disc_free_valid, out_free_valid, pc_free_valid, rsq_free_valid, ret_valid
+  };
+  wire [SOURCES*SW-1:0] source_slot = {
+    disc_free_slot, out_free_slot, pc_free_slot, rsq_free_slot, ret_slot
+  };
+  wire [SOURCES-1:0] source_ctrl;
+  wire [SOURCES-1:0] source_ready;
+  reg [CTRL-1:0] ctrl_returned;
+
+  genvar source;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_source
+      assign source_ctrl[source] = source_slot[source*SW+:SW] < CTRL_END;
+    end
+  endgenerate
+
+  // Control slots go straight back to the pool bitmap
+  integer index;
+  always @(*) begin
+    ctrl_returned = {CTRL{1'b0}};
+    for (index = 0; index < SOURCES; index = index + 1) begin
+      if (source_valid[index] && source_ctrl[index]) begin
+        ctrl_returned = ctrl_returned |
+                        ({{(CTRL - 1) {1'b0}}, 1'b1} << source_slot[index*SW+:CTRL_W]);
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Data pushes, one a cycle
+  // ----------------------------------------------------------------------------
+  reg init_done_reg;
+  reg [ADDR_W-1:0] init_index_reg;
+  reg [ADDR_W-1:0] wr_ptr_reg;
+  reg [ADDR_W-1:0] rd_ptr_reg;
+  reg [ADDR_W:0] count_reg;
+  reg fetch_reg;
+  reg [LINK_IW-1:0] fetch_link_reg;
+  reg turn_reg;
+  reg [LINKS-1:0] dslot_valid_reg;
+  reg [LINKS*SW-1:0] dslot_reg;
+
+  wire [SOURCES-1:0] push_req = source_valid & ~source_ctrl;
+  wire [SOURCES-1:0] push_grant;
+  wire [SOURCE_IW-1:0] push_index;
+  wire [LINKS-1:0] dslot_empty = ~dslot_valid_reg;
+  wire fetch_want = init_done_reg && !fetch_reg && (|dslot_empty) && (count_reg != 0);
+  wire push_want = init_done_reg && (|push_req);
+
+  // Pushes and refills take turns when both wait
+  wire push_go = push_want && (!fetch_want || turn_reg);
+  wire fetch_go = fetch_want && !push_go;
+
+  gsf_rr_arb #(
+      .N(SOURCES)
+  ) u_push_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (push_req),
+      .grant    (push_grant),
+      .grant_idx(push_index),
+      .accept   (push_go)
+  );
+
+  assign source_ready = source_ctrl | (push_grant & {SOURCES{push_go}});
+  assign ret_ready = source_ready[LINKS-1:0];
+  assign rsq_free_ready = source_ready[LINKS];
+  assign pc_free_ready = source_ready[LINKS+1];
+  assign out_free_ready = source_ready[LINKS+2];
+  assign disc_free_ready = source_ready[LINKS+3];
+
+  // Lowest link without a prefetched slot
+  reg [LINK_IW-1:0] fetch_link;
+  integer link_index;
+  always @(*) begin
+    fetch_link = {LINK_IW{1'b0}};
+    for (link_index = LINKS - 1; link_index >= 0; link_index = link_index - 1) begin
+      if (dslot_empty[link_index]) begin
+        fetch_link = link_index[LINK_IW-1:0];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Free FIFO RAM, entries held twice
+  // ----------------------------------------------------------------------------
+  wire ram_req = !init_done_reg || push_go || fetch_go;
+  wire ram_we = !init_done_reg || push_go;
+  wire [ADDR_W-1:0] ram_addr = !init_done_reg ? init_index_reg : push_go ? wr_ptr_reg : rd_ptr_reg;
+  wire [    SW-1:0] ram_wdata = !init_done_reg ?
+                                {{(SW - ADDR_W) {1'b0}}, init_index_reg} + CTRL_END :
+                                source_slot[push_index*SW+:SW];
+  wire ram_rvalid;
+  wire [SW-1:0] ram_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_rd_corr;
+  wire ram_rd_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsf_ram_mirror_1p #(
+      .DEPTH (EBUF_CELLS),
+      .DATA_W(SW)
+  ) u_free_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (ram_req),
+      .we           (ram_we),
+      .addr         (ram_addr),
+      .wdata        (ram_wdata),
+      .rvalid       (ram_rvalid),
+      .rdata        (ram_rdata),
+      .rd_err_corr  (ram_rd_corr),
+      .rd_err_uncorr(ram_rd_uncorr),
+      .scrub_en     (scrub_en),
+      .err_corr     (ecc_corr),
+      .err_uncorr   (ecc_uncorr),
+      .err_repair   (ecc_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Pointers and initial fill
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg  <= 1'b0;
+      init_index_reg <= {ADDR_W{1'b0}};
+      wr_ptr_reg     <= {ADDR_W{1'b0}};
+      rd_ptr_reg     <= {ADDR_W{1'b0}};
+      count_reg      <= {(ADDR_W + 1) {1'b0}};
+      fetch_reg      <= 1'b0;
+      turn_reg       <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (init_index_reg == DATA_LAST[ADDR_W-1:0]) begin
+        init_done_reg <= 1'b1;
+        wr_ptr_reg    <= DATA_SLOTS[ADDR_W-1:0];
+        count_reg     <= DATA_COUNT[ADDR_W:0];
+      end
+    end else begin
+      fetch_reg <= fetch_go;
+      if (push_want && fetch_want) begin
+        turn_reg <= !turn_reg;
+      end
+      if (push_go) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (fetch_go) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      if (push_go && !fetch_go) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (fetch_go && !push_go) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Data slot prefetch
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (fetch_go) begin
+      fetch_link_reg <= fetch_link;
+    end
+  end
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_dslot
+      wire fill = ram_rvalid && (fetch_link_reg == link);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          dslot_valid_reg[link] <= 1'b0;
+        end else if (fill) begin
+          dslot_valid_reg[link] <= 1'b1;
+        end else if (dslot_pop[link]) begin
+          dslot_valid_reg[link] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fill) begin
+          dslot_reg[link*SW+:SW] <= ram_rdata;
+        end
+      end
+    end
+  endgenerate
+
+  assign dslot_valid = dslot_valid_reg;
+  assign dslot       = dslot_reg;
+
+  // ----------------------------------------------------------------------------
+  // Control pool
+  // ----------------------------------------------------------------------------
+  reg     [        CTRL-1:0] ctrl_free_reg;
+  reg     [       LINKS-1:0] cslot_valid_reg;
+  reg     [LINKS*CTRL_W-1:0] cslot_index_reg;
+
+  // One allocation a cycle, lowest free slot to the lowest empty link
+  reg     [      CTRL_W-1:0] alloc_index;
+  reg     [     LINK_IW-1:0] alloc_link;
+  integer                    bit_index;
+  always @(*) begin
+    alloc_index = {CTRL_W{1'b0}};
+    alloc_link  = {LINK_IW{1'b0}};
+    for (bit_index = CTRL - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (ctrl_free_reg[bit_index]) begin
+        alloc_index = bit_index[CTRL_W-1:0];
+      end
+    end
+    for (bit_index = LINKS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (!cslot_valid_reg[bit_index]) begin
+        alloc_link = bit_index[LINK_IW-1:0];
+      end
+    end
+  end
+
+  wire alloc = init_done_reg && (|ctrl_free_reg) && !(&cslot_valid_reg);
+  wire [CTRL-1:0] alloc_mask = alloc ? ({{(CTRL - 1) {1'b0}}, 1'b1} << alloc_index) : {CTRL{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_free_reg <= {CTRL{1'b1}};
+    end else begin
+      ctrl_free_reg <= (ctrl_free_reg & ~alloc_mask) | ctrl_returned;
+    end
+  end
+
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_cslot
+      wire give = alloc && (alloc_link == link);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cslot_valid_reg[link] <= 1'b0;
+        end else if (give) begin
+          cslot_valid_reg[link] <= 1'b1;
+        end else if (cslot_pop[link]) begin
+          cslot_valid_reg[link] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (give) begin
+          cslot_index_reg[link*CTRL_W+:CTRL_W] <= alloc_index;
+        end
+      end
+
+      assign cslot[link*SW+:SW] = {{(SW - CTRL_W) {1'b0}}, cslot_index_reg[link*CTRL_W+:CTRL_W]};
+    end
+  endgenerate
+
+  assign cslot_valid = cslot_valid_reg;
+
+  // ----------------------------------------------------------------------------
+  // Free data slots: FIFO, prefetched and in flight
+  // ----------------------------------------------------------------------------
+  reg [ADDR_W:0] held;
+  integer held_index;
+  always @(*) begin
+    held = {{ADDR_W{1'b0}}, fetch_reg};
+    for (held_index = 0; held_index < LINKS; held_index = held_index + 1) begin
+      held = held + {{ADDR_W{1'b0}}, dslot_valid_reg[held_index]};
+    end
+  end
+
+  assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
+  assign init_done  = init_done_reg;
+
+endmodule

@@ -1,0 +1,519 @@
+// ============================================================================
+// gsf_reasm_out.v
+// Egress link RAM, output list, discards and packet output
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_reasm_out #(
+    parameter EBUF_CELLS = 1024,
+    parameter FLOW_W     = 6,
+    parameter CLASS_IW   = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire scrub_en,
+
+    // Chain write from the update stage, always taken
+    input wire                   chain_valid,
+    input wire [`GSF_SLOT_W-1:0] chain_slot,
+    input wire [`GSF_SLOT_W-1:0] chain_next,
+    input wire [`GSF_BCNT_W-1:0] chain_obytes,
+    input wire                   chain_eop,
+    input wire [     FLOW_W-1:0] chain_flow,
+
+    // Good packets onto the output list
+    input  wire                   s_splice_valid,
+    output wire                   s_splice_ready,
+    input  wire [`GSF_SLOT_W-1:0] s_splice_head,
+    input  wire [`GSF_SLOT_W-1:0] s_splice_tail,
+    input  wire [            7:0] s_splice_cells,
+    input  wire [`GSF_BCNT_W-1:0] s_splice_obytes,
+    input  wire                   s_splice_eop,
+    input  wire [     FLOW_W-1:0] s_splice_flow,
+
+    // Chains to discard
+    input  wire                   s_disc_valid,
+    output wire                   s_disc_ready,
+    input  wire [`GSF_SLOT_W-1:0] s_disc_head,
+    input  wire [            7:0] s_disc_cells,
+
+    // Buffer reads
+    output wire                   out_rd_valid,
+    input  wire                   out_rd_ready,
+    output wire [`GSF_SLOT_W-1:0] out_rd_slot,
+    output wire                   out_rd_half,
+    input  wire                   out_rsp_valid,
+    input  wire                   out_rsp_uncorr,
+    input  wire [`GSF_HALF_W-1:0] out_rsp_data,
+
+    // Packet port
+    output wire                    m_axis_tvalid,
+    input  wire                    m_axis_tready,
+    output wire [            63:0] m_axis_tdata,
+    output wire [             7:0] m_axis_tkeep,
+    output wire                    m_axis_tlast,
+    output wire [ `GSF_NODE_W-1:0] m_axis_tid,
+    output wire [`GSF_CLASS_W-1:0] m_axis_tuser,
+
+    // Freed slots
+    output wire                   m_out_free_valid,
+    input  wire                   m_out_free_ready,
+    output wire [`GSF_SLOT_W-1:0] m_out_free_slot,
+    output wire                   m_disc_free_valid,
+    input  wire                   m_disc_free_ready,
+    output wire [`GSF_SLOT_W-1:0] m_disc_free_slot,
+    output wire [            1:0] space_cells,
+
+    // Events and errors
+    output wire ev_pkt_out,
+    output wire ecc_corr,
+    output wire ecc_uncorr,
+    output wire ecc_repair
+);
+
+  localparam SW = `GSF_SLOT_W;
+  localparam HW = `GSF_HALF_W;
+  localparam BW = `GSF_BCNT_W;
+  localparam ADDR_W = $clog2(EBUF_CELLS);
+  localparam NODE_IW = FLOW_W - CLASS_IW;
+
+  // Link entry {flow, end of packet, output bytes, next}
+  localparam INFO_W = FLOW_W + 1 + BW;
+  localparam LINK_W = INFO_W + SW;
+
+  // Half buffer states
+  localparam [1:0] HALF_FREE = 2'd0;
+  localparam [1:0] HALF_WAIT = 2'd1;
+  localparam [1:0] HALF_FULL = 2'd2;
+
+  localparam [BW-1:0] HALF_BYTES = `GSF_HALF_BYTES;
+  localparam [2:0] SHARED_BEAT = 3'd3;
+  localparam [7:0] CELLS_ONE = 8'd1;
+
+  // ----------------------------------------------------------------------------
+  // Link RAM port
+  // ----------------------------------------------------------------------------
+  reg walk_busy_reg;
+  reg [ADDR_W:0] list_count_reg;
+  reg [SW-1:0] list_head_reg;
+  reg [SW-1:0] list_tail_reg;
+  reg [INFO_W-1:0] list_tail_info_reg;
+  reg disc_active_reg;
+  reg disc_busy_reg;
+  reg [SW-1:0] disc_slot_reg;
+  reg [7:0] disc_left_reg;
+
+  wire walk_direct;
+  wire walk_read;
+  wire walk_return;
+  wire splice_write;
+  wire splice_take;
+  wire disc_read;
+
+  // Chain writes win, then splice writes, output walk and discard walk
+  wire link_req = chain_valid || splice_write || walk_read || disc_read;
+  wire link_we = chain_valid || splice_write;
+  wire [    SW-1:0]  link_addr = chain_valid ? chain_slot : splice_write ? list_tail_reg :
+                                 walk_read ? list_head_reg : disc_slot_reg;
+  wire [LINK_W-1:0]  link_wdata = chain_valid ? {chain_flow, chain_eop, chain_obytes, chain_next} :
+                                               {list_tail_info_reg, s_splice_head};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire link_rvalid;
+  wire link_rd_corr;
+  wire link_rd_uncorr;
+  wire [SW-1:0] link_addr_full = link_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LINK_W-1:0] link_rdata;
+
+  gsf_ram_mirror_1p #(
+      .DEPTH (EBUF_CELLS),
+      .DATA_W(LINK_W)
+  ) u_link_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (link_req),
+      .we           (link_we),
+      .addr         (link_addr_full[ADDR_W-1:0]),
+      .wdata        (link_wdata),
+      .rvalid       (link_rvalid),
+      .rdata        (link_rdata),
+      .rd_err_corr  (link_rd_corr),
+      .rd_err_uncorr(link_rd_uncorr),
+      .scrub_en     (scrub_en),
+      .err_corr     (ecc_corr),
+      .err_uncorr   (ecc_uncorr),
+      .err_repair   (ecc_repair)
+  );
+
+  wire [SW-1:0] link_next = link_rdata[SW-1:0];
+  wire [INFO_W-1:0] link_info = link_rdata[LINK_W-1:SW];
+
+  // ----------------------------------------------------------------------------
+  // Cell queue toward output, two entries
+  // ----------------------------------------------------------------------------
+  // Entry {flow, end of packet, output bytes, slot} plus fetch flags
+  reg [1:0] queue_valid_reg;
+  reg [2*SW-1:0] queue_slot_reg;
+  reg [2*INFO_W-1:0] queue_info_reg;
+  reg [1:0] queue_lreq_reg;
+  reg [1:0] queue_rreq_reg;
+  wire queue_pop;
+  wire queue_push = walk_direct || walk_return;
+  wire [SW-1:0] queue_push_slot = list_head_reg;
+  wire [INFO_W-1:0] queue_push_info = walk_direct ? list_tail_info_reg : link_info;
+
+  wire [       1:0] queue_used = {1'b0, queue_valid_reg[0]} + {1'b0, queue_valid_reg[1]} +
+                                {1'b0, walk_busy_reg};
+  wire queue_room = queue_used < 2'd2;
+
+  // ----------------------------------------------------------------------------
+  // Output list
+  // ----------------------------------------------------------------------------
+  // Only the tail entry is unwritten, so the walk reads the head entry
+  // while two or more cells are listed and takes a lone tail from registers.
+  assign walk_direct = !walk_busy_reg && queue_room && (list_count_reg == 1);
+  assign walk_read = !walk_busy_reg && queue_room && (list_count_reg > 1) &&
+                     !chain_valid && !splice_write;
+  assign walk_return = walk_busy_reg;
+
+  wire            list_take = walk_direct || walk_return;
+  wire [ADDR_W:0] list_left = list_count_reg - {{ADDR_W{1'b0}}, list_take};
+  assign splice_take = s_splice_valid && ((list_left == 0) || !chain_valid);
+  assign splice_write = s_splice_valid && (list_left != 0) && !chain_valid;
+  assign s_splice_ready = splice_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_reg  <= 1'b0;
+      list_count_reg <= {(ADDR_W + 1) {1'b0}};
+    end else begin
+      walk_busy_reg <= walk_read;
+      list_count_reg <= list_left + (splice_take ? {{(ADDR_W - 7) {1'b0}}, s_splice_cells} :
+                                                   {(ADDR_W + 1) {1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (splice_take && (list_left == 0)) begin
+      list_head_reg <= s_splice_head;
+    end else if (walk_return) begin
+      list_head_reg <= link_next;
+    end
+    if (splice_take) begin
+      list_tail_reg      <= s_splice_tail;
+      list_tail_info_reg <= {s_splice_flow, s_splice_eop, s_splice_obytes};
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Discard walk
+  // ----------------------------------------------------------------------------
+  wire disc_free_full;
+  wire disc_free_empty;
+  wire disc_last = disc_active_reg && !disc_busy_reg && (disc_left_reg == CELLS_ONE);
+  assign disc_read = disc_active_reg && !disc_busy_reg && (disc_left_reg != CELLS_ONE) &&
+                     !chain_valid && !splice_write && !walk_read && !disc_free_full;
+  // A read in flight finds room, because disc_read waited for it
+  wire disc_free_push = (disc_last && !disc_free_full) || disc_busy_reg;
+  assign s_disc_ready = !disc_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disc_active_reg <= 1'b0;
+      disc_busy_reg   <= 1'b0;
+    end else begin
+      disc_busy_reg <= disc_read;
+      if (s_disc_valid && s_disc_ready) begin
+        disc_active_reg <= 1'b1;
+      end else if (disc_last && !disc_free_full) begin
+        disc_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_disc_valid && s_disc_ready) begin
+      disc_slot_reg <= s_disc_head;
+      disc_left_reg <= s_disc_cells;
+    end else if (disc_busy_reg) begin
+      disc_slot_reg <= link_next;
+      disc_left_reg <= disc_left_reg - CELLS_ONE;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] disc_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsf_fifo #(
+      .WIDTH(SW),
+      .DEPTH(2)
+  ) u_disc_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (disc_free_push),
+      .push_data(disc_slot_reg),
+      .full     (disc_free_full),
+      .pop      (m_disc_free_valid && m_disc_free_ready),
+      .pop_data (m_disc_free_slot),
+      .empty    (disc_free_empty),
+      .count    (disc_free_count)
+  );
+
+  assign m_disc_free_valid = !disc_free_empty;
+
+  // ----------------------------------------------------------------------------
+  // Half fetch
+  // ----------------------------------------------------------------------------
+  reg  [   1:0] left_state_reg;
+  reg  [   1:0] right_state_reg;
+  reg  [HW-1:0] left_data_reg;
+  reg  [HW-1:0] right_data_reg;
+  reg           hold_reg;
+  reg  [SW-1:0] hold_slot_reg;
+  reg           hold_half_reg;
+  reg           hold_entry_reg;
+  reg           rsp_half_reg;
+
+  wire [BW-1:0] q0_bytes = queue_info_reg[BW-1:0];
+  wire          left_free = (left_state_reg == HALF_FREE);
+  wire          right_free = (right_state_reg == HALF_FREE);
+
+  // The second cell fetches a half only after the first has asked for it,
+  // so each half buffer serves the cells in order.
+  reg           pick_valid;
+  reg           pick_half;
+  reg           pick_entry;
+  always @(*) begin
+    pick_valid = 1'b1;
+    pick_half  = 1'b0;
+    pick_entry = 1'b0;
+    if (queue_valid_reg[0] && !queue_lreq_reg[0] && left_free) begin
+      pick_half = 1'b0;
+    end else if (queue_valid_reg[0] && !queue_rreq_reg[0] && right_free) begin
+      pick_half = 1'b1;
+    end else if (queue_valid_reg[1] && !queue_lreq_reg[1] && queue_lreq_reg[0] && left_free) begin
+      pick_entry = 1'b1;
+    end else if (queue_valid_reg[1] && !queue_rreq_reg[1] && queue_rreq_reg[0] && right_free) begin
+      pick_half  = 1'b1;
+      pick_entry = 1'b1;
+    end else begin
+      pick_valid = 1'b0;
+    end
+  end
+
+  wire          req_half = hold_reg ? hold_half_reg : pick_half;
+  wire          req_entry = hold_reg ? hold_entry_reg : pick_entry;
+  wire [SW-1:0] req_slot = hold_reg ? hold_slot_reg : queue_slot_reg[pick_entry*SW+:SW];
+  wire          req_go = out_rd_valid && out_rd_ready;
+
+  assign out_rd_valid = hold_reg || pick_valid;
+  assign out_rd_slot  = req_slot;
+  assign out_rd_half  = req_half;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= out_rd_valid && !out_rd_ready;
+    end
+  end
+
+  // A held request for the second cell follows it when the first leaves
+  always @(posedge clk) begin
+    if (!hold_reg) begin
+      hold_slot_reg <= req_slot;
+      hold_half_reg <= req_half;
+    end
+    if (!hold_reg) begin
+      hold_entry_reg <= pick_entry && !queue_pop;
+    end else if (queue_pop) begin
+      hold_entry_reg <= 1'b0;
+    end
+    if (req_go) begin
+      rsp_half_reg <= req_half;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Beats
+  // ----------------------------------------------------------------------------
+  reg [2:0] beat_reg;
+  wire [2:0] beat_count = (q0_bytes[BW-1:3] + {2'b00, q0_bytes[2:0] != 3'd0});
+  wire beat_last = (beat_reg == beat_count - 3'd1);
+  wire need_left = (beat_reg <= SHARED_BEAT);
+  wire need_right = (beat_reg >= SHARED_BEAT) && (q0_bytes > HALF_BYTES);
+  wire       halves_ready = (!need_left || (left_state_reg == HALF_FULL)) &&
+                            (!need_right || (right_state_reg == HALF_FULL));
+  wire out_free_full;
+  wire out_free_empty;
+  wire q0_empty_cell = queue_valid_reg[0] && (q0_bytes == {BW{1'b0}});
+  wire       beat_valid = queue_valid_reg[0] && !q0_empty_cell && halves_ready &&
+                          (!beat_last || !out_free_full);
+  wire beat_go = beat_valid && m_axis_tready;
+  wire left_done = beat_go && need_left && ((beat_reg == SHARED_BEAT) || beat_last);
+  wire right_done = beat_go && beat_last && (q0_bytes > HALF_BYTES);
+  assign queue_pop = (beat_go && beat_last) || (q0_empty_cell && !out_free_full);
+
+  wire    [2*HW-1:0] cell_data = {right_data_reg, left_data_reg};
+  wire    [    63:0] beat_raw = cell_data[beat_reg*64+:64];
+  reg     [     7:0] beat_keep;
+  reg     [    63:0] beat_data;
+  integer            byte_index;
+  always @(*) begin
+    for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
+      beat_keep[byte_index] = ({beat_reg, 3'b000} + byte_index[BW-1:0]) < q0_bytes;
+      beat_data[byte_index*8+:8] = beat_raw[byte_index*8+:8] & {8{beat_keep[byte_index]}};
+    end
+  end
+
+  wire [  FLOW_W-1:0] q0_flow = queue_info_reg[BW+1+:FLOW_W];
+  wire [ NODE_IW-1:0] q0_node = q0_flow[FLOW_W-1:CLASS_IW];
+  wire [CLASS_IW-1:0] q0_class = q0_flow[CLASS_IW-1:0];
+
+  assign m_axis_tvalid = beat_valid;
+  assign m_axis_tdata  = beat_data;
+  assign m_axis_tkeep  = beat_keep;
+  assign m_axis_tlast  = beat_last && queue_info_reg[BW];
+  assign m_axis_tid    = {{(`GSF_NODE_W - NODE_IW) {1'b0}}, q0_node};
+  assign m_axis_tuser  = {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, q0_class};
+  assign ev_pkt_out    = beat_go && m_axis_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= 3'd0;
+    end else if (queue_pop) begin
+      beat_reg <= 3'd0;
+    end else if (beat_go) begin
+      beat_reg <= beat_reg + 3'd1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Half buffers
+  // ----------------------------------------------------------------------------
+  // Payload errors found here are past the CRC check and only counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rsp_uncorr_unused = out_rsp_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      left_state_reg  <= HALF_FREE;
+      right_state_reg <= HALF_FREE;
+    end else begin
+      if (req_go && !req_half) begin
+        left_state_reg <= HALF_WAIT;
+      end else if (out_rsp_valid && !rsp_half_reg) begin
+        left_state_reg <= HALF_FULL;
+      end else if (left_done) begin
+        left_state_reg <= HALF_FREE;
+      end
+      if (req_go && req_half) begin
+        right_state_reg <= HALF_WAIT;
+      end else if (out_rsp_valid && rsp_half_reg) begin
+        right_state_reg <= HALF_FULL;
+      end else if (right_done) begin
+        right_state_reg <= HALF_FREE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_rsp_valid && !rsp_half_reg) begin
+      left_data_reg <= out_rsp_data;
+    end
+    if (out_rsp_valid && rsp_half_reg) begin
+      right_data_reg <= out_rsp_data;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Cell queue update
+  // ----------------------------------------------------------------------------
+  reg [1:0] lreq_marked;
+  reg [1:0] rreq_marked;
+
+  always @(*) begin
+    lreq_marked = queue_lreq_reg;
+    rreq_marked = queue_rreq_reg;
+    if (req_go && !req_half) begin
+      lreq_marked[req_entry] = 1'b1;
+    end
+    if (req_go && req_half) begin
+      rreq_marked[req_entry] = 1'b1;
+    end
+  end
+
+  wire [BW-1:0] push_bytes = queue_push_info[BW-1:0];
+  wire          push_lreq = (push_bytes == {BW{1'b0}});
+  wire          push_rreq = (push_bytes <= HALF_BYTES);
+  wire          push_to_second = queue_pop ? queue_valid_reg[1] : queue_valid_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid_reg <= 2'b00;
+    end else begin
+      if (queue_pop) begin
+        queue_valid_reg <= {1'b0, queue_valid_reg[1]};
+      end
+      if (queue_push) begin
+        if (push_to_second) begin
+          queue_valid_reg[1] <= 1'b1;
+        end else begin
+          queue_valid_reg[0] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    queue_lreq_reg <= lreq_marked;
+    queue_rreq_reg <= rreq_marked;
+    if (queue_pop) begin
+      queue_slot_reg[SW-1:0]     <= queue_slot_reg[2*SW-1:SW];
+      queue_info_reg[INFO_W-1:0] <= queue_info_reg[2*INFO_W-1:INFO_W];
+      queue_lreq_reg[0]          <= lreq_marked[1];
+      queue_rreq_reg[0]          <= rreq_marked[1];
+    end
+    if (queue_push) begin
+      if (push_to_second) begin
+        queue_slot_reg[2*SW-1:SW]         <= queue_push_slot;
+        queue_info_reg[2*INFO_W-1:INFO_W] <= queue_push_info;
+        queue_lreq_reg[1]                 <= push_lreq;
+        queue_rreq_reg[1]                 <= push_rreq;
+      end else begin
+        queue_slot_reg[SW-1:0]     <= queue_push_slot;
+        queue_info_reg[INFO_W-1:0] <= queue_push_info;
+        queue_lreq_reg[0]          <= push_lreq;
+        queue_rreq_reg[0]          <= push_rreq;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Slots leaving the output
+  // ----------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] out_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsf_fifo #(
+      .WIDTH(SW),
+      .DEPTH(2)
+  ) u_out_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_pop),
+      .push_data(queue_slot_reg[SW-1:0]),
+      .full     (out_free_full),
+      .pop      (m_out_free_valid && m_out_free_ready),
+      .pop_data (m_out_free_slot),
+      .empty    (out_free_empty),
+      .count    (out_free_count)
+  );
+
+  assign m_out_free_valid = !out_free_empty;
+  assign space_cells = {1'b0, queue_pop} + {1'b0, disc_free_push};
+
+endmodule

@@ -4,106 +4,708 @@
 // ============================================================================
 `include "gsf_defs.vh"
 
+// LINK_ID keeps the instance pattern of the transmitter. The plane check is
+// made by the register file from peer_plane.
+/* verilator lint_off UNUSEDPARAM */
 module gsf_link_rx #(
-    parameter LINK_ID    = 0
+    parameter LINK_ID = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Link state
-    input  wire [2:0]                  link_state,
-    input  wire [15:0]                 cfg_ack_timer,
+    input wire [ 2:0] link_state,
+    input wire [15:0] cfg_ack_timer,
 
     // PCS receive words
-    input  wire                        pcs_rx_valid,
-    input  wire [31:0]                 pcs_rx_data,
-    input  wire                        pcs_rx_ctl,
+    input wire        pcs_rx_valid,
+    input wire [31:0] pcs_rx_data,
+    input wire        pcs_rx_ctl,
 
     // Far-end training state seen in idle words
     output wire [`GSF_IDLE_STATE_W-1:0] peer_train_state,
-    output wire [`GSF_NODE_W-1:0]      peer_node_id,
-    output wire [`GSF_PLANE_W-1:0]     peer_plane,
-    output wire                        rx_activity,
+    output wire [      `GSF_NODE_W-1:0] peer_node_id,
+    output wire [     `GSF_PLANE_W-1:0] peer_plane,
+    output wire                         rx_activity,
 
     // Link control received, to the paired transmitter
-    output wire                        lcw_rx_valid,
-    output wire [`GSF_LSEQ_W-1:0]      lcw_rx_ack,
-    output wire                        lcw_rx_nak,
-    output wire [`GSF_LSEQ_W-1:0]      lcw_rx_limit,
+    output wire                   lcw_rx_valid,
+    output wire [`GSF_LSEQ_W-1:0] lcw_rx_ack,
+    output wire                   lcw_rx_nak,
+    output wire [`GSF_LSEQ_W-1:0] lcw_rx_limit,
 
     // Link control to send, through the paired transmitter
-    output wire                        lcw_tx_req,
-    output wire [`GSF_LSEQ_W-1:0]      lcw_tx_ack,
-    output wire                        lcw_tx_nak,
-    output wire [`GSF_LSEQ_W-1:0]      lcw_tx_limit,
-    input  wire                        lcw_tx_done,
+    output wire                   lcw_tx_req,
+    output wire [`GSF_LSEQ_W-1:0] lcw_tx_ack,
+    output wire                   lcw_tx_nak,
+    output wire [`GSF_LSEQ_W-1:0] lcw_tx_limit,
+    input  wire                   lcw_tx_done,
 
     // Egress slots, data pool and control pool
-    input  wire                        dslot_valid,
-    input  wire [`GSF_SLOT_W-1:0]      dslot,
-    output wire                        dslot_pop,
-    input  wire                        cslot_valid,
-    input  wire [`GSF_SLOT_W-1:0]      cslot,
-    output wire                        cslot_pop,
+    input  wire                   dslot_valid,
+    input  wire [`GSF_SLOT_W-1:0] dslot,
+    output wire                   dslot_pop,
+    input  wire                   cslot_valid,
+    input  wire [`GSF_SLOT_W-1:0] cslot,
+    output wire                   cslot_pop,
 
     // Egress buffer half writes, 10-cycle deadline
-    output wire                        buf_wr_valid,
-    input  wire                        buf_wr_ready,
-    output wire [`GSF_SLOT_W-1:0]      buf_wr_slot,
-    output wire                        buf_wr_half,
-    output wire [`GSF_HALF_W-1:0]      buf_wr_data,
+    output wire                   buf_wr_valid,
+    input  wire                   buf_wr_ready,
+    output wire [`GSF_SLOT_W-1:0] buf_wr_slot,
+    output wire                   buf_wr_half,
+    output wire [`GSF_HALF_W-1:0] buf_wr_data,
 
     // Slot of a bad cell
-    output wire                        ret_valid,
-    input  wire                        ret_ready,
-    output wire [`GSF_SLOT_W-1:0]      ret_slot,
-    output wire                        ret_ctrl,
+    output wire                   ret_valid,
+    input  wire                   ret_ready,
+    output wire [`GSF_SLOT_W-1:0] ret_slot,
+    output wire                   ret_ctrl,
 
     // Good cells
-    output wire                        m_data_valid,
-    input  wire                        m_data_ready,
-    output wire [`GSF_EDESC_W-1:0]     m_data_desc,
-    output wire                        m_ctrl_valid,
-    input  wire                        m_ctrl_ready,
-    output wire [`GSF_ECDESC_W-1:0]    m_ctrl_desc,
+    output wire                     m_data_valid,
+    input  wire                     m_data_ready,
+    output wire [ `GSF_EDESC_W-1:0] m_data_desc,
+    output wire                     m_ctrl_valid,
+    input  wire                     m_ctrl_ready,
+    output wire [`GSF_ECDESC_W-1:0] m_ctrl_desc,
 
     // Status and events
-    output wire                        ev_cell_rx,
-    output wire                        ev_crc_err,
-    output wire                        ev_seq_err,
-    output wire                        ev_no_slot,
-    output wire                        ev_lcw_err
+    output wire ev_cell_rx,
+    output wire ev_crc_err,
+    output wire ev_seq_err,
+    output wire ev_no_slot,
+    output wire ev_lcw_err
 );
 
-  assign peer_train_state = {(`GSF_IDLE_STATE_W-1 + 1){1'b0}};
-  assign peer_node_id = {(`GSF_NODE_W-1 + 1){1'b0}};
-  assign peer_plane = {(`GSF_PLANE_W-1 + 1){1'b0}};
-  assign rx_activity = 1'b0;
-  assign lcw_rx_valid = 1'b0;
-  assign lcw_rx_ack = {(`GSF_LSEQ_W-1 + 1){1'b0}};
-  assign lcw_rx_nak = 1'b0;
-  assign lcw_rx_limit = {(`GSF_LSEQ_W-1 + 1){1'b0}};
-  assign lcw_tx_req = 1'b0;
-  assign lcw_tx_ack = {(`GSF_LSEQ_W-1 + 1){1'b0}};
-  assign lcw_tx_nak = 1'b0;
-  assign lcw_tx_limit = {(`GSF_LSEQ_W-1 + 1){1'b0}};
-  assign dslot_pop = 1'b0;
-  assign cslot_pop = 1'b0;
-  assign buf_wr_valid = 1'b0;
-  assign buf_wr_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign buf_wr_half = 1'b0;
-  assign buf_wr_data = {(`GSF_HALF_W-1 + 1){1'b0}};
-  assign ret_valid = 1'b0;
-  assign ret_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign ret_ctrl = 1'b0;
-  assign m_data_valid = 1'b0;
-  assign m_data_desc = {(`GSF_EDESC_W-1 + 1){1'b0}};
-  assign m_ctrl_valid = 1'b0;
-  assign m_ctrl_desc = {(`GSF_ECDESC_W-1 + 1){1'b0}};
-  assign ev_cell_rx = 1'b0;
-  assign ev_crc_err = 1'b0;
-  assign ev_seq_err = 1'b0;
-  assign ev_no_slot = 1'b0;
-  assign ev_lcw_err = 1'b0;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SEQ_W = `GSF_LSEQ_W;
+  localparam HW = `GSF_HALF_W;
+  localparam SW = `GSF_SLOT_W;
+  localparam CRC_W = `GSF_CRC16_W;
+
+  localparam [3:0] WORD_HDR_HI = 4'd1;
+  localparam [3:0] WORD_L_FIRST = 4'd2;
+  localparam [3:0] WORD_L_LAST = 4'd8;
+  localparam [3:0] WORD_LAST = 4'd15;
+
+  localparam [SEQ_W-1:0] LIMIT_AHEAD = 6'd32;
+  localparam [2:0] ACK_CELLS = 3'd4;
+
+  // What happens to the cell being received
+  localparam [1:0] FATE_IGNORE = 2'd0;
+  localparam [1:0] FATE_STORE = 2'd1;
+  localparam [1:0] FATE_NO_SLOT = 2'd2;
+  localparam [1:0] FATE_OTHER = 2'd3;
+
+  // Keep-alive LCW after this many cycles without one
+  localparam [7:0] ALIVE_LAST = 8'hFF;
+
+  // ----------------------------------------------------------------------------
+  // Input register
+  // ----------------------------------------------------------------------------
+  reg        in_valid_reg;
+  reg [31:0] in_data_reg;
+  reg        in_ctl_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= pcs_rx_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_reg <= pcs_rx_data;
+    in_ctl_reg  <= pcs_rx_ctl;
+  end
+
+  wire running;
+
+  assign running = (link_state == `GSF_LINK_UP) || (link_state == `GSF_LINK_DRAINING);
+
+  // ----------------------------------------------------------------------------
+  // Registers
+  // ----------------------------------------------------------------------------
+  reg  [`GSF_IDLE_STATE_W-1:0] peer_state_reg;
+  reg  [      `GSF_NODE_W-1:0] peer_node_reg;
+  reg  [     `GSF_PLANE_W-1:0] peer_plane_reg;
+
+  reg                          in_cell_reg;
+  reg  [                  3:0] word_index_reg;
+  reg  [                  1:0] fate_reg;
+  reg  [            CRC_W-1:0] crc_run_reg;
+  reg  [            CRC_W-1:0] crc_rx_reg;
+
+  reg  [            SEQ_W-1:0] expect_reg;
+  reg                          error_reg;
+
+  // Cell being stored
+  reg                          hdr_valid_reg;
+  reg                          hdr_done_reg;
+  reg                          hdr_good_reg;
+  reg                          hdr_bad_reg;
+  reg                          hdr_ctrl_reg;
+  reg  [                  1:0] hdr_tag_reg;
+  reg  [               SW-1:0] hdr_slot_reg;
+  reg  [      `GSF_NODE_W-1:0] hdr_src_reg;
+  reg  [     `GSF_CLASS_W-1:0] hdr_class_reg;
+  reg  [      `GSF_FSEQ_W-1:0] hdr_fseq_reg;
+  reg  [       `GSF_POS_W-1:0] hdr_pos_reg;
+  reg  [      `GSF_BCNT_W-1:0] hdr_bcnt_reg;
+  reg  [                  1:0] tag_reg;
+
+  // Finished cell waiting for the hand-off stage
+  reg                          held_valid_reg;
+  reg                          held_good_reg;
+  reg                          held_ctrl_reg;
+  reg  [                  1:0] held_tag_reg;
+  reg  [               SW-1:0] held_slot_reg;
+  reg  [      `GSF_NODE_W-1:0] held_src_reg;
+  reg  [     `GSF_CLASS_W-1:0] held_class_reg;
+  reg  [      `GSF_FSEQ_W-1:0] held_fseq_reg;
+  reg  [       `GSF_POS_W-1:0] held_pos_reg;
+  reg  [      `GSF_BCNT_W-1:0] held_bcnt_reg;
+
+  // Finished cell waiting for its writes and hand-off
+  reg                          fin_valid_reg;
+  reg                          fin_good_reg;
+  reg                          fin_ctrl_reg;
+  reg  [                  1:0] fin_tag_reg;
+  reg  [               SW-1:0] fin_slot_reg;
+  reg  [      `GSF_NODE_W-1:0] fin_src_reg;
+  reg  [     `GSF_CLASS_W-1:0] fin_class_reg;
+  reg  [      `GSF_FSEQ_W-1:0] fin_fseq_reg;
+  reg  [       `GSF_POS_W-1:0] fin_pos_reg;
+  reg  [      `GSF_BCNT_W-1:0] fin_bcnt_reg;
+
+  // Half buffers and their writes
+  reg  [               HW-1:0] lbuf_reg;
+  reg  [               HW-1:0] rbuf_reg;
+  reg                          l_pend_reg;
+  reg                          r_pend_reg;
+  reg  [                  1:0] l_tag_reg;
+  reg  [                  1:0] r_tag_reg;
+  reg                          r_older_reg;
+
+  // Link control requests
+  reg                          lcw_req_reg;
+  reg  [                 15:0] ack_timer_reg;
+  reg  [                  7:0] alive_timer_reg;
+  reg  [                  2:0] ack_cells_reg;
+  reg                          nak_pending_reg;
+  reg                          running_reg;
+
+  // ----------------------------------------------------------------------------
+  // Word decode
+  // ----------------------------------------------------------------------------
+  wire [                  7:0] code;
+  wire                         ctl_word;
+  wire                         data_word;
+  wire                         cut;
+  wire                         lose;
+  wire                         cell_word;
+  wire                         is_idle;
+  wire                         is_lcw;
+  wire                         is_delim;
+  wire                         delim_ctrl;
+
+  assign code = in_data_reg[7:0];
+  assign ctl_word = in_valid_reg && in_ctl_reg;
+  assign data_word = in_valid_reg && !in_ctl_reg;
+  assign cut = ctl_word && in_cell_reg;
+  assign lose = in_cell_reg && !running;
+  assign cell_word = data_word && in_cell_reg && running;
+
+  assign is_idle = ctl_word && (code == `GSF_K_IDLE);
+  assign is_lcw = ctl_word && (code == `GSF_K_LCW);
+  assign is_delim = ctl_word && ((code == `GSF_K_DATA) || (code == `GSF_K_CTRL));
+  assign delim_ctrl = (code == `GSF_K_CTRL);
+
+  wire [7:0] lcw_crc;
+
+  gsf_crc8 #(
+      .DATA_W(24)
+  ) u_lcw_crc (
+      .crc_in (8'h00),
+      .data   (in_data_reg[23:0]),
+      .crc_out(lcw_crc)
+  );
+
+  wire lcw_good;
+  wire lcw_bad;
+
+  assign lcw_good = is_lcw && (lcw_crc == in_data_reg[31:24]);
+  assign lcw_bad  = is_lcw && !lcw_good;
+
+  // ----------------------------------------------------------------------------
+  // Peer training state
+  // ----------------------------------------------------------------------------
+  // State code 3 is taken as reset
+  wire [`GSF_IDLE_STATE_W-1:0] peer_state_field;
+
+  assign peer_state_field = in_data_reg[`GSF_IDLE_STATE_LSB+:`GSF_IDLE_STATE_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peer_state_reg <= `GSF_TRAIN_RESET;
+      peer_node_reg  <= {`GSF_NODE_W{1'b0}};
+      peer_plane_reg <= {`GSF_PLANE_W{1'b0}};
+    end else if (is_idle) begin
+      peer_state_reg <= (peer_state_field == 2'd3) ? `GSF_TRAIN_RESET : peer_state_field;
+      peer_node_reg  <= in_data_reg[`GSF_IDLE_NODE_LSB+:`GSF_NODE_W];
+      peer_plane_reg <= in_data_reg[`GSF_IDLE_PLANE_LSB+:`GSF_PLANE_W];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Cell start
+  // ----------------------------------------------------------------------------
+  wire [SEQ_W-1:0] start_seq;
+  wire [SEQ_W-1:0] start_step;
+  wire             slot_there;
+  wire             held_take;
+  wire             fin_take;
+  wire             hdr_free;
+  wire             start;
+  wire             store_start;
+  reg  [      1:0] start_fate;
+
+  assign start_seq = in_data_reg[`GSF_HDR_LSEQ];
+  assign start_step = start_seq - expect_reg;
+  assign slot_there = delim_ctrl ? cslot_valid : dslot_valid;
+  // Two finished cells can wait for the hand-off, so a consumer has about
+  // two cell times to take a descriptor before a new cell finds no room.
+  assign fin_take = held_valid_reg && !fin_valid_reg;
+  assign held_take = hdr_valid_reg && hdr_done_reg && (!held_valid_reg || fin_take);
+  assign hdr_free = !hdr_valid_reg || held_take;
+  assign start = is_delim && running;
+
+  always @(*) begin
+    if (start_step != {SEQ_W{1'b0}}) begin
+      start_fate = FATE_OTHER;
+    end else if (hdr_free && slot_there) begin
+      start_fate = FATE_STORE;
+    end else begin
+      start_fate = FATE_NO_SLOT;
+    end
+  end
+
+  assign store_start = start && (start_fate == FATE_STORE);
+
+  // ----------------------------------------------------------------------------
+  // CRC-16 over header bytes 1 to 5 and the payload
+  // ----------------------------------------------------------------------------
+  wire [CRC_W-1:0] crc_first;
+  wire [CRC_W-1:0] crc_second;
+  wire [CRC_W-1:0] crc_payload;
+
+  gsf_crc16 #(
+      .DATA_W(24)
+  ) u_crc_first (
+      .crc_in (`GSF_CRC16_INIT),
+      .data   (in_data_reg[31:8]),
+      .crc_out(crc_first)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(16)
+  ) u_crc_second (
+      .crc_in (crc_run_reg),
+      .data   (in_data_reg[15:0]),
+      .crc_out(crc_second)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(32)
+  ) u_crc_payload (
+      .crc_in (crc_run_reg),
+      .data   (in_data_reg),
+      .crc_out(crc_payload)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Cell words
+  // ----------------------------------------------------------------------------
+  wire       storing;
+  wire       last_word;
+  wire       crc_ok;
+  wire       in_l;
+  wire       in_r;
+  wire [2:0] l_index;
+  wire [2:0] r_index;
+  wire       wr_fire;
+  wire       sel_r;
+  wire       l_fire;
+  wire       r_fire;
+  wire       l_put;
+  wire       r_put;
+  wire       overrun;
+  wire       hdr_bad_now;
+  wire       arm_l;
+  wire       cell_good;
+  wire       arm_r;
+
+  assign storing = (fate_reg == FATE_STORE);
+  assign last_word = cell_word && (word_index_reg == WORD_LAST);
+  assign crc_ok = (crc_payload == crc_rx_reg);
+  assign in_l = (word_index_reg >= WORD_L_FIRST) && (word_index_reg <= WORD_L_LAST);
+  assign in_r = (word_index_reg > WORD_L_LAST);
+  assign l_index = word_index_reg[2:0] - 3'd2;
+  assign r_index = word_index_reg[2:0] - 3'd1;
+
+  assign wr_fire = buf_wr_valid && buf_wr_ready;
+  assign sel_r = r_pend_reg && (!l_pend_reg || r_older_reg);
+  assign l_fire = wr_fire && !sel_r;
+  assign r_fire = wr_fire && sel_r;
+
+  // A half still waiting for its write when the next cell needs the buffer
+  // means the arbiter missed its deadline. The new cell is then dropped as
+  // if it had found no slot.
+  assign l_put = cell_word && storing && in_l;
+  assign r_put = cell_word && storing && in_r;
+  assign overrun = (l_put && l_pend_reg && !l_fire) || (r_put && r_pend_reg && !r_fire);
+  assign hdr_bad_now = hdr_bad_reg || overrun;
+
+  assign arm_l = l_put && (word_index_reg == WORD_L_LAST) && !hdr_bad_now;
+  assign cell_good = last_word && storing && crc_ok && !hdr_bad_now;
+  assign arm_r = cell_good;
+
+  always @(posedge clk) begin
+    if (l_put && !hdr_bad_now) begin
+      lbuf_reg[l_index*32+:32] <= in_data_reg;
+    end
+    if (r_put && !hdr_bad_now) begin
+      rbuf_reg[r_index*32+:32] <= in_data_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Receive state
+  // ----------------------------------------------------------------------------
+  wire cell_end;
+
+  assign cell_end = last_word || cut || lose;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_cell_reg    <= 1'b0;
+      word_index_reg <= 4'd0;
+      fate_reg       <= FATE_IGNORE;
+    end else if (start) begin
+      in_cell_reg    <= 1'b1;
+      word_index_reg <= WORD_HDR_HI;
+      fate_reg       <= start_fate;
+    end else if (cell_end) begin
+      in_cell_reg <= 1'b0;
+      fate_reg    <= FATE_IGNORE;
+    end else if (cell_word) begin
+      word_index_reg <= word_index_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      crc_run_reg <= crc_first;
+    end else if (cell_word) begin
+      crc_run_reg <= (word_index_reg == WORD_HDR_HI) ? crc_second : crc_payload;
+    end
+    if (cell_word && (word_index_reg == WORD_HDR_HI)) begin
+      crc_rx_reg <= in_data_reg[31:16];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stored cell header
+  // ----------------------------------------------------------------------------
+  wire hdr_end;
+
+  assign hdr_end = hdr_valid_reg && !hdr_done_reg && (cut || lose || last_word);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_valid_reg <= 1'b0;
+      hdr_done_reg  <= 1'b0;
+      hdr_good_reg  <= 1'b0;
+      hdr_bad_reg   <= 1'b0;
+      tag_reg       <= 2'd0;
+    end else begin
+      if (store_start) begin
+        hdr_valid_reg <= 1'b1;
+        hdr_done_reg  <= 1'b0;
+        hdr_good_reg  <= 1'b0;
+        hdr_bad_reg   <= 1'b0;
+        tag_reg       <= tag_reg + 2'd1;
+      end else if (held_take) begin
+        hdr_valid_reg <= 1'b0;
+      end
+      if (!store_start) begin
+        if (hdr_end) begin
+          hdr_done_reg <= 1'b1;
+          hdr_good_reg <= cell_good;
+        end
+        if (overrun) begin
+          hdr_bad_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_start) begin
+      hdr_ctrl_reg  <= delim_ctrl;
+      hdr_tag_reg   <= tag_reg;
+      hdr_slot_reg  <= delim_ctrl ? cslot : dslot;
+      hdr_src_reg   <= in_data_reg[`GSF_HDR_SRC];
+      hdr_class_reg <= in_data_reg[`GSF_HDR_CLASS];
+      hdr_fseq_reg  <= {{(`GSF_FSEQ_W - 3) {1'b0}}, in_data_reg[31:29]};
+    end else if (cell_word && storing && (word_index_reg == WORD_HDR_HI)) begin
+      hdr_fseq_reg[`GSF_FSEQ_W-1:3] <= in_data_reg[7:0];
+      hdr_pos_reg                   <= in_data_reg[9:8];
+      hdr_bcnt_reg                  <= in_data_reg[15:10];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Finished cell
+  // ----------------------------------------------------------------------------
+  wire fin_writes_done;
+  wire fin_show;
+  wire fin_fire;
+
+  assign fin_writes_done = !(l_pend_reg && (l_tag_reg == fin_tag_reg)) &&
+      !(r_pend_reg && (r_tag_reg == fin_tag_reg));
+  assign fin_show = fin_valid_reg && fin_writes_done;
+  assign fin_fire = (m_data_valid && m_data_ready) || (m_ctrl_valid && m_ctrl_ready) ||
+      (ret_valid && ret_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else if (held_take) begin
+      held_valid_reg <= 1'b1;
+    end else if (fin_take) begin
+      held_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (held_take) begin
+      held_good_reg  <= hdr_good_reg;
+      held_ctrl_reg  <= hdr_ctrl_reg;
+      held_tag_reg   <= hdr_tag_reg;
+      held_slot_reg  <= hdr_slot_reg;
+      held_src_reg   <= hdr_src_reg;
+      held_class_reg <= hdr_class_reg;
+      held_fseq_reg  <= hdr_fseq_reg;
+      held_pos_reg   <= hdr_pos_reg;
+      held_bcnt_reg  <= hdr_bcnt_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fin_valid_reg <= 1'b0;
+    end else if (fin_take) begin
+      fin_valid_reg <= 1'b1;
+    end else if (fin_fire) begin
+      fin_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fin_take) begin
+      fin_good_reg  <= held_good_reg;
+      fin_ctrl_reg  <= held_ctrl_reg;
+      fin_tag_reg   <= held_tag_reg;
+      fin_slot_reg  <= held_slot_reg;
+      fin_src_reg   <= held_src_reg;
+      fin_class_reg <= held_class_reg;
+      fin_fseq_reg  <= held_fseq_reg;
+      fin_pos_reg   <= held_pos_reg;
+      fin_bcnt_reg  <= held_bcnt_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Half writes, oldest first
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l_pend_reg  <= 1'b0;
+      r_pend_reg  <= 1'b0;
+      r_older_reg <= 1'b0;
+    end else begin
+      if (arm_l) begin
+        l_pend_reg <= 1'b1;
+      end else if (l_fire) begin
+        l_pend_reg <= 1'b0;
+      end
+      if (arm_r) begin
+        r_pend_reg <= 1'b1;
+      end else if (r_fire) begin
+        r_pend_reg <= 1'b0;
+      end
+      if (arm_l) begin
+        r_older_reg <= 1'b1;
+      end else if (arm_r) begin
+        r_older_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arm_l) begin
+      l_tag_reg <= hdr_tag_reg;
+    end
+    if (arm_r) begin
+      r_tag_reg <= hdr_tag_reg;
+    end
+  end
+
+  wire [1:0] wr_tag;
+
+  assign wr_tag = sel_r ? r_tag_reg : l_tag_reg;
+
+  // ----------------------------------------------------------------------------
+  // Expected sequence and error episode
+  // ----------------------------------------------------------------------------
+  wire ended_ok;
+  wire no_slot;
+  wire take_expected;
+  wire crc_error;
+  wire seq_error;
+  wire link_error;
+  wire nak_start;
+
+  // A cell of sequence E that could not be stored still counts in E, so the
+  // link does not stall on it.
+  assign ended_ok      = last_word && crc_ok;
+  assign no_slot       = ended_ok && ((fate_reg == FATE_NO_SLOT) || (storing && hdr_bad_now));
+  assign take_expected = running && (cell_good || no_slot);
+  assign crc_error     = (fate_reg != FATE_IGNORE) && ((last_word && !crc_ok) || cut);
+  assign seq_error     = ended_ok && (fate_reg == FATE_OTHER);
+  assign link_error    = running && (crc_error || seq_error);
+  assign nak_start     = link_error && !error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !running) begin
+      expect_reg <= {SEQ_W{1'b0}};
+      error_reg  <= 1'b0;
+    end else if (take_expected) begin
+      expect_reg <= expect_reg + 1'b1;
+      error_reg  <= 1'b0;
+    end else if (link_error) begin
+      error_reg <= 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Link control requests
+  // ----------------------------------------------------------------------------
+  wire timer_due;
+  wire alive_due;
+  wire lcw_due;
+
+  // The cell count and the timers restart when a word goes out, so they only
+  // raise a new request in a cycle without lcw_tx_done.
+  assign timer_due = (ack_cells_reg != 3'd0) && (ack_timer_reg >= cfg_ack_timer);
+  assign alive_due = (alive_timer_reg == ALIVE_LAST);
+  assign lcw_due = (running && !running_reg) || nak_start ||
+      (!lcw_tx_done && ((ack_cells_reg >= ACK_CELLS) || timer_due || alive_due));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+    end else begin
+      running_reg <= running;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !running) begin
+      lcw_req_reg     <= 1'b0;
+      nak_pending_reg <= 1'b0;
+      ack_timer_reg   <= 16'd0;
+      alive_timer_reg <= 8'd0;
+      ack_cells_reg   <= 3'd0;
+    end else begin
+      if (lcw_due) begin
+        lcw_req_reg <= 1'b1;
+      end else if (lcw_tx_done) begin
+        lcw_req_reg <= 1'b0;
+      end
+
+      if (nak_start) begin
+        nak_pending_reg <= 1'b1;
+      end else if (lcw_tx_done) begin
+        nak_pending_reg <= 1'b0;
+      end
+
+      if (lcw_tx_done) begin
+        ack_timer_reg   <= 16'd0;
+        alive_timer_reg <= 8'd0;
+        ack_cells_reg   <= {2'b00, take_expected};
+      end else begin
+        if ((ack_cells_reg != 3'd0) && (ack_timer_reg != 16'hFFFF)) begin
+          ack_timer_reg <= ack_timer_reg + 16'd1;
+        end
+        if (alive_timer_reg != ALIVE_LAST) begin
+          alive_timer_reg <= alive_timer_reg + 8'd1;
+        end
+        if (take_expected && (ack_cells_reg != 3'd7)) begin
+          ack_cells_reg <= ack_cells_reg + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Outputs
+  // ----------------------------------------------------------------------------
+  assign peer_train_state = peer_state_reg;
+  assign peer_node_id = peer_node_reg;
+  assign peer_plane = peer_plane_reg;
+  assign rx_activity = is_idle || lcw_good || ended_ok;
+
+  assign lcw_rx_valid = lcw_good && running;
+  assign lcw_rx_ack = in_data_reg[`GSF_LCW_ACK_LSB+:SEQ_W];
+  assign lcw_rx_nak = in_data_reg[`GSF_LCW_NAK_BIT];
+  assign lcw_rx_limit = in_data_reg[`GSF_LCW_LIMIT_LSB+:SEQ_W];
+
+  assign lcw_tx_req = lcw_req_reg;
+  assign lcw_tx_ack = expect_reg;
+  assign lcw_tx_nak = nak_pending_reg;
+  assign lcw_tx_limit = expect_reg + LIMIT_AHEAD;
+
+  assign dslot_pop = store_start && !delim_ctrl;
+  assign cslot_pop = store_start && delim_ctrl;
+
+  assign buf_wr_valid = l_pend_reg || r_pend_reg;
+  assign buf_wr_half = sel_r ? `GSF_HALF_R : `GSF_HALF_L;
+  assign buf_wr_data = sel_r ? rbuf_reg : lbuf_reg;
+  assign buf_wr_slot = (fin_valid_reg && (fin_tag_reg == wr_tag)) ? fin_slot_reg :
+      (held_valid_reg && (held_tag_reg == wr_tag)) ? held_slot_reg : hdr_slot_reg;
+
+  assign ret_valid = fin_show && !fin_good_reg;
+  assign ret_slot = fin_slot_reg;
+  assign ret_ctrl = fin_ctrl_reg;
+
+  assign m_data_valid = fin_show && fin_good_reg && !fin_ctrl_reg;
+  assign m_data_desc = {
+    fin_bcnt_reg, fin_pos_reg, fin_fseq_reg, fin_class_reg, fin_src_reg, fin_slot_reg
+  };
+  assign m_ctrl_valid = fin_show && fin_good_reg && fin_ctrl_reg;
+  assign m_ctrl_desc = {
+    fin_bcnt_reg[3:0], fin_fseq_reg[`GSF_MASK_W-1:0], fin_class_reg, fin_src_reg, fin_slot_reg
+  };
+
+  assign ev_cell_rx = cell_good && running;
+  assign ev_crc_err = running && crc_error;
+  assign ev_seq_err = running && seq_error;
+  assign ev_no_slot = running && no_slot;
+  assign ev_lcw_err = running && lcw_bad;
 
 endmodule

@@ -1,0 +1,125 @@
+// ============================================================================
+// gsf_link_rx_chk.sv
+// Bound checker for gsf_link_rx
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_link_rx_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               2:0] link_state,
+    input logic                      lcw_rx_valid,
+    input logic                      lcw_tx_req,
+    input logic                      lcw_tx_done,
+    input logic                      dslot_valid,
+    input logic                      dslot_pop,
+    input logic                      cslot_valid,
+    input logic                      cslot_pop,
+    input logic                      buf_wr_valid,
+    input logic                      buf_wr_ready,
+    input logic [  `GSF_SLOT_W-1:0]  buf_wr_slot,
+    input logic                      buf_wr_half,
+    input logic [  `GSF_HALF_W-1:0]  buf_wr_data,
+    input logic                      ret_valid,
+    input logic                      ret_ready,
+    input logic [  `GSF_SLOT_W-1:0]  ret_slot,
+    input logic                      ret_ctrl,
+    input logic                      m_data_valid,
+    input logic                      m_data_ready,
+    input logic [ `GSF_EDESC_W-1:0]  m_data_desc,
+    input logic                      m_ctrl_valid,
+    input logic                      m_ctrl_ready,
+    input logic [`GSF_ECDESC_W-1:0]  m_ctrl_desc,
+    input logic                      ev_cell_rx,
+    input logic                      ev_crc_err,
+    input logic                      ev_seq_err,
+    input logic                      ev_no_slot,
+    input logic                      ev_lcw_err,
+    input logic                      l_pend,
+    input logic                      r_pend,
+    input logic                      overrun
+);
+
+  localparam integer WRITE_DEADLINE = `GSF_RX_WRITE_DEADLINE;
+
+  // ----------------------------------------------------------------------------
+  // Outputs known
+  // ----------------------------------------------------------------------------
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({lcw_rx_valid, lcw_tx_req, dslot_pop, cslot_pop, buf_wr_valid, ret_valid, m_data_valid,
+                   m_ctrl_valid, ev_cell_rx, ev_crc_err, ev_seq_err, ev_no_slot, ev_lcw_err}))
+  else $error("gsf_link_rx_chk: output is X");
+
+  // ----------------------------------------------------------------------------
+  // Handshakes
+  // ----------------------------------------------------------------------------
+  write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid && !buf_wr_ready |=> buf_wr_valid && $stable(buf_wr_slot) && $stable(buf_wr_half) &&
+      $stable(buf_wr_data))
+  else $error("gsf_link_rx_chk: half write dropped or changed before ready");
+
+  write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_valid |-> !$isunknown({buf_wr_slot, buf_wr_half}))
+  else $error("gsf_link_rx_chk: half write address is X");
+
+  ret_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && !ret_ready |=> ret_valid && $stable(ret_slot) && $stable(ret_ctrl))
+  else $error("gsf_link_rx_chk: slot return dropped or changed before ready");
+
+  data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_valid && !m_data_ready |=> m_data_valid && $stable(m_data_desc))
+  else $error("gsf_link_rx_chk: data descriptor dropped or changed before ready");
+
+  ctrl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ctrl_valid && !m_ctrl_ready |=> m_ctrl_valid && $stable(m_ctrl_desc))
+  else $error("gsf_link_rx_chk: control descriptor dropped or changed before ready");
+
+  one_hand_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones({m_data_valid, m_ctrl_valid, ret_valid}) <= 1)
+  else $error("gsf_link_rx_chk: more than one hand-off at once");
+
+  data_slot_present :
+  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop |-> dslot_valid)
+  else $error("gsf_link_rx_chk: data slot popped while none is offered");
+
+  ctrl_slot_present :
+  assert property (@(posedge clk) disable iff (!rst_n) cslot_pop |-> cslot_valid)
+  else $error("gsf_link_rx_chk: control slot popped while none is offered");
+
+  lcw_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lcw_tx_req && !lcw_tx_done && (link_state == `GSF_LINK_UP) && $past(link_state == `GSF_LINK_UP) |=>
+      lcw_tx_req || (link_state != `GSF_LINK_UP))
+  else $error("gsf_link_rx_chk: link control request withdrawn before it was sent");
+
+  // ----------------------------------------------------------------------------
+  // Half write deadline
+  // ----------------------------------------------------------------------------
+  int l_age;
+  int r_age;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l_age <= 0;
+      r_age <= 0;
+    end else begin
+      l_age <= l_pend ? l_age + 1 : 0;
+      r_age <= r_pend ? r_age + 1 : 0;
+    end
+  end
+
+  write_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) l_age <= WRITE_DEADLINE && r_age <= WRITE_DEADLINE)
+  else $error("gsf_link_rx_chk: half write waited more than %0d cycles", WRITE_DEADLINE);
+
+  no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !overrun)
+  else $error("gsf_link_rx_chk: half buffer needed again before its write");
+
+endmodule

@@ -1,0 +1,305 @@
+====================================
+Garryowen-SF Protocol Models
+====================================
+
+1 Overview
+==========
+
+Two Murphi models check the end-to-end credit protocol before its RTL is
+written. ``model/gsf_credit.m`` holds the messages between two sources and one
+egress. ``model/gsf_credit_pipe.m`` holds the credit RAM read-modify-write
+pipeline cycle by cycle. Both are checked with rumur 2025.02.02 (Debian package
+``rumur``). The generated C is compiled with ``gcc -O2 -mcx16`` and runs on 8
+threads. ``make model`` runs both, and a violated property, a failed
+assertion or a failed liveness check makes the target fail. Outputs go to
+``build/model``. A run that has passed leaves a ``.pass`` file, so
+``make -C model clean`` is needed to run it again.
+
+2 Credit protocol model
+=======================
+
+2.1 Contents
+------------
+
+Each source holds one VOQ toward the egress with its packets, its demand,
+granted, used and given-up counts, its next flow sequence and its epoch. The
+demand is the end of the furthest whole packet that lies within the cap beyond
+granted. A cell is sent only against a positive balance and takes the next
+flow sequence.
+
+The egress holds per flow the demand, reserved, granted, accounted and returned
+counts, the resequencing window, the open reassembly packet and the resync
+state. Unreserved free space is a counter updated by these rules (an
+arrival leaves it unchanged, an output, a discard and a declared loss each add
+one, a return adds what it releases). A request is reserved whole and only when
+unreserved space covers it. Reservations are taken in round-robin order, and a
+request that does not fit holds every other reservation until it fits. Grants
+come out of the reservation in units, the last one stopping at its end, and
+only while the span (cells in the window plus cells granted and not arrived)
+fits the window.
+
+Control entries (request, grant, return, FREEZE, STATE, DONE and the resync
+ask of a reset source) travel in one unordered channel per direction and
+source. A channel can lose any entry and deliver its entries in any order.
+Counts are cumulative and the receiver keeps the larger value. Data cells are
+a set per flow, so they can be delayed and overtake each other as on
+different planes. Link replay is seen only as such delay, and no cell reaches
+the resequencer twice. A link failure loses one cell in flight and starts a
+resync. A reset of a source or of the egress clears that node and starts a
+resync. An entry that a state does not expect ends the run with an error.
+Stale entries (old epoch) are ignored.
+
+2.2 Sizes
+---------
+
+The model is checked at the sizes in this table.
+
+============================== ======= ==========================
+Parameter                      Model   Shipped design
+============================== ======= ==========================
+Sources, egresses, classes     2, 1, 1 16 or 64 nodes, 4 or 8
+Egress data slots              3       992 or 2,016
+Demand cap (cells)             2       192
+Credit unit (cells)            2       8
+Window (entries)               2       64
+Packets offered per source     2 and 1 unbounded
+Cells per packet               1 to 2  2 to 165
+Entries per control channel    2       unbounded
+Epoch modulus                  3       as the wire format
+Faults per run                 1       any
+Flushes per run                1       any
+============================== ======= ==========================
+
+2.3 Properties
+--------------
+
+The properties checked in every state are listed in this table.
+
+=================================== ==================================================
+Property                            Check
+=================================== ==================================================
+Free space accounting               Unreserved plus reserved-not-accounted equals free
+                                    slots
+No slot over-granted                Reserved-not-accounted summed over flows is at
+                                    most the free slots
+Granted within reserved             Outside resync, granted never exceeds reserved
+Cell admission                      An arriving cell is inside the window, not present,
+                                    finds a free slot and lies within its flow's
+                                    reservation
+Order, no duplicate                 An arriving cell is never behind the next expected
+                                    sequence, and cells are released in sequence
+Grant within demand                 A grant never exceeds the source's demand
+No leak, no deadlock (liveness)     From every state a state is reachable with nothing
+                                    queued or in flight, every count balanced, all free
+                                    space back and the next expected sequence equal to
+                                    the source's next sequence (flush run only)
+No stuck state                      Every state other than balanced idle has a successor
+=================================== ==================================================
+
+2.4 Runs
+--------
+
+The whole model ran past five minutes, so it is checked in four runs cut from
+one source by the constants ``FAULTS``, ``FLUSHES``, ``LINKFAIL``,
+``SRCRESET`` and ``EGRRESET``. The liveness check of the link failure run had
+not finished after five minutes (5.6 million states still unproved), so the
+three fault runs drop it. They check the invariants and stuck states only, and
+a leak or livelock after a fault is not caught by them. The results measured
+with ``make -C model -j2`` (two runs at a time, eight threads each) are given
+in this table.
+
+======== ====================================== ============ =========== ======
+Run      Events                                 States       Time (s)    Result
+======== ====================================== ============ =========== ======
+flush    one flush, no fault                    1,242,445    384         pass
+link     one link failure, no flush             5,641,530    296         pass
+source   one source reset, no flush             16,314,319   629         pass
+egress   one egress reset, no flush             714,731      21          pass
+======== ====================================== ============ =========== ======
+
+The flush run spends most of its time in the liveness check, which runs on one
+thread. Run alone, before the idle rule for stuck-state detection was added
+(same state count), it took 81 s. Under ``-j2`` it shared the cores with the
+link run and took 384 s, past the five-minute limit. The machine was also
+running other builds during these runs.
+
+The source reset run takes 629 s, past the five-minute limit, and has not yet
+been cut down. Candidate cuts are a reset of one named source only or a
+single packet per source in that run.
+
+2.5 What it leaves out
+----------------------
+
+The model leaves out the following.
+
+* A flush and a fault in one run, and more than one fault in one run.
+* Wraparound of counts and flow sequences. The offered load is bounded, so
+  they never wrap. Epochs wrap modulo 3.
+* More than one class, the port shaper and the class weights.
+* The go-back-N link layer itself. It appears only as delay of data cells.
+* The loss timer. A sequence is declared lost only when its cell is no longer
+  in flight, and the drain ends only when no cell of the flow is in flight.
+* Loss hints from the next sequence in a request. Cells are lost only with a
+  link failure, which always starts a resync.
+* Timer resends into a channel that already holds an entry of that kind. A
+  timer period is taken to exceed a round trip.
+* Entries older than a finished resync. They are removed at DONE, taking the
+  drain as longer than the largest control entry latency.
+* A resync started by an entry with a wrong epoch.
+* The control pool, buffer arbitration, link masks and hitless removal.
+
+3 Credit pipeline model
+=======================
+
+3.1 Contents
+------------
+
+The credit RAM has one read port and one write port. Read data appears one
+cycle after its address, and a read of the word being written at the same
+edge returns an arbitrary value. Every updater enters one pipeline, one
+operation per cycle.
+
+* S0 presents the VOQ index to the read port.
+* S1 registers the decoded read data.
+* S2 takes the newest copy of the word, searching the S3 register first, then
+  the write history newest first, then the S1 data, and computes the new word.
+* S3 writes the word and pushes index and data into a two-entry history.
+
+Each rule of the model is one clock edge. In every cycle any operation (or a
+bubble) can issue on either VOQ, so every outcome of the fixed priority is
+covered. A golden word per VOQ is updated when its operation issues, and each
+operation carries the golden value it must produce.
+
+3.2 Sizes and properties
+------------------------
+
+The model has two VOQs and a word of four values. Flush clears the word, grant
+stands for every counting updater (grant, return, dequeue, cursor step and
+aging) and adds one, and scrub writes the word back unchanged. The start state
+takes any pair of words. These properties are checked.
+
+* The word computed in S2 equals the golden word of its operation (no lost
+  update).
+* A VOQ with no operation in flight holds its golden word in the RAM.
+* The newest copy of a VOQ's word (S3 register or RAM) equals the golden word
+  once only S3 holds an operation on it.
+
+3.3 Runs
+--------
+
+The pipeline results measured with ``make model`` are given in this table.
+
+============================ ============ ========= ======
+Configuration                States       Time (s)  Result
+============================ ============ ========= ======
+Two-entry history (shipped)  1,943,536    84        pass
+============================ ============ ========= ======
+
+It ran after the credit runs while one of them was still running. Run alone
+it took 11 s.
+
+The same model with a one-entry history was also run once by hand. It fails
+after about 0.6 million states (the count depends on thread timing), which
+shows that the arbitrary read value is exercised.
+Two history entries are therefore the minimum, and no stall is needed.
+
+3.4 What it leaves out
+----------------------
+
+The word is one small counter, not its separate fields. SECDED correction is
+not modeled and scrub leaves the word unchanged. The model has two VOQs.
+
+4 Specification rules
+=====================
+
+The models needed these decisions where the architecture left a choice. Each
+one must appear in the specification as a rule.
+
+=== ===========================================================================
+No. Rule
+=== ===========================================================================
+S1  A return entry carries the source's cumulative given-up count and its used
+    count (cells sent plus given up). The egress adds the increase of the
+    given-up count to accounted and raises demand, reserved and granted to at
+    least the used count. Unreserved free space grows by exactly the drop in
+    reserved-not-accounted cells, never by the raw returned count.
+S2  A flush takes effect at a packet boundary. A packet with a cell already
+    sent is sent to its end first.
+S3  A flush counts the flushed demand as used and raises granted to it. A
+    later grant at or below granted is ignored.
+S4  A source that receives a grant at or below its granted count answers with
+    its current return and request. The request timer sends the current
+    return along with the request.
+S5  The egress checks an arriving cell against its flow's reservation. A
+    return can overtake cells sent before a flush, so accounted can exceed
+    granted for a while.
+S6  The egress reserves in round-robin order over sources. A request that
+    does not fit holds every other reservation until free space covers it.
+S7  A source ignores a FREEZE that carries the epoch it already runs in.
+S8  STATE names the epoch of the FREEZE it answers. The egress accepts a
+    STATE only for its current resync. A source takes DONE only while frozen
+    and only for the epoch it answered. Any other DONE is ignored.
+S9  An egress that receives STATE for its running epoch (DONE was lost)
+    sends DONE again.
+S10 An ask for resync that arrives while a resync with that source runs is
+    ignored.
+S11 STATE carries the source's demand not yet used and whether it is inside a
+    packet. The opening reservation of the new epoch is the smaller of
+    reserved-not-accounted and that demand. The rest returns to free space.
+S12 A source that takes DONE zeroes its counts, computes its new demand and
+    sends its request in the same step, before it accepts a grant of the new
+    epoch.
+S13 At DONE the egress discards the flow's open packet when the source
+    reported a packet boundary, because its last cell was lost.
+S14 When the source was reset, DONE releases the flow's reserved-not-accounted
+    cells and discards its open packet.
+S15 After an egress reset, data cells from a source are dropped at the header,
+    without a slot, until that source's resync is done. The reset egress takes
+    the sequence reported in STATE as its next expected sequence and one past
+    the reported epoch as its epoch.
+S16 A resync ends only when every sequence below the mark is released or
+    declared lost and no cell or entry sent before the resync can still
+    arrive. The drain time must cover control entries as well as data cells.
+S17 The credit pipeline searches the S3 register, then two history entries
+    newest first, then the read data. Every write pushes the history. The read
+    data is never used when a newer copy matches, because a read of the word
+    written at the same edge is undefined.
+=== ===========================================================================
+
+5 Counterexamples
+=================
+
+Every counterexample met while the models were written is listed in this
+table with its fix and a proposed directed test. The state count is where the
+run stopped.
+
+=== ===================================================== ====== ============================ ==================================
+No. Failing case                                          States Fix                          Proposed test
+=== ===================================================== ====== ============================ ==================================
+C1  Flush returns demand that was never reserved, and     177    S1                           gsf_credit_flush_unreserved_return
+    unreserved space grows past the free slots
+C2  The return after a flush is lost, and the egress      1,371  S4                           gsf_credit_return_lost
+    holds the reservation for ever
+C3  A return overtakes a cell sent before the flush, and  771 k  S5                           gsf_credit_return_overtakes_cell
+    the cell finds granted equal to accounted
+C4  A return counted as releasing reserved cells frees    2.7 M  S1                           gsf_credit_return_cell_in_flight
+    the slot of a cell still in flight
+C5  A repeated FREEZE reaches a source after DONE, and    2.0 M  S7                           gsf_resync_stale_freeze
+    a second DONE zeroes its counts mid-epoch
+C6  A repeated ask starts a second resync, a STATE of the 5.8 M  S8                           gsf_resync_double_ask
+    first answers it, and DONE of an unknown epoch
+    reaches a running source
+C7  The carried reservation is granted before the         13.6 M S11, S12                     gsf_resync_carry_before_request
+    source's new request, so the grant exceeds its demand
+C8  Flush of a started packet leaves the egress packet    505 k  S2                           gsf_credit_flush_mid_packet
+    open, and the next packet joins it
+C9  Repeated asks wrap the epoch, and an old grant        3.8 M  S10, S16                     gsf_resync_epoch_wrap
+    matches the new epoch
+C10 The return is lost, and flushed plus new demand       1.2 M  S4                           gsf_credit_return_lost_large_demand
+    exceeds the buffer, so the reservation never fits
+C11 The last cell of a packet is lost with its link, and  4.0 M  S13                          gsf_resync_lost_last_cell
+    the open packet never closes
+C12 Pipeline with one history entry: two operations on a  0.6 M  S17 (two entries)            gsf_credit_pipe_read_during_write
+    VOQ three cycles apart, with writes to the other VOQ
+    between, and the later one takes the undefined read
+=== ===================================================== ====== ============================ ==================================

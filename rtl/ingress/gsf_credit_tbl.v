@@ -5,92 +5,899 @@
 `include "gsf_defs.vh"
 
 module gsf_credit_tbl #(
-    parameter NODES      = 16,
-    parameter CLASSES    = 4,
-    parameter VOQ_W      = $clog2(NODES * CLASSES)
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter VOQ_W   = $clog2(NODES * CLASSES)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    output wire                        init_done,
-    input  wire                        scrub_en,
-
-    // Configuration
-    input  wire [15:0]                 cfg_age_time,
-    input  wire [15:0]                 cfg_refresh_time,
-
-    // Packet queued, from the VOQ manager
-    input  wire                        pkt_valid,
-    input  wire [VOQ_W-1:0]            pkt_voq,
-    input  wire [`GSF_SLOT_W-1:0]      pkt_first,
-    input  wire [7:0]                  pkt_cells,
-
-    // Request cursor access to first-cell entries
-    output wire                        cur_req_valid,
-    input  wire                        cur_req_ready,
-    output wire                        cur_req_write,
-    output wire [`GSF_SLOT_W-1:0]      cur_req_slot,
-    output wire [`GSF_SLOT_W-1:0]      cur_req_next,
-    input  wire                        cur_rsp_valid,
-    input  wire [7:0]                  cur_rsp_cells,
-    input  wire [`GSF_SLOT_W-1:0]      cur_rsp_next,
-
-    // Flush completion from the VOQ manager
-    input  wire                        flush_done_valid,
-    input  wire [VOQ_W-1:0]            flush_done_voq,
-    input  wire [15:0]                 flush_done_cells,
-
-    // Dequeue: one cell of balance and the next flow sequence
-    input  wire                        cdq_valid,
-    input  wire [VOQ_W-1:0]            cdq_voq,
-    output wire                        cdq_rsp_valid,
-    output wire [VOQ_W-1:0]            cdq_rsp_voq,
-    output wire [`GSF_FSEQ_W-1:0]      cdq_rsp_fseq,
-    output wire                        cdq_rsp_more,
-
-    // Balance became positive
-    output wire                        bal_valid,
-    output wire [VOQ_W-1:0]            bal_voq,
-
-    // Credit entries to and from the peer controller
-    output wire                        ce_out_valid,
-    input  wire                        ce_out_ready,
-    output wire [`GSF_CENT_W-1:0]      ce_out,
-    input  wire                        ce_in_valid,
-    output wire                        ce_in_ready,
-    input  wire [`GSF_CENT_W-1:0]      ce_in,
-
-    // Destinations frozen by resync
-    output wire [NODES-1:0]            dest_frozen,
-
-    // Status and events
-    output wire                        ev_request,
-    output wire                        ev_return,
-    output wire                        ev_grant_late,
-    output wire                        ecc_corr,
-    output wire                        ecc_uncorr,
-    output wire                        ecc_repair
+    input  wire                   clk,
+    input  wire                   rst_n,
+    output wire                   init_done,
+    input  wire                   scrub_en,
+    input  wire [           15:0] cfg_age_time,
+    input  wire [           15:0] cfg_refresh_time,
+    input  wire                   pkt_valid,
+    input  wire [      VOQ_W-1:0] pkt_voq,
+    input  wire [`GSF_SLOT_W-1:0] pkt_first,
+    input  wire [            7:0] pkt_cells,
+    output wire                   cur_req_valid,
+    input  wire                   cur_req_ready,
+    output wire                   cur_req_write,
+    output wire [`GSF_SLOT_W-1:0] cur_req_slot,
+    output wire [`GSF_SLOT_W-1:0] cur_req_next,
+    input  wire                   cur_rsp_valid,
+    input  wire [            7:0] cur_rsp_cells,
+    input  wire [`GSF_SLOT_W-1:0] cur_rsp_next,
+    input  wire                   flush_done_valid,
+    input  wire [      VOQ_W-1:0] flush_done_voq,
+    input  wire [           15:0] flush_done_cells,
+    input  wire                   cdq_valid,
+    input  wire [      VOQ_W-1:0] cdq_voq,
+    output wire                   cdq_rsp_valid,
+    output wire [      VOQ_W-1:0] cdq_rsp_voq,
+    output wire [`GSF_FSEQ_W-1:0] cdq_rsp_fseq,
+    output wire                   cdq_rsp_more,
+    output wire                   bal_valid,
+    output wire [      VOQ_W-1:0] bal_voq,
+    output wire                   bal_clr_valid,
+    output wire [      VOQ_W-1:0] bal_clr_voq,
+    output wire                   ce_out_valid,
+    input  wire                   ce_out_ready,
+    output wire [`GSF_CENT_W-1:0] ce_out,
+    input  wire                   ce_in_valid,
+    output wire                   ce_in_ready,
+    input  wire [`GSF_CENT_W-1:0] ce_in,
+    output wire [      NODES-1:0] dest_frozen,
+    output wire                   ev_request,
+    output wire                   ev_return,
+    output wire                   ev_grant_late,
+    output wire                   ecc_corr,
+    output wire                   ecc_uncorr,
+    output wire                   ecc_repair
 );
 
-  assign init_done = 1'b0;
-  assign cur_req_valid = 1'b0;
-  assign cur_req_write = 1'b0;
-  assign cur_req_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign cur_req_next = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign cdq_rsp_valid = 1'b0;
-  assign cdq_rsp_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign cdq_rsp_fseq = {(`GSF_FSEQ_W-1 + 1){1'b0}};
-  assign cdq_rsp_more = 1'b0;
-  assign bal_valid = 1'b0;
-  assign bal_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign ce_out_valid = 1'b0;
-  assign ce_out = {(`GSF_CENT_W-1 + 1){1'b0}};
-  assign ce_in_ready = 1'b0;
-  assign dest_frozen = {(NODES-1 + 1){1'b0}};
-  assign ev_request = 1'b0;
-  assign ev_return = 1'b0;
-  assign ev_grant_late = 1'b0;
-  assign ecc_corr = 1'b0;
-  assign ecc_uncorr = 1'b0;
-  assign ecc_repair = 1'b0;
+  localparam VOQS = NODES * CLASSES;
+  localparam CLASS_IW = CLASSES > 1 ? $clog2(CLASSES) : 1;
+  localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
+  localparam SW = `GSF_SLOT_W;
+  localparam CW = `GSF_COUNT_W;
+  localparam FW = `GSF_FSEQ_W;
+  localparam TW = 16;
+  localparam EW = `GSF_CENT_W;
+
+  // Word widths, laid out in gsf_credit_upd. The cursor word is initialized
+  // to at-end (bit 0) and the count word to zero.
+  localparam CUR_W = 4 + 3 * SW + 8;
+  localparam CNT_W = 4 * CW + FW + TW + 4;
+  localparam [CUR_W-1:0] CUR_INIT = {{(CUR_W - 1) {1'b0}}, 1'b1};
+
+  // Operations
+  localparam OP_W = 3;
+  localparam [OP_W-1:0] OP_DEQ = 3'd0;
+  localparam [OP_W-1:0] OP_PKT = 3'd1;
+  localparam [OP_W-1:0] OP_FLUSH = 3'd2;
+  localparam [OP_W-1:0] OP_GRANT = 3'd3;
+  localparam [OP_W-1:0] OP_FREEZE = 3'd4;
+  localparam [OP_W-1:0] OP_DONE = 3'd5;
+  localparam [OP_W-1:0] OP_CURSOR = 3'd6;
+  localparam [OP_W-1:0] OP_SCAN = 3'd7;
+
+  // Queue depths and timing
+  localparam EVQ_DEPTH = 4;
+  localparam CE_DEPTH = 2;
+  localparam CUR_DEPTH = 2;
+  localparam RSP_DEPTH = 2;
+  localparam RETRY_DEPTH = 2;
+  localparam SCAN_GAP = 3;
+  localparam FREEZE_WAIT = 5;
+
+  localparam integer LAST_VOQ = VOQS - 1;
+  localparam integer LAST_CLASS = CLASSES - 1;
+
+  // ----------------------------------------------------------------------------
+  // Initialization
+  // ----------------------------------------------------------------------------
+  reg             init_active_reg;
+  reg [VOQ_W-1:0] init_index_reg;
+  reg             init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_index_reg  <= {VOQ_W{1'b0}};
+      init_done_reg   <= 1'b0;
+    end else if (init_active_reg) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (init_index_reg == LAST_VOQ[VOQ_W-1:0]) begin
+        init_active_reg <= 1'b0;
+        init_done_reg   <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ----------------------------------------------------------------------------
+  // Time base
+  // ----------------------------------------------------------------------------
+  reg [TW-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {TW{1'b0}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // VOQ manager events, kept in arrival order
+  // ----------------------------------------------------------------------------
+  // A pkt and a flush_done in the same cycle are queued pkt first, because
+  // the splice that raised the pkt happened before the flush finished.
+  localparam EV_W = 1 + VOQ_W + 8 + SW;
+  localparam EVQ_PTR_W = $clog2(EVQ_DEPTH);
+  localparam EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
+
+  reg [EV_W-1:0] evq_mem[0:EVQ_DEPTH-1];
+  reg [EVQ_PTR_W-1:0] evq_wr_reg;
+  reg [EVQ_PTR_W-1:0] evq_rd_reg;
+  reg [EVQ_CNT_W-1:0] evq_count_reg;
+  wire evq_pop;
+  wire [EV_W-1:0] evq_head = evq_mem[evq_rd_reg];
+  wire evq_empty = (evq_count_reg == {EVQ_CNT_W{1'b0}});
+  wire evq_is_flush = evq_head[EV_W-1];
+  wire [VOQ_W-1:0] evq_voq = evq_head[EV_W-2-:VOQ_W];
+  wire [7:0] evq_cells = evq_head[SW+:8];
+  wire [SW-1:0] evq_slot = evq_head[SW-1:0];
+
+  // Flushed cell counts above 2047 never occur in either build
+  wire [EV_W-1:0] pkt_entry = {1'b0, pkt_voq, pkt_cells, pkt_first};
+  wire [EV_W-1:0] flush_entry = {1'b1, flush_done_voq, {(SW + 8 - 16) {1'b0}}, flush_done_cells};
+  wire [EVQ_PTR_W-1:0] evq_wr_next = evq_wr_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (pkt_valid) begin
+      evq_mem[evq_wr_reg] <= pkt_entry;
+    end
+    if (flush_done_valid) begin
+      evq_mem[pkt_valid?evq_wr_next : evq_wr_reg] <= flush_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evq_wr_reg    <= {EVQ_PTR_W{1'b0}};
+      evq_rd_reg    <= {EVQ_PTR_W{1'b0}};
+      evq_count_reg <= {EVQ_CNT_W{1'b0}};
+    end else begin
+      evq_wr_reg <= evq_wr_reg + {{(EVQ_PTR_W - 1) {1'b0}}, pkt_valid}
+          + {{(EVQ_PTR_W - 1) {1'b0}}, flush_done_valid};
+      evq_rd_reg <= evq_rd_reg + {{(EVQ_PTR_W - 1) {1'b0}}, evq_pop};
+      evq_count_reg <= evq_count_reg + {{(EVQ_CNT_W - 1) {1'b0}}, pkt_valid}
+          + {{(EVQ_CNT_W - 1) {1'b0}}, flush_done_valid} - {{(EVQ_CNT_W - 1) {1'b0}}, evq_pop};
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Cursor responses
+  // ----------------------------------------------------------------------------
+  // Every read issued pushes its VOQ and slot, every response its data. Both
+  // queues pop together when the cursor step enters the pipeline.
+  localparam TRACK_W = VOQ_W + SW;
+  localparam RSP_W = 8 + SW;
+  localparam RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+
+  wire                 track_push;
+  wire [  TRACK_W-1:0] track_push_data;
+  wire [  TRACK_W-1:0] track_head;
+  wire                 track_empty;
+  wire [    RSP_W-1:0] rsp_head;
+  wire                 rsp_empty;
+  wire                 rsp_pop;
+  reg  [RSP_CNT_W-1:0] reads_out_reg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_track_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (track_push),
+      .push_data(track_push_data),
+      .full     (),
+      .pop      (rsp_pop),
+      .pop_data (track_head),
+      .empty    (track_empty),
+      .count    ()
+  );
+
+  gsf_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cur_rsp_valid),
+      .push_data({cur_rsp_cells, cur_rsp_next}),
+      .full     (),
+      .pop      (rsp_pop),
+      .pop_data (rsp_head),
+      .empty    (rsp_empty),
+      .count    ()
+  );
+
+  wire rsp_ready = !rsp_empty && !track_empty;
+
+
+
+  // ----------------------------------------------------------------------------
+  // Output queues
+  // ----------------------------------------------------------------------------
+  localparam CUR_ENTRY_W = 1 + 2 * SW;
+  localparam CE_CNT_W = $clog2(CE_DEPTH + 1);
+  localparam CUR_CNT_W = $clog2(CUR_DEPTH + 1);
+
+  wire                   ce_push;
+  wire [         EW-1:0] ce_push_data;
+  wire                   ce_empty;
+  wire [   CE_CNT_W-1:0] ce_count;
+  wire                   cur_push;
+  wire [CUR_ENTRY_W-1:0] cur_push_data;
+  wire                   cur_empty;
+  wire [  CUR_CNT_W-1:0] cur_count;
+  wire [CUR_ENTRY_W-1:0] cur_head;
+
+  gsf_fifo #(
+      .WIDTH(EW),
+      .DEPTH(CE_DEPTH)
+  ) u_ce_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ce_push),
+      .push_data(ce_push_data),
+      .full     (),
+      .pop      (ce_out_valid && ce_out_ready),
+      .pop_data (ce_out),
+      .empty    (ce_empty),
+      .count    (ce_count)
+  );
+
+  gsf_fifo #(
+      .WIDTH(CUR_ENTRY_W),
+      .DEPTH(CUR_DEPTH)
+  ) u_cur_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cur_push),
+      .push_data(cur_push_data),
+      .full     (),
+      .pop      (cur_req_valid && cur_req_ready),
+      .pop_data (cur_head),
+      .empty    (cur_empty),
+      .count    (cur_count)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ce_out_valid  = !ce_empty;
+  assign cur_req_valid = !cur_empty;
+  assign cur_req_write = cur_head[CUR_ENTRY_W-1];
+  assign cur_req_slot  = cur_head[SW+:SW];
+  assign cur_req_next  = cur_head[SW-1:0];
+
+  // ----------------------------------------------------------------------------
+  // Pipeline registers
+  // ----------------------------------------------------------------------------
+  // An op holds a ce token when an output queue entry is kept free for it,
+  // and a cur token likewise for the cursor request queue.
+  reg s1_valid_reg;
+  reg [OP_W-1:0] s1_op_reg;
+  reg [VOQ_W-1:0] s1_voq_reg;
+  reg [CW-1:0] s1_count_reg;
+  reg [7:0] s1_cells_reg;
+  reg [SW-1:0] s1_slot_reg;
+  reg [SW-1:0] s1_track_reg;
+  reg s1_flag_reg;
+  reg s1_visit_reg;
+  reg s1_ce_tok_reg;
+  reg s1_cur_tok_reg;
+
+  reg s2_valid_reg;
+  reg [OP_W-1:0] s2_op_reg;
+  reg [VOQ_W-1:0] s2_voq_reg;
+  reg [CW-1:0] s2_count_reg;
+  reg [7:0] s2_cells_reg;
+  reg [SW-1:0] s2_slot_reg;
+  reg [SW-1:0] s2_track_reg;
+  reg s2_flag_reg;
+  reg s2_visit_reg;
+  reg s2_ce_tok_reg;
+  reg s2_cur_tok_reg;
+  reg [CUR_W-1:0] s2_cur_ram_reg;
+  reg [CNT_W-1:0] s2_cnt_ram_reg;
+
+  reg s3_valid_reg;
+  reg [VOQ_W-1:0] s3_voq_reg;
+  reg [CUR_W-1:0] s3_cur_reg;
+  reg [CNT_W-1:0] s3_cnt_reg;
+  reg s3_ce_tok_reg;
+  reg s3_cur_tok_reg;
+  reg s3_cdq_reg;
+  reg [FW-1:0] s3_fseq_reg;
+  reg s3_more_reg;
+  reg s3_bal_reg;
+  reg s3_bal_clr_reg;
+  reg s3_ce_push_reg;
+  reg [EW-1:0] s3_ce_data_reg;
+  reg s3_cur_push_reg;
+  reg s3_cur_write_reg;
+  reg [SW-1:0] s3_cur_slot_reg;
+  reg [SW-1:0] s3_cur_next_reg;
+  reg s3_thaw_reg;
+  reg s3_late_reg;
+  reg s3_defer_reg;
+
+  // Last two written words, newest first
+  reg hist0_valid_reg;
+  reg [VOQ_W-1:0] hist0_voq_reg;
+  reg [CUR_W-1:0] hist0_cur_reg;
+  reg [CNT_W-1:0] hist0_cnt_reg;
+  reg hist1_valid_reg;
+  reg [VOQ_W-1:0] hist1_voq_reg;
+  reg [CUR_W-1:0] hist1_cur_reg;
+  reg [CNT_W-1:0] hist1_cnt_reg;
+
+  // ----------------------------------------------------------------------------
+  // Token accounting
+  // ----------------------------------------------------------------------------
+  wire [1:0] ce_tok_flight = {1'b0, s1_ce_tok_reg} + {1'b0, s2_ce_tok_reg} + {1'b0, s3_ce_tok_reg};
+  wire [1:0] cur_tok_flight = {1'b0, s1_cur_tok_reg} + {1'b0, s2_cur_tok_reg}
+      + {1'b0, s3_cur_tok_reg};
+  wire ce_tok_free = ({1'b0, ce_count} + {1'b0, ce_tok_flight}) < CE_DEPTH;
+  wire cur_tok_free = ({1'b0, cur_count} + {1'b0, cur_tok_flight}) < CUR_DEPTH;
+
+  // ----------------------------------------------------------------------------
+  // Deferred credit entries
+  // ----------------------------------------------------------------------------
+  // An op that found no room for its entry queues its VOQ for a retry. When
+  // this queue is full the scan sends the entry on its next visit.
+  wire retry_full;
+  wire retry_empty;
+  wire [VOQ_W-1:0] retry_head;
+  wire retry_push;
+  wire retry_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(VOQ_W),
+      .DEPTH(RETRY_DEPTH)
+  ) u_retry_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (retry_push),
+      .push_data(s3_voq_reg),
+      .full     (retry_full),
+      .pop      (retry_pop),
+      .pop_data (retry_head),
+      .empty    (retry_empty),
+      .count    ()
+  );  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ----------------------------------------------------------------------------
+  // Freeze sequencer
+  // ----------------------------------------------------------------------------
+  // Class ops start FREEZE_WAIT cycles after dest_frozen rises, so every
+  // dequeue the scheduler picked before it saw the freeze is already ahead in
+  // the pipeline and its sequence is in the STATE entry.
+  reg                     fz_active_reg;
+  reg  [     NODE_IW-1:0] fz_peer_reg;
+  reg  [    CLASS_IW-1:0] fz_class_reg;
+  reg  [             2:0] fz_wait_reg;
+  reg  [       NODES-1:0] frozen_reg;
+
+  wire [             2:0] ce_type = ce_in[`GSF_CE_TYPE];
+  // The epoch field is informative and the small build uses only the low
+  // peer and class bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ `GSF_NODE_W-1:0] ce_peer_field = ce_in[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] ce_class_field = ce_in[`GSF_CE_CLASS];
+  wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_in[`GSF_CE_EPOCH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
+  wire [    CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
+  wire [       VOQ_W-1:0] ce_voq = {ce_peer, ce_class};
+  wire                    ce_is_grant = (ce_type == `GSF_ET_GRANT);
+  wire                    ce_is_done = (ce_type == `GSF_ET_DONE);
+  wire                    ce_is_freeze = (ce_type == `GSF_ET_FREEZE);
+  wire                    fz_ready = fz_active_reg && (fz_wait_reg == 3'd0);
+  wire                    fz_issue;
+  wire                    fz_accept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fz_active_reg <= 1'b0;
+      fz_peer_reg   <= {NODE_IW{1'b0}};
+      fz_class_reg  <= {CLASS_IW{1'b0}};
+      fz_wait_reg   <= 3'd0;
+    end else if (fz_accept) begin
+      fz_active_reg <= 1'b1;
+      fz_peer_reg   <= ce_peer;
+      fz_class_reg  <= {CLASS_IW{1'b0}};
+      fz_wait_reg   <= FREEZE_WAIT[2:0];
+    end else if (fz_active_reg) begin
+      if (fz_wait_reg != 3'd0) begin
+        fz_wait_reg <= fz_wait_reg - 1'b1;
+      end else if (fz_issue) begin
+        fz_class_reg <= fz_class_reg + 1'b1;
+        if (fz_class_reg == LAST_CLASS[CLASS_IW-1:0]) begin
+          fz_active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Scan over the VOQs: refresh, aging, stalled cursor reads
+  // ----------------------------------------------------------------------------
+  reg  [VOQ_W-1:0] scan_index_reg;
+  reg  [      1:0] scan_gap_reg;
+  reg  [   TW-1:0] refresh_timer_reg;
+  reg              refresh_armed_reg;
+  reg              refresh_pass_reg;
+  wire             scan_issue;
+  wire             scan_want = (scan_gap_reg == 2'd0);
+  wire             scan_last = (scan_index_reg == LAST_VOQ[VOQ_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_index_reg    <= {VOQ_W{1'b0}};
+      scan_gap_reg      <= SCAN_GAP[1:0];
+      refresh_timer_reg <= {TW{1'b0}};
+      refresh_armed_reg <= 1'b0;
+      refresh_pass_reg  <= 1'b0;
+    end else begin
+      if (scan_issue) begin
+        scan_gap_reg   <= SCAN_GAP[1:0];
+        scan_index_reg <= scan_last ? {VOQ_W{1'b0}} : scan_index_reg + 1'b1;
+      end else if (init_done_reg && (scan_gap_reg != 2'd0)) begin
+        scan_gap_reg <= scan_gap_reg - 1'b1;
+      end
+
+      if (cfg_refresh_time == {TW{1'b0}}) begin
+        refresh_timer_reg <= {TW{1'b0}};
+      end else if (refresh_timer_reg >= cfg_refresh_time - 1'b1) begin
+        refresh_timer_reg <= {TW{1'b0}};
+        refresh_armed_reg <= 1'b1;
+      end else begin
+        refresh_timer_reg <= refresh_timer_reg + 1'b1;
+      end
+
+      // A refresh pass covers one whole walk starting at VOQ 0
+      if (scan_issue && scan_last) begin
+        refresh_pass_reg <= refresh_armed_reg;
+        if (refresh_armed_reg) begin
+          refresh_armed_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // S0: op select and read address
+  // ----------------------------------------------------------------------------
+  // Dequeue has a fixed response time, so it always takes the slot. The
+  // rest follow in this order: VOQ manager events, credit entries in,
+  // cursor responses, scan.
+  reg             s0_valid;
+  reg [ OP_W-1:0] s0_op;
+  reg [VOQ_W-1:0] s0_voq;
+  reg [   CW-1:0] s0_count;
+  reg [      7:0] s0_cells;
+  reg [   SW-1:0] s0_slot;
+  reg [   SW-1:0] s0_track;
+  reg             s0_flag;
+  reg             s0_visit;
+  reg             s0_retry;
+  reg             s0_ce_tok;
+  reg             s0_cur_tok;
+  reg             s0_evq_pop;
+  reg             s0_ce_take;
+  reg             s0_fz_issue;
+  reg             s0_rsp_pop;
+  reg             s0_scan;
+
+  always @(*) begin
+    s0_valid    = 1'b0;
+    s0_op       = OP_DEQ;
+    s0_voq      = cdq_voq;
+    s0_count    = {CW{1'b0}};
+    s0_cells    = 8'd0;
+    s0_slot     = {SW{1'b0}};
+    s0_track    = {SW{1'b0}};
+    s0_flag     = 1'b0;
+    s0_visit    = 1'b0;
+    s0_retry    = 1'b0;
+    s0_ce_tok   = 1'b0;
+    s0_cur_tok  = 1'b0;
+    s0_evq_pop  = 1'b0;
+    s0_ce_take  = 1'b0;
+    s0_fz_issue = 1'b0;
+    s0_rsp_pop  = 1'b0;
+    s0_scan     = 1'b0;
+    if (!init_done_reg) begin
+      s0_valid = 1'b0;
+    end else if (cdq_valid) begin
+      s0_valid = 1'b1;
+    end else if (!evq_empty && (evq_is_flush || cur_tok_free)) begin
+      s0_valid   = 1'b1;
+      s0_op      = evq_is_flush ? OP_FLUSH : OP_PKT;
+      s0_voq     = evq_voq;
+      s0_cells   = evq_cells;
+      s0_slot    = evq_slot;
+      s0_count   = evq_head[CW-1:0];
+      s0_ce_tok  = ce_tok_free;
+      s0_cur_tok = !evq_is_flush;
+      s0_evq_pop = 1'b1;
+    end else if (fz_ready && ce_tok_free) begin
+      s0_valid    = 1'b1;
+      s0_op       = OP_FREEZE;
+      s0_voq      = {fz_peer_reg, fz_class_reg};
+      s0_ce_tok   = 1'b1;
+      s0_fz_issue = 1'b1;
+    end else if (ce_in_valid && !fz_active_reg && (ce_is_grant || ce_is_done)) begin
+      s0_valid   = 1'b1;
+      s0_op      = ce_is_grant ? OP_GRANT : OP_DONE;
+      s0_voq     = ce_voq;
+      s0_count   = ce_is_grant ? ce_in[`GSF_CE_COUNT] : {{(CW - FW) {1'b0}}, ce_in[`GSF_CE_SEQ]};
+      s0_ce_tok  = ce_tok_free;
+      s0_cur_tok = cur_tok_free;
+      s0_ce_take = 1'b1;
+    end else if (!retry_empty && ce_tok_free) begin
+      s0_valid   = 1'b1;
+      s0_op      = OP_SCAN;
+      s0_voq     = retry_head;
+      s0_ce_tok  = 1'b1;
+      s0_cur_tok = cur_tok_free;
+      s0_retry   = 1'b1;
+    end else if (rsp_ready) begin
+      s0_valid   = 1'b1;
+      s0_op      = OP_CURSOR;
+      s0_voq     = track_head[SW+:VOQ_W];
+      s0_track   = track_head[SW-1:0];
+      s0_cells   = rsp_head[SW+:8];
+      s0_slot    = rsp_head[SW-1:0];
+      s0_cur_tok = cur_tok_free;
+      s0_rsp_pop = 1'b1;
+    end else if (scan_want) begin
+      s0_valid   = 1'b1;
+      s0_op      = OP_SCAN;
+      s0_voq     = scan_index_reg;
+      s0_flag    = refresh_pass_reg;
+      s0_visit   = 1'b1;
+      s0_ce_tok  = ce_tok_free;
+      s0_cur_tok = cur_tok_free;
+      s0_scan    = 1'b1;
+    end
+  end
+
+  assign evq_pop = s0_evq_pop;
+  assign rsp_pop = s0_rsp_pop;
+  assign fz_issue = s0_fz_issue;
+  assign scan_issue = s0_scan;
+  assign retry_pop = s0_retry;
+  assign retry_push = s3_defer_reg && !retry_full;
+
+  // FREEZE never enters the pipeline itself; other entry types are dropped
+  assign fz_accept = init_done_reg && ce_in_valid && ce_is_freeze && !fz_active_reg;
+  assign ce_in_ready = s0_ce_take || fz_accept
+      || (init_done_reg && ce_in_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
+
+  // ----------------------------------------------------------------------------
+  // RAMs
+  // ----------------------------------------------------------------------------
+  wire             wr_req = init_active_reg || s3_valid_reg;
+  wire [VOQ_W-1:0] wr_addr = init_active_reg ? init_index_reg : s3_voq_reg;
+  wire [CUR_W-1:0] wr_cur = init_active_reg ? CUR_INIT : s3_cur_reg;
+  wire [CNT_W-1:0] wr_cnt = init_active_reg ? {CNT_W{1'b0}} : s3_cnt_reg;
+  wire [CUR_W-1:0] rd_cur;
+  wire [CNT_W-1:0] rd_cnt;
+  wire             cur_err_corr;
+  wire             cur_err_uncorr;
+  wire             cur_err_repair;
+  wire             cnt_err_corr;
+  wire             cnt_err_uncorr;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_ram_mirror_2p #(
+      .DEPTH (VOQS),
+      .DATA_W(CUR_W)
+  ) u_cur_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (s0_valid),
+      .rd_addr      (s0_voq),
+      .rvalid       (),
+      .rdata        (rd_cur),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .wr_req       (wr_req),
+      .wr_addr      (wr_addr),
+      .wr_data      (wr_cur),
+      .scrub_en     (scrub_en),
+      .err_corr     (cur_err_corr),
+      .err_uncorr   (cur_err_uncorr),
+      .err_repair   (cur_err_repair)
+  );
+
+  gsf_ram_2p #(
+      .DEPTH (VOQS),
+      .DATA_W(CNT_W)
+  ) u_cnt_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (s0_valid),
+      .rd_addr      (s0_voq),
+      .rvalid       (),
+      .rdata        (rd_cnt),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .wr_req       (wr_req),
+      .wr_addr      (wr_addr),
+      .wr_data      (wr_cnt),
+      .scrub_en     (scrub_en),
+      .err_corr     (cnt_err_corr),
+      .err_uncorr   (cnt_err_uncorr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ecc_corr   = cur_err_corr || cnt_err_corr;
+  assign ecc_uncorr = cur_err_uncorr || cnt_err_uncorr;
+  assign ecc_repair = cur_err_repair;
+
+  // ----------------------------------------------------------------------------
+  // S1: read data, registered after decode
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg   <= 1'b0;
+      s1_ce_tok_reg  <= 1'b0;
+      s1_cur_tok_reg <= 1'b0;
+      s2_valid_reg   <= 1'b0;
+      s2_ce_tok_reg  <= 1'b0;
+      s2_cur_tok_reg <= 1'b0;
+    end else begin
+      s1_valid_reg   <= s0_valid;
+      s1_ce_tok_reg  <= s0_valid && s0_ce_tok;
+      s1_cur_tok_reg <= s0_valid && s0_cur_tok;
+      s2_valid_reg   <= s1_valid_reg;
+      s2_ce_tok_reg  <= s1_ce_tok_reg;
+      s2_cur_tok_reg <= s1_cur_tok_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_op_reg      <= s0_op;
+    s1_voq_reg     <= s0_voq;
+    s1_count_reg   <= s0_count;
+    s1_cells_reg   <= s0_cells;
+    s1_slot_reg    <= s0_slot;
+    s1_track_reg   <= s0_track;
+    s1_flag_reg    <= s0_flag;
+    s1_visit_reg   <= s0_visit;
+    s2_op_reg      <= s1_op_reg;
+    s2_voq_reg     <= s1_voq_reg;
+    s2_count_reg   <= s1_count_reg;
+    s2_cells_reg   <= s1_cells_reg;
+    s2_slot_reg    <= s1_slot_reg;
+    s2_track_reg   <= s1_track_reg;
+    s2_flag_reg    <= s1_flag_reg;
+    s2_visit_reg   <= s1_visit_reg;
+    s2_cur_ram_reg <= rd_cur;
+    s2_cnt_ram_reg <= rd_cnt;
+  end
+
+  // ----------------------------------------------------------------------------
+  // S2: operand forwarding
+  // ----------------------------------------------------------------------------
+  // The S3 word is newest, then the two last written words, then the read
+  // data. A word read in the cycle it was written is junk, and is always
+  // covered by the first history entry.
+  reg [CUR_W-1:0] op_cur;
+  reg [CNT_W-1:0] op_cnt;
+
+  always @(*) begin
+    op_cur = s2_cur_ram_reg;
+    op_cnt = s2_cnt_ram_reg;
+    if (hist1_valid_reg && (hist1_voq_reg == s2_voq_reg)) begin
+      op_cur = hist1_cur_reg;
+      op_cnt = hist1_cnt_reg;
+    end
+    if (hist0_valid_reg && (hist0_voq_reg == s2_voq_reg)) begin
+      op_cur = hist0_cur_reg;
+      op_cnt = hist0_cnt_reg;
+    end
+    if (s3_valid_reg && (s3_voq_reg == s2_voq_reg)) begin
+      op_cur = s3_cur_reg;
+      op_cnt = s3_cnt_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // S2: modify
+  // ----------------------------------------------------------------------------
+  wire read_pushing = s3_cur_push_reg && !s3_cur_write_reg;
+  wire read_room = ({1'b0, reads_out_reg} + {{RSP_CNT_W{1'b0}}, read_pushing}) < RSP_DEPTH;
+  wire [CUR_W-1:0] new_cur;
+  wire [CNT_W-1:0] new_cnt;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CW-1:0] bal_before;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cdq_out;
+  wire [FW-1:0] fseq_out;
+  wire more_out;
+  wire bal_out;
+  wire bal_clr_out;
+  wire ce_out_push;
+  wire [EW-1:0] ce_entry;
+  wire cur_out_push;
+  wire cur_out_write;
+  wire [SW-1:0] cur_out_slot;
+  wire [SW-1:0] cur_out_next;
+  wire thaw_out;
+  wire late_out;
+  wire defer_out;
+
+  gsf_credit_upd #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .VOQ_W  (VOQ_W),
+      .CUR_W  (CUR_W),
+      .CNT_W  (CNT_W)
+  ) u_upd (
+      .op           (s2_op_reg),
+      .voq          (s2_voq_reg),
+      .cur_in       (op_cur),
+      .cnt_in       (op_cnt),
+      .arg_count    (s2_count_reg),
+      .arg_cells    (s2_cells_reg),
+      .arg_slot     (s2_slot_reg),
+      .arg_track    (s2_track_reg),
+      .refresh      (s2_flag_reg),
+      .visit        (s2_visit_reg),
+      .ce_tok       (s2_ce_tok_reg),
+      .cur_tok      (s2_cur_tok_reg),
+      .read_room    (read_room),
+      .now          (now_reg),
+      .cfg_age_time (cfg_age_time),
+      .new_cur      (new_cur),
+      .new_cnt      (new_cnt),
+      .bal_now      (bal_before),
+      .cdq_pulse    (cdq_out),
+      .cdq_fseq     (fseq_out),
+      .cdq_more     (more_out),
+      .bal_pulse    (bal_out),
+      .bal_clr_pulse(bal_clr_out),
+      .ce_valid     (ce_out_push),
+      .ce_data      (ce_entry),
+      .cur_valid    (cur_out_push),
+      .cur_is_write (cur_out_write),
+      .cur_addr     (cur_out_slot),
+      .cur_link     (cur_out_next),
+      .thaw_pulse   (thaw_out),
+      .late_pulse   (late_out),
+      .retry        (defer_out)
+  );
+
+  // ----------------------------------------------------------------------------
+  // S3: write and outputs
+  // ----------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg    <= 1'b0;
+      s3_ce_tok_reg   <= 1'b0;
+      s3_cur_tok_reg  <= 1'b0;
+      s3_cdq_reg      <= 1'b0;
+      s3_bal_reg      <= 1'b0;
+      s3_bal_clr_reg  <= 1'b0;
+      s3_ce_push_reg  <= 1'b0;
+      s3_cur_push_reg <= 1'b0;
+      s3_thaw_reg     <= 1'b0;
+      s3_late_reg     <= 1'b0;
+      s3_defer_reg    <= 1'b0;
+    end else begin
+      s3_valid_reg    <= s2_valid_reg;
+      s3_ce_tok_reg   <= s2_valid_reg && s2_ce_tok_reg;
+      s3_cur_tok_reg  <= s2_valid_reg && s2_cur_tok_reg;
+      s3_cdq_reg      <= s2_valid_reg && cdq_out;
+      s3_bal_reg      <= s2_valid_reg && bal_out;
+      s3_bal_clr_reg  <= s2_valid_reg && bal_clr_out;
+      s3_ce_push_reg  <= s2_valid_reg && ce_out_push;
+      s3_cur_push_reg <= s2_valid_reg && cur_out_push;
+      s3_thaw_reg     <= s2_valid_reg && thaw_out;
+      s3_late_reg     <= s2_valid_reg && late_out;
+      s3_defer_reg    <= s2_valid_reg && defer_out;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_voq_reg <= s2_voq_reg;
+    s3_cur_reg <= new_cur;
+    s3_cnt_reg <= new_cnt;
+    s3_fseq_reg <= fseq_out;
+    s3_more_reg <= more_out;
+    s3_ce_data_reg <= ce_entry;
+    s3_cur_write_reg <= cur_out_write;
+    s3_cur_slot_reg <= cur_out_slot;
+    s3_cur_next_reg <= cur_out_next;
+  end
+
+  // History of written words
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist0_valid_reg <= 1'b0;
+      hist1_valid_reg <= 1'b0;
+    end else if (s3_valid_reg) begin
+      hist0_valid_reg <= 1'b1;
+      hist1_valid_reg <= hist0_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      hist0_voq_reg <= s3_voq_reg;
+      hist0_cur_reg <= s3_cur_reg;
+      hist0_cnt_reg <= s3_cnt_reg;
+      hist1_voq_reg <= hist0_voq_reg;
+      hist1_cur_reg <= hist0_cur_reg;
+      hist1_cnt_reg <= hist0_cnt_reg;
+    end
+  end
+
+  // Outstanding cursor reads
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_out_reg <= {RSP_CNT_W{1'b0}};
+    end else begin
+      reads_out_reg <= reads_out_reg + {{(RSP_CNT_W - 1) {1'b0}}, track_push}
+          - {{(RSP_CNT_W - 1) {1'b0}}, rsp_pop};
+    end
+  end
+
+  assign track_push      = s3_cur_push_reg && !s3_cur_write_reg;
+  assign track_push_data = {s3_voq_reg, s3_cur_slot_reg};
+  assign cur_push        = s3_cur_push_reg;
+  assign cur_push_data   = {s3_cur_write_reg, s3_cur_slot_reg, s3_cur_next_reg};
+  assign ce_push         = s3_ce_push_reg;
+  assign ce_push_data    = s3_ce_data_reg;
+
+  // Frozen destinations
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_reg <= {NODES{1'b0}};
+    end else begin
+      if (s3_thaw_reg) begin
+        frozen_reg[s3_voq_reg[VOQ_W-1:CLASS_IW]] <= 1'b0;
+      end
+      if (fz_accept) begin
+        frozen_reg[ce_peer] <= 1'b1;
+      end
+    end
+  end
+
+  assign dest_frozen   = frozen_reg;
+  assign cdq_rsp_valid = s3_cdq_reg;
+  assign cdq_rsp_voq   = s3_voq_reg;
+  assign cdq_rsp_fseq  = s3_fseq_reg;
+  assign cdq_rsp_more  = s3_more_reg;
+  assign bal_valid     = s3_bal_reg;
+  assign bal_voq       = s3_voq_reg;
+  assign bal_clr_valid = s3_bal_clr_reg;
+  assign bal_clr_voq   = s3_voq_reg;
+  assign ev_request    = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
+  assign ev_return     = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
+  assign ev_grant_late = s3_late_reg;
 
 endmodule

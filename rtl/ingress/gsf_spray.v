@@ -5,46 +5,208 @@
 `include "gsf_defs.vh"
 
 module gsf_spray #(
-    parameter NODES      = 16,
-    parameter LINKS      = 4
+    parameter NODES = 16,
+    parameter LINKS = 4
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-
-    // Link admission and reachability
-    input  wire [LINKS-1:0]            link_admit,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [            LINKS-1:0] link_admit,
     input  wire [NODES*`GSF_MASK_W-1:0] peer_mask,
-
-    // Data cells from the scheduler
-    input  wire                        s_data_valid,
-    output wire                        s_data_ready,
-    input  wire [`GSF_IDESC_W-1:0]     s_data_desc,
-
-    // Control cells from the peer controller
-    input  wire                        s_ctrl_valid,
-    output wire                        s_ctrl_ready,
-    input  wire [`GSF_IDESC_W-1:0]     s_ctrl_desc,
-
-    // Descriptors handed back by a failed link
-    input  wire                        s_back_valid,
-    output wire                        s_back_ready,
-    input  wire [`GSF_IDESC_W-1:0]     s_back_desc,
-
-    // Link transmitters
-    output wire [LINKS-1:0]            m_tx_valid,
-    input  wire [LINKS-1:0]            m_tx_ready,
-    output wire [`GSF_IDESC_W-1:0]     m_tx_desc,
-    input  wire [LINKS*5-1:0]          tx_start_wait,
-
-    // Destinations with no usable plane
-    output wire [NODES-1:0]            dest_unreachable
+    input  wire                         s_data_valid,
+    output wire                         s_data_ready,
+    input  wire [     `GSF_IDESC_W-1:0] s_data_desc,
+    input  wire                         s_ctrl_valid,
+    output wire                         s_ctrl_ready,
+    input  wire [     `GSF_IDESC_W-1:0] s_ctrl_desc,
+    input  wire                         s_back_valid,
+    output wire                         s_back_ready,
+    input  wire [     `GSF_IDESC_W-1:0] s_back_desc,
+    output wire [            LINKS-1:0] m_tx_valid,
+    input  wire [            LINKS-1:0] m_tx_ready,
+    output wire [     `GSF_IDESC_W-1:0] m_tx_desc,
+    input  wire [          LINKS*5-1:0] tx_start_wait,
+    output wire [            NODES-1:0] dest_unreachable
 );
 
-  assign s_data_ready = 1'b0;
-  assign s_ctrl_ready = 1'b0;
-  assign s_back_ready = 1'b0;
-  assign m_tx_valid = {(LINKS-1 + 1){1'b0}};
-  assign m_tx_desc = {(`GSF_IDESC_W-1 + 1){1'b0}};
-  assign dest_unreachable = {(NODES-1 + 1){1'b0}};
+  localparam DW = `GSF_IDESC_W;
+  localparam MW = `GSF_MASK_W;
+  localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
+  localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+  localparam [4:0] HORIZON = `GSF_SPRAY_HORIZON;
+  localparam integer LAST_LINK = LINKS - 1;
+
+  // ----------------------------------------------------------------------------
+  // Output register
+  // ----------------------------------------------------------------------------
+  // A descriptor whose link leaves admission before taking it is withdrawn
+  // and placed again, because that link may never take it.
+  reg              out_valid_reg;
+  reg              out_orphan_reg;
+  reg  [LINKS-1:0] out_link_reg;
+  reg  [   DW-1:0] out_desc_reg;
+
+  wire [LINKS-1:0] handing = out_link_reg & {LINKS{out_valid_reg && !out_orphan_reg}};
+  wire             handed = |(handing & m_tx_ready);
+  wire             withdraw = |(handing & ~link_admit) && !handed;
+
+  assign m_tx_valid = handing;
+  assign m_tx_desc  = out_desc_reg;
+
+  // ----------------------------------------------------------------------------
+  // Usable links per source
+  // ----------------------------------------------------------------------------
+  reg [LINKS-1:0] soon;
+  reg [LINKS-1:0] free_links;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < LINKS; i = i + 1) begin
+      soon[i] = tx_start_wait[i*5+:5] <= HORIZON;
+    end
+    free_links = link_admit & m_tx_ready & soon & ~handing;
+  end
+
+  // A control cell toward a peer whose mask is still zero may take any link,
+  // because that cell is how the peer learns our planes. Only the
+  // destination and ctrl fields are read, and the small build uses only the
+  // low destination and plane bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [LINKS-1:0] plane_mask;
+    input [NODES*MW-1:0] masks;
+    input [DW-1:0] desc;
+    reg [`GSF_NODE_W-1:0] dest;
+    reg [MW-1:0] row;
+    begin
+      dest = desc[`GSF_ID_DEST];
+      row  = masks[dest[NODE_IW-1:0]*MW+:MW];
+      if (desc[`GSF_ID_CTRL] && (row[LINKS-1:0] == {LINKS{1'b0}})) begin
+        plane_mask = {LINKS{1'b1}};
+      end else begin
+        plane_mask = row[LINKS-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [LINKS-1:0] orphan_links = free_links & plane_mask(peer_mask, out_desc_reg);
+  wire [LINKS-1:0] ctrl_links = free_links & plane_mask(peer_mask, s_ctrl_desc);
+  wire [LINKS-1:0] back_links = free_links & plane_mask(peer_mask, s_back_desc);
+  wire [LINKS-1:0] data_links = free_links & plane_mask(peer_mask, s_data_desc);
+
+  // ----------------------------------------------------------------------------
+  // Source choice
+  // ----------------------------------------------------------------------------
+  // The register takes a new descriptor when it is empty or hands its own
+  // over this cycle. Order: withdrawn, control, handed back, data.
+  wire reg_free = !out_valid_reg || handed;
+  wire take_orphan = out_valid_reg && out_orphan_reg && (orphan_links != {LINKS{1'b0}});
+  wire take_ctrl = reg_free && s_ctrl_valid && (ctrl_links != {LINKS{1'b0}});
+  wire take_back = reg_free && !take_ctrl && s_back_valid && (back_links != {LINKS{1'b0}});
+  wire take_data = reg_free && !take_ctrl && !take_back && s_data_valid
+      && (data_links != {LINKS{1'b0}});
+  wire load = take_orphan || take_ctrl || take_back || take_data;
+
+  reg [LINKS-1:0] choice_links;
+  reg [DW-1:0] choice_desc;
+
+  always @(*) begin
+    if (take_orphan) begin
+      choice_links = orphan_links;
+      choice_desc  = out_desc_reg;
+    end else if (take_ctrl) begin
+      choice_links = ctrl_links;
+      choice_desc  = s_ctrl_desc;
+    end else if (take_back) begin
+      choice_links = back_links;
+      choice_desc  = s_back_desc;
+    end else begin
+      choice_links = data_links;
+      choice_desc  = s_data_desc;
+    end
+  end
+
+  assign s_ctrl_ready = take_ctrl;
+  assign s_back_ready = take_back;
+  assign s_data_ready = take_data;
+
+  // ----------------------------------------------------------------------------
+  // Soonest start, round-robin among ties
+  // ----------------------------------------------------------------------------
+  reg [        4:0] soonest;
+  reg [  LINKS-1:0] tied;
+  reg [LINK_IW-1:0] winner;
+  reg [LINK_IW-1:0] rr_ptr_reg;
+
+  always @(*) begin
+    soonest = 5'd31;
+    for (i = 0; i < LINKS; i = i + 1) begin
+      if (choice_links[i] && (tx_start_wait[i*5+:5] < soonest)) begin
+        soonest = tx_start_wait[i*5+:5];
+      end
+    end
+    for (i = 0; i < LINKS; i = i + 1) begin
+      tied[i] = choice_links[i] && (tx_start_wait[i*5+:5] == soonest);
+    end
+    winner = {LINK_IW{1'b0}};
+    for (i = LINKS - 1; i >= 0; i = i - 1) begin
+      if (tied[i]) begin
+        winner = i[LINK_IW-1:0];
+      end
+    end
+    for (i = LINKS - 1; i >= 0; i = i - 1) begin
+      if (tied[i] && (i[LINK_IW-1:0] >= rr_ptr_reg)) begin
+        winner = i[LINK_IW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg  <= 1'b0;
+      out_orphan_reg <= 1'b0;
+      out_link_reg   <= {LINKS{1'b0}};
+      rr_ptr_reg     <= {LINK_IW{1'b0}};
+    end else begin
+      if (load) begin
+        out_valid_reg  <= 1'b1;
+        out_orphan_reg <= 1'b0;
+        out_link_reg   <= {{(LINKS - 1) {1'b0}}, 1'b1} << winner;
+        rr_ptr_reg     <= (winner == LAST_LINK[LINK_IW-1:0]) ? {LINK_IW{1'b0}} : winner + 1'b1;
+      end else if (handed) begin
+        out_valid_reg <= 1'b0;
+      end else if (withdraw) begin
+        out_orphan_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      out_desc_reg <= choice_desc;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Reachability
+  // ----------------------------------------------------------------------------
+  reg [NODES-1:0] unreachable_reg;
+  reg [NODES-1:0] unreachable;
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < NODES; n = n + 1) begin
+      unreachable[n] = !(|(peer_mask[n*MW+:LINKS] & link_admit));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unreachable_reg <= {NODES{1'b0}};
+    end else begin
+      unreachable_reg <= unreachable;
+    end
+  end
+
+  assign dest_unreachable = unreachable_reg;
 
 endmodule

@@ -5,56 +5,393 @@
 `include "gsf_defs.vh"
 
 module gsf_tx_sched #(
-    parameter NODES      = 16,
-    parameter CLASSES    = 4,
-    parameter VOQ_W      = $clog2(NODES * CLASSES)
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter VOQ_W   = $clog2(NODES * CLASSES)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-
-    // Configuration
-    input  wire                        cfg_enable,
-    input  wire [`GSF_CLASS_W-1:0]     cfg_strict_level,
-    input  wire [CLASSES*8-1:0]        cfg_quantum,
-
-    // Eligibility events
-    input  wire                        ne_valid,
-    input  wire [VOQ_W-1:0]            ne_voq,
-    input  wire                        bal_valid,
-    input  wire [VOQ_W-1:0]            bal_voq,
-    input  wire [NODES-1:0]            dest_blocked,
-
-    // Dequeue to the VOQ manager
-    output wire                        deq_valid,
-    output wire [VOQ_W-1:0]            deq_voq,
-    input  wire                        deq_cnt_valid,
-    input  wire [VOQ_W-1:0]            deq_cnt_voq,
-    input  wire                        deq_cnt_more,
-    input  wire                        deq_rsp_valid,
-    input  wire [`GSF_SLOT_W-1:0]      deq_rsp_slot,
-    input  wire [`GSF_POS_W-1:0]       deq_rsp_pos,
-    input  wire [`GSF_BCNT_W-1:0]      deq_rsp_bcnt,
-    input  wire [`GSF_CRC16_W-1:0]     deq_rsp_crc,
-
-    // Dequeue to the credit table
-    output wire                        cdq_valid,
-    output wire [VOQ_W-1:0]            cdq_voq,
-    input  wire                        cdq_rsp_valid,
-    input  wire [VOQ_W-1:0]            cdq_rsp_voq,
-    input  wire [`GSF_FSEQ_W-1:0]      cdq_rsp_fseq,
-    input  wire                        cdq_rsp_more,
-
-    // Cell descriptors to the spray unit
-    output wire                        m_desc_valid,
-    input  wire                        m_desc_ready,
-    output wire [`GSF_IDESC_W-1:0]     m_desc
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    cfg_enable,
+    input  wire [  `GSF_CLASS_W:0] cfg_strict_level,
+    input  wire [   CLASSES*8-1:0] cfg_quantum,
+    input  wire                    ne_valid,
+    input  wire [       VOQ_W-1:0] ne_voq,
+    input  wire                    bal_valid,
+    input  wire [       VOQ_W-1:0] bal_voq,
+    input  wire                    bal_clr_valid,
+    input  wire [       VOQ_W-1:0] bal_clr_voq,
+    input  wire [       NODES-1:0] dest_blocked,
+    output wire                    deq_valid,
+    output wire [       VOQ_W-1:0] deq_voq,
+    input  wire                    deq_cnt_valid,
+    input  wire [       VOQ_W-1:0] deq_cnt_voq,
+    input  wire                    deq_cnt_more,
+    input  wire                    deq_rsp_valid,
+    input  wire [ `GSF_SLOT_W-1:0] deq_rsp_slot,
+    input  wire [  `GSF_POS_W-1:0] deq_rsp_pos,
+    input  wire [ `GSF_BCNT_W-1:0] deq_rsp_bcnt,
+    input  wire [`GSF_CRC16_W-1:0] deq_rsp_crc,
+    output wire                    cdq_valid,
+    output wire [       VOQ_W-1:0] cdq_voq,
+    input  wire                    cdq_rsp_valid,
+    input  wire [       VOQ_W-1:0] cdq_rsp_voq,
+    input  wire [ `GSF_FSEQ_W-1:0] cdq_rsp_fseq,
+    input  wire                    cdq_rsp_more,
+    output wire                    m_desc_valid,
+    input  wire                    m_desc_ready,
+    output wire [`GSF_IDESC_W-1:0] m_desc
 );
 
-  assign deq_valid = 1'b0;
-  assign deq_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign cdq_valid = 1'b0;
-  assign cdq_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign m_desc_valid = 1'b0;
-  assign m_desc = {(`GSF_IDESC_W-1 + 1){1'b0}};
+  localparam VOQS = NODES * CLASSES;
+  localparam CLASS_IW = CLASSES > 1 ? $clog2(CLASSES) : 1;
+  localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
+  localparam DEF_W = 9;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam integer LAST_NODE = NODES - 1;
+
+  // ----------------------------------------------------------------------------
+  // Eligibility bitmaps
+  // ----------------------------------------------------------------------------
+  // A VOQ has cells from ne until deq_cnt reports none left, and balance
+  // from bal until cdq_rsp reports none left or bal_clr takes it away.
+  reg [VOQS-1:0] cells_reg;
+  reg [VOQS-1:0] bal_reg;
+  reg [VOQS-1:0] cells_next;
+  reg [VOQS-1:0] bal_next;
+
+  always @(*) begin
+    cells_next = cells_reg;
+    bal_next   = bal_reg;
+    if (deq_cnt_valid && !deq_cnt_more) begin
+      cells_next[deq_cnt_voq] = 1'b0;
+    end
+    if (ne_valid) begin
+      cells_next[ne_voq] = 1'b1;
+    end
+    if (cdq_rsp_valid && !cdq_rsp_more) begin
+      bal_next[cdq_rsp_voq] = 1'b0;
+    end
+    if (bal_clr_valid) begin
+      bal_next[bal_clr_voq] = 1'b0;
+    end
+    if (bal_valid) begin
+      bal_next[bal_voq] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cells_reg <= {VOQS{1'b0}};
+      bal_reg   <= {VOQS{1'b0}};
+    end else begin
+      cells_reg <= cells_next;
+      bal_reg   <= bal_next;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Picks in flight
+  // ----------------------------------------------------------------------------
+  // A pick at cycle p gets deq_cnt at p+2 and cdq_rsp at p+3. The pick of
+  // this cycle and the two before are masked, so a VOQ can be picked again
+  // at p+4. The current pick comes from the class choice through a short
+  // path (a few classes), not through another wide search.
+  wire             pick_valid;
+  wire [VOQ_W-1:0] pick_voq;
+  reg              pick1_valid_reg;
+  reg  [VOQ_W-1:0] pick1_voq_reg;
+  reg              pick2_valid_reg;
+  reg  [VOQ_W-1:0] pick2_voq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick1_valid_reg <= 1'b0;
+      pick2_valid_reg <= 1'b0;
+    end else begin
+      pick1_valid_reg <= pick_valid;
+      pick2_valid_reg <= pick1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick1_voq_reg <= pick_voq;
+    pick2_voq_reg <= pick1_voq_reg;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Candidate stage: round-robin over destinations per class
+  // ----------------------------------------------------------------------------
+  reg     [        CLASSES-1:0] cand_valid_reg;
+  reg     [CLASSES*NODE_IW-1:0] cand_dest_reg;
+  reg     [           VOQS-1:0] eligible;
+  integer                       v;
+
+  always @(*) begin
+    for (v = 0; v < VOQS; v = v + 1) begin
+      eligible[v] = cells_next[v] && bal_next[v] && !dest_blocked[v/CLASSES];
+    end
+    if (pick1_valid_reg) begin
+      eligible[pick1_voq_reg] = 1'b0;
+    end
+    if (pick2_valid_reg) begin
+      eligible[pick2_voq_reg] = 1'b0;
+    end
+    if (pick_valid) begin
+      eligible[pick_voq] = 1'b0;
+    end
+  end
+
+  reg     [CLASSES*NODE_IW-1:0] rr_ptr_reg;
+  reg     [        CLASSES-1:0] cand_valid;
+  reg     [CLASSES*NODE_IW-1:0] cand_dest;
+  reg     [          NODES-1:0] class_vec;
+  reg     [        NODE_IW-1:0] ptr;
+  integer                       c;
+  integer                       d;
+
+  always @(*) begin
+    cand_valid = {CLASSES{1'b0}};
+    cand_dest  = {(CLASSES * NODE_IW) {1'b0}};
+    class_vec  = {NODES{1'b0}};
+    ptr        = {NODE_IW{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      for (d = 0; d < NODES; d = d + 1) begin
+        class_vec[d] = eligible[d*CLASSES+c];
+      end
+      ptr = rr_ptr_reg[c*NODE_IW+:NODE_IW];
+      // Lowest set bit, then lowest set bit at or above the pointer
+      for (d = NODES - 1; d >= 0; d = d - 1) begin
+        if (class_vec[d]) begin
+          cand_valid[c]                 = 1'b1;
+          cand_dest[c*NODE_IW+:NODE_IW] = d[NODE_IW-1:0];
+        end
+      end
+      for (d = NODES - 1; d >= 0; d = d - 1) begin
+        if (class_vec[d] && (d[NODE_IW-1:0] >= ptr)) begin
+          cand_dest[c*NODE_IW+:NODE_IW] = d[NODE_IW-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg <= {CLASSES{1'b0}};
+    end else begin
+      cand_valid_reg <= cand_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_dest_reg <= cand_dest;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Pick stage: strict priority, then DWRR over classes
+  // ----------------------------------------------------------------------------
+  reg     [OUT_CNT_W-1:0] alloc_reg;
+  wire                    room = (alloc_reg < OUT_DEPTH);
+
+  reg     [  CLASSES-1:0] live;
+  reg     [    VOQ_W-1:0] cand_voq;
+  reg     [  NODE_IW-1:0] cand_node;
+  integer                 k;
+
+  always @(*) begin
+    live      = {CLASSES{1'b0}};
+    cand_voq  = {VOQ_W{1'b0}};
+    cand_node = {NODE_IW{1'b0}};
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      cand_node = cand_dest_reg[k*NODE_IW+:NODE_IW];
+      cand_voq = {cand_node, k[CLASS_IW-1:0]};
+      live[k] = cand_valid_reg[k] && !dest_blocked[cand_node]
+          && !(pick1_valid_reg && (pick1_voq_reg == cand_voq))
+          && !(bal_clr_valid && (bal_clr_voq == cand_voq));
+    end
+    if (!cfg_enable || !room) begin
+      live = {CLASSES{1'b0}};
+    end
+  end
+
+  reg     [CLASSES*DEF_W-1:0] deficit_reg;
+  reg     [     CLASS_IW-1:0] turn_reg;
+  reg     [CLASSES*DEF_W-1:0] deficit_next;
+  reg     [     CLASS_IW-1:0] turn_next;
+  reg                         chosen_valid;
+  reg     [     CLASS_IW-1:0] chosen_class;
+  reg                         strict_found;
+  reg     [      CLASSES-1:0] weighted;
+  reg     [     CLASS_IW-1:0] next_class;
+  reg     [        DEF_W-1:0] quantum;
+  integer                     j;
+
+  always @(*) begin
+    deficit_next = deficit_reg;
+    turn_next    = turn_reg;
+    chosen_valid = 1'b0;
+    chosen_class = {CLASS_IW{1'b0}};
+    strict_found = 1'b0;
+    weighted     = {CLASSES{1'b0}};
+    next_class   = turn_reg;
+    quantum      = {DEF_W{1'b0}};
+
+    // Strict classes, highest first
+    for (j = 0; j < CLASSES; j = j + 1) begin
+      if (j >= cfg_strict_level) begin
+        if (live[j]) begin
+          strict_found = 1'b1;
+          chosen_class = j[CLASS_IW-1:0];
+        end
+      end else begin
+        weighted[j] = live[j];
+      end
+    end
+
+    if (strict_found) begin
+      chosen_valid = 1'b1;
+    end else if (weighted != {CLASSES{1'b0}}) begin
+      chosen_valid = 1'b1;
+      if (weighted[turn_reg] && (deficit_reg[turn_reg*DEF_W+:DEF_W] != {DEF_W{1'b0}})) begin
+        chosen_class = turn_reg;
+        deficit_next[turn_reg*DEF_W+:DEF_W] = deficit_reg[turn_reg*DEF_W+:DEF_W] - 1'b1;
+      end else begin
+        // Next class after the turn, wrapping back to the turn itself
+        for (j = CLASSES - 1; j >= 0; j = j - 1) begin
+          if (weighted[j]) begin
+            next_class = j[CLASS_IW-1:0];
+          end
+        end
+        for (j = CLASSES - 1; j >= 0; j = j - 1) begin
+          if (weighted[j] && (j[CLASS_IW-1:0] > turn_reg)) begin
+            next_class = j[CLASS_IW-1:0];
+          end
+        end
+        if (!weighted[turn_reg]) begin
+          deficit_next[turn_reg*DEF_W+:DEF_W] = {DEF_W{1'b0}};
+        end
+        quantum = {1'b0, cfg_quantum[next_class*8+:8]};
+        if (quantum == {DEF_W{1'b0}}) begin
+          quantum = {{(DEF_W - 1) {1'b0}}, 1'b1};
+        end
+        chosen_class = next_class;
+        turn_next    = next_class;
+        deficit_next[next_class*DEF_W+:DEF_W] = quantum - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deficit_reg <= {(CLASSES * DEF_W) {1'b0}};
+      turn_reg    <= {CLASS_IW{1'b0}};
+    end else begin
+      deficit_reg <= deficit_next;
+      turn_reg    <= turn_next;
+    end
+  end
+
+  wire [NODE_IW-1:0] chosen_node = cand_dest_reg[chosen_class*NODE_IW+:NODE_IW];
+
+  assign pick_valid = chosen_valid;
+  assign pick_voq   = {chosen_node, chosen_class};
+  assign deq_valid  = pick_valid;
+  assign deq_voq    = pick_voq;
+  assign cdq_valid  = pick_valid;
+  assign cdq_voq    = pick_voq;
+
+  // Round-robin pointers move past the destination served
+  integer r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_ptr_reg <= {(CLASSES * NODE_IW) {1'b0}};
+    end else begin
+      for (r = 0; r < CLASSES; r = r + 1) begin
+        if (chosen_valid && (chosen_class == r[CLASS_IW-1:0])) begin
+          rr_ptr_reg[r*NODE_IW+:NODE_IW] <= (chosen_node == LAST_NODE[NODE_IW-1:0]) ?
+              {NODE_IW{1'b0}} : chosen_node + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Descriptor buffer
+  // ----------------------------------------------------------------------------
+  // Every pick owns the next entry. Both answers come back in pick order, so
+  // cdq_rsp fills the first part and deq_rsp the second part of the entries
+  // in turn, and an entry leaves once both parts are in.
+  localparam OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam A_W = VOQ_W + `GSF_FSEQ_W;
+  localparam B_W = `GSF_SLOT_W + `GSF_POS_W + `GSF_BCNT_W + `GSF_CRC16_W;
+
+  reg  [      A_W-1:0] part_a_mem                         [0:OUT_DEPTH-1];
+  reg  [      B_W-1:0] part_b_mem                         [0:OUT_DEPTH-1];
+  reg  [OUT_DEPTH-1:0] a_full_reg;
+  reg  [OUT_DEPTH-1:0] b_full_reg;
+  reg  [OUT_PTR_W-1:0] a_ptr_reg;
+  reg  [OUT_PTR_W-1:0] b_ptr_reg;
+  reg  [OUT_PTR_W-1:0] rd_ptr_reg;
+  wire                 pop = m_desc_valid && m_desc_ready;
+
+  always @(posedge clk) begin
+    if (cdq_rsp_valid) begin
+      part_a_mem[a_ptr_reg] <= {cdq_rsp_voq, cdq_rsp_fseq};
+    end
+    if (deq_rsp_valid) begin
+      part_b_mem[b_ptr_reg] <= {deq_rsp_crc, deq_rsp_bcnt, deq_rsp_pos, deq_rsp_slot};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_full_reg <= {OUT_DEPTH{1'b0}};
+      b_full_reg <= {OUT_DEPTH{1'b0}};
+      a_ptr_reg  <= {OUT_PTR_W{1'b0}};
+      b_ptr_reg  <= {OUT_PTR_W{1'b0}};
+      rd_ptr_reg <= {OUT_PTR_W{1'b0}};
+      alloc_reg  <= {OUT_CNT_W{1'b0}};
+    end else begin
+      if (pop) begin
+        a_full_reg[rd_ptr_reg] <= 1'b0;
+        b_full_reg[rd_ptr_reg] <= 1'b0;
+        rd_ptr_reg             <= rd_ptr_reg + 1'b1;
+      end
+      if (cdq_rsp_valid) begin
+        a_full_reg[a_ptr_reg] <= 1'b1;
+        a_ptr_reg             <= a_ptr_reg + 1'b1;
+      end
+      if (deq_rsp_valid) begin
+        b_full_reg[b_ptr_reg] <= 1'b1;
+        b_ptr_reg             <= b_ptr_reg + 1'b1;
+      end
+      alloc_reg <= alloc_reg + {{(OUT_CNT_W - 1) {1'b0}}, pick_valid}
+          - {{(OUT_CNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  wire [         A_W-1:0] head_a = part_a_mem[rd_ptr_reg];
+  wire [         B_W-1:0] head_b = part_b_mem[rd_ptr_reg];
+  wire [       VOQ_W-1:0] head_voq = head_a[`GSF_FSEQ_W+:VOQ_W];
+  reg  [ `GSF_NODE_W-1:0] head_dest;
+  reg  [`GSF_CLASS_W-1:0] head_class;
+
+  always @(*) begin
+    head_dest                = {`GSF_NODE_W{1'b0}};
+    head_dest[NODE_IW-1:0]   = head_voq[VOQ_W-1:CLASS_IW];
+    head_class               = {`GSF_CLASS_W{1'b0}};
+    head_class[CLASS_IW-1:0] = head_voq[CLASS_IW-1:0];
+  end
+
+  assign m_desc_valid          = a_full_reg[rd_ptr_reg] && b_full_reg[rd_ptr_reg];
+  assign m_desc[`GSF_ID_SLOT]  = head_b[`GSF_SLOT_W-1:0];
+  assign m_desc[`GSF_ID_DEST]  = head_dest;
+  assign m_desc[`GSF_ID_CLASS] = head_class;
+  assign m_desc[`GSF_ID_FSEQ]  = head_a[`GSF_FSEQ_W-1:0];
+  assign m_desc[`GSF_ID_POS]   = head_b[`GSF_SLOT_W+:`GSF_POS_W];
+  assign m_desc[`GSF_ID_BCNT]  = head_b[`GSF_SLOT_W+`GSF_POS_W+:`GSF_BCNT_W];
+  assign m_desc[`GSF_ID_CRC]   = head_b[B_W-1-:`GSF_CRC16_W];
+  assign m_desc[`GSF_ID_CTRL]  = 1'b0;
 
 endmodule

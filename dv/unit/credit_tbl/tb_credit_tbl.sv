@@ -1,0 +1,958 @@
+// ============================================================================
+// tb_credit_tbl.sv
+// Credit table testbench with VOQ manager and egress models
+// ============================================================================
+`timescale 1ns / 1ps
+`include "gsf_defs.vh"
+
+module tb_credit_tbl;
+
+  localparam NODES = 16;
+  localparam CLASSES = 4;
+  localparam VOQS = NODES * CLASSES;
+  localparam VOQ_W = $clog2(VOQS);
+  localparam SLOTS = 1024;
+  localparam SW = `GSF_SLOT_W;
+  localparam EW = `GSF_CENT_W;
+  localparam CAP = `GSF_DEMAND_CAP;
+  localparam WATCHDOG_CYCLES = 400000;
+
+  // ----------------------------------------------------------------------------
+  // Device under test
+  // ----------------------------------------------------------------------------
+  reg                    clk;
+  reg                    rst_n;
+  reg  [           15:0] cfg_age_time;
+  reg  [           15:0] cfg_refresh_time;
+  reg                    pkt_valid;
+  reg  [      VOQ_W-1:0] pkt_voq;
+  reg  [         SW-1:0] pkt_first;
+  reg  [            7:0] pkt_cells;
+  wire                   cur_req_valid;
+  reg                    cur_req_ready;
+  wire                   cur_req_write;
+  wire [         SW-1:0] cur_req_slot;
+  wire [         SW-1:0] cur_req_next;
+  reg                    cur_rsp_valid;
+  reg  [            7:0] cur_rsp_cells;
+  reg  [         SW-1:0] cur_rsp_next;
+  reg                    flush_done_valid;
+  reg  [      VOQ_W-1:0] flush_done_voq;
+  reg  [           15:0] flush_done_cells;
+  reg                    cdq_valid;
+  reg  [      VOQ_W-1:0] cdq_voq;
+  wire                   cdq_rsp_valid;
+  wire [      VOQ_W-1:0] cdq_rsp_voq;
+  wire [`GSF_FSEQ_W-1:0] cdq_rsp_fseq;
+  wire                   cdq_rsp_more;
+  wire                   bal_valid;
+  wire [      VOQ_W-1:0] bal_voq;
+  wire                   bal_clr_valid;
+  wire [      VOQ_W-1:0] bal_clr_voq;
+  wire                   ce_out_valid;
+  reg                    ce_out_ready;
+  wire [         EW-1:0] ce_out;
+  reg                    ce_in_valid;
+  wire                   ce_in_ready;
+  reg  [         EW-1:0] ce_in;
+  wire [      NODES-1:0] dest_frozen;
+  wire                   init_done;
+  wire                   ev_request;
+  wire                   ev_return;
+  wire                   ev_grant_late;
+  wire                   ecc_corr;
+  wire                   ecc_uncorr;
+  wire                   ecc_repair;
+
+  gsf_credit_tbl #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .scrub_en        (1'b1),
+      .cfg_age_time    (cfg_age_time),
+      .cfg_refresh_time(cfg_refresh_time),
+      .pkt_valid       (pkt_valid),
+      .pkt_voq         (pkt_voq),
+      .pkt_first       (pkt_first),
+      .pkt_cells       (pkt_cells),
+      .cur_req_valid   (cur_req_valid),
+      .cur_req_ready   (cur_req_ready),
+      .cur_req_write   (cur_req_write),
+      .cur_req_slot    (cur_req_slot),
+      .cur_req_next    (cur_req_next),
+      .cur_rsp_valid   (cur_rsp_valid),
+      .cur_rsp_cells   (cur_rsp_cells),
+      .cur_rsp_next    (cur_rsp_next),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_voq  (flush_done_voq),
+      .flush_done_cells(flush_done_cells),
+      .cdq_valid       (cdq_valid),
+      .cdq_voq         (cdq_voq),
+      .cdq_rsp_valid   (cdq_rsp_valid),
+      .cdq_rsp_voq     (cdq_rsp_voq),
+      .cdq_rsp_fseq    (cdq_rsp_fseq),
+      .cdq_rsp_more    (cdq_rsp_more),
+      .bal_valid       (bal_valid),
+      .bal_voq         (bal_voq),
+      .bal_clr_valid   (bal_clr_valid),
+      .bal_clr_voq     (bal_clr_voq),
+      .ce_out_valid    (ce_out_valid),
+      .ce_out_ready    (ce_out_ready),
+      .ce_out          (ce_out),
+      .ce_in_valid     (ce_in_valid),
+      .ce_in_ready     (ce_in_ready),
+      .ce_in           (ce_in),
+      .dest_frozen     (dest_frozen),
+      .ev_request      (ev_request),
+      .ev_return       (ev_return),
+      .ev_grant_late   (ev_grant_late),
+      .ecc_corr        (ecc_corr),
+      .ecc_uncorr      (ecc_uncorr),
+      .ecc_repair      (ecc_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Clock, watchdog and failure reporting
+  // ----------------------------------------------------------------------------
+  string scenario;
+  int    trace_on;
+  int    cycle;
+  int    errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAIL tb_credit_tbl_%s: watchdog after %0d cycles", scenario, cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string why);
+    if (errors == 0) begin
+      $display("TEST FAIL tb_credit_tbl_%s: %s (cycle %0d)", scenario, why, cycle);
+    end
+    errors++;
+    $finish;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Count helpers, 15-bit modular order
+  // ----------------------------------------------------------------------------
+  function automatic bit newer(input int value, input int reference);
+    int diff;
+    diff = (value - reference) & 32'h7FFF;
+    return (diff != 0) && (diff < 32'h4000);
+  endfunction
+
+  function automatic int balance_of(input int granted, input int used);
+    return newer(granted, used) ? ((granted - used) & 32'h7FFF) : 0;
+  endfunction
+
+
+  // ----------------------------------------------------------------------------
+  // VOQ manager model
+  // ----------------------------------------------------------------------------
+  // Slots are reused last freed first, so a freed first slot comes back
+  // at once as another packet's slot.
+  int free_slots[$];
+  int slot_owner[SLOTS];  // VOQ or -1
+  bit slot_first[SLOTS];
+  int slot_cells[SLOTS];
+  int slot_link[SLOTS];
+  int voq_cells[VOQS][$];  // every queued cell's slot, head first
+  int voq_pkts[VOQS][$];  // first slot of every packet not fully sent
+  int voq_head_sent[VOQS];  // cells sent of the head packet
+  int voq_total[VOQS];  // cells ever queued
+  int voq_ends[VOQS][$];  // cumulative packet ends
+  bit check_reads;
+
+  typedef struct {
+    bit write;
+    int slot;
+    int next;
+    int due;
+  } cur_op_t;
+  cur_op_t cur_ops[$];
+
+  function automatic int pkt_index(input int voq, input int first);
+    for (int i = 0; i < voq_pkts[voq].size(); i++) begin
+      if (voq_pkts[voq][i] == first) return i;
+    end
+    return -1;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Reference counts and egress model
+  // ----------------------------------------------------------------------------
+  int r_granted[VOQS];
+  int r_used[VOQS];
+  int r_fseq[VOQS];
+  int r_returned[VOQS];
+  bit r_frozen[VOQS];
+  int last_request[VOQS];
+  int requests_seen[VOQS];
+  int returns_seen[VOQS];
+  int last_return[VOQS];
+  int last_return_given[VOQS];
+  int states_seen[VOQS];
+  int last_state_seq[VOQS];
+  int last_state_count[VOQS];
+  int e_demand[VOQS];
+  int e_granted[VOQS];
+  bit sched_bal[VOQS];
+  int last_pick[VOQS];
+  int bal_clr_seen[VOQS];
+  int late_seen;
+
+  // Expected pulses at a given cycle
+  typedef struct {
+    int cyc;
+    int voq;
+    int fseq;
+    bit more;
+  } cdq_exp_t;
+  cdq_exp_t          cdq_exp [$];
+  int                bal_exp [$];  // cycle * 1024 + voq
+
+  bit       [EW-1:0] ce_queue[$];
+
+  // ----------------------------------------------------------------------------
+  // Monitor at every clock edge
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      monitor();
+    end
+  end
+
+  task automatic monitor();
+    int v;
+    // Dequeue response, exactly three cycles after cdq
+    if (cdq_exp.size() > 0 && cdq_exp[0].cyc == cycle) begin
+      if (!cdq_rsp_valid) fail("cdq_rsp missing");
+      if (cdq_rsp_voq != cdq_exp[0].voq) fail("cdq_rsp voq");
+      if (cdq_rsp_fseq != cdq_exp[0].fseq[10:0])
+        fail($sformatf("cdq_rsp fseq %0d expected %0d", cdq_rsp_fseq, cdq_exp[0].fseq));
+      if (cdq_rsp_more != cdq_exp[0].more) fail("cdq_rsp more");
+      if (!cdq_exp[0].more) sched_bal[cdq_exp[0].voq] = 1'b0;
+      void'(cdq_exp.pop_front());
+    end else if (cdq_rsp_valid) begin
+      fail("unexpected cdq_rsp");
+    end
+
+    // Balance pulses
+    if (bal_valid) begin
+      int key = cycle * 1024 + bal_voq;
+      int hit = -1;
+      foreach (bal_exp[i]) if (bal_exp[i] == key) hit = i;
+      if (hit < 0 && scenario != "aging") fail($sformatf("unexpected bal pulse voq %0d", bal_voq));
+      if (hit >= 0) bal_exp.delete(hit);
+      sched_bal[bal_voq] = 1'b1;
+    end
+    foreach (bal_exp[i]) if (bal_exp[i] / 1024 < cycle) fail("bal pulse missing");
+    if (bal_clr_valid) begin
+      sched_bal[bal_clr_voq] = 1'b0;
+      bal_clr_seen[bal_clr_voq]++;
+    end
+    if (ev_grant_late) late_seen++;
+
+    // Dequeue issued this cycle
+    if (cdq_valid) begin
+      cdq_exp_t e;
+      v = cdq_voq;
+      if (balance_of(r_granted[v], r_used[v]) == 0) fail("testbench picked a VOQ with no balance");
+      e.cyc = cycle + 3;
+      e.voq = v;
+      e.fseq = r_fseq[v] & 32'h7FF;
+      r_used[v] = (r_used[v] + 1) & 32'h7FFF;
+      r_fseq[v] = (r_fseq[v] + 1) & 32'h7FF;
+      e.more = balance_of(r_granted[v], r_used[v]) != 0;
+      cdq_exp.push_back(e);
+    end
+
+    // Credit entry in
+    if (ce_in_valid && ce_in_ready) begin
+      v = ce_in[`GSF_CE_PEER] * CLASSES + ce_in[`GSF_CE_CLASS];
+      if (ce_in[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
+        if (!r_frozen[v] && newer(ce_in[`GSF_CE_COUNT], r_granted[v])) begin
+          int bal_prev = balance_of(r_granted[v], r_used[v]);
+          r_granted[v] = ce_in[`GSF_CE_COUNT];
+          if (bal_prev == 0 && balance_of(r_granted[v], r_used[v]) != 0) begin
+            bal_exp.push_back((cycle + 3) * 1024 + v);
+          end
+        end
+      end
+      void'(ce_queue.pop_front());
+    end
+
+    // Credit entry out
+    if (ce_out_valid && ce_out_ready) begin
+      check_entry(ce_out);
+    end
+
+    // Cursor requests
+    if (cur_req_valid && cur_req_ready) begin
+      cur_op_t op;
+      op.write = cur_req_write;
+      op.slot  = cur_req_slot;
+      op.next  = cur_req_next;
+      op.due   = cycle + 1 + ($urandom % 4);
+      if (cur_ops.size() > 0 && cur_ops[$].due > op.due) op.due = cur_ops[$].due;
+      check_cursor(op);
+      cur_ops.push_back(op);
+    end
+  endtask
+
+  task automatic check_entry(input bit [EW-1:0] entry);
+    int v;
+    int count;
+    v = entry[`GSF_CE_PEER] * CLASSES + entry[`GSF_CE_CLASS];
+    count = entry[`GSF_CE_COUNT];
+    case (entry[`GSF_CE_TYPE])
+      `GSF_ET_REQUEST: begin
+        bit boundary = (count == 0);
+        if (trace_on)
+          $display("%0d REQUEST voq %0d count %0d seq %0d", cycle, v, count, entry[`GSF_CE_SEQ]);
+        if (requests_seen[v] > 0 && newer(last_request[v], count)) fail("request count went back");
+        foreach (voq_ends[v][i]) if ((voq_ends[v][i] & 32'h7FFF) == count) boundary = 1'b1;
+        if (!boundary && scenario != "resync" && scenario != "aging")
+          fail($sformatf("request %0d for VOQ %0d not on a packet boundary", count, v));
+        if (((count - r_granted[v]) & 32'h7FFF) > CAP && newer(count, r_granted[v]))
+          fail($sformatf("request %0d beyond cap, granted %0d", count, r_granted[v]));
+        if (r_frozen[v]) fail("request toward a frozen peer");
+        last_request[v] = count;
+        requests_seen[v]++;
+        if (newer(count, e_demand[v])) e_demand[v] = count;
+      end
+      `GSF_ET_RETURN: begin
+        returns_seen[v]++;
+        last_return[v] = count;
+        last_return_given[v] = entry[`GSF_CE_SEQ];
+      end
+      `GSF_ET_STATE: begin
+        states_seen[v]++;
+        last_state_seq[v]   = entry[`GSF_CE_SEQ];
+        last_state_count[v] = count;
+      end
+      default: fail("unexpected entry type out");
+    endcase
+  endtask
+
+  // A read must name an unsent packet's first slot. A write must link an
+  // unsent packet to the packet that follows it in the same VOQ.
+  task automatic check_cursor(input cur_op_t op);
+    int owner = slot_owner[op.slot];
+    int index;
+    if (owner < 0 || !slot_first[op.slot]) begin
+      if (op.write)
+        fail($sformatf("cursor write to slot %0d that is no queued first slot", op.slot));
+      if (check_reads)
+        fail($sformatf("cursor read of slot %0d that is no queued first slot", op.slot));
+      return;
+    end
+    index = pkt_index(owner, op.slot);
+    if (index < 0 || (index == 0 && voq_head_sent[owner] != 0)) begin
+      if (op.write || check_reads)
+        fail($sformatf("cursor access to a sent packet, slot %0d", op.slot));
+      return;
+    end
+    if (op.write) begin
+      if (index + 1 >= voq_pkts[owner].size()) fail("link write with no following packet");
+      else if (voq_pkts[owner][index+1] != op.next)
+        fail($sformatf("link write %0d -> %0d changes VOQ %0d's list", op.slot, op.next, owner));
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Stimulus, one step per cycle at the falling edge
+  // ----------------------------------------------------------------------------
+  task automatic clear_pulses();
+    pkt_valid        = 1'b0;
+    flush_done_valid = 1'b0;
+    cdq_valid        = 1'b0;
+    cur_rsp_valid    = 1'b0;
+  endtask
+
+  // Serve due cursor requests in order, one per cycle
+  task automatic serve_cursor();
+    if (cur_ops.size() > 0 && cur_ops[0].due <= cycle) begin
+      cur_op_t op = cur_ops.pop_front();
+      if (op.write) begin
+        slot_link[op.slot] = op.next;
+      end else begin
+        cur_rsp_valid = 1'b1;
+        cur_rsp_cells = slot_cells[op.slot][7:0];
+        cur_rsp_next  = slot_link[op.slot][SW-1:0];
+      end
+    end
+  endtask
+
+  function automatic bit enqueue(input int v, input int cells);
+    int first;
+    if (free_slots.size() < cells) return 1'b0;
+    for (int i = 0; i < cells; i++) begin
+      int s = free_slots.pop_front();
+      slot_owner[s] = v;
+      slot_first[s] = (i == 0);
+      if (i == 0) begin
+        first         = s;
+        slot_cells[s] = cells;
+        slot_link[s]  = $urandom % SLOTS;
+      end
+      voq_cells[v].push_back(s);
+    end
+    voq_pkts[v].push_back(first);
+    voq_total[v] = (voq_total[v] + cells) & 32'h7FFF;
+    voq_ends[v].push_back(voq_total[v]);
+    pkt_valid = 1'b1;
+    pkt_voq   = v;
+    pkt_first = first;
+    pkt_cells = cells;
+    return 1'b1;
+  endfunction
+
+  // One cell leaves the VOQ manager and the credit table together
+  task automatic dequeue(input int v);
+    int s = voq_cells[v].pop_front();
+    int first = voq_pkts[v][0];
+    voq_head_sent[v]++;
+    if (voq_head_sent[v] == slot_cells[first]) begin
+      void'(voq_pkts[v].pop_front());
+      voq_head_sent[v] = 0;
+    end
+    slot_owner[s] = -1;
+    slot_first[s] = 1'b0;
+    free_slots.push_front(s);
+    cdq_valid = 1'b1;
+    cdq_voq = v;
+    last_pick[v] = cycle;
+  endtask
+
+  function automatic bit can_pick(input int v);
+    return voq_cells[v].size() > 0 && sched_bal[v] && (cycle - last_pick[v] >= 4)
+        && !dest_frozen[v / CLASSES];
+  endfunction
+
+  task automatic pick_random();
+    int start = $urandom % VOQS;
+    for (int i = 0; i < VOQS; i++) begin
+      int v = (start + i) % VOQS;
+      if (can_pick(v)) begin
+        dequeue(v);
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit [EW-1:0] entry(input int kind, input int v, input int count,
+                                        input int seq);
+    bit [EW-1:0] e = '0;
+    e[`GSF_CE_TYPE]  = kind[2:0];
+    e[`GSF_CE_PEER]  = v / CLASSES;
+    e[`GSF_CE_CLASS] = v % CLASSES;
+    e[`GSF_CE_COUNT] = count[14:0];
+    e[`GSF_CE_SEQ]   = seq[10:0];
+    return e;
+  endfunction
+
+  task automatic egress_grant(input int chunk);
+    int start = $urandom % VOQS;
+    for (int i = 0; i < VOQS; i++) begin
+      int v = (start + i) % VOQS;
+      if (newer(e_demand[v], e_granted[v])) begin
+        int g = (e_granted[v] + 1 + ($urandom % chunk)) & 32'h7FFF;
+        if (newer(g, e_demand[v])) g = e_demand[v];
+        e_granted[v] = g;
+        ce_queue.push_back(entry(`GSF_ET_GRANT, v, g, 0));
+        return;
+      end
+    end
+  endtask
+
+  task automatic drive_ce();
+    if (ce_queue.size() > 0) begin
+      ce_in_valid = 1'b1;
+      ce_in       = ce_queue[0];
+    end else begin
+      ce_in_valid = 1'b0;
+    end
+  endtask
+
+  // Common per-cycle step: responses, entry driver, ready
+  task automatic step(input int ready_percent);
+    @(negedge clk);
+    clear_pulses();
+    serve_cursor();
+    drive_ce();
+    ce_out_ready  = ($urandom % 100) < ready_percent;
+    cur_req_ready = ($urandom % 100) < ready_percent;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) step(100);
+  endtask
+
+  // Wait for the credit entry queue and the pipeline to drain
+  task automatic settle();
+    int guard = 0;
+    do begin
+      step(100);
+      guard++;
+    end while ((ce_queue.size() > 0 || cur_ops.size() > 0 || cdq_exp.size() > 0) && guard < 2000);
+    idle(40);
+  endtask
+
+  task automatic grant_to(input int v, input int count);
+    e_granted[v] = count;
+    ce_queue.push_back(entry(`GSF_ET_GRANT, v, count, 0));
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Scenarios
+  // ----------------------------------------------------------------------------
+  // Grant and dequeue on one VOQ in every interleaving over four cycles,
+  // with a second VOQ in between where the pattern asks for it.
+  task automatic run_interleave();
+    int v = 5;
+    int w = 6;
+    void'(enqueue(v, 160));
+    void'(enqueue(w, 160));
+    step(100);
+    settle();
+    grant_to(v, 40);
+    grant_to(w, 40);
+    settle();
+    for (int pattern = 0; pattern < 256; pattern++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        int kind = (pattern >> (2 * slot)) & 3;
+        @(negedge clk);
+        clear_pulses();
+        serve_cursor();
+        ce_out_ready  = 1'b1;
+        cur_req_ready = 1'b1;
+        // 0 idle, 1 grant, 2 dequeue, 3 other VOQ dequeue
+        if (kind == 1) begin
+          if (newer(e_demand[v], e_granted[v])) begin
+            e_granted[v] = (e_granted[v] + 1) & 32'h7FFF;
+            ce_queue.push_back(entry(`GSF_ET_GRANT, v, e_granted[v], 0));
+          end
+        end else if (kind == 2) begin
+          if (voq_cells[v].size() > 0 && balance_of(r_granted[v], r_used[v]) > 1) dequeue(v);
+        end else if (kind == 3) begin
+          if (voq_cells[w].size() > 0 && balance_of(r_granted[w], r_used[w]) > 1) dequeue(w);
+        end
+        drive_ce();
+      end
+      // Top both VOQs up again now and then
+      if (pattern % 16 == 15) begin
+        settle();
+        if (voq_cells[v].size() < 40) void'(enqueue(v, 100));
+        step(100);
+        if (voq_cells[w].size() < 40) void'(enqueue(w, 100));
+        settle();
+        for (int x = 0; x < 2; x++) begin
+          int q = x ? w : v;
+          if (newer(e_demand[q], e_granted[q])) grant_to(q, e_demand[q]);
+        end
+        settle();
+      end
+    end
+    settle();
+  endtask
+
+  // Cursor rule R-a: a covered packet's first slot is freed and reused as
+  // the first slot of another VOQ's uncovered packet, which then gets a link.
+  // A new packet on the first VOQ must leave that link alone.
+  task automatic run_cursor();
+    int v = 9;
+    int w = 22;
+    int p_first;
+    int z_first;
+    int d_first;
+    check_reads = 1'b1;
+    // Cap edge: 196 cells wait for 4 cells of grant
+    void'(enqueue(40, 100));
+    step(100);
+    void'(enqueue(40, 96));
+    settle();
+    if (last_request[40] != 100) fail($sformatf("cap edge request %0d", last_request[40]));
+    grant_to(40, 3);
+    settle();
+    if (last_request[40] != 100) fail("covered one cell beyond the cap");
+    grant_to(40, 4);
+    settle();
+    if (last_request[40] != 196)
+      fail($sformatf("cap edge not covered, request %0d", last_request[40]));
+    // A packet lands while the cursor reads the last packet, so the read
+    // returns no link and the link comes from the packet event instead
+    void'(enqueue(41, 150));
+    step(100);
+    void'(enqueue(41, 100));
+    step(100);
+    void'(enqueue(41, 20));
+    settle();
+    if (last_request[41] != 150) fail("read race setup");
+    grant_to(41, 150);
+    while (ce_queue.size() > 0) step(100);
+    step(100);
+    void'(enqueue(41, 10));
+    settle();
+    if (last_request[41] != 280) fail($sformatf("read race walk stopped at %0d", last_request[41]));
+    void'(enqueue(v, 165));
+    p_first = voq_pkts[v][0];
+    step(100);
+    void'(enqueue(w, 100));
+    settle();
+    if (last_request[v] != 165) fail("P not requested whole");
+    if (last_request[w] != 100) fail("W head packet not requested");
+    grant_to(v, 8);
+    settle();
+    @(negedge clk);
+    clear_pulses();
+    dequeue(v);
+    settle();
+    void'(enqueue(w, 165));
+    if (voq_pkts[w][1] != p_first) fail("testbench did not reuse the slot");
+    settle();
+    if (last_request[w] != 100) fail("W covered beyond the cap");
+    void'(enqueue(w, 4));
+    z_first = voq_pkts[w][2];
+    settle();
+    if (slot_link[p_first] != z_first) fail("W link not written");
+    void'(enqueue(v, 30));
+    settle();
+    if (slot_link[p_first] != z_first) fail("W list changed by V's packet");
+    if (last_request[v] != 195) fail($sformatf("R request %0d", last_request[v]));
+    void'(enqueue(v, 50));
+    d_first = voq_pkts[v][2];
+    settle();
+    if (last_request[v] != 195) fail("packet beyond the cap covered");
+    void'(enqueue(v, 20));
+    settle();
+    if (slot_link[d_first] != voq_pkts[v][3]) fail("link into the last uncovered packet missing");
+    grant_to(v, 60);
+    settle();
+    if (last_request[v] != 245)
+      fail($sformatf("third packet not covered, request %0d", last_request[v]));
+    grant_to(v, 80);
+    settle();
+    if (last_request[v] != 265)
+      fail($sformatf("fourth packet not covered, request %0d", last_request[v]));
+    grant_to(w, 200);
+    settle();
+    if (last_request[w] != 269) fail($sformatf("W walk stopped at %0d", last_request[w]));
+    if (slot_link[p_first] != z_first) fail("W list changed");
+  endtask
+
+  // Random traffic with every rate on, checked against the models
+  task automatic run_random(input int cycles, input int ready_percent);
+    for (int i = 0; i < cycles; i++) begin
+      step(ready_percent);
+      if (($urandom % 100) < 12) begin
+        int v = $urandom % 24;
+        int cells = ($urandom % 4 == 0) ? 2 + ($urandom % 164) : 2 + ($urandom % 12);
+        if (voq_cells[v].size() < 400) void'(enqueue(v, cells));
+      end
+      if (($urandom % 100) < 15 && ce_queue.size() < 4) egress_grant(($urandom % 2) ? 8 : 64);
+      if (($urandom % 100) < 50) pick_random();
+    end
+    // Drain: grant everything asked and send every cell
+    for (int i = 0; i < 60000; i++) begin
+      bit busy = 1'b0;
+      step(ready_percent);
+      if (ce_queue.size() < 4) egress_grant(64);
+      pick_random();
+      for (int v = 0; v < VOQS; v++) if (voq_cells[v].size() > 0) busy = 1'b1;
+      if (!busy && ce_queue.size() == 0 && cdq_exp.size() == 0) break;
+    end
+    settle();
+    for (int v = 0; v < VOQS; v++) begin
+      if (voq_cells[v].size() != 0)
+        fail($sformatf("VOQ %0d kept %0d cells", v, voq_cells[v].size()));
+      if (voq_total[v] != 0 && last_request[v] != voq_total[v])
+        fail($sformatf("VOQ %0d demand %0d, queued %0d", v, last_request[v], voq_total[v]));
+      if (r_used[v] != voq_total[v]) fail("used count differs");
+    end
+  endtask
+
+  // Refresh resends an unanswered request
+  task automatic run_refresh();
+    int v = 13;
+    cfg_refresh_time = 16'd600;
+    void'(enqueue(v, 20));
+    settle();
+    if (requests_seen[v] != 1) fail("first request missing");
+    idle(2 * 600 + 4 * VOQS * 4);
+    if (requests_seen[v] < 2) fail("request not refreshed");
+    if (last_request[v] != 20) fail("refreshed request count changed");
+    grant_to(v, 20);
+    settle();
+    requests_seen[v] = 0;
+    idle(2 * 600 + 4 * VOQS * 4);
+    if (requests_seen[v] != 0) fail("request refreshed after full grant");
+  endtask
+
+  // Flush gives the covered cells back once; late grants add nothing
+  task automatic run_flush();
+    int v = 17;
+    void'(enqueue(v, 60));
+    step(100);
+    void'(enqueue(v, 50));
+    settle();
+    if (last_request[v] != 110) fail("demand before flush");
+    grant_to(v, 30);
+    settle();
+    for (int i = 0; i < 10; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(3);
+    end
+    settle();
+    // Flush of the remaining 100 cells, 80 of them covered and unsent
+    while (voq_cells[v].size() > 0) begin
+      int s = voq_cells[v].pop_front();
+      slot_owner[s] = -1;
+      slot_first[s] = 1'b0;
+      free_slots.push_front(s);
+    end
+    voq_pkts[v].delete();
+    voq_head_sent[v] = 0;
+    @(negedge clk);
+    clear_pulses();
+    flush_done_valid = 1'b1;
+    flush_done_voq   = v;
+    flush_done_cells = 16'd100;
+    settle();
+    // Return entry: used count 110, given up 100
+    if (returns_seen[v] != 1 || last_return[v] != 110)
+      fail($sformatf("flush return %0d used %0d", returns_seen[v], last_return[v]));
+    if (last_return_given[v] != 100) fail("flush return given-up count");
+    if (bal_clr_seen[v] != 1) fail("balance not cleared at flush");
+    r_used[v] = 110;
+    // Late grants up to the flushed demand add no balance
+    grant_to(v, 70);
+    settle();
+    grant_to(v, 110);
+    settle();
+    if (late_seen != 2) fail($sformatf("late grants counted %0d", late_seen));
+    if (returns_seen[v] != 1) fail("late grant answered");
+    // A repeated grant is answered with the return and the request
+    requests_seen[v] = 0;
+    grant_to(v, 110);
+    settle();
+    if (returns_seen[v] != 2 || last_return[v] != 110)
+      fail("repeated grant not answered with the return");
+    if (requests_seen[v] != 1 || last_request[v] != 110)
+      fail("repeated grant not answered with the request");
+    // A new packet is covered from the flushed demand and granted normally
+    void'(enqueue(v, 40));
+    settle();
+    if (last_request[v] != 150) fail($sformatf("request after flush %0d", last_request[v]));
+    grant_to(v, 150);
+    settle();
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(3);
+    end
+    settle();
+    if (voq_cells[v].size() != 0) fail("cells left after flush");
+  endtask
+
+  // FREEZE, STATE and DONE toward one peer while dequeues are in flight
+  task automatic run_resync();
+    int peer = 3;
+    int v0 = peer * CLASSES;
+    for (int c = 0; c < CLASSES; c++) begin
+      void'(enqueue(v0 + c, 30 + c));
+      step(100);
+    end
+    settle();
+    for (int c = 0; c < CLASSES; c++) grant_to(v0 + c, 20);
+    settle();
+    for (int c = 0; c < CLASSES; c++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v0 + c);
+      idle(4);
+    end
+    settle();
+    // FREEZE accepted in the same cycle as a dequeue of the peer
+    @(negedge clk);
+    clear_pulses();
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    drive_ce();
+    dequeue(v0 + 1);
+    step(100);
+    if (!dest_frozen[peer]) fail("dest_frozen not set");
+    for (int c = 0; c < CLASSES; c++) r_frozen[v0+c] = 1'b1;
+    settle();
+    for (int c = 0; c < CLASSES; c++) begin
+      int v = v0 + c;
+      if (states_seen[v] != 1) fail("STATE missing");
+      if (last_state_seq[v] != r_fseq[v])
+        fail($sformatf("STATE seq %0d expected %0d", last_state_seq[v], r_fseq[v]));
+      if (last_state_count[v] != 0) fail("STATE count field not zero");
+      if (bal_clr_seen[v] != 1) fail("balance not cleared at freeze");
+    end
+    // Grants during the freeze are ignored
+    grant_to(v0, 25);
+    settle();
+    // DONE per class restarts sequence and counts
+    for (int c = 0; c < CLASSES; c++) begin
+      int v = v0 + c;
+      r_frozen[v]      = 1'b0;
+      r_fseq[v]        = 100 + c;
+      r_granted[v]     = 0;
+      r_used[v]        = 0;
+      e_demand[v]      = 0;
+      e_granted[v]     = 0;
+      requests_seen[v] = 0;
+      ce_queue.push_back(entry(`GSF_ET_DONE, v, 0, 100 + c));
+    end
+    settle();
+    if (dest_frozen[peer]) fail("peer not thawed");
+    for (int c = 0; c < CLASSES; c++) begin
+      int v = v0 + c;
+      if (requests_seen[v] != 1 || last_request[v] != voq_cells[v].size())
+        fail($sformatf("request after DONE %0d, cells %0d", last_request[v], voq_cells[v].size()));
+      grant_to(v, last_request[v]);
+    end
+    settle();
+    for (int i = 0; i < 400; i++) begin
+      step(100);
+      pick_random();
+    end
+    settle();
+    for (int c = 0; c < CLASSES; c++) begin
+      if (voq_cells[v0+c].size() != 0) fail("cells left after resync");
+    end
+  endtask
+
+  // A grant beyond demand leaves balance with no cell, which ages out
+  task automatic run_aging();
+    int v = 30;
+    cfg_age_time = 16'd300;
+    void'(enqueue(v, 10));
+    settle();
+    grant_to(v, 10);
+    settle();
+    for (int i = 0; i < 10; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(3);
+    end
+    settle();
+    grant_to(v, 14);
+    settle();
+    idle(300 + 3 * VOQS * 4);
+    if (bal_clr_seen[v] != 1) fail("aging did not clear the balance");
+    if (returns_seen[v] != 1 || last_return[v] != 14 || last_return_given[v] != 4)
+      fail($sformatf("aging return %0d used %0d", returns_seen[v], last_return[v]));
+    r_used[v] = 14;
+    // The VOQ still works
+    void'(enqueue(v, 6));
+    settle();
+    grant_to(v, 20);
+    settle();
+    for (int i = 0; i < 6; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(3);
+    end
+    settle();
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Main
+  // ----------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("trace=%d", trace_on)) trace_on = 0;
+    cycle = 0;
+    errors = 0;
+    check_reads = 1'b0;
+    rst_n = 1'b0;
+    cfg_age_time = 16'd0;
+    cfg_refresh_time = 16'd0;
+    clear_pulses();
+    ce_in_valid = 1'b0;
+    ce_in = '0;
+    ce_out_ready = 1'b1;
+    cur_req_ready = 1'b1;
+    pkt_voq = '0;
+    pkt_first = '0;
+    pkt_cells = '0;
+    cdq_voq = '0;
+    flush_done_voq = '0;
+    flush_done_cells = '0;
+    cur_rsp_cells = '0;
+    cur_rsp_next = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      free_slots.push_back(s);
+      slot_owner[s] = -1;
+      slot_first[s] = 1'b0;
+      slot_cells[s] = 0;
+      slot_link[s]  = $urandom % SLOTS;
+    end
+    for (int v = 0; v < VOQS; v++) begin
+      voq_head_sent[v] = 0;
+      voq_total[v] = 0;
+      r_granted[v] = 0;
+      r_used[v] = 0;
+      r_fseq[v] = 0;
+      r_returned[v] = 0;
+      r_frozen[v] = 0;
+      last_request[v] = 0;
+      requests_seen[v] = 0;
+      returns_seen[v] = 0;
+      states_seen[v] = 0;
+      e_demand[v] = 0;
+      e_granted[v] = 0;
+      sched_bal[v] = 0;
+      last_pick[v] = -100;
+      bal_clr_seen[v] = 0;
+    end
+    late_seen = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+    if (cycle > 5 + VOQS + 4) fail("initialization too slow");
+
+    case (scenario)
+      "interleave": begin
+        check_reads = 1'b1;
+        run_interleave();
+      end
+      "cursor":  run_cursor();
+      "random": begin
+        check_reads = 1'b1;
+        run_random(20000, 100);
+      end
+      "backpressure": begin
+        check_reads = 1'b1;
+        run_random(20000, 60);
+      end
+      "refresh": run_refresh();
+      "flush":   run_flush();
+      "resync":  run_resync();
+      "aging":   run_aging();
+      default:   fail("unknown scenario");
+    endcase
+
+    if (ecc_uncorr) fail("uncorrectable ECC error");
+    if (errors == 0) $display("TEST PASS tb_credit_tbl_%s", scenario);
+    $finish;
+  end
+
+endmodule

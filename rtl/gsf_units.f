@@ -1,6 +1,7 @@
 -f rtl/gsf_common.f
 rtl/ingress/gsf_seg.v
 rtl/ingress/gsf_voq_mgr.v
+rtl/ingress/gsf_credit_upd.v
 rtl/ingress/gsf_credit_tbl.v
 rtl/ingress/gsf_tx_sched.v
 rtl/ingress/gsf_spray.v
@@ -15,7 +16,16 @@ rtl/egress/gsf_reasm_crc.v
 rtl/egress/gsf_reasm_free.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
+rtl/egress/gsf_esched_evq.v
+rtl/egress/gsf_esched_pick.v
+rtl/egress/gsf_esched_update.v
 rtl/egress/gsf_egr_sched.v
+rtl/egress/gsf_peer_tx.v
+rtl/egress/gsf_peer_rx.v
+rtl/egress/gsf_peer_arm.v
+rtl/egress/gsf_peer_route.v
 rtl/egress/gsf_peer_ctl.v
+rtl/top/gsf_link_health.v
+rtl/top/gsf_regs_counters.v
 rtl/top/gsf_regs.v
 rtl/top/gsf_top.v

@@ -10,54 +10,726 @@ module gsf_egr_sched #(
     parameter EBUF_CELLS = 1024,
     parameter FLOW_W     = $clog2(NODES * CLASSES)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    output wire                        init_done,
-    input  wire                        scrub_en,
+    input  wire clk,
+    input  wire rst_n,
+    output wire init_done,
+    input  wire scrub_en,
 
     // Configuration
-    input  wire                        cfg_enable,
-    input  wire [15:0]                 cfg_shaper_rate,
-    input  wire [15:0]                 cfg_shaper_burst,
-    input  wire [CLASSES*8-1:0]        cfg_class_weight,
-    input  wire [15:0]                 cfg_refresh_time,
+    input wire                 cfg_enable,
+    input wire [         15:0] cfg_shaper_rate,
+    input wire [         15:0] cfg_shaper_burst,
+    input wire [CLASSES*8-1:0] cfg_class_weight,
+    input wire [         15:0] cfg_refresh_time,
 
     // Credit entries from and to the peer controller
-    input  wire                        ce_in_valid,
-    output wire                        ce_in_ready,
-    input  wire [`GSF_CENT_W-1:0]      ce_in,
-    output wire                        ce_out_valid,
-    input  wire                        ce_out_ready,
-    output wire [`GSF_CENT_W-1:0]      ce_out,
+    input  wire                   ce_in_valid,
+    output wire                   ce_in_ready,
+    input  wire [`GSF_CENT_W-1:0] ce_in,
+    output wire                   ce_out_valid,
+    input  wire                   ce_out_ready,
+    output wire [`GSF_CENT_W-1:0] ce_out,
 
     // Accounting events from the resequencer
-    input  wire                        acct_valid,
-    input  wire [FLOW_W-1:0]           acct_flow,
-    input  wire                        acct_lost,
-    input  wire                        leave_valid,
-    input  wire [FLOW_W-1:0]           leave_flow,
+    input wire              acct_valid,
+    input wire [FLOW_W-1:0] acct_flow,
+    input wire              acct_lost,
+    input wire              leave_valid,
+    input wire [FLOW_W-1:0] leave_flow,
 
     // Data slots freed by output or discard
-    input  wire [1:0]                  space_cells,
+    input wire [1:0] space_cells,
 
     // Status and events
-    output wire [`GSF_SLOT_W:0]        unreserved,
-    output wire                        ev_grant,
-    output wire                        ev_reserve_wait,
-    output wire                        ecc_corr,
-    output wire                        ecc_uncorr,
-    output wire                        ecc_repair
+    output wire [`GSF_SLOT_W:0] unreserved,
+    output wire                 ev_grant,
+    output wire                 ev_reserve_wait,
+    output wire                 ecc_corr,
+    output wire                 ecc_uncorr,
+    output wire                 ecc_repair
 );
 
-  assign init_done = 1'b0;
-  assign ce_in_ready = 1'b0;
-  assign ce_out_valid = 1'b0;
-  assign ce_out = {(`GSF_CENT_W-1 + 1){1'b0}};
-  assign unreserved = {(`GSF_SLOT_W + 1){1'b0}};
-  assign ev_grant = 1'b0;
-  assign ev_reserve_wait = 1'b0;
-  assign ecc_corr = 1'b0;
-  assign ecc_uncorr = 1'b0;
+  localparam FLOWS = NODES * CLASSES;
+  localparam NODE_IW = (NODES > 1) ? $clog2(NODES) : 1;
+  localparam CLASS_IW = (CLASSES > 1) ? $clog2(CLASSES) : 1;
+  localparam integer NODE_COUNT = NODES;
+  localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
+  localparam integer CLASS_COUNT = CLASSES;
+  localparam [`GSF_CLASS_W:0] CLASS_LIMIT = CLASS_COUNT[`GSF_CLASS_W:0];
+  localparam CW = `GSF_COUNT_W;
+  localparam SEQ_W = `GSF_FSEQ_W;
+  localparam EPOCH_W = `GSF_EPOCH_W;
+  localparam UNRES_W = `GSF_SLOT_W + 1;
+  localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam integer LAST_FLOW = FLOWS - 1;
+
+  // Grant RAM word: six counts, epoch, sequence base, frozen, no state
+  localparam WORD_W = 6 * CW + EPOCH_W + SEQ_W + 2;
+
+  // Pipeline operations, the same codes as in gsf_esched_update
+  localparam OP_W = 4;
+  localparam [OP_W-1:0] OP_ACCT = 4'd0;
+  localparam [OP_W-1:0] OP_LEAVE = 4'd1;
+  localparam [OP_W-1:0] OP_REQUEST = 4'd2;
+  localparam [OP_W-1:0] OP_RETURN = 4'd3;
+  localparam [OP_W-1:0] OP_RESERVE = 4'd4;
+  localparam [OP_W-1:0] OP_GRANT = 4'd5;
+  localparam [OP_W-1:0] OP_REFRESH = 4'd6;
+  localparam [OP_W-1:0] OP_FREEZE = 4'd7;
+  localparam [OP_W-1:0] OP_STATE = 4'd8;
+  localparam [OP_W-1:0] OP_DONE = 4'd9;
+  localparam [OP_W-1:0] OP_NONE = 4'd15;
+
+  // Shaper bucket in cells with sixteen fraction bits
+  localparam FRAC_W = 16;
+  localparam BUCKET_W = 16 + FRAC_W;
+
+  localparam OUT_DEPTH = 2;
+  localparam OUT_W = FLOW_W + CW + EPOCH_W;
+  localparam EVQ_COUNT_W = 7;
+  localparam EVQ_DEPTH = 4;
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  function automatic [FLOWS-1:0] onehot;
+    input [FLOW_W-1:0] flow;
+    begin
+      onehot       = {FLOWS{1'b0}};
+      onehot[flow] = 1'b1;
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Initialization
+  // ----------------------------------------------------------------------------
+  reg              init_done_reg;
+  reg [FLOW_W-1:0] init_flow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= 1'b0;
+      init_flow_reg <= {FLOW_W{1'b0}};
+    end else if (!init_done_reg) begin
+      init_flow_reg <= init_flow_reg + 1'b1;
+      if (init_flow_reg == LAST_FLOW[FLOW_W-1:0]) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ----------------------------------------------------------------------------
+  // Accounting event queues
+  // ----------------------------------------------------------------------------
+  wire                   acct_head_valid;
+  wire [     FLOW_W-1:0] acct_head_flow;
+  wire                   acct_head_lost;
+  wire [EVQ_COUNT_W-1:0] acct_head_count;
+  wire                   acct_take;
+  wire                   acct_overflow;
+  wire                   leave_head_valid;
+  wire [     FLOW_W-1:0] leave_head_flow;
+  wire [EVQ_COUNT_W-1:0] leave_head_count;
+  wire                   leave_take;
+  wire                   leave_overflow;
+
+  gsf_esched_evq #(
+      .FLOW_W (FLOW_W),
+      .COUNT_W(EVQ_COUNT_W),
+      .DEPTH  (EVQ_DEPTH)
+  ) u_acct_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ev_valid  (acct_valid),
+      .ev_flow   (acct_flow),
+      .ev_flag   (acct_lost),
+      .head_valid(acct_head_valid),
+      .head_flow (acct_head_flow),
+      .head_flag (acct_head_lost),
+      .head_count(acct_head_count),
+      .take      (acct_take),
+      .overflow  (acct_overflow)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_esched_evq #(
+      .FLOW_W (FLOW_W),
+      .COUNT_W(EVQ_COUNT_W),
+      .DEPTH  (EVQ_DEPTH)
+  ) u_leave_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ev_valid  (leave_valid),
+      .ev_flow   (leave_flow),
+      .ev_flag   (1'b0),
+      .head_valid(leave_head_valid),
+      .head_flow (leave_head_flow),
+      .head_flag (),
+      .head_count(leave_head_count),
+      .take      (leave_take),
+      .overflow  (leave_overflow)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ----------------------------------------------------------------------------
+  // State registers
+  // ----------------------------------------------------------------------------
+  reg [FLOWS-1:0] want_reserve_reg;
+  reg [FLOWS-1:0] want_grant_reg;
+  reg [UNRES_W-1:0] unreserved_reg;
+  reg [BUCKET_W-1:0] bucket_reg;
+  reg blocked_reg;
+  reg [FLOW_W-1:0] blocked_flow_reg;
+  reg [7:0] blocked_need_reg;
+  reg [CLASS_IW-1:0] expand_class_reg;
+  reg event_turn_reg;
+  reg [15:0] refresh_timer_reg;
+  reg scan_active_reg;
+  reg [FLOW_W-1:0] scan_flow_reg;
+
+  // Pipeline S1 and S2
+  reg s1_valid_reg;
+  reg [OP_W-1:0] s1_op_reg;
+  reg [FLOW_W-1:0] s1_flow_reg;
+  reg [CW-1:0] s1_count_reg;
+  reg [SEQ_W-1:0] s1_seq_reg;
+  reg [EPOCH_W-1:0] s1_epoch_reg;
+  reg s1_flag_reg;
+  reg s2_valid_reg;
+  reg [OP_W-1:0] s2_op_reg;
+  reg [FLOW_W-1:0] s2_flow_reg;
+  reg [CW-1:0] s2_count_reg;
+  reg [SEQ_W-1:0] s2_seq_reg;
+  reg [EPOCH_W-1:0] s2_epoch_reg;
+  reg s2_flag_reg;
+  reg [WORD_W-1:0] s2_word_reg;
+  reg last_valid_reg;
+  reg [FLOW_W-1:0] last_flow_reg;
+  reg [WORD_W-1:0] last_word_reg;
+
+  // Grant output FIFO
+  wire out_full;
+  wire out_empty;
+  wire [OUT_W-1:0] out_head;
+  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  reg out_push;
+  reg [OUT_W-1:0] out_push_data;
+
+  // ----------------------------------------------------------------------------
+  // Stage S0: operation choice and RAM read
+  // ----------------------------------------------------------------------------
+  wire [FLOWS-1:0] in_flight = (s1_valid_reg ? onehot(
+      s1_flow_reg
+  ) : {FLOWS{1'b0}}) | (s2_valid_reg ? onehot(
+      s2_flow_reg
+  ) : {FLOWS{1'b0}});
+
+  wire s1_out = s1_valid_reg && ((s1_op_reg == OP_GRANT) || (s1_op_reg == OP_REFRESH));
+  wire s2_out = s2_valid_reg && ((s2_op_reg == OP_GRANT) || (s2_op_reg == OP_REFRESH));
+  wire out_room = ({1'b0, out_count} + {1'b0, s1_out} + {1'b0, s2_out}) < OUT_DEPTH;
+
+  wire shaper_on = (cfg_shaper_rate != 16'd0);
+  wire [15:0] tokens = bucket_reg[BUCKET_W-1:FRAC_W];
+  wire tokens_ok = !shaper_on || (tokens >= 16'd8) || (tokens >= cfg_shaper_burst);
+
+  // Credit entry decode
+  wire [`GSF_NODE_W-1:0] in_peer = ce_in[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] in_class = ce_in[`GSF_CE_CLASS];
+  wire [2:0] in_type = ce_in[`GSF_CE_TYPE];
+  wire [CW-1:0] in_count = ce_in[`GSF_CE_COUNT];
+  wire in_peer_ok = ({1'b0, in_peer} < NODE_LIMIT);
+  wire in_class_ok = ({1'b0, in_class} < CLASS_LIMIT);
+  wire in_freeze = (in_type == `GSF_ET_FREEZE);
+  wire [FLOW_W-1:0] in_flow = {
+    in_peer[NODE_IW-1:0], in_freeze ? expand_class_reg : in_class[CLASS_IW-1:0]
+  };
+  reg [OP_W-1:0] in_op;
+
+  always @(*) begin
+    case (in_type)
+      `GSF_ET_REQUEST: in_op = OP_REQUEST;
+      `GSF_ET_RETURN:  in_op = OP_RETURN;
+      `GSF_ET_FREEZE:  in_op = OP_FREEZE;
+      `GSF_ET_STATE:   in_op = OP_STATE;
+      `GSF_ET_DONE:    in_op = OP_DONE;
+      default:         in_op = OP_NONE;
+    endcase
+    if (!in_peer_ok || (!in_freeze && !in_class_ok)) begin
+      in_op = OP_NONE;
+    end
+  end
+
+  wire in_last = !in_freeze || (expand_class_reg == CLASSES[CLASS_IW-1:0] - 1'b1);
+
+  // Pickers
+  wire reserve_pick_valid;
+  wire [FLOW_W-1:0] reserve_pick_flow;
+  wire grant_pick_valid;
+  wire [FLOW_W-1:0] grant_pick_flow;
+  wire [7:0] reserve_credits;
+  wire [7:0] grant_credits_left;
+  wire [7:0] grant_credits;
+  reg reserve_charge;
+  reg grant_charge;
+
+  wire events_pending = acct_head_valid || leave_head_valid;
+  wire take_acct = acct_head_valid && (!leave_head_valid || !event_turn_reg);
+  wire take_leave = leave_head_valid && !take_acct;
+  wire take_ce = init_done_reg && !events_pending && ce_in_valid;
+  wire slot_free = init_done_reg && !events_pending && !ce_in_valid;
+  wire retry_go = slot_free && blocked_reg && cfg_enable && !in_flight[blocked_flow_reg]
+               && ({4'd0, blocked_need_reg} <= unreserved_reg);
+  wire reserve_enable = slot_free && !blocked_reg && cfg_enable;
+  // One grant op at a time, so a pick never finds its tokens taken by the
+  // op ahead and the source pointer only moves for a real grant chance
+  wire grant_busy = (s1_valid_reg && (s1_op_reg == OP_GRANT))
+                  || (s2_valid_reg && (s2_op_reg == OP_GRANT));
+  wire grant_enable = slot_free && !retry_go && !reserve_pick_valid && cfg_enable && out_room
+                   && tokens_ok && !grant_busy;
+  wire refresh_go = slot_free && !retry_go && !reserve_pick_valid && !grant_pick_valid
+                 && scan_active_reg && out_room && !in_flight[scan_flow_reg];
+
+  gsf_esched_pick #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .FLOWS  (FLOWS),
+      .FLOW_W (FLOW_W)
+  ) u_reserve_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cand        (want_reserve_reg & ~in_flight),
+      .weight      (cfg_class_weight),
+      .enable      (reserve_enable),
+      .pick_valid  (reserve_pick_valid),
+      .pick_flow   (reserve_pick_flow),
+      .credits     (reserve_credits),
+      .charge_valid(reserve_pick_valid),
+      .charge_units(8'd1)
+  );
+
+  gsf_esched_pick #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .FLOWS  (FLOWS),
+      .FLOW_W (FLOW_W)
+  ) u_grant_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cand        (want_grant_reg),
+      .weight      (cfg_class_weight),
+      .enable      (grant_enable),
+      .pick_valid  (grant_pick_valid),
+      .pick_flow   (grant_pick_flow),
+      .credits     (grant_credits_left),
+      .charge_valid(grant_charge),
+      .charge_units(grant_credits)
+  );
+
+  reg               s0_valid;
+  reg [   OP_W-1:0] s0_op;
+  reg [ FLOW_W-1:0] s0_flow;
+  reg [     CW-1:0] s0_count;
+  reg [  SEQ_W-1:0] s0_seq;
+  reg [EPOCH_W-1:0] s0_epoch;
+  reg               s0_flag;
+
+  always @(*) begin
+    s0_valid = 1'b0;
+    s0_op    = OP_NONE;
+    s0_flow  = {FLOW_W{1'b0}};
+    s0_count = {CW{1'b0}};
+    s0_seq   = {SEQ_W{1'b0}};
+    s0_epoch = {EPOCH_W{1'b0}};
+    s0_flag  = 1'b0;
+    if (init_done_reg) begin
+      if (take_acct) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_ACCT;
+        s0_flow  = acct_head_flow;
+        s0_count = {{(CW - EVQ_COUNT_W) {1'b0}}, acct_head_count};
+        s0_flag  = acct_head_lost;
+      end else if (take_leave) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_LEAVE;
+        s0_flow  = leave_head_flow;
+        s0_count = {{(CW - EVQ_COUNT_W) {1'b0}}, leave_head_count};
+      end else if (take_ce) begin
+        s0_valid = (in_op != OP_NONE);
+        s0_op    = in_op;
+        s0_flow  = in_flow;
+        s0_count = in_count;
+        s0_seq   = ce_in[`GSF_CE_SEQ];
+        s0_epoch = ce_in[`GSF_CE_EPOCH];
+        s0_flag  = in_count[CW-1];
+      end else if (retry_go) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_RESERVE;
+        s0_flow  = blocked_flow_reg;
+      end else if (reserve_pick_valid) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_RESERVE;
+        s0_flow  = reserve_pick_flow;
+      end else if (grant_pick_valid) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_GRANT;
+        s0_flow  = grant_pick_flow;
+      end else if (refresh_go) begin
+        s0_valid = 1'b1;
+        s0_op    = OP_REFRESH;
+        s0_flow  = scan_flow_reg;
+      end
+    end
+  end
+
+  assign acct_take   = init_done_reg && take_acct;
+  assign leave_take  = init_done_reg && take_leave;
+  assign ce_in_ready = take_ce && in_last;
+
+  // ----------------------------------------------------------------------------
+  // Grant RAM
+  // ----------------------------------------------------------------------------
+  wire              ram_rvalid;
+  wire [WORD_W-1:0] ram_rdata;
+  wire              ram_rd_corr;
+  wire              ram_rd_uncorr;
+  reg               ram_wr_req;
+  reg  [FLOW_W-1:0] ram_wr_addr;
+  reg  [WORD_W-1:0] ram_wr_data;
+  wire              ram_err_corr;
+  wire              ram_err_uncorr;
+
+  gsf_ram_2p #(
+      .DEPTH (FLOWS),
+      .DATA_W(WORD_W)
+  ) u_grant_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (s0_valid),
+      .rd_addr      (s0_flow),
+      .rvalid       (ram_rvalid),
+      .rdata        (ram_rdata),
+      .rd_err_corr  (ram_rd_corr),
+      .rd_err_uncorr(ram_rd_uncorr),
+      .wr_req       (ram_wr_req),
+      .wr_addr      (ram_wr_addr),
+      .wr_data      (ram_wr_data),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (ram_err_corr),
+      .err_uncorr   (ram_err_uncorr)
+  );
+
+  assign ecc_corr   = ram_err_corr;
+  assign ecc_uncorr = ram_err_uncorr;
   assign ecc_repair = 1'b0;
+
+  // ----------------------------------------------------------------------------
+  // Stage S1: read data with forwarding
+  // ----------------------------------------------------------------------------
+  // The op one ahead writes in this cycle, so its word comes straight from
+  // the compute stage. The op two ahead wrote while this op read the same
+  // address, which the macro does not resolve, so its word comes from the
+  // last-write register.
+  wire [WORD_W-1:0] s2_new_word;
+  wire              s2_writes = s2_valid_reg;
+  reg  [WORD_W-1:0] s1_word;
+
+  always @(*) begin
+    if (s2_writes && (s2_flow_reg == s1_flow_reg)) begin
+      s1_word = s2_new_word;
+    end else if (last_valid_reg && (last_flow_reg == s1_flow_reg)) begin
+      s1_word = last_word_reg;
+    end else begin
+      s1_word = ram_rdata;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_valid;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_op_reg    <= s0_op;
+    s1_flow_reg  <= s0_flow;
+    s1_count_reg <= s0_count;
+    s1_seq_reg   <= s0_seq;
+    s1_epoch_reg <= s0_epoch;
+    s1_flag_reg  <= s0_flag;
+    s2_op_reg    <= s1_op_reg;
+    s2_flow_reg  <= s1_flow_reg;
+    s2_count_reg <= s1_count_reg;
+    s2_seq_reg   <= s1_seq_reg;
+    s2_epoch_reg <= s1_epoch_reg;
+    s2_flag_reg  <= s1_flag_reg;
+    s2_word_reg  <= s1_word;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage S2: compute and write back
+  // ----------------------------------------------------------------------------
+  wire               held_back = blocked_reg && (blocked_flow_reg != s2_flow_reg);
+  wire [     CW-1:0] need;
+  wire [     CW-1:0] new_reserved;
+  wire [     CW-1:0] new_granted;
+  wire [     CW-1:0] new_left;
+  wire [EPOCH_W-1:0] new_epoch;
+  wire [     CW-1:0] reserve_cells;
+  wire [     CW-1:0] release_cells;
+  wire [     CW-1:0] shaper_cells;
+  wire [     CW-1:0] taken_cells;
+  wire               block_now;
+  wire               grant_out;
+  wire [     CW-1:0] after_need;
+  wire               after_want_reserve;
+  wire               after_want_grant;
+
+  gsf_esched_update #(
+      .WORD_W(WORD_W)
+  ) u_update (
+      .op                (s2_op_reg),
+      .word              (s2_word_reg),
+      .count             (s2_count_reg),
+      .seq               (s2_seq_reg),
+      .epoch             (s2_epoch_reg),
+      .flag              (s2_flag_reg),
+      .held_back         (held_back),
+      .unreserved        (unreserved_reg),
+      .shaper_on         (shaper_on),
+      .tokens            (tokens),
+      .class_credits     (grant_credits_left),
+      .new_word          (s2_new_word),
+      .need              (need),
+      .new_reserved      (new_reserved),
+      .new_granted       (new_granted),
+      .new_left          (new_left),
+      .new_epoch         (new_epoch),
+      .reserve_cells     (reserve_cells),
+      .release_cells     (release_cells),
+      .taken_cells       (taken_cells),
+      .shaper_cells      (shaper_cells),
+      .grant_credits     (grant_credits),
+      .block_now         (block_now),
+      .grant_out         (grant_out),
+      .after_need        (after_need),
+      .after_want_reserve(after_want_reserve),
+      .after_want_grant  (after_want_grant)
+  );
+
+  always @(*) begin
+    out_push      = grant_out && s2_valid_reg;
+    out_push_data = {s2_flow_reg, new_granted, new_epoch};
+  end
+
+  always @(*) begin
+    ram_wr_req  = 1'b0;
+    ram_wr_addr = s2_flow_reg;
+    ram_wr_data = s2_new_word;
+    if (!init_done_reg) begin
+      ram_wr_req  = 1'b1;
+      ram_wr_addr = init_flow_reg;
+      ram_wr_data = {WORD_W{1'b0}};
+    end else if (s2_writes) begin
+      ram_wr_req = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    reserve_charge = s2_valid_reg && (reserve_cells != {CW{1'b0}});
+    grant_charge   = s2_valid_reg && (shaper_cells != {CW{1'b0}});
+  end
+
+  // ----------------------------------------------------------------------------
+  // Flow bitmaps, last write and blocked reservation
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      want_reserve_reg <= {FLOWS{1'b0}};
+      want_grant_reg   <= {FLOWS{1'b0}};
+      last_valid_reg   <= 1'b0;
+    end else begin
+      if (s2_valid_reg) begin
+        want_reserve_reg[s2_flow_reg] <= after_want_reserve;
+        want_grant_reg[s2_flow_reg]   <= after_want_grant;
+      end
+      last_valid_reg <= s2_writes;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_flow_reg <= s2_flow_reg;
+    last_word_reg <= s2_new_word;
+  end
+
+  // The blocked flow alone may reserve until its whole request fits
+  reg block_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_reg      <= 1'b0;
+      blocked_flow_reg <= {FLOW_W{1'b0}};
+      blocked_need_reg <= 8'd0;
+    end else if (s2_valid_reg) begin
+      if (block_now) begin
+        blocked_reg      <= 1'b1;
+        blocked_flow_reg <= s2_flow_reg;
+        blocked_need_reg <= need[7:0];
+      end else if (blocked_reg && (blocked_flow_reg == s2_flow_reg)) begin
+        if (!after_want_reserve) begin
+          blocked_reg <= 1'b0;
+        end else begin
+          blocked_need_reg <= after_need[7:0];
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    block_start = s2_valid_reg && block_now && !blocked_reg;
+  end
+
+  // ----------------------------------------------------------------------------
+  // Free space, shaper and refresh
+  // ----------------------------------------------------------------------------
+  // A cell that arrives past its flow's reservation takes its slot from
+  // unreserved space, which stops at zero.
+  wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
+                            + {{(CW - 1) {1'b0}}, space_cells}
+                            + {1'b0, (s2_valid_reg ? release_cells : {CW{1'b0}})};
+  wire [CW:0] unreserved_down = {1'b0, (s2_valid_reg ? reserve_cells : {CW{1'b0}})}
+                              + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})};
+  wire unreserved_floor = (unreserved_up < unreserved_down);
+  wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
+                                                : (unreserved_up - unreserved_down);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unreserved_reg <= DATA_CELLS[UNRES_W-1:0];
+    end else begin
+      unreserved_reg <= unreserved_sum[UNRES_W-1:0];
+    end
+  end
+
+  assign unreserved = unreserved_reg;
+
+  wire [BUCKET_W-1:0] bucket_cap = {cfg_shaper_burst, {FRAC_W{1'b0}}};
+  wire [CW-1:0] shaper_taken = s2_valid_reg ? shaper_cells : {CW{1'b0}};
+  wire [BUCKET_W:0] bucket_fill = {1'b0, bucket_reg} + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
+                                - {2'b00, shaper_taken, {FRAC_W{1'b0}}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_reg <= {BUCKET_W{1'b0}};
+    end else if (!shaper_on) begin
+      bucket_reg <= bucket_cap;
+    end else if (bucket_fill > {1'b0, bucket_cap}) begin
+      bucket_reg <= bucket_cap;
+    end else begin
+      bucket_reg <= bucket_fill[BUCKET_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_timer_reg <= 16'd0;
+      scan_active_reg   <= 1'b0;
+      scan_flow_reg     <= {FLOW_W{1'b0}};
+    end else begin
+      if ((cfg_refresh_time == 16'd0) || (refresh_timer_reg >= cfg_refresh_time)) begin
+        refresh_timer_reg <= 16'd0;
+      end else begin
+        refresh_timer_reg <= refresh_timer_reg + 16'd1;
+      end
+      if ((cfg_refresh_time != 16'd0) && (refresh_timer_reg >= cfg_refresh_time)
+          && init_done_reg) begin
+        scan_active_reg <= 1'b1;
+      end
+      if (refresh_go) begin
+        scan_flow_reg <= scan_flow_reg + 1'b1;
+        if (scan_flow_reg == LAST_FLOW[FLOW_W-1:0]) begin
+          scan_active_reg <= 1'b0;
+          scan_flow_reg   <= {FLOW_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Input sequencing
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expand_class_reg <= {CLASS_IW{1'b0}};
+      event_turn_reg   <= 1'b0;
+    end else begin
+      if (take_ce && in_freeze) begin
+        expand_class_reg <= in_last ? {CLASS_IW{1'b0}} : expand_class_reg + 1'b1;
+      end
+      if (take_acct || take_leave) begin
+        event_turn_reg <= take_acct;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Grant output
+  // ----------------------------------------------------------------------------
+  gsf_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_push),
+      .push_data(out_push_data),
+      .full     (out_full),
+      .pop      (ce_out_valid && ce_out_ready),
+      .pop_data (out_head),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  wire [  FLOW_W-1:0] out_flow = out_head[OUT_W-1-:FLOW_W];
+  wire [ NODE_IW-1:0] out_source = out_flow[FLOW_W-1-:NODE_IW];
+  wire [CLASS_IW-1:0] out_class = out_flow[CLASS_IW-1:0];
+
+  assign ce_out_valid = !out_empty;
+  assign ce_out = {
+    `GSF_ET_GRANT,
+    out_head[EPOCH_W-1:0],
+    {SEQ_W{1'b0}},
+    out_head[EPOCH_W+:CW],
+    {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, out_class},
+    {{(`GSF_NODE_W - NODE_IW) {1'b0}}, out_source}
+  };
+
+  assign ev_grant = ce_out_valid && ce_out_ready;
+  assign ev_reserve_wait = block_start;
+
+  // Kept for the bound checker
+  wire ram_read_error = ram_rvalid && ram_rd_uncorr;
+  wire queue_overflow = acct_overflow || leave_overflow;
+  wire unreserved_wrap = (unreserved_up < {1'b0, reserve_cells}) || (|unreserved_sum[CW:UNRES_W]);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_checked = &{
+    1'b0, ram_read_error, queue_overflow, unreserved_wrap, new_reserved, new_left, reserve_charge
+  };
+
+  // Needs are capped at 192 cells, so their upper bits are zero
+  wire unused_need = &{1'b0, need[CW-1:8], after_need[CW-1:8]};
+
+  // Reservation visits are charged per pick, so their credit count is not used
+  wire unused_credits = &{1'b0, reserve_credits};
+  wire unused_ok = &{
+    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

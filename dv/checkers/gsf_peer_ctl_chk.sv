@@ -1,0 +1,153 @@
+// ============================================================================
+// gsf_peer_ctl_chk.sv
+// Bound checker for the peer controller
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_peer_ctl_chk #(
+    parameter LINKS  = 4,
+    parameter FLOW_W = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_ice_valid,
+    input logic [ `GSF_CENT_W-1:0] s_ice,
+    input logic                    s_ece_valid,
+    input logic [ `GSF_CENT_W-1:0] s_ece,
+    input logic                    m_ice_valid,
+    input logic                    m_ice_ready,
+    input logic [ `GSF_CENT_W-1:0] m_ice,
+    input logic                    m_ece_valid,
+    input logic                    m_ece_ready,
+    input logic [ `GSF_CENT_W-1:0] m_ece,
+    input logic                    cpool_valid,
+    input logic                    cpool_pop,
+    input logic                    buf_wr_valid,
+    input logic                    buf_wr_ready,
+    input logic [ `GSF_SLOT_W-1:0] buf_wr_slot,
+    input logic                    buf_wr_half,
+    input logic [ `GSF_HALF_W-1:0] buf_wr_data,
+    input logic                    m_cell_valid,
+    input logic                    m_cell_ready,
+    input logic [`GSF_IDESC_W-1:0] m_cell_desc,
+    input logic [       LINKS-1:0] s_ctrl_valid,
+    input logic [       LINKS-1:0] s_ctrl_ready,
+    input logic                    buf_rd_valid,
+    input logic                    buf_rd_ready,
+    input logic [ `GSF_SLOT_W-1:0] buf_rd_slot,
+    input logic                    buf_rd_half,
+    input logic                    free_valid,
+    input logic                    free_ready,
+    input logic [ `GSF_SLOT_W-1:0] free_slot,
+    input logic                    arm_valid,
+    input logic                    arm_ready,
+    input logic [      FLOW_W-1:0] arm_flow,
+    input logic [ `GSF_FSEQ_W-1:0] arm_seq,
+    input logic                    nxt_req_valid,
+    input logic                    nxt_req_ready,
+    input logic [      FLOW_W-1:0] nxt_req_flow
+);
+
+  // ----------------------------------------------------------------------------
+  // Inputs known
+  // ----------------------------------------------------------------------------
+  inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_ice_valid, s_ece_valid, s_ctrl_valid, cpool_valid}
+  ) && (!s_ice_valid || !$isunknown(
+      s_ice
+  )) && (!s_ece_valid || !$isunknown(
+      s_ece
+  )))
+  else $error("gsf_peer_ctl_chk: input valid or entry X");
+
+  // ----------------------------------------------------------------------------
+  // Output handshakes: known and stable until taken
+  // ----------------------------------------------------------------------------
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_ice_valid,
+        m_ece_valid,
+        buf_wr_valid,
+        m_cell_valid,
+        buf_rd_valid,
+        free_valid,
+        arm_valid,
+        nxt_req_valid,
+        s_ctrl_ready,
+        cpool_pop
+      }
+  ))
+  else $error("gsf_peer_ctl_chk: output valid X");
+
+  m_ice_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ice_valid && !m_ice_ready |=> m_ice_valid && $stable(
+      m_ice
+  ))
+  else $error("gsf_peer_ctl_chk: m_ice changed before ready");
+
+  m_ece_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ece_valid && !m_ece_ready |=> m_ece_valid && $stable(
+      m_ece
+  ))
+  else $error("gsf_peer_ctl_chk: m_ece changed before ready");
+
+  buf_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid && !buf_wr_ready |=> buf_wr_valid && $stable(
+      {buf_wr_slot, buf_wr_half, buf_wr_data}
+  ))
+  else $error("gsf_peer_ctl_chk: buf_wr changed before ready");
+
+  m_cell_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid && !m_cell_ready |=> m_cell_valid && $stable(
+      m_cell_desc
+  ))
+  else $error("gsf_peer_ctl_chk: m_cell changed before ready");
+
+  buf_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_rd_valid && !buf_rd_ready |=> buf_rd_valid && $stable(
+      {buf_rd_slot, buf_rd_half}
+  ))
+  else $error("gsf_peer_ctl_chk: buf_rd changed before ready");
+
+  free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && !free_ready |=> free_valid && $stable(
+      free_slot
+  ))
+  else $error("gsf_peer_ctl_chk: free changed before ready");
+
+  arm_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_valid && !arm_ready |=> arm_valid && $stable(
+      {arm_flow, arm_seq}
+  ))
+  else $error("gsf_peer_ctl_chk: arm changed before ready");
+
+  nxt_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_req_valid && !nxt_req_ready |=> nxt_req_valid && $stable(
+      nxt_req_flow
+  ))
+  else $error("gsf_peer_ctl_chk: nxt_req changed before ready");
+
+  // ----------------------------------------------------------------------------
+  // Cells and slots
+  // ----------------------------------------------------------------------------
+  cell_is_control :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid |-> m_cell_desc[`GSF_ID_CTRL] && (m_cell_desc[`GSF_ID_BCNT] <= `GSF_CTRL_ENTRIES))
+  else $error("gsf_peer_ctl_chk: control descriptor without ctrl flag or over 13 entries");
+
+  pool_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cpool_pop |-> cpool_valid)
+  else $error("gsf_peer_ctl_chk: control pool popped while empty");
+
+  one_link_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_ctrl_ready & s_ctrl_valid))
+  else $error("gsf_peer_ctl_chk: two control descriptors taken at once");
+
+endmodule

@@ -1,0 +1,1022 @@
+// ============================================================================
+// tb_peer_ctl.sv
+// Peer controller testbench with buffer and link models
+// ============================================================================
+`include "gsf_defs.vh"
+
+// The scenario is chosen with +scenario=<name>. Control cells built by the
+// controller are decoded from the ingress buffer model and checked against
+// the entries handed in. Received cells are written into the egress buffer
+// model and their entries are checked at the credit unit ports.
+module tb_peer_ctl;
+
+  localparam NODES = 16;
+  localparam CLASSES = 4;
+  localparam LINKS = 4;
+  localparam FLOW_W = 6;
+  localparam CW = `GSF_CENT_W;
+  localparam WATCHDOG = 200000;
+
+  reg                            clk;
+  reg                            rst_n;
+  reg                            cfg_enable;
+  reg  [        `GSF_NODE_W-1:0] cfg_node_id;
+  reg  [              NODES-1:0] cfg_peer_present;
+  reg  [                   15:0] cfg_resync_timer;
+  reg  [                    7:0] cfg_ctrl_gap;
+  reg  [        `GSF_MASK_W-1:0] local_mask;
+  reg                            resync_all;
+  reg                            s_ice_valid;
+  wire                           s_ice_ready;
+  reg  [                 CW-1:0] s_ice;
+  wire                           m_ice_valid;
+  reg                            m_ice_ready;
+  wire [                 CW-1:0] m_ice;
+  reg                            s_ece_valid;
+  wire                           s_ece_ready;
+  reg  [                 CW-1:0] s_ece;
+  wire                           m_ece_valid;
+  reg                            m_ece_ready;
+  wire [                 CW-1:0] m_ece;
+  reg                            cpool_valid;
+  reg  [        `GSF_SLOT_W-1:0] cpool_slot;
+  wire                           cpool_pop;
+  wire                           buf_wr_valid;
+  reg                            buf_wr_ready;
+  wire [        `GSF_SLOT_W-1:0] buf_wr_slot;
+  wire                           buf_wr_half;
+  wire [        `GSF_HALF_W-1:0] buf_wr_data;
+  wire                           m_cell_valid;
+  reg                            m_cell_ready;
+  wire [       `GSF_IDESC_W-1:0] m_cell_desc;
+  reg  [              LINKS-1:0] s_ctrl_valid;
+  wire [              LINKS-1:0] s_ctrl_ready;
+  reg  [LINKS*`GSF_ECDESC_W-1:0] s_ctrl_desc;
+  wire                           buf_rd_valid;
+  reg                            buf_rd_ready;
+  wire [        `GSF_SLOT_W-1:0] buf_rd_slot;
+  wire                           buf_rd_half;
+  reg                            buf_rsp_valid;
+  reg                            buf_rsp_uncorr;
+  reg  [        `GSF_HALF_W-1:0] buf_rsp_data;
+  wire                           free_valid;
+  reg                            free_ready;
+  wire [        `GSF_SLOT_W-1:0] free_slot;
+  wire                           arm_valid;
+  reg                            arm_ready;
+  wire [             FLOW_W-1:0] arm_flow;
+  wire [        `GSF_FSEQ_W-1:0] arm_seq;
+  wire                           nxt_req_valid;
+  reg                            nxt_req_ready;
+  wire [             FLOW_W-1:0] nxt_req_flow;
+  reg                            nxt_rsp_valid;
+  reg  [        `GSF_FSEQ_W-1:0] nxt_rsp_seq;
+  reg                            nxt_rsp_idle;
+  wire [  NODES*`GSF_MASK_W-1:0] peer_mask;
+  wire                           mask_acked;
+  wire [              NODES-1:0] peer_resync;
+  wire                           ev_ctrl_tx;
+  wire                           ev_ctrl_rx;
+  wire                           ev_stale_epoch;
+  wire                           ev_resync;
+  wire                           ev_ctrl_drop;
+
+  gsf_peer_ctl #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .LINKS  (LINKS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_enable      (cfg_enable),
+      .cfg_node_id     (cfg_node_id),
+      .cfg_peer_present(cfg_peer_present),
+      .cfg_resync_timer(cfg_resync_timer),
+      .cfg_ctrl_gap    (cfg_ctrl_gap),
+      .local_mask      (local_mask),
+      .resync_all      (resync_all),
+      .s_ice_valid     (s_ice_valid),
+      .s_ice_ready     (s_ice_ready),
+      .s_ice           (s_ice),
+      .m_ice_valid     (m_ice_valid),
+      .m_ice_ready     (m_ice_ready),
+      .m_ice           (m_ice),
+      .s_ece_valid     (s_ece_valid),
+      .s_ece_ready     (s_ece_ready),
+      .s_ece           (s_ece),
+      .m_ece_valid     (m_ece_valid),
+      .m_ece_ready     (m_ece_ready),
+      .m_ece           (m_ece),
+      .cpool_valid     (cpool_valid),
+      .cpool_slot      (cpool_slot),
+      .cpool_pop       (cpool_pop),
+      .buf_wr_valid    (buf_wr_valid),
+      .buf_wr_ready    (buf_wr_ready),
+      .buf_wr_slot     (buf_wr_slot),
+      .buf_wr_half     (buf_wr_half),
+      .buf_wr_data     (buf_wr_data),
+      .m_cell_valid    (m_cell_valid),
+      .m_cell_ready    (m_cell_ready),
+      .m_cell_desc     (m_cell_desc),
+      .s_ctrl_valid    (s_ctrl_valid),
+      .s_ctrl_ready    (s_ctrl_ready),
+      .s_ctrl_desc     (s_ctrl_desc),
+      .buf_rd_valid    (buf_rd_valid),
+      .buf_rd_ready    (buf_rd_ready),
+      .buf_rd_slot     (buf_rd_slot),
+      .buf_rd_half     (buf_rd_half),
+      .buf_rsp_valid   (buf_rsp_valid),
+      .buf_rsp_uncorr  (buf_rsp_uncorr),
+      .buf_rsp_data    (buf_rsp_data),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free_slot       (free_slot),
+      .arm_valid       (arm_valid),
+      .arm_ready       (arm_ready),
+      .arm_flow        (arm_flow),
+      .arm_seq         (arm_seq),
+      .nxt_req_valid   (nxt_req_valid),
+      .nxt_req_ready   (nxt_req_ready),
+      .nxt_req_flow    (nxt_req_flow),
+      .nxt_rsp_valid   (nxt_rsp_valid),
+      .nxt_rsp_seq     (nxt_rsp_seq),
+      .nxt_rsp_idle    (nxt_rsp_idle),
+      .peer_mask       (peer_mask),
+      .mask_acked      (mask_acked),
+      .peer_resync     (peer_resync),
+      .ev_ctrl_tx      (ev_ctrl_tx),
+      .ev_ctrl_rx      (ev_ctrl_rx),
+      .ev_stale_epoch  (ev_stale_epoch),
+      .ev_resync       (ev_resync),
+      .ev_ctrl_drop    (ev_ctrl_drop)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Clock, watchdog, failure reporting
+  // ----------------------------------------------------------------------------
+  string  scenario;
+  integer cycle;
+  integer failures;
+  string  first_error;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic fail(input string message);
+    if (failures == 0) first_error = message;
+    failures = failures + 1;
+    if (failures <= 10) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAIL peer_ctl_%s: watchdog after %0d cycles", scenario, cycle);
+      $finish;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Formats
+  // ----------------------------------------------------------------------------
+  function automatic [CW-1:0] make_ce(int kind, int peer, int cls, int count, int seq, int epoch);
+    reg [CW-1:0] e;
+    e = '0;
+    e[`GSF_CE_TYPE] = kind[2:0];
+    e[`GSF_CE_PEER] = peer[5:0];
+    e[`GSF_CE_CLASS] = cls[2:0];
+    e[`GSF_CE_COUNT] = count[14:0];
+    e[`GSF_CE_SEQ] = seq[10:0];
+    e[`GSF_CE_EPOCH] = epoch[7:0];
+    return e;
+  endfunction
+
+  // Entry word of a request, grant or return
+  function automatic [31:0] word_of(reg [CW-1:0] e);
+    reg [14:0] count;
+    count = e[`GSF_CE_COUNT];
+    if (e[`GSF_CE_TYPE] == `GSF_ET_STATE)
+      return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], count[14], e[`GSF_CE_EPOCH], 6'd0, e[`GSF_CE_SEQ]};
+    return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], e[`GSF_CE_COUNT], e[`GSF_CE_SEQ]};
+  endfunction
+
+  function automatic [15:0] crc16_bytes(reg [447:0] payload);
+    reg [15:0] crc;
+    reg fb;
+    crc = 16'h0000;
+    for (int b = 0; b < 56; b++) begin
+      for (int i = 0; i < 8; i++) begin
+        fb  = crc[0] ^ payload[b*8+i];
+        crc = crc >> 1;
+        if (fb) crc = crc ^ 16'h8408;
+      end
+    end
+    return crc;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Ingress side: control pool, buffer and spray
+  // ----------------------------------------------------------------------------
+  reg [`GSF_HALF_W-1:0] ibuf_l[int];
+  reg [`GSF_HALF_W-1:0] ibuf_r[int];
+  int next_slot;
+  int wr_ready_pct;
+  int cell_ready_pct;
+
+  // Expected entries per peer and the cycle each was accepted
+  int exp_word[NODES][$];
+  int exp_time[NODES][$];
+  int max_wait;
+  int cells_out;
+  int cells_per_peer[NODES];
+  int entries_out;
+  int last_cell_entries[NODES];
+  int mask_acks_out[NODES][$];
+  int done_entries_out[NODES];
+  int opcode_count[8];
+  int last_rev[NODES];
+  int last_fwd[NODES];
+
+  task automatic check_cell(reg [`GSF_IDESC_W-1:0] d);
+    int slot;
+    int peer;
+    int n;
+    reg [447:0] payload;
+    reg [31:0] w;
+    slot = d[`GSF_ID_SLOT];
+    peer = d[`GSF_ID_DEST];
+    n = d[`GSF_ID_BCNT];
+    if (!d[`GSF_ID_CTRL]) fail("descriptor without ctrl flag");
+    if (d[`GSF_ID_POS] != 2'b11) fail("control cell position is not first and last");
+    if (d[`GSF_ID_FSEQ] != {5'd0, local_mask}) fail("control cell mask field");
+    if (n > 13) fail($sformatf("cell with %0d entries", n));
+    if (!ibuf_l.exists(slot) || !ibuf_r.exists(slot)) begin
+      fail("cell handed on before both halves were written");
+      return;
+    end
+    payload = {ibuf_r[slot], ibuf_l[slot]};
+    if (crc16_bytes(payload) != d[`GSF_ID_CRC]) fail("payload CRC-16 contribution");
+    if (!cfg_peer_present[peer])
+      fail($sformatf("cell to peer %0d, not present, opcode %0d", peer, d[`GSF_ID_CLASS]));
+    cells_out++;
+    cells_per_peer[peer]++;
+    opcode_count[d[`GSF_ID_CLASS]]++;
+    last_cell_entries[peer] = n;
+    last_rev[peer] = payload[15:8];
+    last_fwd[peer] = payload[7:0];
+    for (int k = 1; k <= 13; k++) begin
+      w = payload[k*32+:32];
+      if (k > n) begin
+        if (w != 0) fail("word beyond the entry count is not zero");
+      end else if (w[31:29] == `GSF_ET_MASK_ACK) begin
+        mask_acks_out[peer].push_back(w[5:0]);
+      end else if (w[31:29] == `GSF_ET_DONE) begin
+        done_entries_out[peer]++;
+      end else begin
+        entries_out++;
+        if (exp_word[peer].size() == 0) begin
+          fail($sformatf("unexpected entry %h to peer %0d", w, peer));
+        end else begin
+          if (w != exp_word[peer][0])
+            fail($sformatf("peer %0d entry %h, expected %h", peer, w, exp_word[peer][0]));
+          if (cycle - exp_time[peer][0] > max_wait) max_wait = cycle - exp_time[peer][0];
+          void'(exp_word[peer].pop_front());
+          void'(exp_time[peer].pop_front());
+        end
+      end
+    end
+    ibuf_l.delete(slot);
+    ibuf_r.delete(slot);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Egress side: received cells
+  // ----------------------------------------------------------------------------
+  reg [`GSF_HALF_W-1:0] ebuf_l[int];
+  reg [`GSF_HALF_W-1:0] ebuf_r[int];
+  int ebuf_src[int];
+  bit slot_busy[int];
+  reg [`GSF_ECDESC_W-1:0] rx_q[LINKS][$];
+  int rsp_delay_q[$];
+  reg [`GSF_HALF_W-1:0] rsp_data_q[$];
+  int rsp_uncorr_q[$];
+  int rx_slot;
+  int exp_ice[$];  // expected entries at m_ice, as CE values
+  int exp_ece[$];
+  reg [CW-1:0] exp_ice_ce[$];
+  reg [CW-1:0] exp_ece_ce[$];
+  int stale_expected;
+  int resyncs_expected;
+  int stale_seen;
+  int freed;
+  int cells_in;
+  int a_of_flow[64];
+  int arms_expected;
+  int arms_seen;
+  reg [16:0] arm_exp_q[$];
+  int nxt_pending;
+  int nxt_delay;
+  int nxt_flow_q[$];
+  int idle_pct;
+  int ice_freeze_seen[NODES];
+  int ice_freeze_epoch[NODES];
+  int ece_freeze_seen[NODES];
+  int ece_freeze_epoch[NODES];
+  bit owner_busy[NODES];
+  // Expected results of a cell, staged by the scenario and released when
+  // the controller accepts the cell's descriptor
+  reg [CW-1:0] stage_ice[$];
+  reg [CW-1:0] stage_ece[$];
+  reg [16:0] stage_arm[$];
+  reg [CW-1:0] cell_ice[32][$];
+  reg [CW-1:0] cell_ece[32][$];
+  reg [16:0] cell_arm[32][$];
+
+  // Build a received cell and queue its descriptor on a link
+  task automatic receive_cell(int src, int opcode, int mask, int fwd, int rev, reg [31:0] words[$]);
+    reg [447:0] payload;
+    reg [`GSF_ECDESC_W-1:0] d;
+    int slot;
+    int link;
+    payload = '0;
+    payload[7:0] = fwd[7:0];
+    payload[15:8] = rev[7:0];
+    for (int k = 0; k < words.size(); k++) payload[(k+1)*32+:32] = words[k];
+    while (slot_busy.exists(1024 + rx_slot)) rx_slot = (rx_slot + 1) % 32;
+    slot = 1024 + rx_slot;
+    rx_slot = (rx_slot + 1) % 32;
+    slot_busy[slot] = 1;
+    cell_ice[slot-1024] = stage_ice;
+    cell_ece[slot-1024] = stage_ece;
+    cell_arm[slot-1024] = stage_arm;
+    stage_ice.delete();
+    stage_ece.delete();
+    stage_arm.delete();
+    ebuf_l[slot] = payload[223:0];
+    ebuf_r[slot] = payload[447:224];
+    d = '0;
+    d[`GSF_EC_SLOT] = slot[10:0];
+    d[`GSF_EC_SRC] = src[5:0];
+    d[`GSF_EC_OP] = opcode[2:0];
+    d[`GSF_EC_MASK] = mask[5:0];
+    d[`GSF_EC_ENTRIES] = words.size();
+    // The cells of one source keep their order on one link
+    link = src % LINKS;
+    rx_q[link].push_back(d);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Monitor
+  // ----------------------------------------------------------------------------
+  bit ice_taken;
+  bit ece_taken;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_ice_valid && s_ice_ready) begin
+        ice_taken = 1;
+        if (s_ice[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ice[`GSF_CE_PEER]]) begin
+          exp_word[s_ice[`GSF_CE_PEER]].push_back(word_of(s_ice));
+          exp_time[s_ice[`GSF_CE_PEER]].push_back(cycle);
+        end
+      end
+      if (s_ece_valid && s_ece_ready) begin
+        ece_taken = 1;
+        if (s_ece[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ece[`GSF_CE_PEER]]) begin
+          exp_word[s_ece[`GSF_CE_PEER]].push_back(word_of(s_ece));
+          exp_time[s_ece[`GSF_CE_PEER]].push_back(cycle);
+        end
+      end
+      if (cpool_pop) next_slot = next_slot + 1;
+      if (buf_wr_valid && buf_wr_ready) begin
+        if (buf_wr_half) ibuf_r[buf_wr_slot] = buf_wr_data;
+        else ibuf_l[buf_wr_slot] = buf_wr_data;
+      end
+      if (m_cell_valid && m_cell_ready) check_cell(m_cell_desc);
+
+      // Received side
+      for (int l = 0; l < LINKS; l++) begin
+        if (s_ctrl_valid[l] && s_ctrl_ready[l]) begin
+          int idx;
+          idx = rx_q[l][0][`GSF_EC_SLOT] - 1024;
+          foreach (cell_ice[idx][k]) exp_ice_ce.push_back(cell_ice[idx][k]);
+          foreach (cell_ece[idx][k]) exp_ece_ce.push_back(cell_ece[idx][k]);
+          foreach (cell_arm[idx][k]) arm_exp_q.push_back(cell_arm[idx][k]);
+          void'(rx_q[l].pop_front());
+          cells_in++;
+        end
+      end
+      if (buf_rd_valid && buf_rd_ready) begin
+        rsp_delay_q.push_back(cycle + 1 + $urandom_range(5));
+        rsp_data_q.push_back(buf_rd_half ? ebuf_r[buf_rd_slot] : ebuf_l[buf_rd_slot]);
+        rsp_uncorr_q.push_back(0);
+      end
+      if (free_valid && free_ready) begin
+        if (!slot_busy.exists(free_slot)) fail("slot freed twice or never received");
+        slot_busy.delete(free_slot);
+        freed++;
+      end
+      // FREEZE entries come between the others, so they are checked apart
+      if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
+        ice_freeze_seen[m_ice[`GSF_CE_PEER]]++;
+        ice_freeze_epoch[m_ice[`GSF_CE_PEER]] = m_ice[`GSF_CE_EPOCH];
+      end else if (m_ice_valid && m_ice_ready) begin
+        if (exp_ice_ce.size() == 0) fail($sformatf("unexpected m_ice entry %h", m_ice));
+        else begin
+          if (m_ice !== exp_ice_ce[0])
+            fail($sformatf("m_ice entry %h, expected %h", m_ice, exp_ice_ce[0]));
+          void'(exp_ice_ce.pop_front());
+        end
+      end
+      if (m_ece_valid && m_ece_ready && m_ece[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
+        ece_freeze_seen[m_ece[`GSF_CE_PEER]]++;
+        ece_freeze_epoch[m_ece[`GSF_CE_PEER]] = m_ece[`GSF_CE_EPOCH];
+      end else if (m_ece_valid && m_ece_ready) begin
+        if (exp_ece_ce.size() == 0) fail($sformatf("unexpected m_ece entry %h", m_ece));
+        else begin
+          if (m_ece !== exp_ece_ce[0])
+            fail($sformatf("m_ece entry %h, expected %h", m_ece, exp_ece_ce[0]));
+          void'(exp_ece_ce.pop_front());
+        end
+      end
+      if (ev_stale_epoch) stale_seen++;
+      if (nxt_req_valid && nxt_req_ready) nxt_flow_q.push_back(nxt_req_flow);
+      if (arm_valid && arm_ready) begin
+        arms_seen++;
+        if (arm_exp_q.size() == 0) fail("unexpected arm");
+        else begin
+          if ({arm_flow, arm_seq} != arm_exp_q[0]) fail("arm flow or sequence");
+          void'(arm_exp_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Environment step
+  // ----------------------------------------------------------------------------
+  reg [CW-1:0] ice_q[$];
+  reg [CW-1:0] ece_q[$];
+  int rd_stall;
+
+  task automatic env_step();
+    // Credit entry sources
+    if (ice_taken) s_ice_valid = 0;
+    if (ece_taken) s_ece_valid = 0;
+    ice_taken = 0;
+    ece_taken = 0;
+    if (!s_ice_valid && ice_q.size() > 0) begin
+      s_ice = ice_q.pop_front();
+      s_ice_valid = 1;
+    end
+    if (!s_ece_valid && ece_q.size() > 0) begin
+      s_ece = ece_q.pop_front();
+      s_ece_valid = 1;
+    end
+
+    // Pool, buffer and spray
+    cpool_valid  = 1;
+    cpool_slot   = 1024 + (next_slot % 32);
+    buf_wr_ready = ($urandom_range(99) < wr_ready_pct);
+    m_cell_ready = ($urandom_range(99) < cell_ready_pct);
+
+    // Received cells
+    for (int l = 0; l < LINKS; l++) begin
+      s_ctrl_valid[l] = (rx_q[l].size() > 0);
+      if (rx_q[l].size() > 0) s_ctrl_desc[l*`GSF_ECDESC_W+:`GSF_ECDESC_W] = rx_q[l][0];
+    end
+    buf_rd_ready  = ($urandom_range(3) != 0);
+    buf_rsp_valid = 0;
+    if (rsp_delay_q.size() > 0 && rsp_delay_q[0] <= cycle) begin
+      buf_rsp_valid  = 1;
+      buf_rsp_data   = rsp_data_q.pop_front();
+      buf_rsp_uncorr = rsp_uncorr_q.pop_front();
+      void'(rsp_delay_q.pop_front());
+    end
+    free_ready = ($urandom_range(3) != 0);
+    m_ice_ready = ($urandom_range(3) != 0);
+    m_ece_ready = ($urandom_range(3) != 0);
+    arm_ready = ($urandom_range(1) != 0);
+    nxt_req_ready = ($urandom_range(1) != 0);
+    nxt_rsp_valid = 0;
+    if (nxt_flow_q.size() > 0 && $urandom_range(2) == 0) begin
+      int f;
+      f = nxt_flow_q.pop_front();
+      nxt_rsp_valid = 1;
+      nxt_rsp_seq = a_of_flow[f][10:0];
+      nxt_rsp_idle = nxt_idle_of(f);
+    end
+  endtask
+
+  bit flow_idle[64];
+
+  function automatic bit nxt_idle_of(int f);
+    return flow_idle[f];
+  endfunction
+
+  task automatic run_cycles(int n);
+    repeat (n) begin
+      @(negedge clk);
+      env_step();
+    end
+  endtask
+
+  function automatic bit quiet();
+    if (ice_q.size() != 0 || ece_q.size() != 0 || s_ice_valid || s_ece_valid) return 0;
+    for (int l = 0; l < LINKS; l++) if (rx_q[l].size() != 0) return 0;
+    if (slot_busy.size() != 0 || exp_ice_ce.size() != 0 || exp_ece_ce.size() != 0) return 0;
+    for (int p = 0; p < NODES; p++) if (exp_word[p].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic settle(int limit);
+    int start;
+    start = cycle;
+    while (!quiet() && cycle - start < limit) run_cycles(1);
+    run_cycles(100);
+    if (!quiet()) begin
+      fail("entries or cells left over");
+      for (int p = 0; p < NODES; p++)
+      if (exp_word[p].size() != 0)
+        $display("INFO peer %0d has %0d entries not sent", p, exp_word[p].size());
+      $display("INFO ice %0d ece %0d busy slots %0d", exp_ice_ce.size(), exp_ece_ce.size(),
+               slot_busy.size());
+    end
+  endtask
+
+  // Random request, return or grant toward a peer
+  task automatic push_random_entry(int peer);
+    int cls;
+    cls = $urandom_range(CLASSES - 1);
+    case ($urandom_range(
+        2
+    ))
+      0:
+      ice_q.push_back(make_ce(
+                      `GSF_ET_REQUEST, peer, cls, $urandom_range(32767), $urandom_range(2047), 0));
+      1:
+      ice_q.push_back(make_ce(
+                      `GSF_ET_RETURN, peer, cls, $urandom_range(32767), $urandom_range(2047), 0));
+      default: ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, cls, $urandom_range(32767), 0, 0));
+    endcase
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Scenarios
+  // ----------------------------------------------------------------------------
+  // Entries from both directions to random peers, batched and sent
+  task automatic scenario_compose();
+    int p;
+    repeat (20000) begin
+      if ($urandom_range(99) < 2) begin
+        p = $urandom_range(NODES - 1);
+        push_random_entry(p);
+      end
+      run_cycles(1);
+    end
+    // Bursts to one peer fill cells to the 13-entry limit
+    for (int k = 0; k < 30; k++) push_random_entry(5);
+    settle(5000);
+    $display("INFO %0d cells, %0d entries, longest wait %0d cycles", cells_out, entries_out,
+             max_wait);
+    // Cells are built one at a time, so an entry may also wait for the
+    // cells of every other peer that became due at the same time.
+    if (max_wait > 64 + NODES * 30)
+      fail($sformatf("an entry waited %0d cycles for its cell", max_wait));
+    if (cells_out >= entries_out) fail("no batching seen");
+  endtask
+
+  // A request and a grant for the same peer share one cell
+  task automatic scenario_pair();
+    int cells_before;
+    for (int p = 0; p < NODES; p++) begin
+      if (!cfg_peer_present[p]) continue;
+      cells_before = cells_per_peer[p];
+      ice_q.push_back(make_ce(`GSF_ET_REQUEST, p, 1, 100 + p, 7, 0));
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, p, 2, 200 + p, 0, 0));
+      run_cycles(5);
+      ice_q.push_back(make_ce(`GSF_ET_RETURN, p, 3, 300 + p, 9, 0));
+      max_wait = 0;
+      settle(300);
+      if (max_wait > 64 + 40)
+        fail($sformatf("peer %0d entry waited %0d cycles for its cell", p, max_wait));
+      if (cells_per_peer[p] != cells_before + 1 || last_cell_entries[p] != 3)
+        fail($sformatf(
+             "peer %0d: %0d cells for one request, grant and return",
+             p,
+             cells_per_peer[p] - cells_before
+             ));
+    end
+  endtask
+
+  // Received cells: entries handed on in order, stale epochs ignored,
+  // slots returned
+  task automatic scenario_receive();
+    reg [31:0] words[$];
+    reg [CW-1:0] e;
+    int src;
+    int fwd;
+    int rev;
+    int n;
+    int kind;
+    int cls;
+    int count;
+    int seq;
+    for (int f = 0; f < 64; f++) begin
+      a_of_flow[f] = $urandom_range(2047);
+      flow_idle[f] = $urandom_range(1);
+    end
+    repeat (300) begin
+      src = $urandom_range(NODES - 1);
+      if (!cfg_peer_present[src]) continue;
+      fwd = ($urandom_range(59) == 0) ? 3 : 0;
+      rev = ($urandom_range(9) == 0) ? 5 : 0;
+      n   = $urandom_range(13);
+      words.delete();
+      for (int k = 0; k < n; k++) begin
+        kind = ($urandom_range(2) == 0) ?
+            `GSF_ET_GRANT : ($urandom_range(1) ? `GSF_ET_REQUEST : `GSF_ET_RETURN);
+        cls = $urandom_range(CLASSES - 1);
+        count = $urandom_range(32767);
+        seq = $urandom_range(2047);
+        if (kind == `GSF_ET_GRANT) seq = 0;
+        words.push_back({kind[2:0], cls[2:0], count[14:0], seq[10:0]});
+        if (kind == `GSF_ET_GRANT) begin
+          if (rev == 0) stage_ice.push_back(make_ce(kind, src, cls, count, seq, rev));
+          else stale_expected++;
+        end else begin
+          // A wrong forward epoch starts a resync as owner, which then
+          // ignores every request and return from the source
+          if (fwd != 0 && !owner_busy[src]) begin
+            owner_busy[src] = 1;
+            resyncs_expected++;
+          end
+          if (fwd == 0 && !owner_busy[src]) begin
+            stage_ece.push_back(make_ce(kind, src, cls, count, seq, fwd));
+            if (kind == `GSF_ET_REQUEST) begin
+              int flow;
+              int ahead;
+              flow  = src * CLASSES + cls;
+              ahead = (seq - a_of_flow[flow]) & 2047;
+              if (flow_idle[flow] && ahead != 0 && ahead < 1024)
+                stage_arm.push_back({flow[5:0], seq[10:0]});
+            end
+          end else begin
+            stale_expected++;
+          end
+        end
+      end
+      receive_cell(src, `GSF_OP_NONE, 6'h0F, fwd, rev, words);
+      // Keep fewer than 32 control slots in use
+      while (slot_busy.size() > 24) run_cycles(1);
+      run_cycles($urandom_range(30));
+    end
+    settle(20000);
+    $display("INFO %0d cells received, %0d freed, %0d stale entries, %0d arms, %0d resyncs",
+             cells_in, freed, stale_seen, arms_seen, resyncs_expected);
+    for (int p = 0; p < NODES; p++) begin
+      if (owner_busy[p] != peer_resync[p]) fail($sformatf("peer %0d resync state", p));
+      if (owner_busy[p] && ece_freeze_seen[p] != 1)
+        fail($sformatf("peer %0d: %0d FREEZE entries to the scheduler", p, ece_freeze_seen[p]));
+    end
+    if (stale_seen != stale_expected)
+      fail($sformatf("%0d stale entries counted, %0d expected", stale_seen, stale_expected));
+    if (arm_exp_q.size() != 0) fail($sformatf("%0d expected arms missing", arm_exp_q.size()));
+    if (freed != cells_in) fail("not every received slot was returned");
+  endtask
+
+  // Plane mask: a received mask is acknowledged, and a local mask change
+  // is advertised to every present peer until each one acknowledges it
+  task automatic scenario_mask();
+    reg [31:0] words[$];
+    int present;
+    words.delete();
+    receive_cell(3, `GSF_OP_MASK, 6'h05, 0, 0, words);
+    settle(500);
+    if (peer_mask[3*6+:6] != 6'h05) fail("peer mask not recorded");
+    if (mask_acks_out[3].size() == 0 || mask_acks_out[3][$] != 6'h05)
+      fail("received mask not acknowledged");
+    for (int p = 0; p < NODES; p++) cells_per_peer[p] = 0;
+    local_mask = 6'h0B;
+    // One advertisement cell per present peer, built one at a time
+    run_cycles(NODES * 50);
+    present = 0;
+    for (int p = 0; p < NODES; p++) begin
+      if (cfg_peer_present[p]) begin
+        present++;
+        if (cells_per_peer[p] == 0) fail($sformatf("mask change not advertised to peer %0d", p));
+      end
+    end
+    if (mask_acked) fail("mask_acked cells_before any acknowledgement");
+    for (int p = 0; p < NODES; p++) begin
+      if (!cfg_peer_present[p]) continue;
+      words.delete();
+      words.push_back({`GSF_ET_MASK_ACK, 3'd0, 20'd0, 6'h0B});
+      receive_cell(p, `GSF_OP_NONE, 6'h0F, 0, 0, words);
+      run_cycles(40);
+    end
+    settle(2000);
+    if (!mask_acked) fail("mask_acked not set after every present peer acknowledged");
+  endtask
+
+  // Owner resync: FREEZE to every present peer with the advanced epoch,
+  // STATE answers, drain, DONE entries to the scheduler and the peer
+  task automatic scenario_resync();
+    reg [31:0] words[$];
+    int peer;
+    int start;
+    peer = 6;
+    // Let the mask advertisements from reset finish first
+    run_cycles(600);
+    cfg_peer_present = 16'h0040;
+    for (int f = 0; f < 64; f++) a_of_flow[f] = 40 + f;
+    resync_all = 1;
+    run_cycles(1);
+    resync_all = 0;
+    run_cycles(200);
+    // After reset the owner holds no epoch and freezes with epoch 0
+    if (!peer_resync[peer]) fail("peer_resync not set");
+    if (ece_freeze_seen[peer] != 1 || ece_freeze_epoch[peer] != 0) fail("FREEZE to the scheduler");
+    if (opcode_count[`GSF_OP_FREEZE] == 0 || last_rev[peer] != 0)
+      fail("no FREEZE cell with epoch 0");
+    if (opcode_count[`GSF_OP_RESYNC_REQ] == 0) fail("no resync request cell");
+    // STATE reporting epoch 5: the owner takes 6 and freezes again, with
+    // no timer armed
+    words.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
+      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 500 + c, 5));
+    end
+    start = opcode_count[`GSF_OP_FREEZE];
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 0, 0, words);
+    settle(2000);
+    if (opcode_count[`GSF_OP_FREEZE] == start || last_rev[peer] != 6)
+      fail("no FREEZE with epoch 6");
+    // STATE echoing epoch 6 starts the drain. The owner was reset, so it
+    // arms no timer.
+    words.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
+      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 500 + c, 5));
+    end
+    start = cells_in;
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 6, 0, words);
+    while (cells_in == start) run_cycles(1);
+    // Class 2 still holds a cell at the resequencer, so DONE must wait
+    for (int c = 0; c < CLASSES; c++) flow_idle[peer*CLASSES+c] = (c != 2);
+    run_cycles(8 * 100);
+    if (done_entries_out[peer] != 0) fail("DONE sent while a class of the source was not idle");
+    if (!peer_resync[peer]) fail("resync ended while a class was not idle");
+    for (int c = 0; c < CLASSES; c++)
+      exp_ece_ce.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 40 + peer * CLASSES + c, 6));
+    flow_idle[peer*CLASSES+2] = 1;
+    start = cycle;
+    while (done_entries_out[peer] < CLASSES && cycle - start < 3000) run_cycles(1);
+    if (done_entries_out[peer] != CLASSES) fail("DONE entries not sent to the peer");
+    if (last_rev[peer] != 6) fail("DONE cell without the new epoch");
+    run_cycles(50);
+    if (peer_resync[peer]) fail("peer_resync still set after DONE");
+    settle(2000);
+    // A STATE echoing the current epoch after DONE gets the DONE cell again
+    start = done_entries_out[peer];
+    words.delete();
+    for (int c = 0; c < CLASSES; c++)
+      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 6, 0, words);
+    settle(2000);
+    start = cycle;
+    while (done_entries_out[peer] < 2 * CLASSES && cycle - start < 3000) run_cycles(1);
+    if (done_entries_out[peer] != 2 * CLASSES)
+      fail($sformatf("%0d DONE entries after the repeated STATE", done_entries_out[peer]));
+    // A second resync, with the owner's epoch known: FREEZE with 7, then
+    // STATE arms the timers up to the reported sequences
+    start = opcode_count[`GSF_OP_FREEZE];
+    resync_all = 1;
+    run_cycles(1);
+    resync_all = 0;
+    run_cycles(300);
+    if (opcode_count[`GSF_OP_FREEZE] == start || last_rev[peer] != 7)
+      fail("no FREEZE with epoch 7");
+    words.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd6, 6'd0, 11'd700 + c[10:0]});
+      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 700 + c, 6));
+      stage_arm.push_back({6'(peer * CLASSES + c), 11'd700 + c[10:0]});
+    end
+    for (int c = 0; c < CLASSES; c++)
+      stage_ece.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 40 + peer * CLASSES + c, 7));
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 7, 0, words);
+    start = cycle;
+    while (done_entries_out[peer] < 3 * CLASSES && cycle - start < 3000) run_cycles(1);
+    if (done_entries_out[peer] != 3 * CLASSES) fail("second resync did not finish");
+    if (last_rev[peer] != 7) fail("second DONE cell without epoch 7");
+    settle(2000);
+    if (arm_exp_q.size() != 0) fail("loss timers not armed up to the reported sequences");
+  endtask
+
+  // Source side: FREEZE from the owner, STATE answers from the credit
+  // table, DONE back, then grants of the new epoch
+  task automatic scenario_freeze();
+    reg [31:0] words[$];
+    int peer;
+    int start;
+    peer = 4;
+    run_cycles(600);
+    // A long timer period keeps the frozen retry out of the way until it
+    // is tested at the end
+    cfg_resync_timer = 16'd1000;
+    // Grants of the old epoch pass before the FREEZE
+    words.delete();
+    words.push_back({`GSF_ET_GRANT, 3'd1, 15'd80, 11'd0});
+    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 1, 80, 0, 0));
+    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 0, words);
+    settle(500);
+    words.delete();
+    receive_cell(peer, `GSF_OP_FREEZE, 6'h0F, 0, 7, words);
+    settle(500);
+    if (!peer_resync[peer]) fail("peer_resync not set by FREEZE");
+    if (ice_freeze_seen[peer] == 0 || ice_freeze_epoch[peer] != 7)
+      fail("FREEZE not handed to the credit table");
+    // A grant while frozen is ignored
+    words.delete();
+    words.push_back({`GSF_ET_GRANT, 3'd1, 15'd96, 11'd0});
+    start = stale_seen;
+    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 7, words);
+    settle(500);
+    if (stale_seen != start + 1) fail("grant accepted while frozen");
+    // STATE answers go out in a STATE cell
+    start = opcode_count[`GSF_OP_STATE];
+    for (int c = 0; c < CLASSES; c++)
+      ice_q.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 300 + c, 7));
+    settle(500);
+    if (opcode_count[`GSF_OP_STATE] != start + 1) fail("STATE answers not sent in one STATE cell");
+    if (last_fwd[peer] != 7) fail("STATE cell does not carry the owner's new epoch");
+    // While frozen the FREEZE goes to the credit table again every timer
+    // period, so the STATE answer is repeated
+    start = ice_freeze_seen[peer];
+    run_cycles(3200);
+    if (ice_freeze_seen[peer] < start + 3) fail("frozen source did not repeat its STATE answer");
+    if (ice_freeze_epoch[peer] != 7) fail("repeated FREEZE with the wrong epoch");
+    // DONE entries reach the credit table and thaw the relation
+    words.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      words.push_back({`GSF_ET_DONE, c[2:0], 15'd0, 11'd600 + c[10:0]});
+      stage_ice.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 600 + c, 7));
+    end
+    receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, 7, words);
+    settle(500);
+    if (peer_resync[peer]) fail("peer_resync still set after DONE");
+    words.delete();
+    words.push_back({`GSF_ET_GRANT, 3'd2, 15'd16, 11'd0});
+    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 2, 16, 0, 7));
+    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 7, words);
+    settle(500);
+  endtask
+
+  // Reset in mid-traffic, with cells being built and read, then an entry
+  // in the first cycle after reset and a normal exchange
+  task automatic scenario_reset();
+    reg [31:0] words[$];
+    int p;
+    repeat (400) begin
+      if ($urandom_range(99) < 10) push_random_entry($urandom_range(NODES - 1));
+      if ($urandom_range(99) < 5) begin
+        words.delete();
+        words.push_back({`GSF_ET_GRANT, 3'd1, 15'd8, 11'd0});
+        stage_ice.push_back(make_ce(`GSF_ET_GRANT, 3, 1, 8, 0, 0));
+        receive_cell(3, `GSF_OP_NONE, 6'h0F, 0, 0, words);
+      end
+      run_cycles(1);
+    end
+    @(negedge clk);
+    rst_n = 0;
+    s_ice_valid = 0;
+    s_ece_valid = 0;
+    s_ctrl_valid = '0;
+    buf_rsp_valid = 0;
+    nxt_rsp_valid = 0;
+    ice_q.delete();
+    ece_q.delete();
+    for (int k = 0; k < NODES; k++) begin
+      exp_word[k].delete();
+      exp_time[k].delete();
+    end
+    for (int l = 0; l < LINKS; l++) rx_q[l].delete();
+    ibuf_l.delete();
+    ibuf_r.delete();
+    slot_busy.delete();
+    rsp_delay_q.delete();
+    rsp_data_q.delete();
+    rsp_uncorr_q.delete();
+    exp_ice_ce.delete();
+    exp_ece_ce.delete();
+    arm_exp_q.delete();
+    nxt_flow_q.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    // Entry in the first cycle after reset
+    s_ice = make_ce(`GSF_ET_REQUEST, 7, 2, 55, 3, 0);
+    s_ice_valid = 1;
+    ice_taken = 0;
+    @(posedge clk);
+    #1;
+    run_cycles(1);
+    settle(3000);
+    p = cells_per_peer[7];
+    if (p == 0) fail("entry offered after reset never sent");
+    words.delete();
+    words.push_back({`GSF_ET_REQUEST, 3'd0, 15'd12, 11'd4});
+    stage_ece.push_back(make_ce(`GSF_ET_REQUEST, 9, 0, 12, 4, 0));
+    receive_cell(9, `GSF_OP_NONE, 6'h0F, 0, 0, words);
+    settle(2000);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Main
+  // ----------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "compose";
+    cycle = 0;
+    failures = 0;
+    rst_n = 0;
+    cfg_enable = 1;
+    cfg_node_id = 6'd2;
+    cfg_peer_present = 16'hF7FD;
+    cfg_resync_timer = 16'd100;
+    cfg_ctrl_gap = 8'd64;
+    local_mask = 6'h0F;
+    resync_all = 0;
+    s_ice_valid = 0;
+    s_ice = '0;
+    s_ece_valid = 0;
+    s_ece = '0;
+    s_ctrl_valid = '0;
+    s_ctrl_desc = '0;
+    buf_rsp_valid = 0;
+    buf_rsp_uncorr = 0;
+    buf_rsp_data = '0;
+    nxt_rsp_valid = 0;
+    nxt_rsp_seq = 0;
+    nxt_rsp_idle = 0;
+    next_slot = 0;
+    wr_ready_pct = 70;
+    cell_ready_pct = 60;
+    max_wait = 0;
+    cells_out = 0;
+    entries_out = 0;
+    cells_in = 0;
+    freed = 0;
+    rx_slot = 0;
+    stale_expected = 0;
+    resyncs_expected = 0;
+    for (int p = 0; p < NODES; p++) begin
+      ice_freeze_seen[p] = 0;
+      ece_freeze_seen[p] = 0;
+      owner_busy[p] = 0;
+    end
+    stale_seen = 0;
+    arms_seen  = 0;
+    ice_taken  = 0;
+    ece_taken  = 0;
+    for (int p = 0; p < NODES; p++) begin
+      cells_per_peer[p]   = 0;
+      done_entries_out[p] = 0;
+    end
+    for (int k = 0; k < 8; k++) opcode_count[k] = 0;
+    for (int f = 0; f < 64; f++) begin
+      a_of_flow[f] = 0;
+      flow_idle[f] = 0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    run_cycles(20);
+    // The first mask advertisement is answered for every present peer
+    begin
+      reg [31:0] words[$];
+      for (int p = 0; p < NODES; p++) begin
+        if (!cfg_peer_present[p]) continue;
+        words.delete();
+        words.push_back({`GSF_ET_MASK_ACK, 3'd0, 20'd0, 6'h0F});
+        receive_cell(p, `GSF_OP_NONE, 6'h0F, 0, 0, words);
+      end
+      settle(3000);
+      // Let the advertisements from reset finish
+      run_cycles(NODES * 50);
+      for (int p = 0; p < NODES; p++) mask_acks_out[p].delete();
+    end
+    case (scenario)
+      "compose": scenario_compose();
+      "pair":    scenario_pair();
+      "receive": scenario_receive();
+      "mask":    scenario_mask();
+      "resync":  scenario_resync();
+      "freeze":  scenario_freeze();
+      "reset":   scenario_reset();
+      default:   fail({"unknown scenario ", scenario});
+    endcase
+    if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);
+    else $display("TEST FAIL peer_ctl_%s: %s", scenario, first_error);
+    $finish;
+  end
+
+endmodule

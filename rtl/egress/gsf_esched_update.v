@@ -1,0 +1,295 @@
+// ============================================================================
+// gsf_esched_update.v
+// Grant RAM word update for one scheduler op
+// ============================================================================
+`include "gsf_defs.vh"
+
+// Word fields: demand D, reserved R, granted G, accounted A (arrived,
+// declared lost or given up), left L (cells that left the window or were
+// given up, for the span), return point P, given-up count X modulo 2,048,
+// epoch, frozen and no-state marks. D >= R >= G >= A holds in modular order.
+module gsf_esched_update #(
+    parameter WORD_W = 111
+) (
+    input  wire [             3:0] op,
+    input  wire [      WORD_W-1:0] word,
+    input  wire [`GSF_COUNT_W-1:0] count,
+    input  wire [ `GSF_FSEQ_W-1:0] seq,
+    input  wire [`GSF_EPOCH_W-1:0] epoch,
+    input  wire                    flag,
+    input  wire                    held_back,
+    input  wire [   `GSF_SLOT_W:0] unreserved,
+    input  wire                    shaper_on,
+    input  wire [            15:0] tokens,
+    input  wire [             7:0] class_credits,
+    output reg  [      WORD_W-1:0] new_word,
+    output wire [`GSF_COUNT_W-1:0] need,
+    output reg  [`GSF_COUNT_W-1:0] new_reserved,
+    output reg  [`GSF_COUNT_W-1:0] new_granted,
+    output reg  [`GSF_COUNT_W-1:0] new_left,
+    output reg  [`GSF_EPOCH_W-1:0] new_epoch,
+    output reg  [`GSF_COUNT_W-1:0] reserve_cells,
+    output reg  [`GSF_COUNT_W-1:0] release_cells,
+    output reg  [`GSF_COUNT_W-1:0] taken_cells,
+    output reg  [`GSF_COUNT_W-1:0] shaper_cells,
+    output reg  [             7:0] grant_credits,
+    output reg                     block_now,
+    output reg                     grant_out,
+    output wire [`GSF_COUNT_W-1:0] after_need,
+    output wire                    after_want_reserve,
+    output wire                    after_want_grant
+);
+
+  localparam CW = `GSF_COUNT_W;
+  localparam XW = `GSF_FSEQ_W;
+  localparam EPOCH_W = `GSF_EPOCH_W;
+  localparam UNRES_W = `GSF_SLOT_W + 1;
+  localparam [CW-1:0] WINDOW = `GSF_WINDOW;
+  localparam [CW-1:0] CREDIT = `GSF_CREDIT_CELLS;
+  localparam [CW-1:0] DEMAND_CAP = `GSF_DEMAND_CAP;
+
+  // Word fields
+  localparam W_DEMAND = 0;
+  localparam W_RESERVED = W_DEMAND + CW;
+  localparam W_GRANTED = W_RESERVED + CW;
+  localparam W_ACCOUNTED = W_GRANTED + CW;
+  localparam W_LEFT = W_ACCOUNTED + CW;
+  localparam W_POINT = W_LEFT + CW;
+  localparam W_GIVEN = W_POINT + CW;
+  localparam W_EPOCH = W_GIVEN + XW;
+  localparam W_FROZEN = W_EPOCH + EPOCH_W;
+  localparam W_NO_STATE = W_FROZEN + 1;
+
+  // Operations, the same codes as in gsf_egr_sched
+  localparam [3:0] OP_ACCT = 4'd0;
+  localparam [3:0] OP_LEAVE = 4'd1;
+  localparam [3:0] OP_REQUEST = 4'd2;
+  localparam [3:0] OP_RETURN = 4'd3;
+  localparam [3:0] OP_RESERVE = 4'd4;
+  localparam [3:0] OP_GRANT = 4'd5;
+  localparam [3:0] OP_REFRESH = 4'd6;
+  localparam [3:0] OP_FREEZE = 4'd7;
+  localparam [3:0] OP_STATE = 4'd8;
+  localparam [3:0] OP_DONE = 4'd9;
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  // Newer in 15-bit modular order: ahead by less than half the range
+  function automatic newer;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    reg [CW-1:0] diff;
+    begin
+      diff  = a - b;
+      newer = (diff != {CW{1'b0}}) && !diff[CW-1];
+    end
+  endfunction
+
+  function automatic [CW-1:0] ahead;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    begin
+      ahead = newer(a, b) ? (a - b) : {CW{1'b0}};
+    end
+  endfunction
+
+  function automatic [CW-1:0] later;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    begin
+      later = newer(a, b) ? a : b;
+    end
+  endfunction
+
+  function automatic [CW-1:0] minimum;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    begin
+      minimum = (a < b) ? a : b;
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Fields and sizes
+  // ----------------------------------------------------------------------------
+  wire [     CW-1:0] old_demand = word[W_DEMAND+:CW];
+  wire [     CW-1:0] old_reserved = word[W_RESERVED+:CW];
+  wire [     CW-1:0] old_granted = word[W_GRANTED+:CW];
+  wire [     CW-1:0] old_accounted = word[W_ACCOUNTED+:CW];
+  wire [     CW-1:0] old_left = word[W_LEFT+:CW];
+  wire [     CW-1:0] old_point = word[W_POINT+:CW];
+  wire [     XW-1:0] old_given = word[W_GIVEN+:XW];
+  wire [EPOCH_W-1:0] old_epoch = word[W_EPOCH+:EPOCH_W];
+  wire               old_frozen = word[W_FROZEN];
+  wire               old_no_state = word[W_NO_STATE];
+
+  // Reservation held for the flow
+  wire [     CW-1:0] held = ahead(old_reserved, old_accounted);
+
+  // Cells of an accounting op that the reservation covers
+  wire [     CW-1:0] covered = minimum(count, held);
+
+  // Return: used point in count, given-up count modulo 2,048 in seq
+  wire               return_new = newer(count, old_point);
+  wire [     XW-1:0] given_step = seq - old_given;
+  wire [     CW-1:0] given_cells = {{(CW - XW) {1'b0}}, given_step};
+  wire [     CW-1:0] return_granted = later(count, old_granted);
+  wire [     CW-1:0] return_reserved = later(return_granted, old_reserved);
+  wire [     CW-1:0] return_rise = return_reserved - old_reserved;
+
+  // Reservation and grant sizes
+  wire [     CW-1:0] need_raw = ahead(old_demand, old_reserved);
+  assign need = minimum(need_raw, DEMAND_CAP);
+  // Grants stop at the reservation and never pass the demand
+  wire [CW-1:0] grant_end = newer(old_reserved, old_demand) ? old_demand : old_reserved;
+  wire [CW-1:0] avail = ahead(grant_end, old_granted);
+  wire [CW-1:0] span = old_granted - old_left;
+  wire [CW-1:0] room = span[CW-1] ? WINDOW : (span >= WINDOW) ? {CW{1'b0}} : (WINDOW - span);
+  wire [CW-1:0] token_cells = (!shaper_on || (tokens > {1'b0, WINDOW})) ? WINDOW : tokens[CW-1:0];
+  wire [CW-1:0] weight_cells = (class_credits > 8'd8) ? WINDOW : {4'd0, class_credits, 3'b000};
+  wire [CW-1:0] grant_limit = minimum(minimum(room, token_cells), weight_cells);
+  wire [CW-1:0] grant_cells = (avail <= grant_limit) ? avail : {grant_limit[CW-1:3], 3'b000};
+  // Credits charged to the class, a short last grant counting as one
+  wire [CW-1:0] grant_units = grant_cells + (CREDIT - 1'b1);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          unused_units = &{1'b0, grant_units[CW-1:11], grant_units[2:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [CW-1:0] new_demand;
+  reg  [CW-1:0] new_accounted;
+  reg  [CW-1:0] new_point;
+  reg  [XW-1:0] new_given;
+  reg           new_frozen;
+  reg           new_no_state;
+  reg  [CW-1:0] given_left;
+
+  always @(*) begin
+    new_demand    = old_demand;
+    new_reserved  = old_reserved;
+    new_granted   = old_granted;
+    new_accounted = old_accounted;
+    new_left      = old_left;
+    new_point     = old_point;
+    new_given     = old_given;
+    new_epoch     = old_epoch;
+    new_frozen    = old_frozen;
+    new_no_state  = old_no_state;
+    reserve_cells = {CW{1'b0}};
+    release_cells = {CW{1'b0}};
+    taken_cells   = {CW{1'b0}};
+    given_left    = {CW{1'b0}};
+    block_now     = 1'b0;
+    shaper_cells  = {CW{1'b0}};
+    grant_credits = 8'd0;
+    grant_out     = 1'b0;
+    case (op)
+      // A cell past the reservation was sent before a reset of this node.
+      // It is not counted and takes its slot from unreserved space.
+      OP_ACCT: begin
+        new_accounted = old_accounted + covered;
+        if (flag) begin
+          release_cells = covered;
+        end else begin
+          taken_cells = count - covered;
+        end
+      end
+      OP_LEAVE: begin
+        new_left = old_left + count;
+      end
+      OP_REQUEST: begin
+        new_demand = later(count, old_demand);
+      end
+      OP_RETURN: begin
+        if (return_new) begin
+          new_point     = count;
+          new_given     = seq;
+          new_accounted = old_accounted + given_cells;
+          new_granted   = return_granted;
+          new_reserved  = return_reserved;
+          new_demand    = later(return_reserved, old_demand);
+          if (given_cells >= return_rise) begin
+            release_cells = given_cells - return_rise;
+          end else begin
+            taken_cells = return_rise - given_cells;
+          end
+          // Given-up cells never enter the window, so they leave the span
+          given_left = return_granted - old_left;
+          given_left = given_left[CW-1] ? {CW{1'b0}} : minimum(given_left, given_cells);
+          new_left   = old_left + given_left;
+        end
+      end
+      OP_RESERVE: begin
+        if (!old_frozen && !held_back && (need != {CW{1'b0}})) begin
+          if ({{(CW - UNRES_W) {1'b0}}, unreserved} >= need) begin
+            new_reserved  = old_reserved + need;
+            reserve_cells = need;
+          end else begin
+            block_now = 1'b1;
+          end
+        end
+      end
+      OP_GRANT: begin
+        if (!old_frozen && (grant_cells != {CW{1'b0}})) begin
+          new_granted   = old_granted + grant_cells;
+          shaper_cells  = grant_cells;
+          grant_credits = grant_units[10:3];
+          grant_out     = 1'b1;
+        end
+      end
+      OP_REFRESH: begin
+        if (!old_frozen && newer(old_granted, old_accounted)) begin
+          grant_out = 1'b1;
+        end
+      end
+      OP_FREEZE: begin
+        new_frozen = 1'b1;
+      end
+      OP_STATE: begin
+        new_no_state = !flag;
+      end
+      // The reservation left after the drain opens the new epoch, or is
+      // released when the source reported no state
+      OP_DONE: begin
+        new_reserved  = old_no_state ? {CW{1'b0}} : held;
+        new_demand    = new_reserved;
+        new_granted   = {CW{1'b0}};
+        new_accounted = {CW{1'b0}};
+        new_left      = {CW{1'b0}};
+        new_point     = {CW{1'b0}};
+        new_given     = {XW{1'b0}};
+        new_epoch     = epoch;
+        new_frozen    = 1'b0;
+        new_no_state  = 1'b0;
+        release_cells = old_no_state ? held : {CW{1'b0}};
+      end
+      default: begin
+      end
+    endcase
+    new_word = {
+      new_no_state,
+      new_frozen,
+      new_epoch,
+      new_given,
+      new_point,
+      new_left,
+      new_accounted,
+      new_granted,
+      new_reserved,
+      new_demand
+    };
+  end
+
+  // Flow status after the op
+  assign after_need = minimum(ahead(new_demand, new_reserved), DEMAND_CAP);
+  wire [CW-1:0] after_end = newer(new_reserved, new_demand) ? new_demand : new_reserved;
+  wire [CW-1:0] after_avail = ahead(after_end, new_granted);
+  wire [CW-1:0] after_span = new_granted - new_left;
+  wire [CW-1:0] after_room = after_span[CW-1] ? WINDOW
+                           : (after_span >= WINDOW) ? {CW{1'b0}} : (WINDOW - after_span);
+  assign after_want_reserve = !new_frozen && (after_need != {CW{1'b0}});
+  assign after_want_grant = !new_frozen && (after_avail != {CW{1'b0}})
+                        && ((after_room >= CREDIT) || (after_room >= after_avail));
+
+endmodule

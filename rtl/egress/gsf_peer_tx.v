@@ -1,0 +1,300 @@
+// ============================================================================
+// gsf_peer_tx.v
+// Per-peer entry batching and control cell composition
+// ============================================================================
+`include "gsf_defs.vh"
+
+// Entries wait in a RAM with sixteen words per peer. A peer's batch is
+// built into a cell when it holds 13 entries, when its oldest entry has
+// waited cfg_ctrl_gap cycles, or when the controller forces a cell, and
+// only while the peer is present. One
+// cell is built at a time, which also bounds the control cell rate to one
+// per build (at least 18 cycles). Entries for the peer being built are held
+// off until the build ends, because they would land on the words being read.
+module gsf_peer_tx #(
+    parameter NODES = 16
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       cfg_enable,
+    input wire [7:0] cfg_ctrl_gap,
+
+    // Entry words into the batches
+    input  wire                   ent_valid,
+    output wire                   ent_ready,
+    input  wire [`GSF_NODE_W-1:0] ent_peer,
+    input  wire [           31:0] ent_word,
+
+    // Cell contents supplied by the controller for the peer being started
+    input  wire [                          NODES-1:0] force_cell,
+    input  wire [                          NODES-1:0] peer_present,
+    output wire                                       start,
+    output wire [(NODES > 1 ? $clog2(NODES) : 1)-1:0] start_peer,
+    input  wire [                                2:0] start_opcode,
+    input  wire [                               31:0] start_word0,
+    input  wire [                    `GSF_MASK_W-1:0] start_mask,
+
+    // Control pool, ingress buffer and spray
+    input  wire                    cpool_valid,
+    input  wire [ `GSF_SLOT_W-1:0] cpool_slot,
+    output wire                    cpool_pop,
+    output wire                    buf_wr_valid,
+    input  wire                    buf_wr_ready,
+    output wire [ `GSF_SLOT_W-1:0] buf_wr_slot,
+    output wire                    buf_wr_half,
+    output wire [ `GSF_HALF_W-1:0] buf_wr_data,
+    output wire                    m_cell_valid,
+    input  wire                    m_cell_ready,
+    output wire [`GSF_IDESC_W-1:0] m_cell_desc,
+
+    output wire ecc_corr,
+    output wire ecc_uncorr
+);
+
+  localparam PEER_W = (NODES > 1) ? $clog2(NODES) : 1;
+  localparam integer NODE_COUNT = NODES;
+  localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
+  localparam [3:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
+  localparam HALF_WORDS = 7;
+  localparam RAM_DEPTH = NODES * 16;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_FILL = 3'd1;
+  localparam [2:0] ST_WRITE = 3'd2;
+  localparam [2:0] ST_DESC = 3'd3;
+
+  // ----------------------------------------------------------------------------
+  // Batch counts and ages
+  // ----------------------------------------------------------------------------
+  reg     [       3:0] count_reg                             [0:NODES-1];
+  reg     [       7:0] age_reg                               [0:NODES-1];
+  reg     [ NODES-1:0] ready_vec;
+  reg     [       2:0] state_reg;
+  reg     [PEER_W-1:0] peer_reg;
+  integer              p_ready;
+  integer              p_seq;
+
+  wire    [PEER_W-1:0] ent_index = ent_peer[PEER_W-1:0];
+  wire    [ NODES-1:0] pick_grant;
+  wire    [PEER_W-1:0] pick_index;
+  wire                 can_start;
+  wire                 ent_take = ent_valid && ent_ready;
+  wire                 build_active = (state_reg != ST_IDLE);
+  wire                 finish;
+
+  // The peer picked in this cycle is held off too, as its count is taken now
+  assign ent_ready = ({1'b0, ent_peer} < NODE_LIMIT) && (count_reg[ent_index] != MAX_ENTRIES)
+                   && !(build_active && (peer_reg == ent_index))
+                   && !(can_start && (pick_index == ent_index));
+
+  always @(*) begin
+    for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
+      ready_vec[p_ready] = peer_present[p_ready]
+          && ((count_reg[p_ready] == MAX_ENTRIES) || force_cell[p_ready]
+              || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= cfg_ctrl_gap)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        count_reg[p_seq] <= 4'd0;
+        age_reg[p_seq]   <= 8'd0;
+      end
+    end else begin
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        if (finish && (peer_reg == p_seq[PEER_W-1:0])) begin
+          count_reg[p_seq] <= 4'd0;
+          age_reg[p_seq]   <= 8'd0;
+        end else if (ent_take && (ent_index == p_seq[PEER_W-1:0])) begin
+          count_reg[p_seq] <= count_reg[p_seq] + 4'd1;
+        end else if ((count_reg[p_seq] != 4'd0) && (age_reg[p_seq] != 8'hFF)) begin
+          age_reg[p_seq] <= age_reg[p_seq] + 8'd1;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Peer choice
+  // ----------------------------------------------------------------------------
+  assign can_start = !build_active && cfg_enable && cpool_valid && (ready_vec != {NODES{1'b0}});
+
+  gsf_rr_arb #(
+      .N(NODES)
+  ) u_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ready_vec),
+      .grant    (pick_grant),
+      .grant_idx(pick_index),
+      .accept   (can_start)
+  );
+
+  assign start      = can_start;
+  assign start_peer = pick_index;
+  assign cpool_pop  = can_start;
+
+  // ----------------------------------------------------------------------------
+  // Entry RAM
+  // ----------------------------------------------------------------------------
+  reg  [ 3:0] word_reg;
+  reg  [ 3:0] entries_reg;
+  wire        ram_rd_req;
+  wire        issue;
+  wire        ram_rvalid;
+  wire [31:0] ram_rdata;
+  wire        ram_rd_corr;
+  wire        ram_rd_uncorr;
+
+  // Word w of the payload holds entry w - 1
+  wire [ 3:0] entry_index = word_reg - 4'd1;
+  assign ram_rd_req = issue && (word_reg != 4'd0) && (entry_index < entries_reg);
+
+  gsf_ram_2p #(
+      .DEPTH (RAM_DEPTH),
+      .DATA_W(32)
+  ) u_entry_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (ram_rd_req),
+      .rd_addr      ({peer_reg, entry_index}),
+      .rvalid       (ram_rvalid),
+      .rdata        (ram_rdata),
+      .rd_err_corr  (ram_rd_corr),
+      .rd_err_uncorr(ram_rd_uncorr),
+      .wr_req       (ent_take),
+      .wr_addr      ({ent_index, count_reg[ent_index]}),
+      .wr_data      (ent_word),
+      .scrub_en     (1'b0),
+      .err_corr     (ecc_corr),
+      .err_uncorr   (ecc_uncorr)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Cell build
+  // ----------------------------------------------------------------------------
+  reg [2:0] opcode_reg;
+  reg [31:0] word0_reg;
+  reg [`GSF_MASK_W-1:0] mask_reg;
+  reg [`GSF_SLOT_W-1:0] slot_reg;
+  reg [`GSF_HALF_W-1:0] half_reg;
+  reg [15:0] crc_reg;
+  reg half_sel_reg;
+  reg capture_reg;
+  reg capture_ram_reg;
+  reg [2:0] filled_reg;
+  wire [15:0] crc_next;
+  wire first_word = (filled_reg == 3'd0) && !half_sel_reg;
+  wire [31:0] capture_word = capture_ram_reg ? ram_rdata : first_word ? word0_reg : 32'd0;
+  assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
+
+  gsf_crc16 #(
+      .DATA_W(32)
+  ) u_crc (
+      .crc_in (crc_reg),
+      .data   (capture_word),
+      .crc_out(crc_next)
+  );
+
+  assign finish = (state_reg == ST_DESC) && m_cell_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= ST_IDLE;
+      capture_reg     <= 1'b0;
+      capture_ram_reg <= 1'b0;
+      half_sel_reg    <= 1'b0;
+      filled_reg      <= 3'd0;
+      word_reg        <= 4'd0;
+    end else begin
+      capture_reg     <= issue;
+      capture_ram_reg <= ram_rd_req;
+      if (capture_reg) begin
+        filled_reg <= filled_reg + 3'd1;
+      end
+      if (issue) begin
+        word_reg <= word_reg + 4'd1;
+      end
+      case (state_reg)
+        ST_IDLE: begin
+          if (can_start) begin
+            state_reg    <= ST_FILL;
+            half_sel_reg <= 1'b0;
+            filled_reg   <= 3'd0;
+            word_reg     <= 4'd0;
+          end
+        end
+        ST_FILL: begin
+          if (capture_reg && (filled_reg == HALF_WORDS - 1)) begin
+            state_reg <= ST_WRITE;
+          end
+        end
+        ST_WRITE: begin
+          if (buf_wr_ready) begin
+            filled_reg <= 3'd0;
+            if (half_sel_reg) begin
+              state_reg <= ST_DESC;
+            end else begin
+              state_reg    <= ST_FILL;
+              half_sel_reg <= 1'b1;
+            end
+          end
+        end
+        ST_DESC: begin
+          if (m_cell_ready) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (can_start) begin
+      peer_reg    <= pick_index;
+      entries_reg <= count_reg[pick_index];
+      opcode_reg  <= start_opcode;
+      word0_reg   <= start_word0;
+      mask_reg    <= start_mask;
+      slot_reg    <= cpool_slot;
+      crc_reg     <= `GSF_CRC16_INIT;
+    end else if (capture_reg) begin
+      crc_reg <= crc_next;
+    end
+    if (capture_reg) begin
+      half_reg <= {capture_word, half_reg[`GSF_HALF_W-1:32]};
+    end
+  end
+
+  assign buf_wr_valid = (state_reg == ST_WRITE);
+  assign buf_wr_slot  = slot_reg;
+  assign buf_wr_half  = half_sel_reg;
+  assign buf_wr_data  = half_reg;
+
+  // ----------------------------------------------------------------------------
+  // Descriptor
+  // ----------------------------------------------------------------------------
+  reg [`GSF_IDESC_W-1:0] desc;
+
+  always @(*) begin
+    desc                = {`GSF_IDESC_W{1'b0}};
+    desc[`GSF_ID_SLOT]  = slot_reg;
+    desc[`GSF_ID_DEST]  = {{(`GSF_NODE_W - PEER_W) {1'b0}}, peer_reg};
+    desc[`GSF_ID_CLASS] = opcode_reg;
+    desc[`GSF_ID_FSEQ]  = {{(`GSF_FSEQ_W - `GSF_MASK_W) {1'b0}}, mask_reg};
+    desc[`GSF_ID_POS]   = 2'b11;
+    desc[`GSF_ID_BCNT]  = {2'b00, entries_reg};
+    desc[`GSF_ID_CRC]   = crc_reg;
+    desc[`GSF_ID_CTRL]  = 1'b1;
+  end
+
+  assign m_cell_valid = (state_reg == ST_DESC);
+  assign m_cell_desc  = desc;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, pick_grant, ram_rvalid, ram_rd_corr, ram_rd_uncorr};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -435,8 +435,8 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      word_reg     <= idle_word;
-      word_ctl_reg <= 1'b1;
+      word_reg     <= 32'd0;
+      word_ctl_reg <= 1'b0;
     end else if (pcs_tx_ready) begin
       if (cell_step) begin
         word_reg     <= cell_word;

@@ -1,5 +1,7 @@
 -f rtl/gsf_common.f
 rtl/ingress/gsf_seg.v
+rtl/ingress/gsf_voq_free.v
+rtl/ingress/gsf_voq_walk.v
 rtl/ingress/gsf_voq_mgr.v
 rtl/ingress/gsf_credit_upd.v
 rtl/ingress/gsf_credit_tbl.v

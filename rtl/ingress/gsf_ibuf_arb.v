@@ -8,43 +8,314 @@ module gsf_ibuf_arb #(
     parameter LINKS      = 4,
     parameter IBUF_CELLS = 1024
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        scrub_en,
+    input wire clk,
+    input wire rst_n,
+    input wire scrub_en,
 
     // Segmenter writes
-    input  wire                        seg_wr_valid,
-    output wire                        seg_wr_ready,
-    input  wire [`GSF_SLOT_W-1:0]      seg_wr_slot,
-    input  wire                        seg_wr_half,
-    input  wire [`GSF_HALF_W-1:0]      seg_wr_data,
+    input  wire                   seg_wr_valid,
+    output wire                   seg_wr_ready,
+    input  wire [`GSF_SLOT_W-1:0] seg_wr_slot,
+    input  wire                   seg_wr_half,
+    input  wire [`GSF_HALF_W-1:0] seg_wr_data,
 
     // Peer controller writes (control cells)
-    input  wire                        pc_wr_valid,
-    output wire                        pc_wr_ready,
-    input  wire [`GSF_SLOT_W-1:0]      pc_wr_slot,
-    input  wire                        pc_wr_half,
-    input  wire [`GSF_HALF_W-1:0]      pc_wr_data,
+    input  wire                   pc_wr_valid,
+    output wire                   pc_wr_ready,
+    input  wire [`GSF_SLOT_W-1:0] pc_wr_slot,
+    input  wire                   pc_wr_half,
+    input  wire [`GSF_HALF_W-1:0] pc_wr_data,
 
     // Link transmitter reads, 7-cycle deadline
-    input  wire [LINKS-1:0]            tx_rd_valid,
+    input  wire [            LINKS-1:0] tx_rd_valid,
     input  wire [LINKS*`GSF_SLOT_W-1:0] tx_rd_slot,
-    input  wire [LINKS-1:0]            tx_rd_half,
-    output wire [LINKS-1:0]            tx_rsp_valid,
-    output wire [LINKS-1:0]            tx_rsp_uncorr,
+    input  wire [            LINKS-1:0] tx_rd_half,
+    output wire [            LINKS-1:0] tx_rsp_valid,
+    output wire [            LINKS-1:0] tx_rsp_uncorr,
     output wire [LINKS*`GSF_HALF_W-1:0] tx_rsp_data,
 
     // Status and events
-    output wire                        ecc_corr,
-    output wire                        ecc_uncorr
+    output wire ecc_corr,
+    output wire ecc_uncorr
 );
 
-  assign seg_wr_ready = 1'b0;
-  assign pc_wr_ready = 1'b0;
-  assign tx_rsp_valid = {(LINKS-1 + 1){1'b0}};
-  assign tx_rsp_uncorr = {(LINKS-1 + 1){1'b0}};
-  assign tx_rsp_data = {(LINKS*`GSF_HALF_W-1 + 1){1'b0}};
-  assign ecc_corr = 1'b0;
-  assign ecc_uncorr = 1'b0;
+  localparam SIW = $clog2(IBUF_CELLS);
+  localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+  localparam HALF_W = `GSF_HALF_W;
+  localparam BANKS = 2;
+  localparam PAD_W = `GSF_SLOT_W - SIW;
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+
+  // ----------------------------------------------------------------------------
+  // Buffer initialization
+  // ----------------------------------------------------------------------------
+  // Every word is written once after reset so that the scrubber and any read
+  // see consistent check bits. Writers wait until it ends.
+  reg  [  SIW-1:0] init_index_reg;
+  reg              init_done_reg;
+  wire [BANKS-1:0] bank_read;
+  wire             init_step = !init_done_reg && (bank_read == {BANKS{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_index_reg <= {SIW{1'b0}};
+      init_done_reg  <= 1'b0;
+    end else if (init_step) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (init_index_reg == IBUF_CELLS[SIW-1:0] - 1'b1) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Per-link request queues, two deep, with bypass of a new request
+  // ----------------------------------------------------------------------------
+  reg     [      LINKS-1:0] q0_valid_reg;
+  reg     [      LINKS-1:0] q1_valid_reg;
+  reg     [  LINKS*SIW-1:0] q0_slot_reg;
+  reg     [  LINKS*SIW-1:0] q1_slot_reg;
+  reg     [      LINKS-1:0] q0_half_reg;
+  reg     [      LINKS-1:0] q1_half_reg;
+  reg     [LINKS*AGE_W-1:0] q0_age_reg;
+  reg     [LINKS*AGE_W-1:0] q1_age_reg;
+
+  wire    [      LINKS-1:0] head_valid = q0_valid_reg | tx_rd_valid;
+  reg     [  LINKS*SIW-1:0] head_slot;
+  reg     [      LINKS-1:0] head_half;
+  reg     [LINKS*AGE_W-1:0] head_age;
+  wire    [      LINKS-1:0] served;
+
+  integer                   link;
+
+  always @(*) begin
+    for (link = 0; link < LINKS; link = link + 1) begin
+      head_slot[link*SIW+:SIW] = q0_valid_reg[link] ? q0_slot_reg[link*SIW+:SIW] :
+          tx_rd_slot[link*`GSF_SLOT_W+:SIW];
+      head_half[link] = q0_valid_reg[link] ? q0_half_reg[link] : tx_rd_half[link];
+      head_age[link*AGE_W+:AGE_W] = q0_valid_reg[link] ? q0_age_reg[link*AGE_W+:AGE_W] :
+          {AGE_W{1'b0}};
+    end
+  end
+
+  // Cycles each queued request has waited, saturating
+  function [AGE_W-1:0] age_step;
+    input [AGE_W-1:0] age;
+    begin
+      age_step = (age == AGE_MAX) ? AGE_MAX : age + AGE_ONE;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q0_age_reg <= {(LINKS * AGE_W) {1'b0}};
+      q1_age_reg <= {(LINKS * AGE_W) {1'b0}};
+    end else begin
+      for (link = 0; link < LINKS; link = link + 1) begin
+        if (q0_valid_reg[link] && served[link]) begin
+          q0_age_reg[link*AGE_W+:AGE_W] <= q1_valid_reg[link] ? age_step(
+              q1_age_reg[link*AGE_W+:AGE_W]
+          ) : AGE_ONE;
+          q1_age_reg[link*AGE_W+:AGE_W] <= AGE_ONE;
+        end else if (q0_valid_reg[link]) begin
+          q0_age_reg[link*AGE_W+:AGE_W] <= age_step(q0_age_reg[link*AGE_W+:AGE_W]);
+          q1_age_reg[link*AGE_W+:AGE_W] <= q1_valid_reg[link] ? age_step(
+              q1_age_reg[link*AGE_W+:AGE_W]
+          ) : AGE_ONE;
+        end else begin
+          q0_age_reg[link*AGE_W+:AGE_W] <= AGE_ONE;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q0_valid_reg <= {LINKS{1'b0}};
+      q1_valid_reg <= {LINKS{1'b0}};
+    end else begin
+      for (link = 0; link < LINKS; link = link + 1) begin
+        if (q0_valid_reg[link]) begin
+          // Head from the queue: pop it if served, append a new request
+          if (served[link]) begin
+            q0_valid_reg[link] <= q1_valid_reg[link] || tx_rd_valid[link];
+            q1_valid_reg[link] <= q1_valid_reg[link] && tx_rd_valid[link];
+          end else if (tx_rd_valid[link]) begin
+            q1_valid_reg[link] <= 1'b1;
+          end
+        end else begin
+          // Head from the port: keep it only if not served at once
+          q0_valid_reg[link] <= tx_rd_valid[link] && !served[link];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (q0_valid_reg[link] && served[link]) begin
+        q0_slot_reg[link*SIW+:SIW] <= q1_valid_reg[link] ? q1_slot_reg[link*SIW+:SIW] :
+            tx_rd_slot[link*`GSF_SLOT_W+:SIW];
+        q0_half_reg[link] <= q1_valid_reg[link] ? q1_half_reg[link] : tx_rd_half[link];
+        if (q1_valid_reg[link]) begin
+          q1_slot_reg[link*SIW+:SIW] <= tx_rd_slot[link*`GSF_SLOT_W+:SIW];
+          q1_half_reg[link] <= tx_rd_half[link];
+        end
+      end else if (q0_valid_reg[link]) begin
+        if (!q1_valid_reg[link]) begin
+          q1_slot_reg[link*SIW+:SIW] <= tx_rd_slot[link*`GSF_SLOT_W+:SIW];
+          q1_half_reg[link] <= tx_rd_half[link];
+        end
+      end else begin
+        q0_slot_reg[link*SIW+:SIW] <= tx_rd_slot[link*`GSF_SLOT_W+:SIW];
+        q0_half_reg[link] <= tx_rd_half[link];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Banks: reads first, then one writer, then initialization
+  // ----------------------------------------------------------------------------
+  wire [  BANKS*LINKS-1:0] grant;
+  wire [BANKS*LINK_IW-1:0] grant_idx;
+  wire [        BANKS-1:0] seg_pick;
+  wire [        BANKS-1:0] pc_pick;
+  wire [ BANKS*HALF_W-1:0] bank_rdata;
+  wire [        BANKS-1:0] bank_uncorr;
+  wire [        BANKS-1:0] bank_err_corr;
+  wire [        BANKS-1:0] bank_err_uncorr;
+  reg  [        BANKS-1:0] pc_first_reg;
+  reg  [        BANKS-1:0] rsp_valid_reg;
+  reg  [BANKS*LINK_IW-1:0] rsp_link_reg;
+
+  assign served = grant[0+:LINKS] | grant[LINKS+:LINKS];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_bank
+      wire    [  LINKS-1:0] want = head_valid & (bank[0] ? head_half : ~head_half);
+      wire    [    SIW-1:0] read_slot = head_slot[grant_idx[bank*LINK_IW+:LINK_IW]*SIW+:SIW];
+
+      // Oldest request first, lower link on a tie. Round-robin alone can
+      // make a second read wait behind every other link twice.
+      reg     [LINK_IW-1:0] pick;
+      reg     [  AGE_W-1:0] pick_age;
+      reg                   pick_found;
+      integer               cand;
+
+      always @(*) begin
+        pick       = {LINK_IW{1'b0}};
+        pick_age   = {AGE_W{1'b0}};
+        pick_found = 1'b0;
+        for (cand = 0; cand < LINKS; cand = cand + 1) begin
+          if (want[cand] && (!pick_found || (head_age[cand*AGE_W+:AGE_W] > pick_age))) begin
+            pick       = cand[LINK_IW-1:0];
+            pick_age   = head_age[cand*AGE_W+:AGE_W];
+            pick_found = 1'b1;
+          end
+        end
+      end
+
+      assign grant_idx[bank*LINK_IW+:LINK_IW] = pick;
+      assign grant[bank*LINKS+:LINKS] = want & ({{(LINKS - 1) {1'b0}}, pick_found} << pick);
+
+      assign bank_read[bank] = (want != {LINKS{1'b0}});
+
+      // Writers alternate when both want the bank
+      wire seg_want = init_done_reg && seg_wr_valid && (seg_wr_half == bank[0]);
+      wire pc_want = init_done_reg && pc_wr_valid && (pc_wr_half == bank[0]);
+      assign pc_pick[bank]  = !bank_read[bank] && pc_want && (!seg_want || pc_first_reg[bank]);
+      assign seg_pick[bank] = !bank_read[bank] && seg_want && !pc_pick[bank];
+
+      wire init_write = !init_done_reg && !bank_read[bank];
+      wire ram_req = bank_read[bank] || seg_pick[bank] || pc_pick[bank] || init_write;
+      wire ram_we = !bank_read[bank];
+      wire [SIW-1:0] ram_addr = bank_read[bank] ? read_slot :
+          pc_pick[bank] ? pc_wr_slot[SIW-1:0] :
+          seg_pick[bank] ? seg_wr_slot[SIW-1:0] : init_index_reg;
+      wire [HALF_W-1:0] ram_wdata = pc_pick[bank] ? pc_wr_data :
+          seg_pick[bank] ? seg_wr_data : {HALF_W{1'b0}};
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      gsf_ram_1p #(
+          .DEPTH (IBUF_CELLS),
+          .DATA_W(HALF_W)
+      ) u_ram (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .req          (ram_req),
+          .we           (ram_we),
+          .addr         (ram_addr),
+          .wdata        (ram_wdata),
+          .rvalid       (),
+          .rdata        (bank_rdata[bank*HALF_W+:HALF_W]),
+          .rd_err_corr  (),
+          .rd_err_uncorr(bank_uncorr[bank]),
+          .scrub_en     (scrub_en && init_done_reg),
+          .err_corr     (bank_err_corr[bank]),
+          .err_uncorr   (bank_err_uncorr[bank])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pc_first_reg[bank]  <= 1'b0;
+          rsp_valid_reg[bank] <= 1'b0;
+        end else begin
+          rsp_valid_reg[bank] <= bank_read[bank];
+          if (seg_want && pc_want && !bank_read[bank]) begin
+            pc_first_reg[bank] <= !pc_first_reg[bank];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        rsp_link_reg[bank*LINK_IW+:LINK_IW] <= grant_idx[bank*LINK_IW+:LINK_IW];
+      end
+    end
+  endgenerate
+
+  assign seg_wr_ready = seg_pick != {BANKS{1'b0}};
+  assign pc_wr_ready  = pc_pick != {BANKS{1'b0}};
+
+  // ----------------------------------------------------------------------------
+  // Answers, one per link and cycle
+  // ----------------------------------------------------------------------------
+  reg [       LINKS-1:0] rsp_valid;
+  reg [       LINKS-1:0] rsp_uncorr;
+  reg [LINKS*HALF_W-1:0] rsp_data;
+
+  always @(*) begin
+    for (link = 0; link < LINKS; link = link + 1) begin
+      rsp_valid[link] = 1'b0;
+      rsp_uncorr[link] = 1'b0;
+      rsp_data[link*HALF_W+:HALF_W] = bank_rdata[0+:HALF_W];
+      if (rsp_valid_reg[0] && (rsp_link_reg[0+:LINK_IW] == link[LINK_IW-1:0])) begin
+        rsp_valid[link]  = 1'b1;
+        rsp_uncorr[link] = bank_uncorr[0];
+      end
+      if (rsp_valid_reg[1] && (rsp_link_reg[LINK_IW+:LINK_IW] == link[LINK_IW-1:0])) begin
+        rsp_valid[link] = 1'b1;
+        rsp_uncorr[link] = bank_uncorr[1];
+        rsp_data[link*HALF_W+:HALF_W] = bank_rdata[HALF_W+:HALF_W];
+      end
+    end
+  end
+
+  assign tx_rsp_valid  = rsp_valid;
+  assign tx_rsp_uncorr = rsp_uncorr;
+  assign tx_rsp_data   = rsp_data;
+
+  // Upper slot bits are zero in the small build
+  generate
+    if (PAD_W > 0) begin : gen_pad
+      wire unused_slot_bits = ^{seg_wr_slot[`GSF_SLOT_W-1:SIW], pc_wr_slot[`GSF_SLOT_W-1:SIW]};
+    end
+  endgenerate
+
+  assign ecc_corr   = |bank_err_corr;
+  assign ecc_uncorr = |bank_err_uncorr;
 
 endmodule

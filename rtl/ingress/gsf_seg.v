@@ -10,100 +10,686 @@ module gsf_seg #(
     parameter IBUF_CELLS = 1024,
     parameter VOQ_W      = $clog2(NODES * CLASSES)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Configuration
-    input  wire                        cfg_enable,
-    input  wire                        init_done,
+    input wire cfg_enable,
+    input wire init_done,
 
     // Packet port
-    input  wire                        s_axis_tvalid,
-    output wire                        s_axis_tready,
-    input  wire [63:0]                 s_axis_tdata,
-    input  wire [7:0]                  s_axis_tkeep,
-    input  wire                        s_axis_tlast,
-    input  wire [`GSF_NODE_W-1:0]      s_axis_tdest,
-    input  wire [`GSF_CLASS_W-1:0]     s_axis_tuser,
+    input  wire                    s_axis_tvalid,
+    output wire                    s_axis_tready,
+    input  wire [            63:0] s_axis_tdata,
+    input  wire [             7:0] s_axis_tkeep,
+    input  wire                    s_axis_tlast,
+    input  wire [ `GSF_NODE_W-1:0] s_axis_tdest,
+    input  wire [`GSF_CLASS_W-1:0] s_axis_tuser,
 
     // Admission check
-    output wire                        adm_req_valid,
-    input  wire                        adm_req_ready,
-    output wire [VOQ_W-1:0]            adm_req_voq,
-    input  wire                        adm_rsp_valid,
-    input  wire                        adm_rsp_accept,
+    output wire             adm_req_valid,
+    input  wire             adm_req_ready,
+    output wire [VOQ_W-1:0] adm_req_voq,
+    input  wire             adm_rsp_valid,
+    input  wire             adm_rsp_accept,
 
     // Free data slots
-    input  wire                        free_valid,
-    input  wire [`GSF_SLOT_W-1:0]      free_slot,
-    output wire                        free_pop,
+    input  wire                   free_valid,
+    input  wire [`GSF_SLOT_W-1:0] free_slot,
+    output wire                   free_pop,
 
     // Link RAM entry per cell
-    output wire                        lnk_wr_valid,
-    input  wire                        lnk_wr_ready,
-    output wire [`GSF_SLOT_W-1:0]      lnk_wr_slot,
-    output wire [`GSF_SLOT_W-1:0]      lnk_wr_next,
-    output wire [`GSF_POS_W-1:0]       lnk_wr_pos,
-    output wire [`GSF_BCNT_W-1:0]      lnk_wr_bcnt,
-    output wire [`GSF_CRC16_W-1:0]     lnk_wr_crc,
+    output wire                    lnk_wr_valid,
+    input  wire                    lnk_wr_ready,
+    output wire [ `GSF_SLOT_W-1:0] lnk_wr_slot,
+    output wire [ `GSF_SLOT_W-1:0] lnk_wr_next,
+    output wire [  `GSF_POS_W-1:0] lnk_wr_pos,
+    output wire [ `GSF_BCNT_W-1:0] lnk_wr_bcnt,
+    output wire [`GSF_CRC16_W-1:0] lnk_wr_crc,
 
     // Cell buffer writes
-    output wire                        buf_wr_valid,
-    input  wire                        buf_wr_ready,
-    output wire [`GSF_SLOT_W-1:0]      buf_wr_slot,
-    output wire                        buf_wr_half,
-    output wire [`GSF_HALF_W-1:0]      buf_wr_data,
+    output wire                   buf_wr_valid,
+    input  wire                   buf_wr_ready,
+    output wire [`GSF_SLOT_W-1:0] buf_wr_slot,
+    output wire                   buf_wr_half,
+    output wire [`GSF_HALF_W-1:0] buf_wr_data,
 
     // Packet splice onto the VOQ
-    output wire                        spl_valid,
-    input  wire                        spl_ready,
-    output wire [VOQ_W-1:0]            spl_voq,
-    output wire [`GSF_SLOT_W-1:0]      spl_head,
-    output wire [`GSF_SLOT_W-1:0]      spl_tail,
-    output wire [7:0]                  spl_cells,
+    output wire                   spl_valid,
+    input  wire                   spl_ready,
+    output wire [      VOQ_W-1:0] spl_voq,
+    output wire [`GSF_SLOT_W-1:0] spl_head,
+    output wire [`GSF_SLOT_W-1:0] spl_tail,
+    output wire [            7:0] spl_cells,
 
     // Dropped packet chain back to the free FIFO
-    output wire                        drop_valid,
-    input  wire                        drop_ready,
-    output wire [`GSF_SLOT_W-1:0]      drop_head,
-    output wire [7:0]                  drop_cells,
+    output wire                   drop_valid,
+    input  wire                   drop_ready,
+    output wire [`GSF_SLOT_W-1:0] drop_head,
+    output wire [            7:0] drop_cells,
 
     // Events
-    output wire                        ev_pkt_in,
-    output wire                        ev_drop_runt,
-    output wire                        ev_drop_giant,
-    output wire                        ev_drop_refused,
-    output wire                        ev_drop_nobuf,
-    output wire                        ev_drop_dest
+    output wire ev_pkt_in,
+    output wire ev_drop_runt,
+    output wire ev_drop_giant,
+    output wire ev_drop_refused,
+    output wire ev_drop_nobuf,
+    output wire ev_drop_dest
 );
 
-  assign s_axis_tready = 1'b0;
-  assign adm_req_valid = 1'b0;
-  assign adm_req_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign free_pop = 1'b0;
-  assign lnk_wr_valid = 1'b0;
-  assign lnk_wr_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign lnk_wr_next = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign lnk_wr_pos = {(`GSF_POS_W-1 + 1){1'b0}};
-  assign lnk_wr_bcnt = {(`GSF_BCNT_W-1 + 1){1'b0}};
-  assign lnk_wr_crc = {(`GSF_CRC16_W-1 + 1){1'b0}};
-  assign buf_wr_valid = 1'b0;
-  assign buf_wr_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign buf_wr_half = 1'b0;
-  assign buf_wr_data = {(`GSF_HALF_W-1 + 1){1'b0}};
-  assign spl_valid = 1'b0;
-  assign spl_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign spl_head = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign spl_tail = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign spl_cells = {(7 + 1){1'b0}};
-  assign drop_valid = 1'b0;
-  assign drop_head = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign drop_cells = {(7 + 1){1'b0}};
-  assign ev_pkt_in = 1'b0;
-  assign ev_drop_runt = 1'b0;
-  assign ev_drop_giant = 1'b0;
-  assign ev_drop_refused = 1'b0;
-  assign ev_drop_nobuf = 1'b0;
-  assign ev_drop_dest = 1'b0;
+  localparam SIW = $clog2(IBUF_CELLS);
+  localparam PAD_W = `GSF_SLOT_W - SIW;
+  localparam NODE_IW = $clog2(NODES);
+  localparam CLASS_IW = $clog2(CLASSES);
+  localparam HALF_W = `GSF_HALF_W;
+  localparam HALF_BYTES = `GSF_HALF_BYTES;
+  localparam EXT_W = 96;
+  localparam WIDE_W = HALF_W + EXT_W;
+  localparam SPARE_W = 64;
+  localparam LEN_W = 14;
+  localparam CELLS_W = 8;
+  localparam BCNT_W = `GSF_BCNT_W;
+  localparam CRC16_W = `GSF_CRC16_W;
+  localparam ENTRY_W = 2 * SIW + `GSF_POS_W + BCNT_W + CRC16_W;
+  localparam [LEN_W-1:0] MIN_BYTES = `GSF_PKT_MIN_BYTES;
+  localparam [LEN_W-1:0] MAX_BYTES = `GSF_PKT_MAX_BYTES;
+  localparam [5:0] HALF_FILL = HALF_BYTES;
+  localparam [BCNT_W-1:0] CELL_BYTES = `GSF_PAYLOAD_BYTES;
+
+  // Entry fields
+  localparam E_SLOT = 0;
+  localparam E_NEXT = SIW;
+  localparam E_POS = 2 * SIW;
+  localparam E_BCNT = E_POS + `GSF_POS_W;
+  localparam E_CRC = E_BCNT + BCNT_W;
+
+  // Write sources
+  localparam [1:0] SRC_FULL = 2'd0;
+  localparam [1:0] SRC_SPARE = 2'd1;
+  localparam [1:0] SRC_ZERO = 2'd2;
+
+  // Drop causes counted after the admission answer
+  localparam [1:0] CAUSE_NONE = 2'd0;
+  localparam [1:0] CAUSE_GIANT = 2'd1;
+  localparam [1:0] CAUSE_NOBUF = 2'd2;
+  localparam [1:0] CAUSE_RUNT = 2'd3;
+
+  // ----------------------------------------------------------------------------
+  // Packet state
+  // ----------------------------------------------------------------------------
+  reg                   in_pkt_reg;
+  reg                   drop_reg;
+  reg     [        2:0] beat_pos_reg;
+  reg     [  LEN_W-1:0] bytes_reg;
+  reg     [       31:0] crc32_reg;
+  reg     [CRC16_W-1:0] crc16_reg;
+  reg     [ HALF_W-1:0] asm_reg;
+  reg     [    SIW-1:0] cur_slot_reg;
+  reg     [    SIW-1:0] head_slot_reg;
+  reg     [CELLS_W-1:0] cells_reg;
+  reg     [  VOQ_W-1:0] voq_reg;
+
+  reg                   adm_req_valid_reg;
+  reg                   adm_wait_reg;
+  reg                   fin_pending_reg;
+  reg                   fin_drop_reg;
+  reg                   fin_adm_wait_reg;
+  reg     [        2:0] fin_mask_reg;
+
+  reg                   spl_valid_reg;
+  reg                   drop_valid_reg;
+  reg     [    SIW-1:0] out_head_reg;
+  reg     [    SIW-1:0] out_tail_reg;
+  reg     [CELLS_W-1:0] out_cells_reg;
+  reg     [  VOQ_W-1:0] out_voq_reg;
+
+  // Pending half writes: one full half, one short half, one zero half
+  reg                   full_valid_reg;
+  reg     [    SIW-1:0] full_slot_reg;
+  reg                   full_half_reg;
+  reg     [ HALF_W-1:0] full_data_reg;
+  reg                   spare_valid_reg;
+  reg     [    SIW-1:0] spare_slot_reg;
+  reg                   spare_half_reg;
+  reg     [SPARE_W-1:0] spare_data_reg;
+  reg                   zero_valid_reg;
+  reg     [    SIW-1:0] zero_slot_reg;
+  reg                   lock_reg;
+  reg     [        1:0] lock_src_reg;
+
+  // Link entry queue, two deep
+  reg     [        1:0] lq_count_reg;
+  reg     [ENTRY_W-1:0] lq0_reg;
+  reg     [ENTRY_W-1:0] lq1_reg;
+
+  // ----------------------------------------------------------------------------
+  // Beat decode
+  // ----------------------------------------------------------------------------
+  wire                  first_beat = !in_pkt_reg;
+  wire    [        2:0] pos = first_beat ? 3'd0 : beat_pos_reg;
+  wire                  high_half = (pos >= 3'd4);
+  wire    [ HALF_W-1:0] asm_cur = first_beat ? {HALF_W{1'b0}} : asm_reg;
+  wire    [       31:0] crc_base = first_beat ? `GSF_CRC32_INIT : crc32_reg;
+  wire    [  LEN_W-1:0] bytes_base = first_beat ? {LEN_W{1'b0}} : bytes_reg;
+
+  reg     [        3:0] keep_bytes;
+  integer               lane;
+
+  always @(*) begin
+    keep_bytes = 4'd0;
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      keep_bytes = keep_bytes + {3'd0, s_axis_tkeep[lane]};
+    end
+  end
+
+  // CRC-32 over 1 to 8 bytes of the beat
+  wire [32*9-1:0] crc_parts;
+  assign crc_parts[31:0] = crc_base;
+
+  genvar part;
+  generate
+    for (part = 1; part <= 8; part = part + 1) begin : gen_crc32
+      gsf_crc32 #(
+          .DATA_W(8 * part)
+      ) u_crc32 (
+          .crc_in (crc_base),
+          .data   (s_axis_tdata[8*part-1:0]),
+          .crc_out(crc_parts[32*part+:32])
+      );
+    end
+  endgenerate
+
+  wire [     31:0] crc_beat = crc_parts[32*8+:32];
+  wire [     31:0] crc_fcs = crc_parts[32*keep_bytes+:32] ^ `GSF_CRC32_XOROUT;
+
+  // Beat bytes with the packet CRC appended after the last byte
+  reg  [EXT_W-1:0] ext_data;
+  reg  [      5:0] ext_bytes;
+  reg  [     63:0] keep_mask;
+
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      keep_mask[8*lane+:8] = (lane < keep_bytes) ? 8'hFF : 8'h00;
+    end
+    if (s_axis_tlast) begin
+      ext_data  = {32'd0, s_axis_tdata & keep_mask} | ({64'd0, crc_fcs} << (8 * keep_bytes));
+      ext_bytes = {2'd0, keep_bytes} + 6'd4;
+    end else begin
+      ext_data  = {32'd0, s_axis_tdata};
+      ext_bytes = 6'd8;
+    end
+  end
+
+  // Byte offset inside the current half
+  reg [5:0] half_offset;
+
+  always @(*) begin
+    case (pos)
+      3'd0:    half_offset = 6'd0;
+      3'd1:    half_offset = 6'd8;
+      3'd2:    half_offset = 6'd16;
+      3'd3:    half_offset = 6'd24;
+      3'd4:    half_offset = 6'd4;
+      3'd5:    half_offset = 6'd12;
+      default: half_offset = 6'd20;
+    endcase
+  end
+
+  wire [WIDE_W-1:0] ext_shifted = {{HALF_W{1'b0}}, ext_data} << (8 * half_offset);
+  wire [WIDE_W-1:0] wide = {{EXT_W{1'b0}}, asm_cur} | ext_shifted;
+  wire [HALF_W-1:0] half_data = wide[HALF_W-1:0];
+  wire [EXT_W-1:0] over_data = wide[WIDE_W-1:HALF_W];
+  wire [5:0] fill = half_offset + ext_bytes;
+  wire overflow = (fill > HALF_FILL);
+
+  // ----------------------------------------------------------------------------
+  // Payload CRC-16 per cell, over both halves with unused bytes zero
+  // ----------------------------------------------------------------------------
+  wire [CRC16_W-1:0] c16a;
+  wire [CRC16_W-1:0] c16b;
+  wire [CRC16_W-1:0] c16z;
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_half (
+      .crc_in (high_half ? crc16_reg : `GSF_CRC16_INIT),
+      .data   (half_data),
+      .crc_out(c16a)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_over (
+      .crc_in (high_half ? `GSF_CRC16_INIT : c16a),
+      .data   ({{(HALF_W - EXT_W) {1'b0}}, over_data}),
+      .crc_out(c16b)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_zero (
+      .crc_in (high_half ? c16b : c16a),
+      .data   ({HALF_W{1'b0}}),
+      .crc_out(c16z)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Resources a beat needs
+  // ----------------------------------------------------------------------------
+  wire [1:0] buf_src = lock_reg ? lock_src_reg : full_valid_reg ? SRC_FULL :
+      spare_valid_reg ? SRC_SPARE : SRC_ZERO;
+  wire buf_valid = full_valid_reg || spare_valid_reg || zero_valid_reg;
+  wire buf_fire = buf_valid && buf_wr_ready;
+  wire full_free = !full_valid_reg || (buf_fire && (buf_src == SRC_FULL));
+  wire spare_free = !spare_valid_reg || (buf_fire && (buf_src == SRC_SPARE));
+  wire zero_free = !zero_valid_reg || (buf_fire && (buf_src == SRC_ZERO));
+
+  wire lq_pop = (lq_count_reg != 2'd0) && lnk_wr_ready;
+  wire [1:0] lq_left = lq_count_reg - {1'b0, lq_pop};
+
+  wire spill = s_axis_tlast && high_half && overflow;
+  wire need_full = (pos == 3'd3) || (pos == 3'd6) || s_axis_tlast;
+  wire need_spare = s_axis_tlast && overflow;
+  wire need_zero = s_axis_tlast && (high_half ? overflow : !overflow);
+  wire [1:0] need_entries = spill ? 2'd2 : (s_axis_tlast || (pos == 3'd6)) ? 2'd1 : 2'd0;
+
+  wire room = (!need_full || full_free) && (!need_spare || spare_free) &&
+      (!need_zero || zero_free) &&
+      ({1'b0, lq_left} + {1'b0, need_entries} <= 3'd2);
+
+  // A packet ends only into a free hand-over register, and a new one starts
+  // only once the previous admission answer is in.
+  wire fin_free = !fin_pending_reg && !spl_valid_reg && !drop_valid_reg;
+  wire adm_settled = !adm_req_valid_reg && (!adm_wait_reg || adm_rsp_valid);
+  wire start_ok = cfg_enable && adm_settled;
+  wire room_all = room && (!s_axis_tlast || fin_free);
+
+  assign s_axis_tready = init_done && room_all && (in_pkt_reg || start_ok);
+
+  wire beat = s_axis_tvalid && s_axis_tready;
+
+  // ----------------------------------------------------------------------------
+  // Drop decisions in this beat
+  // ----------------------------------------------------------------------------
+  wire [LEN_W-1:0] bytes_next = bytes_base + {{(LEN_W - 4) {1'b0}}, keep_bytes};
+  wire dest_bad = ({{(32 - `GSF_NODE_W) {1'b0}}, s_axis_tdest} >= NODES) ||
+      ({{(32 - `GSF_CLASS_W) {1'b0}}, s_axis_tuser} >= CLASSES);
+  // An answer arriving after the last beat belongs to the finished packet
+  wire refused_cur = adm_rsp_valid && !adm_rsp_accept && !fin_adm_wait_reg;
+
+  wire dropping = first_beat ? dest_bad : (drop_reg || refused_cur);
+  wire keep = beat && !dropping;
+  wire giant_now = keep && (bytes_next > MAX_BYTES);
+  wire runt_now = keep && !giant_now && s_axis_tlast && (bytes_next < MIN_BYTES);
+  wire want_slot = keep && !giant_now && !runt_now &&
+      (first_beat || ((pos == 3'd6) && !s_axis_tlast) || spill);
+  wire nobuf_now = want_slot && !free_valid;
+  wire take_slot = want_slot && free_valid;
+  wire store = keep && !giant_now && !runt_now && !(first_beat && !free_valid);
+
+  assign free_pop = take_slot;
+
+  wire [SIW-1:0] new_slot = free_slot[SIW-1:0];
+  wire first_cell = (cells_reg == {{(CELLS_W - 1) {1'b0}}, 1'b1});
+
+  // ----------------------------------------------------------------------------
+  // Drop counters
+  // ----------------------------------------------------------------------------
+  // A refusal outranks the causes found later in the packet, so those are
+  // counted only once the admission answer is an accept.
+  reg [1:0] cause_pend_reg;
+  reg adm_acc_reg;
+  wire [1:0] cause_now = giant_now ? CAUSE_GIANT : nobuf_now ? CAUSE_NOBUF :
+      runt_now ? CAUSE_RUNT : CAUSE_NONE;
+  wire rsp_this = adm_rsp_valid && !first_beat;
+  wire       cause_count_now = (cause_now != CAUSE_NONE) &&
+      (adm_acc_reg || (rsp_this && adm_rsp_accept)) && !first_beat;
+  wire cause_hold = (cause_now != CAUSE_NONE) && !cause_count_now && !(rsp_this && !adm_rsp_accept);
+  wire cause_release = adm_rsp_valid && adm_rsp_accept && (cause_pend_reg != CAUSE_NONE);
+  wire [1:0] cause_counted = cause_count_now ? cause_now : cause_release ? cause_pend_reg :
+      CAUSE_NONE;
+
+  // Hand-over once the answer is in and every half of the packet is written
+  wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0);
+
+  wire load_full = store && ((pos == 3'd3) || (pos == 3'd6) || s_axis_tlast);
+  wire load_spare = store && s_axis_tlast && overflow && (!spill || free_valid);
+  wire load_zero = store && s_axis_tlast && (high_half ? (overflow && free_valid) : !overflow);
+
+  // ----------------------------------------------------------------------------
+  // Entries pushed by this beat
+  // ----------------------------------------------------------------------------
+  reg [ENTRY_W-1:0] entry_a;
+  reg [ENTRY_W-1:0] entry_b;
+  reg [1:0] push_count;
+
+  always @(*) begin
+    entry_a = {ENTRY_W{1'b0}};
+    entry_b = {ENTRY_W{1'b0}};
+    push_count = 2'd0;
+    entry_a[E_SLOT+:SIW] = cur_slot_reg;
+    entry_a[E_NEXT+:SIW] = new_slot;
+    entry_a[E_POS+`GSF_POS_FIRST] = first_cell;
+    if (store && !s_axis_tlast && (pos == 3'd6)) begin
+      push_count = free_valid ? 2'd1 : 2'd0;
+      entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
+      entry_a[E_CRC+:CRC16_W] = c16a;
+    end else if (store && spill) begin
+      push_count = free_valid ? 2'd2 : 2'd0;
+      entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
+      entry_a[E_CRC+:CRC16_W] = c16a;
+      entry_b[E_SLOT+:SIW] = new_slot;
+      entry_b[E_POS+`GSF_POS_LAST] = 1'b1;
+      entry_b[E_BCNT+:BCNT_W] = fill - HALF_FILL;
+      entry_b[E_CRC+:CRC16_W] = c16z;
+    end else if (store && s_axis_tlast) begin
+      push_count = 2'd1;
+      entry_a[E_POS+`GSF_POS_LAST] = 1'b1;
+      if (high_half) begin
+        entry_a[E_BCNT+:BCNT_W] = fill + HALF_FILL;
+        entry_a[E_CRC+:CRC16_W] = c16a;
+      end else if (overflow) begin
+        entry_a[E_BCNT+:BCNT_W] = fill;
+        entry_a[E_CRC+:CRC16_W] = c16b;
+      end else begin
+        entry_a[E_BCNT+:BCNT_W] = fill;
+        entry_a[E_CRC+:CRC16_W] = c16z;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Packet control
+  // ----------------------------------------------------------------------------
+  reg ev_pkt_in_reg;
+  reg ev_runt_reg;
+  reg ev_giant_reg;
+  reg ev_refused_reg;
+  reg ev_nobuf_reg;
+  reg ev_dest_reg;
+
+  wire full_next = load_full || (full_valid_reg && !(buf_fire && (buf_src == SRC_FULL)));
+  wire spare_next = load_spare || (spare_valid_reg && !(buf_fire && (buf_src == SRC_SPARE)));
+  wire zero_next = load_zero || (zero_valid_reg && !(buf_fire && (buf_src == SRC_ZERO)));
+  wire [2:0] write_fired = {
+    buf_fire && (buf_src == SRC_ZERO),
+    buf_fire && (buf_src == SRC_SPARE),
+    buf_fire && (buf_src == SRC_FULL)
+  };
+  wire last_beat = beat && s_axis_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_pkt_reg        <= 1'b0;
+      drop_reg          <= 1'b0;
+      beat_pos_reg      <= 3'd0;
+      adm_req_valid_reg <= 1'b0;
+      adm_wait_reg      <= 1'b0;
+      fin_pending_reg   <= 1'b0;
+      fin_drop_reg      <= 1'b0;
+      fin_adm_wait_reg  <= 1'b0;
+      fin_mask_reg      <= 3'd0;
+      cause_pend_reg    <= CAUSE_NONE;
+      adm_acc_reg       <= 1'b0;
+      spl_valid_reg     <= 1'b0;
+      drop_valid_reg    <= 1'b0;
+      ev_pkt_in_reg     <= 1'b0;
+      ev_runt_reg       <= 1'b0;
+      ev_giant_reg      <= 1'b0;
+      ev_refused_reg    <= 1'b0;
+      ev_nobuf_reg      <= 1'b0;
+      ev_dest_reg       <= 1'b0;
+    end else begin
+      ev_pkt_in_reg  <= 1'b0;
+      ev_refused_reg <= adm_rsp_valid && !adm_rsp_accept;
+      ev_runt_reg    <= (cause_counted == CAUSE_RUNT);
+      ev_giant_reg   <= (cause_counted == CAUSE_GIANT);
+      ev_nobuf_reg   <= (cause_counted == CAUSE_NOBUF);
+
+      if (adm_rsp_valid) begin
+        adm_acc_reg    <= adm_rsp_accept;
+        cause_pend_reg <= CAUSE_NONE;
+      end
+      if (cause_hold) begin
+        cause_pend_reg <= cause_now;
+      end
+      ev_dest_reg <= beat && first_beat && dest_bad;
+
+      // Admission request and answer
+      if (adm_req_valid_reg && adm_req_ready) begin
+        adm_req_valid_reg <= 1'b0;
+        adm_wait_reg      <= 1'b1;
+      end
+      if (adm_rsp_valid) begin
+        adm_wait_reg <= 1'b0;
+      end
+      if (refused_cur || giant_now || runt_now || nobuf_now) begin
+        drop_reg <= 1'b1;
+      end
+      if (adm_rsp_valid && fin_adm_wait_reg) begin
+        fin_adm_wait_reg <= 1'b0;
+        if (!adm_rsp_accept) begin
+          fin_drop_reg <= 1'b1;
+        end
+      end
+
+      // Hand-over of the finished packet
+      fin_mask_reg <= fin_mask_reg & ~write_fired;
+      if (spl_valid_reg && spl_ready) begin
+        spl_valid_reg <= 1'b0;
+      end
+      if (drop_valid_reg && drop_ready) begin
+        drop_valid_reg <= 1'b0;
+      end
+      if (fin_go) begin
+        fin_pending_reg <= 1'b0;
+        if (!fin_drop_reg) begin
+          spl_valid_reg <= 1'b1;
+          ev_pkt_in_reg <= 1'b1;
+        end else if (out_cells_reg != {CELLS_W{1'b0}}) begin
+          drop_valid_reg <= 1'b1;
+        end
+      end
+      if (last_beat) begin
+        fin_pending_reg <= 1'b1;
+        fin_drop_reg     <= first_beat ? 1'b1 : (drop_reg || refused_cur || giant_now || runt_now ||
+            nobuf_now);
+        fin_adm_wait_reg <= first_beat ? !dest_bad :
+            ((adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid);
+        fin_mask_reg <= {zero_next, spare_next, full_next};
+      end
+
+      // Beat position and packet boundaries
+      if (beat) begin
+        in_pkt_reg   <= !s_axis_tlast;
+        beat_pos_reg <= (pos == 3'd6) ? 3'd0 : pos + 3'd1;
+        if (first_beat) begin
+          drop_reg    <= dest_bad || !free_valid || runt_now;
+          adm_acc_reg <= 1'b0;
+          if (!dest_bad) begin
+            adm_req_valid_reg <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (last_beat) begin
+      out_head_reg <= first_beat ? new_slot : head_slot_reg;
+      out_tail_reg <= (spill && take_slot) ? new_slot : cur_slot_reg;
+      out_cells_reg <= first_beat ? {CELLS_W{1'b0}} :
+          cells_reg + {{(CELLS_W - 1) {1'b0}}, take_slot};
+      out_voq_reg <= voq_reg;
+    end
+    if (beat) begin
+      bytes_reg <= bytes_next;
+      crc32_reg <= crc_beat;
+      asm_reg   <= ((pos == 3'd3) || (pos == 3'd6)) ? {{(HALF_W - EXT_W) {1'b0}}, over_data} :
+          half_data;
+      if (pos == 3'd3) begin
+        crc16_reg <= c16a;
+      end
+      if (first_beat) begin
+        voq_reg <= {s_axis_tdest[NODE_IW-1:0], s_axis_tuser[CLASS_IW-1:0]};
+      end
+    end
+    if (take_slot) begin
+      cur_slot_reg <= new_slot;
+      if (first_beat) begin
+        head_slot_reg <= new_slot;
+        cells_reg     <= {{(CELLS_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        cells_reg <= cells_reg + 1'b1;
+      end
+    end else if (beat && first_beat) begin
+      cells_reg <= {CELLS_W{1'b0}};
+    end
+  end
+
+  assign adm_req_valid = adm_req_valid_reg;
+  assign adm_req_voq   = voq_reg;
+
+  assign spl_valid     = spl_valid_reg;
+  assign spl_voq       = out_voq_reg;
+  assign spl_head      = {{PAD_W{1'b0}}, out_head_reg};
+  assign spl_tail      = {{PAD_W{1'b0}}, out_tail_reg};
+  assign spl_cells     = out_cells_reg;
+  assign drop_valid    = drop_valid_reg;
+  assign drop_head     = {{PAD_W{1'b0}}, out_head_reg};
+  assign drop_cells    = out_cells_reg;
+
+  // ----------------------------------------------------------------------------
+  // Half writes
+  // ----------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
+      zero_valid_reg  <= 1'b0;
+      lock_reg        <= 1'b0;
+    end else begin
+      lock_reg <= buf_valid && !buf_wr_ready;
+      if (load_full) begin
+        full_valid_reg <= 1'b1;
+      end else if (buf_fire && (buf_src == SRC_FULL)) begin
+        full_valid_reg <= 1'b0;
+      end
+      if (load_spare) begin
+        spare_valid_reg <= 1'b1;
+      end else if (buf_fire && (buf_src == SRC_SPARE)) begin
+        spare_valid_reg <= 1'b0;
+      end
+      if (load_zero) begin
+        zero_valid_reg <= 1'b1;
+      end else if (buf_fire && (buf_src == SRC_ZERO)) begin
+        zero_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lock_src_reg <= buf_src;
+    if (load_full) begin
+      full_slot_reg <= cur_slot_reg;
+      full_half_reg <= high_half;
+      full_data_reg <= half_data;
+    end
+    if (load_spare) begin
+      spare_slot_reg <= spill ? new_slot : cur_slot_reg;
+      spare_half_reg <= !high_half;
+      spare_data_reg <= over_data[SPARE_W-1:0];
+    end
+    if (load_zero) begin
+      zero_slot_reg <= spill ? new_slot : cur_slot_reg;
+    end
+  end
+
+  reg [   SIW-1:0] buf_slot;
+  reg              buf_half;
+  reg [HALF_W-1:0] buf_data;
+
+  always @(*) begin
+    case (buf_src)
+      SRC_FULL: begin
+        buf_slot = full_slot_reg;
+        buf_half = full_half_reg;
+        buf_data = full_data_reg;
+      end
+      SRC_SPARE: begin
+        buf_slot = spare_slot_reg;
+        buf_half = spare_half_reg;
+        buf_data = {{(HALF_W - SPARE_W) {1'b0}}, spare_data_reg};
+      end
+      default: begin
+        buf_slot = zero_slot_reg;
+        buf_half = `GSF_HALF_R;
+        buf_data = {HALF_W{1'b0}};
+      end
+    endcase
+  end
+
+  assign buf_wr_valid = buf_valid;
+  assign buf_wr_slot  = {{PAD_W{1'b0}}, buf_slot};
+  assign buf_wr_half  = buf_half;
+  assign buf_wr_data  = buf_data;
+
+  // ----------------------------------------------------------------------------
+  // Link entry queue
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_count_reg <= 2'd0;
+    end else begin
+      lq_count_reg <= lq_left + push_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    case ({
+      lq_left, push_count
+    })
+      {2'd0, 2'd1} : lq0_reg <= entry_a;
+      {
+        2'd0, 2'd2
+      } : begin
+        lq0_reg <= entry_a;
+        lq1_reg <= entry_b;
+      end
+      {2'd1, 2'd0} : lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
+      {
+        2'd1, 2'd1
+      } : begin
+        lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
+        lq1_reg <= entry_a;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign lnk_wr_valid = (lq_count_reg != 2'd0);
+  assign lnk_wr_slot  = {{PAD_W{1'b0}}, lq0_reg[E_SLOT+:SIW]};
+  assign lnk_wr_next  = {{PAD_W{1'b0}}, lq0_reg[E_NEXT+:SIW]};
+  assign lnk_wr_pos   = lq0_reg[E_POS+:`GSF_POS_W];
+  assign lnk_wr_bcnt  = lq0_reg[E_BCNT+:BCNT_W];
+  assign lnk_wr_crc   = lq0_reg[E_CRC+:CRC16_W];
+
+  generate
+    if (PAD_W > 0) begin : gen_pad
+      wire unused_slot_bits = ^free_slot[`GSF_SLOT_W-1:SIW];
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Events
+  // ----------------------------------------------------------------------------
+  assign ev_pkt_in       = ev_pkt_in_reg;
+  assign ev_drop_runt    = ev_runt_reg;
+  assign ev_drop_giant   = ev_giant_reg;
+  assign ev_drop_refused = ev_refused_reg;
+  assign ev_drop_nobuf   = ev_nobuf_reg;
+  assign ev_drop_dest    = ev_dest_reg;
 
 endmodule

@@ -11,153 +11,865 @@ module gsf_voq_mgr #(
     parameter IBUF_CELLS = 1024,
     parameter VOQ_W      = $clog2(NODES * CLASSES)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    output wire                        init_done,
-    input  wire                        scrub_en,
+    input  wire clk,
+    input  wire rst_n,
+    output wire init_done,
+    input  wire scrub_en,
 
     // Admission check from the segmenter
-    input  wire                        adm_req_valid,
-    output wire                        adm_req_ready,
-    input  wire [VOQ_W-1:0]            adm_req_voq,
-    output wire                        adm_rsp_valid,
-    output wire                        adm_rsp_accept,
+    input  wire             adm_req_valid,
+    output wire             adm_req_ready,
+    input  wire [VOQ_W-1:0] adm_req_voq,
+    output wire             adm_rsp_valid,
+    output wire             adm_rsp_accept,
 
     // Free data slots to the segmenter
-    output wire                        free_valid,
-    output wire [`GSF_SLOT_W-1:0]      free_slot,
-    input  wire                        free_pop,
+    output wire                   free_valid,
+    output wire [`GSF_SLOT_W-1:0] free_slot,
+    input  wire                   free_pop,
 
     // Link RAM entry per cell
-    input  wire                        lnk_wr_valid,
-    output wire                        lnk_wr_ready,
-    input  wire [`GSF_SLOT_W-1:0]      lnk_wr_slot,
-    input  wire [`GSF_SLOT_W-1:0]      lnk_wr_next,
-    input  wire [`GSF_POS_W-1:0]       lnk_wr_pos,
-    input  wire [`GSF_BCNT_W-1:0]      lnk_wr_bcnt,
-    input  wire [`GSF_CRC16_W-1:0]     lnk_wr_crc,
+    input  wire                    lnk_wr_valid,
+    output wire                    lnk_wr_ready,
+    input  wire [ `GSF_SLOT_W-1:0] lnk_wr_slot,
+    input  wire [ `GSF_SLOT_W-1:0] lnk_wr_next,
+    input  wire [  `GSF_POS_W-1:0] lnk_wr_pos,
+    input  wire [ `GSF_BCNT_W-1:0] lnk_wr_bcnt,
+    input  wire [`GSF_CRC16_W-1:0] lnk_wr_crc,
 
     // Packet splice and dropped chains
-    input  wire                        spl_valid,
-    output wire                        spl_ready,
-    input  wire [VOQ_W-1:0]            spl_voq,
-    input  wire [`GSF_SLOT_W-1:0]      spl_head,
-    input  wire [`GSF_SLOT_W-1:0]      spl_tail,
-    input  wire [7:0]                  spl_cells,
-    input  wire                        drop_valid,
-    output wire                        drop_ready,
-    input  wire [`GSF_SLOT_W-1:0]      drop_head,
-    input  wire [7:0]                  drop_cells,
+    input  wire                   spl_valid,
+    output wire                   spl_ready,
+    input  wire [      VOQ_W-1:0] spl_voq,
+    input  wire [`GSF_SLOT_W-1:0] spl_head,
+    input  wire [`GSF_SLOT_W-1:0] spl_tail,
+    input  wire [            7:0] spl_cells,
+    input  wire                   drop_valid,
+    output wire                   drop_ready,
+    input  wire [`GSF_SLOT_W-1:0] drop_head,
+    input  wire [            7:0] drop_cells,
 
     // Packet queued, to the credit table
-    output wire                        pkt_valid,
-    output wire [VOQ_W-1:0]            pkt_voq,
-    output wire [`GSF_SLOT_W-1:0]      pkt_first,
-    output wire [7:0]                  pkt_cells,
+    output wire                   pkt_valid,
+    output wire [      VOQ_W-1:0] pkt_voq,
+    output wire [`GSF_SLOT_W-1:0] pkt_first,
+    output wire [            7:0] pkt_cells,
 
     // Request cursor access to first-cell entries
-    input  wire                        cur_req_valid,
-    output wire                        cur_req_ready,
-    input  wire                        cur_req_write,
-    input  wire [`GSF_SLOT_W-1:0]      cur_req_slot,
-    input  wire [`GSF_SLOT_W-1:0]      cur_req_next,
-    output wire                        cur_rsp_valid,
-    output wire [7:0]                  cur_rsp_cells,
-    output wire [`GSF_SLOT_W-1:0]      cur_rsp_next,
+    input  wire                   cur_req_valid,
+    output wire                   cur_req_ready,
+    input  wire                   cur_req_write,
+    input  wire [`GSF_SLOT_W-1:0] cur_req_slot,
+    input  wire [`GSF_SLOT_W-1:0] cur_req_next,
+    output wire                   cur_rsp_valid,
+    output wire [            7:0] cur_rsp_cells,
+    output wire [`GSF_SLOT_W-1:0] cur_rsp_next,
 
     // Dequeue from the transmit scheduler
-    input  wire                        deq_valid,
-    input  wire [VOQ_W-1:0]            deq_voq,
-    output wire                        deq_cnt_valid,
-    output wire [VOQ_W-1:0]            deq_cnt_voq,
-    output wire                        deq_cnt_more,
-    output wire                        deq_rsp_valid,
-    output wire [`GSF_SLOT_W-1:0]      deq_rsp_slot,
-    output wire [`GSF_POS_W-1:0]       deq_rsp_pos,
-    output wire [`GSF_BCNT_W-1:0]      deq_rsp_bcnt,
-    output wire [`GSF_CRC16_W-1:0]     deq_rsp_crc,
+    input  wire                    deq_valid,
+    input  wire [       VOQ_W-1:0] deq_voq,
+    output wire                    deq_cnt_valid,
+    output wire [       VOQ_W-1:0] deq_cnt_voq,
+    output wire                    deq_cnt_more,
+    output wire                    deq_rsp_valid,
+    output wire [ `GSF_SLOT_W-1:0] deq_rsp_slot,
+    output wire [  `GSF_POS_W-1:0] deq_rsp_pos,
+    output wire [ `GSF_BCNT_W-1:0] deq_rsp_bcnt,
+    output wire [`GSF_CRC16_W-1:0] deq_rsp_crc,
+    output wire                    deq_rsp_uncorr,
 
     // VOQ became non-empty
-    output wire                        ne_valid,
-    output wire [VOQ_W-1:0]            ne_voq,
+    output wire             ne_valid,
+    output wire [VOQ_W-1:0] ne_voq,
 
     // Flush command and its completion
-    input  wire                        flush_valid,
-    output wire                        flush_ready,
-    input  wire [VOQ_W-1:0]            flush_voq,
-    output wire                        flush_done_valid,
-    output wire [VOQ_W-1:0]            flush_done_voq,
-    output wire [15:0]                 flush_done_cells,
+    input  wire             flush_valid,
+    output wire             flush_ready,
+    input  wire [VOQ_W-1:0] flush_voq,
+    output wire             flush_done_valid,
+    output wire [VOQ_W-1:0] flush_done_voq,
+    output wire [     15:0] flush_done_cells,
 
     // Slot release from the link transmitters
-    input  wire [LINKS-1:0]            rel_valid,
-    output wire [LINKS-1:0]            rel_ready,
+    input  wire [            LINKS-1:0] rel_valid,
+    output wire [            LINKS-1:0] rel_ready,
     input  wire [LINKS*`GSF_SLOT_W-1:0] rel_slot,
-    input  wire [LINKS-1:0]            rel_ctrl,
+    input  wire [            LINKS-1:0] rel_ctrl,
 
     // Control slot pool, to the peer controller
-    output wire                        cpool_valid,
-    output wire [`GSF_SLOT_W-1:0]      cpool_slot,
-    input  wire                        cpool_pop,
+    output wire                   cpool_valid,
+    output wire [`GSF_SLOT_W-1:0] cpool_slot,
+    input  wire                   cpool_pop,
 
     // Indirect access: drop threshold and occupancy per VOQ
-    input  wire                        ind_req_valid,
-    output wire                        ind_req_ready,
-    input  wire                        ind_req_write,
-    input  wire [VOQ_W-1:0]            ind_req_voq,
-    input  wire [15:0]                 ind_req_wdata,
-    output wire                        ind_rsp_valid,
-    output wire [15:0]                 ind_rsp_threshold,
-    output wire [15:0]                 ind_rsp_occupancy,
+    input  wire             ind_req_valid,
+    output wire             ind_req_ready,
+    input  wire             ind_req_write,
+    input  wire [VOQ_W-1:0] ind_req_voq,
+    input  wire [     15:0] ind_req_wdata,
+    output wire             ind_rsp_valid,
+    output wire [     15:0] ind_rsp_threshold,
+    output wire [     15:0] ind_rsp_occupancy,
 
     // Status and events
-    output wire [`GSF_SLOT_W:0]        free_count,
-    output wire                        ecc_corr,
-    output wire                        ecc_uncorr,
-    output wire                        ecc_repair
+    output wire [`GSF_SLOT_W:0] free_count,
+    output wire                 ecc_corr,
+    output wire                 ecc_uncorr,
+    output wire                 ecc_repair
 );
 
-  assign init_done = 1'b0;
-  assign adm_req_ready = 1'b0;
-  assign adm_rsp_valid = 1'b0;
-  assign adm_rsp_accept = 1'b0;
-  assign free_valid = 1'b0;
-  assign free_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign lnk_wr_ready = 1'b0;
-  assign spl_ready = 1'b0;
-  assign drop_ready = 1'b0;
-  assign pkt_valid = 1'b0;
-  assign pkt_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign pkt_first = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign pkt_cells = {(7 + 1){1'b0}};
-  assign cur_req_ready = 1'b0;
-  assign cur_rsp_valid = 1'b0;
-  assign cur_rsp_cells = {(7 + 1){1'b0}};
-  assign cur_rsp_next = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign deq_cnt_valid = 1'b0;
-  assign deq_cnt_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign deq_cnt_more = 1'b0;
-  assign deq_rsp_valid = 1'b0;
-  assign deq_rsp_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign deq_rsp_pos = {(`GSF_POS_W-1 + 1){1'b0}};
-  assign deq_rsp_bcnt = {(`GSF_BCNT_W-1 + 1){1'b0}};
-  assign deq_rsp_crc = {(`GSF_CRC16_W-1 + 1){1'b0}};
-  assign ne_valid = 1'b0;
-  assign ne_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign flush_ready = 1'b0;
-  assign flush_done_valid = 1'b0;
-  assign flush_done_voq = {(VOQ_W-1 + 1){1'b0}};
-  assign flush_done_cells = {(15 + 1){1'b0}};
-  assign rel_ready = {(LINKS-1 + 1){1'b0}};
-  assign cpool_valid = 1'b0;
-  assign cpool_slot = {(`GSF_SLOT_W-1 + 1){1'b0}};
-  assign ind_req_ready = 1'b0;
-  assign ind_rsp_valid = 1'b0;
-  assign ind_rsp_threshold = {(15 + 1){1'b0}};
-  assign ind_rsp_occupancy = {(15 + 1){1'b0}};
-  assign free_count = {(`GSF_SLOT_W + 1){1'b0}};
-  assign ecc_corr = 1'b0;
-  assign ecc_uncorr = 1'b0;
-  assign ecc_repair = 1'b0;
+  localparam VOQS = NODES * CLASSES;
+  localparam SIW = $clog2(IBUF_CELLS);
+  localparam CNT_W = SIW + 1;
+  localparam THR_W = 16;
+  localparam PCELL_W = 8;
+  localparam PAD_W = `GSF_SLOT_W - SIW;
+  localparam DESC_W = `GSF_POS_W + `GSF_BCNT_W + `GSF_CRC16_W;
+  localparam HDC_W = 2 * SIW + CNT_W;
+  localparam WORD_W = THR_W + HDC_W;
+  localparam ARG_W = 2 * SIW + PCELL_W;
+
+  // VOQ state word fields
+  localparam HEAD_LSB = 0;
+  localparam TAIL_LSB = SIW;
+  localparam CNT_LSB = 2 * SIW;
+  localparam THR_LSB = HDC_W;
+
+  // Pipeline operations
+  localparam OP_W = 3;
+  localparam [OP_W-1:0] OP_ADM = 3'd0;
+  localparam [OP_W-1:0] OP_SPL = 3'd1;
+  localparam [OP_W-1:0] OP_DEQ = 3'd2;
+  localparam [OP_W-1:0] OP_FLUSH = 3'd3;
+  localparam [OP_W-1:0] OP_IND_RD = 3'd4;
+  localparam [OP_W-1:0] OP_IND_WR = 3'd5;
+
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [THR_W-1:0] THR_INIT = IBUF_CELLS[THR_W-1:0];
+
+  // ----------------------------------------------------------------------------
+  // Initialization walk over every RAM word
+  // ----------------------------------------------------------------------------
+  reg  [SIW-1:0] init_index_reg;
+  reg            init_done_reg;
+  wire           init_active = !init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_index_reg <= {SIW{1'b0}};
+      init_done_reg  <= 1'b0;
+    end else if (init_active) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (init_index_reg == IBUF_CELLS[SIW-1:0] - 1'b1) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ----------------------------------------------------------------------------
+  // Operation choice (S0)
+  // ----------------------------------------------------------------------------
+  wire drop_busy;
+  wire flush_link_pending;
+  reg  flush_live_reg;
+
+  // A splice or drop waits for the segmenter's pending link entries, which
+  // belong to cells of that packet. One flush at a time is in the pipeline,
+  // so its chain always finds the flush walker ready to append it.
+  wire drop_take = init_done_reg && drop_valid && !drop_busy && !lnk_wr_valid;
+  wire s0_open = init_done_reg && !deq_valid;
+  wire spl_want = spl_valid && !lnk_wr_valid;
+  wire flush_want = flush_valid && !flush_link_pending && !flush_live_reg;
+  wire s0_deq = init_done_reg && deq_valid;
+  wire s0_spl = s0_open && spl_want;
+  wire s0_adm = s0_open && !spl_want && adm_req_valid;
+  wire s0_flush = s0_open && !spl_want && !adm_req_valid && flush_want;
+  wire s0_ind = s0_open && !spl_want && !adm_req_valid && !flush_want && ind_req_valid;
+  wire s0_go = s0_deq || s0_spl || s0_adm || s0_flush || s0_ind;
+
+  assign spl_ready     = s0_spl;
+  assign adm_req_ready = s0_adm;
+  assign flush_ready   = s0_flush;
+  assign ind_req_ready = s0_ind;
+  assign drop_ready    = drop_take;
+
+  reg [ OP_W-1:0] s0_op;
+  reg [VOQ_W-1:0] s0_voq;
+  reg [ARG_W-1:0] s0_arg;
+
+  always @(*) begin
+    s0_op  = OP_ADM;
+    s0_voq = adm_req_voq;
+    s0_arg = {ARG_W{1'b0}};
+    if (s0_deq) begin
+      s0_op  = OP_DEQ;
+      s0_voq = deq_voq;
+    end else if (s0_spl) begin
+      s0_op  = OP_SPL;
+      s0_voq = spl_voq;
+      s0_arg = {spl_tail[SIW-1:0], spl_head[SIW-1:0], spl_cells};
+    end else if (s0_flush) begin
+      s0_op  = OP_FLUSH;
+      s0_voq = flush_voq;
+    end else if (s0_ind) begin
+      s0_op  = ind_req_write ? OP_IND_WR : OP_IND_RD;
+      s0_voq = ind_req_voq;
+      s0_arg = {{(ARG_W - THR_W) {1'b0}}, ind_req_wdata};
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // VOQ state RAMs: head, tail and count mirrored, threshold plain
+  // ----------------------------------------------------------------------------
+  wire              st_wr_req;
+  wire              st_rd_req;
+  wire [ VOQ_W-1:0] st_wr_addr;
+  wire [WORD_W-1:0] st_wr_word;
+  wire [ HDC_W-1:0] hdc_rdata;
+  wire [ THR_W-1:0] thr_rdata;
+  wire              hdc_corr;
+  wire              hdc_uncorr;
+  wire              hdc_repair;
+  wire              thr_corr;
+  wire              thr_uncorr;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_ram_mirror_2p #(
+      .DEPTH (VOQS),
+      .DATA_W(HDC_W)
+  ) u_hdc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (st_rd_req),
+      .rd_addr      (s0_voq),
+      .rvalid       (),
+      .rdata        (hdc_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .wr_req       (st_wr_req),
+      .wr_addr      (st_wr_addr),
+      .wr_data      (st_wr_word[HDC_W-1:0]),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (hdc_corr),
+      .err_uncorr   (hdc_uncorr),
+      .err_repair   (hdc_repair)
+  );
+
+  gsf_ram_2p #(
+      .DEPTH (VOQS),
+      .DATA_W(THR_W)
+  ) u_thr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (st_rd_req),
+      .rd_addr      (s0_voq),
+      .rvalid       (),
+      .rdata        (thr_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .wr_req       (st_wr_req),
+      .wr_addr      (st_wr_addr),
+      .wr_data      (st_wr_word[THR_LSB+:THR_W]),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (thr_corr),
+      .err_uncorr   (thr_uncorr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ----------------------------------------------------------------------------
+  // Pipeline registers
+  // ----------------------------------------------------------------------------
+  reg               s1_valid_reg;
+  reg  [  OP_W-1:0] s1_op_reg;
+  reg  [ VOQ_W-1:0] s1_voq_reg;
+  reg  [ ARG_W-1:0] s1_arg_reg;
+
+  reg               s2_valid_reg;
+  reg  [  OP_W-1:0] s2_op_reg;
+  reg  [ VOQ_W-1:0] s2_voq_reg;
+  reg  [WORD_W-1:0] s2_word_reg;
+  reg               s2_head_pend_reg;
+  reg               s2_real_reg;
+  reg               s2_more_reg;
+  reg  [   SIW-1:0] s2_link_reg;
+  reg  [   SIW-1:0] s2_first_reg;
+  reg  [ CNT_W-1:0] s2_aux_reg;
+
+  reg               s3_valid_reg;
+  reg  [  OP_W-1:0] s3_op_reg;
+  reg  [ VOQ_W-1:0] s3_voq_reg;
+  reg  [WORD_W-1:0] s3_word_reg;
+  reg               s3_real_reg;
+  reg  [   SIW-1:0] s3_first_reg;
+  reg  [ CNT_W-1:0] s3_aux_reg;
+
+  reg               s4_valid_reg;
+  reg  [ VOQ_W-1:0] s4_voq_reg;
+  reg  [WORD_W-1:0] s4_word_reg;
+
+  // Link RAM read data, valid in S3 for a dequeue
+  wire [   SIW-1:0] nxt_rdata;
+  wire [DESC_W-1:0] dsc_rdata;
+
+  // ----------------------------------------------------------------------------
+  // Forwarding into S1
+  // ----------------------------------------------------------------------------
+  // S3 writes its word in this cycle. A dequeue in S3 takes its new head
+  // from the link RAM read issued in S2.
+  wire              s3_deq_real = s3_valid_reg && (s3_op_reg == OP_DEQ) && s3_real_reg;
+  reg  [WORD_W-1:0] s3_final;
+
+  always @(*) begin
+    s3_final = s3_word_reg;
+    if (s3_deq_real) begin
+      s3_final[HEAD_LSB+:SIW] = nxt_rdata;
+    end
+  end
+
+  // S2 may still wait for the head of a dequeue ahead of it in S3
+  reg [WORD_W-1:0] s2_final;
+
+  always @(*) begin
+    s2_final = s2_word_reg;
+    if (s2_head_pend_reg) begin
+      s2_final[HEAD_LSB+:SIW] = s3_final[HEAD_LSB+:SIW];
+    end
+  end
+
+  wire              s2_deq_real = s2_valid_reg && (s2_op_reg == OP_DEQ) && s2_real_reg;
+  wire              s2_match = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
+  wire              s3_match = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
+  wire              s4_match = s4_valid_reg && (s4_voq_reg == s1_voq_reg);
+
+  reg  [WORD_W-1:0] s1_word;
+  reg               s1_head_pend;
+
+  always @(*) begin
+    s1_head_pend = 1'b0;
+    if (s2_match) begin
+      s1_word      = s2_final;
+      // The head of a dequeue in S2 is known only next cycle
+      s1_head_pend = s2_deq_real;
+    end else if (s3_match) begin
+      s1_word = s3_final;
+    end else if (s4_match) begin
+      s1_word = s4_word_reg;
+    end else begin
+      s1_word = {thr_rdata, hdc_rdata};
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Operation in S1
+  // ----------------------------------------------------------------------------
+  wire [    SIW-1:0] s1_tail = s1_word[TAIL_LSB+:SIW];
+  wire [  CNT_W-1:0] s1_cnt = s1_word[CNT_LSB+:CNT_W];
+  wire [  THR_W-1:0] s1_thr = s1_word[THR_LSB+:THR_W];
+  wire               s1_empty = (s1_cnt == {CNT_W{1'b0}});
+  wire [PCELL_W-1:0] s1_cells = s1_arg_reg[0+:PCELL_W];
+  wire [    SIW-1:0] s1_spl_head = s1_arg_reg[PCELL_W+:SIW];
+  wire [    SIW-1:0] s1_spl_tail = s1_arg_reg[PCELL_W+SIW+:SIW];
+
+  reg  [ WORD_W-1:0] s1_next;
+  reg                s1_next_pend;
+  reg                s1_real;
+  reg                s1_more;
+  reg  [  CNT_W-1:0] s1_aux;
+
+  always @(*) begin
+    s1_next      = s1_word;
+    s1_next_pend = s1_head_pend;
+    s1_real      = 1'b0;
+    s1_more      = 1'b0;
+    s1_aux       = s1_cnt;
+    case (s1_op_reg)
+      OP_ADM: begin
+        s1_real = {{(THR_W - CNT_W) {1'b0}}, s1_cnt} < s1_thr;
+      end
+      OP_SPL: begin
+        s1_real = !s1_empty;
+        s1_aux = {{(CNT_W - PCELL_W) {1'b0}}, s1_cells};
+        s1_next[TAIL_LSB+:SIW] = s1_spl_tail;
+        s1_next[CNT_LSB+:CNT_W] = s1_cnt + {{(CNT_W - PCELL_W) {1'b0}}, s1_cells};
+        if (s1_empty) begin
+          s1_next[HEAD_LSB+:SIW] = s1_spl_head;
+          s1_next_pend = 1'b0;
+        end
+      end
+      OP_DEQ: begin
+        s1_real = !s1_empty;
+        s1_more = !s1_empty && (s1_cnt != CNT_ONE);
+        if (!s1_empty) begin
+          s1_next[CNT_LSB+:CNT_W] = s1_cnt - CNT_ONE;
+        end
+      end
+      OP_FLUSH: begin
+        s1_next[CNT_LSB+:CNT_W] = {CNT_W{1'b0}};
+      end
+      OP_IND_WR: begin
+        s1_next[THR_LSB+:THR_W] = s1_arg_reg[0+:THR_W];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ----------------------------------------------------------------------------
+  // Pipeline advance
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_go;
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_op_reg        <= s0_op;
+    s1_voq_reg       <= s0_voq;
+    s1_arg_reg       <= s0_arg;
+
+    s2_op_reg        <= s1_op_reg;
+    s2_voq_reg       <= s1_voq_reg;
+    s2_word_reg      <= s1_next;
+    s2_head_pend_reg <= s1_next_pend;
+    s2_real_reg      <= s1_real;
+    s2_more_reg      <= s1_more;
+    s2_link_reg      <= s1_tail;
+    s2_first_reg     <= s1_spl_head;
+    s2_aux_reg       <= s1_aux;
+
+    s3_op_reg        <= s2_op_reg;
+    s3_voq_reg       <= s2_voq_reg;
+    s3_word_reg      <= s2_final;
+    s3_real_reg      <= s2_real_reg;
+    s3_first_reg     <= s2_first_reg;
+    s3_aux_reg       <= s2_aux_reg;
+
+    s4_voq_reg       <= s3_voq_reg;
+    s4_word_reg      <= s3_final;
+  end
+
+  // ----------------------------------------------------------------------------
+  // State write in S3
+  // ----------------------------------------------------------------------------
+  wire s3_writes = s3_valid_reg && ((s3_op_reg == OP_SPL) || s3_deq_real ||
+      (s3_op_reg == OP_FLUSH) || (s3_op_reg == OP_IND_WR));
+  wire [VOQ_W-1:0] init_voq = init_index_reg[VOQ_W-1:0];
+  wire init_state = init_active && (init_index_reg < VOQS[SIW-1:0]);
+
+  assign st_wr_req  = init_state || s3_writes;
+
+  // The macros return garbage for a word read while it is written, and the
+  // wrapper would flag it. S1 takes that word from S4 anyway, so the read is
+  // skipped.
+  assign st_rd_req  = s0_go && !(s3_writes && (s3_voq_reg == s0_voq));
+  assign st_wr_addr = init_active ? init_voq : s3_voq_reg;
+  assign st_wr_word = init_active ? {THR_INIT, {HDC_W{1'b0}}} : s3_final;
+
+  // ----------------------------------------------------------------------------
+  // Link RAM port: S2 operation, segmenter entry, flush link, walkers
+  // ----------------------------------------------------------------------------
+  wire           drop_rd_req;
+  wire [SIW-1:0] drop_rd_addr;
+  wire           flush_rd_req;
+  wire [SIW-1:0] flush_rd_addr;
+  wire [SIW-1:0] flush_link_addr;
+  wire [SIW-1:0] flush_link_data;
+
+  wire           s2_link_rd = s2_deq_real;
+  wire           s2_link_wr = s2_valid_reg && (s2_op_reg == OP_SPL) && s2_real_reg;
+  wire           s2_link_use = s2_link_rd || s2_link_wr;
+  wire           lnk_go = init_done_reg && !s2_link_use && lnk_wr_valid;
+  wire           port_left = init_done_reg && !s2_link_use && !lnk_wr_valid;
+  wire           flush_link_go = port_left && flush_link_pending;
+  wire           drop_rd_go = port_left && !flush_link_pending && drop_rd_req;
+  wire           flush_rd_go = port_left && !flush_link_pending && !drop_rd_req && flush_rd_req;
+
+  assign lnk_wr_ready = lnk_go;
+
+  wire nxt_req = init_active || s2_link_use || lnk_go || flush_link_go || drop_rd_go || flush_rd_go;
+  wire nxt_we = init_active || s2_link_wr || lnk_go || flush_link_go;
+  reg [SIW-1:0] nxt_addr;
+  reg [SIW-1:0] nxt_wdata;
+
+  always @(*) begin
+    nxt_addr  = flush_rd_addr;
+    nxt_wdata = lnk_wr_next[SIW-1:0];
+    if (init_active) begin
+      nxt_addr  = init_index_reg;
+      nxt_wdata = {SIW{1'b0}};
+    end else if (s2_link_rd) begin
+      nxt_addr = s2_word_reg[HEAD_LSB+:SIW];
+    end else if (s2_link_wr) begin
+      nxt_addr  = s2_link_reg;
+      nxt_wdata = s2_first_reg;
+    end else if (lnk_go) begin
+      nxt_addr = lnk_wr_slot[SIW-1:0];
+    end else if (flush_link_go) begin
+      nxt_addr  = flush_link_addr;
+      nxt_wdata = flush_link_data;
+    end else if (drop_rd_go) begin
+      nxt_addr = drop_rd_addr;
+    end
+  end
+
+  wire dsc_req = init_active || s2_link_rd || lnk_go;
+  wire dsc_we = init_active || lnk_go;
+  wire [   SIW-1:0] dsc_addr = init_active ? init_index_reg :
+      s2_link_rd ? s2_word_reg[HEAD_LSB+:SIW] : lnk_wr_slot[SIW-1:0];
+  wire [DESC_W-1:0] dsc_wdata = init_active ? {DESC_W{1'b0}} :
+      {lnk_wr_crc, lnk_wr_bcnt, lnk_wr_pos};
+
+  wire nxt_corr;
+  wire nxt_uncorr;
+  wire nxt_repair;
+  wire dsc_corr;
+  wire dsc_uncorr;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_ram_mirror_1p #(
+      .DEPTH (IBUF_CELLS),
+      .DATA_W(SIW)
+  ) u_nxt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (nxt_req),
+      .we           (nxt_we),
+      .addr         (nxt_addr),
+      .wdata        (nxt_wdata),
+      .rvalid       (),
+      .rdata        (nxt_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (nxt_corr),
+      .err_uncorr   (nxt_uncorr),
+      .err_repair   (nxt_repair)
+  );
+
+  wire dsc_rd_uncorr;
+
+  gsf_ram_1p #(
+      .DEPTH (IBUF_CELLS),
+      .DATA_W(DESC_W)
+  ) u_dsc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (dsc_req),
+      .we           (dsc_we),
+      .addr         (dsc_addr),
+      .wdata        (dsc_wdata),
+      .rvalid       (),
+      .rdata        (dsc_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(dsc_rd_uncorr),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (dsc_corr),
+      .err_uncorr   (dsc_uncorr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ----------------------------------------------------------------------------
+  // Packet RAMs: cell count and next-packet link per first cell
+  // ----------------------------------------------------------------------------
+  wire s2_pkt_wr = s2_valid_reg && (s2_op_reg == OP_SPL);
+  wire cur_go = init_done_reg && !s2_pkt_wr && cur_req_valid;
+
+  assign cur_req_ready = cur_go;
+
+  wire pcl_req = init_active || s2_pkt_wr || (cur_go && !cur_req_write);
+  wire pcl_we = init_active || s2_pkt_wr;
+  wire [    SIW-1:0] pcl_addr = init_active ? init_index_reg :
+      s2_pkt_wr ? s2_first_reg : cur_req_slot[SIW-1:0];
+  wire [PCELL_W-1:0] pcl_wdata = init_active ? {PCELL_W{1'b0}} : s2_aux_reg[PCELL_W-1:0];
+  wire [PCELL_W-1:0] pcl_rdata;
+
+  wire pnx_req = init_active || cur_go;
+  wire pnx_we = init_active || cur_req_write;
+  wire [SIW-1:0] pnx_addr = init_active ? init_index_reg : cur_req_slot[SIW-1:0];
+  wire [SIW-1:0] pnx_wdata = init_active ? {SIW{1'b0}} : cur_req_next[SIW-1:0];
+  wire [SIW-1:0] pnx_rdata;
+
+  wire pcl_corr;
+  wire pcl_uncorr;
+  wire pnx_corr;
+  wire pnx_uncorr;
+  wire pnx_repair;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_ram_1p #(
+      .DEPTH (IBUF_CELLS),
+      .DATA_W(PCELL_W)
+  ) u_pcl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (pcl_req),
+      .we           (pcl_we),
+      .addr         (pcl_addr),
+      .wdata        (pcl_wdata),
+      .rvalid       (),
+      .rdata        (pcl_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (pcl_corr),
+      .err_uncorr   (pcl_uncorr)
+  );
+
+  gsf_ram_mirror_1p #(
+      .DEPTH (IBUF_CELLS),
+      .DATA_W(SIW)
+  ) u_pnx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (pnx_req),
+      .we           (pnx_we),
+      .addr         (pnx_addr),
+      .wdata        (pnx_wdata),
+      .rvalid       (),
+      .rdata        (pnx_rdata),
+      .rd_err_corr  (),
+      .rd_err_uncorr(),
+      .scrub_en     (scrub_en && init_done_reg),
+      .err_corr     (pnx_corr),
+      .err_uncorr   (pnx_uncorr),
+      .err_repair   (pnx_repair)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Cursor read answer, registered
+  reg               cur_rd_reg;
+  reg               cur_rsp_valid_reg;
+  reg [PCELL_W-1:0] cur_rsp_cells_reg;
+  reg [    SIW-1:0] cur_rsp_next_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_rd_reg        <= 1'b0;
+      cur_rsp_valid_reg <= 1'b0;
+    end else begin
+      cur_rd_reg        <= cur_go && !cur_req_write;
+      cur_rsp_valid_reg <= cur_rd_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_rd_reg) begin
+      cur_rsp_cells_reg <= pcl_rdata;
+      cur_rsp_next_reg  <= pnx_rdata;
+    end
+  end
+
+  assign cur_rsp_valid     = cur_rsp_valid_reg;
+  assign cur_rsp_cells     = cur_rsp_cells_reg;
+  assign cur_rsp_next      = {{PAD_W{1'b0}}, cur_rsp_next_reg};
+
+  // ----------------------------------------------------------------------------
+  // S2 responses: count, admission, indirect access, non-empty
+  // ----------------------------------------------------------------------------
+  assign deq_cnt_valid     = s2_valid_reg && (s2_op_reg == OP_DEQ);
+  assign deq_cnt_voq       = s2_voq_reg;
+  assign deq_cnt_more      = s2_more_reg;
+
+  assign adm_rsp_valid     = s2_valid_reg && (s2_op_reg == OP_ADM);
+  assign adm_rsp_accept    = s2_real_reg;
+
+  assign ind_rsp_valid     = s2_valid_reg && ((s2_op_reg == OP_IND_RD) || (s2_op_reg == OP_IND_WR));
+  assign ind_rsp_threshold = s2_word_reg[THR_LSB+:THR_W];
+  assign ind_rsp_occupancy = {{(16 - CNT_W) {1'b0}}, s2_word_reg[CNT_LSB+:CNT_W]};
+
+  assign ne_valid          = s2_valid_reg && (s2_op_reg == OP_SPL) && !s2_real_reg;
+  assign ne_voq            = s2_voq_reg;
+
+  // ----------------------------------------------------------------------------
+  // S3 packet notice and S4 dequeue descriptor
+  // ----------------------------------------------------------------------------
+  assign pkt_valid         = s3_valid_reg && (s3_op_reg == OP_SPL);
+  assign pkt_voq           = s3_voq_reg;
+  assign pkt_first         = {{PAD_W{1'b0}}, s3_first_reg};
+  assign pkt_cells         = s3_aux_reg[PCELL_W-1:0];
+
+  reg              deq_rsp_valid_reg;
+  reg [   SIW-1:0] deq_rsp_slot_reg;
+  reg [DESC_W-1:0] deq_rsp_desc_reg;
+  reg              deq_rsp_uncorr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deq_rsp_valid_reg <= 1'b0;
+    end else begin
+      deq_rsp_valid_reg <= s3_valid_reg && (s3_op_reg == OP_DEQ);
+    end
+  end
+
+  // An empty dequeue answers with a null descriptor (byte count zero)
+  always @(posedge clk) begin
+    if (s3_valid_reg && (s3_op_reg == OP_DEQ)) begin
+      deq_rsp_slot_reg   <= s3_real_reg ? s3_word_reg[HEAD_LSB+:SIW] : {SIW{1'b0}};
+      deq_rsp_desc_reg   <= s3_real_reg ? dsc_rdata : {DESC_W{1'b0}};
+      deq_rsp_uncorr_reg <= s3_real_reg && dsc_rd_uncorr;
+    end
+  end
+
+  assign deq_rsp_valid = deq_rsp_valid_reg;
+  assign deq_rsp_slot = {{PAD_W{1'b0}}, deq_rsp_slot_reg};
+  assign deq_rsp_pos = deq_rsp_desc_reg[0+:`GSF_POS_W];
+  assign deq_rsp_bcnt = deq_rsp_desc_reg[`GSF_POS_W+:`GSF_BCNT_W];
+  assign deq_rsp_crc = deq_rsp_desc_reg[`GSF_POS_W+`GSF_BCNT_W+:`GSF_CRC16_W];
+
+  // The transmitter sends a cell with an unreliable payload CRC-16 as zeros
+  assign deq_rsp_uncorr = deq_rsp_uncorr_reg;
+
+  // ----------------------------------------------------------------------------
+  // Flush completion, in order with packet notices
+  // ----------------------------------------------------------------------------
+  wire s3_flush = s3_valid_reg && (s3_op_reg == OP_FLUSH);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_live_reg <= 1'b0;
+    end else if (s0_flush) begin
+      flush_live_reg <= 1'b1;
+    end else if (s3_flush) begin
+      flush_live_reg <= 1'b0;
+    end
+  end
+
+  assign flush_done_valid = s3_flush;
+  assign flush_done_voq   = s3_voq_reg;
+  assign flush_done_cells = {{(16 - CNT_W) {1'b0}}, s3_aux_reg};
+
+  // ----------------------------------------------------------------------------
+  // Chain walkers: dropped packets and flushed lists
+  // ----------------------------------------------------------------------------
+  wire           drop_push_valid;
+  wire [SIW-1:0] drop_push_slot;
+  wire           drop_push_ready;
+  wire           flush_push_valid;
+  wire [SIW-1:0] flush_push_slot;
+  wire           flush_push_ready;
+  wire           unused_flush_busy;
+  wire           unused_drop_link_req;
+  wire [SIW-1:0] unused_drop_link_addr;
+  wire [SIW-1:0] unused_drop_link_data;
+
+  gsf_voq_walk #(
+      .SIW  (SIW),
+      .CNT_W(CNT_W)
+  ) u_drop_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_valid(drop_take),
+      .load_head (drop_head[SIW-1:0]),
+      .load_tail (drop_head[SIW-1:0]),
+      .load_cells({{(CNT_W - PCELL_W) {1'b0}}, drop_cells}),
+      .busy      (drop_busy),
+      .rd_req    (drop_rd_req),
+      .rd_addr   (drop_rd_addr),
+      .rd_go     (drop_rd_go),
+      .rd_data   (nxt_rdata),
+      .link_req  (unused_drop_link_req),
+      .link_addr (unused_drop_link_addr),
+      .link_data (unused_drop_link_data),
+      .link_go   (1'b0),
+      .push_valid(drop_push_valid),
+      .push_slot (drop_push_slot),
+      .push_ready(drop_push_ready)
+  );
+
+  gsf_voq_walk #(
+      .SIW  (SIW),
+      .CNT_W(CNT_W)
+  ) u_flush_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_valid(s3_flush),
+      .load_head (s3_final[HEAD_LSB+:SIW]),
+      .load_tail (s3_final[TAIL_LSB+:SIW]),
+      .load_cells(s3_aux_reg),
+      .busy      (unused_flush_busy),
+      .rd_req    (flush_rd_req),
+      .rd_addr   (flush_rd_addr),
+      .rd_go     (flush_rd_go),
+      .rd_data   (nxt_rdata),
+      .link_req  (flush_link_pending),
+      .link_addr (flush_link_addr),
+      .link_data (flush_link_data),
+      .link_go   (flush_link_go),
+      .push_valid(flush_push_valid),
+      .push_slot (flush_push_slot),
+      .push_ready(flush_push_ready)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Free FIFO and control pool
+  // ----------------------------------------------------------------------------
+  wire [SIW-1:0] free_slot_short;
+  wire [SIW-1:0] cpool_slot_short;
+  wire [  SIW:0] free_count_short;
+  wire           free_corr;
+  wire           free_uncorr;
+  wire           free_repair;
+
+  gsf_voq_free #(
+      .LINKS     (LINKS),
+      .IBUF_CELLS(IBUF_CELLS)
+  ) u_free (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scrub_en       (scrub_en),
+      .init_active    (init_active),
+      .init_index     (init_index_reg),
+      .init_done      (init_done_reg),
+      .free_valid     (free_valid),
+      .free_slot      (free_slot_short),
+      .free_pop       (free_pop),
+      .walk_push_valid({flush_push_valid, drop_push_valid}),
+      .walk_push_ready({flush_push_ready, drop_push_ready}),
+      .walk_push_slot ({flush_push_slot, drop_push_slot}),
+      .rel_valid      (rel_valid),
+      .rel_ready      (rel_ready),
+      .rel_slot       (rel_slot),
+      .rel_ctrl       (rel_ctrl),
+      .cpool_valid    (cpool_valid),
+      .cpool_slot     (cpool_slot_short),
+      .cpool_pop      (cpool_pop),
+      .free_count     (free_count_short),
+      .err_corr       (free_corr),
+      .err_uncorr     (free_uncorr),
+      .err_repair     (free_repair)
+  );
+
+  assign free_slot  = {{PAD_W{1'b0}}, free_slot_short};
+  assign cpool_slot = {{PAD_W{1'b0}}, cpool_slot_short};
+  assign free_count = {{PAD_W{1'b0}}, free_count_short};
+
+  // Upper slot bits are zero in the small build
+  generate
+    if (PAD_W > 0) begin : gen_pad
+      wire unused_slot_bits = ^{lnk_wr_slot[`GSF_SLOT_W-1:SIW], lnk_wr_next[`GSF_SLOT_W-1:SIW],
+          spl_head[`GSF_SLOT_W-1:SIW], spl_tail[`GSF_SLOT_W-1:SIW], drop_head[`GSF_SLOT_W-1:SIW],
+          cur_req_slot[`GSF_SLOT_W-1:SIW], cur_req_next[`GSF_SLOT_W-1:SIW]};
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // ECC events
+  // ----------------------------------------------------------------------------
+  assign ecc_corr = hdc_corr || thr_corr || nxt_corr || dsc_corr || pcl_corr || pnx_corr ||
+      free_corr;
+  assign ecc_uncorr = hdc_uncorr || thr_uncorr || nxt_uncorr || dsc_uncorr || pcl_uncorr ||
+      pnx_uncorr || free_uncorr;
+  assign ecc_repair = hdc_repair || nxt_repair || pnx_repair || free_repair;
 
 endmodule

@@ -1,0 +1,145 @@
+// ============================================================================
+// gsf_seg_chk.sv
+// Bound checker for the ingress segmenter
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_seg_chk #(
+    parameter VOQ_W = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    cfg_enable,
+    input logic                    init_done,
+    input logic                    s_axis_tvalid,
+    input logic                    s_axis_tready,
+    input logic [            63:0] s_axis_tdata,
+    input logic [             7:0] s_axis_tkeep,
+    input logic                    s_axis_tlast,
+    input logic                    adm_req_valid,
+    input logic                    adm_req_ready,
+    input logic [       VOQ_W-1:0] adm_req_voq,
+    input logic                    free_valid,
+    input logic                    free_pop,
+    input logic                    lnk_wr_valid,
+    input logic                    lnk_wr_ready,
+    input logic [ `GSF_SLOT_W-1:0] lnk_wr_slot,
+    input logic [ `GSF_SLOT_W-1:0] lnk_wr_next,
+    input logic [ `GSF_BCNT_W-1:0] lnk_wr_bcnt,
+    input logic [`GSF_CRC16_W-1:0] lnk_wr_crc,
+    input logic                    buf_wr_valid,
+    input logic                    buf_wr_ready,
+    input logic [ `GSF_SLOT_W-1:0] buf_wr_slot,
+    input logic                    buf_wr_half,
+    input logic [ `GSF_HALF_W-1:0] buf_wr_data,
+    input logic                    spl_valid,
+    input logic                    spl_ready,
+    input logic [       VOQ_W-1:0] spl_voq,
+    input logic [ `GSF_SLOT_W-1:0] spl_head,
+    input logic [ `GSF_SLOT_W-1:0] spl_tail,
+    input logic [             7:0] spl_cells,
+    input logic                    drop_valid,
+    input logic                    drop_ready,
+    input logic [ `GSF_SLOT_W-1:0] drop_head,
+    input logic [             7:0] drop_cells,
+    input logic                    adm_wait,
+    input logic                    in_pkt
+);
+
+  // ----------------------------------------------------------------------------
+  // Packet port
+  // ----------------------------------------------------------------------------
+  axis_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid &&
+      $stable(
+      {s_axis_tdata, s_axis_tkeep, s_axis_tlast}
+  ))
+  else $error("gsf_seg_chk: AXI beat changed before tready");
+
+  axis_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tlast |-> s_axis_tkeep == 8'hFF)
+  else $error("gsf_seg_chk: partial beat before the last");
+
+  no_ready_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_axis_tready)
+  else $error("gsf_seg_chk: tready before init_done");
+
+  no_start_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_enable && !in_pkt |-> !s_axis_tready)
+  else $error("gsf_seg_chk: packet started while disabled");
+
+  // ----------------------------------------------------------------------------
+  // Outputs held until taken
+  // ----------------------------------------------------------------------------
+  adm_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_req_valid && !adm_req_ready |=> adm_req_valid && $stable(
+      adm_req_voq
+  ))
+  else $error("gsf_seg_chk: adm_req changed before ready");
+
+  lnk_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_wr_valid && !lnk_wr_ready |=> lnk_wr_valid &&
+      $stable(
+      {lnk_wr_slot, lnk_wr_next, lnk_wr_bcnt, lnk_wr_crc}
+  ))
+  else $error("gsf_seg_chk: lnk_wr changed before ready");
+
+  buf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid && !buf_wr_ready |=> buf_wr_valid &&
+      $stable(
+      {buf_wr_slot, buf_wr_half, buf_wr_data}
+  ))
+  else $error("gsf_seg_chk: buf_wr changed before ready");
+
+  spl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spl_valid && !spl_ready |=> spl_valid && $stable(
+      {spl_voq, spl_head, spl_tail, spl_cells}
+  ))
+  else $error("gsf_seg_chk: spl changed before ready");
+
+  drop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid && !drop_ready |=> drop_valid && $stable(
+      {drop_head, drop_cells}
+  ))
+  else $error("gsf_seg_chk: drop changed before ready");
+
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axis_tready, adm_req_valid, free_pop, lnk_wr_valid, buf_wr_valid, spl_valid, drop_valid}
+  ))
+  else $error("gsf_seg_chk: X on a handshake output");
+
+  // ----------------------------------------------------------------------------
+  // Protocol rules
+  // ----------------------------------------------------------------------------
+  pop_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_valid)
+  else $error("gsf_seg_chk: pop without a free slot");
+
+  one_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_req_valid |-> !adm_wait)
+  else $error("gsf_seg_chk: second admission request outstanding");
+
+  entry_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_wr_valid |-> (lnk_wr_bcnt >= 1) && (lnk_wr_bcnt <= `GSF_PAYLOAD_BYTES))
+  else $error("gsf_seg_chk: cell byte count out of range");
+
+  splice_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spl_valid |-> (spl_cells >= 2) && (spl_cells <= `GSF_PKT_MAX_CELLS))
+  else $error("gsf_seg_chk: splice cell count out of range");
+
+  drop_cells_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> (drop_cells >= 1) && (drop_cells <= `GSF_PKT_MAX_CELLS))
+  else $error("gsf_seg_chk: drop cell count out of range");
+
+endmodule

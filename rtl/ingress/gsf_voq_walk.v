@@ -1,0 +1,152 @@
+// ============================================================================
+// gsf_voq_walk.v
+// Chain walker returning slots to the free FIFO
+// ============================================================================
+
+module gsf_voq_walk #(
+    parameter SIW   = 10,
+    parameter CNT_W = 11
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Chain to return: starts a walk, or is appended to the running one
+    input  wire             load_valid,
+    input  wire [  SIW-1:0] load_head,
+    input  wire [  SIW-1:0] load_tail,
+    input  wire [CNT_W-1:0] load_cells,
+    output wire             busy,
+
+    // Next pointer reads, data in the cycle after the grant
+    output wire           rd_req,
+    output wire [SIW-1:0] rd_addr,
+    input  wire           rd_go,
+    input  wire [SIW-1:0] rd_data,
+
+    // Link from the old tail to an appended chain
+    output wire           link_req,
+    output wire [SIW-1:0] link_addr,
+    output wire [SIW-1:0] link_data,
+    input  wire           link_go,
+
+    // Slot to the free FIFO
+    output wire           push_valid,
+    output wire [SIW-1:0] push_slot,
+    input  wire           push_ready
+);
+
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] ST_READ = 2'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 2'd1;
+  localparam [STATE_W-1:0] ST_PUSH = 2'd2;
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+
+  reg                active_reg;
+  reg  [STATE_W-1:0] state_reg;
+  reg  [    SIW-1:0] cur_reg;
+  reg  [    SIW-1:0] tail_reg;
+  reg  [  CNT_W-1:0] rem_reg;
+  reg  [    SIW-1:0] next_reg;
+  reg                next_fixed_reg;
+  reg                link_pending_reg;
+  reg  [    SIW-1:0] link_addr_reg;
+  reg  [    SIW-1:0] link_data_reg;
+
+  // ----------------------------------------------------------------------------
+  // Step: read the next pointer, then push the slot
+  // ----------------------------------------------------------------------------
+  // The last cell's pointer is read too and ignored, so an append can never
+  // meet a walker that skipped the read.
+  wire               push_done = active_reg && (state_reg == ST_PUSH) && push_ready;
+  wire               last_done = push_done && (rem_reg == CNT_ONE);
+  wire               stays = active_reg && !last_done;
+  wire [  CNT_W-1:0] rem_step = rem_reg - {{(CNT_W - 1) {1'b0}}, push_done};
+  wire               load_fresh = load_valid && !stays && (load_cells != {CNT_W{1'b0}});
+  wire               load_append = load_valid && stays && (load_cells != {CNT_W{1'b0}});
+
+  // A walker standing on the old tail takes the appended head directly
+  wire               at_tail = (cur_reg == tail_reg) && !push_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg       <= 1'b0;
+      state_reg        <= ST_READ;
+      next_fixed_reg   <= 1'b0;
+      link_pending_reg <= 1'b0;
+    end else begin
+      if (link_go) begin
+        link_pending_reg <= 1'b0;
+      end
+
+      case (state_reg)
+        ST_READ: begin
+          if (next_fixed_reg) begin
+            state_reg <= ST_PUSH;
+          end else if (rd_go) begin
+            state_reg <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          state_reg <= ST_PUSH;
+        end
+        default: begin
+          if (push_done) begin
+            state_reg      <= ST_READ;
+            next_fixed_reg <= 1'b0;
+          end
+        end
+      endcase
+
+      if (last_done) begin
+        active_reg <= 1'b0;
+      end
+
+      if (load_fresh) begin
+        active_reg     <= 1'b1;
+        state_reg      <= ST_READ;
+        next_fixed_reg <= 1'b0;
+      end else if (load_append) begin
+        if (at_tail) begin
+          next_fixed_reg <= 1'b1;
+        end else begin
+          link_pending_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((state_reg == ST_WAIT) && !next_fixed_reg) begin
+      next_reg <= rd_data;
+    end
+    if (push_done) begin
+      cur_reg <= next_reg;
+    end
+    rem_reg <= rem_step;
+
+    if (load_fresh) begin
+      cur_reg  <= load_head;
+      tail_reg <= load_tail;
+      rem_reg  <= load_cells;
+    end else if (load_append) begin
+      tail_reg <= load_tail;
+      rem_reg  <= rem_step + load_cells;
+      if (at_tail) begin
+        next_reg <= load_head;
+      end else begin
+        link_addr_reg <= tail_reg;
+        link_data_reg <= load_head;
+      end
+    end
+  end
+
+  assign busy       = active_reg;
+  assign rd_req     = active_reg && (state_reg == ST_READ) && !next_fixed_reg && !link_pending_reg;
+  assign rd_addr    = cur_reg;
+  assign link_req   = link_pending_reg;
+  assign link_addr  = link_addr_reg;
+  assign link_data  = link_data_reg;
+  assign push_valid = active_reg && (state_reg == ST_PUSH);
+  assign push_slot  = cur_reg;
+
+endmodule

@@ -67,7 +67,7 @@ module gsf_top #(
   wire                        cfg_enable;
   wire [`GSF_NODE_W-1:0]      cfg_node_id;
   wire [NODES-1:0]            cfg_peer_present;
-  wire [`GSF_CLASS_W-1:0]     cfg_strict_level;
+  wire [3:0]                  cfg_strict_level;
   wire [CLASSES*8-1:0]        cfg_quantum;
   wire [CLASSES*8-1:0]        cfg_class_weight;
   wire [15:0]                 cfg_shaper_rate;
@@ -78,6 +78,7 @@ module gsf_top #(
   wire [15:0]                 cfg_resync_timer;
   wire [7:0]                  cfg_ctrl_gap;
   wire [15:0]                 cfg_replay_timeout;
+  wire [7:0]                  cfg_replay_limit;
   wire [15:0]                 cfg_ack_timer;
   wire                        scrub_en;
 
@@ -154,6 +155,8 @@ module gsf_top #(
   wire [VOQ_W-1:0]            ne_voq;
   wire                        bal_valid;
   wire [VOQ_W-1:0]            bal_voq;
+  wire                        bal_clr_valid;
+  wire [VOQ_W-1:0]            bal_clr_voq;
   wire                        deq_valid;
   wire [VOQ_W-1:0]            deq_voq;
   wire                        deq_cnt_valid;
@@ -164,6 +167,11 @@ module gsf_top #(
   wire [`GSF_POS_W-1:0]       deq_rsp_pos;
   wire [`GSF_BCNT_W-1:0]      deq_rsp_bcnt;
   wire [`GSF_CRC16_W-1:0]     deq_rsp_crc;
+  // An uncorrectable descriptor is sent as read and counted through
+  // ecc_uncorr, so the per-cell flag has no further consumer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        deq_rsp_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        cdq_valid;
   wire [VOQ_W-1:0]            cdq_voq;
   wire                        cdq_rsp_valid;
@@ -214,6 +222,7 @@ module gsf_top #(
   wire [LINKS-1:0]            rp_gnt;
   wire [LINKS-1:0]            rp_rvalid;
   wire [DW:0]                 rp_rdata;
+  wire                        rp_runcorr;
 
   // Slot release and control pool
   wire [LINKS-1:0]            rel_valid;
@@ -461,6 +470,7 @@ module gsf_top #(
       .deq_rsp_pos       (deq_rsp_pos),
       .deq_rsp_bcnt      (deq_rsp_bcnt),
       .deq_rsp_crc       (deq_rsp_crc),
+      .deq_rsp_uncorr    (deq_rsp_uncorr),
       .ne_valid          (ne_valid),
       .ne_voq            (ne_voq),
       .flush_valid       (flush_valid),
@@ -523,6 +533,8 @@ module gsf_top #(
       .cdq_rsp_more     (cdq_rsp_more),
       .bal_valid        (bal_valid),
       .bal_voq          (bal_voq),
+      .bal_clr_valid    (bal_clr_valid),
+      .bal_clr_voq      (bal_clr_voq),
       .ce_out_valid     (ice_out_valid),
       .ce_out_ready     (ice_out_ready),
       .ce_out           (ice_out),
@@ -551,6 +563,8 @@ module gsf_top #(
       .ne_voq           (ne_voq),
       .bal_valid        (bal_valid),
       .bal_voq          (bal_voq),
+      .bal_clr_valid    (bal_clr_valid),
+      .bal_clr_voq      (bal_clr_voq),
       .dest_blocked     (dest_frozen | dest_unreachable),
       .deq_valid        (deq_valid),
       .deq_voq          (deq_voq),
@@ -644,6 +658,7 @@ module gsf_top #(
       .rp_gnt     (rp_gnt),
       .rp_rvalid  (rp_rvalid),
       .rp_rdata   (rp_rdata),
+      .rp_runcorr (rp_runcorr),
       .ecc_corr   (ecc_corr[`GSF_ECC_REPLAY]),
       .ecc_uncorr (ecc_uncorr[`GSF_ECC_REPLAY])
   );
@@ -679,6 +694,7 @@ module gsf_top #(
           .train_state        (train_state[link*`GSF_IDLE_STATE_W+:`GSF_IDLE_STATE_W]),
           .cfg_node_id        (cfg_node_id),
           .cfg_replay_timeout (cfg_replay_timeout),
+          .cfg_replay_limit   (cfg_replay_limit),
           .s_desc_valid       (tx_desc_valid[link]),
           .s_desc_ready       (tx_desc_ready[link]),
           .s_desc             (tx_desc),
@@ -699,6 +715,7 @@ module gsf_top #(
           .rp_gnt             (rp_gnt[link]),
           .rp_rvalid          (rp_rvalid[link]),
           .rp_rdata           (rp_rdata),
+          .rp_runcorr         (rp_runcorr),
           .lcw_rx_valid       (lcw_rx_valid[link]),
           .lcw_rx_ack         (lcw_rx_ack[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
           .lcw_rx_nak         (lcw_rx_nak[link]),
@@ -1064,6 +1081,7 @@ module gsf_top #(
       .cfg_resync_timer   (cfg_resync_timer),
       .cfg_ctrl_gap       (cfg_ctrl_gap),
       .cfg_replay_timeout (cfg_replay_timeout),
+      .cfg_replay_limit   (cfg_replay_limit),
       .cfg_ack_timer      (cfg_ack_timer),
       .scrub_en           (scrub_en),
       .flush_valid        (flush_valid),
@@ -1078,6 +1096,10 @@ module gsf_top #(
       .ind_rsp_threshold  (ind_rsp_threshold),
       .ind_rsp_occupancy  (ind_rsp_occupancy),
       .pcs_lane_up        (pcs_lane_up),
+      .pcs_rx_valid       (pcs_rx_valid),
+      .pcs_rx_ctl         (pcs_rx_ctl),
+      .pcs_rx_data        (pcs_rx_data),
+      .pcs_tx_ready       (pcs_tx_ready),
       .peer_train_state   (peer_train_state),
       .rx_activity        (rx_activity),
       .peer_node_id       (peer_node_id),

@@ -1,0 +1,69 @@
+# ============================================================================
+# Makefile
+# Lint, simulation, elaboration, models and synthesis
+# ============================================================================
+
+BUILDS      := small large
+BUILD_DIR   := build
+JOBS        ?= $(shell nproc)
+TEST_FILTER ?=
+export TMPDIR := /tmp
+
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
+VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
+
+.PHONY: all ci lint test elab model synth clean
+
+all: ci
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator and slang on each build, Verible on every RTL file
+# ----------------------------------------------------------------------------
+lint:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator gsf_top_$$build"; \
+	  $(VERILATOR_LINT) -f rtl/gsf_$$build.f --top-module gsf_top_$$build || exit 1; \
+	  echo "lint: slang gsf_top_$$build"; \
+	  slang -q -Irtl/include -f rtl/gsf_$$build.f --top gsf_top_$$build || exit 1; \
+	done
+	@echo "lint: verible"
+	@verible-verilog-lint --rules_config=syn/verible.rules $(VERIBLE_FILES)
+
+# ----------------------------------------------------------------------------
+# Simulation tests
+# ----------------------------------------------------------------------------
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
+
+# ----------------------------------------------------------------------------
+# Elaboration checks in Yosys: latches, loops, undriven and multiple drivers
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(BUILDS); do \
+	  echo "elab: gsf_top_$$build"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$build.log -p " \
+	    read_slang -Irtl/include -f rtl/gsf_$$build.f --top gsf_top_$$build; \
+	    hierarchy -check -top gsf_top_$$build; \
+	    proc; flatten; opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model
+
+# ----------------------------------------------------------------------------
+# Synthesis of the small build with the SRAM macros, flop count (outside CI)
+# ----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	sh syn/synth.sh small $(BUILD_DIR)/synth
+
+clean:
+	rm -rf $(BUILD_DIR)

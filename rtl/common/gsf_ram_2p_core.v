@@ -164,8 +164,10 @@ module gsf_ram_2p_core #(
 
   assign rvalid        = port_read_reg;
   assign rdata         = double0 ? data1 : data0;
-  assign rd_err_corr   = port_read_reg && needs_fix;
-  assign rd_err_uncorr = port_read_reg && both_bad;
+  // A read that met a write to its address returns unreliable data that the
+  // owner replaces by forwarding, so it reports no error.
+  assign rd_err_corr   = port_read_reg && needs_fix && !conflict_reg;
+  assign rd_err_uncorr = port_read_reg && both_bad && !conflict_reg;
 
   // ----------------------------------------------------------------------------
   // Write-back of corrected words
@@ -220,9 +222,9 @@ module gsf_ram_2p_core #(
       err_uncorr <= 1'b0;
       err_repair <= 1'b0;
     end else begin
-      err_corr   <= read_reg && any_single;
-      err_uncorr <= read_reg && both_bad;
-      err_repair <= read_reg && one_bad;
+      err_corr   <= read_reg && any_single && !conflict_reg;
+      err_uncorr <= read_reg && both_bad && !conflict_reg;
+      err_repair <= read_reg && one_bad && !conflict_reg;
     end
   end
 

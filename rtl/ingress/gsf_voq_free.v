@@ -55,6 +55,7 @@ module gsf_voq_free #(
   localparam PUSH_IW = $clog2(PUSHERS);
   localparam [SLOT_IW-1:0] DATA_BASE = CTRL_SLOTS[SLOT_IW-1:0];
   localparam [SLOT_IW:0] DATA_COUNT = DATA_SLOTS[SLOT_IW:0];
+  localparam [SLOT_IW-1:0] LAST_WORD = IBUF_CELLS - 1;
 
   // ----------------------------------------------------------------------------
   // Push arbitration: data releases and walker
@@ -146,10 +147,10 @@ module gsf_voq_free #(
     end else begin
       inflight_reg <= refill_go;
       if (refill_go) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+        rd_ptr_reg <= (rd_ptr_reg == LAST_WORD) ? {SLOT_IW{1'b0}} : rd_ptr_reg + 1'b1;
       end
       if (push_go) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+        wr_ptr_reg <= (wr_ptr_reg == LAST_WORD) ? {SLOT_IW{1'b0}} : wr_ptr_reg + 1'b1;
       end
       if (push_go && !refill_go) begin
         ram_count_reg <= ram_count_reg + 1'b1;

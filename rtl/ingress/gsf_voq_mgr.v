@@ -120,7 +120,8 @@ module gsf_voq_mgr #(
 
   localparam VOQS = NODES * CLASSES;
   localparam SIW = $clog2(IBUF_CELLS);
-  localparam CNT_W = SIW + 1;
+  // At least one bit wider than the 8-bit packet cell count
+  localparam CNT_W = (SIW > 8) ? SIW + 1 : 9;
   localparam THR_W = 16;
   localparam PCELL_W = 8;
   localparam PAD_W = `GSF_SLOT_W - SIW;

@@ -12,7 +12,7 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci lint test elab model synth clean
+.PHONY: all ci lint test elab mutants model formal synth clean
 
 all: ci
 
@@ -53,10 +53,22 @@ elab:
 	done
 
 # ----------------------------------------------------------------------------
+# Mutants: each row of the table applied to a copy and run against its test
+# ----------------------------------------------------------------------------
+mutants:
+	python3 scripts/run_mutants.py --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
 model:
 	$(MAKE) -C model
+
+# ----------------------------------------------------------------------------
+# SymbiYosys proofs and their Verilator runs (outside CI)
+# ----------------------------------------------------------------------------
+formal:
+	$(MAKE) -C formal
 
 # ----------------------------------------------------------------------------
 # Synthesis of the small build with the SRAM macros, flop count (outside CI)

@@ -1,0 +1,498 @@
+// ============================================================================
+// gsf_reseq_fv.sv
+// Resequencer proof harness with slot shadow
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_reseq_fv #(
+    parameter NODES   = 4,
+    parameter CLASSES = 2,
+    parameter LINKS   = 2,
+    parameter SLOTS   = 16,
+    parameter FLOW_W  = $clog2(NODES * CLASSES),
+    parameter SLOTS_W = $clog2(SLOTS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Free choices of the environment
+    input wire [             LINKS-1:0] env_valid,
+    input wire [     LINKS*SLOTS_W-1:0] env_slot,
+    input wire [ LINKS*`GSF_NODE_W-1:0] env_src,
+    input wire [LINKS*`GSF_CLASS_W-1:0] env_class,
+    input wire [           LINKS*2-1:0] env_kind,
+    input wire [ LINKS*`GSF_FSEQ_W-1:0] env_offset,
+    input wire [  LINKS*`GSF_POS_W-1:0] env_pos,
+    input wire [ LINKS*`GSF_BCNT_W-1:0] env_bcnt,
+    input wire                          env_rel_ready,
+    input wire                          env_free_ready,
+    input wire                          env_arm_valid,
+    input wire [            FLOW_W-1:0] env_arm_flow,
+    input wire                          env_arm_stale,
+    input wire [       `GSF_FSEQ_W-1:0] env_arm_offset,
+    input wire                          env_nxt_valid,
+    input wire [            FLOW_W-1:0] env_nxt_flow,
+    input wire                          env_scrub,
+    input wire [                  15:0] env_loss_timeout
+);
+
+  // ----------------------------------------------------------------------------
+  // Sizes
+  // ----------------------------------------------------------------------------
+  localparam FLOWS = NODES * CLASSES;
+  localparam NODE_IW = $clog2(NODES);
+  localparam CLASS_IW = $clog2(CLASSES);
+  localparam INFO_W = `GSF_POS_W + `GSF_BCNT_W;
+  localparam SEQ_W = `GSF_FSEQ_W;
+  localparam SW = `GSF_SLOT_W;
+  localparam EDW = `GSF_EDESC_W;
+  localparam RDW = `GSF_RDESC_W;
+
+  localparam [SEQ_W-1:0] WINDOW = `GSF_WINDOW;
+  localparam [SEQ_W-1:0] SEQ_HALF = 1 << (SEQ_W - 1);
+
+  // Offset kinds from the oldest sequence still in the window
+  localparam [1:0] KIND_GRANTED = 2'd0;
+  localparam [1:0] KIND_STALE = 2'd1;
+  localparam [1:0] KIND_BEYOND = 2'd2;
+
+  // Slot owner states
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_SENT = 2'd1;
+  localparam [1:0] SLOT_HELD = 2'd2;
+  localparam [1:0] SLOT_DROPPED = 2'd3;
+
+  // ----------------------------------------------------------------------------
+  // Device under test
+  // ----------------------------------------------------------------------------
+  wire                 init_done;
+  wire [    LINKS-1:0] s_data_valid;
+  wire [    LINKS-1:0] s_data_ready;
+  wire [LINKS*EDW-1:0] s_data_desc;
+  wire                 m_rel_valid;
+  wire [      RDW-1:0] m_rel_desc;
+  wire                 free_valid;
+  wire [       SW-1:0] free_slot;
+  wire                 acct_valid;
+  wire [   FLOW_W-1:0] acct_flow;
+  wire                 acct_lost;
+  wire                 leave_valid;
+  wire [   FLOW_W-1:0] leave_flow;
+  wire                 arm_valid;
+  wire                 arm_ready;
+  wire [    SEQ_W-1:0] arm_seq;
+  wire                 nxt_req_ready;
+  wire                 nxt_rsp_valid;
+  wire [    SEQ_W-1:0] nxt_rsp_seq;
+  wire                 nxt_rsp_idle;
+  wire                 ev_duplicate;
+  wire                 ev_stale;
+  wire                 ev_beyond;
+  wire                 ev_lost;
+  wire                 ecc_corr;
+  wire                 ecc_uncorr;
+  wire                 ecc_repair;
+
+  gsf_reseq #(
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .LINKS  (LINKS)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .scrub_en        (env_scrub),
+      .cfg_loss_timeout(env_loss_timeout),
+      .s_data_valid    (s_data_valid),
+      .s_data_ready    (s_data_ready),
+      .s_data_desc     (s_data_desc),
+      .m_rel_valid     (m_rel_valid),
+      .m_rel_ready     (env_rel_ready),
+      .m_rel_desc      (m_rel_desc),
+      .free_valid      (free_valid),
+      .free_ready      (env_free_ready),
+      .free_slot       (free_slot),
+      .acct_valid      (acct_valid),
+      .acct_flow       (acct_flow),
+      .acct_lost       (acct_lost),
+      .leave_valid     (leave_valid),
+      .leave_flow      (leave_flow),
+      .arm_valid       (arm_valid),
+      .arm_ready       (arm_ready),
+      .arm_flow        (env_arm_flow),
+      .arm_seq         (arm_seq),
+      .nxt_req_valid   (env_nxt_valid),
+      .nxt_req_ready   (nxt_req_ready),
+      .nxt_req_flow    (env_nxt_flow),
+      .nxt_rsp_valid   (nxt_rsp_valid),
+      .nxt_rsp_seq     (nxt_rsp_seq),
+      .nxt_rsp_idle    (nxt_rsp_idle),
+      .ev_duplicate    (ev_duplicate),
+      .ev_stale        (ev_stale),
+      .ev_beyond       (ev_beyond),
+      .ev_lost         (ev_lost),
+      .ecc_corr        (ecc_corr),
+      .ecc_uncorr      (ecc_uncorr),
+      .ecc_repair      (ecc_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Shadow state
+  // ----------------------------------------------------------------------------
+  reg     [          1:0] slot_state_reg  [0:SLOTS-1];
+  reg     [   FLOW_W-1:0] slot_flow_reg   [0:SLOTS-1];
+  reg     [    SEQ_W-1:0] slot_seq_reg    [0:SLOTS-1];
+  reg     [   INFO_W-1:0] slot_info_reg   [0:SLOTS-1];
+  reg                     slot_foreign_reg[0:SLOTS-1];
+  reg     [          1:0] slot_kind_reg   [0:SLOTS-1];
+
+  // Sequences that left the window (leave) and that were output (release)
+  reg     [    SEQ_W-1:0] left_seq_reg    [0:FLOWS-1];
+  reg     [    SEQ_W-1:0] out_seq_reg     [0:FLOWS-1];
+
+  // ----------------------------------------------------------------------------
+  // Data cells offered by the links
+  // ----------------------------------------------------------------------------
+  // A cell takes a free slot of the shadow pool. Its sequence is placed
+  // relative to the oldest sequence of its flow not yet out of the window:
+  // granted cells within 64 (the span rule), stale cells far behind and
+  // beyond-window cells between 512 and 1,023 ahead.
+  reg     [    LINKS-1:0] offer_valid;
+  reg     [LINKS*EDW-1:0] offer_desc;
+  reg     [  SLOTS_W-1:0] offer_slot      [0:LINKS-1];
+  reg     [   FLOW_W-1:0] offer_flow      [0:LINKS-1];
+  reg     [    SEQ_W-1:0] offer_seq       [0:LINKS-1];
+  reg     [   INFO_W-1:0] offer_info      [0:LINKS-1];
+  reg                     offer_foreign   [0:LINKS-1];
+  reg     [          1:0] offer_kind      [0:LINKS-1];
+
+  integer                 link;
+  always @(*) begin
+    offer_valid = {LINKS{1'b0}};
+    offer_desc  = {(LINKS * EDW) {1'b0}};
+    for (link = 0; link < LINKS; link = link + 1) begin : offer_loop
+      reg [`GSF_NODE_W-1:0] src;
+      reg [`GSF_CLASS_W-1:0] class_id;
+      reg [SEQ_W-1:0] raw;
+      reg [SEQ_W-1:0] distance;
+      src = env_src[link*`GSF_NODE_W+:`GSF_NODE_W];
+      class_id = env_class[link*`GSF_CLASS_W+:`GSF_CLASS_W];
+      raw = env_offset[link*SEQ_W+:SEQ_W];
+      offer_slot[link] = env_slot[link*SLOTS_W+:SLOTS_W];
+      offer_flow[link] = {src[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
+      offer_kind[link] = env_kind[link*2+:2];
+      if (offer_kind[link] == KIND_STALE) begin
+        distance = {2'b11, raw[SEQ_W-3:0]};
+      end else if (offer_kind[link] == KIND_BEYOND) begin
+        distance = {2'b01, raw[SEQ_W-3:0]};
+      end else begin
+        offer_kind[link] = KIND_GRANTED;
+        distance = {{(SEQ_W - 6) {1'b0}}, raw[5:0]};
+      end
+      offer_seq[link] = left_seq_reg[offer_flow[link]] + distance;
+      offer_info[link] = {
+        env_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W], env_pos[link*`GSF_POS_W+:`GSF_POS_W]
+      };
+      offer_foreign[link] = ({1'b0, src} >= NODES) || ({1'b0, class_id} >= CLASSES);
+      offer_valid[link] = env_valid[link] && (slot_state_reg[offer_slot[link]] == SLOT_FREE);
+      offer_desc[link*EDW+:EDW] = {
+        offer_info[link], offer_seq[link], class_id, src, {(SW - SLOTS_W) {1'b0}}, offer_slot[link]
+      };
+    end
+  end
+
+  assign s_data_valid = offer_valid;
+  assign s_data_desc  = offer_desc;
+
+  // Loss timer arming: a source's next sequence is at most 64 ahead
+  wire [SEQ_W-1:0] arm_distance = env_arm_stale ? {2'b11, env_arm_offset[SEQ_W-3:0]} :
+                                  (env_arm_offset[6] ? WINDOW : {{(SEQ_W - 6) {1'b0}}, env_arm_offset[5:0]});
+  assign arm_valid = env_arm_valid;
+  assign arm_seq   = left_seq_reg[env_arm_flow] + arm_distance;
+
+  // ----------------------------------------------------------------------------
+  // Taken cell, followed to the update stage two cycles later
+  // ----------------------------------------------------------------------------
+  reg               take_valid;
+  reg [SLOTS_W-1:0] take_slot;
+  reg [ FLOW_W-1:0] take_flow;
+  reg [  SEQ_W-1:0] take_seq;
+  reg [ INFO_W-1:0] take_info;
+  reg               take_foreign;
+  reg [        1:0] take_kind;
+
+  always @(*) begin
+    take_valid   = 1'b0;
+    take_slot    = {SLOTS_W{1'b0}};
+    take_flow    = {FLOW_W{1'b0}};
+    take_seq     = {SEQ_W{1'b0}};
+    take_info    = {INFO_W{1'b0}};
+    take_foreign = 1'b0;
+    take_kind    = KIND_GRANTED;
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (s_data_valid[link] && s_data_ready[link]) begin
+        take_valid   = 1'b1;
+        take_slot    = offer_slot[link];
+        take_flow    = offer_flow[link];
+        take_seq     = offer_seq[link];
+        take_info    = offer_info[link];
+        take_foreign = offer_foreign[link];
+        take_kind    = offer_kind[link];
+      end
+    end
+  end
+
+  reg               stage1_valid_reg;
+  reg [SLOTS_W-1:0] stage1_slot_reg;
+  reg               stage2_valid_reg;
+  reg [SLOTS_W-1:0] stage2_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid_reg <= 1'b0;
+      stage2_valid_reg <= 1'b0;
+      stage1_slot_reg  <= {SLOTS_W{1'b0}};
+      stage2_slot_reg  <= {SLOTS_W{1'b0}};
+    end else begin
+      stage1_valid_reg <= take_valid;
+      stage1_slot_reg  <= take_slot;
+      stage2_valid_reg <= stage1_valid_reg;
+      stage2_slot_reg  <= stage1_slot_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Outcomes seen at the ports
+  // ----------------------------------------------------------------------------
+  wire                       accepted = acct_valid && !acct_lost;
+  wire                       dropped = ev_duplicate || ev_stale || ev_beyond;
+  wire                       released = m_rel_valid && env_rel_ready;
+  wire                       freed = free_valid && env_free_ready;
+
+  wire    [ `GSF_NODE_W-1:0] rel_src = m_rel_desc[`GSF_RD_SRC];
+  wire    [`GSF_CLASS_W-1:0] rel_class = m_rel_desc[`GSF_RD_CLASS];
+  wire    [          SW-1:0] rel_slot_field = m_rel_desc[`GSF_RD_SLOT];
+  wire    [     SLOTS_W-1:0] rel_slot = rel_slot_field[SLOTS_W-1:0];
+  wire    [      FLOW_W-1:0] rel_flow = {rel_src[NODE_IW-1:0], rel_class[CLASS_IW-1:0]};
+  wire                       rel_lost = m_rel_desc[`GSF_RD_LOST];
+  wire    [     SLOTS_W-1:0] free_index = free_slot[SLOTS_W-1:0];
+  wire    [       SEQ_W-1:0] rel_expected = out_seq_reg[rel_flow];
+
+  // ----------------------------------------------------------------------------
+  // Shadow update
+  // ----------------------------------------------------------------------------
+  integer                    index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        slot_state_reg[index] <= SLOT_FREE;
+      end
+      for (index = 0; index < FLOWS; index = index + 1) begin
+        left_seq_reg[index] <= {SEQ_W{1'b0}};
+        out_seq_reg[index]  <= {SEQ_W{1'b0}};
+      end
+    end else begin
+      if (take_valid) begin
+        slot_state_reg[take_slot]   <= SLOT_SENT;
+        slot_flow_reg[take_slot]    <= take_flow;
+        slot_seq_reg[take_slot]     <= take_seq;
+        slot_info_reg[take_slot]    <= take_info;
+        slot_foreign_reg[take_slot] <= take_foreign;
+        slot_kind_reg[take_slot]    <= take_kind;
+      end
+      if (stage2_valid_reg && accepted) begin
+        slot_state_reg[stage2_slot_reg] <= SLOT_HELD;
+      end
+      if (stage2_valid_reg && dropped) begin
+        slot_state_reg[stage2_slot_reg] <= SLOT_DROPPED;
+      end
+      if (released && !rel_lost) begin
+        slot_state_reg[rel_slot] <= SLOT_FREE;
+      end
+      if (freed) begin
+        slot_state_reg[free_index] <= SLOT_FREE;
+      end
+      if (leave_valid) begin
+        left_seq_reg[leave_flow] <= left_seq_reg[leave_flow] + 1'b1;
+      end
+      if (released) begin
+        out_seq_reg[rel_flow] <= out_seq_reg[rel_flow] + 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Properties
+  // ----------------------------------------------------------------------------
+  wire [1:0] stage2_state = slot_state_reg[stage2_slot_reg];
+  wire stage2_foreign = slot_foreign_reg[stage2_slot_reg];
+  wire [1:0] stage2_kind = slot_kind_reg[stage2_slot_reg];
+
+  // Every taken cell is accepted or dropped exactly once, two cycles later
+  wire prop_classified = (stage2_valid_reg == (accepted || dropped)) &&
+                         !(accepted && dropped) &&
+                         (!stage2_valid_reg || (stage2_state == SLOT_SENT));
+
+  // An accepted cell belongs to its own flow, and foreign, stale and
+  // beyond-window cells are dropped with their own event
+  wire prop_accept_flow = !(stage2_valid_reg && accepted) ||
+                          (!stage2_foreign && (acct_flow == slot_flow_reg[stage2_slot_reg]));
+  wire prop_drop_cause = !stage2_valid_reg ||
+                         (stage2_foreign ? ev_beyond :
+                          (stage2_kind == KIND_STALE) ? ev_stale :
+                          (stage2_kind == KIND_BEYOND) ? ev_beyond : 1'b1);
+
+  // A released cell is held, of the released flow, next in sequence, and
+  // carries its own position and byte count
+  wire prop_release_held = !(released && !rel_lost) ||
+                           ((rel_slot_field >> SLOTS_W) == 0 &&
+                            slot_state_reg[rel_slot] == SLOT_HELD);
+  wire prop_release_order = !(released && !rel_lost) ||
+                            ((slot_flow_reg[rel_slot] == rel_flow) &&
+                             (slot_seq_reg[rel_slot] == rel_expected) &&
+                             (slot_info_reg[rel_slot] == {m_rel_desc[`GSF_RD_BCNT], m_rel_desc[`GSF_RD_POS]}));
+  wire prop_release_flow = !released ||
+                           (({1'b0, rel_src} < NODES) && ({1'b0, rel_class} < CLASSES));
+
+  // A dropped slot is freed once
+  wire prop_free_dropped = !freed ||
+                           (((free_slot >> SLOTS_W) == 0) &&
+                            slot_state_reg[free_index] == SLOT_DROPPED);
+
+  // Lost markers, held cells and the window
+  reg prop_lost_absent;
+  reg prop_held_ahead;
+  reg prop_window;
+
+  always @(*) begin
+    prop_lost_absent = 1'b1;
+    prop_held_ahead  = 1'b1;
+    prop_window      = 1'b1;
+    for (index = 0; index < SLOTS; index = index + 1) begin : held_loop
+      reg [FLOW_W-1:0] flow;
+      reg [ SEQ_W-1:0] ahead_out;
+      reg [ SEQ_W-1:0] ahead_left;
+      reg [ SEQ_W-1:0] pending;
+      flow = slot_flow_reg[index];
+      ahead_out = slot_seq_reg[index] - out_seq_reg[flow];
+      ahead_left = slot_seq_reg[index] - left_seq_reg[flow];
+      pending = left_seq_reg[flow] - out_seq_reg[flow];
+      if (slot_state_reg[index] == SLOT_HELD) begin
+        if (released && rel_lost && (flow == rel_flow) && (slot_seq_reg[index] == rel_expected)) begin
+          prop_lost_absent = 1'b0;
+        end
+        if (ahead_out >= SEQ_HALF) begin
+          prop_held_ahead = 1'b0;
+        end
+        if (!(ahead_left < WINDOW) && !(ahead_out < pending)) begin
+          prop_window = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  // ----------------------------------------------------------------------------
+  // Formal environment and assertions
+  // ----------------------------------------------------------------------------
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started_reg);
+  end
+
+  reg [15:0] timeout_last_reg;
+
+  always @(posedge clk) begin
+    timeout_last_reg <= env_loss_timeout;
+  end
+
+  always @(*) begin
+    if (started_reg) begin
+      assume (env_loss_timeout == timeout_last_reg);
+    end
+  end
+
+  // Property groups run as separate tasks, so each reaches its own depth
+  always @(posedge clk) begin
+    if (rst_n) begin
+`ifndef FV_GROUP_ORDER
+      assert (prop_classified);
+      assert (prop_accept_flow);
+      assert (prop_drop_cause);
+      assert (prop_free_dropped);
+      assert (prop_window);
+`endif
+`ifndef FV_GROUP_ARRIVAL
+      assert (prop_release_held);
+      assert (prop_release_order);
+      assert (prop_release_flow);
+      assert (prop_lost_absent);
+      assert (prop_held_ahead);
+`endif
+    end
+  end
+
+  // Reach of the bounded proof
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (released && !rel_lost);
+      cover (released && rel_lost);
+      cover (freed);
+      cover (released && !rel_lost && (slot_seq_reg[rel_slot] != 0));
+    end
+  end
+
+`else
+
+  // ----------------------------------------------------------------------------
+  // Concurrent assertions for simulation
+  // ----------------------------------------------------------------------------
+  classified :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_classified)
+  else $error("gsf_reseq_fv: taken cell not accepted or dropped exactly once");
+
+  accept_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_accept_flow)
+  else $error("gsf_reseq_fv: cell accepted into the wrong flow");
+
+  drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_drop_cause)
+  else $error("gsf_reseq_fv: stale or beyond cell not dropped as such");
+
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_release_held)
+  else $error("gsf_reseq_fv: released slot not held");
+
+  release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_release_order)
+  else $error("gsf_reseq_fv: release out of sequence");
+
+  release_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_release_flow)
+  else $error("gsf_reseq_fv: release of a flow outside the build");
+
+  free_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_free_dropped)
+  else $error("gsf_reseq_fv: freed slot not dropped");
+
+  lost_absent :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_lost_absent)
+  else $error("gsf_reseq_fv: held cell declared lost");
+
+  held_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_held_ahead)
+  else $error("gsf_reseq_fv: held cell passed by the release point");
+
+  window :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_window)
+  else $error("gsf_reseq_fv: held cell outside the 64-entry window");
+
+`endif
+
+endmodule

@@ -1,0 +1,27 @@
++incdir+rtl/include
+rtl/common/gsf_secded_enc.v
+rtl/common/gsf_secded_dec.v
+rtl/common/gsf_sram_1p_model.v
+rtl/common/gsf_sram_2p_model.v
+rtl/common/gsf_sram_1p_macro.v
+rtl/common/gsf_sram_2p_macro.v
+rtl/common/gsf_sram_1p.v
+rtl/common/gsf_sram_2p.v
+rtl/common/gsf_ram_1p_core.v
+rtl/common/gsf_ram_2p_core.v
+rtl/common/gsf_ram_1p.v
+rtl/common/gsf_ram_2p.v
+rtl/common/gsf_ram_mirror_1p.v
+rtl/common/gsf_ram_mirror_2p.v
+rtl/common/gsf_fifo.v
+rtl/common/gsf_rr_arb.v
+rtl/ingress/gsf_voq_free.v
+rtl/ingress/gsf_voq_walk.v
+rtl/ingress/gsf_voq_mgr.v
+dv/checkers/gsf_fifo_chk.sv
+dv/checkers/gsf_ram_chk.sv
+dv/checkers/gsf_common_binds.sv
+dv/checkers/gsf_voq_mgr_chk.sv
+dv/checkers/gsf_istore_binds.sv
+formal/gsf_voq_mgr_fv.sv
+formal/gsf_voq_mgr_fv_tb.sv

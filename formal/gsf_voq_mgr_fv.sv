@@ -1,0 +1,615 @@
+// ============================================================================
+// gsf_voq_mgr_fv.sv
+// VOQ list proof harness with slot ownership shadow
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_voq_mgr_fv #(
+    parameter NODES      = 4,
+    parameter CLASSES    = 2,
+    parameter LINKS      = 2,
+    parameter IBUF_CELLS = 64,
+    parameter VOQ_W      = $clog2(NODES * CLASSES),
+    parameter SIW        = $clog2(IBUF_CELLS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Free choices of the environment
+    input wire                 env_pop,
+    input wire                 env_two_cells,
+    input wire                 env_drop,
+    input wire [    VOQ_W-1:0] env_voq,
+    input wire                 env_adm,
+    input wire                 env_deq,
+    input wire [    VOQ_W-1:0] env_deq_voq,
+    input wire                 env_flush,
+    input wire [    VOQ_W-1:0] env_flush_voq,
+    input wire [    LINKS-1:0] env_rel,
+    input wire [LINKS*SIW-1:0] env_rel_slot,
+    input wire                 env_cpool_pop,
+    input wire                 env_scrub
+);
+
+  // ----------------------------------------------------------------------------
+  // Sizes and owners
+  // ----------------------------------------------------------------------------
+  localparam VOQS = NODES * CLASSES;
+  localparam SW = `GSF_SLOT_W;
+  localparam CTRL_SLOTS = `GSF_CTRL_SLOTS;
+  localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
+  localparam QW = $clog2(DATA_SLOTS);
+  localparam CNT_W = SIW + 1;
+  localparam SUM_W = SIW + 2;
+
+  // VOQ state word fields, as in gsf_voq_mgr
+  localparam HEAD_LSB = 0;
+  localparam TAIL_LSB = SIW;
+  localparam CNT_LSB = 2 * SIW;
+
+  localparam [2:0] OWN_FREE = 3'd0;
+  localparam [2:0] OWN_CHAIN = 3'd1;
+  localparam [2:0] OWN_QUEUED = 3'd2;
+  localparam [2:0] OWN_SENT = 3'd3;
+  localparam [2:0] OWN_POOL = 3'd4;
+  localparam [2:0] OWN_CONTROL = 3'd5;
+
+  // Segmenter steps for one packet of one or two cells
+  localparam [2:0] SEG_IDLE = 3'd0;
+  localparam [2:0] SEG_POP = 3'd1;
+  localparam [2:0] SEG_LINK0 = 3'd2;
+  localparam [2:0] SEG_LINK1 = 3'd3;
+  localparam [2:0] SEG_END = 3'd4;
+
+  // ----------------------------------------------------------------------------
+  // Device under test
+  // ----------------------------------------------------------------------------
+  wire                    init_done;
+  wire                    adm_req_ready;
+  wire                    adm_rsp_valid;
+  wire                    adm_rsp_accept;
+  wire                    free_valid;
+  wire [          SW-1:0] free_slot;
+  wire                    free_pop;
+  wire                    lnk_wr_valid;
+  wire                    lnk_wr_ready;
+  wire [          SW-1:0] lnk_wr_slot;
+  wire [          SW-1:0] lnk_wr_next;
+  wire                    spl_valid;
+  wire                    spl_ready;
+  wire [          SW-1:0] spl_head;
+  wire [          SW-1:0] spl_tail;
+  wire [             7:0] spl_cells;
+  wire                    drop_valid;
+  wire                    drop_ready;
+  wire                    pkt_valid;
+  wire [       VOQ_W-1:0] pkt_voq;
+  wire [          SW-1:0] pkt_first;
+  wire [             7:0] pkt_cells;
+  wire                    cur_req_ready;
+  wire                    cur_rsp_valid;
+  wire [             7:0] cur_rsp_cells;
+  wire [          SW-1:0] cur_rsp_next;
+  wire                    deq_valid;
+  wire                    deq_cnt_valid;
+  wire [       VOQ_W-1:0] deq_cnt_voq;
+  wire                    deq_cnt_more;
+  wire                    deq_rsp_valid;
+  wire [          SW-1:0] deq_rsp_slot;
+  wire [  `GSF_POS_W-1:0] deq_rsp_pos;
+  wire [ `GSF_BCNT_W-1:0] deq_rsp_bcnt;
+  wire [`GSF_CRC16_W-1:0] deq_rsp_crc;
+  wire                    deq_rsp_uncorr;
+  wire                    ne_valid;
+  wire [       VOQ_W-1:0] ne_voq;
+  wire                    flush_valid;
+  wire                    flush_ready;
+  wire                    flush_done_valid;
+  wire [       VOQ_W-1:0] flush_done_voq;
+  wire [            15:0] flush_done_cells;
+  wire [       LINKS-1:0] rel_valid;
+  wire [       LINKS-1:0] rel_ready;
+  wire [    LINKS*SW-1:0] rel_slot;
+  wire [       LINKS-1:0] rel_ctrl;
+  wire                    cpool_valid;
+  wire [          SW-1:0] cpool_slot;
+  wire                    cpool_pop;
+  wire                    ind_req_ready;
+  wire                    ind_rsp_valid;
+  wire [            15:0] ind_rsp_threshold;
+  wire [            15:0] ind_rsp_occupancy;
+  wire [            SW:0] free_count;
+  wire                    ecc_corr;
+  wire                    ecc_uncorr;
+  wire                    ecc_repair;
+
+  reg  [         SIW-1:0] chain_slot_reg                                             [0:1];
+  reg                     chain_two_reg;
+  reg                     chain_drop_reg;
+  reg  [       VOQ_W-1:0] chain_voq_reg;
+  reg  [             2:0] seg_state_reg;
+
+  reg                     adm_hold_reg;
+  reg  [       VOQ_W-1:0] adm_voq_reg;
+  reg                     flush_hold_reg;
+  reg  [       VOQ_W-1:0] flush_voq_reg;
+  reg                     deq_last_reg;
+  reg  [       VOQ_W-1:0] deq_last_voq_reg;
+
+  // Requests held until taken
+  wire                    adm_valid = adm_hold_reg || (env_adm && init_done);
+  wire [       VOQ_W-1:0] adm_voq = adm_hold_reg ? adm_voq_reg : env_voq;
+  wire [       VOQ_W-1:0] flush_voq = flush_hold_reg ? flush_voq_reg : env_flush_voq;
+
+  gsf_voq_mgr #(
+      .NODES     (NODES),
+      .CLASSES   (CLASSES),
+      .LINKS     (LINKS),
+      .IBUF_CELLS(IBUF_CELLS)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .scrub_en         (env_scrub),
+      .adm_req_valid    (adm_valid),
+      .adm_req_ready    (adm_req_ready),
+      .adm_req_voq      (adm_voq),
+      .adm_rsp_valid    (adm_rsp_valid),
+      .adm_rsp_accept   (adm_rsp_accept),
+      .free_valid       (free_valid),
+      .free_slot        (free_slot),
+      .free_pop         (free_pop),
+      .lnk_wr_valid     (lnk_wr_valid),
+      .lnk_wr_ready     (lnk_wr_ready),
+      .lnk_wr_slot      (lnk_wr_slot),
+      .lnk_wr_next      (lnk_wr_next),
+      .lnk_wr_pos       (2'b00),
+      .lnk_wr_bcnt      (6'd56),
+      .lnk_wr_crc       (16'd0),
+      .spl_valid        (spl_valid),
+      .spl_ready        (spl_ready),
+      .spl_voq          (chain_voq_reg),
+      .spl_head         (spl_head),
+      .spl_tail         (spl_tail),
+      .spl_cells        (spl_cells),
+      .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
+      .drop_head        (spl_head),
+      .drop_cells       (spl_cells),
+      .pkt_valid        (pkt_valid),
+      .pkt_voq          (pkt_voq),
+      .pkt_first        (pkt_first),
+      .pkt_cells        (pkt_cells),
+      .cur_req_valid    (1'b0),
+      .cur_req_ready    (cur_req_ready),
+      .cur_req_write    (1'b0),
+      .cur_req_slot     ({SW{1'b0}}),
+      .cur_req_next     ({SW{1'b0}}),
+      .cur_rsp_valid    (cur_rsp_valid),
+      .cur_rsp_cells    (cur_rsp_cells),
+      .cur_rsp_next     (cur_rsp_next),
+      .deq_valid        (deq_valid),
+      .deq_voq          (env_deq_voq),
+      .deq_cnt_valid    (deq_cnt_valid),
+      .deq_cnt_voq      (deq_cnt_voq),
+      .deq_cnt_more     (deq_cnt_more),
+      .deq_rsp_valid    (deq_rsp_valid),
+      .deq_rsp_slot     (deq_rsp_slot),
+      .deq_rsp_pos      (deq_rsp_pos),
+      .deq_rsp_bcnt     (deq_rsp_bcnt),
+      .deq_rsp_crc      (deq_rsp_crc),
+      .deq_rsp_uncorr   (deq_rsp_uncorr),
+      .ne_valid         (ne_valid),
+      .ne_voq           (ne_voq),
+      .flush_valid      (flush_valid),
+      .flush_ready      (flush_ready),
+      .flush_voq        (flush_voq),
+      .flush_done_valid (flush_done_valid),
+      .flush_done_voq   (flush_done_voq),
+      .flush_done_cells (flush_done_cells),
+      .rel_valid        (rel_valid),
+      .rel_ready        (rel_ready),
+      .rel_slot         (rel_slot),
+      .rel_ctrl         (rel_ctrl),
+      .cpool_valid      (cpool_valid),
+      .cpool_slot       (cpool_slot),
+      .cpool_pop        (cpool_pop),
+      .ind_req_valid    (1'b0),
+      .ind_req_ready    (ind_req_ready),
+      .ind_req_write    (1'b0),
+      .ind_req_voq      ({VOQ_W{1'b0}}),
+      .ind_req_wdata    (16'd0),
+      .ind_rsp_valid    (ind_rsp_valid),
+      .ind_rsp_threshold(ind_rsp_threshold),
+      .ind_rsp_occupancy(ind_rsp_occupancy),
+      .free_count       (free_count),
+      .ecc_corr         (ecc_corr),
+      .ecc_uncorr       (ecc_uncorr),
+      .ecc_repair       (ecc_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Shadow ownership
+  // ----------------------------------------------------------------------------
+  // Every slot has one owner. Each VOQ keeps its slots in list order.
+  reg  [    2:0] owner_reg                         [0:IBUF_CELLS-1];
+  reg  [SIW-1:0] queue_reg                         [      0:VOQS-1] [0:DATA_SLOTS-1];
+  reg  [ QW-1:0] queue_head_reg                    [      0:VOQS-1];
+  reg  [   QW:0] queue_count_reg                   [      0:VOQS-1];
+
+  // ----------------------------------------------------------------------------
+  // Segmenter: packets of one or two cells, spliced or dropped
+  // ----------------------------------------------------------------------------
+  wire [SIW-1:0] free_index = free_slot[SIW-1:0];
+  wire [SIW-1:0] cpool_index = cpool_slot[SIW-1:0];
+
+  assign free_pop = (seg_state_reg == SEG_POP) && free_valid;
+  assign lnk_wr_valid = (seg_state_reg == SEG_LINK0) || (seg_state_reg == SEG_LINK1);
+  assign lnk_wr_slot = {
+    {(SW - SIW) {1'b0}}, (seg_state_reg == SEG_LINK1) ? chain_slot_reg[1] : chain_slot_reg[0]
+  };
+  assign lnk_wr_next = {{(SW - SIW) {1'b0}}, chain_slot_reg[1]};
+  assign spl_valid = (seg_state_reg == SEG_END) && !chain_drop_reg;
+  assign drop_valid = (seg_state_reg == SEG_END) && chain_drop_reg;
+  assign spl_head = {{(SW - SIW) {1'b0}}, chain_slot_reg[0]};
+  assign spl_tail = {{(SW - SIW) {1'b0}}, chain_two_reg ? chain_slot_reg[1] : chain_slot_reg[0]};
+  assign spl_cells = chain_two_reg ? 8'd2 : 8'd1;
+
+  reg chain_second_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_state_reg    <= SEG_IDLE;
+      chain_second_reg <= 1'b0;
+      chain_two_reg    <= 1'b0;
+      chain_drop_reg   <= 1'b0;
+      chain_voq_reg    <= {VOQ_W{1'b0}};
+      chain_slot_reg[0] <= {SIW{1'b0}};
+      chain_slot_reg[1] <= {SIW{1'b0}};
+    end else begin
+      case (seg_state_reg)
+        SEG_IDLE: begin
+          if (env_pop && init_done) begin
+            seg_state_reg    <= SEG_POP;
+            chain_second_reg <= 1'b0;
+            chain_two_reg    <= env_two_cells;
+            chain_drop_reg   <= env_drop;
+            chain_voq_reg    <= env_voq;
+          end
+        end
+        SEG_POP: begin
+          if (free_pop) begin
+            chain_slot_reg[chain_second_reg] <= free_index;
+            if (chain_two_reg && !chain_second_reg) begin
+              chain_second_reg <= 1'b1;
+            end else begin
+              seg_state_reg <= SEG_LINK0;
+            end
+          end
+        end
+        SEG_LINK0: begin
+          if (lnk_wr_ready) begin
+            seg_state_reg <= chain_two_reg ? SEG_LINK1 : SEG_END;
+          end
+        end
+        SEG_LINK1: begin
+          if (lnk_wr_ready) begin
+            seg_state_reg <= SEG_END;
+          end
+        end
+        default: begin
+          if (spl_ready || drop_ready) begin
+            seg_state_reg <= SEG_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Scheduler, flush, link transmitters and peer controller
+  // ----------------------------------------------------------------------------
+  // The scheduler never picks one VOQ in two consecutive cycles
+  assign deq_valid   = env_deq && init_done && !(deq_last_reg && (deq_last_voq_reg == env_deq_voq));
+  assign flush_valid = flush_hold_reg || (env_flush && init_done);
+  assign cpool_pop   = env_cpool_pop && cpool_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_hold_reg     <= 1'b0;
+      adm_voq_reg      <= {VOQ_W{1'b0}};
+      flush_hold_reg   <= 1'b0;
+      flush_voq_reg    <= {VOQ_W{1'b0}};
+      deq_last_reg     <= 1'b0;
+      deq_last_voq_reg <= {VOQ_W{1'b0}};
+    end else begin
+      adm_hold_reg     <= adm_valid && !adm_req_ready;
+      adm_voq_reg      <= adm_voq;
+      flush_hold_reg   <= flush_valid && !flush_ready;
+      flush_voq_reg    <= flush_voq;
+      deq_last_reg     <= deq_valid;
+      deq_last_voq_reg <= env_deq_voq;
+    end
+  end
+
+  // A link transmitter releases a slot it holds: a sent data slot or a
+  // control slot taken from the pool
+  reg [LINKS-1:0] rel_hold_reg;
+  reg [  SIW-1:0] rel_hold_slot_reg[0:LINKS-1];
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_rel
+      wire [SIW-1:0] offer = env_rel_slot[link*SIW+:SIW];
+      wire [SIW-1:0] slot = rel_hold_reg[link] ? rel_hold_slot_reg[link] : offer;
+      wire held = (owner_reg[offer] == OWN_SENT) || (owner_reg[offer] == OWN_CONTROL);
+      // A slot already offered by another link is not offered again
+      reg other;
+      integer peer;
+      always @(*) begin
+        other = 1'b0;
+        for (peer = 0; peer < LINKS; peer = peer + 1) begin
+          if ((peer != link) && rel_hold_reg[peer] && (rel_hold_slot_reg[peer] == offer)) begin
+            other = 1'b1;
+          end
+          if ((peer < link) && !rel_hold_reg[peer] && env_rel[peer] &&
+              (env_rel_slot[peer*SIW+:SIW] == offer)) begin
+            other = 1'b1;
+          end
+        end
+      end
+      assign rel_valid[link] = rel_hold_reg[link] || (env_rel[link] && init_done && held && !other);
+      assign rel_slot[link*SW+:SW] = {{(SW - SIW) {1'b0}}, slot};
+      assign rel_ctrl[link] = (slot < CTRL_SLOTS);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rel_hold_reg[link] <= 1'b0;
+          rel_hold_slot_reg[link] <= {SIW{1'b0}};
+        end else begin
+          rel_hold_reg[link] <= rel_valid[link] && !rel_ready[link];
+          rel_hold_slot_reg[link] <= slot;
+        end
+      end
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Operations entering the state pipeline, in the manager's own order
+  // ----------------------------------------------------------------------------
+  wire op_deq = deq_valid;
+  wire op_spl = spl_valid && spl_ready;
+  wire op_flush = flush_valid && flush_ready;
+  wire [VOQ_W-1:0] op_voq = op_deq ? env_deq_voq : op_spl ? chain_voq_reg : flush_voq;
+  wire op_deq_real = op_deq && (queue_count_reg[op_voq] != 0);
+  wire op_writes = op_deq_real || op_spl || op_flush;
+
+  wire [QW:0] op_count = queue_count_reg[op_voq];
+  wire [QW-1:0] op_head = queue_head_reg[op_voq];
+  wire [SIW-1:0] op_head_slot = queue_reg[op_voq][op_head];
+  wire [SIW-1:0] op_second_slot = queue_reg[op_voq][op_head+1'b1];
+  wire [QW-1:0] op_last = op_head + op_count[QW-1:0] - 1'b1;
+
+  // Expected state after the operation: count, head and tail
+  reg [QW:0] after_count;
+  reg [SIW-1:0] after_head;
+  reg [SIW-1:0] after_tail;
+
+  always @(*) begin
+    after_count = op_count;
+    after_head  = op_head_slot;
+    after_tail  = queue_reg[op_voq][op_last];
+    if (op_deq) begin
+      if (op_count != 0) begin
+        after_count = op_count - 1'b1;
+        after_head  = op_second_slot;
+      end
+    end else if (op_spl) begin
+      after_count = op_count + spl_cells[1:0];
+      after_tail  = spl_tail[SIW-1:0];
+      if (op_count == 0) begin
+        after_head = chain_slot_reg[0];
+      end
+    end else if (op_flush) begin
+      after_count = {(QW + 1) {1'b0}};
+    end
+  end
+
+  // Followed to the state write three cycles later and to the dequeue
+  // response four cycles later
+  reg [3:0] follow_valid_reg;
+  reg [3:0] follow_real_reg;
+  reg [VOQ_W-1:0] follow_voq_reg[0:3];
+  reg [QW:0] follow_count_reg[0:3];
+  reg [SIW-1:0] follow_head_reg[0:3];
+  reg [SIW-1:0] follow_tail_reg[0:3];
+  reg [SIW-1:0] follow_slot_reg[0:3];
+
+  integer stage;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      follow_valid_reg <= 4'd0;
+      follow_real_reg  <= 4'd0;
+    end else begin
+      follow_valid_reg <= {follow_valid_reg[2:0], op_writes};
+      follow_real_reg  <= {follow_real_reg[2:0], op_deq_real};
+    end
+    follow_voq_reg[0]   <= op_voq;
+    follow_count_reg[0] <= after_count;
+    follow_head_reg[0]  <= after_head;
+    follow_tail_reg[0]  <= after_tail;
+    follow_slot_reg[0]  <= op_head_slot;
+    for (stage = 1; stage < 4; stage = stage + 1) begin
+      follow_voq_reg[stage]   <= follow_voq_reg[stage-1];
+      follow_count_reg[stage] <= follow_count_reg[stage-1];
+      follow_head_reg[stage]  <= follow_head_reg[stage-1];
+      follow_tail_reg[stage]  <= follow_tail_reg[stage-1];
+      follow_slot_reg[stage]  <= follow_slot_reg[stage-1];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Shadow update
+  // ----------------------------------------------------------------------------
+  integer index;
+  integer voq;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < IBUF_CELLS; index = index + 1) begin
+        owner_reg[index] <= (index < CTRL_SLOTS) ? OWN_POOL : OWN_FREE;
+      end
+      for (voq = 0; voq < VOQS; voq = voq + 1) begin
+        queue_head_reg[voq]  <= {QW{1'b0}};
+        queue_count_reg[voq] <= {(QW + 1) {1'b0}};
+      end
+    end else begin
+      if (free_pop) begin
+        owner_reg[free_index] <= OWN_CHAIN;
+      end
+      if (cpool_pop) begin
+        owner_reg[cpool_index] <= OWN_CONTROL;
+      end
+      for (index = 0; index < LINKS; index = index + 1) begin
+        if (rel_valid[index] && rel_ready[index]) begin
+          owner_reg[rel_slot[index*SW+:SIW]] <= rel_ctrl[index] ? OWN_POOL : OWN_FREE;
+        end
+      end
+      if (drop_valid && drop_ready) begin
+        owner_reg[chain_slot_reg[0]] <= OWN_FREE;
+        if (chain_two_reg) begin
+          owner_reg[chain_slot_reg[1]] <= OWN_FREE;
+        end
+      end
+      if (op_spl) begin
+        owner_reg[chain_slot_reg[0]] <= OWN_QUEUED;
+        queue_reg[op_voq][op_head+op_count[QW-1:0]] <= chain_slot_reg[0];
+        if (chain_two_reg) begin
+          owner_reg[chain_slot_reg[1]] <= OWN_QUEUED;
+          queue_reg[op_voq][op_head+op_count[QW-1:0]+1'b1] <= chain_slot_reg[1];
+        end
+        queue_count_reg[op_voq] <= after_count;
+      end
+      if (op_deq && (op_count != 0)) begin
+        owner_reg[op_head_slot] <= OWN_SENT;
+        queue_head_reg[op_voq]  <= op_head + 1'b1;
+        queue_count_reg[op_voq] <= after_count;
+      end
+      if (op_flush) begin
+        for (index = 0; index < DATA_SLOTS; index = index + 1) begin
+          if (index < op_count) begin
+            owner_reg[queue_reg[op_voq][op_head+index[QW-1:0]]] <= OWN_FREE;
+          end
+        end
+        queue_count_reg[op_voq] <= {(QW + 1) {1'b0}};
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Properties
+  // ----------------------------------------------------------------------------
+  // Free data slots come from the free FIFO, control slots from the pool
+  wire prop_free_pop = !free_pop ||
+                       (((free_slot >> SIW) == 0) && (free_index >= CTRL_SLOTS) &&
+                        (free_index < IBUF_CELLS) && (owner_reg[free_index] == OWN_FREE));
+  wire prop_pool_pop = !cpool_pop ||
+                       (((cpool_slot >> SIW) == 0) && (cpool_index < CTRL_SLOTS) &&
+                        (owner_reg[cpool_index] == OWN_POOL));
+
+  // A dequeue returns the head of its VOQ, and only a non-empty VOQ
+  // reports one
+  wire prop_deq_head = !(deq_rsp_valid && follow_real_reg[3]) ||
+                       (deq_rsp_slot == {{(SW - SIW) {1'b0}}, follow_slot_reg[3]});
+  wire prop_deq_count = !deq_cnt_valid ||
+                        (deq_cnt_more == (follow_real_reg[1] && (follow_count_reg[1] != 0)));
+
+  // Head, tail and count written back agree with the list
+  wire st_write = u_dut.st_wr_req && init_done;
+  wire [SIW-1:0] st_head = u_dut.st_wr_word[HEAD_LSB+:SIW];
+  wire [SIW-1:0] st_tail = u_dut.st_wr_word[TAIL_LSB+:SIW];
+  wire [CNT_W-1:0] st_count = u_dut.st_wr_word[CNT_LSB+:CNT_W];
+  wire prop_state_write = (st_write == follow_valid_reg[2]) &&
+                          (!st_write ||
+                           ((u_dut.st_wr_addr == follow_voq_reg[2]) &&
+                            (st_count == {{(CNT_W - QW - 1) {1'b0}}, follow_count_reg[2]}) &&
+                            ((follow_count_reg[2] == 0) ||
+                             ((st_head == follow_head_reg[2]) && (st_tail == follow_tail_reg[2])))));
+
+  // The free count never counts a slot that is elsewhere
+  reg [SUM_W-1:0] owned_free;
+  always @(*) begin
+    owned_free = {SUM_W{1'b0}};
+    for (index = 0; index < IBUF_CELLS; index = index + 1) begin
+      if (owner_reg[index] == OWN_FREE) begin
+        owned_free = owned_free + 1'b1;
+      end
+    end
+  end
+  wire prop_free_count = {{(SUM_W - SIW - 1) {1'b0}}, free_count[SIW:0]} <= owned_free;
+
+`ifdef FORMAL
+
+  // ----------------------------------------------------------------------------
+  // Formal environment and assertions
+  // ----------------------------------------------------------------------------
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started_reg);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      assert (prop_free_pop);
+      assert (prop_pool_pop);
+      assert (prop_deq_head);
+      assert (prop_deq_count);
+      assert (prop_state_write);
+      assert (prop_free_count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      cover (deq_rsp_valid && follow_real_reg[3]);
+      cover (flush_done_valid && (flush_done_cells != 0));
+      cover (rel_valid[0] && rel_ready[0] && !rel_ctrl[0]);
+    end
+  end
+
+`else
+
+  // ----------------------------------------------------------------------------
+  // Concurrent assertions for simulation
+  // ----------------------------------------------------------------------------
+  free_pop_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_pop)
+  else $error("gsf_voq_mgr_fv: free FIFO gave a slot that is not free");
+
+  pool_pop_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_pool_pop)
+  else $error("gsf_voq_mgr_fv: control pool gave a slot that is not in it");
+
+  deq_head :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_deq_head)
+  else $error("gsf_voq_mgr_fv: dequeue returned a slot not at the head");
+
+  deq_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_deq_count)
+  else $error("gsf_voq_mgr_fv: dequeue reported the wrong remainder");
+
+  state_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_state_write)
+  else $error("gsf_voq_mgr_fv: head, tail or count written back wrong");
+
+  free_count_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_count)
+  else $error("gsf_voq_mgr_fv: free count above the free slots");
+
+`endif
+
+endmodule

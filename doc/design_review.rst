@@ -5,8 +5,12 @@ Garryowen-SF Design Review
 The architecture plan was reviewed before any design work by reviewers who
 had no part in it and worked concrete cases through it. This document keeps
 every fault they showed, with its failing case, its severity, the fix now in
-the plan, and the test or run that is to cover it. None of the planned
-tests has been written yet.
+the plan, and the tests or runs that cover it. The status column says which
+of them exist and which were run for this table. Unit tests marked as
+passing were run with ``scripts/run_tests.py``. System tests were not run
+for this table. Model and proof results are those given in the Garryowen-SF
+Protocol Models (sections 2.5 and 3.3) and the Garryowen-SF Formal Proofs.
+The tests themselves are listed in the Garryowen-SF Verification Plan.
 
 1 Plan review
 =============
@@ -32,9 +36,14 @@ The findings of the review of the plan are given in this table.
      - Requests end on packet boundaries and ask at most 192 cells beyond
        the cells granted. The egress reserves each request whole before
        granting any of it, and grants never pass the reservation.
-     - top_jumbo_incast (7 sources on the small build, 13 on the large),
-       credit accounting proof
-     - Not yet written
+     - sys_quad_jumbo_incast (four nodes, eight flows of 9,216-byte
+       packets into one egress, small build), egr_sched_hold,
+       egr_sched_random, credit accounting proof (make formal)
+     - Unit tests pass. System test written, not run. The credit
+       accounting proof passes to depth 18, which reaches reservations but
+       no grant (Garryowen-SF Formal Proofs, section 3.3). The large-build
+       case of 13 flows has no test, because no multi-node configuration
+       of the large build exists.
    * - R2
      - A VOQ holds one cell. A dequeue reads its state, a splice then
        appends two cells, and the dequeue writes back its stale copy, so the
@@ -43,9 +52,14 @@ The findings of the review of the plan are given in this table.
      - high
      - One read-modify-write pipeline per state RAM for every updater, with
        forwarding on a matching index.
-     - voq_mgr_same_index and credit_tbl_same_index unit tests, list and
-       balance invariant checkers
-     - Credit pipeline model present, tests not yet written
+     - voq_mgr and voq_mgr_large (splice, dequeue and flush on one VOQ in
+       every order within a window of cycles), credit_tbl_interleave
+       (grant and dequeue on one VOQ in every interleaving over four
+       cycles), bound checkers gsf_voq_mgr_chk and gsf_credit_tbl_chk,
+       credit pipeline model, VOQ list proof
+     - Unit tests pass. Credit pipeline model passes. The VOQ list proof
+       does not elaborate on the repository RTL (Garryowen-SF Formal
+       Proofs, section 4.3).
    * - R3
      - Request 1 (demand 10) travels on a slow link and request 2 (demand
        11) on a fast one. The egress keeps the last one to arrive (10) and
@@ -53,9 +67,11 @@ The findings of the review of the plan are given in this table.
      - high
      - Counts are cumulative within an epoch, and a receiver keeps the newer
        value in modular order.
-     - top_skew_small_packets, checker that stored demand never falls within
-       an epoch
-     - Not yet written
+     - sys_loop_wrap_skew (64 cycles of skew, 1,000-byte packets),
+       sys_loop_small_b2b (64-byte packets, no skew)
+     - System tests written, not run. No test combines maximum skew with
+       small packets, and the checker that stored demand never falls
+       within an epoch is not yet written.
    * - R4
      - Back-to-back 64-byte packets fill one VOQ at 0.25 cells per cycle.
        Without forwarding a VOQ can be picked again only every five cycles
@@ -64,8 +80,10 @@ The findings of the review of the plan are given in this table.
      - medium
      - Forwarding lets one VOQ be picked again within two cycles. Dequeue
        rates are stated.
-     - top_single_flow_64b on the large build, with no admission drop
-     - Not yet written
+     - sys_large_small_b2b (1,500 back-to-back 64-byte packets on one
+       flow, large build, no drop allowed), sys_loop_small_b2b,
+       tx_sched_rate_one, tx_sched_large_rate_one
+     - Unit tests pass. System tests written, not run.
    * - R5
      - With one entry per control cell and one request and one grant per
        credit, control cells reach 2.26 M per second and the links 95.5%
@@ -74,9 +92,10 @@ The findings of the review of the plan are given in this table.
      - Requests per packet boundary, one grant entry per reservation,
        64-cycle batching per peer, and both directions in one cell. The
        budget was recomputed at 87%.
-     - top_throughput_small (three of four links), which reports control
-       cells per data cell
-     - Not yet written
+     - sys_quad_throughput (small build, one of four links down at every
+       node)
+     - Written, not run. It measures the egress payload rate but does not
+       yet report control cells per data cell.
    * - R6
      - D is reset, its epoch restarts at 0 and advances to 1, which S
        already uses. Stale requests and returns from S are accepted and D
@@ -84,18 +103,23 @@ The findings of the review of the plan are given in this table.
      - high
      - The state message carries the source's last epoch, and a reset owner
        takes one past it. The owner ignores credit entries during resync.
-     - credit protocol model with remote reset (make model),
-       top_remote_reset
-     - Not yet written
+     - credit protocol model, source and egress reset runs (make model),
+       sys_quad_reset_peer, sys_hex_reset_peer, peer_ctl_resync,
+       egr_sched_resync
+     - Unit tests pass. System tests written, not run. The source reset
+       run passes (invariants only), and the egress reset run fails its
+       liveness check (C13, open).
    * - R7
      - S is reset and its granted count restarts at 0 while D still holds
        5,000 granted. D never grants again and the flow hangs, or D over-
        grants after its own reset.
      - high
      - Both sides restart their cumulative counts at each new epoch.
-     - credit protocol model with remote reset, top_remote_reset (flow
-       resumes, counts return to zero when idle)
-     - Not yet written
+     - credit protocol model, source and egress reset runs,
+       sys_quad_reset_peer, sys_hex_reset_peer, credit_tbl_resync,
+       egr_sched_resync
+     - Unit tests pass. System tests written, not run. Model results as
+       for R6.
    * - R8
      - Cell 200 is held up by a replay while cells 201 to 263 arrive, so
        only one cell is outstanding. Seven more credits are granted, 56
@@ -103,9 +127,12 @@ The findings of the review of the plan are given in this table.
      - high
      - A grant is issued only while the span (cells present in the window
        plus cells granted and not arrived) stays within the 64-entry window.
-     - top_replay_lost_nak, a CRC error with a lost NAK under one full-rate
-       flow, with no cell beyond the window and balanced counts
-     - Not yet written
+     - sys_quad_crc_errors (a CRC error with a lost NAK on one link in
+       each direction under random traffic), reseq (beyond-window cells
+       dropped and counted)
+     - Unit test passes. System test written, not run. A lost NAK under
+       one full-rate flow, with a check that no cell lands beyond the
+       window, is not yet written.
    * - R9
      - A double-bit error in a VOQ state word loses head, tail and count,
        leaving 600 slots in no list. A double-bit error in an egress free
@@ -113,18 +140,19 @@ The findings of the review of the plan are given in this table.
      - high
      - Every pointer whose loss strands slots is held in two SECDED copies
        in separate macros and repaired from the other copy.
-     - ram_mirror_repair unit test per mirrored RAM, top_ded_free_pointer
-       (repair, counter, interrupt, no leak)
-     - Not yet written
+     - voq_mgr (double-bit errors in one copy of an ingress free FIFO
+       entry and of a VOQ state word, repairs counted), common_ram_1p_vl,
+       common_ram_2p_vl (mirror repair), top_ded_free_pointer
+     - Unit tests pass. top_ded_free_pointer (egress free FIFO entry,
+       counter, interrupt, no leak) not yet written.
    * - R10
      - D removes link 2, but no control cell carries the new mask to S,
        which later spends old balance on plane 2, and those cells are lost.
      - medium
      - The new mask is sent to every present peer and acknowledged before
        the link is disabled.
-     - top_link_remove_readmit, which removes a link under traffic with no
-       cell lost and then re-admits it
-     - Not yet written
+     - link_drain, peer_ctl_mask, spray_planes, top_link_remove_readmit
+     - Unit tests pass. top_link_remove_readmit not yet written.
    * - R11
      - Two queued descriptors, a cell in progress and a control cell ahead
        give 47 cycles of extra start difference between links, so a cell
@@ -132,17 +160,18 @@ The findings of the review of the plan are given in this table.
      - high
      - Spray by soonest start, at most one waiting descriptor per link, at
        most 16 cycles of difference.
-     - top_latency_skew64, which reports the 99.9th percentile
-     - Not yet written
+     - sys_loop_latency (port latency at the 99.9th percentile with and
+       without 64 cycles of skew), spray_horizon, spray_large_horizon
+     - Unit tests pass. System test written, not run.
    * - R12
      - Large build, six links draining while 64-byte packets arrive: 2 x
        6/16 + 3/8 = 1.125 accesses per cycle on one single-port VOQ state
        RAM.
      - medium
      - VOQ state on two-port macros, one read and one write per cycle.
-     - top_single_flow_64b on the large build, checker that no request to
-       the RAM waits beyond its bound
-     - Not yet written
+     - sys_large_small_b2b
+     - System test written, not run. The checker that no request to the
+       VOQ state RAM waits beyond its bound is not yet written.
    * - R13
      - A transmitter needs its next half within 7 cycles, not 10. With 8
        requestors a round-robin grant can come 3 cycles late and the link
@@ -150,28 +179,18 @@ The findings of the review of the plan are given in this table.
      - medium
      - Transmitter reads have priority over writes, with a 7-cycle read
        deadline and an underrun checker.
-     - underrun checker bound to every transmitter in all top-level tests,
-       top_tx_all_links_start
-     - Not yet written
+     - no_underrun assertion of gsf_link_tx_chk, bound to every
+       transmitter in the Verilator system tests, read_deadline assertion
+       of gsf_ibuf_arb_chk, ibuf_arb and ibuf_arb_large (every link
+       requesting in one cycle), link_stress
+     - Unit tests pass. top_tx_all_links_start not yet written.
    * - R14
      - One loss timer per flow in flops is 64 x 17 bits, more than the
        resequencer's flop allocation.
      - medium
      - The loss timer FIFO is held in RAM.
      - flop count of the small build (make synth)
-     - Not yet run
-
-2 Second review
-===============
-
-A second review of the revised plan worked the cases in this table, each of
-which needed a rule that the plan did not yet state. The rules are now in
-the Garryowen-SF Interface Specification.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 30 8 28 18 10
-
+     - Not run for this table.
    * - ID
      - Failing case
      - Severity
@@ -188,9 +207,9 @@ the Garryowen-SF Interface Specification.
        cursor is at end sets the cursor and writes no link. Otherwise the
        link goes into the last queued packet, which demand has not yet
        covered, so it can't have been sent.
-     - credit_tbl_cursor_splice unit test, checker that a splice writes only
-       into its own VOQ's list
-     - Not yet written
+     - credit_tbl_cursor, whose testbench checks that every link write
+       names an unsent first slot of its own VOQ
+     - Unit test passes. No bound checker for the rule yet.
    * - R-b
      - The last request of a flow, or the last grant, is lost with a
        discarded control cell. The egress never reserves, or the source
@@ -199,9 +218,10 @@ the Garryowen-SF Interface Specification.
      - On the refresh timer the source resends its cumulative request while
        demand exceeds granted, and the egress resends its cumulative grant
        while granted exceeds accounted. Both are idempotent.
-     - top_lost_control_cell, in which the fabric model drops control cells
-       and every flow completes
-     - Not yet written
+     - credit_tbl_refresh, egr_sched_refresh, sys_quad_crc_errors (control
+       cells lost to random CRC errors), top_lost_control_cell
+     - Unit tests pass. System test written, not run.
+       top_lost_control_cell not yet written.
    * - R-c
      - Small packets from several sources keep fitting into unreserved space
        as it frees, while one 165-cell request never finds 165 cells free,
@@ -210,9 +230,9 @@ the Garryowen-SF Interface Specification.
      - Reservations are picked by class weight and source round-robin, and a
        picked request that does not fit holds every other reservation until
        it fits.
-     - top_reserve_order, one jumbo flow against many small-packet flows to
-       one egress, in which the jumbo completes within a bound
-     - Not yet written
+     - egr_sched_hold (six sources of 2-cell packets and one of 165
+       cells), top_reserve_order
+     - Unit test passes. top_reserve_order not yet written.
    * - R-d
      - A link fails while packets are half sent. Zeroing the counts at
        resync drops their reservation, so their remaining cells arrive
@@ -221,8 +241,12 @@ the Garryowen-SF Interface Specification.
      - Each flow's reserved-minus-accounted cells are carried into the new
        epoch as its opening reservation. When the source reports that it was
        reset, they are released and its open packets discarded.
-     - top_resync_open_packets, with a variant that resets the source
-     - Not yet written
+     - sys_quad_link_death, sys_quad_reset_peer (source reset variant),
+       egr_sched_resync
+     - Unit test passes. System tests written, not run. The carried
+       reservation is built as Rf - Af, not the smaller of that and the
+       reported demand, and the open packets of a reset source are not
+       discarded.
    * - R-e
      - A flush returns the flushed demand, and a grant already in flight
        then reaches the flushed VOQ and is returned again, so the same cells
@@ -231,9 +255,8 @@ the Garryowen-SF Interface Specification.
      - A flush returns the flushed demand once and counts it as used at the
        source. A later grant at or below that count is ignored. On the
        return the egress advances its granted count to the same point.
-     - top_flush_grant_in_flight, which checks that the grant counts as late
-       and unreserved space returns to full when idle
-     - Not yet written
+     - sys_quad_flush_grant, credit_tbl_flush, egr_sched_return
+     - Unit tests pass. System test written, not run.
    * - R-f
      - A double-bit error in a stored payload half or payload CRC-16 makes
        the transmitter send a cell whose CRC-16 fails on every replay, so
@@ -243,6 +266,5 @@ the Garryowen-SF Interface Specification.
        on every replay, with a zero payload and a zero payload CRC
        contribution. The link accepts it and the egress discards the packet
        by its CRC-32.
-     - top_ded_payload, in which the link stays up and the packet counts as
-       a bad CRC-32
-     - Not yet written
+     - link_rf, top_ded_payload
+     - Unit test passes. top_ded_payload not yet written.

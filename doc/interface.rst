@@ -290,11 +290,12 @@ The control port is an APB4 slave with the signals in this table. Section
    * - ``s_apb_prdata``
      - out
      - 32
-     - Read data, valid in the access phase
+     - Read data in the access phase of a read, zero in every other cycle
    * - ``s_apb_pready``
      - out
      - 1
-     - High in every access phase, low during reset
+     - High in every access phase, low in setup phases, idle cycles and
+       reset
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -399,7 +400,8 @@ as a framing error (section 5.3) and is then taken as a word of its own.
 -------------
 
 The idle word has the fields in this table. Bits that are not listed are
-sent as zero and ignored on receipt.
+sent as zero and ignored on receipt. A received word is a valid idle word
+when ctl is set and byte 0 is 0xBC, whatever its other bits hold.
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +609,15 @@ zero.
    * - 15:8
      - Reverse epoch
      - Epoch of the relation receiver to sender, which the sender owns
-   * - 31:16
+   * - 23:16
+     - Held epoch
+     - State cell only. The epoch of the relation sender to receiver that
+       the sender held before the freeze, zero in other cells.
+   * - 24
+     - Held
+     - State cell only. Set when the sender holds that epoch, clear when it
+       was reset and holds none.
+   * - 31:25
      - Reserved
      - Zero
 
@@ -657,8 +667,10 @@ types and their body fields are given in this table.
    * - 5
      - State
      - S to D
-     - Bit 25 set when S holds an epoch for the relation. Bits 24:17 that
-       epoch. Bits 10:0 the next flow sequence of the VOQ.
+     - Bit 25 set when the VOQ is inside a packet (a cell of it has been
+       dequeued and its last cell has not). Bits 24:16 the demand not yet
+       used, Dv - Uv, at most 511. Bits 10:0 the next flow sequence of the
+       VOQ.
    * - 6
      - Done
      - D to S
@@ -678,7 +690,9 @@ one, and an old one never lowers a stored count.
 4.4 Opcodes
 -----------
 
-The opcode acts on the cell before its entries are processed. The opcodes
+The opcode acts on the cell before its entries are processed. A cell
+carries one opcode. When several wait for one peer they leave in successive
+cells in the order done, freeze, resync request, state, mask. The opcodes
 are given in this table.
 
 .. list-table::
@@ -725,16 +739,18 @@ are given in this table.
 4.5 Control cell handling
 -------------------------
 
-A node sends control cells only to present peers. It holds the entries for
-one peer for up to ``CTRL_GAP`` cycles so that several share a cell, and a
-cell leaves as soon as it holds 13 entries. Entries for both directions of a
-pair go into the same cell. A cell with an opcode other than 0 leaves at
-once. A received control cell is discarded whole and counted as
+A node sends control cells only to present peers, and entries for a peer that
+is not present are discarded. It holds the entries for one peer for up to
+``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
+it holds 13 entries. Entries for both directions of a pair go into the same
+cell. A cell with an opcode other than 0 leaves at once, and a state cell
+leaves when it holds the entry of the last class. A freeze covers every class
+of the relation. A received control cell is discarded whole and counted as
 ``CTRL_DROP`` when its source is not below NODES or not present, when its
 destination is not the own ``NODE_ID``, when its opcode is reserved, when its
-entry count exceeds 13, or when reading it from the egress buffer reports
-an uncorrectable error. Every control cell received with a good CRC-16 is
-counted as ``CTRL_RX``, and every one handed to a link as ``CTRL_TX``.
+entry count exceeds 13, or when reading it from the egress buffer reports an
+uncorrectable error. Every control cell received with a good CRC-16 is counted
+as ``CTRL_RX``, and every one handed to a link as ``CTRL_TX``.
 
 The plane mask in the header of every received control cell from a present
 peer replaces that peer's mask (section 6.8). A cell with the mask opcode is
@@ -752,11 +768,14 @@ its side, so this section holds for both ends.
 
 A link trains by exchanging idle words. The local training state starts at
 reset when the link enters training. It moves to locked after four
-consecutive received words that are valid idle words, and any other
-received word restarts that count. It moves from locked to ready when the
-last idle word received reports locked or ready. The link enters up when
-the local state is ready, the last idle word received reports ready, and at
-least eight idle words reporting ready have been sent. The far end
+consecutive received words that are valid idle words (section 3.2). Any
+other received word restarts that count, and cycles with
+``pcs_rx_valid`` low do not. It moves from locked to ready when the last
+idle word received reports locked or ready. Within training the local state
+never moves back. The link enters up when the local state is ready, the
+last idle word received reports ready, and nine transmit words have been
+taken by the PCS since the local state became ready, so that at least eight
+idle words reporting ready have been sent. The far end
 therefore sees ready before any LCW of this end. An LCW that reaches it
 while it is still training is ignored and sent again by the 256-cycle rule
 of section 5.4, and no cell is sent before the far end's own first LCW has
@@ -764,7 +783,8 @@ given credit.
 
 On entry to up, the transmit and receive sequences start from zero, the
 credit limit is zero (no cell may be sent), and the receiver sends an LCW at
-once. LCWs and cells received in training are ignored.
+once. LCWs and cells received outside up and draining are ignored, and an
+LCW with a bad CRC-8 is counted as ``LCW_ERR`` only in up and draining.
 
 5.2 Transmitter
 ---------------
@@ -781,7 +801,8 @@ An LCW with a good CRC-8 updates the transmitter. Its limit replaces M. Its
 ACK value a acknowledges the sequences from U up to a - 1 when
 (a - U) mod 64 is not above (N - U) mod 64, and is otherwise ignored. Each
 acknowledged cell is removed from the replay list and its ingress slot is
-freed. When the NAK bit is set, the transmitter replays from a.
+freed. When the NAK bit is set, the transmitter replays from a, and a NAK
+with a equal to N starts no replay.
 
 A replay resends the unacknowledged cells from the named sequence up to
 N - 1 in order, with their original sequences, headers and payloads read
@@ -789,10 +810,17 @@ again from the ingress buffer. It starts at the next cell boundary and
 needs no credit, because its sequences are already below the limit. New
 cells follow the replay. With cells unacknowledged and no ACK progress for
 ``REPLAY_TIMEOUT`` cycles, the transmitter replays from U. The replay timer
-restarts at every ACK progress and every replay start. A NAK that arrives
-during a replay restarts it from its own ACK value. Each replay is counted
-as ``REPLAY``. Replays that follow one another without ACK progress are
+counts every cycle, including cycles of PCS backpressure, and restarts at
+every ACK progress and every replay start. A NAK that arrives during a
+replay restarts it from its own ACK value. Each replay is counted as
+``REPLAY``. Replays that follow one another without ACK progress are
 counted, and reaching ``REPLAY_LIMIT`` of them fails the link.
+
+When a payload half is not read from the ingress buffer in time, the
+transmitter sends the word it holds, counts ``UNDERRUN`` once for the cell
+and raises the ``UNDERRUN`` interrupt. The far end finds a bad CRC-16 and
+the cell is replayed. A draining link sends no new cell, and a descriptor
+waiting on it goes back to the spray unit.
 
 5.3 Receiver
 ------------
@@ -801,17 +829,22 @@ The receiver keeps the next expected sequence E. A cell that completes with
 a good CRC-16 and link sequence E is accepted, counted as ``CELL_RX``, and E
 increments. A cell with a bad CRC-16, or one cut short by a control
 character, is counted as ``CRC_ERR``. A cell with a good CRC-16 and another
-sequence is counted as ``SEQ_ERR``. Both are dropped and their egress slot
-is returned. On the first such error the receiver sends an LCW with NAK set
-and ACK E, and then drops every cell, without another NAK, until it accepts
-sequence E again.
+sequence, a duplicate included, is counted as ``SEQ_ERR``. Both are
+dropped and their egress slot is returned. On the first such error the
+receiver sends an LCW with NAK set and ACK E, and then drops every cell
+until it accepts sequence E again. Later LCWs of that episode carry NAK
+clear, so a second error in one episode, or a lost NAK, is recovered by the
+far end's replay timeout.
 
 The receiver takes an egress slot at word 0 of a cell, from the data pool
 for a data cell and from the control pool for a control cell. A cell that
 finds no slot in its pool, and would have been accepted, is dropped but
 counted in E as if accepted, so the link does not stall. It is counted as
-``NO_SLOT`` and raises the ``NO_SLOT`` interrupt. Under the credit rules a
-data cell never finds the data pool empty.
+``NO_SLOT`` and raises the ``NO_SLOT`` interrupt. A cell whose buffer write
+misses the ten-cycle deadline is handled in the same way and also counts
+``WRITE_LATE``. Under the credit rules a data cell never finds the data pool
+empty. A cell is handed to the resequencer or the peer controller only
+after both of its halves are written.
 
 5.4 Acknowledgement and credit
 ------------------------------
@@ -889,8 +922,8 @@ section 5.7.
      - A failure cause
    * - Draining
      - Disabled
-     - Replay list empty, ``STATUS.MASK_ACKED`` set, and then
-       ``LOSS_TIMEOUT`` more cycles
+     - Replay list empty and ``STATUS.MASK_ACKED`` set for
+       ``LOSS_TIMEOUT`` consecutive cycles
    * - Draining
      - Down
      - A failure cause
@@ -902,6 +935,13 @@ section 5.7.
      - Disabled
      - ``LINK_ENABLE`` bit cleared
 
+A failure beats a cleared enable bit in the same cycle. A link that fails
+while draining is in down for one cycle, which raises the interrupt,
+records the cause and starts the resync, and then goes to disabled because
+its enable bit is clear. Setting the enable bit again while a link drains
+does not stop the drain. The link finishes draining, goes to disabled and
+then trains.
+
 5.6 Removal and re-admission
 ----------------------------
 
@@ -911,16 +951,18 @@ new mask is sent to every present peer with the mask opcode, every
 ``RESYNC_TIMER`` cycles until each has acknowledged it, and peers stop
 spraying toward this node on that plane. The link keeps receiving, so cells
 already in the fabric on that plane still arrive, and it keeps replaying
-until its own cells are acknowledged. It is disabled once its replay list is
-empty, every present peer has acknowledged the mask, and ``LOSS_TIMEOUT``
-more cycles have passed. Setting the bit again trains the link, and on entry
+until its own cells are acknowledged. It is disabled once its replay list has
+been empty and every present peer has acknowledged the mask for
+``LOSS_TIMEOUT`` consecutive cycles. The count restarts whenever either
+condition drops. Setting the bit again trains the link, and on entry
 to up its plane rejoins the mask and is advertised in the same way.
 
 5.7 Link failure
 ----------------
 
 A link fails on the causes in this table, of which only lane loss applies
-in training. The cause is recorded in ``LINK_STATUS.CAUSE``.
+in training. The cause is recorded in ``LINK_STATUS.CAUSE``, and when
+several occur in one cycle the lowest code is recorded.
 
 .. list-table::
    :header-rows: 1
@@ -944,7 +986,9 @@ in training. The cause is recorded in ``LINK_STATUS.CAUSE``.
      - CRC errors
      - ``CRC_THRESHOLD`` CRC errors (``CRC_ERR`` plus ``LCW_ERR``) within one
        window. Windows of ``CRC_WINDOW`` cycles follow one another from the
-       entry to up, and the count restarts with each window.
+       entry to up, and the count restarts with each window. A
+       ``CRC_ERR`` and an ``LCW_ERR`` in one cycle count as two, and errors
+       outside up and draining are not counted.
    * - 5
      - Far end left ready
      - An idle word with a training state other than ready received in up
@@ -956,7 +1000,8 @@ descriptor, if any, is sprayed again on another link. Every cell on its
 replay list is freed, and each data cell among them is counted as
 ``CELL_LOST``. Its receiver drops any partial cell. Its plane leaves the
 local mask, and the node starts a resync with every present peer in both
-directions (section 7.8).
+directions (section 7.8). Every entry to down does so, lane loss in
+training included.
 
 6 Ingress
 =========
@@ -1030,12 +1075,14 @@ The credit table keeps per VOQ a request cursor and the first slot of the
 VOQ's last queued packet. The cursor is the first slot of the first packet
 not yet covered by demand, or an at-end state when every queued packet is
 covered. When a packet is queued onto a VOQ whose cursor is at end, the
-cursor is set directly to the packet's first slot and no link is written.
+cursor is set directly to the packet's first slot, no link is written, and
+the packet is covered at once when it fits under the demand cap.
 Otherwise the link to the new packet is written into the first-cell entry
 of the last queued packet. That packet is never yet covered by demand
 (otherwise the cursor would be at end), so it has not been sent or freed. In
 both cases the new packet becomes the last queued packet. A splice never
-writes into another VOQ's list.
+writes into another VOQ's list. A cursor read answered after the cursor has
+moved is discarded.
 
 6.5 Demand
 ----------
@@ -1082,33 +1129,38 @@ end of each resync (section 7.8).
 6.8 Spray
 ---------
 
-The node keeps per peer the plane mask last received from it in a control
-cell header, which is zero after initialization. A data cell for
-destination d may use a link that is up and whose plane is set in d's mask,
-and d is unreachable when no link qualifies. A control cell may use any link
-that is up and set in its destination's mask, or any link that is up while
-that mask is zero.
+The node keeps per peer the plane mask last received from it in a control cell
+header, which holds every plane of the build after initialization. A data cell
+for destination d may use a link that is up, has link credit and room in its
+replay list, and whose plane is set in d's mask, and d is unreachable when no
+link is up with its plane in the mask. A control cell may use any link that is
+up and set in its destination's mask, or any link that is up while that mask
+is zero.
 
 Each cell goes to the qualifying link that can start it soonest. The start
 time counts the rest of the cell in transmission, a waiting control cell and
 pending LCWs. Ties are broken round-robin, starting after the link last
 chosen. A data cell is handed to a link only when that link can start it
-within 16 cycles, so a link holds at most one waiting descriptor and
-queueing adds at most 16 cycles of skew between links. Control cells are
+within 16 cycles, so a link holds at most one waiting descriptor and queueing
+adds at most 16 cycles of skew between links. A descriptor offered to a link
+that stops qualifying before taking it is placed again. Control cells are
 handed out ahead of data cells. A model need not predict which link a cell
 takes, only that the rules of sections 5 and 8 hold.
 
 6.9 Flush
 ---------
 
-A flush command (``VOQ_CMD.FLUSH``) removes every cell queued on the VOQ when
-the VOQ manager takes it and returns their slots to the free FIFO. Cells
-already dequeued are sent as usual, and packets queued after the flush stay.
-The cursor of the VOQ goes to at end. If Dv is newer than Uv, the flushed
-demand Dv - Uv is given up at once. Uv becomes Dv, the given-up count Xv grows
-by the same amount, and one return entry is sent (section 7.7). A later grant
-whose count is not newer than Uv adds no balance and is counted as
-``GRANT_LATE`` when it is newer than Gv.
+A flush command (``VOQ_CMD.FLUSH``) takes effect at the first packet
+boundary of the VOQ after the VOQ manager has accepted it. A packet with a
+cell already dequeued is sent to its end first, so the egress never holds a
+packet left open by a flush. The flush then removes every packet queued on
+the VOQ and returns their slots to the free FIFO, and packets queued after
+it stay. The cursor of the VOQ goes to at end. If Dv is newer than Uv, the
+flushed demand Dv - Uv is given up at once. Uv becomes Dv, Gv is raised to
+Dv when older, the given-up count Xv grows by Dv - Uv, and one return entry
+is sent (section 7.7). A later grant at or below the new Gv adds no balance
+(section 7.5). A flush is accepted within 16 cycles even while an earlier
+flush is still being carried out.
 
 7 End-to-end credits
 ====================
@@ -1124,7 +1176,7 @@ The source keeps per VOQ the demand Dv, granted count Gv, used count Uv and
 given-up count Xv (cells given up by returns). The balance is Gv - Uv when
 Gv is newer than Uv, and zero otherwise. A request carries Dv and is sent
 when Dv moves (section 6.5). A grant entry whose count is newer than Gv
-replaces Gv.
+replaces Gv. The demand cap of section 6.5 is measured against Gv.
 
 7.2 Egress accounting
 ---------------------
@@ -1134,11 +1186,16 @@ The egress keeps per flow the demand, reserved, granted and accounted counts
 given-up count Xf modulo 2,048. A request whose demand is newer than Df
 replaces Df. Af counts the cells of the flow that arrived in its window,
 were declared lost, or were given up by returns. The egress holds
-Df >= Rf >= Gf >= Af in modular order at every cycle.
+Df >= Rf >= Gf and Rf >= Af in modular order at every cycle. Af can pass Gf
+for a while, because a return can overtake cells sent before a flush. An
+arriving cell is therefore checked against the flow's reservation Rf, not
+against Gf.
 
-Unreserved free space is the number of free egress data slots less the sum
-over flows of Rf - Af, and it never falls below zero. This table gives its
-change on each event.
+Unreserved free space is a counter that starts at the number of data slots
+when initialization ends and never falls below zero. It is at most the free
+egress data slots less the sum over flows of Rf - Af, and equal to it when
+no cell is in receipt and the counter has not stopped at zero. This table
+gives its change on each event.
 
 .. list-table::
    :header-rows: 1
@@ -1148,21 +1205,24 @@ change on each event.
      - Change of unreserved free space
    * - Data cell arrives and is accepted into a window
      - None (one slot fewer, Af + 1)
-   * - Cell output, or discarded by reassembly or the resequencer
+   * - Cell output, or discarded by reassembly
      - + 1
    * - Sequence declared lost
      - + 1
-   * - Return of n cells
-     - + n, less any rise of Rf (section 7.7)
+   * - Return
+     - Minus the change of Rf - Af, never the raw returned count (section
+       7.7)
    * - Reservation of n cells
      - - n
+   * - Cell in receipt, or dropped by a link receiver or the resequencer
+     - None
 
-A received cell takes its slot at word 0, so until the resequencer accepts
-it the space reads one lower. A duplicate, stale or beyond-window cell is
-never counted in Af, and its slot comes back when it is dropped. A cell
+A duplicate, stale or beyond-window cell is never counted in Af, and its
+slot goes back to the free FIFO without changing the counter. A cell
 accepted into the window of a flow whose Af has reached Rf had no
 reservation (a cell sent before a reset of this node). It is not counted in
-Af and takes one from unreserved free space, which its discard gives back.
+Af and takes one from unreserved free space, which stops at zero, and its
+output or discard gives it back.
 
 7.3 Reservation
 ---------------
@@ -1170,9 +1230,11 @@ Af and takes one from unreserved free space, which its discard gives back.
 A flow needs a reservation when Df is newer than Rf. The egress reserves the
 whole difference Df - Rf in one step, which is whole packets and at most
 192 cells beyond the cells granted, and only when unreserved free space
-covers it. The next flow to reserve is picked by class, round-robin over the
-classes with up to ``WEIGHT`` picks per visit, and then round-robin over the
-sources within the class. When the picked request does not fit, every other
+covers it. A difference above 192 cells is reserved as 192. The next flow to
+reserve is picked by class, round-robin over the classes with up to
+``WEIGHT`` picks per visit (zero counts as one), and then round-robin over
+the sources within the class. A class with no flow to reserve at its turn
+is skipped. When the picked request does not fit, every other
 reservation is held until it fits, and ``RESERVE_WAIT`` is counted once.
 Grants from existing reservations continue meanwhile. Because every packet
 that starts has room to finish, reassembly can't fill the buffer with
@@ -1186,26 +1248,32 @@ new cumulative Gf. Each grant adds whole credits of 8 cells, except that the
 last grant of a reservation stops at Rf, so the cells added are
 min(8k, Rf - Gf) for k credits. A grant of g cells is issued only when the
 span of the flow (the cells present in its window plus Gf - Af) plus g is at
-most 64, when the port shaper holds at least g cells of tokens, and when the
-class has k credits of weight left in its current visit.
+most 64, when the port shaper allows a grant, and when the class has k
+credits of weight left in its current visit.
 
-One grant entry covers the largest k that these allow. The shaper adds
-``SHAPER_RATE`` / 65,536 cells of tokens per cycle up to ``SHAPER_BURST``
-cells, and a grant removes g cells. The classes with a grantable flow are
-visited round-robin with up to ``WEIGHT`` credits per visit, and within a
-class the sources are visited round-robin. Each grant entry is counted as
-``GRANT``. The span rule keeps every granted cell's sequence inside the
-window when it arrives, so no cell is dropped beyond the window in correct
-operation.
+One grant entry covers the largest k that these allow, and one grant is
+decided at a time. The shaper adds ``SHAPER_RATE`` / 65,536 cells of tokens
+per cycle up to ``SHAPER_BURST`` cells. It allows a grant while it holds at
+least 8 cells of tokens, or a full bucket when ``SHAPER_BURST`` is below 8,
+and a grant removes g cells. A ``SHAPER_RATE`` of zero turns the shaper off.
+The classes with a grantable flow are visited round-robin with up to
+``WEIGHT`` credits per visit, where a short last grant counts as one credit,
+and within a class the sources are visited round-robin. Each grant entry sent,
+refreshes included, is counted as ``GRANT``. The span rule keeps every granted
+cell's sequence inside the window when it arrives, so no cell is dropped
+beyond the window in correct operation.
 
 7.5 Grant receipt
 -----------------
 
 A source accepts a grant entry when the reverse epoch matches its copy of the
 relation's epoch and it is not frozen toward the sender. A grant count newer
-than Gv replaces Gv. When the new count is not newer than Uv, as after a flush
-or a return, it adds no balance and is counted as ``GRANT_LATE``. A grant
-entry with a wrong epoch is ignored and counted as ``STALE_EPOCH``.
+than Gv replaces Gv. A grant at or below Gv, as after a flush or a return,
+is ignored and adds no balance. The source answers it with its current
+request and, when Xv is not zero, its current return, so a lost return is
+repaired by the next grant. A grant below Gv is counted as ``GRANT_LATE``.
+A grant entry with a wrong epoch is ignored and counted as
+``STALE_EPOCH``.
 
 7.6 Refresh
 -----------
@@ -1213,20 +1281,20 @@ entry with a wrong epoch is ignored and counted as ``STALE_EPOCH``.
 Requests and grants are repeated so that a lost entry can't stall a flow.
 Every ``REFRESH_TIME`` cycles the source examines every VOQ once, and
 resends its current request (Dv and next flow sequence) when Dv is newer
-than Gv. In the same way the egress resends the current grant Gf of every flow
-whose Gf is newer than Af. Both are idempotent because counts are
-cumulative. The order of the examinations within a period is free. A source
-answers a grant entry that does not advance Gv with its current request and,
-when Xv is not zero, its current return, so a lost return is repaired by the
-next grant refresh.
+than Gv, together with its current return when Xv is not zero. In the same
+way the egress resends the current grant Gf of every flow whose Gf is newer
+than Af. Both are idempotent because counts are cumulative. The order of
+the examinations within a period is free.
 
 7.7 Aging and returns
 ---------------------
 
 A VOQ whose balance is positive and which has held no cell for ``AGE_TIME``
-cycles since its last dequeue or grant returns its balance. Every VOQ is
-examined once per ``AGE_TIME`` period, so the return comes between
-``AGE_TIME`` and twice ``AGE_TIME`` cycles after the VOQ went idle. A return
+cycles since its last dequeue or applied grant returns its balance. The VOQs
+are examined in scan passes of 4 * NODES * CLASSES cycles (256 small, 2,048
+large). The first pass that finds the VOQ aged takes it out of scheduling,
+and the next returns the balance, so the return comes between ``AGE_TIME``
+and ``AGE_TIME`` plus three passes after the VOQ went idle. A return
 of n cells adds n to Xv and sets Uv to Uv + n, and a flush gives up
 Dv - Uv (section 6.9). A return entry carries the new Uv, and Xv modulo
 2,048, and is counted as ``RETURN``.
@@ -1268,45 +1336,58 @@ steps.
    epoch F. When D was reset, F is 0. D stops granting to S, ignores every
    request and return from S (counting them as ``STALE_EPOCH``), and sends a
    freeze with reverse epoch F every ``RESYNC_TIMER`` cycles until it
-   receives a state cell whose forward epoch is F.
+   receives a state cell whose forward epoch is F. A state cell with any
+   other forward epoch is ignored.
 2. S on a freeze whose epoch is not its own current epoch becomes frozen
    toward D. It stops dequeuing data for D and sets Gv to Uv in every VOQ
    toward D, so no balance remains and the granted cells not yet sent stay
    in the demand not yet used. It stops sending requests and returns to D.
-   It answers with a state cell that echoes the freeze epoch and holds one
-   state entry per class with its held epoch (valid bit clear when it holds
-   none) and the VOQ's next flow sequence. It repeats the state cell every
-   ``RESYNC_TIMER`` cycles while frozen, echoing the latest freeze. A freeze
-   whose epoch equals S's current epoch is a late copy and is ignored.
+   It answers with a state cell that echoes the freeze epoch, holds its
+   held epoch in word 0 (held bit clear when it holds none), and holds one
+   state entry per class with the demand not yet used, the inside-a-packet
+   bit and the next flow sequence. It repeats the state cell every
+   ``RESYNC_TIMER`` cycles while frozen, echoing the latest freeze, and
+   answers a repeated freeze with the state cell again. A freeze whose epoch
+   equals S's current epoch is a late copy and is ignored.
 3. When F is 0, D on the state cell sets F to one past the epoch S reported
    (1 when S reported none), sends a freeze with the new F, and repeats
-   steps 1 and 2 for it. Otherwise D arms loss timers for each flow of S, up
-   to the reported next sequence when S holds an epoch, and up to
-   A + (Gf - Af) when S reported none. A D that was reset arms no timers.
-   D then waits until every flow of S has reached its mark, re-arming
-   timers as needed, and until at least ``LOSS_TIMEOUT`` cycles have passed
-   since it took the state cell.
+   steps 1 and 2 for it. A D that was reset takes the next flow sequence
+   of each state entry as the flow's A, arms no timers, and until the
+   resync with S is done drops every data cell from S at the header
+   without taking a slot. Any other D arms loss timers for each flow of S,
+   up to the reported next sequence when S holds an epoch, and up to
+   A + (Gf - Af) when S reported none. D sends the done cell
+   once at least ``LOSS_TIMEOUT`` cycles have passed since it took the state
+   cell and every flow of S has reached its mark with no cell stored and no
+   timer running. It checks this every ``RESYNC_TIMER`` cycles.
 4. D carries each flow of S into the new epoch. When S holds an epoch, the
-   flow keeps its Rf - Af at this point as its opening reservation. When S
-   reported none, D releases Rf - Af to unreserved free space and discards
-   S's open packets (counted as ``INCOMPLETE``), and the opening
-   reservation is zero. D sets its epoch to F, sets each flow's Df and Rf
-   to its opening reservation and Gf, Af, Pf and Xf to zero, clears the
-   reset mark, and sends a done cell with reverse epoch F and the A of each
-   class. Grants resume from the opening reservation.
+   opening reservation of the flow is the smaller of its Rf - Af at this
+   point and the demand not yet used that S reported, and the rest returns
+   to unreserved free space. When S reported that the VOQ is not inside a
+   packet, D discards the flow's open packet (counted as ``INCOMPLETE``),
+   because its last cell was lost. When S reported no epoch, D releases
+   Rf - Af to unreserved free space and discards S's open packets (counted
+   as ``INCOMPLETE``), and the opening reservation is zero. D sets its
+   epoch to F, sets each flow's Df and Rf to its opening reservation and
+   Gf, Af, Pf and Xf to zero, clears the reset mark, and sends a done cell
+   with reverse epoch F and the A of each class. Grants resume from the
+   opening reservation.
 5. S on a done cell accepts it only when frozen and its reverse epoch equals
-   the latest freeze epoch. S takes that epoch, sets each VOQ's next flow
-   sequence to the A received, sets Dv to Dv - Uv, sets Gv, Uv and Xv to
-   zero, leaves the frozen state and sends fresh requests. A done cell at any
-   other time is ignored.
+   the latest freeze epoch it answered. S takes that epoch, and for each
+   class sets the VOQ's next flow sequence to the A received, sets Dv to
+   Dv - Uv (which can exceed 192), sets Gv, Uv and Xv to zero, and leaves
+   the frozen state. In the same step it computes its new demand and queues
+   its request, before it accepts any grant of the new epoch. A done cell at
+   any other time is ignored. Each class leaves the frozen state at its own
+   done entry.
 
 D answers a state cell that echoes its current epoch, received after the
 done cell, with the same done cell again, which repairs a lost done cell.
 ``PEER_RESYNC`` shows a peer while either direction with it is in resync.
 The drain in step 3 lasts at least the loss timeout, which must exceed the
-largest fabric latency, so no cell or entry from before the resync arrives
-after the done cell. The loss timer rules of section 8.3 apply to the
-marks.
+largest fabric latency of data cells and control entries alike, so no cell
+or entry from before the resync arrives after the done cell. The loss timer
+rules of section 8.3 apply to the marks.
 
 7.9 Credit table pipeline
 -------------------------
@@ -1314,12 +1395,14 @@ marks.
 Every updater of a credit RAM word enters one read-modify-write pipeline,
 with one operation selected per cycle. Stage S0 selects by fixed priority
 flush, grant, return, dequeue, cursor step, aging and scrub, and presents
-the read address. S1 registers the read data. S2 computes the new word,
-taking its operand from the S3 register or from the last two words written
-when the index matches, newest first. S3 writes the word. No unit keeps a
-copy of a credit word across cycles. The pipeline rules are those of the
-credit pipeline model in the protocol models document, which takes
-precedence over this paragraph.
+the read address. S1 registers the read data. S2 takes the newest copy of
+the word, searching the S3 register first, then the last two words written,
+newest first, and only then the read data, and computes the new word. S3
+writes the word and pushes it into the two-entry history. The read data is
+never used when a newer copy matches, because the RAM returns an undefined
+value for a read of the word written at the same edge. No unit keeps a copy
+of a credit word across cycles. The priority order is internal, and only
+the absence of a lost update is visible.
 
 8 Egress
 ========
@@ -1376,17 +1459,20 @@ Order within a flow comes only from the flow sequences.
 8.3 Loss timeout
 ----------------
 
-A flow has at most one loss timer, which holds an armed sequence and a
-deadline. A cell stored with no timer running for its flow arms one with its
-own sequence and a deadline of the current cycle plus ``LOSS_TIMEOUT``. A
+A flow has at most one loss timer, which holds an armed sequence and its
+arming time. A cell stored with no timer running for its flow arms one with
+its own sequence. The timer expires in the first cycle in which
+``LOSS_TIMEOUT`` cycles have passed since arming, the difference being
+taken over the full 16-bit range. A request to arm a flow whose timer is
+running is ignored. A
 request whose next flow sequence is between 1 and 1,023 ahead of A, and a
 resync mark (section 7.8), arm a timer in the same way when none is running,
 which finds a loss at the tail of a burst. When the timer expires, every
 sequence from A up to, but not including, the armed sequence that has not
 arrived is declared lost, in order, and release continues through the present
-entries that follow. If cells remain stored after that release run, a new
-timer is armed at once for the lowest of them. A timer whose armed sequence A
-has already passed expires without effect.
+entries that follow. A timer whose armed sequence A has already passed
+expires without effect. In both cases, if cells remain stored after the
+expiry, a new timer is armed at once for the lowest of them.
 
 Each lost sequence counts as ``LOST``, raises the ``LOST`` interrupt, adds
 one to the flow's Af, and is passed to reassembly as a lost marker in its
@@ -1423,22 +1509,31 @@ handles each released cell or lost marker in order as given in this table.
      - Counts ``INCOMPLETE``, starts discarding
    * - Lost marker, discarding
      - No further count
+   * - Broken first cell (see below), packet open
+     - Chained onto the open packet and discarded with it, counting
+       ``INCOMPLETE`` and ``CRC_BAD``
 
 Reassembly reads each cell once as it is chained and runs the packet CRC-32
 over its byte count of bytes. A completed packet whose CRC register ends at
 the residue 0xDEBB_20E3 is placed on the output list. Any other completed
 packet, or one in which a read reported an uncorrectable error, is
-discarded and counted as ``CRC_BAD``. Every discarded cell has its slot
-freed.
+discarded and counted as ``CRC_BAD``. A packet is also discarded as
+``CRC_BAD`` when one of its cells is broken, which is a byte count of 0 or
+above 56, a cell other than the last with a byte count other than 56, a
+packet of one cell with a byte count of 4 or less, or a packet longer than
+165 cells. Every discarded cell has its slot freed. Reassembly does not
+depend on ``CTRL.ENABLE``.
 
 8.5 Output
 ----------
 
 Output sends the packets of the output list in the order in which they
 completed, without the 4 CRC bytes (section 2.3), and frees each slot when
-its cell has been sent. It counts ``PKT_OUT`` at the last beat. An
-uncorrectable error on an output read can't stop a packet that has started,
-so the beat is sent as read, and the error is counted and interrupts.
+its cell has been sent. It counts ``PKT_OUT`` at the last beat and does not
+depend on ``CTRL.ENABLE``. An uncorrectable error on an output read can't
+stop a packet that has started, so the beat is sent as read and the packet
+counts as ``PKT_OUT``. The error is counted only in ``ECC_UNCORR`` and
+raises the ``ECC_UNCORR`` interrupt.
 
 9 Registers
 ===========
@@ -1594,12 +1689,12 @@ the stride shown, and the counter blocks are listed in section 9.7.
    * - 0x0A4, 0x0A8
      - ``QUANTUM0``, ``QUANTUM1``
      - RW
-     - 0x0808_0808
+     - 0x0808_0808 (``QUANTUM1`` 0 in the small build)
      - DWRR quantum in cells, 8 bits per class
    * - 0x0AC, 0x0B0
      - ``WEIGHT0``, ``WEIGHT1``
      - RW
-     - 0x0101_0101
+     - 0x0101_0101 (``WEIGHT1`` 0 in the small build)
      - Egress grant weight in credits, 8 bits per class
    * - 0x0B4
      - ``SHAPER_RATE``
@@ -1798,8 +1893,8 @@ The fields of the control and status registers are given in this table.
    * - ``EBUF_FREE``
      - 11:0
      - RO
-     - Entries in the egress free FIFO (992 small, 2,016 large after
-       initialization)
+     - Free egress data slots, counting the slots that receivers hold ready
+       for their next cell (992 small, 2,016 large after initialization)
    * - ``EBUF_UNRESERVED``
      - 11:0
      - RO
@@ -1870,22 +1965,24 @@ Class c has its 8-bit field in ``QUANTUM0`` (c below 4) or ``QUANTUM1``
        classes makes every class share by DWRR.
    * - ``QUANTUMn``
      - 4 x 8
-     - Cells a class may send per DWRR round. Zero is treated as one.
+     - Cells a class may send per DWRR round. Zero is treated as one and
+       still reads zero.
    * - ``WEIGHTn``
      - 4 x 8
-     - Credits (8 cells) a class may be granted per weighted round at the
-       egress. Zero is treated as one.
+     - Credits (8 cells) a class may be granted, or reservations it may
+       pick, per weighted round at the egress. Zero is treated as one and
+       still reads zero.
    * - ``SHAPER_RATE``
      - 15:0
      - Tokens added per cycle in units of 1/65,536 cell. 0x2492 is 1/7
-       cell per cycle, the port's payload rate.
+       cell per cycle, the port's payload rate. Zero turns the shaper off.
    * - ``SHAPER_BURST``
      - 15:0
      - Bucket depth in cells
    * - ``AGE_TIME``
      - 15:0
      - A VOQ with a positive balance and no queued cell for this time
-       returns its balance. Zero disables aging.
+       returns its balance (section 7.7). Zero disables aging.
    * - ``REFRESH_TIME``
      - 15:0
      - Interval of request and grant refresh (section 7.6). Zero disables
@@ -1966,7 +2063,8 @@ and class c has index d * CLASSES + c. Their fields are given in this table.
    * - ``VOQ_CMD``
      - 1
      - WO
-     - ``WRITE``. Writes ``VOQ_DATA[15:0]`` as the threshold of ``VOQ_SEL``.
+     - ``WRITE``. Writes ``VOQ_DATA[15:0]`` as the threshold of ``VOQ_SEL``
+       and leaves ``VOQ_DATA`` and ``VOQ_OCC`` unchanged.
    * - ``VOQ_CMD``
      - 2
      - WO
@@ -1994,8 +2092,12 @@ Every counter is 32 bits wide. It increments by one in each cycle in which
 its event is reported, stops at 0xFFFF_FFFF and never wraps. A write with
 any strobe set clears it. When a clearing write and an increment fall in the
 same cycle, the write takes effect first and the increment is then counted,
-so the counter reads 1 afterwards. Reset clears every counter. The node
-counters sit at 0x400 + 4 * event with the events given in this table.
+so the counter reads 1 afterwards. A read returns every event reported
+before its access phase. Reset clears every counter. The counters are held
+in a RAM with SECDED, and an uncorrectable error in it sets the
+``ECC_UNCORR`` interrupt cause without being counted in any ECC counter.
+The node counters sit at 0x400 + 4 * event with the events given in this
+table.
 
 .. list-table::
    :header-rows: 1
@@ -2092,7 +2194,7 @@ counters sit at 0x400 + 4 * event with the events given in this table.
    * - 21
      - 0x454
      - ``GRANT_LATE``
-     - Grant entries received that added no balance
+     - Grant entries received below Gv (section 7.5)
    * - 22
      - 0x458
      - ``GRANT``
@@ -2104,7 +2206,8 @@ counters sit at 0x400 + 4 * event with the events given in this table.
    * - 24
      - 0x460
      - ``WRITE_LATE``
-     - Egress buffer writes that missed the ten-cycle deadline
+     - Cycles in which one or more egress buffer writes missed the
+       ten-cycle deadline
 
 The link counters of link n sit at 0x500 + 0x40 * n + 4 * event with the
 events given in this table.
@@ -2136,7 +2239,7 @@ events given in this table.
    * - 4
      - 0x10
      - ``UNDERRUN``
-     - Cells whose payload half was not read in time
+     - Cells with a payload half not read in time, once per cell
    * - 5
      - 0x14
      - ``CELL_RX``
@@ -2201,11 +2304,13 @@ An error is counted once per read that finds it, including scrub reads.
 --------------
 
 ``INT_STATUS`` holds one bit per cause, set in the cycle after the cause
-occurs and held until software writes 1 to it. ``INT_ENABLE`` has the same
-layout. The ``irq`` output is high while any bit of
-``INT_STATUS & INT_ENABLE`` is set, so it is a level, active high, and it
-follows a write to either register in the next cycle. The causes are given
-in this table.
+occurs and held until software writes 1 to it. ``SATURATED`` is the exception,
+because the counters are held in a RAM that a scan folds one counter at a
+time. It is set within 2 * COUNTERS + 1 cycles of the event, where COUNTERS is
+89 in the small build and 109 in the large. ``INT_ENABLE`` has the same
+layout. The ``irq`` output is high while any bit of ``INT_STATUS &
+INT_ENABLE`` is set, so it is a level, active high, and it follows a write to
+either register in the next cycle. The causes are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -2323,11 +2428,12 @@ every present peer and starts a resync as a reset owner (freeze epoch 0)
 with each. A peer, as owner, finds that the node holds no epoch, so it
 releases the node's reservations and discards its open packets. A peer, as
 source, reports its epoch, and the reset node takes one past it, so no entry
-from before the reset can match. Cells still in the fabric from before the
-reset are dropped by the reset node as stale, duplicate or beyond its
-windows, or discarded by its reassembly, and their slots are freed. The
-resync drain, at least ``LOSS_TIMEOUT`` long, lets them clear before grants
-resume.
+from before the reset can match. Until the resync with a peer is done, the
+reset node drops every data cell from that peer at the header without
+taking a slot, and then takes the peer's reported next sequences as its A
+values. Cells still in the fabric from before the reset therefore never
+reach a window. The resync drain, at least ``LOSS_TIMEOUT`` long, lets them
+clear before grants resume.
 
 11 Errors
 =========
@@ -2379,6 +2485,15 @@ and interrupts are ``INT_STATUS`` causes.
      - LCW ignored, repaired by the next LCW or the replay timeout
      - ``LCW_ERR`` (link)
      -
+   * - Transmitter underrun
+     - Stale word sent, cell fails its CRC-16 at the far end and is
+       replayed
+     - ``UNDERRUN`` (link)
+     - ``UNDERRUN``
+   * - Egress buffer write past its deadline
+     - Cell dropped as if it found no slot
+     - ``WRITE_LATE``, ``NO_SLOT`` (link)
+     - ``WRITE_LATE``, ``NO_SLOT``
    * - Link failure
      - Link down, replay list freed, waiting descriptor sprayed again,
        resync with every present peer
@@ -2405,7 +2520,7 @@ and interrupts are ``INT_STATUS`` causes.
      - Declared lost, packet discarded
      - ``LOST``
      - ``LOST``
-   * - Packet CRC-32 bad
+   * - Packet CRC-32 bad, or a broken cell (section 8.4)
      - Packet discarded, slots freed
      - ``CRC_BAD``
      -
@@ -2434,10 +2549,15 @@ and interrupts are ``INT_STATUS`` causes.
      - Repaired from the other copy and written back
      - ``ECC_REPAIR``
      - ``ECC_REPAIR``
-   * - SECDED double-bit error in both copies of a mirrored word, or in
-       a window RAM entry
+   * - SECDED double-bit error in both copies of a mirrored word
      - The cells it points to are lost (declared lost at the egress),
        and at most the slots it points to leak until reset
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in a window RAM entry
+     - Released as a lost marker in its place, so the packet is
+       discarded. The slot leaks until reset. The cell was already counted
+       in Af, so ``LOST`` is not counted and Af does not move.
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in a descriptor field (position, byte
@@ -2453,9 +2573,10 @@ and interrupts are ``INT_STATUS`` causes.
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in a replay RAM entry
-     - Cell sent with the header fields as read and a zero payload, its
-       slot not freed (at most one slot leaks), packet discarded at the
-       egress
+     - Read for a replay, the cell is sent with the header fields as read
+       and a zero payload and the packet is discarded at the egress. Read
+       to free the entry, its slot is not freed (one slot leaks) and
+       ``CELL_LOST`` is not counted.
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in a received control cell
@@ -2463,8 +2584,12 @@ and interrupts are ``INT_STATUS`` causes.
      - ``CTRL_DROP``, ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in the egress payload at output
-     - Beat sent as read
+     - Beat sent as read, packet counted as ``PKT_OUT``
      - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in the counter RAM
+     - Counter used as read
+     -
      - ``ECC_UNCORR``
    * - SECDED double-bit error in any other state word (credit, grant,
        flow state, reassembly, loss timer)
@@ -2484,12 +2609,17 @@ discards the packet as ``CRC_BAD``.
 
 When a link transmitter's read of a payload half, or of the payload CRC-16
 of a cell, reports an uncorrectable error, the transmitter marks the cell's
-replay entry. It sends that cell, now and on every replay, with all 56
-payload bytes zero and with a payload CRC-16 contribution of zero. Because
-the CRC-16 is linear and starts from zero, a zero payload contributes zero,
-so the cell carries a correct CRC-16 and the link accepts it. The packet's
-CRC-32 then fails at the egress and the packet is discarded as
-``CRC_BAD``.
+replay entry. It sends that cell on every replay with all 56 payload bytes
+zero and with a payload CRC-16 contribution of zero. Because the CRC-16 is
+linear and starts from zero, a zero payload contributes zero, so the cell
+carries a correct CRC-16 and the link accepts it. The packet's CRC-32 then
+fails at the egress and the packet is discarded as ``CRC_BAD``.
+
+The first copy is sent in the same way when the error is known before word
+1, which holds the CRC-16, is built. When it is found later, the rest of
+the payload goes out zeroed, the CRC-16 already sent fails at the far end,
+and the marked cell is accepted on its replay. One upset therefore costs at
+most one replay and never reaches the replay limit.
 
 12 Concurrency
 ==============
@@ -2510,6 +2640,8 @@ table.
    * - APB write to a counter in the cycle of an increment
      - The write clears the counter first, and the increment is then
        counted, so the counter reads 1.
+   * - APB read of a counter in the cycle of an increment
+     - The read returns the value before the increment.
    * - APB write of 1 to an ``INT_STATUS`` bit in the cycle its cause occurs
      - The bit stays set.
    * - APB write to a configuration register during traffic
@@ -2520,29 +2652,51 @@ table.
      - Both are applied in the order they enter the VOQ state pipeline.
        A dequeue sees the new packet only if the splice entered first.
        No cell is lost or sent twice.
+   * - Two picks of one VOQ
+     - The scheduler does not pick a VOQ again while an earlier pick of it
+       is outstanding, so picks of one VOQ are at least four cycles apart
+       (0.25 cells per cycle).
    * - Splice and admission check on one VOQ
      - The check sees every earlier accepted packet.
    * - Splice and cursor step on one VOQ
      - Applied in credit pipeline order. The splice either sets the cursor
        (cursor at end) or writes the link into the last queued packet,
        which the cursor step can't have passed (section 6.4).
+   * - Splice and flush on one VOQ in the same cycle
+     - The splice is applied first, so the new packet is flushed with the
+       others.
+   * - Flush command while an earlier flush is carried out
+     - Accepted within 16 cycles and carried out after the earlier one.
    * - Grant and flush on one VOQ
      - In the same cycle the flush is applied first. The grant then adds no
-       balance unless newer than the new Uv, and is counted as
-       ``GRANT_LATE`` when it was newer than Gv.
+       balance unless newer than the new Gv (section 7.5).
+   * - Grant in flight and a return or flush
+     - The late grant adds no balance and is answered with the current
+       request and return. At the egress the return advances Gf past it, so
+       the same cells never release reserved space twice.
    * - Grant and dequeue on one VOQ
      - In the same cycle the grant is applied first. No credit is lost and
        no cell is sent without balance.
    * - Flush during a dequeue
      - A dequeue ordered before the flush in the VOQ state pipeline sends
-       its cell and counts in Uv before the flush takes Dv - Uv. A dequeue
-       ordered after it finds the cells gone and is cancelled without using
-       a sequence or balance. Every cell is either sent once or flushed.
+       its cell and counts in Uv. When that cell is not the last of its
+       packet, the flush waits for the packet's last cell (section 6.9). A
+       dequeue ordered after the flush finds the cells gone and is
+       cancelled without using a sequence or balance. Every cell is either
+       sent once or flushed.
+   * - Cursor read answer and a splice or flush on one VOQ
+     - An answer for a slot the cursor has left is discarded and the read
+       is issued again.
    * - Two or more links completing cells in one cycle
      - Each receiver takes slots from its own supply, so no two share a
        slot. Their buffer writes are arbitrated, and each completes within
        ten cycles. The order in which the resequencer takes them is free,
        and order within a flow comes from flow sequences only.
+   * - Egress buffer writes and reads on one bank
+     - Receiver writes go first, round-robin among links. Reads (CRC pass,
+       output, peer controller) take the cycles left over, round-robin. A
+       read answer comes exactly one cycle after its request is taken.
+       Several writes late in one cycle count ``WRITE_LATE`` once.
    * - Two control cells from one peer on different links in one cycle
      - Order free. Counts are cumulative, so either order gives the same
        state.
@@ -2558,6 +2712,9 @@ table.
    * - Loss timer expiry and arrival of the missing cell in one cycle
      - Order free. The cell is either released normally or, when the
        sequence was declared lost first, dropped as stale.
+   * - Arming request for a flow whose timer runs
+     - Ignored. The running timer keeps its armed sequence, which is moved
+       to A once A passes it.
    * - Release run and arrivals on one flow
      - Both proceed, and a cell that arrives at A during a run is released
        in sequence.
@@ -2565,7 +2722,31 @@ table.
      - Order free. Both are applied through the grant RAM pipeline.
    * - NAK during a replay, or replay during link backpressure
      - A NAK restarts the replay from its ACK value. A replay waits for
-       ``pcs_tx_ready`` like any other word and keeps its sequences.
+       ``pcs_tx_ready`` like any other word and keeps its sequences. The
+       replay timer keeps counting during backpressure.
+   * - Two receive errors in one episode
+     - One NAK only. The second error is recovered by the far end's replay
+       timeout.
+   * - Several link failure causes, or a failure and a cleared enable bit,
+       in one cycle
+     - The lowest cause code is recorded, and the failure is taken before
+       the enable bit.
+   * - ``CRC_ERR`` and ``LCW_ERR`` on one link in one cycle
+     - Both count toward ``CRC_THRESHOLD``.
+   * - Freeze, state or done repeated, or crossing a finished resync
+     - A freeze with the source's current epoch is ignored. A repeated
+       freeze while frozen is answered with the state cell again. A state
+       cell for the owner's current epoch is answered with the done cell
+       again. A done cell is taken only while frozen and only for the
+       epoch answered. A resync request during a resync with that source
+       is ignored.
+   * - Several opcodes waiting for one peer
+     - One per cell, in the order done, freeze, resync request, state,
+       mask. Entries waiting for that peer go with the next cell.
+   * - Grant entry while the source is frozen toward its sender
+     - Ignored.
+   * - Descriptor offered to a link that stops qualifying
+     - Withdrawn and placed again on another link.
    * - Link failure with descriptors waiting
      - The waiting descriptor is sprayed again on another link with its
        flow sequence unchanged.

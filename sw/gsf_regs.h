@@ -161,7 +161,8 @@
 #define GSF_STRICT_LEVEL_LEVEL_SHIFT  0u
 #define GSF_STRICT_LEVEL_LEVEL_MASK   0xFu
 
-// Eight bits per class, class c in register c / 4 at bit 8 * (c % 4)
+// Eight bits per class, class c in register c / 4 at bit 8 * (c % 4).
+// QUANTUM1 and WEIGHT1 read zero in the small build, which has 4 classes.
 #define GSF_QUANTUM0                  0x0A4u
 #define GSF_QUANTUM1                  0x0A8u
 #define GSF_QUANTUM_RESET             0x08080808u

@@ -1,0 +1,547 @@
+===================================
+Garryowen-SF Verification Plan
+===================================
+
+1 Structure
+===========
+
+Garryowen-SF is verified at five levels. Expected values come from models
+written from the Garryowen-SF Interface Specification, never from the
+design.
+
+* Two Murphi models check the end-to-end credit protocol and the credit RAM
+  pipeline (Garryowen-SF Protocol Models). ``make model`` runs them outside
+  CI.
+* SymbiYosys proof tasks cover the resequencer, the VOQ lists and the
+  credit accounting at small sizes (``make formal``). Their properties,
+  sizes, depths and results are given in the Garryowen-SF Formal Proofs,
+  and each property is also run as a concurrent assertion in Verilator.
+* Unit testbenches cover the units where most of the control lies. Each
+  drives its unit from models of the neighbouring units and checks it
+  against a reference model of its own.
+* Bound checkers under ``dv/checkers`` hold the concurrent assertions on
+  handshakes, FIFOs, RAM wrappers and unit invariants. They are bound into
+  every Verilator build of the units and of the top level.
+* The system testbench (``gsf_tb_top``) connects one, four or six nodes
+  through one fabric-element model per plane. The fabric-element model runs
+  the link layer of the far end and has per-link delay, CRC error injection
+  on either direction, LCW corruption, NAK loss, link-credit hold and link
+  drop. The transaction-level reference model and scoreboard
+  (``gsf_tb_sb``) predicts which packets leave each node and in which order
+  per flow, and allows loss only for flows that a test marks as exposed to
+  it.
+
+Icarus runs (test names ending in ``_iv``) compile without the bound
+checkers, because Icarus has no ``bind`` and no concurrent assertions. They
+check that the testbench and design stay in the subset both simulators
+accept, and that the outputs match the same expected values.
+
+Every testbench prints one final ``TEST PASS <name>`` or ``TEST FAIL <name>``
+line and has a cycle watchdog. ``scripts/run_tests.py`` builds and runs every
+test listed in a ``tests.list`` file. Verilator runs start from random
+initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on a
+fixed seed, and RAM models start from random contents. Stimulus uses
+``$urandom`` with fixed seeds.
+
+2 Unit tests
+============
+
+The unit tests are given in this table. Names joined by a comma are the same
+scenario on another simulator or on the large build. The last column names
+the specification section, design-review row or model rule that the test
+covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``common_secded_vl``, ``common_secded_iv``
+     - SECDED encode and decode with single-bit and double-bit errors
+     - Section 11.1
+   * - ``common_ram_1p_vl``, ``common_ram_1p_seed_vl``, ``common_ram_1p_iv``
+     - Single-port RAM wrapper and its mirrored form, injected errors in
+       either copy, correction, repair and scrub
+     - Section 11.1, R9
+   * - ``common_ram_2p_vl``, ``common_ram_2p_seed_vl``, ``common_ram_2p_iv``
+     - Two-port RAM wrapper and its mirrored form, as above
+     - Section 11.1, R9
+   * - ``common_fifo_vl``, ``common_fifo_iv``
+     - Synchronous FIFO against a queue model
+     - Section 12
+   * - ``common_rr_arb_vl``, ``common_rr_arb_iv``
+     - Round-robin arbiter against a reference pointer
+     - Section 12
+   * - ``common_crc_vl``, ``common_crc_iv``
+     - CRC-8, CRC-16 and CRC-32 updates against their check values
+     - Sections 3.3 to 3.5
+   * - ``seg``, ``seg_large``
+     - Segmentation of every length residue, CRC-32 and CRC-16, drop causes
+       and their priority, backpressure, reset inside a long packet and a
+       beat in the first cycle after it
+     - Sections 2.2, 3.5, 6.1 to 6.3
+   * - ``voq_mgr``, ``voq_mgr_large``
+     - Lists, free FIFO and control pool against a list model. Splice,
+       dequeue and flush on one VOQ in every order within a window of
+       cycles, admission, indirect access, double-bit errors in one copy of
+       a free FIFO entry and of a VOQ state word
+     - Sections 6.2, 6.4, 6.9, 12, R2, R9, free-list corner case
+   * - ``credit_tbl_interleave``
+     - Grant and dequeue on one VOQ in every interleaving over four cycles,
+       with operations on a second VOQ between
+     - Section 7.9, R2, S17, C12
+   * - ``credit_tbl_cursor``
+     - A covered packet's first slot is freed and reused by another VOQ,
+       and a new packet on the first VOQ leaves that link alone
+     - Section 6.4, R-a
+   * - ``credit_tbl_random``, ``credit_tbl_backpressure``
+     - Random requests, grants, dequeues and returns against the models,
+       with and without output backpressure
+     - Sections 6.5, 7.1, 7.5
+   * - ``credit_tbl_refresh``
+     - An unanswered request is sent again by the refresh
+     - Section 7.6, R-b
+   * - ``credit_tbl_flush``
+     - A flush gives the covered cells back once, and late grants add
+       nothing
+     - Sections 6.9, 7.5, R-e, S3
+   * - ``credit_tbl_resync``
+     - Freeze, state and done toward one peer while dequeues are in flight
+     - Section 7.8, S7, S8, S12
+   * - ``credit_tbl_aging``
+     - A balance left without cells is returned after the aging time
+     - Section 7.7
+   * - ``tx_sched_rate_total``, ``tx_sched_large_rate_total``
+     - Total dequeue rate of 0.375 cells per cycle
+     - Section 6.6
+   * - ``tx_sched_rate_one``, ``tx_sched_large_rate_one``
+     - Dequeue rate of 0.25 cells per cycle from one VOQ
+     - Section 6.6, R4
+   * - ``tx_sched_strict``, ``tx_sched_large_strict``
+     - Strict priority above ``STRICT_LEVEL``, a blocked class passing its
+       turn
+     - Section 6.6
+   * - ``tx_sched_dwrr``, ``tx_sched_large_dwrr``
+     - DWRR shares by quantum, forfeited quantum
+     - Section 6.6
+   * - ``tx_sched_fair``, ``tx_sched_large_fair``
+     - Round-robin over destinations within a class
+     - Section 6.6
+   * - ``tx_sched_random``, ``tx_sched_large_random``
+     - Random cells, balances, blocking and backpressure against the models
+     - Section 6.6
+   * - ``spray_ties``, ``spray_large_ties``
+     - Equal links: the choice rotates
+     - Section 6.8
+   * - ``spray_planes``, ``spray_large_planes``
+     - A plane missing in a destination's mask is never used, control cells
+       to a peer with no plane yet, a link leaving admission
+     - Section 6.8, R10
+   * - ``spray_horizon``, ``spray_large_horizon``
+     - Nothing is handed to a link that can't start it within 16 cycles
+     - Section 6.8, R11
+   * - ``spray_priority``, ``spray_large_priority``
+     - Control ahead of handed-back descriptors ahead of data
+     - Section 6.8
+   * - ``spray_withdraw``, ``spray_large_withdraw``
+     - An offer to a link that leaves admission is placed again
+     - Sections 6.8, 12
+   * - ``spray_random``, ``spray_large_random``
+     - Random load, masks, admission and jitter against the reference choice
+     - Section 6.8
+   * - ``ibuf_arb``, ``ibuf_arb_large``
+     - Transmitter reads within the 7-cycle deadline with every link
+       requesting together, writers held behind reads, reset during
+       traffic, ECC
+     - Section 12, R13
+   * - ``link_basic``
+     - Two nodes of transmitters and receivers back to back, cells in order
+       with ACKs and credits
+     - Sections 5.2 to 5.4
+   * - ``link_stress``
+     - Full load with the buffer arbiter answering at its deadline
+     - Sections 5.2, 5.3, R13
+   * - ``link_crc_data``
+     - CRC-16 errors on new cells, one NAK per episode, replay
+     - Sections 5.3, 5.2
+   * - ``link_crc_lcw``
+     - LCW CRC-8 errors, repair by later LCWs
+     - Sections 3.3, 5.4
+   * - ``link_drop``
+     - Cells that find no egress slot, counted and acknowledged
+     - Section 5.3
+   * - ``link_timeout``
+     - Replay by the replay timeout, ACK timer
+     - Sections 5.2, 5.4
+   * - ``link_backpressure``
+     - Replays and NAKs while ``pcs_tx_ready`` holds the link back, with
+       errors and drops
+     - Sections 5.2, 12, replay corner case
+   * - ``link_credit``
+     - Link credit limit honoured, no cell beyond it
+     - Section 5.4
+   * - ``link_rf``
+     - Uncorrectable payload halves sent zeroed, link stays up
+     - Section 11.2, R-f
+   * - ``link_down``
+     - Link failure: cell cut, replay list freed and counted, descriptor
+       handed back
+     - Section 5.7, link-death corner case
+   * - ``link_drain``
+     - Draining sends no new cell and empties its replay list
+     - Sections 5.5, 5.6, R10
+   * - ``link_entry_ecc``
+     - Double-bit errors in replay RAM entries
+     - Section 11.1
+   * - ``link_wrap``
+     - Link sequence wraparound with errors
+     - Section 5.2
+   * - ``link_reset``
+     - Reset in mid-traffic and a descriptor in the first cycle after it
+     - Section 10.1
+   * - ``ebuf_arb``
+     - Egress buffer writes within ten cycles with every link writing
+       together, read answers one cycle after the grant, reset in
+       mid-traffic
+     - Section 12
+   * - ``reseq``
+     - Resequencer against a window model: in order, wraparound under full
+       reordering, duplicate, stale and beyond cells, a release run of 41
+       cells with arrivals, loss timeout, reset and a cell in the first
+       cycle after it
+     - Sections 8.2, 8.3, wraparound corner case
+   * - ``reasm``
+     - Reassembly and output against an independent CRC-32: every size,
+       faults per packet, interleaved flows, backpressure, reset in
+       mid-traffic
+     - Sections 8.4, 8.5, 2.3
+   * - ``egr_sched_random``
+     - Random requests and arrivals against a grant accounting model, space
+       invariants
+     - Sections 7.2 to 7.4, R1
+   * - ``egr_sched_hold``
+     - Six sources of 2-cell packets and one of 165 cells: the large
+       request is held until it fits
+     - Section 7.3, R1, R-c, S6
+   * - ``egr_sched_shaper``
+     - Grant rate set by the shaper
+     - Section 7.4
+   * - ``egr_sched_weights``
+     - Grant shares by class weight
+     - Section 7.4
+   * - ``egr_sched_fair``
+     - Source round-robin within a class
+     - Sections 7.3, 7.4
+   * - ``egr_sched_refresh``
+     - Grants whose cells have not arrived are sent again, and only those
+     - Section 7.6, R-b
+   * - ``egr_sched_return``
+     - Returns with cells in flight, a flush that gives up demand never
+       reserved
+     - Section 7.7, R-e, S1, C1, C4
+   * - ``egr_sched_resync``
+     - Resync of one source, carried reservation
+     - Section 7.8, R-d
+   * - ``egr_sched_reset``
+     - Reset in mid-traffic, then a clean start
+     - Section 10.1
+   * - ``peer_ctl_compose``
+     - Entries batched per peer up to 13 per cell
+     - Section 4.5
+   * - ``peer_ctl_pair``
+     - A request and a grant for one peer share a cell
+     - Section 4.5
+   * - ``peer_ctl_receive``
+     - Received entries handed on in order, stale epochs ignored, slots
+       returned
+     - Sections 4.2, 4.5
+   * - ``peer_ctl_mask``
+     - A received mask is acknowledged, a local mask change is advertised
+       until every peer acknowledges it
+     - Section 5.6, R10
+   * - ``peer_ctl_resync``
+     - Owner resync: freeze, state, drain, done
+     - Section 7.8, R6, R7
+   * - ``peer_ctl_freeze``
+     - Source side: freeze, state, done, then grants of the new epoch
+     - Section 7.8, S7, S8
+   * - ``peer_ctl_reset``
+     - Reset while cells are built and read, an entry in the first cycle
+       after reset
+     - Section 10.1
+   * - ``regs_apb``, ``regs_large``, ``regs_all_iv``
+     - Register map, access types, strobes, unmapped offsets
+     - Sections 9.1 to 9.6
+   * - ``regs_counters``
+     - Counter increments, clearing writes, saturation
+     - Section 9.7
+   * - ``regs_interrupts``
+     - Interrupt causes, enables and ``irq``
+     - Section 9.8
+   * - ``regs_voq``
+     - Indirect VOQ access and flush commands, ``BUSY``
+     - Section 9.6
+   * - ``regs_links``
+     - Link training, states, failure causes and drain timing
+     - Sections 5.1, 5.5, 5.7
+   * - ``regs_reset``
+     - Reset in mid-access and an access in the first cycle after it
+     - Sections 9.1, 10.1
+
+3 System tests
+==============
+
+The system tests are given in this table. Unless stated otherwise they run
+the small build on Verilator with the bound checkers, and every one ends
+with the scoreboard's checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``sys_tb_pkg_vl``, ``sys_tb_pkg_iv``
+     - Testbench CRC functions against the specification examples
+     - Sections 3.3 to 3.5
+   * - ``sys_tb_sb_vl``, ``sys_tb_sb_iv``
+     - Reference model and scoreboard on hand-worked cases
+     - Testbench
+   * - ``sys_fe_basic_vl``
+     - Fabric-element model against itself, normal traffic
+     - Testbench
+   * - ``sys_fe_errors_vl``, ``sys_fe_errors_iv``
+     - Every error hook of the fabric-element model has its effect
+     - Testbench
+   * - ``sys_fe_drop_vl``
+     - Link drop in the fabric-element model
+     - Testbench
+   * - ``sys_loop_one_packet``, ``sys_loop_one_packet_iv``
+     - One packet across a looped fabric
+     - Section 2
+   * - ``sys_loop_random_sizes``
+     - 60 packets of 64 to 9,216 bytes, every class
+     - Sections 3.5, 8.4
+   * - ``sys_loop_small_b2b``
+     - 1,500 back-to-back 64-byte packets on one flow, no drop
+     - Section 6.6, R4
+   * - ``sys_large_small_b2b``
+     - The same on the large build
+     - Section 6.6, R4, R12
+   * - ``sys_loop_reset``
+     - Reset of the looped node in mid-traffic, then new traffic
+     - Section 10
+   * - ``sys_loop_first_cycle``, ``sys_loop_first_cycle_iv``,
+       ``sys_large_first_cycle``
+     - APB and AXI transfers in the first cycle after reset and after
+       initialization, build and space registers
+     - Sections 9.1, 10.1, 10.2
+   * - ``sys_loop_replay_backpressure``
+     - CRC errors while ``pcs_tx_ready`` and link credit hold the links back
+     - Sections 5.2, 12, replay corner case
+   * - ``sys_loop_wrap_skew``
+     - 260 packets on one flow, flow sequence wraparound with 64 cycles of
+       skew between links
+     - Section 8.2, R3, wraparound corner case
+   * - ``sys_loop_latency``
+     - Added port latency at the 99.9th percentile with 64 cycles of skew
+     - Resequencing target, R11
+   * - ``sys_loop_drops``, ``sys_large_drops``
+     - Runts, giants and out-of-build destinations and classes between good
+       packets
+     - Sections 2.2, 6.3
+   * - ``sys_loop_admission``
+     - Refusal against a small threshold, then normal service
+     - Sections 6.2, 9.6
+   * - ``sys_quad_uniform``, ``sys_hex_uniform``
+     - Uniform random traffic between four or six nodes
+     - Sections 6, 7, 8
+   * - ``sys_quad_backpressure``
+     - Output backpressure and source gaps
+     - Sections 2.3, 7.3
+   * - ``sys_quad_jumbo_incast``
+     - Eight flows of 9,216-byte packets into one egress, all complete
+     - Section 7.3, R1
+   * - ``sys_quad_reset_peer``, ``sys_hex_reset_peer``
+     - Reset of one node in mid-traffic, resync with every peer, traffic
+       resumes
+     - Sections 7.8, 10.4, R6, R7, R-d
+   * - ``sys_quad_link_death``
+     - A link dies under traffic, resync, the link returns
+     - Section 5.7, R-d, link-death corner case
+   * - ``sys_quad_flush_grant``
+     - Flush of a VOQ with grants in flight, ``GRANT_LATE`` reported
+     - Sections 6.9, 7.5, R-e, grant-after-flush corner case
+   * - ``sys_quad_crc_errors``
+     - Random CRC errors, a lost NAK on one link in each direction, LCW
+       corruption, link counters
+     - Sections 5.2, 5.3, R8, R-b
+   * - ``sys_quad_throughput``
+     - Egress payload with one of four links down at every node
+     - Throughput target, R5
+
+4 Model and proof runs
+======================
+
+The model runs and proof tasks are given in this table. Their sizes and
+results are given in the Garryowen-SF Protocol Models and the Garryowen-SF
+Formal Proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Run or task
+     - Checks
+     - Covers
+   * - Credit model ``flush``
+     - One flush with grants and returns in flight, invariants and
+       liveness
+     - Sections 6.9, 7.7, R-e, S1 to S5
+   * - Credit model ``link``
+     - One link failure and the resync that follows, invariants and stuck
+       states
+     - Sections 5.7, 7.8, R-d, S11 to S13, S16
+   * - Credit model ``source``
+     - Reset of a source and its resync, invariants and stuck states
+     - Sections 7.8, 10.4, R6, R7, S14
+   * - Credit model ``egress``
+     - Reset of the egress and its resync, invariants and liveness
+     - Sections 7.8, 10.4, R6, R7, S15, C13
+   * - Credit pipeline model
+     - No lost update in the credit RAM pipeline with any operation mix
+     - Section 7.9, R2, S17, C12
+   * - Resequencer proof (``arrival``, ``order``, ``ecc``, ``cover``)
+     - Arrival classification, slot handling, release order, loss, with
+       error-free and SECDED RAM cores
+     - Sections 8.2, 8.3
+   * - Credit accounting proof (``bmc``, ``pdr``, ``cover``)
+     - Unreserved space, reservation, span and grant rules of the egress
+       scheduler
+     - Sections 7.2 to 7.4, R1, R8
+   * - VOQ list proof (``bmc``, ``cover``)
+     - Free FIFO and control pool pops, dequeue head and count, and every
+       VOQ state write against a shadow model that gives each slot one
+       owner
+     - Sections 6.4, 9.3, R2
+
+5 Customer corner cases and second review
+=========================================
+
+The corner cases of the requirements and the cases of the second design
+review are given in this table with the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Case
+     - Covered by
+     - Missing
+   * - A link dies mid-flow
+     - ``sys_quad_link_death``, ``link_down``
+     -
+   * - Sequence wraparound under maximum skew
+     - ``sys_loop_wrap_skew``, ``reseq``
+     -
+   * - A grant arrives for a flushed VOQ
+     - ``sys_quad_flush_grant``, ``credit_tbl_flush``
+     -
+   * - A replay occurs during link backpressure
+     - ``sys_loop_replay_backpressure``, ``link_backpressure``
+     -
+   * - A double-bit SRAM error hits a free-list pointer
+     - ``voq_mgr`` (ingress free FIFO, one copy), ``common_ram_1p_vl``
+     - System test ``top_ded_free_pointer`` (egress free FIFO, interrupt,
+       no leak) not yet written
+   * - R-a, splice into a freed and reused slot
+     - ``credit_tbl_cursor``
+     -
+   * - R-b, lost last request or grant
+     - ``credit_tbl_refresh``, ``egr_sched_refresh``, in part
+       ``sys_quad_crc_errors``
+     - ``top_lost_control_cell`` not yet written
+   * - R-c, jumbo request starved by small ones
+     - ``egr_sched_hold``
+     - ``top_reserve_order`` not yet written
+   * - R-d, link failure with packets half sent
+     - ``sys_quad_link_death``, ``sys_quad_reset_peer``,
+       ``egr_sched_resync``
+     -
+   * - R-e, grant in flight to a flushed VOQ
+     - ``sys_quad_flush_grant``, ``credit_tbl_flush``, ``egr_sched_return``
+     -
+   * - R-f, double-bit error in a stored payload half
+     - ``link_rf``
+     - ``top_ded_payload`` not yet written
+
+6 Model counterexamples
+=======================
+
+Each counterexample of the protocol models is to become a directed test with
+the name given in this table. None of them has been written yet. The last
+column names an existing test that reaches the same case in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 38 30 24
+
+   * - No.
+     - Case
+     - Directed test
+     - Nearest existing test
+   * - C1
+     - Flush returns demand never reserved
+     - ``gsf_credit_flush_unreserved_return``, not yet written
+     - ``egr_sched_return``
+   * - C2
+     - Return after a flush lost
+     - ``gsf_credit_return_lost``, not yet written
+     -
+   * - C3
+     - Return overtakes a cell sent before the flush
+     - ``gsf_credit_return_overtakes_cell``, not yet written
+     -
+   * - C4
+     - Return frees the slot of a cell in flight
+     - ``gsf_credit_return_cell_in_flight``, not yet written
+     - ``egr_sched_return``
+   * - C5
+     - Repeated freeze after done
+     - ``gsf_resync_stale_freeze``, not yet written
+     -
+   * - C6
+     - Repeated resync ask starts a second resync
+     - ``gsf_resync_double_ask``, not yet written
+     -
+   * - C7
+     - Carried reservation granted before the new request
+     - ``gsf_resync_carry_before_request``, not yet written
+     -
+   * - C8
+     - Flush of a started packet
+     - ``gsf_credit_flush_mid_packet``, not yet written
+     -
+   * - C9
+     - Epoch wrap by repeated asks
+     - ``gsf_resync_epoch_wrap``, not yet written
+     -
+   * - C10
+     - Lost return with flushed plus new demand above the buffer
+     - ``gsf_credit_return_lost_large_demand``, not yet written
+     -
+   * - C11
+     - Last cell of a packet lost with its link
+     - ``gsf_resync_lost_last_cell``, not yet written
+     - ``sys_quad_link_death``
+   * - C12
+     - Credit pipeline read during write, one history entry
+     - ``gsf_credit_pipe_read_during_write``, not yet written
+     - ``credit_tbl_interleave``
+   * - C13
+     - Reset egress sends freeze with an epoch the source still runs
+     - ``gsf_resync_egress_reset_same_epoch``, not yet written
+     - ``sys_quad_reset_peer``

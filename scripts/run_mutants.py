@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_mutants.py
+# Applies each mutant to a copy and runs its test
+# ============================================================================
+"""For every row of dv/mutants/mutants.tsv, copies rtl/, dv/ and scripts/
+into build/mutants/<id>/, replaces the row's old line with its new text,
+and runs the named test there with the test runner. A mutant is killed when
+the test fails; a build error is not a kill. With --find, a row whose test
+column is '-' is tried against each test of its unit until one kills it."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+# Unit test folder for each RTL file name prefix
+UNIT_OF = [
+    ("gsf_ibuf_arb", "ibuf_arb"), ("gsf_seg", "seg"), ("gsf_voq", "voq_mgr"),
+    ("gsf_credit", "credit_tbl"), ("gsf_tx_sched", "tx_sched"), ("gsf_spray", "spray"),
+    ("gsf_link", "link"), ("gsf_replay", "link"), ("gsf_ebuf_arb", "ebuf_arb"),
+    ("gsf_reseq", "reseq"), ("gsf_reasm", "reasm"), ("gsf_esched", "egr_sched"),
+    ("gsf_egr_sched", "egr_sched"), ("gsf_peer", "peer_ctl"), ("gsf_regs", "regs"),
+]
+
+
+def unit_tests(location):
+    name = pathlib.Path(location.split(":")[0]).name
+    for prefix, unit in UNIT_OF:
+        if name.startswith(prefix):
+            listing = ROOT / "dv" / "unit" / unit / "tests.list"
+            return [line.split()[0] for line in listing.read_text().splitlines()
+                    if line.strip() and not line.startswith("#")]
+    return []
+
+
+def prepare(row):
+    ident, location, _, old, new = row[:5]
+    path, number = location.split(":")
+    copy = WORK / ident
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / folder, copy / folder)
+    target = copy / path
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return None, "line gone"
+    lines[index] = lines[index].replace(old, new, 1)
+    target.write_text("".join(lines))
+    return copy, None
+
+
+def run_test(copy, test):
+    result = subprocess.run(
+        [sys.executable, str(copy / "scripts" / "run_tests.py"), "--jobs", "2",
+         "--filter", f"^{re.escape(test)}$"],
+        cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    text = result.stdout
+    if "build failed" in text:
+        return "no build"
+    if re.search(rf"^PASS\s+{re.escape(test)}\b", text, re.M):
+        return "survived"
+    if re.search(rf"^FAIL\s+{re.escape(test)}\b", text, re.M):
+        return "killed"
+    return "no result"
+
+
+def evaluate(row, find):
+    copy, problem = prepare(row)
+    if problem:
+        return row, problem, row[5]
+    tests = [row[5]] if row[5] != "-" else (unit_tests(row[1]) if find else [])
+    if not tests:
+        return row, "no test", "-"
+    verdict = "survived"
+    for test in tests:
+        verdict = run_test(copy, test)
+        if verdict != "survived":
+            return row, verdict, test
+    return row, verdict, row[5]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--find", action="store_true",
+                        help="try every test of the unit for rows without a test")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", default="", help="regular expression on mutant ids")
+    options = parser.parse_args()
+
+    header, *body = TABLE.read_text().splitlines()
+    rows = [line.split("\t") for line in body if line]
+    chosen = [row for row in rows if re.search(options.only, row[0])]
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for row, verdict, test in pool.map(lambda row: evaluate(row, options.find), chosen):
+            print(f"{row[0]} {row[1]:40s} {verdict:10s} {test}", flush=True)
+            if verdict == "killed" and row[5] == "-":
+                row[5] = test
+            if verdict != "killed":
+                failures += 1
+    if options.find:
+        TABLE.write_text(header + "\n" + "\n".join("\t".join(row) for row in rows) + "\n")
+    print(f"mutants: {len(chosen)} run, {len(chosen) - failures} killed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

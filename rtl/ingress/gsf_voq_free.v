@@ -55,7 +55,8 @@ module gsf_voq_free #(
   localparam PUSH_IW = $clog2(PUSHERS);
   localparam [SLOT_IW-1:0] DATA_BASE = CTRL_SLOTS[SLOT_IW-1:0];
   localparam [SLOT_IW:0] DATA_COUNT = DATA_SLOTS[SLOT_IW:0];
-  localparam [SLOT_IW-1:0] LAST_WORD = IBUF_CELLS - 1;
+  localparam integer LAST_INDEX = IBUF_CELLS - 1;
+  localparam [SLOT_IW-1:0] LAST_WORD = LAST_INDEX[SLOT_IW-1:0];
 
   // ----------------------------------------------------------------------------
   // Push arbitration: data releases and walker

@@ -10,10 +10,10 @@ written. ``model/gsf_credit.m`` holds the messages between two sources and one
 egress. ``model/gsf_credit_pipe.m`` holds the credit RAM read-modify-write
 pipeline cycle by cycle. Both are checked with rumur 2025.02.02 (Debian package
 ``rumur``). The generated C is compiled with ``gcc -O2 -mcx16`` and runs on 8
-threads. ``make model`` runs both, and a violated property, a failed
-assertion or a failed liveness check makes the target fail. Outputs go to
-``build/model``. A run that has passed leaves a ``.pass`` file, so
-``make -C model clean`` is needed to run it again.
+threads. ``make model`` runs both, one run at a time, and a violated
+property, a failed assertion or a failed liveness check makes the target fail.
+Outputs go to ``build/model``. A run that has passed leaves a ``.pass`` file,
+so ``make -C model clean`` is needed to run it again.
 
 2 Credit protocol model
 =======================
@@ -47,7 +47,8 @@ different planes. Link replay is seen only as such delay, and no cell reaches
 the resequencer twice. A link failure loses one cell in flight and starts a
 resync. A reset of a source or of the egress clears that node and starts a
 resync. An entry that a state does not expect ends the run with an error.
-Stale entries (old epoch) are ignored.
+Stale entries (old epoch) are ignored. Epoch 0 means none, and the relations
+start in epoch 1, as after their power-up resync.
 
 2.2 Sizes
 ---------
@@ -65,10 +66,13 @@ Window (entries)               2       64
 Packets offered per source     2 and 1 unbounded
 Cells per packet               1 to 2  2 to 165
 Entries per control channel    2       unbounded
-Epoch modulus                  3       as the wire format
+Epoch modulus (0 means none)   3       as the wire format
 Faults per run                 1       any
 Flushes per run                1       any
 ============================== ======= ==========================
+
+Source 0 offers two packets and source 1 one. A source that is reset offers
+its packets again after the reset, as a host does after a node restarts.
 
 2.3 Properties
 --------------
@@ -92,49 +96,85 @@ Grant within demand                 A grant never exceeds the source's demand
 No leak, no deadlock (liveness)     From every state a state is reachable with nothing
                                     queued or in flight, every count balanced, all free
                                     space back and the next expected sequence equal to
-                                    the source's next sequence (flush run only)
+                                    the source's next sequence (flush and egress
+                                    reset runs)
 No stuck state                      Every state other than balanced idle has a successor
 =================================== ==================================================
 
 2.4 Runs
 --------
 
-The whole model ran past five minutes, so it is checked in four runs cut from
-one source by the constants ``FAULTS``, ``FLUSHES``, ``LINKFAIL``,
-``SRCRESET`` and ``EGRRESET``. The liveness check of the link failure run had
-not finished after five minutes (5.6 million states still unproved), so the
-three fault runs drop it. They check the invariants and stuck states only, and
-a leak or livelock after a fault is not caught by them. The results measured
-with ``make -C model -j2`` (two runs at a time, eight threads each) are given
-in this table.
+The whole model ran past five minutes, so it is checked in four runs cut
+from one source by the constants ``FAULTS``, ``FLUSHES``, ``LINKFAIL``,
+``SRCRESET``, ``EGRRESET`` and ``OFFER0``. The runs are listed in this table.
 
-======== ====================================== ============ =========== ======
-Run      Events                                 States       Time (s)    Result
-======== ====================================== ============ =========== ======
-flush    one flush, no fault                    1,242,445    384         pass
-link     one link failure, no flush             5,641,530    296         pass
-source   one source reset, no flush             16,314,319   629         pass
-egress   one egress reset, no flush             714,731      21          pass
-======== ====================================== ============ =========== ======
+======== ====================================== ================= ========
+Run      Events                                 Packets offered   Liveness
+======== ====================================== ================= ========
+flush    one flush, no fault                    2 and 1           on
+link     one link failure, no flush             2 and 1           off
+source   one source reset, no flush             1 and 1           off
+egress   one egress reset, no flush             1 and 1           on
+======== ====================================== ================= ========
 
-The flush run spends most of its time in the liveness check, which runs on one
-thread. Run alone, before the idle rule for stuck-state detection was added
-(same state count), it took 81 s. Under ``-j2`` it shared the cores with the
-link run and took 384 s, past the five-minute limit. The machine was also
-running other builds during these runs.
+With two packets from source 0 the source reset run took 629 s (16.3 million
+states) on an earlier version of the model. A reset of source 0 alone and a
+buffer of two slots were each stopped after more than 6.0 million states, so
+source 0 offers one packet in that run. Both sources can still be reset,
+both can send a two-cell packet, and a reset source sends again after its
+resync. The liveness check of the link failure run had not finished after five
+minutes (measured on the earlier version, same state count), and the source
+reset run took 311 s with it, so those two runs check the invariants and stuck
+states only.
 
-The source reset run takes 629 s, past the five-minute limit, and has not yet
-been cut down. Candidate cuts are a reset of one named source only or a
-single packet per source in that run.
+The egress reset run offers one packet from source 0 as well. With two
+packets from source 0, a trial of that run explored 4.0 million states and its
+liveness check was stopped unfinished after 14 minutes. That trial had the
+epoch change of S7 without the DONE and STATE changes of S8 and S9.
 
-2.5 What it leaves out
+2.5 Results
+-----------
+
+``make -C model`` was run once after its outputs were cleared, and the results
+are given in this table. Times are the verifier's wall time. Each run had the
+eight threads to itself, but other builds shared the machine (load average about
+10 to 15 on eight cores). The state counts do not depend on the load.
+
+======== ========== ======== ======== ======
+Run      States     Time (s) Liveness Result
+======== ========== ======== ======== ======
+flush    1,242,445  93       on       pass
+link     5,641,530  140      off      pass
+source   4,005,151  81       off      pass
+egress   4,465,861  306      on       pass
+======== ========== ======== ======== ======
+
+The flush, link failure and source reset runs reach the same state counts as
+before the change of S7 to S9, because starting in epoch 1 only renames the
+epochs of those runs. They still pass, so C5 and C6 do not come back.
+
+The egress reset run passes its liveness check, so C13 is fixed. It took
+306 s, which is 6 s over the five-minute limit, and a trial of the same run took
+313 s. Its exploration took 95 s on eight threads and the rest is the liveness
+check, which runs on one thread. A further cut was not tried.
+
+The whole target took 698 s and exits with status 0.
+
+2.6 What it leaves out
 ----------------------
 
 The model leaves out the following.
 
 * A flush and a fault in one run, and more than one fault in one run.
-* Wraparound of counts and flow sequences. The offered load is bounded, so
-  they never wrap. Epochs wrap modulo 3.
+* Liveness after a link failure or a source reset. A leak or a livelock after
+  those faults is not caught, only a violated invariant or a stuck state.
+* A second packet from source 0 in the source and egress reset runs. A reset
+  there never meets a VOQ holding two packets, and no source has a packet
+  queued behind the one it is sending.
+* Wraparound of counts, flow sequences and epochs. The offered load is
+  bounded and a run holds one fault, so none of them wraps.
+* The power-up resync, in which both sides start reset. The start state is
+  the relation after it, in epoch 1.
 * More than one class, the port shaper and the class weights.
 * The go-back-N link layer itself. It appears only as delay of data cells.
 * The loss timer. A sequence is declared lost only when its cell is no longer
@@ -187,16 +227,13 @@ takes any pair of words. These properties are checked.
 3.3 Runs
 --------
 
-The pipeline results measured with ``make model`` are given in this table.
+The pipeline result of the same run is given in this table.
 
-============================ ============ ========= ======
-Configuration                States       Time (s)  Result
-============================ ============ ========= ======
-Two-entry history (shipped)  1,943,536    84        pass
-============================ ============ ========= ======
-
-It ran after the credit runs while one of them was still running. Run alone
-it took 11 s.
+============================ ============ ======== ======
+Configuration                States       Time (s) Result
+============================ ============ ======== ======
+Two-entry history (shipped)  1,943,536    31       pass
+============================ ============ ======== ======
 
 The same model with a one-entry history was also run once by hand. It fails
 after about 0.6 million states (the count depends on thread timing), which
@@ -235,12 +272,19 @@ S5  The egress checks an arriving cell against its flow's reservation. A
     granted for a while.
 S6  The egress reserves in round-robin order over sources. A request that
     does not fit holds every other reservation until free space covers it.
-S7  A source ignores a FREEZE that carries the epoch it already runs in.
+S7  Epoch 0 means no epoch and no relation runs in it. Every epoch advance
+    skips 0, and a relation leaves its power-up resync in epoch 1 or later. A
+    reset egress sends FREEZE with epoch 0. A source ignores a FREEZE that
+    carries the epoch it already runs in, so a FREEZE with epoch 0 is always
+    answered.
 S8  STATE names the epoch of the FREEZE it answers. The egress accepts a
     STATE only for its current resync. A source takes DONE only while frozen
-    and only for the epoch it answered. Any other DONE is ignored.
-S9  An egress that receives STATE for its running epoch (DONE was lost)
-    sends DONE again.
+    and only for the epoch that ends the resync it answered. That is the
+    epoch of the FREEZE, or after a FREEZE with epoch 0 the epoch after the
+    one reported in STATE (epoch 1 when none was reported). Any other DONE
+    is ignored.
+S9  An egress outside a resync that receives STATE for its running epoch or
+    for epoch 0 (DONE was lost) sends DONE again.
 S10 An ask for resync that arrives while a resync with that source runs is
     ignored.
 S11 STATE carries the source's demand not yet used and whether it is inside a
@@ -255,8 +299,8 @@ S14 When the source was reset, DONE releases the flow's reserved-not-accounted
     cells and discards its open packet.
 S15 After an egress reset, data cells from a source are dropped at the header,
     without a slot, until that source's resync is done. The reset egress takes
-    the sequence reported in STATE as its next expected sequence and one past
-    the reported epoch as its epoch.
+    the sequence reported in STATE as its next expected sequence and the epoch
+    after the reported one as its epoch (epoch 1 when none was reported).
 S16 A resync ends only when every sequence below the mark is released or
     declared lost and no cell or entry sent before the resync can still
     arrive. The drain time must cover control entries as well as data cells.
@@ -270,8 +314,8 @@ S17 The credit pipeline searches the S3 register, then two history entries
 =================
 
 Every counterexample met while the models were written is listed in this
-table with its fix and a proposed directed test. The state count is where the
-run stopped.
+table with its fix, where one exists, and a proposed directed test. The state
+count is where the run stopped.
 
 === ===================================================== ====== ============================ ==================================
 No. Failing case                                          States Fix                          Proposed test
@@ -302,4 +346,15 @@ C11 The last cell of a packet is lost with its link, and  4.0 M  S13            
 C12 Pipeline with one history entry: two operations on a  0.6 M  S17 (two entries)            gsf_credit_pipe_read_during_write
     VOQ three cycles apart, with writes to the other VOQ
     between, and the later one takes the undefined read
+C13 A reset egress sends FREEZE with epoch 0 to a source  715 k  S7, S8, S9                   gsf_resync_egress_reset_same_epoch
+    still running epoch 0, which ignores it as a repeat
+    (S7), and the resync never ends
 === ===================================================== ====== ============================ ==================================
+
+C13 is fixed by S7 to S9 together. Epoch 0 is kept for the FREEZE of a reset
+egress, so it never matches a running relation. The reset egress then ends the
+resync with DONE for the epoch after the one in STATE. The source must take
+that DONE although it answered epoch 0 (S8), and a lost DONE must be sent again
+on a STATE with epoch 0 (S9), because otherwise the source stays frozen. The
+need for S8 and S9 follows from the rules. It was not shown by a run, because
+the trial with the S7 change alone was stopped before its liveness check ended.

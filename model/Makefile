@@ -25,19 +25,29 @@ NO_LINK     := -e 's/^  LINKFAIL  : 1;/  LINKFAIL  : 0;/'
 NO_SOURCE   := -e 's/^  SRCRESET  : 1;/  SRCRESET  : 0;/'
 NO_EGRESS   := -e 's/^  EGRRESET  : 1;/  EGRRESET  : 0;/'
 
-# The liveness check of a fault run does not finish in five minutes, so
-# those runs drop it and keep the invariants and stuck-state detection.
+# The source and egress reset runs with two packets from source 0 run past
+# five minutes, so there source 0 offers one packet like source 1.
+ONE_PACKET  := -e 's/^  OFFER0    : 2;/  OFFER0    : 1;/'
+
+# The liveness check of the link failure and source reset runs does not
+# finish in five minutes, so those runs drop it and keep the invariants and
+# stuck-state detection.
 NO_LIVENESS := -e '/^liveness/,/;$$/d'
 
 flush_CONST  := $(NO_FAULT)
 link_CONST   := $(NO_FLUSH) $(NO_SOURCE) $(NO_EGRESS) $(NO_LIVENESS)
-source_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_EGRESS) $(NO_LIVENESS)
-egress_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_SOURCE) $(NO_LIVENESS)
+source_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_EGRESS) $(NO_LIVENESS) \
+                $(ONE_PACKET)
+egress_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_SOURCE) $(ONE_PACKET)
 
 RUMUR_FLAGS := --threads $(THREADS) --deadlock-detection stuck \
                --counterexample-trace full
 
 .PHONY: all credit pipe clean
+
+# Runs and builds go one at a time even under make -j, so no two runs share
+# the cores.
+.NOTPARALLEL:
 
 all: credit pipe
 

@@ -13,17 +13,21 @@ const
   CAP       : 2;     -- new cells a request may ask beyond granted
   UNIT      : 2;     -- cells per credit
   WINDOW    : 2;     -- resequencing window entries
-  PACKETS   : 2;     -- packets source 0 offers in one run, source 1 offers one
+  PACKETS   : 2;     -- packets a VOQ holds
+  OFFER0    : 2;     -- packets source 0 offers, and again after its reset
+  OFFER1    : 1;     -- packets source 1 offers, at most OFFER0
   MAXLEN    : 2;     -- cells per packet
-  MAXSEQ    : 4;     -- PACKETS * MAXLEN
   MAXCOUNT  : 4;     -- cumulative counts within an epoch
-  EPOCHS    : 3;
+  EPOCHS    : 3;     -- epoch 0 means none, so relations run in 1 and 2
   CHANNEL   : 2;     -- entries one control channel holds
   FAULTS    : 1;     -- link failures plus resets in one run
   FLUSHES   : 1;
   LINKFAIL  : 1;     -- fault kinds enabled, 0 or 1
   SRCRESET  : 1;
   EGRRESET  : 1;
+
+  -- A reset source offers its packets again, so its sequences run on.
+  MAXSEQ    : (1 + SRCRESET) * OFFER0 * MAXLEN;
 
 type
   source_t  : 0 .. SOURCES - 1;
@@ -54,7 +58,7 @@ type
   voq_t : record
     packet  : array [0 .. PACKETS - 1] of len_t;    -- queued packets, head first
     sent    : len_t;       -- cells of the head packet already sent
-    offered : 0 .. PACKETS;
+    offered : 0 .. OFFER0;
     demand  : count_t;
     granted : count_t;
     used    : count_t;
@@ -110,6 +114,13 @@ var
 function max(a : count_t; b : count_t) : count_t;
 begin
   if a > b then return a; else return b; endif;
+end;
+
+-- The epoch after e. Epoch 0 means none and is skipped, so a FREEZE
+-- with epoch 0 from a reset egress never matches a running relation.
+function advance(e : epoch_t) : epoch_t;
+begin
+  if e = EPOCHS - 1 then return 1; else return e + 1; endif;
 end;
 
 function held(s : source_t) : 0 .. SLOTS;
@@ -319,6 +330,20 @@ begin
   flow[s].expected := flow[s].expected + 1;
 end;
 
+-- Epoch of the DONE that ends the resync the source answered. A reset
+-- egress freezes with epoch 0 and takes one past the epoch reported in
+-- STATE, or epoch 1 when the source reported none.
+function closing(s : source_t) : epoch_t;
+begin
+  if voq[s].answer != 0 then
+    return voq[s].answer;
+  elsif voq[s].known then
+    return advance(voq[s].epoch);
+  else
+    return 1;
+  endif;
+end;
+
 -- STATE names the FREEZE it answers and carries the last epoch held in
 -- its value field. A reset source reports neither that epoch nor a sequence.
 procedure report(s : source_t);
@@ -342,7 +367,8 @@ end;
 
 ruleset s : source_t; length : 1 .. MAXLEN do
   rule "enqueue packet"
-    voq[s].offered < PACKETS - s & voq[s].packet[PACKETS - 1] = 0
+    voq[s].offered < (s = 0 ? OFFER0 : OFFER1)
+    & voq[s].packet[PACKETS - 1] = 0
   ==>
   begin
     if voq[s].packet[0] = 0 then
@@ -488,7 +514,7 @@ ruleset s : source_t; e : entry_t do
       case DONE:
         -- A DONE of another resync, or repeated after this one finished,
         -- is stale and ignored.
-        if voq[s].frozen & m.epoch = voq[s].answer then
+        if voq[s].frozen & m.epoch = closing(s) then
           voq[s].frozen  := false;
           voq[s].known   := true;
           voq[s].epoch   := m.epoch;
@@ -557,8 +583,10 @@ ruleset s : source_t; e : entry_t do
         if flow[s].resync = FREEZING & m.epoch = flow[s].epoch then
           if flow[s].blind then
             if m.known then
-              flow[s].epoch    := (m.value + 1) % EPOCHS;
+              flow[s].epoch    := advance(m.value);
               flow[s].expected := m.seq;
+            else
+              flow[s].epoch    := 1;
             endif;
             flow[s].mark := flow[s].expected;
           elsif m.known then
@@ -571,8 +599,10 @@ ruleset s : source_t; e : entry_t do
           flow[s].cells  := m.cells;
           flow[s].inside := m.inside;
           flow[s].resync := DRAINING;
-        elsif flow[s].resync = IDLE & m.epoch = flow[s].epoch then
-          -- DONE was lost, the source still waits
+        elsif flow[s].resync = IDLE & (m.epoch = flow[s].epoch | m.epoch = 0)
+        then
+          -- DONE was lost, the source still waits. STATE with epoch 0
+          -- answers the FREEZE of a reset egress.
           send(to_source[s], DONE, flow[s].epoch, true, 0, flow[s].expected);
         endif;
 
@@ -701,7 +731,7 @@ ruleset s : source_t do
   begin
     flow[s].trigger := false;
     if !flow[s].blind then
-      flow[s].epoch := (flow[s].epoch + 1) % EPOCHS;
+      flow[s].epoch := advance(flow[s].epoch);
     endif;
     flow[s].resync := FREEZING;
     send(to_source[s], FREEZE, flow[s].epoch, true, 0, 0);
@@ -802,6 +832,7 @@ ruleset s : source_t do
   begin
     faults := faults + 1;
     clear_voq(s);
+    voq[s].offered := 0;
     voq[s].demand  := 0;
     voq[s].granted := 0;
     voq[s].used    := 0;
@@ -843,6 +874,7 @@ end;
 -- Start state
 -- ----------------------------------------------------------------------------
 
+-- The relations start in epoch 1, as after their power-up resync.
 startstate "reset"
 begin
   for s : source_t do
@@ -853,7 +885,7 @@ begin
     voq[s].used    := 0;
     voq[s].given   := 0;
     voq[s].nextseq := 0;
-    voq[s].epoch   := 0;
+    voq[s].epoch   := 1;
     voq[s].known   := true;
     voq[s].frozen  := false;
     voq[s].answer  := 0;
@@ -867,7 +899,7 @@ begin
     flow[s].expected := 0;
     flow[s].chain    := 0;
     flow[s].broken   := false;
-    flow[s].epoch    := 0;
+    flow[s].epoch    := 1;
     flow[s].resync   := IDLE;
     flow[s].trigger  := false;
     flow[s].blind    := false;

@@ -1348,7 +1348,9 @@ steps.
    bit and the next flow sequence. It repeats the state cell every
    ``RESYNC_TIMER`` cycles while frozen, echoing the latest freeze, and
    answers a repeated freeze with the state cell again. A freeze whose epoch
-   equals S's current epoch is a late copy and is ignored.
+   equals S's current epoch is a late copy and is ignored. Epoch 0 means no
+   epoch and no relation ever runs in it, so a freeze with epoch 0 from a
+   reset owner is always answered.
 3. When F is 0, D on the state cell sets F to one past the epoch S reported
    (1 when S reported none), sends a freeze with the new F, and repeats
    steps 1 and 2 for it. A D that was reset takes the next flow sequence
@@ -1372,8 +1374,10 @@ steps.
    Gf, Af, Pf and Xf to zero, clears the reset mark, and sends a done cell
    with reverse epoch F and the A of each class. Grants resume from the
    opening reservation.
-5. S on a done cell accepts it only when frozen and its reverse epoch equals
-   the latest freeze epoch it answered. S takes that epoch, and for each
+5. S on a done cell accepts it only when frozen and its reverse epoch is the
+   epoch that ends the resync it answered: the latest freeze epoch, or after
+   a freeze with epoch 0 the epoch after the one S reported in its state
+   cell (1 when it reported none). S takes that epoch, and for each
    class sets the VOQ's next flow sequence to the A received, sets Dv to
    Dv - Uv (which can exceed 192), sets Gv, Uv and Xv to zero, and leaves
    the frozen state. In the same step it computes its new demand and queues
@@ -1381,8 +1385,9 @@ steps.
    any other time is ignored. Each class leaves the frozen state at its own
    done entry.
 
-D answers a state cell that echoes its current epoch, received after the
-done cell, with the same done cell again, which repairs a lost done cell.
+D answers a state cell that echoes its current epoch or epoch 0, received
+after the done cell, with the same done cell again, which repairs a lost
+done cell.
 ``PEER_RESYNC`` shows a peer while either direction with it is in resync.
 The drain in step 3 lasts at least the loss timeout, which must exceed the
 largest fabric latency of data cells and control entries alike, so no cell

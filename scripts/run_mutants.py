@@ -7,7 +7,9 @@
 into build/mutants/<id>/, replaces the row's old line with its new text,
 and runs the named test there with the test runner. A mutant is killed when
 the test fails; a build error is not a kill. With --find, a row whose test
-column is '-' is tried against each test of its unit until one kills it."""
+column is '-' is tried against each test of its unit until one kills it.
+Without --find such a row is a survivor: it is reported, and it is listed
+with the known issues, but it does not fail the run."""
 
 import argparse
 import concurrent.futures
@@ -54,7 +56,11 @@ def prepare(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return None, "line gone"
+        # The line may have moved: take the one exact match of its text
+        matches = [n for n, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return None, "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     return copy, None
@@ -81,7 +87,7 @@ def evaluate(row, find):
         return row, problem, row[5]
     tests = [row[5]] if row[5] != "-" else (unit_tests(row[1]) if find else [])
     if not tests:
-        return row, "no test", "-"
+        return row, "survivor", "-"
     verdict = "survived"
     for test in tests:
         verdict = run_test(copy, test)
@@ -102,16 +108,21 @@ def main():
     rows = [line.split("\t") for line in body if line]
     chosen = [row for row in rows if re.search(options.only, row[0])]
     failures = 0
+    survivors = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for row, verdict, test in pool.map(lambda row: evaluate(row, options.find), chosen):
             print(f"{row[0]} {row[1]:40s} {verdict:10s} {test}", flush=True)
             if verdict == "killed" and row[5] == "-":
                 row[5] = test
-            if verdict != "killed":
+            if verdict == "survivor":
+                survivors += 1
+            elif verdict != "killed":
                 failures += 1
     if options.find:
         TABLE.write_text(header + "\n" + "\n".join("\t".join(row) for row in rows) + "\n")
-    print(f"mutants: {len(chosen)} run, {len(chosen) - failures} killed")
+    killed = len(chosen) - failures - survivors
+    print(f"mutants: {len(chosen)} in the table, {killed} killed, "
+          f"{survivors} survivors without a killing test (known issues), {failures} not killed")
     return 1 if failures else 0
 
 

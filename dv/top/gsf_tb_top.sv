@@ -1,0 +1,586 @@
+// ============================================================================
+// gsf_tb_top.sv
+// System tests over one to six nodes
+// ============================================================================
+`include "gsf_defs.vh"
+
+`ifndef GSF_TB_NODES
+`define GSF_TB_NODES 1
+`endif
+
+module gsf_tb_top;
+
+  import gsf_tb_pkg::*;
+
+  localparam int NODES = `GSF_TB_NODES;
+
+  logic               clk;
+  logic   [ 8*40-1:0] test_name;
+  longint             max_cycles;
+  logic   [     31:0] rng;
+  longint             stray_ready;
+  logic   [NODES-1:0] enabled;
+  logic   [NODES-1:0] reset_seen;
+
+  gsf_tb_env #(.NODES(NODES)) u_env (.clk(clk));
+
+`ifdef GSF_TB_LARGE
+  localparam int LINKS = 6;
+  localparam int CLASSES = 8;
+`else
+  localparam int LINKS = 4;
+  localparam int CLASSES = 4;
+`endif
+
+  // ----------------------------------------------------------------------------
+  // Clock and watchdog
+  // ----------------------------------------------------------------------------
+  initial clk = 1'b0;
+  always #8 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (u_env.cycle >= max_cycles) begin
+      u_env.report_fabric();
+      $display("TEST FAIL %0s: watchdog after %0d cycles (%0d packets outstanding)", test_name,
+               u_env.cycle, u_env.u_sb.outstanding());
+      $finish;
+    end
+  end
+
+  // Packet input must stay closed in reset, in initialization and until enabled
+  always @(posedge clk) begin
+    for (int node = 0; node < NODES; node++) begin
+      if (u_env.s_axis_tready[node] === 1'b1 &&
+          (!u_env.node_rst_n[node] ? reset_seen[node] : !enabled[node]))
+        stray_ready++;
+      reset_seen[node] = !u_env.node_rst_n[node];
+      if (!u_env.node_rst_n[node]) enabled[node] = 1'b0;
+      if (u_env.apb_psel[node] && u_env.apb_penable[node] && u_env.apb_pready[node] &&
+          u_env.apb_pwrite[node] && u_env.apb_paddr[node] == u_env.REG_CTRL)
+        enabled[node] = u_env.apb_pwdata[node][0];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  function automatic int random_range(input int low, input int high);
+    rng = rand_next(rng);
+    return low + int'(rng % (high - low + 1));
+  endfunction
+
+  task automatic finish_test();
+    int sink_errors;
+    sink_errors = 0;
+    for (int node = 0; node < NODES; node++) sink_errors += u_env.sink_errors[node];
+    if (stray_ready != 0)
+      u_env.fail($sformatf("s_axis_tready high in %0d cycles of reset or before enable", stray_ready
+                 ));
+    if (sink_errors != 0)
+      u_env.fail($sformatf("%0d output packets with bad contents", sink_errors));
+    if (u_env.errors == 0 && u_env.u_sb.errors == 0) begin
+      $display("TEST PASS %0s", test_name);
+    end else begin
+      u_env.report_fabric();
+      $display("TEST FAIL %0s: %0d errors, first: %0s", test_name, u_env.errors + u_env.u_sb.errors,
+               u_env.u_sb.errors != 0 ? u_env.u_sb.first_message : u_env.first_message);
+    end
+    $finish;
+  endtask
+
+  task automatic end_checks(input logic lossless);
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    for (int node = 0; node < NODES; node++) begin
+      u_env.check_node_counters(node, lossless);
+      u_env.check_idle_space(node);
+      if (lossless) u_env.check_clean_interrupts(node);
+    end
+  endtask
+
+  // After losses: the model, the fabric and the free space once idle
+  task automatic end_checks_lossy();
+    u_env.wait_cycles(4000);
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    for (int node = 0; node < NODES; node++) u_env.check_idle_space(node);
+  endtask
+
+  task automatic random_traffic(input int packets, input int min_length, input int max_length,
+                                input logic any_dest);
+    for (int index = 0; index < packets; index++) begin
+      for (int node = 0; node < NODES; node++) begin
+        u_env.send(node, any_dest ? random_range(0, NODES - 1) : node, random_range(0, CLASSES - 1),
+                   random_range(min_length, max_length));
+      end
+    end
+  endtask
+
+  // Keep every source busy until the given cycle
+  task automatic saturate(input longint end_cycle, input int min_length, input int max_length);
+    while (u_env.cycle < end_cycle) begin
+      for (int node = 0; node < NODES; node++) begin
+        if (u_env.src_queued[node] < 16)
+          u_env.send(node, random_range(0, NODES - 1), random_range(0, CLASSES - 1), random_range(
+                     min_length, max_length));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic set_skew(input int node, input int step);
+    for (int link = 0; link < LINKS; link++)
+      u_env.link_delay[16*u_env.fabric_port(node, link)+:16] = 16'((link * step));
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Tests
+  // ----------------------------------------------------------------------------
+  task automatic test_one_packet();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.send(0, 0, 0, 200);
+    u_env.drain(20000);
+    end_checks(1'b1);
+  endtask
+
+  task automatic test_random_sizes();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int index = 0; index < 60; index++)
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 9216));
+    u_env.drain(400000);
+    end_checks(1'b1);
+  endtask
+
+  task automatic test_uniform();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    random_traffic(100, 64, 1518, 1'b1);
+    u_env.drain(400000);
+    end_checks(1'b1);
+  endtask
+
+  task automatic test_backpressure();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int node = 0; node < NODES; node++) begin
+      u_env.sink_stall[16*node+:16] = 16'd600;
+      u_env.src_gap[16*node+:16] = 16'd500;
+    end
+    random_traffic(80, 64, 2000, 1'b1);
+    u_env.drain(600000);
+    end_checks(1'b1);
+  endtask
+
+  // Seven or more flows of jumbo packets into one egress at once
+  task automatic test_jumbo_incast();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int round = 0; round < 3; round++) begin
+      for (int node = 0; node < NODES; node++) begin
+        for (int class_index = 0; class_index < 2; class_index++)
+        u_env.send(node, 0, class_index, 9216);
+      end
+    end
+    u_env.drain(800000);
+    end_checks(1'b1);
+  endtask
+
+  // The shaper is raised to a quarter cell per cycle, because its default of
+  // one seventh of a cell is below the 0.25 cells per cycle of this traffic.
+  task automatic test_small_back_to_back();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'h0000_4000);
+    for (int index = 0; index < 1500; index++) u_env.send(0, 0, 0, 64);
+    u_env.drain(200000);
+    end_checks(1'b1);
+  endtask
+
+  // Reset of one node in mid-traffic, then new traffic must flow
+  task automatic test_reset_node(input int victim);
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    random_traffic(30, 64, 3000, 1'b1);
+    u_env.wait_cycles(6000);
+    u_env.u_sb.mark_in_flight_lossy(victim);
+    u_env.reset_assert(victim);
+    u_env.wait_cycles(5);
+    u_env.u_sb.mark_in_flight_lossy(victim);
+    u_env.reset_release(victim);
+    u_env.node_start(victim);
+    for (int node = 0; node < NODES; node++) begin
+      u_env.wait_links_up(node, '1, 20000);
+      u_env.wait_resync_done(node, 60000);
+    end
+    u_env.u_sb.mark_in_flight_lossy(victim);
+    random_traffic(30, 64, 3000, 1'b1);
+    u_env.drain(600000);
+    end_checks_lossy();
+  endtask
+
+  // APB and AXI transfers in the first cycle after reset and after initialization
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic        slverr;
+    u_env.reset_assert(0);
+    u_env.wait_cycles(4);
+    u_env.send(0, 0, 0, 128);
+    fork
+      u_env.reset_release(0);
+      begin
+        u_env.apb_access(0, 1'b0, u_env.REG_ID, 32'd0, 4'd0, data, slverr);
+        if (data != 32'h4753_4600 || slverr)
+          u_env.fail($sformatf("ID read in the first cycle after reset gave 0x%08h", data));
+      end
+    join
+    u_env.apb_expect(0, u_env.REG_VERSION, 32'h0001_0000, 32'hFFFF_FFFF);
+    u_env.apb_access(0, 1'b0, 12'h01C, 32'd0, 4'd0, data, slverr);
+    if (!slverr || data != 32'd0)
+      u_env.fail($sformatf("unmapped read gave pslverr %0b data 0x%08h", slverr, data));
+    u_env.apb_access(0, 1'b1, 12'h01C, 32'hFFFF_FFFF, 4'hF, data, slverr);
+    if (!slverr) u_env.fail("unmapped write gave no pslverr");
+    u_env.wait_init_done(0);
+    u_env.apb_access(0, 1'b0, u_env.REG_BUILD, 32'd0, 4'd0, data, slverr);
+`ifdef GSF_TB_LARGE
+    if (data != 32'h0000_6840 || slverr) u_env.fail($sformatf("BUILD reads 0x%08h", data));
+    u_env.apb_expect(0, u_env.REG_IBUF_FREE, 32'd2016, 32'h0000_0FFF);
+    u_env.apb_expect(0, u_env.REG_EBUF_FREE, 32'd2016, 32'h0000_0FFF);
+`else
+    if (data != 32'h0000_4410 || slverr) u_env.fail($sformatf("BUILD reads 0x%08h", data));
+    u_env.apb_expect(0, u_env.REG_IBUF_FREE, 32'd992, 32'h0000_0FFF);
+    u_env.apb_expect(0, u_env.REG_EBUF_FREE, 32'd992, 32'h0000_0FFF);
+`endif
+    if (u_env.s_axis_tready[0] !== 1'b0) u_env.fail("s_axis_tready high before CTRL.ENABLE");
+    u_env.node_program(0, '1);
+    u_env.wait_links_up(0, '1, 20000);
+    u_env.send(0, 0, 1, 64);
+    u_env.drain(40000);
+    end_checks(1'b1);
+  endtask
+
+  // Every drop cause that the ports can provoke, between good packets
+  task automatic test_drops();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int index = 0; index < 50; index++) begin
+      case (index % 5)
+        1: u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(1, 63));
+        2: u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(9217, 9400));
+        3: begin
+          if (u_env.BUILD_NODES < 64)
+            u_env.send_to_id(0, 6'(random_range(u_env.BUILD_NODES, 63)), 3'd0, random_range(64, 500
+                             ));
+          else u_env.send(0, 0, 0, random_range(64, 500));
+        end
+        4: begin
+          if (CLASSES < 8) u_env.send(0, 0, random_range(CLASSES, 7), random_range(64, 500));
+          else u_env.send(0, 0, 7, random_range(64, 500));
+        end
+        default: u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 2000));
+      endcase
+    end
+    u_env.drain(400000);
+    end_checks(1'b1);
+  endtask
+
+  // Admission refusal against a small drop threshold, then normal service again
+  task automatic test_admission();
+    int voq;
+    int accepted;
+    int refused;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    voq = u_env.id_of(0) * CLASSES;
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(voq));
+    u_env.apb_write(0, u_env.REG_VOQ_DATA, 32'd4);
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, 32'd2);
+    u_env.wait_voq_idle(0);
+    u_env.apb_write(0, u_env.REG_VOQ_DATA, 32'd0);
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, 32'd1);
+    u_env.wait_voq_idle(0);
+    u_env.apb_expect(0, u_env.REG_VOQ_DATA, 32'd4, 32'h0000_FFFF);
+    u_env.u_sb.refusal_allowed = 1'b1;
+    for (int index = 0; index < 40; index++) u_env.send(0, 0, 0, 1000);
+    u_env.u_sb.refusal_allowed = 1'b0;
+    u_env.drain(400000);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_PKT_IN), accepted);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_REFUSED), refused);
+    $display("admission: %0d accepted, %0d refused", accepted, refused);
+    if (accepted + refused != 40 || refused == 0)
+      u_env.fail($sformatf("admission: %0d accepted and %0d refused of 40", accepted, refused));
+    u_env.apb_write(0, u_env.REG_VOQ_DATA, 32'(u_env.IBUF_CELLS));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, 32'd2);
+    u_env.wait_voq_idle(0);
+    for (int index = 0; index < 10; index++) u_env.send(0, 0, 0, 1000);
+    u_env.drain(200000);
+    end_checks_lossy();
+  endtask
+
+  // A link dies under traffic, the rest carry on, and the link comes back
+  task automatic test_link_death();
+    int port;
+    logic [31:0] data;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    random_traffic(40, 64, 4000, 1'b1);
+    u_env.wait_cycles(8000);
+    port = u_env.fabric_port(0, 1);
+    u_env.u_sb.mark_all_lossy();
+    u_env.link_alive[port] = 1'b0;
+    u_env.wait_cycles(200);
+    u_env.u_sb.mark_all_lossy();
+    u_env.apb_read(0, u_env.REG_LINK_STATUS + 12'd4, data);
+    if (data[2:0] != `GSF_LINK_DOWN || data[14:12] != 3'd1)
+      u_env.fail($sformatf("link 1 status 0x%08h after lane loss", data));
+    u_env.apb_read(0, u_env.REG_INT_STATUS, data);
+    if (!data[1]) u_env.fail("LINK_DOWN interrupt cause for link 1 not set");
+    for (int node = 0; node < NODES; node++) u_env.wait_resync_done(node, 80000);
+    u_env.u_sb.mark_all_lossy();
+    random_traffic(30, 64, 4000, 1'b1);
+    u_env.wait_cycles(3000);
+    u_env.link_alive[port] = 1'b1;
+    u_env.wait_links_up(0, '1, 20000);
+    random_traffic(10, 64, 4000, 1'b1);
+    u_env.drain(800000);
+    end_checks_lossy();
+  endtask
+
+  // Replays while the link is held back by pcs_tx_ready and by link credit
+  task automatic test_replay_backpressure();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int link = 0; link < LINKS; link++)
+      u_env.tx_stall[16*u_env.fabric_port(0, link)+:16] = 16'd300;
+    random_traffic(60, 64, 3000, 1'b1);
+    for (int round = 0; round < 6; round++) begin
+      u_env.wait_cycles(1500);
+      u_env.fe_limit_hold[u_env.fabric_port(0, round%LINKS)] = 1'b1;
+      u_env.fe_corrupt_rx[u_env.fabric_port(0, round%LINKS)] <= 1'b1;
+      @(posedge clk);
+      u_env.fe_corrupt_rx[u_env.fabric_port(0, round%LINKS)] <= 1'b0;
+      u_env.wait_cycles(300);
+      u_env.fe_limit_hold[u_env.fabric_port(0, round%LINKS)] = 1'b0;
+    end
+    u_env.drain(600000);
+    end_checks(1'b1);
+    u_env.check_link_counters(0);
+  endtask
+
+  // Flush a VOQ while its grants are in flight
+  task automatic test_flush_grant();
+    int source;
+    int voq;
+    int late;
+    source = NODES > 1 ? 1 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int index = 0; index < 40; index++) u_env.send(source, 0, 0, random_range(1000, 9216));
+    u_env.wait_cycles(3000);
+    voq = u_env.id_of(0) * CLASSES;
+    u_env.u_sb.mark_flow_lossy(source, 0, 0);
+    u_env.apb_write(source, u_env.REG_VOQ_SEL, 32'(voq));
+    u_env.apb_write(source, u_env.REG_VOQ_CMD, 32'd4);
+    u_env.wait_cycles(40);
+    u_env.u_sb.mark_flow_lossy(source, 0, 0);
+    for (int index = 0; index < 20; index++) u_env.send(source, 0, 0, random_range(64, 3000));
+    u_env.drain(600000);
+    u_env.read_counter(source, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_GRANT_LATE), late);
+    $display("flush test: GRANT_LATE %0d", late);
+    end_checks_lossy();
+  endtask
+
+  // Flow sequence wraparound with 64 cycles of skew between links
+  task automatic test_wrap_skew();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int node = 0; node < NODES; node++) set_skew(node, 64 / (LINKS - 1) + 1);
+    for (int node = 0; node < NODES; node++)
+      u_env.link_delay[16*u_env.fabric_port(node, LINKS-1)+:16] = 16'd64;
+    for (int index = 0; index < 260; index++) u_env.send(0, 0, 0, 1000);
+    u_env.drain(800000);
+    end_checks(1'b1);
+  endtask
+
+  task automatic test_crc_errors();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int port = 0; port < NODES * LINKS; port++) begin
+      u_env.fe_corrupt_rx_permille[16*port+:16] = 16'd4;
+      u_env.fe_corrupt_tx_permille[16*port+:16] = 16'd4;
+    end
+    random_traffic(60, 64, 3000, 1'b1);
+    u_env.wait_cycles(5000);
+    u_env.fe_lose_nak_tx[u_env.fabric_port(0, 0)] <= 1'b1;
+    u_env.fe_corrupt_rx[u_env.fabric_port(0, 0)]  <= 1'b1;
+    @(posedge clk);
+    u_env.fe_lose_nak_tx[u_env.fabric_port(0, 0)] <= 1'b0;
+    u_env.fe_corrupt_rx[u_env.fabric_port(0, 0)]  <= 1'b0;
+    u_env.wait_cycles(3000);
+    u_env.fe_lose_nak_rx[u_env.fabric_port(0, 1)] <= 1'b1;
+    u_env.fe_corrupt_tx[u_env.fabric_port(0, 1)]  <= 1'b1;
+    @(posedge clk);
+    u_env.fe_lose_nak_rx[u_env.fabric_port(0, 1)] <= 1'b0;
+    u_env.fe_corrupt_tx[u_env.fabric_port(0, 1)]  <= 1'b0;
+    repeat (3) begin
+      u_env.wait_cycles(500);
+      u_env.fe_corrupt_lcw[u_env.fabric_port(NODES-1, 2)] <= 1'b1;
+      @(posedge clk);
+      u_env.fe_corrupt_lcw[u_env.fabric_port(NODES-1, 2)] <= 1'b0;
+    end
+    u_env.drain(800000);
+    end_checks(1'b1);
+    for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
+  endtask
+
+  // Packets lost only at the ingress, by counter, and none inside the fabric
+  task automatic check_ingress_drops();
+    int accepted;
+    int no_buffer;
+    int refused;
+    int sent_out;
+    int total_in;
+    int total_out;
+    total_in  = 0;
+    total_out = 0;
+    for (int node = 0; node < NODES; node++) begin
+      u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_PKT_IN), accepted);
+      u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_NOBUF), no_buffer);
+      u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_REFUSED), refused);
+      u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_PKT_OUT), sent_out);
+      $display("node %0d: offered %0d, PKT_IN %0d, DROP_NOBUF %0d, DROP_REFUSED %0d, PKT_OUT %0d",
+               node, u_env.u_sb.offered[node], accepted, no_buffer, refused, sent_out);
+      if (accepted + no_buffer + refused != u_env.u_sb.offered[node])
+        u_env.fail($sformatf(
+                   "node %0d: %0d packets offered but %0d counted",
+                   node,
+                   u_env.u_sb.offered[node],
+                   accepted + no_buffer + refused
+                   ));
+      if (sent_out != u_env.u_sb.delivered[node])
+        u_env.fail(
+            $sformatf(
+            "node %0d: PKT_OUT %0d, delivered %0d", node, sent_out, u_env.u_sb.delivered[node]));
+      total_in += accepted;
+      total_out += sent_out;
+    end
+    if (total_in != total_out) begin
+      for (int node = 0; node < NODES; node++) begin
+        for (int event_index = `GSF_EV_CRC_BAD; event_index <= `GSF_EV_LOST; event_index++) begin
+          u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * event_index), accepted);
+          if (accepted != 0)
+            $display("node %0d: node event %0d counts %0d", node, event_index, accepted);
+        end
+      end
+      u_env.fail($sformatf("%0d packets accepted but %0d sent out", total_in, total_out));
+    end
+  endtask
+
+  // Egress payload rate with one of the links down at every node
+  task automatic test_throughput();
+    longint start_cycle;
+    longint start_bytes [NODES];
+    real    rate;
+    real    worst;
+    for (int node = 0; node < NODES; node++)
+      u_env.link_alive[u_env.fabric_port(node, LINKS-1)] = 1'b0;
+    for (int node = 0; node < NODES; node++) u_env.reset_assert(node);
+    u_env.wait_cycles(8);
+    for (int node = 0; node < NODES; node++) u_env.reset_release(node);
+    for (int node = 0; node < NODES; node++) u_env.node_start(node);
+    for (int node = 0; node < NODES; node++) begin
+      u_env.wait_links_up(node, {1'b0, {(LINKS - 1) {1'b1}}}, 20000);
+      u_env.wait_resync_done(node, 40000);
+    end
+    // At full load the ingress buffer may run out, so drops for want of a slot are allowed
+    u_env.u_sb.loss_allowed = 1'b1;
+    saturate(u_env.cycle + 30000, 64, 1518);
+    start_cycle = u_env.cycle;
+    for (int node = 0; node < NODES; node++) start_bytes[node] = u_env.sink_bytes[node];
+    saturate(u_env.cycle + 100000, 64, 1518);
+    worst = 1.0e9;
+    for (int node = 0; node < NODES; node++) begin
+      rate = real'(u_env.sink_bytes[node] - start_bytes[node]) * 8.0 * 0.064 /
+          real'(u_env.cycle - start_cycle);
+      $display("throughput: node %0d egress %0.3f Gb/s", node, rate);
+      if (rate < worst) worst = rate;
+    end
+    $display("MEASURE throughput_egress_min %0.3f Gb/s", worst);
+    if (worst < 0.95 * 4.096)
+      u_env.fail($sformatf("egress payload %0.3f Gb/s below 95%% of 4.096 Gb/s", worst));
+    u_env.u_sb.loss_allowed = 1'b0;
+    u_env.drain(400000);
+    end_checks_lossy();
+    check_ingress_drops();
+  endtask
+
+  // Port-to-port latency with and without 64 cycles of link skew
+  task automatic test_latency();
+    int base;
+    int skewed;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.src_gap[15:0] = 16'd0;
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) begin
+        set_skew(0, 64 / (LINKS - 1) + 1);
+        u_env.link_delay[16*u_env.fabric_port(0, LINKS-1)+:16] = 16'd64;
+      end
+      u_env.u_sb.latency_reset();
+      u_env.u_sb.latency_enable = 1'b1;
+      for (int index = 0; index < 1200; index++) begin
+        u_env.send(0, 0, 0, random_range(64, 1518));
+        u_env.wait_cycles(random_range(60, 400));
+      end
+      u_env.drain(200000);
+      u_env.u_sb.latency_enable = 1'b0;
+      if (phase == 0) base = u_env.u_sb.latency_percentile(9990);
+      else skewed = u_env.u_sb.latency_percentile(9990);
+      $display("latency: phase %0d p50 %0d p99.9 %0d cycles over %0d packets", phase,
+               u_env.u_sb.latency_percentile(5000), u_env.u_sb.latency_percentile(9990),
+               u_env.u_sb.latency_count);
+    end
+    $display("MEASURE port_latency_p999_noskew %0d cycles", base);
+    $display("MEASURE port_latency_p999_skew64 %0d cycles", skewed);
+    $display("MEASURE reseq_added_latency_p999 %0d cycles", skewed - base);
+    if (skewed - base > 64 + 32)
+      u_env.fail($sformatf("added latency %0d cycles above skew plus 32", skewed - base));
+    end_checks(1'b1);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Selection
+  // ----------------------------------------------------------------------------
+  initial begin
+    stray_ready = 0;
+    enabled = '0;
+    reset_seen = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "one_packet";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("rng=%d", rng)) rng = 32'h0BAD_5EED;
+    case (test_name)
+      "one_packet": test_one_packet();
+      "random_sizes": test_random_sizes();
+      "uniform": test_uniform();
+      "backpressure": test_backpressure();
+      "jumbo_incast": test_jumbo_incast();
+      "small_back_to_back": test_small_back_to_back();
+      "reset_looped": test_reset_node(0);
+      "reset_peer": test_reset_node(NODES > 2 ? 2 : 0);
+      "first_cycle": test_first_cycle();
+      "drops": test_drops();
+      "admission": test_admission();
+      "link_death": test_link_death();
+      "replay_backpressure": test_replay_backpressure();
+      "flush_grant": test_flush_grant();
+      "wrap_skew": test_wrap_skew();
+      "crc_errors": test_crc_errors();
+      "throughput": test_throughput();
+      "latency": test_latency();
+      default: u_env.fail($sformatf("unknown test %0s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

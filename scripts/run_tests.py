@@ -137,7 +137,9 @@ def main():
     builds = {}
     for test in tests:
         builds.setdefault(build_key(test), test)
-    per_build = max(1, options.jobs // max(1, min(len(builds), options.jobs)))
+    # Most builds are small; the system testbenches are large and compile
+    # many files, so every build may use all the jobs.
+    per_build = options.jobs
     executables = {}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for key, ok, exe, seconds in pool.map(

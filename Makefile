@@ -16,7 +16,7 @@ VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator and slang on each build, Verible on every RTL file

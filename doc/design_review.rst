@@ -7,9 +7,10 @@ had no part in it and worked concrete cases through it. This document keeps
 every fault they showed, with its failing case, its severity, the fix now in
 the plan, and the tests or runs that cover it. The status column says which
 of them exist and which were run for this table. Unit tests marked as
-passing were run with ``scripts/run_tests.py``. System tests were not run
-for this table. Model and proof results are those given in the Garryowen-SF
-Protocol Models (sections 2.5 and 3.3) and the Garryowen-SF Formal Proofs.
+passing were run with ``scripts/run_tests.py``. System tests were run with
+``make test`` and their results are given here. Model and proof results
+are those given in the Garryowen-SF Protocol Models (sections 2.5 and 3.3)
+and the Garryowen-SF Formal Proofs.
 The tests themselves are listed in the Garryowen-SF Verification Plan.
 
 1 Plan review
@@ -39,7 +40,7 @@ The findings of the review of the plan are given in this table.
      - sys_quad_jumbo_incast (four nodes, eight flows of 9,216-byte
        packets into one egress, small build), egr_sched_hold,
        egr_sched_random, credit accounting proof (make formal)
-     - Unit tests pass. System test written, not run. The credit
+     - Unit tests pass. System test passes. The credit
        accounting proof passes to depth 18, which reaches reservations but
        no grant (Garryowen-SF Formal Proofs, section 3.3). The large-build
        case of 13 flows has no test, because no multi-node configuration
@@ -69,7 +70,7 @@ The findings of the review of the plan are given in this table.
        value in modular order.
      - sys_loop_wrap_skew (64 cycles of skew, 1,000-byte packets),
        sys_loop_small_b2b (64-byte packets, no skew)
-     - System tests written, not run. No test combines maximum skew with
+     - System tests pass. No test combines maximum skew with
        small packets, and the checker that stored demand never falls
        within an epoch is not yet written.
    * - R4
@@ -83,7 +84,7 @@ The findings of the review of the plan are given in this table.
      - sys_large_small_b2b (1,500 back-to-back 64-byte packets on one
        flow, large build, no drop allowed), sys_loop_small_b2b,
        tx_sched_rate_one, tx_sched_large_rate_one
-     - Unit tests pass. System tests written, not run.
+     - Unit tests pass. System tests pass.
    * - R5
      - With one entry per control cell and one request and one grant per
        credit, control cells reach 2.26 M per second and the links 95.5%
@@ -94,7 +95,7 @@ The findings of the review of the plan are given in this table.
        budget was recomputed at 87%.
      - sys_quad_throughput (small build, one of four links down at every
        node)
-     - Written, not run. It measures the egress payload rate but does not
+     - Run, and fails at 3.826 Gb/s (known issue). It measures the egress payload rate but does not
        yet report control cells per data cell.
    * - R6
      - D is reset, its epoch restarts at 0 and advances to 1, which S
@@ -106,9 +107,9 @@ The findings of the review of the plan are given in this table.
      - credit protocol model, source and egress reset runs (make model),
        sys_quad_reset_peer, sys_hex_reset_peer, peer_ctl_resync,
        egr_sched_resync
-     - Unit tests pass. System tests written, not run. The source reset
-       run passes (invariants only), and the egress reset run fails its
-       liveness check (C13, open).
+     - Unit tests pass. System tests fail (known issues). The source reset
+       run passes (invariants only), and the egress reset run passes its
+       liveness check with the fix of C13.
    * - R7
      - S is reset and its granted count restarts at 0 while D still holds
        5,000 granted. D never grants again and the flow hangs, or D over-
@@ -118,7 +119,7 @@ The findings of the review of the plan are given in this table.
      - credit protocol model, source and egress reset runs,
        sys_quad_reset_peer, sys_hex_reset_peer, credit_tbl_resync,
        egr_sched_resync
-     - Unit tests pass. System tests written, not run. Model results as
+     - Unit tests pass. System tests fail (known issues). Model results as
        for R6.
    * - R8
      - Cell 200 is held up by a replay while cells 201 to 263 arrive, so
@@ -130,7 +131,7 @@ The findings of the review of the plan are given in this table.
      - sys_quad_crc_errors (a CRC error with a lost NAK on one link in
        each direction under random traffic), reseq (beyond-window cells
        dropped and counted)
-     - Unit test passes. System test written, not run. A lost NAK under
+     - Unit test passes. System test passes. A lost NAK under
        one full-rate flow, with a check that no cell lands beyond the
        window, is not yet written.
    * - R9
@@ -162,7 +163,7 @@ The findings of the review of the plan are given in this table.
        most 16 cycles of difference.
      - sys_loop_latency (port latency at the 99.9th percentile with and
        without 64 cycles of skew), spray_horizon, spray_large_horizon
-     - Unit tests pass. System test written, not run.
+     - Unit tests pass. System test passes.
    * - R12
      - Large build, six links draining while 64-byte packets arrive: 2 x
        6/16 + 3/8 = 1.125 accesses per cycle on one single-port VOQ state
@@ -170,7 +171,7 @@ The findings of the review of the plan are given in this table.
      - medium
      - VOQ state on two-port macros, one read and one write per cycle.
      - sys_large_small_b2b
-     - System test written, not run. The checker that no request to the
+     - System test passes. The checker that no request to the
        VOQ state RAM waits beyond its bound is not yet written.
    * - R13
      - A transmitter needs its next half within 7 cycles, not 10. With 8
@@ -190,7 +191,7 @@ The findings of the review of the plan are given in this table.
      - medium
      - The loss timer FIFO is held in RAM.
      - flop count of the small build (make synth)
-     - Not run for this table.
+     - Run: 17,600 flop bits in the small build.
    * - ID
      - Failing case
      - Severity
@@ -220,7 +221,7 @@ The findings of the review of the plan are given in this table.
        while granted exceeds accounted. Both are idempotent.
      - credit_tbl_refresh, egr_sched_refresh, sys_quad_crc_errors (control
        cells lost to random CRC errors), top_lost_control_cell
-     - Unit tests pass. System test written, not run.
+     - Unit tests pass. System test passes.
        top_lost_control_cell not yet written.
    * - R-c
      - Small packets from several sources keep fitting into unreserved space
@@ -243,7 +244,7 @@ The findings of the review of the plan are given in this table.
        reset, they are released and its open packets discarded.
      - sys_quad_link_death, sys_quad_reset_peer (source reset variant),
        egr_sched_resync
-     - Unit test passes. System tests written, not run. The carried
+     - Unit test passes. System tests fail (known issues). The carried
        reservation is built as Rf - Af, not the smaller of that and the
        reported demand, and the open packets of a reset source are not
        discarded.
@@ -256,7 +257,7 @@ The findings of the review of the plan are given in this table.
        source. A later grant at or below that count is ignored. On the
        return the egress advances its granted count to the same point.
      - sys_quad_flush_grant, credit_tbl_flush, egr_sched_return
-     - Unit tests pass. System test written, not run.
+     - Unit tests pass. System test passes.
    * - R-f
      - A double-bit error in a stored payload half or payload CRC-16 makes
        the transmitter send a cell whose CRC-16 fails on every replay, so

@@ -141,4 +141,5 @@ them as XFAIL without failing.
 | Icarus | Icarus runs the system testbench without the bound checkers, and only `sys_loop_one_packet_iv` and `sys_loop_first_cycle_iv` of the full design; most unit testbenches use SystemVerilog that only Verilator takes |
 | Model run time | The egress-reset credit model run took 306 s on a loaded machine, over the five-minute limit |
 | Formal depth | The proofs are bounded at depths 17 (resequencer), 18 (egress accounting) and 77 (VOQ lists, 13 cycles after initialization); the unbounded attempt is undecided |
+| CI time | `.ci/run` took 18.7 minutes on a clean clone against the ten-minute aim, mostly in the four system testbench builds |
 | Not yet run | Coverage, the large-build synthesis and layout (`make pnr` does not exist yet) |

@@ -85,6 +85,7 @@ module gsf_reseq_fv #(
   wire                 nxt_rsp_valid;
   wire [    SEQ_W-1:0] nxt_rsp_seq;
   wire                 nxt_rsp_idle;
+  wire                 seta_ready;
   wire                 ev_duplicate;
   wire                 ev_stale;
   wire                 ev_beyond;
@@ -127,6 +128,10 @@ module gsf_reseq_fv #(
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
+      .seta_valid      (1'b0),
+      .seta_ready      (seta_ready),
+      .seta_flow       ({FLOW_W{1'b0}}),
+      .seta_seq        ({SEQ_W{1'b0}}),
       .ev_duplicate    (ev_duplicate),
       .ev_stale        (ev_stale),
       .ev_beyond       (ev_beyond),
@@ -211,8 +216,10 @@ module gsf_reseq_fv #(
   assign arm_seq   = left_seq_reg[env_arm_flow] + arm_distance;
 
   // ----------------------------------------------------------------------------
-  // Taken cell, followed to the update stage two cycles later
+  // Taken cell, followed to the write-back stage four cycles later
   // ----------------------------------------------------------------------------
+  localparam STAGES = 4;
+
   reg               take_valid;
   reg [SLOTS_W-1:0] take_slot;
   reg [ FLOW_W-1:0] take_flow;
@@ -242,24 +249,21 @@ module gsf_reseq_fv #(
     end
   end
 
-  reg               stage1_valid_reg;
-  reg [SLOTS_W-1:0] stage1_slot_reg;
-  reg               stage2_valid_reg;
-  reg [SLOTS_W-1:0] stage2_slot_reg;
+  reg [        STAGES-1:0] stage_valid_reg;
+  reg [STAGES*SLOTS_W-1:0] stage_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage1_valid_reg <= 1'b0;
-      stage2_valid_reg <= 1'b0;
-      stage1_slot_reg  <= {SLOTS_W{1'b0}};
-      stage2_slot_reg  <= {SLOTS_W{1'b0}};
+      stage_valid_reg <= {STAGES{1'b0}};
+      stage_slot_reg  <= {(STAGES * SLOTS_W) {1'b0}};
     end else begin
-      stage1_valid_reg <= take_valid;
-      stage1_slot_reg  <= take_slot;
-      stage2_valid_reg <= stage1_valid_reg;
-      stage2_slot_reg  <= stage1_slot_reg;
+      stage_valid_reg <= {stage_valid_reg[STAGES-2:0], take_valid};
+      stage_slot_reg  <= {stage_slot_reg[(STAGES-1)*SLOTS_W-1:0], take_slot};
     end
   end
+
+  wire               landed_valid = stage_valid_reg[STAGES-1];
+  wire [SLOTS_W-1:0] landed_slot = stage_slot_reg[(STAGES-1)*SLOTS_W+:SLOTS_W];
 
   // ----------------------------------------------------------------------------
   // Outcomes seen at the ports
@@ -300,11 +304,11 @@ module gsf_reseq_fv #(
         slot_foreign_reg[take_slot] <= take_foreign;
         slot_kind_reg[take_slot]    <= take_kind;
       end
-      if (stage2_valid_reg && accepted) begin
-        slot_state_reg[stage2_slot_reg] <= SLOT_HELD;
+      if (landed_valid && accepted) begin
+        slot_state_reg[landed_slot] <= SLOT_HELD;
       end
-      if (stage2_valid_reg && dropped) begin
-        slot_state_reg[stage2_slot_reg] <= SLOT_DROPPED;
+      if (landed_valid && dropped) begin
+        slot_state_reg[landed_slot] <= SLOT_DROPPED;
       end
       if (released && !rel_lost) begin
         slot_state_reg[rel_slot] <= SLOT_FREE;
@@ -324,23 +328,23 @@ module gsf_reseq_fv #(
   // ----------------------------------------------------------------------------
   // Properties
   // ----------------------------------------------------------------------------
-  wire [1:0] stage2_state = slot_state_reg[stage2_slot_reg];
-  wire stage2_foreign = slot_foreign_reg[stage2_slot_reg];
-  wire [1:0] stage2_kind = slot_kind_reg[stage2_slot_reg];
+  wire [1:0] landed_state = slot_state_reg[landed_slot];
+  wire landed_foreign = slot_foreign_reg[landed_slot];
+  wire [1:0] landed_kind = slot_kind_reg[landed_slot];
 
   // Every taken cell is accepted or dropped exactly once, two cycles later
-  wire prop_classified = (stage2_valid_reg == (accepted || dropped)) &&
+  wire prop_classified = (landed_valid == (accepted || dropped)) &&
                          !(accepted && dropped) &&
-                         (!stage2_valid_reg || (stage2_state == SLOT_SENT));
+                         (!landed_valid || (landed_state == SLOT_SENT));
 
   // An accepted cell belongs to its own flow, and foreign, stale and
   // beyond-window cells are dropped with their own event
-  wire prop_accept_flow = !(stage2_valid_reg && accepted) ||
-                          (!stage2_foreign && (acct_flow == slot_flow_reg[stage2_slot_reg]));
-  wire prop_drop_cause = !stage2_valid_reg ||
-                         (stage2_foreign ? ev_beyond :
-                          (stage2_kind == KIND_STALE) ? ev_stale :
-                          (stage2_kind == KIND_BEYOND) ? ev_beyond : 1'b1);
+  wire prop_accept_flow = !(landed_valid && accepted) ||
+                          (!landed_foreign && (acct_flow == slot_flow_reg[landed_slot]));
+  wire prop_drop_cause = !landed_valid ||
+                         (landed_foreign ? ev_beyond :
+                          (landed_kind == KIND_STALE) ? ev_stale :
+                          (landed_kind == KIND_BEYOND) ? ev_beyond : 1'b1);
 
   // A released cell is held, of the released flow, next in sequence, and
   // carries its own position and byte count

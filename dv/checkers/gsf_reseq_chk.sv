@@ -27,6 +27,10 @@ module gsf_reseq_chk #(
     input logic                    nxt_req_valid,
     input logic                    nxt_req_ready,
     input logic                    nxt_rsp_valid,
+    input logic                    seta_valid,
+    input logic                    seta_ready,
+    input logic                    seta_update,
+    input logic                    seta_flow_idle,
     input logic                    ev_duplicate,
     input logic                    ev_stale,
     input logic                    ev_beyond,
@@ -53,6 +57,7 @@ module gsf_reseq_chk #(
         arm_ready,
         nxt_req_ready,
         nxt_rsp_valid,
+        seta_ready,
         ev_duplicate,
         ev_stale,
         ev_beyond,
@@ -88,18 +93,20 @@ module gsf_reseq_chk #(
 
   ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((s_data_ready & ~s_data_valid) == '0) && (!arm_ready || arm_valid) && (!nxt_req_ready || nxt_req_valid))
+      ((s_data_ready & ~s_data_valid) == '0) && (!arm_ready || arm_valid) &&
+      (!nxt_req_ready || nxt_req_valid) && (!seta_ready || seta_valid))
   else $error("gsf_reseq_chk: ready without a request");
 
   one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      {s_data_ready, arm_ready, nxt_req_ready}
+      {s_data_ready, arm_ready, nxt_req_ready, seta_ready}
   ) <= 1)
   else $error("gsf_reseq_chk: more than one operation taken in a cycle");
 
   closed_until_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> (s_data_ready == '0) && !arm_ready && !nxt_req_ready && !m_rel_valid && !free_valid)
+      !init_done |-> (s_data_ready == '0) && !arm_ready && !nxt_req_ready && !seta_ready &&
+      !m_rel_valid && !free_valid)
   else $error("gsf_reseq_chk: transfer before initialization ended");
 
   init_stays :
@@ -108,9 +115,24 @@ module gsf_reseq_chk #(
 
   next_latency :
   assert property (@(posedge clk) disable iff (!rst_n) nxt_rsp_valid == $past(
-      nxt_req_valid && nxt_req_ready, 2
+      nxt_req_valid && nxt_req_ready, 4
   ))
-  else $error("gsf_reseq_chk: next response not two cycles after its request");
+  else $error("gsf_reseq_chk: next response not four cycles after its request");
+
+  // ----------------------------------------------------------------------------
+  // Resync of the next expected sequence
+  // ----------------------------------------------------------------------------
+  // Checked on the flow word the update stage works on, so a cell stored or
+  // a timer armed by an operation still in flight is seen as well
+  seta_on_idle_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) seta_update |-> seta_flow_idle)
+  else $error("gsf_reseq_chk: next sequence set on a flow with a cell held or a timer running");
+
+  seta_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seta_update == $past(
+      seta_valid && seta_ready, 3
+  ))
+  else $error("gsf_reseq_chk: next sequence update not three cycles after its request");
 
   // ----------------------------------------------------------------------------
   // Releases and events

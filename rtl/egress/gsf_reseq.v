@@ -52,6 +52,12 @@ module gsf_reseq #(
     output wire [`GSF_FSEQ_W-1:0] nxt_rsp_seq,
     output wire                   nxt_rsp_idle,
 
+    // Next expected sequence set by resync
+    input  wire                   seta_valid,
+    output wire                   seta_ready,
+    input  wire [     FLOW_W-1:0] seta_flow,
+    input  wire [`GSF_FSEQ_W-1:0] seta_seq,
+
     // Status and events
     output wire ev_duplicate,
     output wire ev_stale,
@@ -88,11 +94,16 @@ module gsf_reseq #(
   localparam FS_TSEQ_LSB = FS_ARMED + 1;
   localparam FS_W = FS_TSEQ_LSB + SEQ_W;
 
+  // Map bits lined up from the first sequence a span can end on
+  localparam TAIL_W = `GSF_WINDOW;
+
   // Pipeline operations
-  localparam [1:0] OP_ARRIVE = 2'd0;
-  localparam [1:0] OP_EXPIRE = 2'd1;
-  localparam [1:0] OP_ARM = 2'd2;
-  localparam [1:0] OP_NEXT = 2'd3;
+  localparam OP_W = 3;
+  localparam [OP_W-1:0] OP_ARRIVE = 3'd0;
+  localparam [OP_W-1:0] OP_EXPIRE = 3'd1;
+  localparam [OP_W-1:0] OP_ARM = 3'd2;
+  localparam [OP_W-1:0] OP_NEXT = 3'd3;
+  localparam [OP_W-1:0] OP_SETA = 3'd4;
 
   // Loss timer entry {flow, arm time}
   localparam TIME_W = 16;
@@ -101,11 +112,11 @@ module gsf_reseq #(
   // Release run {lossy, length, first sequence, flow}. An expiry can span
   // up to 1,023 sequences.
   localparam LEN_W = 10;
-  localparam RUN_W = FLOW_W + SEQ_W + LEN_W + 1;
-  localparam RUN_DEPTH = 4;
+  localparam RUN_DEPTH = 16;
   localparam RUN_CW = $clog2(RUN_DEPTH + 1);
-  localparam FREE_DEPTH = 4;
+  localparam FREE_DEPTH = 8;
   localparam FREE_CW = $clog2(FREE_DEPTH + 1);
+  localparam CLAIM_W = 6;
 
   localparam [SEQ_W-1:0] WINDOW = `GSF_WINDOW;
   localparam [SEQ_W-1:0] SEQ_HALF = 1 << (SEQ_W - 1);
@@ -114,22 +125,40 @@ module gsf_reseq #(
   localparam integer NODE_LIMIT = NODES;
   localparam integer CLASS_LIMIT = CLASSES;
   localparam [LEN_W-1:0] LEN_ONE = 1;
+  localparam [CLAIM_W-1:0] RUN_LIMIT = RUN_DEPTH;
+  localparam [CLAIM_W-1:0] FREE_LIMIT = FREE_DEPTH;
 
-  // Count of consecutive ones from bit 0
-  function [LEN_W-1:0] ones_run;
-    input [MAP_W-1:0] bits;
+  // Bit i set while bits 0 to i are all set (prefix AND, log depth)
+  function [TAIL_W-1:0] low_run;
+    input [TAIL_W-1:0] bits;
+    integer span;
     integer index;
-    reg open;
+    reg [TAIL_W-1:0] acc;
     begin
-      ones_run = {LEN_W{1'b0}};
-      open     = 1'b1;
-      for (index = 0; index < MAP_W; index = index + 1) begin
-        if (open && bits[index]) begin
-          ones_run = ones_run + 1'b1;
-        end else begin
-          open = 1'b0;
+      acc = bits;
+      for (span = 1; span < TAIL_W; span = span * 2) begin
+        for (index = TAIL_W - 1; index >= span; index = index - 1) begin
+          acc[index] = acc[index] & acc[index-span];
         end
       end
+      low_run = acc;
+    end
+  endfunction
+
+  // Length of a thermometer code below 64
+  function [WIN_W-1:0] therm_count;
+    input [TAIL_W-1:0] therm;
+    integer weight;
+    integer low;
+    reg [WIN_W-1:0] count;
+    begin
+      count = {WIN_W{1'b0}};
+      for (weight = 0; weight < WIN_W; weight = weight + 1) begin
+        for (low = (1 << weight) - 1; low < TAIL_W - 1; low = low + (2 << weight)) begin
+          count[weight] = count[weight] | (therm[low] & ~therm[low+(1<<weight)]);
+        end
+      end
+      therm_count = count;
     end
   endfunction
 
@@ -167,35 +196,74 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Pipeline registers
   // ----------------------------------------------------------------------------
+  // S0 issues and reads, S1 takes the read word, S2 and S3 compute the new
+  // word, S4 writes it back and raises the events.
   reg                s1_valid_reg;
-  reg  [        1:0] s1_op_reg;
+  reg  [   OP_W-1:0] s1_op_reg;
   reg  [ FLOW_W-1:0] s1_flow_reg;
   reg  [  SEQ_W-1:0] s1_seq_reg;
   reg  [  ENT_W-1:0] s1_ent_reg;
   reg                s1_foreign_reg;
 
   reg                s2_valid_reg;
-  reg  [        1:0] s2_op_reg;
+  reg  [   OP_W-1:0] s2_op_reg;
   reg  [ FLOW_W-1:0] s2_flow_reg;
   reg  [  SEQ_W-1:0] s2_seq_reg;
   reg  [  ENT_W-1:0] s2_ent_reg;
   reg                s2_foreign_reg;
   reg  [   FS_W-1:0] s2_word_reg;
+  reg                s2_late_reg;
 
-  wire               s2_write = s2_valid_reg && (s2_op_reg != OP_NEXT);
-  wire [   FS_W-1:0] s2_wdata;
+  reg                s3_valid_reg;
+  reg  [ FLOW_W-1:0] s3_flow_reg;
+  reg  [  SEQ_W-1:0] s3_seq_reg;
+  reg  [  ENT_W-1:0] s3_ent_reg;
+  reg  [   FS_W-1:0] s3_word_reg;
+  reg                s3_release_reg;
+  reg                s3_store_reg;
+  reg                s3_dup_reg;
+  reg                s3_stale_reg;
+  reg                s3_beyond_reg;
+  reg                s3_expire_reg;
+  reg                s3_reach_reg;
+  reg                s3_arm_reg;
+  reg                s3_seta_reg;
+  reg                s3_next_reg;
+  reg  [  WIN_W-1:0] s3_bit_reg;
+  reg  [ TAIL_W-1:0] s3_tail_reg;
+  reg  [  SEQ_W-1:0] s3_origin_reg;
+  reg  [  LEN_W-1:0] s3_len_reg;
+  reg  [  SEQ_W-1:0] s3_tseq_gap_reg;
+
+  reg                s4_valid_reg;
+  reg  [ FLOW_W-1:0] s4_flow_reg;
+  reg  [   FS_W-1:0] s4_word_reg;
+  reg                s4_write_reg;
+  reg                s4_next_reg;
+  reg                s4_acct_reg;
+  reg                s4_win_we_reg;
+  reg  [  WIN_W-1:0] s4_win_index_reg;
+  reg  [  ENT_W-1:0] s4_ent_reg;
+  reg                s4_drop_reg;
+  reg                s4_dup_reg;
+  reg                s4_stale_reg;
+  reg                s4_beyond_reg;
+  reg                s4_timer_reg;
+  reg                s4_run_reg;
+  reg                s4_lossy_reg;
+  reg                s4_expire_idle_reg;
+  reg  [  LEN_W-1:0] s4_len_reg;
+  reg  [  SEQ_W-1:0] s4_first_reg;
+
+  wire               s4_write = s4_valid_reg && s4_write_reg;
 
   // ----------------------------------------------------------------------------
   // Queues behind the pipeline
   // ----------------------------------------------------------------------------
-  wire               run_push;
-  wire [  RUN_W-1:0] run_push_data;
   wire [ RUN_CW-1:0] run_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire               drop_full;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  wire               drop_push;
   wire               drop_empty;
   wire [FREE_CW-1:0] drop_count;
 
@@ -205,8 +273,8 @@ module gsf_reseq #(
   ) u_drop_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (drop_push),
-      .push_data(s2_ent_reg[SW-1:0]),
+      .push     (s4_valid_reg && s4_drop_reg),
+      .push_data(s4_ent_reg[SW-1:0]),
       .full     (drop_full),
       .pop      (free_valid && free_ready),
       .pop_data (free_slot),
@@ -219,7 +287,7 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Loss timer FIFO
   // ----------------------------------------------------------------------------
-  wire tm_push;
+  wire tm_push = s4_valid_reg && s4_timer_reg;
   reg [FLOW_W:0] tm_count_reg;
   reg [FLOW_W-1:0] tm_wr_reg;
   reg [FLOW_W-1:0] tm_rd_reg;
@@ -247,7 +315,7 @@ module gsf_reseq #(
       .req          (tm_push || tm_fetch),
       .we           (tm_push),
       .addr         (tm_push ? tm_wr_reg : tm_rd_reg),
-      .wdata        ({s2_flow_reg, now_reg}),
+      .wdata        ({s4_flow_reg, now_reg}),
       .rvalid       (tm_rvalid),
       .rdata        (tm_rdata),
       .rd_err_corr  (tm_rd_corr),
@@ -299,20 +367,40 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Issue
   // ----------------------------------------------------------------------------
+  // An operation on the flow that S1 holds would need the S3 result before
+  // its own S2, so it waits one cycle. Older operations are forwarded.
+  wire [  LINKS-1:0] link_clash;
+  wire [  LINKS-1:0] in_req;
   wire [  LINKS-1:0] in_grant;
   wire [LINK_IW-1:0] in_index;
   wire               issue_arrive;
   wire               issue_expire;
+  wire               issue_seta;
   wire               issue_arm;
   wire               issue_next;
   reg                lossy_busy_reg;
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_link
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [EDW-1:0] desc = s_data_desc[link*EDW+:EDW];
+      wire [`GSF_NODE_W-1:0] src = desc[`GSF_ED_SRC];
+      wire [`GSF_CLASS_W-1:0] class_id = desc[`GSF_ED_CLASS];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [FLOW_W-1:0] flow = {src[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
+      assign link_clash[link] = s1_valid_reg && (flow == s1_flow_reg);
+    end
+  endgenerate
+
+  assign in_req = s_data_valid & ~link_clash;
 
   gsf_rr_arb #(
       .N(LINKS)
   ) u_in_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (s_data_valid),
+      .req      (in_req),
       .grant    (in_grant),
       .grant_idx(in_index),
       .accept   (issue_arrive)
@@ -331,34 +419,52 @@ module gsf_reseq #(
                     ({1'b0, in_class} >= CLASS_LIMIT[`GSF_CLASS_W:0]);
 
   // Operations that may push a run or a dropped slot hold a place for it
+  // from issue until the push
   wire s1_makes_run = s1_valid_reg && ((s1_op_reg == OP_ARRIVE) || (s1_op_reg == OP_EXPIRE));
   wire s2_makes_run = s2_valid_reg && ((s2_op_reg == OP_ARRIVE) || (s2_op_reg == OP_EXPIRE));
+  wire s3_makes_run = s3_valid_reg && (s3_release_reg || s3_store_reg || s3_dup_reg ||
+                                       s3_stale_reg || s3_beyond_reg || s3_expire_reg);
+  wire s4_makes_run = s4_valid_reg && s4_run_reg;
   wire s1_arrive = s1_valid_reg && (s1_op_reg == OP_ARRIVE);
   wire s2_arrive = s2_valid_reg && (s2_op_reg == OP_ARRIVE);
-  wire [RUN_CW:0] run_claim = {1'b0, run_count} + {{RUN_CW{1'b0}}, s1_makes_run} +
-                              {{RUN_CW{1'b0}}, s2_makes_run};
-  wire [FREE_CW:0] drop_claim = {1'b0, drop_count} + {{FREE_CW{1'b0}}, s1_arrive} +
-                                {{FREE_CW{1'b0}}, s2_arrive};
-  wire run_room = run_claim < RUN_DEPTH;
-  wire drop_room = drop_claim < FREE_DEPTH;
+  wire s3_arrive = s3_valid_reg && (s3_release_reg || s3_store_reg || s3_dup_reg ||
+                                    s3_stale_reg || s3_beyond_reg);
+  wire s4_drops = s4_valid_reg && s4_drop_reg;
+  wire [CLAIM_W-1:0] run_claim = {{(CLAIM_W - RUN_CW) {1'b0}}, run_count} +
+      {{(CLAIM_W - 1) {1'b0}}, s1_makes_run} + {{(CLAIM_W - 1) {1'b0}}, s2_makes_run} +
+      {{(CLAIM_W - 1) {1'b0}}, s3_makes_run} + {{(CLAIM_W - 1) {1'b0}}, s4_makes_run};
+  wire [CLAIM_W-1:0] drop_claim = {{(CLAIM_W - FREE_CW) {1'b0}}, drop_count} +
+      {{(CLAIM_W - 1) {1'b0}}, s1_arrive} + {{(CLAIM_W - 1) {1'b0}}, s2_arrive} +
+      {{(CLAIM_W - 1) {1'b0}}, s3_arrive} + {{(CLAIM_W - 1) {1'b0}}, s4_drops};
+  wire run_room = run_claim < RUN_LIMIT;
+  wire drop_room = drop_claim < FREE_LIMIT;
 
   // A write-back owns the single port, so nothing issues in that cycle
-  wire issue_open = init_done_reg && !s2_write;
+  wire issue_open = init_done_reg && !s4_write;
+  wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
+  wire seta_clash = s1_valid_reg && (seta_flow == s1_flow_reg);
+  wire arm_clash = s1_valid_reg && (arm_flow == s1_flow_reg);
+  wire next_clash = s1_valid_reg && (nxt_req_flow == s1_flow_reg);
 
-  assign issue_arrive = issue_open && (|s_data_valid) && run_room && drop_room;
-  assign issue_expire = issue_open && !issue_arrive && tm_expired && !lossy_busy_reg && run_room;
-  assign issue_arm = issue_open && !issue_arrive && !issue_expire && arm_valid;
-  assign issue_next = issue_open && !issue_arrive && !issue_expire && !issue_arm && nxt_req_valid;
-  wire issue = issue_arrive || issue_expire || issue_arm || issue_next;
+  assign issue_arrive = issue_open && (|in_req) && run_room && drop_room;
+  assign issue_expire = issue_open && !issue_arrive && tm_expired && !expire_clash &&
+                        !lossy_busy_reg && run_room;
+  assign issue_seta = issue_open && !issue_arrive && !issue_expire && seta_valid && !seta_clash;
+  assign issue_arm = issue_open && !issue_arrive && !issue_expire && !issue_seta && arm_valid &&
+                     !arm_clash;
+  assign issue_next = issue_open && !issue_arrive && !issue_expire && !issue_seta && !issue_arm &&
+                      nxt_req_valid && !next_clash;
+  wire issue = issue_arrive || issue_expire || issue_seta || issue_arm || issue_next;
   assign tm_pop = issue_expire;
 
   assign s_data_ready = in_grant & {LINKS{issue_arrive}};
+  assign seta_ready = issue_seta;
   assign arm_ready = issue_arm;
   assign nxt_req_ready = issue_next;
 
-  reg [1:0] s0_op;
+  reg [  OP_W-1:0] s0_op;
   reg [FLOW_W-1:0] s0_flow;
-  reg [SEQ_W-1:0] s0_seq;
+  reg [ SEQ_W-1:0] s0_seq;
 
   always @(*) begin
     if (issue_arrive) begin
@@ -369,6 +475,10 @@ module gsf_reseq #(
       s0_op   = OP_EXPIRE;
       s0_flow = tm_head_flow;
       s0_seq  = {SEQ_W{1'b0}};
+    end else if (issue_seta) begin
+      s0_op   = OP_SETA;
+      s0_flow = seta_flow;
+      s0_seq  = seta_seq;
     end else if (issue_arm) begin
       s0_op   = OP_ARM;
       s0_flow = arm_flow;
@@ -383,11 +493,11 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Flow state RAM
   // ----------------------------------------------------------------------------
-  wire fs_req = !init_done_reg || issue || s2_write;
-  wire fs_we = !init_done_reg || s2_write;
+  wire fs_req = !init_done_reg || issue || s4_write;
+  wire fs_we = !init_done_reg || s4_write;
   wire [FLOW_W-1:0] fs_addr = !init_done_reg ? init_index_reg[FLOW_W-1:0] :
-                              s2_write ? s2_flow_reg : s0_flow;
-  wire [FS_W-1:0] fs_wdata = !init_done_reg ? {FS_W{1'b0}} : s2_wdata;
+                              s4_write ? s4_flow_reg : s0_flow;
+  wire [FS_W-1:0] fs_wdata = !init_done_reg ? {FS_W{1'b0}} : s4_word_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire fs_rvalid;
   wire fs_rd_corr;
@@ -417,145 +527,221 @@ module gsf_reseq #(
   );
 
   // ----------------------------------------------------------------------------
-  // Stage registers with forwarding
+  // S1: read word and forwarding
   // ----------------------------------------------------------------------------
-  // The word read for S1 is one write behind when S2 holds the same flow.
-  wire forward = s2_write && (s2_flow_reg == s1_flow_reg);
+  // The word read at S0 misses the writes of the operations then in S2 and
+  // S3. The one now in S4 is taken here, and the one now in S3 is taken
+  // from S4 in the next cycle.
+  wire s1_from_s4 = s4_valid_reg && (s4_flow_reg == s1_flow_reg);
+  wire s1_from_s3 = s3_valid_reg && (s3_flow_reg == s1_flow_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= issue;
       s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      s1_op_reg <= s0_op;
-      s1_flow_reg <= s0_flow;
-      s1_seq_reg <= s0_seq;
-      s1_ent_reg <= {in_desc[`GSF_ED_BCNT], in_desc[`GSF_ED_POS], in_desc[`GSF_ED_SLOT]};
+      s1_op_reg      <= s0_op;
+      s1_flow_reg    <= s0_flow;
+      s1_seq_reg     <= s0_seq;
+      s1_ent_reg     <= {in_desc[`GSF_ED_BCNT], in_desc[`GSF_ED_POS], in_desc[`GSF_ED_SLOT]};
       s1_foreign_reg <= issue_arrive && in_foreign;
     end
     if (s1_valid_reg) begin
-      s2_op_reg <= s1_op_reg;
-      s2_flow_reg <= s1_flow_reg;
-      s2_seq_reg <= s1_seq_reg;
-      s2_ent_reg <= s1_ent_reg;
+      s2_op_reg      <= s1_op_reg;
+      s2_flow_reg    <= s1_flow_reg;
+      s2_seq_reg     <= s1_seq_reg;
+      s2_ent_reg     <= s1_ent_reg;
       s2_foreign_reg <= s1_foreign_reg;
-      s2_word_reg <= forward ? s2_wdata : fs_rdata;
+      s2_word_reg    <= s1_from_s4 ? s4_word_reg : fs_rdata;
+      s2_late_reg    <= s1_from_s3;
     end
   end
 
   // ----------------------------------------------------------------------------
-  // Update
+  // S2: distance, outcome and span start
   // ----------------------------------------------------------------------------
-  wire [SEQ_W-1:0] s2_next = s2_word_reg[FS_NEXT_LSB+:SEQ_W];
-  wire [MAP_W-1:0] s2_map = s2_word_reg[FS_MAP_LSB+:MAP_W];
-  wire s2_armed = s2_word_reg[FS_ARMED];
-  wire [SEQ_W-1:0] s2_tseq = s2_word_reg[FS_TSEQ_LSB+:SEQ_W];
+  wire [FS_W-1:0] s2_word = s2_late_reg ? s4_word_reg : s2_word_reg;
+  wire [SEQ_W-1:0] s2_next = s2_word[FS_NEXT_LSB+:SEQ_W];
+  wire [MAP_W-1:0] s2_map = s2_word[FS_MAP_LSB+:MAP_W];
+  wire s2_armed = s2_word[FS_ARMED];
+  wire [SEQ_W-1:0] s2_tseq = s2_word[FS_TSEQ_LSB+:SEQ_W];
 
-  wire s2_arrive_op = s2_valid_reg && (s2_op_reg == OP_ARRIVE);
-  wire s2_expire_op = s2_valid_reg && (s2_op_reg == OP_EXPIRE);
-  wire s2_arm_op = s2_valid_reg && (s2_op_reg == OP_ARM);
-  wire s2_next_op = s2_valid_reg && (s2_op_reg == OP_NEXT);
+  wire s2_arrive_op = (s2_op_reg == OP_ARRIVE);
+  wire s2_expire_op = (s2_op_reg == OP_EXPIRE);
 
   // Distance ahead of the next expected sequence: 1..63 inside the window,
   // up to 1,023 ahead, and the upper half of the sequence space behind. An
   // expiry measures the timer sequence instead of a cell.
-  wire [SEQ_W-1:0] s2_target = (s2_op_reg == OP_EXPIRE) ? s2_tseq : s2_seq_reg;
+  wire [SEQ_W-1:0] s2_target = s2_expire_op ? s2_tseq : s2_seq_reg;
   wire [SEQ_W-1:0] s2_dist = s2_target - s2_next;
+  wire [SEQ_W-1:0] s2_skip = s2_target + ~s2_next;
   wire s2_in_order = (s2_dist == {SEQ_W{1'b0}});
   wire s2_behind = s2_dist[SEQ_W-1];
   wire s2_ahead = !s2_in_order && (s2_dist < WINDOW);
   wire s2_reach = !s2_in_order && !s2_behind;
-  wire [WIN_W-1:0] s2_bit = s2_dist[WIN_W-1:0] - 1'b1;
-  wire s2_present = s2_map[s2_bit];
-  wire [MAP_W-1:0] s2_bit_mask = {{(MAP_W - 1) {1'b0}}, 1'b1} << s2_bit;
+  wire [TAIL_W-1:0] s2_hit = {{(TAIL_W - 1) {1'b0}}, 1'b1} << s2_dist[WIN_W-1:0];
+  wire s2_present = |({s2_map, 1'b0} & s2_hit);
 
-  // Release span: an in-order cell starts it at the cell, an expiry at the
-  // first missing sequence, and both run on over present cells.
-  wire [LEN_W-1:0] span_base = (s2_op_reg == OP_EXPIRE) ? s2_dist[LEN_W-1:0] - 1'b1 : {LEN_W{1'b0}};
-  wire [MAP_W-1:0] span_tail = s2_map >> span_base;
-  wire [LEN_W-1:0] span_len = span_base + LEN_ONE + ones_run(span_tail);
-  wire [SEQ_W-1:0] span_next = s2_next + {{(SEQ_W - LEN_W) {1'b0}}, span_len};
-  wire [MAP_W-1:0] span_map = s2_map >> span_len;
-  wire [SEQ_W-1:0] span_tseq_dist = s2_tseq - span_next;
-  wire span_tseq_live = (span_tseq_dist != {SEQ_W{1'b0}}) && (span_tseq_dist < SEQ_HALF);
-  wire [SEQ_W-1:0] span_tseq = span_tseq_live ? s2_tseq : span_next;
-
-  wire arrive_foreign = s2_arrive_op && s2_foreign_reg;
-  wire arrive_release = s2_arrive_op && !s2_foreign_reg && s2_in_order;
-  wire arrive_store = s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present;
-  wire arrive_dup = s2_arrive_op && !s2_foreign_reg && s2_ahead && s2_present;
-  wire arrive_stale = s2_arrive_op && !s2_foreign_reg && !s2_in_order && s2_behind;
-  wire arrive_beyond = arrive_foreign || (s2_arrive_op && !s2_in_order && !s2_behind && !s2_ahead);
-  wire expire_release = s2_expire_op && s2_reach;
-  wire arm_take = s2_arm_op && s2_reach && !s2_armed;
-
-  // After an expiry a new timer takes the lowest cell still stored
-  wire [MAP_W-1:0] left_bits = expire_release ? span_map : s2_map;
-  wire left_map = (left_bits != {MAP_W{1'b0}});
-  wire [SEQ_W-1:0] left_next = expire_release ? span_next : s2_next;
-  wire [LEN_W-1:0] left_gap = ones_run(~left_bits);
-  wire [SEQ_W-1:0] left_seq = left_next + {{(SEQ_W - LEN_W) {1'b0}}, left_gap} + SEQ_ONE;
-
-
-  reg [SEQ_W-1:0] new_next;
-  reg [MAP_W-1:0] new_map;
-  reg new_armed;
-  reg [SEQ_W-1:0] new_tseq;
-  reg timer_start;
+  // Span tail: map bits from the first sequence the span can end on. An
+  // in-order cell starts the span at itself, a reaching expiry at the timer
+  // sequence, and an expiry with nothing to declare at the next sequence.
+  wire s2_cut = s2_skip[SEQ_W-1:WIN_W] != {(SEQ_W - WIN_W) {1'b0}};
+  wire [MAP_W-1:0] s2_shifted = s2_cut ? {MAP_W{1'b0}} : s2_map >> s2_skip[WIN_W-1:0];
+  reg [TAIL_W-1:0] s2_tail;
+  reg [SEQ_W-1:0] s2_origin;
+  reg [LEN_W-1:0] s2_len;
 
   always @(*) begin
-    new_next    = s2_next;
-    new_map     = s2_map;
-    new_armed   = s2_armed;
-    new_tseq    = s2_tseq;
-    timer_start = 1'b0;
-    if (arrive_release) begin
-      new_next = span_next;
-      new_map  = span_map;
-      new_tseq = span_tseq;
-    end
-    if (arrive_store) begin
-      new_map = s2_map | s2_bit_mask;
-    end
-    if ((arrive_store && !s2_armed) || arm_take) begin
-      new_armed   = 1'b1;
-      new_tseq    = s2_seq_reg;
-      timer_start = 1'b1;
-    end
-    if (s2_expire_op) begin
-      if (expire_release) begin
-        new_next = span_next;
-        new_map  = span_map;
-      end
-      new_armed   = left_map;
-      new_tseq    = left_map ? left_seq : left_next;
-      timer_start = left_map;
+    if (!s2_expire_op) begin
+      s2_tail   = {1'b0, s2_map};
+      s2_origin = s2_seq_reg + SEQ_ONE;
+      s2_len    = LEN_ONE;
+    end else if (s2_reach) begin
+      s2_tail   = {1'b0, s2_shifted};
+      s2_origin = s2_tseq;
+      s2_len    = s2_dist[LEN_W-1:0];
+    end else begin
+      s2_tail   = {s2_map, 1'b0};
+      s2_origin = s2_next;
+      s2_len    = {LEN_W{1'b0}};
     end
   end
 
-  assign s2_wdata      = {new_tseq, new_armed, new_map, new_next};
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_flow_reg <= s2_flow_reg;
+      s3_seq_reg <= s2_seq_reg;
+      s3_ent_reg <= s2_ent_reg;
+      s3_word_reg <= s2_word;
+      s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order;
+      s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present;
+      s3_dup_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && s2_present;
+      s3_stale_reg <= s2_arrive_op && !s2_foreign_reg && !s2_in_order && s2_behind;
+      s3_beyond_reg   <= s2_arrive_op && (s2_foreign_reg || (!s2_in_order && !s2_behind &&
+                                                             !s2_ahead));
+      s3_expire_reg <= s2_expire_op;
+      s3_reach_reg <= s2_reach;
+      s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
+      s3_seta_reg <= (s2_op_reg == OP_SETA);
+      s3_next_reg <= (s2_op_reg == OP_NEXT);
+      s3_bit_reg <= s2_dist[WIN_W-1:0];
+      s3_tail_reg <= s2_tail;
+      s3_origin_reg <= s2_origin;
+      s3_len_reg <= s2_len;
+      s3_tseq_gap_reg <= s2_tseq - s2_origin;
+    end
+  end
 
-  assign tm_push       = timer_start;
+  // ----------------------------------------------------------------------------
+  // S3: span end, lowest held cell and new word
+  // ----------------------------------------------------------------------------
+  wire [SEQ_W-1:0] s3_next = s3_word_reg[FS_NEXT_LSB+:SEQ_W];
+  wire [MAP_W-1:0] s3_map = s3_word_reg[FS_MAP_LSB+:MAP_W];
+  wire s3_armed = s3_word_reg[FS_ARMED];
+  wire [SEQ_W-1:0] s3_tseq = s3_word_reg[FS_TSEQ_LSB+:SEQ_W];
 
-  assign run_push      = arrive_release || expire_release;
-  assign run_push_data = {expire_release, span_len, s2_next, s2_flow_reg};
+  // Present cells that continue the span, then the first held cell past it
+  wire [TAIL_W-1:0] s3_run = low_run(s3_tail_reg);
+  wire [WIN_W-1:0] s3_run_len = therm_count(s3_run);
+  wire [TAIL_W-1:0] s3_rest = s3_tail_reg & ~s3_run;
+  wire [WIN_W-1:0] s3_rest_gap = therm_count(low_run(~s3_rest));
+  wire s3_left = (s3_rest != {TAIL_W{1'b0}});
 
-  assign drop_push     = arrive_dup || arrive_stale || arrive_beyond;
+  wire [SEQ_W-1:0] s3_span_next = s3_origin_reg + {{(SEQ_W - WIN_W) {1'b0}}, s3_run_len};
+  wire [LEN_W-1:0] s3_span_len = s3_len_reg + {{(LEN_W - WIN_W) {1'b0}}, s3_run_len};
+  wire [SEQ_W-1:0] s3_left_seq = s3_origin_reg + {{(SEQ_W - WIN_W) {1'b0}}, s3_rest_gap};
+  wire [MAP_W-1:0] s3_span_map = s3_tail_reg[TAIL_W-1:1] >> s3_run_len;
+  wire [SEQ_W-1:0] s3_tseq_ahead = s3_tseq_gap_reg - {{(SEQ_W - WIN_W) {1'b0}}, s3_run_len};
+  wire s3_tseq_live = (s3_tseq_ahead != {SEQ_W{1'b0}}) && (s3_tseq_ahead < SEQ_HALF);
+  wire [MAP_W-1:0] s3_store_mask = {{(MAP_W - 1) {1'b0}}, 1'b1} << (s3_bit_reg - 1'b1);
 
-  assign ev_duplicate  = arrive_dup;
-  assign ev_stale      = arrive_stale;
-  assign ev_beyond     = arrive_beyond;
+  reg [SEQ_W-1:0] s3_new_next;
+  reg [MAP_W-1:0] s3_new_map;
+  reg s3_new_armed;
+  reg [SEQ_W-1:0] s3_new_tseq;
+  reg s3_timer;
 
-  assign nxt_rsp_valid = s2_next_op;
-  assign nxt_rsp_seq   = s2_next;
-  assign nxt_rsp_idle  = (s2_map == {MAP_W{1'b0}}) && !s2_armed;
+  always @(*) begin
+    s3_new_next  = s3_next;
+    s3_new_map   = s3_map;
+    s3_new_armed = s3_armed;
+    s3_new_tseq  = s3_tseq;
+    s3_timer     = 1'b0;
+    if (s3_release_reg) begin
+      s3_new_next = s3_span_next;
+      s3_new_map  = s3_span_map;
+      s3_new_tseq = s3_tseq_live ? s3_tseq : s3_span_next;
+    end
+    if (s3_store_reg) begin
+      s3_new_map = s3_map | s3_store_mask;
+    end
+    if ((s3_store_reg && !s3_armed) || s3_arm_reg) begin
+      s3_new_armed = 1'b1;
+      s3_new_tseq  = s3_seq_reg;
+      s3_timer     = 1'b1;
+    end
+    // After an expiry a new timer takes the lowest cell still held
+    if (s3_expire_reg) begin
+      s3_new_next  = s3_span_next;
+      s3_new_map   = s3_span_map;
+      s3_new_armed = s3_left;
+      s3_new_tseq  = s3_left ? s3_left_seq : s3_span_next;
+      s3_timer     = s3_left;
+    end
+    if (s3_seta_reg) begin
+      s3_new_next = s3_seq_reg;
+      s3_new_tseq = s3_seq_reg;
+    end
+  end
+
+  wire s3_expire_release = s3_expire_reg && s3_reach_reg;
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      s4_flow_reg <= s3_flow_reg;
+      s4_word_reg <= {s3_new_tseq, s3_new_armed, s3_new_map, s3_new_next};
+      s4_write_reg <= s3_release_reg || s3_store_reg || s3_expire_reg || s3_arm_reg || s3_seta_reg;
+      s4_next_reg <= s3_next_reg;
+      s4_acct_reg <= s3_release_reg || s3_store_reg;
+      s4_win_we_reg <= s3_release_reg || s3_store_reg;
+      s4_win_index_reg <= s3_seq_reg[WIN_W-1:0];
+      s4_ent_reg <= s3_ent_reg;
+      s4_drop_reg <= s3_dup_reg || s3_stale_reg || s3_beyond_reg;
+      s4_dup_reg <= s3_dup_reg;
+      s4_stale_reg <= s3_stale_reg;
+      s4_beyond_reg <= s3_beyond_reg;
+      s4_timer_reg <= s3_timer;
+      s4_run_reg <= s3_release_reg || s3_expire_release;
+      s4_lossy_reg <= s3_expire_release;
+      s4_expire_idle_reg <= s3_expire_reg && !s3_reach_reg;
+      s4_len_reg <= s3_span_len;
+      s4_first_reg <= s3_next;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // S4: write-back and events
+  // ----------------------------------------------------------------------------
+  assign ev_duplicate = s4_valid_reg && s4_dup_reg;
+  assign ev_stale = s4_valid_reg && s4_stale_reg;
+  assign ev_beyond = s4_valid_reg && s4_beyond_reg;
+
+  assign nxt_rsp_valid = s4_valid_reg && s4_next_reg;
+  assign nxt_rsp_seq = s4_word_reg[FS_NEXT_LSB+:SEQ_W];
+  assign nxt_rsp_idle = (s4_word_reg[FS_MAP_LSB+:MAP_W] == {MAP_W{1'b0}}) && !s4_word_reg[FS_ARMED];
+
+  wire s4_acct = s4_valid_reg && s4_acct_reg;
 
   // ----------------------------------------------------------------------------
   // Window and release runs
@@ -575,16 +761,16 @@ module gsf_reseq #(
       .clk          (clk),
       .rst_n        (rst_n),
       .scrub_en     (scrub_en),
-      .run_push     (run_push),
-      .run_push_data(run_push_data),
+      .run_push     (s4_valid_reg && s4_run_reg),
+      .run_push_data({s4_lossy_reg, s4_len_reg, s4_first_reg, s4_flow_reg}),
       .run_count    (run_count),
-      .mask_load    (expire_release),
-      .mask_data    ({s2_map, 1'b0}),
-      .win_we       (arrive_release || arrive_store),
-      .win_flow     (s2_flow_reg),
-      .win_index    (s2_seq_reg[WIN_W-1:0]),
-      .win_ent      (s2_ent_reg),
-      .hold_lost    (s1_arrive),
+      .mask_load    (s3_valid_reg && s3_expire_release),
+      .mask_data    ({s3_map, 1'b0}),
+      .win_we       (s4_valid_reg && s4_win_we_reg),
+      .win_flow     (s4_flow_reg),
+      .win_index    (s4_win_index_reg),
+      .win_ent      (s4_ent_reg),
+      .hold_lost    (s3_valid_reg && (s3_release_reg || s3_store_reg)),
       .m_rel_valid  (m_rel_valid),
       .m_rel_ready  (m_rel_ready),
       .m_rel_desc   (m_rel_desc),
@@ -601,7 +787,7 @@ module gsf_reseq #(
       lossy_busy_reg <= 1'b0;
     end else if (issue_expire) begin
       lossy_busy_reg <= 1'b1;
-    end else if (rel_lossy_done || (s2_expire_op && !expire_release)) begin
+    end else if (rel_lossy_done || (s4_valid_reg && s4_expire_idle_reg)) begin
       lossy_busy_reg <= 1'b0;
     end
   end
@@ -609,8 +795,8 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Accounting and errors
   // ----------------------------------------------------------------------------
-  assign acct_valid = arrive_release || arrive_store || rel_declared;
-  assign acct_flow  = rel_declared ? leave_flow : s2_flow_reg;
+  assign acct_valid = s4_acct || rel_declared;
+  assign acct_flow  = rel_declared ? leave_flow : s4_flow_reg;
   assign acct_lost  = rel_declared;
   assign ev_lost    = rel_declared;
 

@@ -320,6 +320,10 @@ module gsf_top #(
   wire                        nxt_rsp_valid;
   wire [`GSF_FSEQ_W-1:0]      nxt_rsp_seq;
   wire                        nxt_rsp_idle;
+  // Resync of A is not driven yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        seta_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0]                  space_cells;
   wire [SW:0]                 ibuf_free;
   wire [SW:0]                 ebuf_free;
@@ -868,6 +872,10 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .seta_valid       (1'b0),
+      .seta_ready       (seta_ready),
+      .seta_flow        ({FLOW_W{1'b0}}),
+      .seta_seq         ({`GSF_FSEQ_W{1'b0}}),
       .ev_duplicate     (ev_node[`GSF_EV_DUPLICATE]),
       .ev_stale         (ev_node[`GSF_EV_STALE]),
       .ev_beyond        (ev_node[`GSF_EV_BEYOND]),

@@ -49,6 +49,10 @@ module tb_reseq;
   logic                   nxt_rsp_valid;
   logic [`GSF_FSEQ_W-1:0] nxt_rsp_seq;
   logic                   nxt_rsp_idle;
+  logic                   seta_valid;
+  logic                   seta_ready;
+  logic [     FLOW_W-1:0] seta_flow;
+  logic [`GSF_FSEQ_W-1:0] seta_seq;
   logic                   ev_duplicate;
   logic                   ev_stale;
   logic                   ev_beyond;
@@ -91,6 +95,10 @@ module tb_reseq;
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
+      .seta_valid      (seta_valid),
+      .seta_ready      (seta_ready),
+      .seta_flow       (seta_flow),
+      .seta_seq        (seta_seq),
       .ev_duplicate    (ev_duplicate),
       .ev_stale        (ev_stale),
       .ev_beyond       (ev_beyond),
@@ -378,7 +386,7 @@ module tb_reseq;
             fail($sformatf(
                  "idle flag %0d for flow %0d, expected %0d",
                  nxt_rsp_idle,
-                 u_dut.s2_flow_reg,
+                 u_dut.s4_flow_reg,
                  nxt_expect_idle[0]
                  ));
           end
@@ -388,6 +396,10 @@ module tb_reseq;
         end
       end
       if (arm_valid && arm_ready) arm_valid <= 1'b0;
+      if (seta_valid && seta_ready) begin
+        model_next[seta_flow] += (int'(seta_seq) - model_next[seta_flow]) & (SEQ_MOD - 1);
+        seta_valid <= 1'b0;
+      end
 
       // New cells on free links
       if (traffic_on) begin
@@ -454,7 +466,7 @@ module tb_reseq;
     @(negedge clk);
     while (nxt_req_valid) @(negedge clk);
     idle_check = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (8) @(posedge clk);
   endtask
 
   task automatic run_traffic(input int flows, input int cycles, input int link_p,
@@ -478,6 +490,119 @@ module tb_reseq;
     end
     ready_percent = 100;
     drain(400);
+  endtask
+
+  // Offer one cell on a link at the next negative edge, beside whatever
+  // else is offered in that cycle
+  task automatic offer(input int link, input int flow, input int seq);
+    link_foreign[link] = 1'b0;
+    link_flow[link] = flow;
+    link_seq[link] = seq & (SEQ_MOD - 1);
+    link_slot[link] = slot_counter;
+    slot_counter = (slot_counter + 1) & 2047;
+    s_data_valid[link] = 1'b1;
+    s_data_desc[link*EDW+:EDW] = make_desc(flow, seq & (SEQ_MOD - 1), link_slot[link]);
+  endtask
+
+  task automatic set_next(input int flow, input int seq);
+    @(negedge clk);
+    seta_valid = 1'b1;
+    seta_flow  = FLOW_W'(flow);
+    seta_seq   = 11'(seq & (SEQ_MOD - 1));
+    @(negedge clk);
+    while (seta_valid) @(negedge clk);
+  endtask
+
+  // Next expected sequence set through the resync port: idle answers,
+  // release across the wrap, and operations on the flow right behind it
+  task automatic seta_phase();
+    int order[$];
+    int pick;
+
+    query(9, 1'b1);
+    set_next(9, 2040);
+    if (model_next[9] != 2040) fail("set of flow 9 not taken");
+    query(9, 1'b1);
+
+    send_one(9, 2041);
+    send_one(9, 2043);
+    send_one(9, 2040);
+    drain(20);
+    if (model_next[9] != 2042) fail("flow 9 did not release from the set sequence");
+    send_one(9, 2042);
+    foreach (order[index]) order.delete(index);
+    for (int seq = 2045; seq < 2052; seq++) order.push_back(seq);
+    while (order.size() != 0) begin
+      pick = $urandom % order.size();
+      send_one(9, order[pick]);
+      order.delete(pick);
+    end
+    send_one(9, 2044);
+    drain(40);
+    if (model_next[9] != 2052) fail("flow 9 did not release across the wrap");
+    query(9, 1'b0);
+
+    // A cell beside the set is taken first and measured from the old A;
+    // the query and the cells right behind it see the new A
+    @(negedge clk);
+    seta_valid = 1'b1;
+    seta_flow  = FLOW_W'(10);
+    seta_seq   = 11'(700);
+    offer(1, 10, 701);
+    @(negedge clk);
+    while (seta_valid) @(negedge clk);
+    offer(0, 10, 700);
+    nxt_req_valid = 1'b1;
+    nxt_req_flow  = FLOW_W'(10);
+    @(negedge clk);
+    while (s_data_valid != '0 || nxt_req_valid) @(negedge clk);
+    offer(2, 10, 702);
+    offer(3, 10, 701);
+    @(negedge clk);
+    while (s_data_valid != '0) @(negedge clk);
+    drain(40);
+    if (model_next[10] != 703) fail("flow 10 did not release behind the set");
+
+    // Reordered cells of three flows after sets near the wrap
+    set_next(11, 2000);
+    set_next(12, 2047);
+    for (int flow = 10; flow <= 12; flow++) begin
+      base = model_next[flow];
+      for (int offset = 0; offset < 60; offset++) order.push_back(base + offset);
+      while (order.size() != 0) begin
+        pick = $urandom % order.size();
+        send_one(flow, order[pick]);
+        order.delete(pick);
+      end
+      if (model_next[flow] != base + 60) fail($sformatf("flow %0d run incomplete", flow));
+    end
+    // Timers armed by the reordered cells run out before the flows are idle
+    drain(100);
+    for (int flow = 9; flow <= 12; flow++) query(flow, 1'b0);
+    drain(3200);
+    for (int flow = 9; flow <= 12; flow++) query(flow, 1'b1);
+  endtask
+
+  task automatic final_checks(input int lost_expect);
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      if (expect_slot[flow].size() != 0) fail($sformatf("flow %0d has unreleased cells", flow));
+      if (stored_slot[flow].num() != 0) fail($sformatf("flow %0d holds cells", flow));
+      if (acct_seen[flow] != accepted[flow]) begin
+        fail($sformatf("flow %0d acct %0d, accepted %0d", flow, acct_seen[flow], accepted[flow]));
+      end
+      if (acct_lost_seen[flow] != declared[flow]) fail($sformatf("flow %0d lost acct", flow));
+      if (leave_seen[flow] != released[flow]) fail($sformatf("flow %0d leave count", flow));
+    end
+    if (free_expect.num() != 0) fail($sformatf("%0d dropped slots not freed", free_expect.num()));
+    if (seen_dup != count_dup) fail($sformatf("duplicates %0d, expected %0d", seen_dup, count_dup));
+    if (seen_stale != count_stale)
+      fail($sformatf("stale %0d, expected %0d", seen_stale, count_stale));
+    if (seen_beyond != count_beyond)
+      fail($sformatf("beyond %0d, expected %0d", seen_beyond, count_beyond));
+    if (seen_lost != lost_expect) begin
+      fail($sformatf("lost events %0d, expected %0d", seen_lost, lost_expect));
+    end
+    if (nxt_expect_seq.size() != 0) fail("next responses missing");
   endtask
 
   int wraps;
@@ -519,6 +644,9 @@ module tb_reseq;
     arm_valid     = 1'b0;
     arm_flow      = '0;
     arm_seq       = '0;
+    seta_valid    = 1'b0;
+    seta_flow     = '0;
+    seta_seq      = '0;
     nxt_req_valid = 1'b0;
     nxt_req_flow  = '0;
     idle_check    = 1'b0;
@@ -531,6 +659,18 @@ module tb_reseq;
     @(negedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
+
+    if ($test$plusargs("seta")) begin
+      seta_phase();
+      final_checks(0);
+      if (count_beyond != 1) fail($sformatf("%0d cells beyond, expected 1", count_beyond));
+      total = 0;
+      for (int flow = 0; flow < FLOWS; flow ++) total += released[flow];
+      $display("tb_reseq: next sequence set on four flows, %0d cells released", total);
+      if (failures == 0) $display("TEST PASS tb_reseq");
+      else $display("TEST FAIL tb_reseq: %0d check(s) failed", failures);
+      $finish;
+    end
 
     // In order on one flow, then wraparound under full reordering on two
     run_traffic(1, 2000, 30, 0, 100);

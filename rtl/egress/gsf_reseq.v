@@ -112,9 +112,9 @@ module gsf_reseq #(
   // Release run {lossy, length, first sequence, flow}. An expiry can span
   // up to 1,023 sequences.
   localparam LEN_W = 10;
-  localparam RUN_DEPTH = 16;
+  localparam RUN_DEPTH = 8;
   localparam RUN_CW = $clog2(RUN_DEPTH + 1);
-  localparam FREE_DEPTH = 8;
+  localparam FREE_DEPTH = 6;
   localparam FREE_CW = $clog2(FREE_DEPTH + 1);
   localparam CLAIM_W = 6;
 
@@ -218,7 +218,9 @@ module gsf_reseq #(
   reg  [ FLOW_W-1:0] s3_flow_reg;
   reg  [  SEQ_W-1:0] s3_seq_reg;
   reg  [  ENT_W-1:0] s3_ent_reg;
-  reg  [   FS_W-1:0] s3_word_reg;
+  reg  [  SEQ_W-1:0] s3_next_seq_reg;
+  reg                s3_armed_reg;
+  reg  [  SEQ_W-1:0] s3_tseq_reg;
   reg                s3_release_reg;
   reg                s3_store_reg;
   reg                s3_dup_reg;
@@ -228,7 +230,7 @@ module gsf_reseq #(
   reg                s3_reach_reg;
   reg                s3_arm_reg;
   reg                s3_seta_reg;
-  reg                s3_next_reg;
+  reg                s3_query_reg;
   reg  [  WIN_W-1:0] s3_bit_reg;
   reg  [ TAIL_W-1:0] s3_tail_reg;
   reg  [  SEQ_W-1:0] s3_origin_reg;
@@ -623,7 +625,9 @@ module gsf_reseq #(
       s3_flow_reg <= s2_flow_reg;
       s3_seq_reg <= s2_seq_reg;
       s3_ent_reg <= s2_ent_reg;
-      s3_word_reg <= s2_word;
+      s3_next_seq_reg <= s2_next;
+      s3_armed_reg <= s2_armed;
+      s3_tseq_reg <= s2_tseq;
       s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order;
       s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present;
       s3_dup_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && s2_present;
@@ -634,7 +638,7 @@ module gsf_reseq #(
       s3_reach_reg <= s2_reach;
       s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
       s3_seta_reg <= (s2_op_reg == OP_SETA);
-      s3_next_reg <= (s2_op_reg == OP_NEXT);
+      s3_query_reg <= (s2_op_reg == OP_NEXT);
       s3_bit_reg <= s2_dist[WIN_W-1:0];
       s3_tail_reg <= s2_tail;
       s3_origin_reg <= s2_origin;
@@ -646,10 +650,12 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // S3: span end, lowest held cell and new word
   // ----------------------------------------------------------------------------
-  wire [SEQ_W-1:0] s3_next = s3_word_reg[FS_NEXT_LSB+:SEQ_W];
-  wire [MAP_W-1:0] s3_map = s3_word_reg[FS_MAP_LSB+:MAP_W];
-  wire s3_armed = s3_word_reg[FS_ARMED];
-  wire [SEQ_W-1:0] s3_tseq = s3_word_reg[FS_TSEQ_LSB+:SEQ_W];
+  // The tail holds the whole map except after a reaching expiry, which
+  // replaces the map with the span map anyway
+  wire [SEQ_W-1:0] s3_next = s3_next_seq_reg;
+  wire [MAP_W-1:0] s3_map = s3_expire_reg ? s3_tail_reg[TAIL_W-1:1] : s3_tail_reg[MAP_W-1:0];
+  wire s3_armed = s3_armed_reg;
+  wire [SEQ_W-1:0] s3_tseq = s3_tseq_reg;
 
   // Present cells that continue the span, then the first held cell past it
   wire [TAIL_W-1:0] s3_run = low_run(s3_tail_reg);
@@ -712,7 +718,7 @@ module gsf_reseq #(
       s4_flow_reg <= s3_flow_reg;
       s4_word_reg <= {s3_new_tseq, s3_new_armed, s3_new_map, s3_new_next};
       s4_write_reg <= s3_release_reg || s3_store_reg || s3_expire_reg || s3_arm_reg || s3_seta_reg;
-      s4_next_reg <= s3_next_reg;
+      s4_next_reg <= s3_query_reg;
       s4_acct_reg <= s3_release_reg || s3_store_reg;
       s4_win_we_reg <= s3_release_reg || s3_store_reg;
       s4_win_index_reg <= s3_seq_reg[WIN_W-1:0];
@@ -764,8 +770,8 @@ module gsf_reseq #(
       .run_push     (s4_valid_reg && s4_run_reg),
       .run_push_data({s4_lossy_reg, s4_len_reg, s4_first_reg, s4_flow_reg}),
       .run_count    (run_count),
-      .mask_load    (s3_valid_reg && s3_expire_release),
-      .mask_data    ({s3_map, 1'b0}),
+      .mask_load    (s2_valid_reg && s2_expire_op && s2_reach),
+      .mask_data    ({s2_map, 1'b0}),
       .win_we       (s4_valid_reg && s4_win_we_reg),
       .win_flow     (s4_flow_reg),
       .win_index    (s4_win_index_reg),

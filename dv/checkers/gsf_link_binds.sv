@@ -34,9 +34,9 @@ bind gsf_link_tx gsf_link_tx_chk u_gsf_link_tx_chk (
     .ev_replay_limit(ev_replay_limit),
     .ev_cell_lost   (ev_cell_lost),
     .ev_underrun    (ev_underrun),
-    .next_seq       (next_seq_reg),
-    .ack_seq        (ack_seq_reg),
-    .rel_seq        (rel_seq_reg),
+    .next_seq       (next_seq),
+    .ack_seq        (ack_seq),
+    .rel_seq        (rel_seq),
     .releasing_all  (state_reg != 2'd1)
 );
 

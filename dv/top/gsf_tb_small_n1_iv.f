@@ -29,6 +29,9 @@ rtl/ingress/gsf_tx_sched.v
 rtl/ingress/gsf_spray.v
 rtl/ingress/gsf_ibuf_arb.v
 rtl/link/gsf_replay_ram.v
+rtl/link/gsf_link_tx_list.v
+rtl/link/gsf_link_tx_fetch.v
+rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
 rtl/link/gsf_link_rx.v
 rtl/egress/gsf_ebuf_arb.v

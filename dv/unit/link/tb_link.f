@@ -16,6 +16,9 @@ rtl/common/gsf_rr_arb.v
 rtl/common/gsf_crc8.v
 rtl/common/gsf_crc16.v
 rtl/link/gsf_replay_ram.v
+rtl/link/gsf_link_tx_list.v
+rtl/link/gsf_link_tx_fetch.v
+rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
 rtl/link/gsf_link_rx.v
 dv/checkers/gsf_ram_chk.sv

@@ -290,16 +290,17 @@ The control port is an APB4 slave with the signals in this table. Section
    * - ``s_apb_prdata``
      - out
      - 32
-     - Read data in the access phase of a read, zero in every other cycle
+     - Read data in the cycle that completes a read, zero in every other
+       cycle
    * - ``s_apb_pready``
      - out
      - 1
-     - High in every access phase, low in setup phases, idle cycles and
-       reset
+     - High in the cycle that completes an access, low in setup phases,
+       wait states, idle cycles and reset
    * - ``s_apb_pslverr``
      - out
      - 1
-     - High in the access phase to an unmapped address
+     - High in the cycle that completes an access to an unmapped address
 
 2.5 Fabric links
 ----------------
@@ -1547,9 +1548,14 @@ raises the ``ECC_UNCORR`` interrupt.
 ----------
 
 The registers are 32 bits wide on word-aligned byte offsets of the 12-bit
-``s_apb_paddr``, and ``s_apb_paddr[1:0]`` are ignored. Every access completes
-in its access phase with ``s_apb_pready`` high and no wait state, from the
-first cycle after reset. While ``rst_n`` is low ``s_apb_pready`` is low.
+``s_apb_paddr``, and ``s_apb_paddr[1:0]`` are ignored. A write completes in
+the first cycle of its access phase. A read has one wait state, in which
+``s_apb_pready`` is low and ``s_apb_prdata`` is zero, and completes in the
+second cycle of its access phase. A read returns the value that the register
+holds in the first cycle of its access phase. The port accepts an access
+from the first cycle after reset, and the setup phase of the next access can
+follow the completing cycle directly. While ``rst_n`` is low
+``s_apb_pready`` is low.
 An access to an offset that is not listed in the map completes with
 ``s_apb_pslverr`` high, a read returns zero and a write changes nothing.
 ``s_apb_pprot`` is ignored. A write changes only the byte lanes whose
@@ -1559,26 +1565,39 @@ access phase. Bits that no field covers read as zero. The map is the same in
 both builds, and fields, registers and counters for nodes, classes or links
 that a build does not have read as zero and ignore writes without an error.
 
-The access types are given in this table.
+The access types and the wait states of their reads and writes are given in
+this table. An access to an unmapped offset has the same wait states.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 10 62 14 14
 
    * - Type
      - Behaviour
+     - Read wait states
+     - Write wait states
    * - RW
      - Read and write.
+     - 1
+     - 0
    * - RO
      - Read only. A write is ignored without an error.
+     - 1
+     - 0
    * - W1C
      - Read. Writing 1 to a bit clears it, writing 0 leaves it. An event
        that sets a bit in the cycle of the clearing write sets it again.
+     - 1
+     - 0
    * - WO
      - Write only, reads as zero. Writing 1 to a bit starts an action.
+     - 1
+     - 0
    * - CNT
      - Counter. Read, and a write with any strobe set clears it to zero
        whatever the write data (section 9.7).
+     - 1
+     - 0
 
 9.2 Address map
 ---------------

@@ -56,9 +56,18 @@ module gsf_regs_chk #(
   // APB
   // ----------------------------------------------------------------------------
   apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> s_apb_psel && s_apb_penable)
+  else $error("gsf_regs_chk: pready outside the access phase");
+
+  apb_write_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_pready == (s_apb_psel && s_apb_penable))
-  else $error("gsf_regs_chk: pready outside the access phase or missing in it");
+      s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready)
+  else $error("gsf_regs_chk: wait state in a write");
+
+  apb_read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready ##1 s_apb_pready)
+  else $error("gsf_regs_chk: a read did not complete after exactly one wait state");
 
   apb_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready)
@@ -66,8 +75,8 @@ module gsf_regs_chk #(
 
   apb_data_only_on_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> (s_apb_prdata == 32'd0))
-  else $error("gsf_regs_chk: prdata not zero outside a read access");
+      !(s_apb_psel && s_apb_penable && !s_apb_pwrite && s_apb_pready) |-> (s_apb_prdata == 32'd0))
+  else $error("gsf_regs_chk: prdata not zero outside the completing cycle of a read");
 
   apb_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

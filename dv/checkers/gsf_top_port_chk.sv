@@ -230,9 +230,15 @@ module gsf_top_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) apb_done |=> !s_apb_penable)
   else $error("gsf_top_port_chk: penable held after the transfer completed");
 
-  apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready)
-  else $error("gsf_top_port_chk: APB access phase with a wait state");
+  apb_write_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready)
+  else $error("gsf_top_port_chk: APB write with a wait state");
+
+  apb_read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready ##1 s_apb_pready)
+  else $error("gsf_top_port_chk: APB read without exactly one wait state");
 
   apb_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel |-> !$isunknown(

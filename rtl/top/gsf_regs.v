@@ -722,6 +722,27 @@ module gsf_regs #(
   end
 
   // ----------------------------------------------------------------------------
+  // Read data register
+  // ----------------------------------------------------------------------------
+  // A read takes one wait state. The word is registered in the first access
+  // cycle, after the counter RAM read issued in the setup phase, and is
+  // driven in the second. prdata_reg is zero in every other cycle.
+  reg         rd_last_reg;
+  reg  [31:0] prdata_reg;
+
+  wire        rd_first = rd_access && !rd_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_last_reg <= 1'b0;
+      prdata_reg  <= 32'd0;
+    end else begin
+      rd_last_reg <= rd_first;
+      prdata_reg  <= (rd_first && read_mapped) ? read_word : 32'd0;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------
   // Zero quantum and weight fields are taken as one
@@ -735,9 +756,9 @@ module gsf_regs #(
     end
   endgenerate
 
-  assign s_apb_prdata       = (rd_access && read_mapped) ? read_word : 32'd0;
-  assign s_apb_pready       = access;
-  assign s_apb_pslverr      = access && !read_mapped;
+  assign s_apb_prdata       = rst_n ? prdata_reg : 32'd0;
+  assign s_apb_pready       = access && (s_apb_pwrite || rd_last_reg);
+  assign s_apb_pslverr      = s_apb_pready && !read_mapped;
   assign irq                = rst_n && |(int_status_reg & int_enable_reg);
 
   assign cfg_enable         = enable_reg;

@@ -45,6 +45,7 @@ module tb_regs #(
   localparam [11:0] R_CRC_WINDOW = 12'h0E4;
   localparam [11:0] R_CRC_THRESHOLD = 12'h0E8;
   localparam [11:0] R_LOSS_TIMEOUT = 12'h0C8;
+  localparam [11:0] R_AGE_TIME = 12'h0C0;
   localparam [11:0] R_VOQ_SEL = 12'h100;
   localparam [11:0] R_VOQ_DATA = 12'h104;
   localparam [11:0] R_VOQ_OCC = 12'h108;
@@ -538,6 +539,30 @@ module tb_regs #(
   // APB driver
   // ----------------------------------------------------------------------------
   // Inputs change at the falling edge, outputs are sampled 1 ns later.
+  // A read has one wait state and a write none.
+  localparam integer READ_WAITS = 1;
+  localparam integer WRITE_WAITS = 0;
+
+  // Called 1 ns into the first access cycle. Returns in the cycle that
+  // completes the transfer, after checking its wait states.
+  task automatic wait_ready(input logic [11:0] a);
+    integer waits;
+    begin
+      waits = 0;
+      while (pready !== 1'b1 && waits < 8) begin
+        if (prdata !== 32'd0 || pslverr !== 1'b0) begin
+          fail($sformatf("prdata or pslverr set in a wait state at %h", a));
+        end
+        @(negedge clk);
+        #1;
+        waits++;
+      end
+      if (waits != (pwrite ? WRITE_WAITS : READ_WAITS)) begin
+        fail($sformatf("%0d wait states on a %s at %h", waits, pwrite ? "write" : "read", a));
+      end
+    end
+  endtask
+
   task automatic apb_access(input logic write, input logic [11:0] a, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     begin
@@ -551,7 +576,7 @@ module tb_regs #(
       @(negedge clk);
       penable = 1'b1;
       #1;
-      if (pready !== 1'b1) fail($sformatf("pready low in access phase at %h", a));
+      wait_ready(a);
       rdata = prdata;
       err   = pslverr;
       @(posedge clk);
@@ -606,9 +631,10 @@ module tb_regs #(
       @(negedge clk);
       penable = 1'b1;
       #1;
+      expected = (index >= 0) ? model_cnt[index] : 32'd0;
+      wait_ready(a);
       data = prdata;
       err = pslverr;
-      expected = (index >= 0) ? model_cnt[index] : 32'd0;
       if (err !== 1'b0 || data !== expected) begin
         fail($sformatf("%s: counter %h read %h, model %h", what, a, data, expected));
       end
@@ -739,6 +765,7 @@ module tb_regs #(
       @(negedge clk);
       penable = 1'b1;
       #1;
+      wait_ready(R_ID);
       if (pready !== 1'b1 || prdata !== 32'h4753_4600)
         fail($sformatf("first-cycle ID read %h", prdata));
       @(posedge clk);
@@ -1130,6 +1157,7 @@ module tb_regs #(
             penable = 1'b1;
             #1;
             expected = {14'd0, model_status};
+            wait_ready(R_INT_STATUS);
             if (prdata !== expected) fail($sformatf("INT_STATUS %h, model %h", prdata, expected));
             @(posedge clk);
             #1;
@@ -1145,6 +1173,91 @@ module tb_regs #(
     end
   endtask
 
+
+  // ----------------------------------------------------------------------------
+  // Test: wait states and back-to-back transfers
+  // ----------------------------------------------------------------------------
+  // psel stays high from one transfer to the next, so every setup phase
+  // directly follows the cycle that completed the transfer before it
+  task automatic chain_access(input logic write, input logic [11:0] a, input logic [31:0] data,
+                              input logic [31:0] expected, input string what);
+    begin
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = a;
+      pwdata = data;
+      pstrb = write ? 4'hF : 4'd0;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      wait_ready(a);
+      if (pslverr !== (is_mapped(a) == 0)) fail($sformatf("%s: pslverr %b at %h", what, pslverr, a));
+      if (!write && prdata !== expected) begin
+        fail($sformatf("%s: read %h at %h, expected %h", what, prdata, a, expected));
+      end
+      @(posedge clk);
+      #1;
+      penable = 1'b0;
+    end
+  endtask
+
+  task automatic test_apb_wait;
+    logic [31:0] data;
+    logic [31:0] count;
+    begin
+      init_done = 1'b0;
+      do_reset(3);
+      init_done = 1'b1;
+      event_percent = 0;
+      idle(4);
+
+      // One transfer of each access type
+      apb_write(R_LOSS_TIMEOUT, 32'h0000_5A5A);
+      expect_read(R_LOSS_TIMEOUT, 32'h0000_5A5A, 32'hFFFF_FFFF, "RW");
+      apb_write(R_ID, 32'hFFFF_FFFF);
+      expect_read(R_ID, 32'h4753_4600, 32'hFFFF_FFFF, "RO");
+      expect_read(R_INT_STATUS, 32'h8000, 32'hFFFF_FFFF, "W1C");
+      apb_write(R_INT_STATUS, 32'h8000);
+      expect_read(R_INT_STATUS, 32'h0, 32'hFFFF_FFFF, "W1C after clear");
+      apb_write(R_VOQ_CMD, 32'h0);
+      expect_read(R_VOQ_CMD, 32'h0, 32'hFFFF_FFFF, "WO");
+      node_event_force[2] = 1'b1;
+      idle(3);
+      node_event_force[2] = 1'b0;
+      idle(2);
+      check_counter(node_counter_addr(2), "CNT");
+      apb_write(node_counter_addr(2), 32'd0);
+      check_counter(node_counter_addr(2), "CNT after clear");
+      apb_read(12'h01C, data);
+      apb_write(12'h01C, 32'hFFFF_FFFF);
+
+      // Back to back, alternating directions and kinds
+      node_event_force[4] = 1'b1;
+      idle(5);
+      node_event_force[4] = 1'b0;
+      idle(2);
+      count = model_cnt[4];
+      if (count == 32'd0) fail("model counted no events");
+      chain_access(1'b1, R_AGE_TIME, 32'h0000_1111, 32'd0, "write");
+      chain_access(1'b0, R_AGE_TIME, 32'd0, 32'h0000_1111, "read after write");
+      chain_access(1'b1, R_AGE_TIME, 32'h0000_2222, 32'd0, "write after read");
+      chain_access(1'b0, R_AGE_TIME, 32'd0, 32'h0000_2222, "second read after write");
+      chain_access(1'b0, node_counter_addr(4), 32'd0, count, "counter read after read");
+      chain_access(1'b0, R_ID, 32'd0, 32'h4753_4600, "read after counter read");
+      chain_access(1'b0, node_counter_addr(4), 32'd0, count, "counter read after read");
+      chain_access(1'b1, node_counter_addr(4), 32'd0, 32'd0, "counter clear after read");
+      chain_access(1'b0, node_counter_addr(4), 32'd0, 32'd0, "counter read after clear");
+      chain_access(1'b0, 12'h01C, 32'd0, 32'd0, "unmapped read");
+      chain_access(1'b1, 12'h01C, 32'd0, 32'd0, "unmapped write");
+      chain_access(1'b0, R_AGE_TIME, 32'd0, 32'h0000_2222, "read after unmapped write");
+      @(negedge clk);
+      psel = 1'b0;
+      if (cfg_age_time !== 16'h2222) fail("cfg_age_time not updated");
+      idle(4);
+    end
+  endtask
 
   // ----------------------------------------------------------------------------
   // Test: VOQ indirect access and flush
@@ -1664,6 +1777,7 @@ module tb_regs #(
       test_first_cycle();
       test_register_map();
     end
+    if (group == "all" || group == "apb_wait") test_apb_wait();
     if (group == "all" || group == "counters") test_counters();
     if (group == "all" || group == "interrupts") test_interrupts();
     if (group == "all" || group == "voq") test_voq();

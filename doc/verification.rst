@@ -201,6 +201,10 @@ covers.
    * - ``link_reset``
      - Reset in mid-traffic and a descriptor in the first cycle after it
      - Section 10.1
+   * - ``link_reserved``
+     - Idle words and LCWs with random reserved bits, training and traffic
+       as in ``link_basic``
+     - Sections 3.2, 3.3
    * - ``ebuf_arb``
      - Egress buffer writes within ten cycles with every link writing
        together, read answers one cycle after the grant, reset in
@@ -289,6 +293,10 @@ covers.
    * - ``regs_reset``
      - Reset in mid-access and an access in the first cycle after it
      - Sections 9.1, 10.1
+   * - ``regs_apb_wait``
+     - Wait states of reads and writes of every access type, back-to-back
+       transfers with ``s_apb_psel`` held high
+     - Section 9.1
 
 3 System tests
 ==============

@@ -55,6 +55,7 @@ module tb_link;
   bit            down_test;
   bit            drain_test;
   bit            reset_test;
+  bit            reserved_bits;
   integer        drain_cycle;
   bit            slot_starve;
 
@@ -81,6 +82,7 @@ module tb_link;
     down_test          = 0;
     drain_test         = 0;
     reset_test         = 0;
+    reserved_bits      = 0;
     drain_cycle        = 1 << 30;
     slot_starve        = 0;
     cfg_ack_timer      = 16'd100;
@@ -122,6 +124,9 @@ module tb_link;
       "down":     down_test = 1;
       "drain":    drain_test = 1;
       "reset":    reset_test = 1;
+      // Idle words and LCWs carry random reserved bits, which a receiver
+      // ignores
+      "reserved": reserved_bits = 1;
       // Double-bit errors in replay RAM entries of link 0 of node 0
       "entry_ecc": entry_errors = 1;
       "wrap": begin
@@ -948,6 +953,16 @@ module tb_link;
           wire_end(k);
           wire_word[k] = -1;
         end
+      end
+      if (v && c && reserved_bits && d[7:0] == `GSF_K_IDLE) begin
+        d[15:10] = $urandom;
+        d[23:22] = $urandom;
+        d[31:27] = $urandom;
+      end
+      if (v && c && reserved_bits && d[7:0] == `GSF_K_LCW) begin
+        d[15]    = $urandom;
+        d[23:22] = $urandom;
+        d[31:24] = ref_crc8(d[23:0]);
       end
       if (v && c && d[7:0] == `GSF_K_LCW) begin
         if (lcw_block[k]) begin

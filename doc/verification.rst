@@ -435,6 +435,12 @@ Formal Proofs.
        VOQ state write against a shadow model that gives each slot one
        owner
      - Sections 6.4, 9.3, R2
+   * - Mutant equivalence (``dv/mutants/M03.eqy``, ``M14.eqy``,
+       ``M25.eqy``), run by ``make mutants``
+     - eqy proves each mutated copy equivalent to the RTL from reset. The
+       mutated register is read only while a valid bit is set, and that
+       bit is set only together with a new value.
+     - Mutants M03, M14, M25
 
 5 Customer corner cases and second review
 =========================================

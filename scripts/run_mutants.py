@@ -6,7 +6,9 @@
 """For every row of dv/mutants/mutants.tsv, copies rtl/, dv/ and scripts/
 into build/mutants/<id>/, replaces the row's old line with its new text,
 and runs the named test there with the test runner. A mutant is killed when
-the test fails; a build error is not a kill. With --find, a row whose test
+the test fails; a build error is not a kill. A test column of eqy:<config>
+names an eqy equivalence proof instead, run on the mutated copy, and the row
+passes only when the proof passes. With --find, a row whose test
 column is '-' is tried against each test of its unit until one kills it.
 Without --find such a row is a survivor: it is reported, and it is listed
 with the known issues, but it does not fail the run."""
@@ -81,10 +83,23 @@ def run_test(copy, test):
     return "no result"
 
 
+def prove(row):
+    config = row[5][len("eqy:"):]
+    workdir = WORK / row[0] / "eqy"
+    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(workdir), config], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (WORK / row[0] / "eqy.log").write_text(result.stdout)
+    if result.returncode == 0 and (workdir / "PASS").exists():
+        return "equivalent"
+    return "not proved"
+
+
 def evaluate(row, find):
     copy, problem = prepare(row)
     if problem:
         return row, problem, row[5]
+    if row[5].startswith("eqy:"):
+        return row, prove(row), row[5]
     tests = [row[5]] if row[5] != "-" else (unit_tests(row[1]) if find else [])
     if not tests:
         return row, "survivor", "-"
@@ -109,6 +124,7 @@ def main():
     chosen = [row for row in rows if re.search(options.only, row[0])]
     failures = 0
     survivors = 0
+    equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for row, verdict, test in pool.map(lambda row: evaluate(row, options.find), chosen):
             print(f"{row[0]} {row[1]:40s} {verdict:10s} {test}", flush=True)
@@ -116,12 +132,14 @@ def main():
                 row[5] = test
             if verdict == "survivor":
                 survivors += 1
+            elif verdict == "equivalent":
+                equivalent += 1
             elif verdict != "killed":
                 failures += 1
     if options.find:
         TABLE.write_text(header + "\n" + "\n".join("\t".join(row) for row in rows) + "\n")
-    killed = len(chosen) - failures - survivors
-    print(f"mutants: {len(chosen)} in the table, {killed} killed, "
+    killed = len(chosen) - failures - survivors - equivalent
+    print(f"mutants: {len(chosen)} in the table, {killed} killed, {equivalent} proved equivalent, "
           f"{survivors} survivors without a killing test (known issues), {failures} not killed")
     return 1 if failures else 0
 

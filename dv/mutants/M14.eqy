@@ -5,8 +5,8 @@
 
 # adm_acc_reg is read only inside a packet (in_pkt_reg set), and the first
 # beat of every packet clears it. Both copies start from their reset state.
-# These registers and the nets that they drive before the next register are
-# left unmatched, so the partitions that read them are checked sequentially.
+# The registers and nets named below are left unmatched, so the partitions
+# that read them are checked sequentially from that state.
 
 [gold]
 read_slang -Irtl/include rtl/common/gsf_crc16.v rtl/common/gsf_crc32.v rtl/ingress/gsf_seg.v --top gsf_seg

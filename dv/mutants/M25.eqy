@@ -5,9 +5,9 @@
 
 # replay_seq_reg is read only while replay_active_reg is set, and
 # replay_active_reg is set only together with a load of replay_seq_reg. Both
-# copies start from their reset state. These registers and the nets that
-# they drive before the next register are left unmatched, so the partitions
-# that read them are checked sequentially.
+# copies start from their reset state. The registers and nets named below
+# are left unmatched, so the partitions that read them are checked
+# sequentially from that state.
 
 [gold]
 read_slang -Irtl/include rtl/common/gsf_crc8.v rtl/common/gsf_crc16.v rtl/link/gsf_link_tx_list.v rtl/link/gsf_link_tx_fetch.v rtl/link/gsf_link_tx_frame.v rtl/link/gsf_link_tx.v --top gsf_link_tx

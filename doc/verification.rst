@@ -201,6 +201,10 @@ covers.
    * - ``link_reset``
      - Reset in mid-traffic and a descriptor in the first cycle after it
      - Section 10.1
+   * - ``link_reserved``
+     - Idle words and LCWs with random reserved bits, training and traffic
+       as in ``link_basic``
+     - Sections 3.2, 3.3
    * - ``ebuf_arb``
      - Egress buffer writes within ten cycles with every link writing
        together, read answers one cycle after the grant, reset in
@@ -289,6 +293,10 @@ covers.
    * - ``regs_reset``
      - Reset in mid-access and an access in the first cycle after it
      - Sections 9.1, 10.1
+   * - ``regs_apb_wait``
+     - Wait states of reads and writes of every access type, back-to-back
+       transfers with ``s_apb_psel`` held high
+     - Section 9.1
 
 3 System tests
 ==============
@@ -427,6 +435,12 @@ Formal Proofs.
        VOQ state write against a shadow model that gives each slot one
        owner
      - Sections 6.4, 9.3, R2
+   * - Mutant equivalence (``dv/mutants/M03.eqy``, ``M14.eqy``,
+       ``M25.eqy``), run by ``make mutants``
+     - eqy proves each mutated copy equivalent to the RTL from reset. The
+       mutated register is read only while a valid bit is set, and that
+       bit is set only together with a new value.
+     - Mutants M03, M14, M25
 
 5 Customer corner cases and second review
 =========================================

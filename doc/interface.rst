@@ -1151,16 +1151,24 @@ takes, only that the rules of sections 5 and 8 hold.
 ---------
 
 A flush command (``VOQ_CMD.FLUSH``) takes effect at the first packet
-boundary of the VOQ after the VOQ manager has accepted it. A packet with a
-cell already dequeued is sent to its end first, so the egress never holds a
-packet left open by a flush. The flush then removes every packet queued on
-the VOQ and returns their slots to the free FIFO, and packets queued after
-it stay. The cursor of the VOQ goes to at end. If Dv is newer than Uv, the
-flushed demand Dv - Uv is given up at once. Uv becomes Dv, Gv is raised to
-Dv when older, the given-up count Xv grows by Dv - Uv, and one return entry
-is sent (section 7.7). A later grant at or below the new Gv adds no balance
-(section 7.5). A flush is accepted within 16 cycles even while an earlier
-flush is still being carried out.
+boundary of the VOQ after the VOQ manager has accepted it. When no cell of
+the packet at the head of the VOQ has been dequeued, that is at once.
+Otherwise the flush is held, and the packet is sent to its end first, so
+the egress never holds a packet left open by a flush. While the flush is
+held the VOQ is scheduled one cell at a time, at most one cell every five
+cycles. The flush takes effect with the dequeue of the packet's last cell.
+
+The flush removes every packet then queued on the VOQ, including packets
+queued while it was held, and returns their slots to the free FIFO.
+Packets queued after it has taken effect stay. The cursor of the VOQ goes
+to at end. If Dv is newer than Uv, the flushed demand Dv - Uv is given up
+at once. Uv becomes Dv, Gv is raised to Dv when older, the given-up count
+Xv grows by Dv - Uv, and one return entry is sent (section 7.7). A later
+grant at or below the new Gv adds no balance (section 7.5).
+
+A flush is accepted within 16 cycles even while an earlier flush is still
+being carried out. A flush of a VOQ whose flush is held joins the held one,
+and the two take effect together with one return entry.
 
 7 End-to-end credits
 ====================
@@ -1278,12 +1286,14 @@ A grant entry with a wrong epoch is ignored and counted as
 7.6 Refresh
 -----------
 
-Requests and grants are repeated so that a lost entry can't stall a flow.
-Every ``REFRESH_TIME`` cycles the source examines every VOQ once, and
-resends its current request (Dv and next flow sequence) when Dv is newer
-than Gv, together with its current return when Xv is not zero. In the same
-way the egress resends the current grant Gf of every flow whose Gf is newer
-than Af. Both are idempotent because counts are cumulative. The order of
+Requests, returns and grants are repeated so that a lost entry can't stall
+a flow. Every ``REFRESH_TIME`` cycles the source examines every VOQ once.
+It resends the current request (Dv and next flow sequence) when Dv is newer
+than Gv, and the current return when Xv is not zero, whether or not a
+request is resent. A lost return with no grant pending is therefore
+repaired. A VOQ frozen by a resync sends neither. In the same way the
+egress resends the current grant Gf of every flow whose Gf is newer than
+Af. Both are idempotent because counts are cumulative. The order of
 the examinations within a period is free.
 
 7.7 Aging and returns

@@ -17,6 +17,7 @@ rtl/common/gsf_fifo.v
 rtl/common/gsf_rr_arb.v
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v
+rtl/ingress/gsf_voq_link.v
 rtl/ingress/gsf_voq_mgr.v
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ram_chk.sv

@@ -94,6 +94,9 @@ module gsf_voq_mgr_fv #(
   wire                    deq_cnt_valid;
   wire [       VOQ_W-1:0] deq_cnt_voq;
   wire                    deq_cnt_more;
+  wire                    deq_real;
+  wire                    deq_last_cell;
+  wire [             1:0] lnk_wr_pos;
   wire                    deq_rsp_valid;
   wire [          SW-1:0] deq_rsp_slot;
   wire [  `GSF_POS_W-1:0] deq_rsp_pos;
@@ -163,7 +166,7 @@ module gsf_voq_mgr_fv #(
       .lnk_wr_ready     (lnk_wr_ready),
       .lnk_wr_slot      (lnk_wr_slot),
       .lnk_wr_next      (lnk_wr_next),
-      .lnk_wr_pos       (2'b00),
+      .lnk_wr_pos       (lnk_wr_pos),
       .lnk_wr_bcnt      (6'd56),
       .lnk_wr_crc       (16'd0),
       .spl_valid        (spl_valid),
@@ -193,6 +196,8 @@ module gsf_voq_mgr_fv #(
       .deq_cnt_valid    (deq_cnt_valid),
       .deq_cnt_voq      (deq_cnt_voq),
       .deq_cnt_more     (deq_cnt_more),
+      .deq_real         (deq_real),
+      .deq_last         (deq_last_cell),
       .deq_rsp_valid    (deq_rsp_valid),
       .deq_rsp_slot     (deq_rsp_slot),
       .deq_rsp_pos      (deq_rsp_pos),
@@ -236,6 +241,9 @@ module gsf_voq_mgr_fv #(
   reg  [SIW-1:0] queue_reg                         [      0:VOQS-1] [0:DATA_SLOTS-1];
   reg  [ QW-1:0] queue_head_reg                    [      0:VOQS-1];
   reg  [   QW:0] queue_count_reg                   [      0:VOQS-1];
+  reg            last_cell_reg                     [0:IBUF_CELLS-1];
+  reg  [ VOQS-1:0] mid_reg;
+  reg  [ VOQS-1:0] pend_reg;
 
   // ----------------------------------------------------------------------------
   // Segmenter: packets of one or two cells, spliced or dropped
@@ -249,6 +257,8 @@ module gsf_voq_mgr_fv #(
     {(SW - SIW) {1'b0}}, (seg_state_reg == SEG_LINK1) ? chain_slot_reg[1] : chain_slot_reg[0]
   };
   assign lnk_wr_next = {{(SW - SIW) {1'b0}}, chain_slot_reg[1]};
+  wire lnk_second = (seg_state_reg == SEG_LINK1);
+  assign lnk_wr_pos = {lnk_second || !chain_two_reg, !lnk_second};
   assign spl_valid = (seg_state_reg == SEG_END) && !chain_drop_reg;
   assign drop_valid = (seg_state_reg == SEG_END) && chain_drop_reg;
   assign spl_head = {{(SW - SIW) {1'b0}}, chain_slot_reg[0]};
@@ -383,6 +393,8 @@ module gsf_voq_mgr_fv #(
   wire [VOQ_W-1:0] op_voq = op_deq ? env_deq_voq : op_spl ? chain_voq_reg : flush_voq;
   wire op_deq_real = op_deq && (queue_count_reg[op_voq] != 0);
   wire op_writes = op_deq_real || op_spl || op_flush;
+  wire op_mid = mid_reg[op_voq];
+  wire op_pend = pend_reg[op_voq];
 
   wire [QW:0] op_count = queue_count_reg[op_voq];
   wire [QW-1:0] op_head = queue_head_reg[op_voq];
@@ -390,19 +402,32 @@ module gsf_voq_mgr_fv #(
   wire [SIW-1:0] op_second_slot = queue_reg[op_voq][op_head+1'b1];
   wire [QW-1:0] op_last = op_head + op_count[QW-1:0] - 1'b1;
 
-  // Expected state after the operation: count, head and tail
+  // Expected state after the operation: count, head and tail. A flush inside
+  // a packet is held until a dequeue sends the packet's last cell, and that
+  // dequeue removes the rest of the list.
   reg [QW:0] after_count;
   reg [SIW-1:0] after_head;
   reg [SIW-1:0] after_tail;
+  reg after_more;
+  reg op_ends;
+  reg op_remove;
 
   always @(*) begin
     after_count = op_count;
     after_head  = op_head_slot;
     after_tail  = queue_reg[op_voq][op_last];
+    after_more  = 1'b0;
+    op_ends     = last_cell_reg[op_head_slot] || (op_count == 1);
+    op_remove   = 1'b0;
     if (op_deq) begin
       if (op_count != 0) begin
         after_count = op_count - 1'b1;
         after_head  = op_second_slot;
+        after_more  = (op_count != 1) && !op_pend;
+        if (op_pend && op_ends) begin
+          after_count = {(QW + 1) {1'b0}};
+          op_remove   = 1'b1;
+        end
       end
     end else if (op_spl) begin
       after_count = op_count + spl_cells[1:0];
@@ -411,7 +436,10 @@ module gsf_voq_mgr_fv #(
         after_head = chain_slot_reg[0];
       end
     end else if (op_flush) begin
-      after_count = {(QW + 1) {1'b0}};
+      if (!op_mid || (op_count == 0)) begin
+        after_count = {(QW + 1) {1'b0}};
+        op_remove   = 1'b1;
+      end
     end
   end
 
@@ -419,6 +447,7 @@ module gsf_voq_mgr_fv #(
   // response four cycles later
   reg [3:0] follow_valid_reg;
   reg [3:0] follow_real_reg;
+  reg [3:0] follow_more_reg;
   reg [VOQ_W-1:0] follow_voq_reg[0:3];
   reg [QW:0] follow_count_reg[0:3];
   reg [SIW-1:0] follow_head_reg[0:3];
@@ -430,9 +459,11 @@ module gsf_voq_mgr_fv #(
     if (!rst_n) begin
       follow_valid_reg <= 4'd0;
       follow_real_reg  <= 4'd0;
+      follow_more_reg  <= 4'd0;
     end else begin
       follow_valid_reg <= {follow_valid_reg[2:0], op_writes};
       follow_real_reg  <= {follow_real_reg[2:0], op_deq_real};
+      follow_more_reg  <= {follow_more_reg[2:0], after_more};
     end
     follow_voq_reg[0]   <= op_voq;
     follow_count_reg[0] <= after_count;
@@ -462,7 +493,12 @@ module gsf_voq_mgr_fv #(
         queue_head_reg[voq]  <= {QW{1'b0}};
         queue_count_reg[voq] <= {(QW + 1) {1'b0}};
       end
+      mid_reg  <= {VOQS{1'b0}};
+      pend_reg <= {VOQS{1'b0}};
     end else begin
+      if (lnk_wr_valid && lnk_wr_ready) begin
+        last_cell_reg[lnk_wr_slot[SIW-1:0]] <= lnk_wr_pos[1];
+      end
       if (free_pop) begin
         owner_reg[free_index] <= OWN_CHAIN;
       end
@@ -488,19 +524,36 @@ module gsf_voq_mgr_fv #(
           queue_reg[op_voq][op_head+op_count[QW-1:0]+1'b1] <= chain_slot_reg[1];
         end
         queue_count_reg[op_voq] <= after_count;
+        if (op_count == 0) begin
+          mid_reg[op_voq] <= 1'b0;
+        end
       end
       if (op_deq && (op_count != 0)) begin
         owner_reg[op_head_slot] <= OWN_SENT;
         queue_head_reg[op_voq]  <= op_head + 1'b1;
         queue_count_reg[op_voq] <= after_count;
+        mid_reg[op_voq]         <= !op_ends;
+        if (op_remove) begin
+          for (index = 1; index < DATA_SLOTS; index = index + 1) begin
+            if (index < op_count) begin
+              owner_reg[queue_reg[op_voq][op_head+index[QW-1:0]]] <= OWN_FREE;
+            end
+          end
+          mid_reg[op_voq]  <= 1'b0;
+          pend_reg[op_voq] <= 1'b0;
+        end
       end
       if (op_flush) begin
-        for (index = 0; index < DATA_SLOTS; index = index + 1) begin
-          if (index < op_count) begin
-            owner_reg[queue_reg[op_voq][op_head+index[QW-1:0]]] <= OWN_FREE;
+        if (op_remove) begin
+          for (index = 0; index < DATA_SLOTS; index = index + 1) begin
+            if (index < op_count) begin
+              owner_reg[queue_reg[op_voq][op_head+index[QW-1:0]]] <= OWN_FREE;
+            end
           end
+        end else begin
+          pend_reg[op_voq] <= 1'b1;
         end
-        queue_count_reg[op_voq] <= {(QW + 1) {1'b0}};
+        queue_count_reg[op_voq] <= after_count;
       end
     end
   end
@@ -520,8 +573,7 @@ module gsf_voq_mgr_fv #(
   // reports one
   wire prop_deq_head = !(deq_rsp_valid && follow_real_reg[3]) ||
                        (deq_rsp_slot == {{(SW - SIW) {1'b0}}, follow_slot_reg[3]});
-  wire prop_deq_count = !deq_cnt_valid ||
-                        (deq_cnt_more == (follow_real_reg[1] && (follow_count_reg[1] != 0)));
+  wire prop_deq_count = !deq_cnt_valid || (deq_cnt_more == follow_more_reg[1]);
 
   // Head, tail and count written back agree with the list
   wire st_write = u_dut.st_wr_req && init_done;

@@ -34,14 +34,14 @@ module gsf_credit_tbl_chk #(
     input logic [             3:0] evq_count,
     input logic [             2:0] reads_out,
     input logic                    s2_valid,
-    input logic [             2:0] s2_op,
+    input logic [             3:0] s2_op,
     input logic [`GSF_COUNT_W-1:0] s2_balance,
     input logic                    s3_valid,
     input logic [       CUR_W-1:0] s3_cur
 );
 
   localparam SW = `GSF_SLOT_W;
-  localparam OP_DEQ = 3'd0;
+  localparam OP_DEQ = 4'd0;
 
   wire s3_at_end = s3_cur[0];
   wire s3_known = s3_cur[1];

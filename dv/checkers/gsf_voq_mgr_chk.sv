@@ -59,13 +59,22 @@ module gsf_voq_mgr_chk #(
     input logic [        `GSF_SLOT_W:0] free_count,
 
     // Internal state
-    input logic           s1_valid,
-    input logic [    2:0] s1_op,
-    input logic           s1_head_pend,
-    input logic [  SIW:0] ram_count,
-    input logic [   31:0] cpool_free,
-    input logic           push_go,
-    input logic [SIW-1:0] push_slot
+    input logic             s1_valid,
+    input logic [      2:0] s1_op,
+    input logic [VOQ_W-1:0] s1_voq,
+    input logic             s2_valid,
+    input logic [      2:0] s2_op,
+    input logic [VOQ_W-1:0] s2_voq,
+    input logic             flush_load,
+    input logic             flush_link_push,
+    input logic             flush_link_full,
+    input logic             deq_real,
+    input logic             deq_last,
+    input logic             flush_done_valid,
+    input logic [    SIW:0] ram_count,
+    input logic [     31:0] cpool_free,
+    input logic             push_go,
+    input logic [  SIW-1:0] push_slot
 );
 
   localparam DATA_SLOTS = IBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -224,10 +233,24 @@ module gsf_voq_mgr_chk #(
   // ----------------------------------------------------------------------------
   // Pipeline and accounting invariants
   // ----------------------------------------------------------------------------
-  deq_head_known :
+  // Only a dequeue may follow a dequeue of its VOQ at once, because the new
+  // head and the position are known only in S3
+  behind_deq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s1_valid && (s1_op == OP_DEQ) && s1_head_pend))
-  else $error("gsf_voq_mgr_chk: dequeue without a known head");
+      s1_valid && s2_valid && (s2_op == OP_DEQ) && (s1_voq == s2_voq) |-> s1_op == OP_DEQ)
+  else $error("gsf_voq_mgr_chk: operation directly behind a dequeue of its VOQ");
+
+  flush_link_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_link_push |-> !flush_link_full)
+  else $error("gsf_voq_mgr_chk: flush walker link queue overflow");
+
+  flush_done_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done_valid == flush_load)
+  else $error("gsf_voq_mgr_chk: flush completion without a walker load");
+
+  deq_last_real :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_last |-> $past(deq_real))
+  else $error("gsf_voq_mgr_chk: packet end for a cancelled dequeue");
 
   free_ram_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ram_count <= DATA_SLOTS)

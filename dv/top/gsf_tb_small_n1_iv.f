@@ -22,8 +22,11 @@ rtl/common/gsf_crc32.v
 rtl/ingress/gsf_seg.v
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v
+rtl/ingress/gsf_voq_link.v
 rtl/ingress/gsf_voq_mgr.v
 rtl/ingress/gsf_credit_upd.v
+rtl/ingress/gsf_credit_src.v
+rtl/ingress/gsf_credit_io.v
 rtl/ingress/gsf_credit_tbl.v
 rtl/ingress/gsf_tx_sched.v
 rtl/ingress/gsf_spray.v

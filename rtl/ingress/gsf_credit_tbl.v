@@ -32,6 +32,8 @@ module gsf_credit_tbl #(
     input  wire [           15:0] flush_done_cells,
     input  wire                   cdq_valid,
     input  wire [      VOQ_W-1:0] cdq_voq,
+    input  wire                   cdq_real,
+    input  wire                   cdq_last,
     output wire                   cdq_rsp_valid,
     output wire [      VOQ_W-1:0] cdq_rsp_voq,
     output wire [`GSF_FSEQ_W-1:0] cdq_rsp_fseq,
@@ -67,19 +69,20 @@ module gsf_credit_tbl #(
   // Word widths, laid out in gsf_credit_upd. The cursor word is initialized
   // to at-end (bit 0) and the count word to zero.
   localparam CUR_W = 4 + 3 * SW + 8;
-  localparam CNT_W = 4 * CW + FW + TW + 4;
+  localparam CNT_W = 4 * CW + FW + TW + 5;
   localparam [CUR_W-1:0] CUR_INIT = {{(CUR_W - 1) {1'b0}}, 1'b1};
+  localparam N_IN_PACKET = CNT_W - 1;
 
   // Operations
-  localparam OP_W = 3;
-  localparam [OP_W-1:0] OP_DEQ = 3'd0;
-  localparam [OP_W-1:0] OP_PKT = 3'd1;
-  localparam [OP_W-1:0] OP_FLUSH = 3'd2;
-  localparam [OP_W-1:0] OP_GRANT = 3'd3;
-  localparam [OP_W-1:0] OP_FREEZE = 3'd4;
-  localparam [OP_W-1:0] OP_DONE = 3'd5;
-  localparam [OP_W-1:0] OP_CURSOR = 3'd6;
-  localparam [OP_W-1:0] OP_SCAN = 3'd7;
+  localparam OP_W = 4;
+  localparam [OP_W-1:0] OP_DEQ = 4'd0;
+  localparam [OP_W-1:0] OP_PKT = 4'd1;
+  localparam [OP_W-1:0] OP_FLUSH = 4'd2;
+  localparam [OP_W-1:0] OP_GRANT = 4'd3;
+  localparam [OP_W-1:0] OP_FREEZE = 4'd4;
+  localparam [OP_W-1:0] OP_DONE = 4'd5;
+  localparam [OP_W-1:0] OP_CURSOR = 4'd6;
+  localparam [OP_W-1:0] OP_SCAN = 4'd7;
 
   // Queue depths and timing
   localparam EVQ_DEPTH = 4;
@@ -87,204 +90,6 @@ module gsf_credit_tbl #(
   localparam CUR_DEPTH = 2;
   localparam RSP_DEPTH = 2;
   localparam RETRY_DEPTH = 2;
-  localparam SCAN_GAP = 3;
-  localparam FREEZE_WAIT = 5;
-
-  localparam integer LAST_VOQ = VOQS - 1;
-  localparam integer LAST_CLASS = CLASSES - 1;
-
-  // ----------------------------------------------------------------------------
-  // Initialization
-  // ----------------------------------------------------------------------------
-  reg             init_active_reg;
-  reg [VOQ_W-1:0] init_index_reg;
-  reg             init_done_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_active_reg <= 1'b1;
-      init_index_reg  <= {VOQ_W{1'b0}};
-      init_done_reg   <= 1'b0;
-    end else if (init_active_reg) begin
-      init_index_reg <= init_index_reg + 1'b1;
-      if (init_index_reg == LAST_VOQ[VOQ_W-1:0]) begin
-        init_active_reg <= 1'b0;
-        init_done_reg   <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_reg;
-
-  // ----------------------------------------------------------------------------
-  // Time base
-  // ----------------------------------------------------------------------------
-  reg [TW-1:0] now_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      now_reg <= {TW{1'b0}};
-    end else begin
-      now_reg <= now_reg + 1'b1;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // VOQ manager events, kept in arrival order
-  // ----------------------------------------------------------------------------
-  // A pkt and a flush_done in the same cycle are queued pkt first, because
-  // the splice that raised the pkt happened before the flush finished.
-  localparam EV_W = 1 + VOQ_W + 8 + SW;
-  localparam EVQ_PTR_W = $clog2(EVQ_DEPTH);
-  localparam EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
-
-  reg [EV_W-1:0] evq_mem[0:EVQ_DEPTH-1];
-  reg [EVQ_PTR_W-1:0] evq_wr_reg;
-  reg [EVQ_PTR_W-1:0] evq_rd_reg;
-  reg [EVQ_CNT_W-1:0] evq_count_reg;
-  wire evq_pop;
-  wire [EV_W-1:0] evq_head = evq_mem[evq_rd_reg];
-  wire evq_empty = (evq_count_reg == {EVQ_CNT_W{1'b0}});
-  wire evq_is_flush = evq_head[EV_W-1];
-  wire [VOQ_W-1:0] evq_voq = evq_head[EV_W-2-:VOQ_W];
-  wire [7:0] evq_cells = evq_head[SW+:8];
-  wire [SW-1:0] evq_slot = evq_head[SW-1:0];
-
-  // Flushed cell counts above 2047 never occur in either build
-  wire [EV_W-1:0] pkt_entry = {1'b0, pkt_voq, pkt_cells, pkt_first};
-  wire [EV_W-1:0] flush_entry = {1'b1, flush_done_voq, {(SW + 8 - 16) {1'b0}}, flush_done_cells};
-  wire [EVQ_PTR_W-1:0] evq_wr_next = evq_wr_reg + 1'b1;
-
-  always @(posedge clk) begin
-    if (pkt_valid) begin
-      evq_mem[evq_wr_reg] <= pkt_entry;
-    end
-    if (flush_done_valid) begin
-      evq_mem[pkt_valid?evq_wr_next : evq_wr_reg] <= flush_entry;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evq_wr_reg    <= {EVQ_PTR_W{1'b0}};
-      evq_rd_reg    <= {EVQ_PTR_W{1'b0}};
-      evq_count_reg <= {EVQ_CNT_W{1'b0}};
-    end else begin
-      evq_wr_reg <= evq_wr_reg + {{(EVQ_PTR_W - 1) {1'b0}}, pkt_valid}
-          + {{(EVQ_PTR_W - 1) {1'b0}}, flush_done_valid};
-      evq_rd_reg <= evq_rd_reg + {{(EVQ_PTR_W - 1) {1'b0}}, evq_pop};
-      evq_count_reg <= evq_count_reg + {{(EVQ_CNT_W - 1) {1'b0}}, pkt_valid}
-          + {{(EVQ_CNT_W - 1) {1'b0}}, flush_done_valid} - {{(EVQ_CNT_W - 1) {1'b0}}, evq_pop};
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Cursor responses
-  // ----------------------------------------------------------------------------
-  // Every read issued pushes its VOQ and slot, every response its data. Both
-  // queues pop together when the cursor step enters the pipeline.
-  localparam TRACK_W = VOQ_W + SW;
-  localparam RSP_W = 8 + SW;
-  localparam RSP_CNT_W = $clog2(RSP_DEPTH + 1);
-
-  wire                 track_push;
-  wire [  TRACK_W-1:0] track_push_data;
-  wire [  TRACK_W-1:0] track_head;
-  wire                 track_empty;
-  wire [    RSP_W-1:0] rsp_head;
-  wire                 rsp_empty;
-  wire                 rsp_pop;
-  reg  [RSP_CNT_W-1:0] reads_out_reg;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsf_fifo #(
-      .WIDTH(TRACK_W),
-      .DEPTH(RSP_DEPTH)
-  ) u_track_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (track_push),
-      .push_data(track_push_data),
-      .full     (),
-      .pop      (rsp_pop),
-      .pop_data (track_head),
-      .empty    (track_empty),
-      .count    ()
-  );
-
-  gsf_fifo #(
-      .WIDTH(RSP_W),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cur_rsp_valid),
-      .push_data({cur_rsp_cells, cur_rsp_next}),
-      .full     (),
-      .pop      (rsp_pop),
-      .pop_data (rsp_head),
-      .empty    (rsp_empty),
-      .count    ()
-  );
-
-  wire rsp_ready = !rsp_empty && !track_empty;
-
-
-
-  // ----------------------------------------------------------------------------
-  // Output queues
-  // ----------------------------------------------------------------------------
-  localparam CUR_ENTRY_W = 1 + 2 * SW;
-  localparam CE_CNT_W = $clog2(CE_DEPTH + 1);
-  localparam CUR_CNT_W = $clog2(CUR_DEPTH + 1);
-
-  wire                   ce_push;
-  wire [         EW-1:0] ce_push_data;
-  wire                   ce_empty;
-  wire [   CE_CNT_W-1:0] ce_count;
-  wire                   cur_push;
-  wire [CUR_ENTRY_W-1:0] cur_push_data;
-  wire                   cur_empty;
-  wire [  CUR_CNT_W-1:0] cur_count;
-  wire [CUR_ENTRY_W-1:0] cur_head;
-
-  gsf_fifo #(
-      .WIDTH(EW),
-      .DEPTH(CE_DEPTH)
-  ) u_ce_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ce_push),
-      .push_data(ce_push_data),
-      .full     (),
-      .pop      (ce_out_valid && ce_out_ready),
-      .pop_data (ce_out),
-      .empty    (ce_empty),
-      .count    (ce_count)
-  );
-
-  gsf_fifo #(
-      .WIDTH(CUR_ENTRY_W),
-      .DEPTH(CUR_DEPTH)
-  ) u_cur_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cur_push),
-      .push_data(cur_push_data),
-      .full     (),
-      .pop      (cur_req_valid && cur_req_ready),
-      .pop_data (cur_head),
-      .empty    (cur_empty),
-      .count    (cur_count)
-  );
-
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign ce_out_valid  = !ce_empty;
-  assign cur_req_valid = !cur_empty;
-  assign cur_req_write = cur_head[CUR_ENTRY_W-1];
-  assign cur_req_slot  = cur_head[SW+:SW];
-  assign cur_req_next  = cur_head[SW-1:0];
 
   // ----------------------------------------------------------------------------
   // Pipeline registers
@@ -324,6 +129,8 @@ module gsf_credit_tbl #(
   reg s3_ce_tok_reg;
   reg s3_cur_tok_reg;
   reg s3_cdq_reg;
+  reg s3_deq_real_reg;
+  reg [CNT_W-1:0] s3_cnt_final;
   reg [FW-1:0] s3_fseq_reg;
   reg s3_more_reg;
   reg s3_bal_reg;
@@ -349,6 +156,67 @@ module gsf_credit_tbl #(
   reg [CNT_W-1:0] hist1_cnt_reg;
 
   // ----------------------------------------------------------------------------
+  // Queues
+  // ----------------------------------------------------------------------------
+  localparam CE_CNT_W = $clog2(CE_DEPTH + 1);
+  localparam CUR_CNT_W = $clog2(CUR_DEPTH + 1);
+
+  wire [ CE_CNT_W-1:0] ce_count;
+  wire [CUR_CNT_W-1:0] cur_count;
+  wire                 rsp_ready;
+  wire [    VOQ_W-1:0] rsp_voq;
+  wire [       SW-1:0] rsp_track;
+  wire [          7:0] rsp_cells;
+  wire [       SW-1:0] rsp_next;
+  wire                 rsp_pop;
+  wire                 read_room;
+  wire                 retry_valid;
+  wire [    VOQ_W-1:0] retry_voq;
+  wire                 retry_pop;
+
+  gsf_credit_io #(
+      .VOQ_W      (VOQ_W),
+      .CE_DEPTH   (CE_DEPTH),
+      .CUR_DEPTH  (CUR_DEPTH),
+      .RSP_DEPTH  (RSP_DEPTH),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_io (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s3_voq       (s3_voq_reg),
+      .s3_cur_push  (s3_cur_push_reg),
+      .s3_cur_write (s3_cur_write_reg),
+      .s3_cur_slot  (s3_cur_slot_reg),
+      .s3_cur_next  (s3_cur_next_reg),
+      .s3_ce_push   (s3_ce_push_reg),
+      .s3_ce_data   (s3_ce_data_reg),
+      .s3_defer     (s3_defer_reg),
+      .cur_req_valid(cur_req_valid),
+      .cur_req_ready(cur_req_ready),
+      .cur_req_write(cur_req_write),
+      .cur_req_slot (cur_req_slot),
+      .cur_req_next (cur_req_next),
+      .cur_count    (cur_count),
+      .cur_rsp_valid(cur_rsp_valid),
+      .cur_rsp_cells(cur_rsp_cells),
+      .cur_rsp_next (cur_rsp_next),
+      .rsp_ready    (rsp_ready),
+      .rsp_voq      (rsp_voq),
+      .rsp_track    (rsp_track),
+      .rsp_cells    (rsp_cells),
+      .rsp_next     (rsp_next),
+      .rsp_pop      (rsp_pop),
+      .read_room    (read_room),
+      .ce_out_valid (ce_out_valid),
+      .ce_out_ready (ce_out_ready),
+      .ce_out       (ce_out),
+      .ce_count     (ce_count),
+      .retry_valid  (retry_valid),
+      .retry_voq    (retry_voq),
+      .retry_pop    (retry_pop)
+  );
+
+  // ----------------------------------------------------------------------------
   // Token accounting
   // ----------------------------------------------------------------------------
   wire [1:0] ce_tok_flight = {1'b0, s1_ce_tok_reg} + {1'b0, s2_ce_tok_reg} + {1'b0, s3_ce_tok_reg};
@@ -358,137 +226,97 @@ module gsf_credit_tbl #(
   wire cur_tok_free = ({1'b0, cur_count} + {1'b0, cur_tok_flight}) < CUR_DEPTH;
 
   // ----------------------------------------------------------------------------
-  // Deferred credit entries
+  // Credit entries in
   // ----------------------------------------------------------------------------
-  // An op that found no room for its entry queues its VOQ for a retry. When
-  // this queue is full the scan sends the entry on its next visit.
-  wire retry_full;
-  wire retry_empty;
-  wire [VOQ_W-1:0] retry_head;
-  wire retry_push;
-  wire retry_pop;
+  reg [NODES-1:0] frozen_reg;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsf_fifo #(
-      .WIDTH(VOQ_W),
-      .DEPTH(RETRY_DEPTH)
-  ) u_retry_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (retry_push),
-      .push_data(s3_voq_reg),
-      .full     (retry_full),
-      .pop      (retry_pop),
-      .pop_data (retry_head),
-      .empty    (retry_empty),
-      .count    ()
-  );  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ----------------------------------------------------------------------------
-  // Freeze sequencer
-  // ----------------------------------------------------------------------------
-  // Class ops start FREEZE_WAIT cycles after dest_frozen rises, so every
-  // dequeue the scheduler picked before it saw the freeze is already ahead in
-  // the pipeline and its sequence is in the STATE entry.
-  reg                     fz_active_reg;
-  reg  [     NODE_IW-1:0] fz_peer_reg;
-  reg  [    CLASS_IW-1:0] fz_class_reg;
-  reg  [             2:0] fz_wait_reg;
-  reg  [       NODES-1:0] frozen_reg;
-
-  wire [             2:0] ce_type = ce_in[`GSF_CE_TYPE];
+  wire [2:0] ce_type = ce_in[`GSF_CE_TYPE];
   // The epoch field is informative and the small build uses only the low
   // peer and class bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ `GSF_NODE_W-1:0] ce_peer_field = ce_in[`GSF_CE_PEER];
+  wire [`GSF_NODE_W-1:0] ce_peer_field = ce_in[`GSF_CE_PEER];
   wire [`GSF_CLASS_W-1:0] ce_class_field = ce_in[`GSF_CE_CLASS];
   wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_in[`GSF_CE_EPOCH];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
-  wire [    CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
-  wire [       VOQ_W-1:0] ce_voq = {ce_peer, ce_class};
-  wire                    ce_is_grant = (ce_type == `GSF_ET_GRANT);
-  wire                    ce_is_done = (ce_type == `GSF_ET_DONE);
-  wire                    ce_is_freeze = (ce_type == `GSF_ET_FREEZE);
-  wire                    fz_ready = fz_active_reg && (fz_wait_reg == 3'd0);
-  wire                    fz_issue;
-  wire                    fz_accept;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fz_active_reg <= 1'b0;
-      fz_peer_reg   <= {NODE_IW{1'b0}};
-      fz_class_reg  <= {CLASS_IW{1'b0}};
-      fz_wait_reg   <= 3'd0;
-    end else if (fz_accept) begin
-      fz_active_reg <= 1'b1;
-      fz_peer_reg   <= ce_peer;
-      fz_class_reg  <= {CLASS_IW{1'b0}};
-      fz_wait_reg   <= FREEZE_WAIT[2:0];
-    end else if (fz_active_reg) begin
-      if (fz_wait_reg != 3'd0) begin
-        fz_wait_reg <= fz_wait_reg - 1'b1;
-      end else if (fz_issue) begin
-        fz_class_reg <= fz_class_reg + 1'b1;
-        if (fz_class_reg == LAST_CLASS[CLASS_IW-1:0]) begin
-          fz_active_reg <= 1'b0;
-        end
-      end
-    end
-  end
+  wire [NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
+  wire [CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
+  wire [VOQ_W-1:0] ce_voq = {ce_peer, ce_class};
+  wire ce_is_grant = (ce_type == `GSF_ET_GRANT);
+  wire ce_is_done = (ce_type == `GSF_ET_DONE);
+  wire ce_is_freeze = (ce_type == `GSF_ET_FREEZE);
 
   // ----------------------------------------------------------------------------
-  // Scan over the VOQs: refresh, aging, stalled cursor reads
+  // Operation sources
   // ----------------------------------------------------------------------------
-  reg  [VOQ_W-1:0] scan_index_reg;
-  reg  [      1:0] scan_gap_reg;
-  reg  [   TW-1:0] refresh_timer_reg;
-  reg              refresh_armed_reg;
-  reg              refresh_pass_reg;
-  wire             scan_issue;
-  wire             scan_want = (scan_gap_reg == 2'd0);
-  wire             scan_last = (scan_index_reg == LAST_VOQ[VOQ_W-1:0]);
+  wire init_active;
+  wire [VOQ_W-1:0] init_index;
+  wire init_done_src;
+  wire [TW-1:0] now;
+  wire evq_valid;
+  wire evq_is_flush;
+  wire [VOQ_W-1:0] evq_voq;
+  wire [7:0] evq_cells;
+  wire [SW-1:0] evq_slot;
+  wire [CW-1:0] evq_flushed;
+  wire evq_pop;
+  wire fz_accept;
+  wire fz_issue;
+  wire fz_active;
+  wire fz_ready;
+  wire [VOQ_W-1:0] fz_voq;
+  wire scan_issue;
+  wire scan_want;
+  wire [VOQ_W-1:0] scan_index;
+  wire refresh_pass;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scan_index_reg    <= {VOQ_W{1'b0}};
-      scan_gap_reg      <= SCAN_GAP[1:0];
-      refresh_timer_reg <= {TW{1'b0}};
-      refresh_armed_reg <= 1'b0;
-      refresh_pass_reg  <= 1'b0;
-    end else begin
-      if (scan_issue) begin
-        scan_gap_reg   <= SCAN_GAP[1:0];
-        scan_index_reg <= scan_last ? {VOQ_W{1'b0}} : scan_index_reg + 1'b1;
-      end else if (init_done_reg && (scan_gap_reg != 2'd0)) begin
-        scan_gap_reg <= scan_gap_reg - 1'b1;
-      end
+  gsf_credit_src #(
+      .NODES    (NODES),
+      .CLASSES  (CLASSES),
+      .VOQ_W    (VOQ_W),
+      .NODE_IW  (NODE_IW),
+      .EVQ_DEPTH(EVQ_DEPTH)
+  ) u_src (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_active     (init_active),
+      .init_index      (init_index),
+      .init_done       (init_done_src),
+      .now             (now),
+      .pkt_valid       (pkt_valid),
+      .pkt_voq         (pkt_voq),
+      .pkt_first       (pkt_first),
+      .pkt_cells       (pkt_cells),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_voq  (flush_done_voq),
+      .flush_done_cells(flush_done_cells),
+      .evq_valid       (evq_valid),
+      .evq_is_flush    (evq_is_flush),
+      .evq_voq         (evq_voq),
+      .evq_cells       (evq_cells),
+      .evq_slot        (evq_slot),
+      .evq_flushed     (evq_flushed),
+      .evq_pop         (evq_pop),
+      .fz_accept       (fz_accept),
+      .fz_peer         (ce_peer),
+      .fz_issue        (fz_issue),
+      .fz_active       (fz_active),
+      .fz_ready        (fz_ready),
+      .fz_voq          (fz_voq),
+      .cfg_refresh_time(cfg_refresh_time),
+      .scan_issue      (scan_issue),
+      .scan_want       (scan_want),
+      .scan_index      (scan_index),
+      .refresh_pass    (refresh_pass)
+  );
 
-      if (cfg_refresh_time == {TW{1'b0}}) begin
-        refresh_timer_reg <= {TW{1'b0}};
-      end else if (refresh_timer_reg >= cfg_refresh_time - 1'b1) begin
-        refresh_timer_reg <= {TW{1'b0}};
-        refresh_armed_reg <= 1'b1;
-      end else begin
-        refresh_timer_reg <= refresh_timer_reg + 1'b1;
-      end
-
-      // A refresh pass covers one whole walk starting at VOQ 0
-      if (scan_issue && scan_last) begin
-        refresh_pass_reg <= refresh_armed_reg;
-        if (refresh_armed_reg) begin
-          refresh_armed_reg <= 1'b0;
-        end
-      end
-    end
-  end
+  assign init_done = init_done_src;
 
   // ----------------------------------------------------------------------------
   // S0: op select and read address
   // ----------------------------------------------------------------------------
   // Dequeue has a fixed response time, so it always takes the slot. The
-  // rest follow in this order: VOQ manager events, credit entries in,
-  // cursor responses, scan.
+  // rest follow in this order: VOQ manager events, freeze, credit entries
+  // in, retries, cursor responses, scan.
   reg             s0_valid;
   reg [ OP_W-1:0] s0_op;
   reg [VOQ_W-1:0] s0_voq;
@@ -525,27 +353,27 @@ module gsf_credit_tbl #(
     s0_fz_issue = 1'b0;
     s0_rsp_pop  = 1'b0;
     s0_scan     = 1'b0;
-    if (!init_done_reg) begin
+    if (!init_done_src) begin
       s0_valid = 1'b0;
     end else if (cdq_valid) begin
       s0_valid = 1'b1;
-    end else if (!evq_empty && (evq_is_flush || cur_tok_free)) begin
+    end else if (evq_valid && (evq_is_flush || cur_tok_free)) begin
       s0_valid   = 1'b1;
       s0_op      = evq_is_flush ? OP_FLUSH : OP_PKT;
       s0_voq     = evq_voq;
       s0_cells   = evq_cells;
       s0_slot    = evq_slot;
-      s0_count   = evq_head[CW-1:0];
+      s0_count   = evq_flushed;
       s0_ce_tok  = ce_tok_free;
       s0_cur_tok = !evq_is_flush;
       s0_evq_pop = 1'b1;
     end else if (fz_ready && ce_tok_free) begin
       s0_valid    = 1'b1;
       s0_op       = OP_FREEZE;
-      s0_voq      = {fz_peer_reg, fz_class_reg};
+      s0_voq      = fz_voq;
       s0_ce_tok   = 1'b1;
       s0_fz_issue = 1'b1;
-    end else if (ce_in_valid && !fz_active_reg && (ce_is_grant || ce_is_done)) begin
+    end else if (ce_in_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
       s0_valid   = 1'b1;
       s0_op      = ce_is_grant ? OP_GRANT : OP_DONE;
       s0_voq     = ce_voq;
@@ -553,27 +381,27 @@ module gsf_credit_tbl #(
       s0_ce_tok  = ce_tok_free;
       s0_cur_tok = cur_tok_free;
       s0_ce_take = 1'b1;
-    end else if (!retry_empty && ce_tok_free) begin
+    end else if (retry_valid && ce_tok_free) begin
       s0_valid   = 1'b1;
       s0_op      = OP_SCAN;
-      s0_voq     = retry_head;
+      s0_voq     = retry_voq;
       s0_ce_tok  = 1'b1;
       s0_cur_tok = cur_tok_free;
       s0_retry   = 1'b1;
     end else if (rsp_ready) begin
       s0_valid   = 1'b1;
       s0_op      = OP_CURSOR;
-      s0_voq     = track_head[SW+:VOQ_W];
-      s0_track   = track_head[SW-1:0];
-      s0_cells   = rsp_head[SW+:8];
-      s0_slot    = rsp_head[SW-1:0];
+      s0_voq     = rsp_voq;
+      s0_track   = rsp_track;
+      s0_cells   = rsp_cells;
+      s0_slot    = rsp_next;
       s0_cur_tok = cur_tok_free;
       s0_rsp_pop = 1'b1;
     end else if (scan_want) begin
       s0_valid   = 1'b1;
       s0_op      = OP_SCAN;
-      s0_voq     = scan_index_reg;
-      s0_flag    = refresh_pass_reg;
+      s0_voq     = scan_index;
+      s0_flag    = refresh_pass;
       s0_visit   = 1'b1;
       s0_ce_tok  = ce_tok_free;
       s0_cur_tok = cur_tok_free;
@@ -586,20 +414,19 @@ module gsf_credit_tbl #(
   assign fz_issue = s0_fz_issue;
   assign scan_issue = s0_scan;
   assign retry_pop = s0_retry;
-  assign retry_push = s3_defer_reg && !retry_full;
 
   // FREEZE never enters the pipeline itself; other entry types are dropped
-  assign fz_accept = init_done_reg && ce_in_valid && ce_is_freeze && !fz_active_reg;
+  assign fz_accept = init_done_src && ce_in_valid && ce_is_freeze && !fz_active;
   assign ce_in_ready = s0_ce_take || fz_accept
-      || (init_done_reg && ce_in_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
+      || (init_done_src && ce_in_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
 
   // ----------------------------------------------------------------------------
   // RAMs
   // ----------------------------------------------------------------------------
-  wire             wr_req = init_active_reg || s3_valid_reg;
-  wire [VOQ_W-1:0] wr_addr = init_active_reg ? init_index_reg : s3_voq_reg;
-  wire [CUR_W-1:0] wr_cur = init_active_reg ? CUR_INIT : s3_cur_reg;
-  wire [CNT_W-1:0] wr_cnt = init_active_reg ? {CNT_W{1'b0}} : s3_cnt_reg;
+  wire             wr_req = init_active || s3_valid_reg;
+  wire [VOQ_W-1:0] wr_addr = init_active ? init_index : s3_voq_reg;
+  wire [CUR_W-1:0] wr_cur = init_active ? CUR_INIT : s3_cur_reg;
+  wire [CNT_W-1:0] wr_cnt = init_active ? {CNT_W{1'b0}} : s3_cnt_final;
   wire [CUR_W-1:0] rd_cur;
   wire [CNT_W-1:0] rd_cnt;
   wire             cur_err_corr;
@@ -719,15 +546,13 @@ module gsf_credit_tbl #(
     end
     if (s3_valid_reg && (s3_voq_reg == s2_voq_reg)) begin
       op_cur = s3_cur_reg;
-      op_cnt = s3_cnt_reg;
+      op_cnt = s3_cnt_final;
     end
   end
 
   // ----------------------------------------------------------------------------
   // S2: modify
   // ----------------------------------------------------------------------------
-  wire read_pushing = s3_cur_push_reg && !s3_cur_write_reg;
-  wire read_room = ({1'b0, reads_out_reg} + {{RSP_CNT_W{1'b0}}, read_pushing}) < RSP_DEPTH;
   wire [CUR_W-1:0] new_cur;
   wire [CNT_W-1:0] new_cnt;
   // Read only by the bound checker
@@ -757,6 +582,7 @@ module gsf_credit_tbl #(
       .CNT_W  (CNT_W)
   ) u_upd (
       .op           (s2_op_reg),
+      .deq_real     (cdq_real),
       .voq          (s2_voq_reg),
       .cur_in       (op_cur),
       .cnt_in       (op_cnt),
@@ -769,7 +595,7 @@ module gsf_credit_tbl #(
       .ce_tok       (s2_ce_tok_reg),
       .cur_tok      (s2_cur_tok_reg),
       .read_room    (read_room),
-      .now          (now_reg),
+      .now          (now),
       .cfg_age_time (cfg_age_time),
       .new_cur      (new_cur),
       .new_cnt      (new_cnt),
@@ -800,6 +626,7 @@ module gsf_credit_tbl #(
       s3_ce_tok_reg   <= 1'b0;
       s3_cur_tok_reg  <= 1'b0;
       s3_cdq_reg      <= 1'b0;
+      s3_deq_real_reg <= 1'b0;
       s3_bal_reg      <= 1'b0;
       s3_bal_clr_reg  <= 1'b0;
       s3_ce_push_reg  <= 1'b0;
@@ -812,6 +639,7 @@ module gsf_credit_tbl #(
       s3_ce_tok_reg   <= s2_valid_reg && s2_ce_tok_reg;
       s3_cur_tok_reg  <= s2_valid_reg && s2_cur_tok_reg;
       s3_cdq_reg      <= s2_valid_reg && cdq_out;
+      s3_deq_real_reg <= s2_valid_reg && cdq_out && cdq_real;
       s3_bal_reg      <= s2_valid_reg && bal_out;
       s3_bal_clr_reg  <= s2_valid_reg && bal_clr_out;
       s3_ce_push_reg  <= s2_valid_reg && ce_out_push;
@@ -834,6 +662,15 @@ module gsf_credit_tbl #(
     s3_cur_next_reg <= cur_out_next;
   end
 
+  // The VOQ manager reads the dequeued cell's position in the same cycle, so
+  // the inside bit of a dequeue is set here rather than in S2
+  always @(*) begin
+    s3_cnt_final = s3_cnt_reg;
+    if (s3_deq_real_reg) begin
+      s3_cnt_final[N_IN_PACKET] = !cdq_last;
+    end
+  end
+
   // History of written words
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -849,29 +686,12 @@ module gsf_credit_tbl #(
     if (s3_valid_reg) begin
       hist0_voq_reg <= s3_voq_reg;
       hist0_cur_reg <= s3_cur_reg;
-      hist0_cnt_reg <= s3_cnt_reg;
+      hist0_cnt_reg <= s3_cnt_final;
       hist1_voq_reg <= hist0_voq_reg;
       hist1_cur_reg <= hist0_cur_reg;
       hist1_cnt_reg <= hist0_cnt_reg;
     end
   end
-
-  // Outstanding cursor reads
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reads_out_reg <= {RSP_CNT_W{1'b0}};
-    end else begin
-      reads_out_reg <= reads_out_reg + {{(RSP_CNT_W - 1) {1'b0}}, track_push}
-          - {{(RSP_CNT_W - 1) {1'b0}}, rsp_pop};
-    end
-  end
-
-  assign track_push      = s3_cur_push_reg && !s3_cur_write_reg;
-  assign track_push_data = {s3_voq_reg, s3_cur_slot_reg};
-  assign cur_push        = s3_cur_push_reg;
-  assign cur_push_data   = {s3_cur_write_reg, s3_cur_slot_reg, s3_cur_next_reg};
-  assign ce_push         = s3_ce_push_reg;
-  assign ce_push_data    = s3_ce_data_reg;
 
   // Frozen destinations
   always @(posedge clk) begin

@@ -11,12 +11,13 @@ module gsf_credit_upd #(
     parameter CLASSES = 4,
     parameter VOQ_W   = $clog2(NODES * CLASSES),
     parameter CUR_W   = 4 + 3 * `GSF_SLOT_W + 8,
-    parameter CNT_W   = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 4
+    parameter CNT_W   = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 5
 ) (
-    input  wire [             2:0] op,
+    input  wire [             3:0] op,
     input  wire [       VOQ_W-1:0] voq,
     input  wire [       CUR_W-1:0] cur_in,
     input  wire [       CNT_W-1:0] cnt_in,
+    input  wire                    deq_real,
     input  wire [`GSF_COUNT_W-1:0] arg_count,
     input  wire [             7:0] arg_cells,
     input  wire [ `GSF_SLOT_W-1:0] arg_slot,
@@ -78,18 +79,21 @@ module gsf_credit_upd #(
   localparam N_REQ_DUE = N_FROZEN + 1;
   localparam N_RET_DUE = N_REQ_DUE + 1;
   localparam N_AGING = N_RET_DUE + 1;
+  localparam N_IN_PACKET = N_AGING + 1;
 
   // Operations
-  localparam [2:0] OP_DEQ = 3'd0;
-  localparam [2:0] OP_PKT = 3'd1;
-  localparam [2:0] OP_FLUSH = 3'd2;
-  localparam [2:0] OP_GRANT = 3'd3;
-  localparam [2:0] OP_FREEZE = 3'd4;
-  localparam [2:0] OP_DONE = 3'd5;
-  localparam [2:0] OP_CURSOR = 3'd6;
+  localparam [3:0] OP_DEQ = 4'd0;
+  localparam [3:0] OP_PKT = 4'd1;
+  localparam [3:0] OP_FLUSH = 4'd2;
+  localparam [3:0] OP_GRANT = 4'd3;
+  localparam [3:0] OP_FREEZE = 4'd4;
+  localparam [3:0] OP_DONE = 4'd5;
+  localparam [3:0] OP_CURSOR = 4'd6;
 
   localparam [CW-1:0] HALF_RANGE = 15'h4000;
   localparam [CW-1:0] DEMAND_CAP = `GSF_DEMAND_CAP;
+  localparam UNUSED_W = 9;
+  localparam [CW-1:0] UNUSED_MAX = 15'd511;
 
   // ----------------------------------------------------------------------------
   // Count arithmetic
@@ -134,6 +138,7 @@ module gsf_credit_upd #(
   reg req_due;
   reg ret_due;
   reg aging;
+  reg in_packet;
 
   reg [CW-1:0] bal_before;
   reg [CW-1:0] bal_after;
@@ -148,6 +153,7 @@ module gsf_credit_upd #(
 
   reg want_request;
   reg want_return;
+  reg refresh_return;
   reg want_state;
   reg ce_out_push;
   reg [2:0] ce_out_type;
@@ -166,53 +172,58 @@ module gsf_credit_upd #(
 
 
   always @(*) begin
-    at_end        = cur_in[C_END];
-    known         = cur_in[C_KNOWN];
-    busy          = cur_in[C_BUSY];
-    next_ok       = cur_in[C_NEXT_OK];
-    cur_slot      = cur_in[C_SLOT+:SW];
-    cur_next      = cur_in[C_NEXT+:SW];
-    last_first    = cur_in[C_LAST+:SW];
-    cur_cells     = cur_in[C_CELLS+:8];
-    demand        = cnt_in[N_DEMAND+:CW];
-    granted       = cnt_in[N_GRANTED+:CW];
-    used          = cnt_in[N_USED+:CW];
-    returned      = cnt_in[N_RETURNED+:CW];
-    fseq          = cnt_in[N_FSEQ+:FW];
-    last_use      = cnt_in[N_LAST_USE+:TW];
-    frozen        = cnt_in[N_FROZEN];
-    req_due       = cnt_in[N_REQ_DUE];
-    ret_due       = cnt_in[N_RET_DUE];
-    aging         = cnt_in[N_AGING];
+    at_end         = cur_in[C_END];
+    known          = cur_in[C_KNOWN];
+    busy           = cur_in[C_BUSY];
+    next_ok        = cur_in[C_NEXT_OK];
+    cur_slot       = cur_in[C_SLOT+:SW];
+    cur_next       = cur_in[C_NEXT+:SW];
+    last_first     = cur_in[C_LAST+:SW];
+    cur_cells      = cur_in[C_CELLS+:8];
+    demand         = cnt_in[N_DEMAND+:CW];
+    granted        = cnt_in[N_GRANTED+:CW];
+    used           = cnt_in[N_USED+:CW];
+    returned       = cnt_in[N_RETURNED+:CW];
+    fseq           = cnt_in[N_FSEQ+:FW];
+    last_use       = cnt_in[N_LAST_USE+:TW];
+    frozen         = cnt_in[N_FROZEN];
+    req_due        = cnt_in[N_REQ_DUE];
+    ret_due        = cnt_in[N_RET_DUE];
+    aging          = cnt_in[N_AGING];
+    in_packet      = cnt_in[N_IN_PACKET];
 
-    bal_before    = balance(granted, used);
-    covered       = newer(demand, used) ? demand - used : {CW{1'b0}};
-    fseq_out      = fseq;
-    cdq_out       = 1'b0;
-    bal_out       = 1'b0;
-    bal_clr_out   = 1'b0;
-    want_request  = 1'b0;
-    want_return   = 1'b0;
-    want_state    = 1'b0;
-    thaw_out      = 1'b0;
-    late_out      = 1'b0;
-    cur_out_push  = 1'b0;
-    cur_out_write = 1'b0;
-    cur_out_slot  = cur_slot;
-    cur_out_next  = {SW{1'b0}};
-    may_cover     = 1'b0;
-    may_read      = 1'b0;
-    idle_time     = now - last_use;
-    aged          = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
-    idle          = at_end && (covered == {CW{1'b0}});
+    bal_before     = balance(granted, used);
+    covered        = newer(demand, used) ? demand - used : {CW{1'b0}};
+    fseq_out       = fseq;
+    cdq_out        = 1'b0;
+    bal_out        = 1'b0;
+    bal_clr_out    = 1'b0;
+    want_request   = 1'b0;
+    want_return    = 1'b0;
+    refresh_return = 1'b0;
+    want_state     = 1'b0;
+    thaw_out       = 1'b0;
+    late_out       = 1'b0;
+    cur_out_push   = 1'b0;
+    cur_out_write  = 1'b0;
+    cur_out_slot   = cur_slot;
+    cur_out_next   = {SW{1'b0}};
+    may_cover      = 1'b0;
+    may_read       = 1'b0;
+    idle_time      = now - last_use;
+    aged           = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
+    idle           = at_end && (covered == {CW{1'b0}});
 
     case (op)
-      // One cell of balance and the next flow sequence
+      // One cell of balance and the next flow sequence. A dequeue that
+      // found its cells flushed is answered but takes neither.
       OP_DEQ: begin
-        cdq_out  = 1'b1;
-        used     = used + 1'b1;
-        fseq     = fseq + 1'b1;
-        last_use = now;
+        cdq_out = 1'b1;
+        if (deq_real) begin
+          used     = used + 1'b1;
+          fseq     = fseq + 1'b1;
+          last_use = now;
+        end
       end
 
       // Packet queued: link it behind the last packet or start the cursor
@@ -242,15 +253,17 @@ module gsf_credit_upd #(
         may_cover  = 1'b1;
       end
 
-      // Flushed list: give back the covered cells and count them used, so
-      // that late grants add nothing
+      // Flushed list: give back the covered cells and count them used and
+      // granted, so that late grants add nothing
       OP_FLUSH: begin
-        if (covered != {CW{1'b0}}) begin
-          returned    = returned + covered;
-          used        = demand;
-          want_return = 1'b1;
+        want_return = (covered != {CW{1'b0}});
+        returned    = returned + covered;
+        used        = newer(demand, used) ? demand : used;
+        if (newer(demand, granted)) begin
+          granted = demand;
         end
-        bal_clr_out = (bal_before != {CW{1'b0}});
+        bal_clr_out = |bal_before;
+        in_packet   = 1'b0;
         aging       = 1'b0;
         at_end      = 1'b1;
         known       = 1'b0;
@@ -263,7 +276,6 @@ module gsf_credit_upd #(
         if (!frozen && newer(arg_count, granted)) begin
           granted   = arg_count;
           bal_after = balance(granted, used);
-          late_out  = !newer(granted, used);
           last_use  = now;
           if ((bal_after != {CW{1'b0}}) && ((bal_before == {CW{1'b0}}) || aging)) begin
             bal_out = 1'b1;
@@ -274,6 +286,7 @@ module gsf_credit_upd #(
           // with the current return and request
           want_request = 1'b1;
           want_return  = (returned != {CW{1'b0}});
+          late_out     = (arg_count != granted);
         end
         may_cover = 1'b1;
         may_read  = 1'b1;
@@ -343,9 +356,8 @@ module gsf_credit_upd #(
           aging       = 1'b1;
           bal_clr_out = 1'b1;
         end
-        if (ret_due) begin
-          want_return = 1'b1;
-        end
+        refresh_return = refresh && (returned != {CW{1'b0}});
+        want_return = want_return || (!frozen && (ret_due || refresh_return));
         if (!frozen && (req_due || (refresh && newer(demand, granted)))) begin
           want_request = 1'b1;
         end
@@ -384,7 +396,7 @@ module gsf_credit_upd #(
     if (want_state) begin
       ce_out_push = ce_tok;
       ce_out_type = `GSF_ET_STATE;
-    end else if (want_return) begin
+    end else if (want_return && !frozen) begin
       ce_out_push = ce_tok;
       ce_out_type = `GSF_ET_RETURN;
       ret_due     = !ce_tok;
@@ -397,15 +409,21 @@ module gsf_credit_upd #(
       req_due     = !(ce_tok && !frozen);
     end
     bal_after = balance(granted, used);
-    defer_out = (op != OP_DEQ) && (ret_due || (req_due && !frozen));
+    defer_out = (op != OP_DEQ) && !frozen && (ret_due || req_due);
   end
 
   // ----------------------------------------------------------------------------
   // Credit entry
   // ----------------------------------------------------------------------------
-  // RETURN carries the used count and the low bits of the given-up count
-  wire [       CW-1:0] ce_count_field = (ce_out_type == `GSF_ET_RETURN) ? used :
-      (ce_out_type == `GSF_ET_STATE) ? {CW{1'b0}} : demand;
+  // RETURN carries the used count and the low bits of the given-up count.
+  // STATE carries the in_packet bit and the demand not yet used, which can't
+  // pass 384 cells but is clipped to its field all the same.
+  wire [CW-1:0] unused_full = covered;
+  wire [UNUSED_W-1:0] unused_field = (unused_full > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
+      unused_full[UNUSED_W-1:0];
+  wire [CW-1:0] state_field = {in_packet, unused_field, {(CW - 1 - UNUSED_W) {1'b0}}};
+  wire [CW-1:0] ce_count_field = (ce_out_type == `GSF_ET_RETURN) ? used :
+      (ce_out_type == `GSF_ET_STATE) ? state_field : demand;
   wire [NODE_IW-1:0] s2_peer = voq[VOQ_W-1:CLASS_IW];
   wire [CLASS_IW-1:0] s2_class = voq[CLASS_IW-1:0];
   reg [`GSF_NODE_W-1:0] ce_peer_out;
@@ -430,7 +448,7 @@ module gsf_credit_upd #(
   // ----------------------------------------------------------------------------
   assign new_cur = {cur_cells, last_first, cur_next, cur_slot, next_ok, busy, known, at_end};
   assign new_cnt = {
-    aging, ret_due, req_due, frozen, last_use, fseq, returned, used, granted, demand
+    in_packet, aging, ret_due, req_due, frozen, last_use, fseq, returned, used, granted, demand
   };
   assign bal_now = bal_before;
   assign cdq_pulse = cdq_out;

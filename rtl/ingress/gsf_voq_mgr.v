@@ -71,6 +71,8 @@ module gsf_voq_mgr #(
     output wire                    deq_cnt_valid,
     output wire [       VOQ_W-1:0] deq_cnt_voq,
     output wire                    deq_cnt_more,
+    output wire                    deq_real,
+    output wire                    deq_last,
     output wire                    deq_rsp_valid,
     output wire [ `GSF_SLOT_W-1:0] deq_rsp_slot,
     output wire [  `GSF_POS_W-1:0] deq_rsp_pos,
@@ -126,14 +128,17 @@ module gsf_voq_mgr #(
   localparam PCELL_W = 8;
   localparam PAD_W = `GSF_SLOT_W - SIW;
   localparam DESC_W = `GSF_POS_W + `GSF_BCNT_W + `GSF_CRC16_W;
-  localparam HDC_W = 2 * SIW + CNT_W;
+  localparam HDC_W = 2 * SIW + CNT_W + 2;
   localparam WORD_W = THR_W + HDC_W;
   localparam ARG_W = 2 * SIW + PCELL_W;
 
-  // VOQ state word fields
+  // VOQ state word fields. MID is set while the packet at the head has a
+  // cell dequeued, and PEND holds a flush until that packet has left.
   localparam HEAD_LSB = 0;
   localparam TAIL_LSB = SIW;
   localparam CNT_LSB = 2 * SIW;
+  localparam MID_BIT = 2 * SIW + CNT_W;
+  localparam PEND_BIT = MID_BIT + 1;
   localparam THR_LSB = HDC_W;
 
   // Pipeline operations
@@ -174,20 +179,35 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   wire drop_busy;
   wire flush_link_pending;
-  reg  flush_live_reg;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire flush_link_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg s1_valid_reg;
+  reg [OP_W-1:0] s1_op_reg;
+  reg [VOQ_W-1:0] s1_voq_reg;
 
-  // A splice or drop waits for the segmenter's pending link entries, which
-  // belong to cells of that packet. One flush at a time is in the pipeline,
-  // so its chain always finds the flush walker ready to append it.
+  // An operation other than a dequeue waits one cycle behind a dequeue of its
+  // VOQ, because that dequeue's new head and position are known only in S3.
+  // A splice or drop also waits for the segmenter's pending link entries,
+  // which belong to cells of that packet.
+  wire s1_deq = s1_valid_reg && (s1_op_reg == OP_DEQ);
+  wire spl_behind = s1_deq && (s1_voq_reg == spl_voq);
+  wire adm_behind = s1_deq && (s1_voq_reg == adm_req_voq);
+  wire flush_behind = s1_deq && (s1_voq_reg == flush_voq);
+  wire ind_behind = s1_deq && (s1_voq_reg == ind_req_voq);
+
   wire drop_take = init_done_reg && drop_valid && !drop_busy && !lnk_wr_valid;
   wire s0_open = init_done_reg && !deq_valid;
-  wire spl_want = spl_valid && !lnk_wr_valid;
-  wire flush_want = flush_valid && !flush_link_pending && !flush_live_reg;
+  wire spl_want = spl_valid && !lnk_wr_valid && !spl_behind;
+  wire adm_want = adm_req_valid && !adm_behind;
+  wire flush_want = flush_valid && !flush_link_pending && !flush_behind;
+  wire ind_want = ind_req_valid && !ind_behind;
   wire s0_deq = init_done_reg && deq_valid;
   wire s0_spl = s0_open && spl_want;
-  wire s0_adm = s0_open && !spl_want && adm_req_valid;
-  wire s0_flush = s0_open && !spl_want && !adm_req_valid && flush_want;
-  wire s0_ind = s0_open && !spl_want && !adm_req_valid && !flush_want && ind_req_valid;
+  wire s0_adm = s0_open && !spl_want && adm_want;
+  wire s0_flush = s0_open && !spl_want && !adm_want && flush_want;
+  wire s0_ind = s0_open && !spl_want && !adm_want && !flush_want && ind_want;
   wire s0_go = s0_deq || s0_spl || s0_adm || s0_flush || s0_ind;
 
   assign spl_ready     = s0_spl;
@@ -222,7 +242,7 @@ module gsf_voq_mgr #(
   end
 
   // ----------------------------------------------------------------------------
-  // VOQ state RAMs: head, tail and count mirrored, threshold plain
+  // VOQ state RAMs: head, tail, count and flags mirrored, threshold plain
   // ----------------------------------------------------------------------------
   wire              st_wr_req;
   wire              st_rd_req;
@@ -282,77 +302,84 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   // Pipeline registers
   // ----------------------------------------------------------------------------
-  reg               s1_valid_reg;
-  reg  [  OP_W-1:0] s1_op_reg;
-  reg  [ VOQ_W-1:0] s1_voq_reg;
-  reg  [ ARG_W-1:0] s1_arg_reg;
+  reg  [       ARG_W-1:0] s1_arg_reg;
 
-  reg               s2_valid_reg;
-  reg  [  OP_W-1:0] s2_op_reg;
-  reg  [ VOQ_W-1:0] s2_voq_reg;
-  reg  [WORD_W-1:0] s2_word_reg;
-  reg               s2_head_pend_reg;
-  reg               s2_real_reg;
-  reg               s2_more_reg;
-  reg  [   SIW-1:0] s2_link_reg;
-  reg  [   SIW-1:0] s2_first_reg;
-  reg  [ CNT_W-1:0] s2_aux_reg;
+  reg                     s2_valid_reg;
+  reg  [        OP_W-1:0] s2_op_reg;
+  reg  [       VOQ_W-1:0] s2_voq_reg;
+  reg  [      WORD_W-1:0] s2_word_reg;
+  reg                     s2_real_reg;
+  reg                     s2_more_reg;
+  reg  [         SIW-1:0] s2_link_reg;
+  reg  [         SIW-1:0] s2_first_reg;
+  reg  [       CNT_W-1:0] s2_aux_reg;
 
-  reg               s3_valid_reg;
-  reg  [  OP_W-1:0] s3_op_reg;
-  reg  [ VOQ_W-1:0] s3_voq_reg;
-  reg  [WORD_W-1:0] s3_word_reg;
-  reg               s3_real_reg;
-  reg  [   SIW-1:0] s3_first_reg;
-  reg  [ CNT_W-1:0] s3_aux_reg;
+  reg                     s3_valid_reg;
+  reg  [        OP_W-1:0] s3_op_reg;
+  reg  [       VOQ_W-1:0] s3_voq_reg;
+  reg  [      WORD_W-1:0] s3_word_reg;
+  reg                     s3_real_reg;
+  reg  [         SIW-1:0] s3_first_reg;
+  reg  [       CNT_W-1:0] s3_aux_reg;
 
-  reg               s4_valid_reg;
-  reg  [ VOQ_W-1:0] s4_voq_reg;
-  reg  [WORD_W-1:0] s4_word_reg;
+  reg                     s4_valid_reg;
+  reg  [       VOQ_W-1:0] s4_voq_reg;
+  reg  [      WORD_W-1:0] s4_word_reg;
+  reg                     s4_ne_reg;
 
   // Link RAM read data, valid in S3 for a dequeue
-  wire [   SIW-1:0] nxt_rdata;
-  wire [DESC_W-1:0] dsc_rdata;
+  wire [         SIW-1:0] nxt_rdata;
+  wire [  `GSF_POS_W-1:0] dsc_pos;
+  wire [ `GSF_BCNT_W-1:0] dsc_bcnt;
+  wire [`GSF_CRC16_W-1:0] dsc_crc;
+  wire                    dsc_rd_uncorr;
 
   // ----------------------------------------------------------------------------
-  // Forwarding into S1
+  // Dequeue results in S3
   // ----------------------------------------------------------------------------
-  // S3 writes its word in this cycle. A dequeue in S3 takes its new head
-  // from the link RAM read issued in S2.
-  wire              s3_deq_real = s3_valid_reg && (s3_op_reg == OP_DEQ) && s3_real_reg;
-  reg  [WORD_W-1:0] s3_final;
+  // The new head comes from the link RAM read issued in S2. A dequeue that
+  // sends the last cell of its packet while a flush is pending removes the
+  // rest of the list here. A list that runs out ends the packet as well, so
+  // a position bit hit by an uncorrectable error can't hold a flush.
+  wire                    s3_deq_real = s3_valid_reg && (s3_op_reg == OP_DEQ) && s3_real_reg;
+  wire                    s3_pend = s3_word_reg[PEND_BIT];
+  wire                    s3_pos_last = dsc_pos[`GSF_POS_LAST];
+  wire                    s3_end = s3_pos_last || (s3_aux_reg == {CNT_W{1'b0}});
+  wire                    deq_remove = s3_deq_real && s3_pend && s3_end;
+  wire                    flush_remove = s3_valid_reg && (s3_op_reg == OP_FLUSH) && s3_real_reg;
+  wire                    remove = deq_remove || flush_remove;
+  reg  [      WORD_W-1:0] s3_final;
 
   always @(*) begin
     s3_final = s3_word_reg;
     if (s3_deq_real) begin
       s3_final[HEAD_LSB+:SIW] = nxt_rdata;
+      s3_final[MID_BIT]       = !s3_end;
+    end
+    if (deq_remove) begin
+      s3_final[CNT_LSB+:CNT_W] = {CNT_W{1'b0}};
+      s3_final[MID_BIT]        = 1'b0;
+      s3_final[PEND_BIT]       = 1'b0;
     end
   end
 
-  // S2 may still wait for the head of a dequeue ahead of it in S3
-  reg [WORD_W-1:0] s2_final;
+  // ne follows a splice onto an empty list, and a dequeue inside a packet
+  // whose flush is pending, which had reported no cells left
+  wire s3_ne = s3_valid_reg && (((s3_op_reg == OP_SPL) && !s3_real_reg) ||
+      (s3_deq_real && s3_pend && !s3_end));
+
+  // ----------------------------------------------------------------------------
+  // Forwarding into S1
+  // ----------------------------------------------------------------------------
+  wire s2_match = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
+  wire s3_match = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
+  wire s4_match = s4_valid_reg && (s4_voq_reg == s1_voq_reg);
+
+  reg [WORD_W-1:0] s1_word;
 
   always @(*) begin
-    s2_final = s2_word_reg;
-    if (s2_head_pend_reg) begin
-      s2_final[HEAD_LSB+:SIW] = s3_final[HEAD_LSB+:SIW];
-    end
-  end
-
-  wire              s2_deq_real = s2_valid_reg && (s2_op_reg == OP_DEQ) && s2_real_reg;
-  wire              s2_match = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
-  wire              s3_match = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
-  wire              s4_match = s4_valid_reg && (s4_voq_reg == s1_voq_reg);
-
-  reg  [WORD_W-1:0] s1_word;
-  reg               s1_head_pend;
-
-  always @(*) begin
-    s1_head_pend = 1'b0;
     if (s2_match) begin
-      s1_word      = s2_final;
-      // The head of a dequeue in S2 is known only next cycle
-      s1_head_pend = s2_deq_real;
+      s1_word = s2_word_reg;
     end else if (s3_match) begin
       s1_word = s3_final;
     end else if (s4_match) begin
@@ -368,23 +395,23 @@ module gsf_voq_mgr #(
   wire [    SIW-1:0] s1_tail = s1_word[TAIL_LSB+:SIW];
   wire [  CNT_W-1:0] s1_cnt = s1_word[CNT_LSB+:CNT_W];
   wire [  THR_W-1:0] s1_thr = s1_word[THR_LSB+:THR_W];
+  wire               s1_mid = s1_word[MID_BIT];
+  wire               s1_pend = s1_word[PEND_BIT];
   wire               s1_empty = (s1_cnt == {CNT_W{1'b0}});
   wire [PCELL_W-1:0] s1_cells = s1_arg_reg[0+:PCELL_W];
   wire [    SIW-1:0] s1_spl_head = s1_arg_reg[PCELL_W+:SIW];
   wire [    SIW-1:0] s1_spl_tail = s1_arg_reg[PCELL_W+SIW+:SIW];
 
   reg  [ WORD_W-1:0] s1_next;
-  reg                s1_next_pend;
   reg                s1_real;
   reg                s1_more;
   reg  [  CNT_W-1:0] s1_aux;
 
   always @(*) begin
-    s1_next      = s1_word;
-    s1_next_pend = s1_head_pend;
-    s1_real      = 1'b0;
-    s1_more      = 1'b0;
-    s1_aux       = s1_cnt;
+    s1_next = s1_word;
+    s1_real = 1'b0;
+    s1_more = 1'b0;
+    s1_aux  = s1_cnt;
     case (s1_op_reg)
       OP_ADM: begin
         s1_real = {{(THR_W - CNT_W) {1'b0}}, s1_cnt} < s1_thr;
@@ -396,18 +423,27 @@ module gsf_voq_mgr #(
         s1_next[CNT_LSB+:CNT_W] = s1_cnt + {{(CNT_W - PCELL_W) {1'b0}}, s1_cells};
         if (s1_empty) begin
           s1_next[HEAD_LSB+:SIW] = s1_spl_head;
-          s1_next_pend = 1'b0;
+          s1_next[MID_BIT]       = 1'b0;
         end
       end
+      // A dequeue of a VOQ with a flush pending reports no cells left, so
+      // the scheduler waits for ne before it picks the VOQ again
       OP_DEQ: begin
         s1_real = !s1_empty;
-        s1_more = !s1_empty && (s1_cnt != CNT_ONE);
+        s1_more = !s1_empty && (s1_cnt != CNT_ONE) && !s1_pend;
         if (!s1_empty) begin
           s1_next[CNT_LSB+:CNT_W] = s1_cnt - CNT_ONE;
+          s1_aux = s1_cnt - CNT_ONE;
         end
       end
+      // Inside a packet the flush is held until its last cell has left
       OP_FLUSH: begin
-        s1_next[CNT_LSB+:CNT_W] = {CNT_W{1'b0}};
+        if (s1_mid && !s1_empty) begin
+          s1_next[PEND_BIT] = 1'b1;
+        end else begin
+          s1_real = 1'b1;
+          s1_next[CNT_LSB+:CNT_W] = {CNT_W{1'b0}};
+        end
       end
       OP_IND_WR: begin
         s1_next[THR_LSB+:THR_W] = s1_arg_reg[0+:THR_W];
@@ -426,38 +462,39 @@ module gsf_voq_mgr #(
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
+      s4_ne_reg    <= 1'b0;
     end else begin
       s1_valid_reg <= s0_go;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg;
+      s4_ne_reg    <= s3_ne;
     end
   end
 
   always @(posedge clk) begin
-    s1_op_reg        <= s0_op;
-    s1_voq_reg       <= s0_voq;
-    s1_arg_reg       <= s0_arg;
+    s1_op_reg    <= s0_op;
+    s1_voq_reg   <= s0_voq;
+    s1_arg_reg   <= s0_arg;
 
-    s2_op_reg        <= s1_op_reg;
-    s2_voq_reg       <= s1_voq_reg;
-    s2_word_reg      <= s1_next;
-    s2_head_pend_reg <= s1_next_pend;
-    s2_real_reg      <= s1_real;
-    s2_more_reg      <= s1_more;
-    s2_link_reg      <= s1_tail;
-    s2_first_reg     <= s1_spl_head;
-    s2_aux_reg       <= s1_aux;
+    s2_op_reg    <= s1_op_reg;
+    s2_voq_reg   <= s1_voq_reg;
+    s2_word_reg  <= s1_next;
+    s2_real_reg  <= s1_real;
+    s2_more_reg  <= s1_more;
+    s2_link_reg  <= s1_tail;
+    s2_first_reg <= s1_spl_head;
+    s2_aux_reg   <= s1_aux;
 
-    s3_op_reg        <= s2_op_reg;
-    s3_voq_reg       <= s2_voq_reg;
-    s3_word_reg      <= s2_final;
-    s3_real_reg      <= s2_real_reg;
-    s3_first_reg     <= s2_first_reg;
-    s3_aux_reg       <= s2_aux_reg;
+    s3_op_reg    <= s2_op_reg;
+    s3_voq_reg   <= s2_voq_reg;
+    s3_word_reg  <= s2_word_reg;
+    s3_real_reg  <= s2_real_reg;
+    s3_first_reg <= s2_first_reg;
+    s3_aux_reg   <= s2_aux_reg;
 
-    s4_voq_reg       <= s3_voq_reg;
-    s4_word_reg      <= s3_final;
+    s4_voq_reg   <= s3_voq_reg;
+    s4_word_reg  <= s3_final;
   end
 
   // ----------------------------------------------------------------------------
@@ -478,209 +515,97 @@ module gsf_voq_mgr #(
   assign st_wr_word = init_active ? {THR_INIT, {HDC_W{1'b0}}} : s3_final;
 
   // ----------------------------------------------------------------------------
-  // Link RAM port: S2 operation, segmenter entry, flush link, walkers
+  // Link RAMs, cursor port and chain walkers
   // ----------------------------------------------------------------------------
-  wire           drop_rd_req;
-  wire [SIW-1:0] drop_rd_addr;
-  wire           flush_rd_req;
-  wire [SIW-1:0] flush_rd_addr;
-  wire [SIW-1:0] flush_link_addr;
-  wire [SIW-1:0] flush_link_data;
+  wire             s2_deq_real = s2_valid_reg && (s2_op_reg == OP_DEQ) && s2_real_reg;
+  wire             s2_spl = s2_valid_reg && (s2_op_reg == OP_SPL);
+  wire [      1:0] walk_push_valid;
+  wire [2*SIW-1:0] walk_push_slot;
+  wire [      1:0] walk_push_ready;
+  wire [  SIW-1:0] cur_rsp_next_short;
+  wire             nxt_corr;
+  wire             nxt_uncorr;
+  wire             nxt_repair;
+  wire             dsc_corr;
+  wire             dsc_uncorr;
+  wire             pcl_corr;
+  wire             pcl_uncorr;
+  wire             pnx_corr;
+  wire             pnx_uncorr;
+  wire             pnx_repair;
 
-  wire           s2_link_rd = s2_deq_real;
-  wire           s2_link_wr = s2_valid_reg && (s2_op_reg == OP_SPL) && s2_real_reg;
-  wire           s2_link_use = s2_link_rd || s2_link_wr;
-  wire           lnk_go = init_done_reg && !s2_link_use && lnk_wr_valid;
-  wire           port_left = init_done_reg && !s2_link_use && !lnk_wr_valid;
-  wire           flush_link_go = port_left && flush_link_pending;
-  wire           drop_rd_go = port_left && !flush_link_pending && drop_rd_req;
-  wire           flush_rd_go = port_left && !flush_link_pending && !drop_rd_req && flush_rd_req;
-
-  assign lnk_wr_ready = lnk_go;
-
-  wire nxt_req = init_active || s2_link_use || lnk_go || flush_link_go || drop_rd_go || flush_rd_go;
-  wire nxt_we = init_active || s2_link_wr || lnk_go || flush_link_go;
-  reg [SIW-1:0] nxt_addr;
-  reg [SIW-1:0] nxt_wdata;
-
-  always @(*) begin
-    nxt_addr  = flush_rd_addr;
-    nxt_wdata = lnk_wr_next[SIW-1:0];
-    if (init_active) begin
-      nxt_addr  = init_index_reg;
-      nxt_wdata = {SIW{1'b0}};
-    end else if (s2_link_rd) begin
-      nxt_addr = s2_word_reg[HEAD_LSB+:SIW];
-    end else if (s2_link_wr) begin
-      nxt_addr  = s2_link_reg;
-      nxt_wdata = s2_first_reg;
-    end else if (lnk_go) begin
-      nxt_addr = lnk_wr_slot[SIW-1:0];
-    end else if (flush_link_go) begin
-      nxt_addr  = flush_link_addr;
-      nxt_wdata = flush_link_data;
-    end else if (drop_rd_go) begin
-      nxt_addr = drop_rd_addr;
-    end
-  end
-
-  wire dsc_req = init_active || s2_link_rd || lnk_go;
-  wire dsc_we = init_active || lnk_go;
-  wire [   SIW-1:0] dsc_addr = init_active ? init_index_reg :
-      s2_link_rd ? s2_word_reg[HEAD_LSB+:SIW] : lnk_wr_slot[SIW-1:0];
-  wire [DESC_W-1:0] dsc_wdata = init_active ? {DESC_W{1'b0}} :
-      {lnk_wr_crc, lnk_wr_bcnt, lnk_wr_pos};
-
-  wire nxt_corr;
-  wire nxt_uncorr;
-  wire nxt_repair;
-  wire dsc_corr;
-  wire dsc_uncorr;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsf_ram_mirror_1p #(
-      .DEPTH (IBUF_CELLS),
-      .DATA_W(SIW)
-  ) u_nxt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (nxt_req),
-      .we           (nxt_we),
-      .addr         (nxt_addr),
-      .wdata        (nxt_wdata),
-      .rvalid       (),
-      .rdata        (nxt_rdata),
-      .rd_err_corr  (),
-      .rd_err_uncorr(),
-      .scrub_en     (scrub_en && init_done_reg),
-      .err_corr     (nxt_corr),
-      .err_uncorr   (nxt_uncorr),
-      .err_repair   (nxt_repair)
+  gsf_voq_link #(
+      .IBUF_CELLS(IBUF_CELLS),
+      .SIW       (SIW),
+      .CNT_W     (CNT_W)
+  ) u_link (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .scrub_en          (scrub_en),
+      .init_active       (init_active),
+      .init_index        (init_index_reg),
+      .init_done         (init_done_reg),
+      .deq_rd            (s2_deq_real),
+      .deq_rd_slot       (s2_word_reg[HEAD_LSB+:SIW]),
+      .spl_link          (s2_spl && s2_real_reg),
+      .spl_link_slot     (s2_link_reg),
+      .spl_pkt           (s2_spl),
+      .spl_first         (s2_first_reg),
+      .spl_cells         (s2_aux_reg[PCELL_W-1:0]),
+      .nxt_rdata         (nxt_rdata),
+      .dsc_pos           (dsc_pos),
+      .dsc_bcnt          (dsc_bcnt),
+      .dsc_crc           (dsc_crc),
+      .dsc_rd_uncorr     (dsc_rd_uncorr),
+      .lnk_wr_valid      (lnk_wr_valid),
+      .lnk_wr_ready      (lnk_wr_ready),
+      .lnk_wr_slot       (lnk_wr_slot[SIW-1:0]),
+      .lnk_wr_next       (lnk_wr_next[SIW-1:0]),
+      .lnk_wr_pos        (lnk_wr_pos),
+      .lnk_wr_bcnt       (lnk_wr_bcnt),
+      .lnk_wr_crc        (lnk_wr_crc),
+      .cur_req_valid     (cur_req_valid),
+      .cur_req_ready     (cur_req_ready),
+      .cur_req_write     (cur_req_write),
+      .cur_req_slot      (cur_req_slot[SIW-1:0]),
+      .cur_req_next      (cur_req_next[SIW-1:0]),
+      .cur_rsp_valid     (cur_rsp_valid),
+      .cur_rsp_cells     (cur_rsp_cells),
+      .cur_rsp_next      (cur_rsp_next_short),
+      .drop_load         (drop_take),
+      .drop_head         (drop_head[SIW-1:0]),
+      .drop_cells        (drop_cells),
+      .drop_busy         (drop_busy),
+      .flush_load        (remove),
+      .flush_head        (s3_final[HEAD_LSB+:SIW]),
+      .flush_tail        (s3_final[TAIL_LSB+:SIW]),
+      .flush_cells       (s3_aux_reg),
+      .flush_link_pending(flush_link_pending),
+      .flush_link_full   (flush_link_full),
+      .push_valid        (walk_push_valid),
+      .push_slot         (walk_push_slot),
+      .push_ready        (walk_push_ready),
+      .nxt_corr          (nxt_corr),
+      .nxt_uncorr        (nxt_uncorr),
+      .nxt_repair        (nxt_repair),
+      .dsc_corr          (dsc_corr),
+      .dsc_uncorr        (dsc_uncorr),
+      .pcl_corr          (pcl_corr),
+      .pcl_uncorr        (pcl_uncorr),
+      .pnx_corr          (pnx_corr),
+      .pnx_uncorr        (pnx_uncorr),
+      .pnx_repair        (pnx_repair)
   );
 
-  wire dsc_rd_uncorr;
-
-  gsf_ram_1p #(
-      .DEPTH (IBUF_CELLS),
-      .DATA_W(DESC_W)
-  ) u_dsc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (dsc_req),
-      .we           (dsc_we),
-      .addr         (dsc_addr),
-      .wdata        (dsc_wdata),
-      .rvalid       (),
-      .rdata        (dsc_rdata),
-      .rd_err_corr  (),
-      .rd_err_uncorr(dsc_rd_uncorr),
-      .scrub_en     (scrub_en && init_done_reg),
-      .err_corr     (dsc_corr),
-      .err_uncorr   (dsc_uncorr)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign cur_rsp_next      = {{PAD_W{1'b0}}, cur_rsp_next_short};
 
   // ----------------------------------------------------------------------------
-  // Packet RAMs: cell count and next-packet link per first cell
-  // ----------------------------------------------------------------------------
-  wire s2_pkt_wr = s2_valid_reg && (s2_op_reg == OP_SPL);
-  wire cur_go = init_done_reg && !s2_pkt_wr && cur_req_valid;
-
-  assign cur_req_ready = cur_go;
-
-  wire pcl_req = init_active || s2_pkt_wr || (cur_go && !cur_req_write);
-  wire pcl_we = init_active || s2_pkt_wr;
-  wire [    SIW-1:0] pcl_addr = init_active ? init_index_reg :
-      s2_pkt_wr ? s2_first_reg : cur_req_slot[SIW-1:0];
-  wire [PCELL_W-1:0] pcl_wdata = init_active ? {PCELL_W{1'b0}} : s2_aux_reg[PCELL_W-1:0];
-  wire [PCELL_W-1:0] pcl_rdata;
-
-  wire pnx_req = init_active || cur_go;
-  wire pnx_we = init_active || cur_req_write;
-  wire [SIW-1:0] pnx_addr = init_active ? init_index_reg : cur_req_slot[SIW-1:0];
-  wire [SIW-1:0] pnx_wdata = init_active ? {SIW{1'b0}} : cur_req_next[SIW-1:0];
-  wire [SIW-1:0] pnx_rdata;
-
-  wire pcl_corr;
-  wire pcl_uncorr;
-  wire pnx_corr;
-  wire pnx_uncorr;
-  wire pnx_repair;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsf_ram_1p #(
-      .DEPTH (IBUF_CELLS),
-      .DATA_W(PCELL_W)
-  ) u_pcl (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (pcl_req),
-      .we           (pcl_we),
-      .addr         (pcl_addr),
-      .wdata        (pcl_wdata),
-      .rvalid       (),
-      .rdata        (pcl_rdata),
-      .rd_err_corr  (),
-      .rd_err_uncorr(),
-      .scrub_en     (scrub_en && init_done_reg),
-      .err_corr     (pcl_corr),
-      .err_uncorr   (pcl_uncorr)
-  );
-
-  gsf_ram_mirror_1p #(
-      .DEPTH (IBUF_CELLS),
-      .DATA_W(SIW)
-  ) u_pnx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (pnx_req),
-      .we           (pnx_we),
-      .addr         (pnx_addr),
-      .wdata        (pnx_wdata),
-      .rvalid       (),
-      .rdata        (pnx_rdata),
-      .rd_err_corr  (),
-      .rd_err_uncorr(),
-      .scrub_en     (scrub_en && init_done_reg),
-      .err_corr     (pnx_corr),
-      .err_uncorr   (pnx_uncorr),
-      .err_repair   (pnx_repair)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Cursor read answer, registered
-  reg               cur_rd_reg;
-  reg               cur_rsp_valid_reg;
-  reg [PCELL_W-1:0] cur_rsp_cells_reg;
-  reg [    SIW-1:0] cur_rsp_next_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cur_rd_reg        <= 1'b0;
-      cur_rsp_valid_reg <= 1'b0;
-    end else begin
-      cur_rd_reg        <= cur_go && !cur_req_write;
-      cur_rsp_valid_reg <= cur_rd_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cur_rd_reg) begin
-      cur_rsp_cells_reg <= pcl_rdata;
-      cur_rsp_next_reg  <= pnx_rdata;
-    end
-  end
-
-  assign cur_rsp_valid     = cur_rsp_valid_reg;
-  assign cur_rsp_cells     = cur_rsp_cells_reg;
-  assign cur_rsp_next      = {{PAD_W{1'b0}}, cur_rsp_next_reg};
-
-  // ----------------------------------------------------------------------------
-  // S2 responses: count, admission, indirect access, non-empty
+  // S2 responses: count, admission, indirect access
   // ----------------------------------------------------------------------------
   assign deq_cnt_valid     = s2_valid_reg && (s2_op_reg == OP_DEQ);
   assign deq_cnt_voq       = s2_voq_reg;
   assign deq_cnt_more      = s2_more_reg;
+  assign deq_real          = s2_deq_real;
 
   assign adm_rsp_valid     = s2_valid_reg && (s2_op_reg == OP_ADM);
   assign adm_rsp_accept    = s2_real_reg;
@@ -689,17 +614,21 @@ module gsf_voq_mgr #(
   assign ind_rsp_threshold = s2_word_reg[THR_LSB+:THR_W];
   assign ind_rsp_occupancy = {{(16 - CNT_W) {1'b0}}, s2_word_reg[CNT_LSB+:CNT_W]};
 
-  assign ne_valid          = s2_valid_reg && (s2_op_reg == OP_SPL) && !s2_real_reg;
-  assign ne_voq            = s2_voq_reg;
-
   // ----------------------------------------------------------------------------
-  // S3 packet notice and S4 dequeue descriptor
+  // S3 packet notice and position, S4 non-empty notice
   // ----------------------------------------------------------------------------
   assign pkt_valid         = s3_valid_reg && (s3_op_reg == OP_SPL);
   assign pkt_voq           = s3_voq_reg;
   assign pkt_first         = {{PAD_W{1'b0}}, s3_first_reg};
   assign pkt_cells         = s3_aux_reg[PCELL_W-1:0];
+  assign deq_last          = s3_deq_real && s3_pos_last;
 
+  assign ne_valid          = s4_ne_reg;
+  assign ne_voq            = s4_voq_reg;
+
+  // ----------------------------------------------------------------------------
+  // S4 dequeue descriptor
+  // ----------------------------------------------------------------------------
   reg              deq_rsp_valid_reg;
   reg [   SIW-1:0] deq_rsp_slot_reg;
   reg [DESC_W-1:0] deq_rsp_desc_reg;
@@ -717,7 +646,7 @@ module gsf_voq_mgr #(
   always @(posedge clk) begin
     if (s3_valid_reg && (s3_op_reg == OP_DEQ)) begin
       deq_rsp_slot_reg   <= s3_real_reg ? s3_word_reg[HEAD_LSB+:SIW] : {SIW{1'b0}};
-      deq_rsp_desc_reg   <= s3_real_reg ? dsc_rdata : {DESC_W{1'b0}};
+      deq_rsp_desc_reg   <= s3_real_reg ? {dsc_crc, dsc_bcnt, dsc_pos} : {DESC_W{1'b0}};
       deq_rsp_uncorr_reg <= s3_real_reg && dsc_rd_uncorr;
     end
   end
@@ -734,83 +663,9 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   // Flush completion, in order with packet notices
   // ----------------------------------------------------------------------------
-  wire s3_flush = s3_valid_reg && (s3_op_reg == OP_FLUSH);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_live_reg <= 1'b0;
-    end else if (s0_flush) begin
-      flush_live_reg <= 1'b1;
-    end else if (s3_flush) begin
-      flush_live_reg <= 1'b0;
-    end
-  end
-
-  assign flush_done_valid = s3_flush;
-  assign flush_done_voq   = s3_voq_reg;
+  assign flush_done_valid = remove;
+  assign flush_done_voq = s3_voq_reg;
   assign flush_done_cells = {{(16 - CNT_W) {1'b0}}, s3_aux_reg};
-
-  // ----------------------------------------------------------------------------
-  // Chain walkers: dropped packets and flushed lists
-  // ----------------------------------------------------------------------------
-  wire           drop_push_valid;
-  wire [SIW-1:0] drop_push_slot;
-  wire           drop_push_ready;
-  wire           flush_push_valid;
-  wire [SIW-1:0] flush_push_slot;
-  wire           flush_push_ready;
-  wire           unused_flush_busy;
-  wire           unused_drop_link_req;
-  wire [SIW-1:0] unused_drop_link_addr;
-  wire [SIW-1:0] unused_drop_link_data;
-
-  gsf_voq_walk #(
-      .SIW  (SIW),
-      .CNT_W(CNT_W)
-  ) u_drop_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load_valid(drop_take),
-      .load_head (drop_head[SIW-1:0]),
-      .load_tail (drop_head[SIW-1:0]),
-      .load_cells({{(CNT_W - PCELL_W) {1'b0}}, drop_cells}),
-      .busy      (drop_busy),
-      .rd_req    (drop_rd_req),
-      .rd_addr   (drop_rd_addr),
-      .rd_go     (drop_rd_go),
-      .rd_data   (nxt_rdata),
-      .link_req  (unused_drop_link_req),
-      .link_addr (unused_drop_link_addr),
-      .link_data (unused_drop_link_data),
-      .link_go   (1'b0),
-      .push_valid(drop_push_valid),
-      .push_slot (drop_push_slot),
-      .push_ready(drop_push_ready)
-  );
-
-  gsf_voq_walk #(
-      .SIW  (SIW),
-      .CNT_W(CNT_W)
-  ) u_flush_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load_valid(s3_flush),
-      .load_head (s3_final[HEAD_LSB+:SIW]),
-      .load_tail (s3_final[TAIL_LSB+:SIW]),
-      .load_cells(s3_aux_reg),
-      .busy      (unused_flush_busy),
-      .rd_req    (flush_rd_req),
-      .rd_addr   (flush_rd_addr),
-      .rd_go     (flush_rd_go),
-      .rd_data   (nxt_rdata),
-      .link_req  (flush_link_pending),
-      .link_addr (flush_link_addr),
-      .link_data (flush_link_data),
-      .link_go   (flush_link_go),
-      .push_valid(flush_push_valid),
-      .push_slot (flush_push_slot),
-      .push_ready(flush_push_ready)
-  );
 
   // ----------------------------------------------------------------------------
   // Free FIFO and control pool
@@ -835,9 +690,9 @@ module gsf_voq_mgr #(
       .free_valid     (free_valid),
       .free_slot      (free_slot_short),
       .free_pop       (free_pop),
-      .walk_push_valid({flush_push_valid, drop_push_valid}),
-      .walk_push_ready({flush_push_ready, drop_push_ready}),
-      .walk_push_slot ({flush_push_slot, drop_push_slot}),
+      .walk_push_valid(walk_push_valid),
+      .walk_push_ready(walk_push_ready),
+      .walk_push_slot (walk_push_slot),
       .rel_valid      (rel_valid),
       .rel_ready      (rel_ready),
       .rel_slot       (rel_slot),

@@ -4,8 +4,9 @@
 // ============================================================================
 
 module gsf_voq_walk #(
-    parameter SIW   = 10,
-    parameter CNT_W = 11
+    parameter SIW        = 10,
+    parameter CNT_W      = 11,
+    parameter LINK_DEPTH = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,8 +24,9 @@ module gsf_voq_walk #(
     input  wire           rd_go,
     input  wire [SIW-1:0] rd_data,
 
-    // Link from the old tail to an appended chain
+    // Links from the old tails to appended chains, in order
     output wire           link_req,
+    output wire           link_full,
     output wire [SIW-1:0] link_addr,
     output wire [SIW-1:0] link_data,
     input  wire           link_go,
@@ -48,9 +50,7 @@ module gsf_voq_walk #(
   reg  [  CNT_W-1:0] rem_reg;
   reg  [    SIW-1:0] next_reg;
   reg                next_fixed_reg;
-  reg                link_pending_reg;
-  reg  [    SIW-1:0] link_addr_reg;
-  reg  [    SIW-1:0] link_data_reg;
+  wire               link_empty;
 
   // ----------------------------------------------------------------------------
   // Step: read the next pointer, then push the slot
@@ -69,15 +69,10 @@ module gsf_voq_walk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg       <= 1'b0;
-      state_reg        <= ST_READ;
-      next_fixed_reg   <= 1'b0;
-      link_pending_reg <= 1'b0;
+      active_reg     <= 1'b0;
+      state_reg      <= ST_READ;
+      next_fixed_reg <= 1'b0;
     end else begin
-      if (link_go) begin
-        link_pending_reg <= 1'b0;
-      end
-
       case (state_reg)
         ST_READ: begin
           if (next_fixed_reg) begin
@@ -105,12 +100,8 @@ module gsf_voq_walk #(
         active_reg     <= 1'b1;
         state_reg      <= ST_READ;
         next_fixed_reg <= 1'b0;
-      end else if (load_append) begin
-        if (at_tail) begin
-          next_fixed_reg <= 1'b1;
-        end else begin
-          link_pending_reg <= 1'b1;
-        end
+      end else if (load_append && at_tail) begin
+        next_fixed_reg <= 1'b1;
       end
     end
   end
@@ -133,19 +124,36 @@ module gsf_voq_walk #(
       rem_reg  <= rem_step + load_cells;
       if (at_tail) begin
         next_reg <= load_head;
-      end else begin
-        link_addr_reg <= tail_reg;
-        link_data_reg <= load_head;
       end
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Pending links
+  // ----------------------------------------------------------------------------
+  // Reads wait until every queued link is written, so the walk never follows
+  // a stale pointer out of an old tail.
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(2 * SIW),
+      .DEPTH(LINK_DEPTH)
+  ) u_link_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (load_append && !at_tail),
+      .push_data({tail_reg, load_head}),
+      .full     (link_full),
+      .pop      (link_go),
+      .pop_data ({link_addr, link_data}),
+      .empty    (link_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign busy       = active_reg;
-  assign rd_req     = active_reg && (state_reg == ST_READ) && !next_fixed_reg && !link_pending_reg;
+  assign rd_req     = active_reg && (state_reg == ST_READ) && !next_fixed_reg && link_empty;
   assign rd_addr    = cur_reg;
-  assign link_req   = link_pending_reg;
-  assign link_addr  = link_addr_reg;
-  assign link_data  = link_data_reg;
+  assign link_req   = !link_empty;
   assign push_valid = active_reg && (state_reg == ST_PUSH);
   assign push_slot  = cur_reg;
 

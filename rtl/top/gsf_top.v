@@ -162,6 +162,8 @@ module gsf_top #(
   wire                        deq_cnt_valid;
   wire [VOQ_W-1:0]            deq_cnt_voq;
   wire                        deq_cnt_more;
+  wire                        deq_real;
+  wire                        deq_last;
   wire                        deq_rsp_valid;
   wire [SW-1:0]               deq_rsp_slot;
   wire [`GSF_POS_W-1:0]       deq_rsp_pos;
@@ -465,6 +467,8 @@ module gsf_top #(
       .deq_cnt_valid     (deq_cnt_valid),
       .deq_cnt_voq       (deq_cnt_voq),
       .deq_cnt_more      (deq_cnt_more),
+      .deq_real          (deq_real),
+      .deq_last          (deq_last),
       .deq_rsp_valid     (deq_rsp_valid),
       .deq_rsp_slot      (deq_rsp_slot),
       .deq_rsp_pos       (deq_rsp_pos),
@@ -527,6 +531,8 @@ module gsf_top #(
       .flush_done_cells (flush_done_cells),
       .cdq_valid        (cdq_valid),
       .cdq_voq          (cdq_voq),
+      .cdq_real         (deq_real),
+      .cdq_last         (deq_last),
       .cdq_rsp_valid    (cdq_rsp_valid),
       .cdq_rsp_voq      (cdq_rsp_voq),
       .cdq_rsp_fseq     (cdq_rsp_fseq),

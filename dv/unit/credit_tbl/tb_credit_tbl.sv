@@ -41,6 +41,8 @@ module tb_credit_tbl;
   reg  [           15:0] flush_done_cells;
   reg                    cdq_valid;
   reg  [      VOQ_W-1:0] cdq_voq;
+  reg                    cdq_real;
+  reg                    cdq_last;
   wire                   cdq_rsp_valid;
   wire [      VOQ_W-1:0] cdq_rsp_voq;
   wire [`GSF_FSEQ_W-1:0] cdq_rsp_fseq;
@@ -91,6 +93,8 @@ module tb_credit_tbl;
       .flush_done_cells(flush_done_cells),
       .cdq_valid       (cdq_valid),
       .cdq_voq         (cdq_voq),
+      .cdq_real        (cdq_real),
+      .cdq_last        (cdq_last),
       .cdq_rsp_valid   (cdq_rsp_valid),
       .cdq_rsp_voq     (cdq_rsp_voq),
       .cdq_rsp_fseq    (cdq_rsp_fseq),
@@ -170,6 +174,8 @@ module tb_credit_tbl;
   int voq_head_sent[VOQS];  // cells sent of the head packet
   int voq_total[VOQS];  // cells ever queued
   int voq_ends[VOQS][$];  // cumulative packet ends
+  bit voq_inside[VOQS];  // a packet has cells sent and its last cell not
+  bit deq_is_last;  // the cell of the dequeue being driven ends its packet
   bit check_reads;
 
   typedef struct {
@@ -203,6 +209,8 @@ module tb_credit_tbl;
   int states_seen[VOQS];
   int last_state_seq[VOQS];
   int last_state_count[VOQS];
+  int state_inside[VOQS];
+  int state_unused[VOQS];
   int e_demand[VOQS];
   int e_granted[VOQS];
   bit sched_bal[VOQS];
@@ -221,6 +229,21 @@ module tb_credit_tbl;
   int                bal_exp [$];  // cycle * 1024 + voq
 
   bit       [EW-1:0] ce_queue[$];
+
+  // ----------------------------------------------------------------------------
+  // VOQ manager dequeue answers: real in S2, packet end in S3
+  // ----------------------------------------------------------------------------
+  int real_at[$];
+  int last_at[$];
+
+  always @(negedge clk) begin
+    cdq_real = 1'b0;
+    cdq_last = 1'b0;
+    while (real_at.size() > 0 && real_at[0] < cycle) void'(real_at.pop_front());
+    while (last_at.size() > 0 && last_at[0] < cycle) void'(last_at.pop_front());
+    if (real_at.size() > 0 && real_at[0] == cycle) cdq_real = 1'b1;
+    if (last_at.size() > 0 && last_at[0] == cycle) cdq_last = 1'b1;
+  end
 
   // ----------------------------------------------------------------------------
   // Monitor at every clock edge
@@ -274,6 +297,8 @@ module tb_credit_tbl;
       r_fseq[v] = (r_fseq[v] + 1) & 32'h7FF;
       e.more = balance_of(r_granted[v], r_used[v]) != 0;
       cdq_exp.push_back(e);
+      real_at.push_back(cycle + 2);
+      if (deq_is_last) last_at.push_back(cycle + 3);
     end
 
     // Credit entry in
@@ -339,6 +364,9 @@ module tb_credit_tbl;
         states_seen[v]++;
         last_state_seq[v]   = entry[`GSF_CE_SEQ];
         last_state_count[v] = count;
+        state_inside[v]     = count[14];
+        state_unused[v]     = (count >> 5) & 511;
+        if ((count & 31) != 0) fail("STATE entry with bits 15:11 set");
       end
       default: fail("unexpected entry type out");
     endcase
@@ -422,9 +450,13 @@ module tb_credit_tbl;
     int s = voq_cells[v].pop_front();
     int first = voq_pkts[v][0];
     voq_head_sent[v]++;
+    deq_is_last = 1'b0;
+    voq_inside[v] = 1'b1;
     if (voq_head_sent[v] == slot_cells[first]) begin
       void'(voq_pkts[v].pop_front());
       voq_head_sent[v] = 0;
+      deq_is_last = 1'b1;
+      voq_inside[v] = 1'b0;
     end
     slot_owner[s] = -1;
     slot_first[s] = 1'b0;
@@ -698,7 +730,8 @@ module tb_credit_tbl;
     if (requests_seen[v] != 0) fail("request refreshed after full grant");
   endtask
 
-  // Flush gives the covered cells back once; late grants add nothing
+  // Flush of a VOQ inside a packet: the VOQ manager reports it once the
+  // packet has left, and the flushed demand is given up with Gv raised to Dv
   task automatic run_flush();
     int v = 17;
     void'(enqueue(v, 60));
@@ -715,7 +748,20 @@ module tb_credit_tbl;
       idle(3);
     end
     settle();
-    // Flush of the remaining 100 cells, 80 of them covered and unsent
+    if (!voq_inside[v]) fail("testbench not inside a packet");
+    // The started packet is granted and sent to its end, with 20 cells of
+    // balance left over when the flush takes effect
+    grant_to(v, 80);
+    settle();
+    for (int i = 0; i < 50; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(3);
+    end
+    settle();
+    if (voq_inside[v]) fail("testbench still inside a packet");
+    // Flush of the second packet, 50 cells covered and unsent
     while (voq_cells[v].size() > 0) begin
       int s = voq_cells[v].pop_front();
       slot_owner[s] = -1;
@@ -728,29 +774,30 @@ module tb_credit_tbl;
     clear_pulses();
     flush_done_valid = 1'b1;
     flush_done_voq   = v;
-    flush_done_cells = 16'd100;
+    flush_done_cells = 16'd50;
     settle();
-    // Return entry: used count 110, given up 100
+    // Return entry: used count 110, given up 50
     if (returns_seen[v] != 1 || last_return[v] != 110)
       fail($sformatf("flush return %0d used %0d", returns_seen[v], last_return[v]));
-    if (last_return_given[v] != 100) fail("flush return given-up count");
+    if (last_return_given[v] != 50) fail("flush return given-up count");
     if (bal_clr_seen[v] != 1) fail("balance not cleared at flush");
     r_used[v] = 110;
-    // Late grants up to the flushed demand add no balance
-    grant_to(v, 70);
-    settle();
-    grant_to(v, 110);
-    settle();
-    if (late_seen != 2) fail($sformatf("late grants counted %0d", late_seen));
-    if (returns_seen[v] != 1) fail("late grant answered");
-    // A repeated grant is answered with the return and the request
+    r_granted[v] = 110;
+    // A grant below the new Gv adds nothing, is counted late and is answered
+    // with the return and the request
     requests_seen[v] = 0;
+    grant_to(v, 90);
+    settle();
+    if (late_seen != 1) fail($sformatf("late grants counted %0d", late_seen));
+    if (returns_seen[v] != 2 || last_return[v] != 110)
+      fail("late grant not answered with the return");
+    if (requests_seen[v] != 1 || last_request[v] != 110)
+      fail("late grant not answered with the request");
+    // A grant equal to Gv adds nothing and is not late
     grant_to(v, 110);
     settle();
-    if (returns_seen[v] != 2 || last_return[v] != 110)
-      fail("repeated grant not answered with the return");
-    if (requests_seen[v] != 1 || last_request[v] != 110)
-      fail("repeated grant not answered with the request");
+    if (late_seen != 1) fail("grant at Gv counted late");
+    if (returns_seen[v] != 3) fail("grant at Gv not answered");
     // A new packet is covered from the flushed demand and granted normally
     void'(enqueue(v, 40));
     settle();
@@ -767,6 +814,51 @@ module tb_credit_tbl;
     if (voq_cells[v].size() != 0) fail("cells left after flush");
   endtask
 
+  // With refresh off, the scan passes after reset resend nothing
+  task automatic run_first_pass();
+    int v = 11;
+    void'(enqueue(v, 12));
+    settle();
+    if (requests_seen[v] != 1 || last_request[v] != 12) fail("first request missing");
+    idle(3 * 4 * VOQS);
+    if (requests_seen[v] != 1)
+      fail($sformatf("%0d requests with refresh off", requests_seen[v]));
+  endtask
+
+  // A lost return with no grant pending is repeated by the refresh timer
+  task automatic run_refresh_return();
+    int v = 21;
+    cfg_refresh_time = 16'd600;
+    void'(enqueue(v, 24));
+    settle();
+    if (last_request[v] != 24) fail("request before flush");
+    // Flush at a packet boundary, no cell sent and no grant pending
+    while (voq_cells[v].size() > 0) begin
+      int s = voq_cells[v].pop_front();
+      slot_owner[s] = -1;
+      slot_first[s] = 1'b0;
+      free_slots.push_front(s);
+    end
+    voq_pkts[v].delete();
+    @(negedge clk);
+    clear_pulses();
+    flush_done_valid = 1'b1;
+    flush_done_voq   = v;
+    flush_done_cells = 16'd24;
+    settle();
+    if (returns_seen[v] != 1 || last_return[v] != 24 || last_return_given[v] != 24)
+      fail("flush return missing");
+    r_used[v] = 24;
+    r_granted[v] = 24;
+    // That return is taken as lost: the refresh must send it again, and no
+    // request, because Dv is no longer newer than Gv
+    requests_seen[v] = 0;
+    idle(2 * 600 + 4 * VOQS * 4);
+    if (returns_seen[v] < 2) fail("return not refreshed");
+    if (last_return[v] != 24 || last_return_given[v] != 24) fail("refreshed return changed");
+    if (requests_seen[v] != 0) fail("request refreshed with Dv equal to Gv");
+  endtask
+
   // FREEZE, STATE and DONE toward one peer while dequeues are in flight
   task automatic run_resync();
     int peer = 3;
@@ -778,7 +870,8 @@ module tb_credit_tbl;
     settle();
     for (int c = 0; c < CLASSES; c++) grant_to(v0 + c, 20);
     settle();
-    for (int c = 0; c < CLASSES; c++) begin
+    // The last class stays at a packet boundary
+    for (int c = 0; c < CLASSES - 1; c++) begin
       @(negedge clk);
       clear_pulses();
       dequeue(v0 + c);
@@ -800,7 +893,11 @@ module tb_credit_tbl;
       if (states_seen[v] != 1) fail("STATE missing");
       if (last_state_seq[v] != r_fseq[v])
         fail($sformatf("STATE seq %0d expected %0d", last_state_seq[v], r_fseq[v]));
-      if (last_state_count[v] != 0) fail("STATE count field not zero");
+      if (state_inside[v] != voq_inside[v])
+        fail($sformatf("STATE inside bit %0d for class %0d", state_inside[v], c));
+      if (state_unused[v] != ((last_request[v] - r_used[v]) & 32'h7FFF))
+        fail($sformatf(
+             "STATE unused demand %0d, expected %0d", state_unused[v], last_request[v] - r_used[v]));
       if (bal_clr_seen[v] != 1) fail("balance not cleared at freeze");
     end
     // Grants during the freeze are ignored
@@ -926,7 +1023,12 @@ module tb_credit_tbl;
     late_seen = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    while (!init_done) @(negedge clk);
+    while (!init_done) begin
+      @(negedge clk);
+      if (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
+          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0))
+        fail("output active during initialization");
+    end
     if (cycle > 5 + VOQS + 4) fail("initialization too slow");
 
     case (scenario)
@@ -944,6 +1046,8 @@ module tb_credit_tbl;
         run_random(20000, 60);
       end
       "refresh": run_refresh();
+      "refresh_return": run_refresh_return();
+      "first_pass": run_first_pass();
       "flush":   run_flush();
       "resync":  run_resync();
       "aging":   run_aging();

@@ -1,6 +1,8 @@
 +incdir+rtl/include
 -f rtl/gsf_common.f
 rtl/ingress/gsf_credit_upd.v
+rtl/ingress/gsf_credit_src.v
+rtl/ingress/gsf_credit_io.v
 rtl/ingress/gsf_credit_tbl.v
 rtl/ingress/gsf_tx_sched.v
 rtl/ingress/gsf_spray.v

@@ -2,6 +2,7 @@
 -f rtl/gsf_common.f
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v
+rtl/ingress/gsf_voq_link.v
 rtl/ingress/gsf_voq_mgr.v
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ram_chk.sv

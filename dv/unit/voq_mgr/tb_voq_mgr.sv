@@ -85,6 +85,8 @@ module tb_voq_mgr #(
   logic                    deq_cnt_valid;
   logic [       VOQ_W-1:0] deq_cnt_voq;
   logic                    deq_cnt_more;
+  logic                    deq_real;
+  logic                    deq_last;
   logic                    deq_rsp_valid;
   logic [          SW-1:0] deq_rsp_slot;
   logic [  `GSF_POS_W-1:0] deq_rsp_pos;
@@ -171,6 +173,8 @@ module tb_voq_mgr #(
       .deq_cnt_valid    (deq_cnt_valid),
       .deq_cnt_voq      (deq_cnt_voq),
       .deq_cnt_more     (deq_cnt_more),
+      .deq_real         (deq_real),
+      .deq_last         (deq_last),
       .deq_rsp_valid    (deq_rsp_valid),
       .deq_rsp_slot     (deq_rsp_slot),
       .deq_rsp_pos      (deq_rsp_pos),
@@ -230,7 +234,16 @@ module tb_voq_mgr #(
     int bcnt;
     int crc;
     bit uncorr;
+    bit last;
   } deq_exp_t;
+
+  // A flush of a VOQ inside a packet waits for the packet's last cell
+  bit       mid           [      VOQS];
+  bit       pend          [      VOQS];
+  int       exp_last      [         $];
+  int       flush_waits;
+  int       flush_removes_deq;
+  int       last_skip;
 
   deq_exp_t exp_cnt       [         $];
   deq_exp_t exp_rsp       [         $];
@@ -390,14 +403,26 @@ module tb_voq_mgr #(
   // ----------------------------------------------------------------------------
   // Observation and model update, once per cycle after the inputs settle
   // ----------------------------------------------------------------------------
+  // Every cell still on the list goes back, and one completion is expected
+  function automatic void remove_list(input int v);
+    exp_fl_voq.push_back(v);
+    exp_fl_cells.push_back(vlist[v].size());
+    foreach (vlist[v][i]) begin
+      owner[vlist[v][i]] = OWN_BACK;
+      first_live[vlist[v][i]] = 1'b0;
+      pkt_seen[vlist[v][i]] = 1'b0;
+    end
+    vlist[v].delete();
+  endfunction
+
   task automatic observe();
     deq_exp_t e;
     int       fires;
 
     // Coverage of chains appended to a running flush walk
-    if (dut.u_flush_walk.load_append) begin
+    if (dut.u_link.u_flush_walk.load_append) begin
       appends++;
-      if (dut.u_flush_walk.at_tail) tail_appends++;
+      if (dut.u_link.u_flush_walk.at_tail) tail_appends++;
     end
 
     // Valid-only outputs of this cycle
@@ -406,6 +431,7 @@ module tb_voq_mgr #(
       else begin
         e = exp_cnt.pop_front();
         if (e.cyc + 2 != cyc) fail($sformatf("deq_cnt latency %0d", cyc - e.cyc));
+        if (deq_real != (e.slot >= CTRL_SLOTS)) fail("deq_real mismatch");
         if (deq_cnt_voq != VOQ_W'(e.voq) || deq_cnt_more != e.more[0])
           fail(
               $sformatf(
@@ -413,6 +439,11 @@ module tb_voq_mgr #(
               ));
       end
     end
+    if (deq_last && cyc != last_skip) begin
+      if (exp_last.size() == 0 || exp_last[0] + 3 != cyc) fail("deq_last not expected");
+      else void'(exp_last.pop_front());
+    end
+    if (exp_last.size() > 0 && exp_last[0] + 3 < cyc) fail("deq_last missing");
     if (deq_rsp_valid) begin
       if (exp_rsp.size() == 0) fail("deq_rsp without dequeue");
       else begin
@@ -514,9 +545,24 @@ module tb_voq_mgr #(
         e.uncorr = 1'b0;
       end else begin
         int s;
+        bit ends;
         s = vlist[deq_voq].pop_front();
-        e.more = (vlist[deq_voq].size() > 0);
+        e.more = (vlist[deq_voq].size() > 0) && !pend[deq_voq];
         e.slot = s;
+        // The list running out ends the packet too
+        ends = d_pos[s][1] || (vlist[deq_voq].size() == 0);
+        if (dsc_bad[s]) last_skip = cyc + 3;
+        else if (d_pos[s][1]) exp_last.push_back(cyc);
+        mid[deq_voq] = !ends;
+        if (pend[deq_voq]) begin
+          if (ends) begin
+            flush_removes_deq++;
+            remove_list(deq_voq);
+            pend[deq_voq] = 1'b0;
+          end else begin
+            exp_ne.push_back(deq_voq);
+          end
+        end
         e.pos = d_pos[s];
         e.bcnt = d_bcnt[s];
         e.crc = d_crc[s];
@@ -535,7 +581,10 @@ module tb_voq_mgr #(
     if (spl_valid && spl_ready) begin
       fires++;
       ops_spl++;
-      if (vlist[spl_voq].size() == 0) exp_ne.push_back(spl_voq);
+      if (vlist[spl_voq].size() == 0) begin
+        exp_ne.push_back(spl_voq);
+        mid[spl_voq] = 1'b0;
+      end
       if (spl_chain.size() != spl_cells || spl_chain[0] != spl_head) fail("test splice mismatch");
       foreach (spl_chain[i]) begin
         vlist[spl_voq].push_back(spl_chain[i]);
@@ -559,14 +608,12 @@ module tb_voq_mgr #(
     if (flush_valid && flush_ready) begin
       fires++;
       ops_flush++;
-      exp_fl_voq.push_back(flush_voq);
-      exp_fl_cells.push_back(vlist[flush_voq].size());
-      foreach (vlist[flush_voq][i]) begin
-        owner[vlist[flush_voq][i]] = OWN_BACK;
-        first_live[vlist[flush_voq][i]] = 1'b0;
-        pkt_seen[vlist[flush_voq][i]] = 1'b0;
+      if (mid[flush_voq] && vlist[flush_voq].size() > 0) begin
+        pend[flush_voq] = 1'b1;
+        flush_waits++;
+      end else begin
+        remove_list(flush_voq);
       end
-      vlist[flush_voq].delete();
       done_flush = 1'b1;
     end
     if (ind_req_valid && ind_req_ready) begin
@@ -860,6 +907,116 @@ module tb_voq_mgr #(
   endtask
 
   // ----------------------------------------------------------------------------
+  // Directed flushes at packet boundaries
+  // ----------------------------------------------------------------------------
+  task automatic deq_when_free(input int voq);
+    while (last_deq[voq] + 2 > cyc + 1) cycle();
+    deq_valid = 1'b1;
+    deq_voq   = VOQ_W'(voq);
+    cycle();
+  endtask
+
+  // Flush command, acceptance timed against the 16-cycle limit
+  task automatic flush_timed(input int voq);
+    int waited;
+    flush_valid = 1'b1;
+    flush_voq   = VOQ_W'(voq);
+    waited      = 0;
+    while (flush_valid) begin
+      cycle();
+      waited++;
+    end
+    if (waited > 16) fail($sformatf("flush accepted after %0d cycles", waited));
+  endtask
+
+  // A started packet is sent to its end, packets queued before the flush
+  // takes effect go with it, and packets queued after it stay
+  task automatic run_flush_started(input int voq, input int first, input int second);
+    fill_voq(voq, first);
+    fill_voq(voq, second);
+    idle(6);
+    deq_when_free(voq);
+    idle(4);
+    flush_timed(voq);
+    if (!pend[voq]) fail("flush of a started packet not held");
+    fill_voq(voq, 2);
+    while (pend[voq]) begin
+      deq_when_free(voq);
+      idle(3);
+    end
+    settle();
+    fill_voq(voq, 3);
+    settle();
+    if (vlist[voq].size() != 3) fail("packet queued after the flush was removed");
+    drain_all();
+  endtask
+
+  // A second flush while the walker still returns a long list, and two
+  // held flushes released by dequeues in consecutive cycles
+  task automatic run_flush_overlap();
+    fill_voq(40, 40);
+    fill_voq(40, 40);
+    fill_voq(41, 6);
+    fill_voq(42, 5);
+    fill_voq(42, 4);
+    fill_voq(43, 5);
+    fill_voq(43, 4);
+    idle(6);
+    flush_timed(40);
+    flush_timed(41);
+    deq_when_free(42);
+    deq_when_free(43);
+    idle(4);
+    flush_timed(42);
+    flush_timed(43);
+    for (int index = 0; index < 4; index++) begin
+      deq_valid = 1'b1;
+      deq_voq   = VOQ_W'(42);
+      cycle();
+      deq_valid = 1'b1;
+      deq_voq   = VOQ_W'(43);
+      cycle();
+      idle(2);
+    end
+    if (pend[42] || pend[43]) fail("held flushes not released");
+    drain_all();
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Correctable error in each RAM, reported alone
+  // ----------------------------------------------------------------------------
+  task automatic ecc_wait(input string ram);
+    int seen;
+    seen = 0;
+    for (int index = 0; index < 30000 && seen == 0; index++) begin
+      cycle();
+      if (ecc_corr) seen++;
+    end
+    if (seen == 0) fail($sformatf("single-bit error in the %s RAM not reported", ram));
+    if (ecc_uncorr) fail($sformatf("single-bit error in the %s RAM reported uncorrectable", ram));
+    idle(4);
+  endtask
+
+  task automatic run_ecc_sweep();
+    settle();
+    idle(8);
+    dut.u_hdc.u_core.u_copy0.u_model.flip_bit(3, 0);
+    ecc_wait("VOQ state");
+    dut.u_thr.u_core.u_copy0.u_model.flip_bit(4, 1);
+    ecc_wait("threshold");
+    dut.u_link.u_nxt.u_core.u_copy0.u_model.flip_bit(100, 2);
+    ecc_wait("link");
+    dut.u_link.u_dsc.u_core.u_copy0.u_model.flip_bit(101, 3);
+    ecc_wait("descriptor");
+    dut.u_link.u_pcl.u_core.u_copy0.u_model.flip_bit(102, 0);
+    ecc_wait("packet cell count");
+    dut.u_link.u_pnx.u_core.u_copy0.u_model.flip_bit(103, 1);
+    ecc_wait("packet link");
+    dut.u_free.u_ram.u_core.u_copy0.u_model.flip_bit(104, 2);
+    ecc_wait("free FIFO");
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Reset in mid-traffic: the model restarts with the DUT
   // ----------------------------------------------------------------------------
   task automatic model_reset();
@@ -875,7 +1032,10 @@ module tb_voq_mgr #(
       thr[v] = IBUF_CELLS;
       last_deq[v] = -10;
       vlist[v].delete();
+      mid[v] = 1'b0;
+      pend[v] = 1'b0;
     end
+    exp_last.delete();
     exp_cnt.delete();
     exp_rsp.delete();
     exp_adm.delete();
@@ -1023,6 +1183,13 @@ module tb_voq_mgr #(
     $display("directed window done at cycle %0d, %0d of %0d window operations on time", cyc,
              window_hits, window_ops);
 
+    // Flushes inside packets and over a running walk
+    run_flush_started(7, 4, 3);
+    run_flush_started(8, 2, 6);
+    run_flush_overlap();
+    if (flush_removes_deq < 4) fail("flushes released by dequeues not covered");
+    $display("directed flushes done at cycle %0d", cyc);
+
     // Random traffic on several VOQs
     voq_set = '{0, 1, 5, 17, 33, 63};
     rand_on = 1'b1;
@@ -1061,8 +1228,8 @@ module tb_voq_mgr #(
     begin
       int s;
       s = vlist[9][0];
-      dut.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 3);
-      dut.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 12);
+      dut.u_link.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 3);
+      dut.u_link.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 12);
       dsc_bad[s] = 1'b1;
       uncorr_ok  = 1'b1;
       deq_valid  = 1'b1;
@@ -1070,12 +1237,15 @@ module tb_voq_mgr #(
       cycle();
       idle(8);
       uncorr_ok = 1'b0;
-      dut.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 3);
-      dut.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 12);
+      dut.u_link.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 3);
+      dut.u_link.u_dsc.u_core.u_copy0.u_model.flip_bit(s, 12);
     end
     if (uncorr_flags != 1) fail("descriptor error not flagged on the dequeue");
     drain_all();
     scrub_en = 1'b1;
+
+    // Each RAM's correctable errors reach ecc_corr on their own
+    run_ecc_sweep();
 
     // Small thresholds and many refusals
     settle();
@@ -1136,6 +1306,8 @@ module tb_voq_mgr #(
              cyc, ops_deq, ops_empty_deq, ops_spl, ops_drop, ops_flush, ops_refused, repairs);
     $display("flush appends %0d, %0d of them onto the walker's current cell", appends,
              tail_appends);
+    $display("flushes held inside a packet %0d, released by a dequeue %0d", flush_waits,
+             flush_removes_deq);
     if (errors == 0) $display("TEST PASS %s", NAME);
     else $display("TEST FAIL %s: %0d errors, first: %s", NAME, errors, first_error);
     $finish;

@@ -85,8 +85,12 @@ covers.
    * - ``voq_mgr``, ``voq_mgr_large``
      - Lists, free FIFO and control pool against a list model. Splice,
        dequeue and flush on one VOQ in every order within a window of
-       cycles, admission, indirect access, double-bit errors in one copy of
-       a free FIFO entry and of a VOQ state word
+       cycles, a flush held inside a started packet with packets queued
+       before and after it takes effect, a flush accepted within 16 cycles
+       while an earlier one is walked, two held flushes released in
+       consecutive cycles, admission, indirect access, a single-bit error
+       in each RAM reported at ``ecc_corr``, double-bit errors in one copy
+       of a free FIFO entry and of a VOQ state word
      - Sections 6.2, 6.4, 6.9, 12, R2, R9, free-list corner case
    * - ``credit_tbl_interleave``
      - Grant and dequeue on one VOQ in every interleaving over four cycles,
@@ -103,13 +107,25 @@ covers.
    * - ``credit_tbl_refresh``
      - An unanswered request is sent again by the refresh
      - Section 7.6, R-b
+   * - ``credit_tbl_first_pass``
+     - Outputs stay quiet through initialization, and with the refresh off
+       the scan passes after reset send no request again
+     - Sections 7.6, 10.1
+   * - ``credit_tbl_refresh_return``
+     - A return lost with no grant pending is sent again by the refresh,
+       with no request
+     - Section 7.6, S4, C2
    * - ``credit_tbl_flush``
-     - A flush gives the covered cells back once, and late grants add
-       nothing
-     - Sections 6.9, 7.5, R-e, S3
+     - A flush reported after a started packet has left gives the flushed
+       demand back once and raises Gv to Dv. A grant below Gv is counted
+       late, and a grant at or below Gv adds nothing and is answered with
+       the return and the request
+     - Sections 6.9, 7.5, R-e, S2, S3, C8
    * - ``credit_tbl_resync``
-     - Freeze, state and done toward one peer while dequeues are in flight
-     - Section 7.8, S7, S8, S12
+     - Freeze, state and done toward one peer while dequeues are in flight.
+       The state entries carry the demand not yet used and the inside bit,
+       one class inside a packet and one at a boundary
+     - Section 7.8, S7, S8, S11, S12
    * - ``credit_tbl_aging``
      - A balance left without cells is returned after the aging time
      - Section 7.7

@@ -8,7 +8,8 @@
 // made by the register file from peer_plane.
 /* verilator lint_off UNUSEDPARAM */
 module gsf_link_rx #(
-    parameter LINK_ID = 0
+    parameter LINK_ID = 0,
+    parameter NODES   = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,9 @@ module gsf_link_rx #(
     // Link state
     input wire [ 2:0] link_state,
     input wire [15:0] cfg_ack_timer,
+
+    // Sources whose data cells are dropped at the header
+    input wire [NODES-1:0] drop_source,
 
     // PCS receive words
     input wire        pcs_rx_valid,
@@ -94,10 +98,15 @@ module gsf_link_rx #(
   localparam [2:0] ACK_CELLS = 3'd4;
 
   // What happens to the cell being received
-  localparam [1:0] FATE_IGNORE = 2'd0;
-  localparam [1:0] FATE_STORE = 2'd1;
-  localparam [1:0] FATE_NO_SLOT = 2'd2;
-  localparam [1:0] FATE_OTHER = 2'd3;
+  localparam [2:0] FATE_IGNORE = 3'd0;
+  localparam [2:0] FATE_STORE = 3'd1;
+  localparam [2:0] FATE_NO_SLOT = 3'd2;
+  localparam [2:0] FATE_OTHER = 3'd3;
+  localparam [2:0] FATE_DROP = 3'd4;
+
+  localparam SOURCE_W = (NODES > 1) ? $clog2(NODES) : 1;
+  localparam integer NODE_COUNT = NODES;
+  localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
 
   // Keep-alive LCW after this many cycles without one
   localparam [7:0] ALIVE_LAST = 8'hFF;
@@ -135,7 +144,7 @@ module gsf_link_rx #(
 
   reg                          in_cell_reg;
   reg  [                  3:0] word_index_reg;
-  reg  [                  1:0] fate_reg;
+  reg  [                  2:0] fate_reg;
   reg  [            CRC_W-1:0] crc_run_reg;
   reg  [            CRC_W-1:0] crc_rx_reg;
 
@@ -271,7 +280,8 @@ module gsf_link_rx #(
   wire             hdr_free;
   wire             start;
   wire             store_start;
-  reg  [      1:0] start_fate;
+  wire             start_dropped;
+  reg  [      2:0] start_fate;
 
   assign start_seq = in_data_reg[`GSF_HDR_LSEQ];
   assign start_step = start_seq - expect_reg;
@@ -283,9 +293,19 @@ module gsf_link_rx #(
   assign hdr_free = !hdr_valid_reg || held_take;
   assign start = is_delim && running;
 
+  // A dropped data cell still runs the link layer (sequence, CRC-16, ACK)
+  // but takes no slot and is never handed on.
+  wire [`GSF_NODE_W-1:0] start_src = in_data_reg[`GSF_HDR_SRC];
+  wire [   SOURCE_W-1:0] start_src_index = start_src[SOURCE_W-1:0];
+
+  assign start_dropped = !delim_ctrl && ({1'b0, start_src} < NODE_LIMIT)
+                       && drop_source[start_src_index];
+
   always @(*) begin
     if (start_step != {SEQ_W{1'b0}}) begin
       start_fate = FATE_OTHER;
+    end else if (start_dropped) begin
+      start_fate = FATE_DROP;
     end else if (hdr_free && slot_there) begin
       start_fate = FATE_STORE;
     end else begin
@@ -575,6 +595,7 @@ module gsf_link_rx #(
   wire ended_ok;
   wire no_slot;
   wire take_expected;
+  wire dropped_ok;
   wire crc_error;
   wire seq_error;
   wire link_error;
@@ -584,7 +605,8 @@ module gsf_link_rx #(
   // link does not stall on it.
   assign ended_ok      = last_word && crc_ok;
   assign no_slot       = ended_ok && ((fate_reg == FATE_NO_SLOT) || (storing && hdr_bad_now));
-  assign take_expected = running && (cell_good || no_slot);
+  assign dropped_ok    = ended_ok && (fate_reg == FATE_DROP);
+  assign take_expected = running && (cell_good || no_slot || dropped_ok);
   assign crc_error     = (fate_reg != FATE_IGNORE) && ((last_word && !crc_ok) || cut);
   assign seq_error     = ended_ok && (fate_reg == FATE_OTHER);
   assign link_error    = running && (crc_error || seq_error);
@@ -702,7 +724,7 @@ module gsf_link_rx #(
     fin_bcnt_reg[3:0], fin_fseq_reg[`GSF_MASK_W-1:0], fin_class_reg, fin_src_reg, fin_slot_reg
   };
 
-  assign ev_cell_rx = cell_good && running;
+  assign ev_cell_rx = (cell_good || dropped_ok) && running;
   assign ev_crc_err = running && crc_error;
   assign ev_seq_err = running && seq_error;
   assign ev_no_slot = running && no_slot;

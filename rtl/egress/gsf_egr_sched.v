@@ -40,6 +40,11 @@ module gsf_egr_sched #(
     // Data slots freed by output or discard
     input wire [1:0] space_cells,
 
+    // Cells granted and not accounted, answered for every state entry
+    output wire                   mark_valid,
+    output wire [     FLOW_W-1:0] mark_flow,
+    output wire [`GSF_FSEQ_W-1:0] mark_cells,
+
     // Status and events
     output wire [`GSF_SLOT_W:0] unreserved,
     output wire                 ev_grant,
@@ -489,6 +494,7 @@ module gsf_egr_sched #(
   wire [     CW-1:0] after_need;
   wire               after_want_reserve;
   wire               after_want_grant;
+  wire [  SEQ_W-1:0] owed_cells;
 
   gsf_esched_update #(
       .WORD_W(WORD_W)
@@ -517,10 +523,15 @@ module gsf_egr_sched #(
       .grant_credits     (grant_credits),
       .block_now         (block_now),
       .grant_out         (grant_out),
+      .owed_cells        (owed_cells),
       .after_need        (after_need),
       .after_want_reserve(after_want_reserve),
       .after_want_grant  (after_want_grant)
   );
+
+  assign mark_valid = s2_valid_reg && (s2_op_reg == OP_STATE);
+  assign mark_flow  = s2_flow_reg;
+  assign mark_cells = owed_cells;
 
   always @(*) begin
     out_push      = grant_out && s2_valid_reg;

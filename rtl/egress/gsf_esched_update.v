@@ -8,6 +8,8 @@
 // declared lost or given up), left L (cells that left the window or were
 // given up, for the span), return point P, given-up count X modulo 2,048,
 // epoch, frozen and no-state marks. D >= R >= G >= A holds in modular order.
+// While the flow is frozen, P holds the demand not yet used that the source
+// reported in its state entry.
 module gsf_esched_update #(
     parameter WORD_W = 111
 ) (
@@ -35,6 +37,7 @@ module gsf_esched_update #(
     output reg  [             7:0] grant_credits,
     output reg                     block_now,
     output reg                     grant_out,
+    output wire [ `GSF_FSEQ_W-1:0] owed_cells,
     output wire [`GSF_COUNT_W-1:0] after_need,
     output wire                    after_want_reserve,
     output wire                    after_want_grant
@@ -127,19 +130,27 @@ module gsf_esched_update #(
   // Reservation held for the flow
   wire [     CW-1:0] held = ahead(old_reserved, old_accounted);
 
+  // Opening reservation of a new epoch
+  wire [     CW-1:0] opening = old_no_state ? {CW{1'b0}} : minimum(held, old_point);
+
+  // Cells granted and not yet accounted, the loss mark of a source with no
+  // state. The span rule keeps them within the window.
+  wire [     CW-1:0] owed = ahead(old_granted, old_accounted);
+  assign owed_cells = (owed > {{(CW - XW) {1'b0}}, {XW{1'b1}}}) ? {XW{1'b1}} : owed[XW-1:0];
+
   // Cells of an accounting op that the reservation covers
-  wire [     CW-1:0] covered = minimum(count, held);
+  wire [CW-1:0] covered = minimum(count, held);
 
   // Return: used point in count, given-up count modulo 2,048 in seq
-  wire               return_new = newer(count, old_point);
-  wire [     XW-1:0] given_step = seq - old_given;
-  wire [     CW-1:0] given_cells = {{(CW - XW) {1'b0}}, given_step};
-  wire [     CW-1:0] return_granted = later(count, old_granted);
-  wire [     CW-1:0] return_reserved = later(return_granted, old_reserved);
-  wire [     CW-1:0] return_rise = return_reserved - old_reserved;
+  wire          return_new = newer(count, old_point);
+  wire [XW-1:0] given_step = seq - old_given;
+  wire [CW-1:0] given_cells = {{(CW - XW) {1'b0}}, given_step};
+  wire [CW-1:0] return_granted = later(count, old_granted);
+  wire [CW-1:0] return_reserved = later(return_granted, old_reserved);
+  wire [CW-1:0] return_rise = return_reserved - old_reserved;
 
   // Reservation and grant sizes
-  wire [     CW-1:0] need_raw = ahead(old_demand, old_reserved);
+  wire [CW-1:0] need_raw = ahead(old_demand, old_reserved);
   assign need = minimum(need_raw, DEMAND_CAP);
   // Grants stop at the reservation and never pass the demand
   wire [CW-1:0] grant_end = newer(old_reserved, old_demand) ? old_demand : old_reserved;
@@ -198,11 +209,14 @@ module gsf_esched_update #(
       OP_LEAVE: begin
         new_left = old_left + count;
       end
+      // Credit entries of a frozen flow belong to the old epoch
       OP_REQUEST: begin
-        new_demand = later(count, old_demand);
+        if (!old_frozen) begin
+          new_demand = later(count, old_demand);
+        end
       end
       OP_RETURN: begin
-        if (return_new) begin
+        if (!old_frozen && return_new) begin
           new_point     = count;
           new_given     = seq;
           new_accounted = old_accounted + given_cells;
@@ -243,17 +257,23 @@ module gsf_esched_update #(
           grant_out = 1'b1;
         end
       end
+      // A class without a state entry is carried as a source with no state
       OP_FREEZE: begin
-        new_frozen = 1'b1;
+        new_frozen   = 1'b1;
+        new_no_state = 1'b1;
+        new_point    = {CW{1'b0}};
       end
       OP_STATE: begin
-        new_no_state = !flag;
+        if (old_frozen) begin
+          new_no_state = !flag;
+          new_point    = {{(CW - 9) {1'b0}}, count[8:0]};
+        end
       end
-      // The reservation left after the drain opens the new epoch, or is
-      // released when the source reported no state
+      // The smaller of the reservation left after the drain and the demand
+      // the source has not used opens the new epoch. The rest is released.
       OP_DONE: begin
-        new_reserved  = old_no_state ? {CW{1'b0}} : held;
-        new_demand    = new_reserved;
+        new_reserved  = opening;
+        new_demand    = opening;
         new_granted   = {CW{1'b0}};
         new_accounted = {CW{1'b0}};
         new_left      = {CW{1'b0}};
@@ -262,7 +282,7 @@ module gsf_esched_update #(
         new_epoch     = epoch;
         new_frozen    = 1'b0;
         new_no_state  = 1'b0;
-        release_cells = old_no_state ? held : {CW{1'b0}};
+        release_cells = held - opening;
       end
       default: begin
       end

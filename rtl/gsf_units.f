@@ -24,7 +24,11 @@ rtl/egress/gsf_esched_update.v
 rtl/egress/gsf_egr_sched.v
 rtl/egress/gsf_peer_tx.v
 rtl/egress/gsf_peer_rx.v
-rtl/egress/gsf_peer_arm.v
+rtl/egress/gsf_peer_source.v
+rtl/egress/gsf_peer_owner.v
+rtl/egress/gsf_peer_mark.v
+rtl/egress/gsf_peer_done.v
+rtl/egress/gsf_peer_batch.v
 rtl/egress/gsf_peer_route.v
 rtl/egress/gsf_peer_ctl.v
 rtl/top/gsf_link_health.v

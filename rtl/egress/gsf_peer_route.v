@@ -5,11 +5,11 @@
 `include "gsf_defs.vh"
 
 // Grants and DONE records go to the ingress credit table, requests, returns
-// and STATE records to the egress scheduler. An item whose relation has a
-// wrong epoch, or is in a resync that does not expect it, is dropped as
-// stale. A header item is taken at once unless it is a new FREEZE, which is
-// handed to the credit table. A STATE record that reaches an owner with no
-// resync running asks for the DONE cell again and goes no further.
+// and STATE records to the egress scheduler. A credit entry whose relation
+// has a wrong epoch, or is in a resync, is dropped as stale. A header item
+// is taken at once unless it is a new FREEZE, which is handed to the credit
+// table. STATE records count only in the first state cell of a resync, and
+// each one starts a mark job.
 module gsf_peer_route (
     input  wire                    item_header,
     input  wire [             2:0] item_opcode,
@@ -20,12 +20,12 @@ module gsf_peer_route (
     input  wire                    cell_fwd_ok,
     input  wire                    cell_rev_ok,
     input  wire                    cell_done_ok,
-    input  wire                    state_arm_ok,
+    input  wire                    cell_state_ok,
+    input  wire                    cell_held,
     input  wire                    freeze_new,
     input  wire                    class_ok,
     input  wire                    frozen,
     input  wire                    owner_idle,
-    input  wire                    owner_waiting,
     input  wire                    ice_free,
     input  wire                    ece_free,
     input  wire                    arm_free,
@@ -34,24 +34,29 @@ module gsf_peer_route (
     output reg                     to_ece,
     output reg                     stale,
     output reg                     arm,
+    output reg  [             1:0] arm_kind,
     output reg  [ `GSF_CENT_W-1:0] entry
 );
+
+  localparam [1:0] JOB_REQUEST = 2'd0;
+  localparam [1:0] JOB_STATE = 2'd1;
+  localparam UNUSED_W = `GSF_ENT_UNUSED_W;
 
   wire [             2:0] item_type = item_word[`GSF_ENT_TYPE];
   wire [`GSF_CLASS_W-1:0] item_class = item_word[`GSF_ENT_CLASS];
   wire [`GSF_COUNT_W-1:0] item_count = item_word[`GSF_ENT_COUNT];
   wire [ `GSF_FSEQ_W-1:0] item_seq = item_word[`GSF_ENT_SEQ];
   wire [`GSF_EPOCH_W-1:0] header_rev = item_word[`GSF_CC_EPOCH_REV];
-  wire                    state_valid = item_word[`GSF_ENT_VALID_BIT];
-  wire [`GSF_EPOCH_W-1:0] state_epoch = item_word[`GSF_ENT_EPOCH];
+  wire [    UNUSED_W-1:0] state_unused = item_word[`GSF_ENT_UNUSED];
 
   always @(*) begin
-    ready  = 1'b0;
-    to_ice = 1'b0;
-    to_ece = 1'b0;
-    stale  = 1'b0;
-    arm    = 1'b0;
-    entry  = {item_type, rev_epoch, item_seq, item_count, item_class, item_src};
+    ready    = 1'b0;
+    to_ice   = 1'b0;
+    to_ece   = 1'b0;
+    stale    = 1'b0;
+    arm      = 1'b0;
+    arm_kind = JOB_REQUEST;
+    entry    = {item_type, rev_epoch, item_seq, item_count, item_class, item_src};
     if (item_header) begin
       if ((item_opcode == `GSF_OP_FREEZE) && freeze_new) begin
         entry = {
@@ -89,24 +94,24 @@ module gsf_peer_route (
             ready = 1'b1;
           end
         end
+        // The scheduler takes the held flag and the demand not yet used
         `GSF_ET_STATE: begin
           entry = {
             `GSF_ET_STATE,
-            state_epoch,
+            fwd_epoch,
             item_seq,
-            state_valid,
-            {(`GSF_COUNT_W - 1) {1'b0}},
+            cell_held,
+            {(`GSF_COUNT_W - 1 - UNUSED_W) {1'b0}},
+            state_unused,
             item_class,
             item_src
           };
-          if (cell_fwd_ok && owner_waiting && class_ok) begin
+          arm_kind = JOB_STATE;
+          if (cell_state_ok && class_ok) begin
             to_ece = 1'b1;
-            arm    = state_valid && state_arm_ok;
-            ready  = ece_free && (!arm || arm_free);
-          end else if (cell_fwd_ok && owner_idle) begin
-            ready = 1'b1;
+            arm    = 1'b1;
+            ready  = ece_free && arm_free;
           end else begin
-            stale = 1'b1;
             ready = 1'b1;
           end
         end

@@ -115,9 +115,14 @@
 `define GSF_ENT_MASK        5:0
 `define GSF_ENT_GIVEN       10:0
 // State entries only: these overlap the count field, which they do not carry
-`define GSF_ENT_VALID_BIT   25
-`define GSF_ENT_EPOCH       24:17
+`define GSF_ENT_INSIDE_BIT  25
+`define GSF_ENT_UNUSED      24:16
+`define GSF_ENT_UNUSED_W    9
 `define GSF_EPOCH_NONE      8'd0
+
+// Word 0 of a state cell: the epoch the sender held before the freeze
+`define GSF_CC_HELD_EPOCH   23:16
+`define GSF_CC_HELD_BIT     24
 
 `define GSF_ET_EMPTY        3'd0
 `define GSF_ET_REQUEST      3'd1
@@ -182,6 +187,10 @@
 `define GSF_CE_EPOCH        42:35
 `define GSF_CE_TYPE         45:43
 `define GSF_CENT_W          46
+// A state entry from the credit table carries the inside-a-packet bit in
+// the top count bit and the demand not yet used (Dv - Uv) below it
+`define GSF_CE_INSIDE_BIT   23
+`define GSF_CE_UNUSED       22:9
 
 // ----------------------------------------------------------------------------
 // Buffer halves and arbiter ports

@@ -87,6 +87,7 @@ module gsf_top #(
   wire                        reseq_init_done;
   wire                        reasm_init_done;
   wire                        esched_init_done;
+  wire                        peer_init_done;
   wire                        init_done;
 
   wire [`GSF_EV_COUNT-1:0]    ev_node;
@@ -96,7 +97,7 @@ module gsf_top #(
   wire [`GSF_ECC_COUNT-1:0]   ecc_repair;
 
   assign init_done = voq_init_done & credit_init_done & reseq_init_done
-                   & reasm_init_done & esched_init_done;
+                   & reasm_init_done & esched_init_done & peer_init_done;
 
   // ----------------------------------------------------------------------------
   // Interconnect
@@ -320,6 +321,23 @@ module gsf_top #(
   wire                        nxt_rsp_valid;
   wire [`GSF_FSEQ_W-1:0]      nxt_rsp_seq;
   wire                        nxt_rsp_idle;
+  wire                        seta_valid;
+  wire                        seta_ready;
+  wire [FLOW_W-1:0]           seta_flow;
+  wire [`GSF_FSEQ_W-1:0]      seta_seq;
+  wire                        open_drop_valid;
+  wire                        open_drop_ready;
+  wire [FLOW_W-1:0]           open_drop_flow;
+  wire                        mark_valid;
+  wire [FLOW_W-1:0]           mark_flow;
+  wire [`GSF_FSEQ_W-1:0]      mark_cells;
+  wire [NODES-1:0]            drop_source;
+  wire                        esched_ecc_corr;
+  wire                        esched_ecc_uncorr;
+  wire                        esched_ecc_repair;
+  wire                        peer_ecc_corr;
+  wire                        peer_ecc_uncorr;
+  wire                        peer_ecc_repair;
   wire [1:0]                  space_cells;
   wire [SW:0]                 ibuf_free;
   wire [SW:0]                 ebuf_free;
@@ -741,12 +759,14 @@ module gsf_top #(
       );
 
       gsf_link_rx #(
-          .LINK_ID (link)
+          .LINK_ID (link),
+          .NODES   (NODES)
       ) u_link_rx (
           .clk              (clk),
           .rst_n            (rst_n),
           .link_state       (link_state[link*3+:3]),
           .cfg_ack_timer    (cfg_ack_timer),
+          .drop_source      (drop_source),
           .pcs_rx_valid     (pcs_rx_valid[link]),
           .pcs_rx_data      (pcs_rx_data[link*32+:32]),
           .pcs_rx_ctl       (pcs_rx_ctl[link]),
@@ -965,13 +985,30 @@ module gsf_top #(
       .leave_valid      (leave_valid),
       .leave_flow       (leave_flow),
       .space_cells      (space_cells),
+      .mark_valid       (mark_valid),
+      .mark_flow        (mark_flow),
+      .mark_cells       (mark_cells),
       .unreserved       (ebuf_unreserved),
       .ev_grant         (ev_node[`GSF_EV_GRANT]),
       .ev_reserve_wait  (ev_node[`GSF_EV_RESERVE_WAIT]),
-      .ecc_corr         (ecc_corr[`GSF_ECC_GRANT]),
-      .ecc_uncorr       (ecc_uncorr[`GSF_ECC_GRANT]),
-      .ecc_repair       (ecc_repair[`GSF_ECC_GRANT])
+      .ecc_corr         (esched_ecc_corr),
+      .ecc_uncorr       (esched_ecc_uncorr),
+      .ecc_repair       (esched_ecc_repair)
   );
+
+  // The peer controller's RAMs count with the grant RAM
+  assign ecc_corr[`GSF_ECC_GRANT]   = esched_ecc_corr | peer_ecc_corr;
+  assign ecc_uncorr[`GSF_ECC_GRANT] = esched_ecc_uncorr | peer_ecc_uncorr;
+  assign ecc_repair[`GSF_ECC_GRANT] = esched_ecc_repair | peer_ecc_repair;
+
+  // The resequencer and reassembly do not take set-A and open packet
+  // discards yet. Until they do, both are accepted at once and do nothing.
+  assign seta_ready      = 1'b1;
+  assign open_drop_ready = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_stubs = &{1'b0, seta_valid, seta_flow, seta_seq, open_drop_valid, open_drop_flow};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gsf_peer_ctl #(
       .NODES   (NODES),
@@ -984,6 +1021,7 @@ module gsf_top #(
       .cfg_node_id      (cfg_node_id),
       .cfg_peer_present (cfg_peer_present),
       .cfg_resync_timer (cfg_resync_timer),
+      .cfg_loss_timeout (cfg_loss_timeout),
       .cfg_ctrl_gap     (cfg_ctrl_gap),
       .local_mask       (local_mask),
       .resync_all       (resync_all),
@@ -1033,14 +1071,29 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .seta_valid       (seta_valid),
+      .seta_ready       (seta_ready),
+      .seta_flow        (seta_flow),
+      .seta_seq         (seta_seq),
+      .drop_valid       (open_drop_valid),
+      .drop_ready       (open_drop_ready),
+      .drop_flow        (open_drop_flow),
+      .mark_valid       (mark_valid),
+      .mark_flow        (mark_flow),
+      .mark_cells       (mark_cells),
       .peer_mask        (peer_mask),
       .mask_acked       (mask_acked),
+      .init_done        (peer_init_done),
+      .drop_source      (drop_source),
       .peer_resync      (peer_resync),
       .ev_ctrl_tx       (ev_node[`GSF_EV_CTRL_TX]),
       .ev_ctrl_rx       (ev_node[`GSF_EV_CTRL_RX]),
       .ev_stale_epoch   (ev_node[`GSF_EV_STALE_EPOCH]),
       .ev_resync        (ev_node[`GSF_EV_RESYNC]),
-      .ev_ctrl_drop     (ev_node[`GSF_EV_CTRL_DROP])
+      .ev_ctrl_drop     (ev_node[`GSF_EV_CTRL_DROP]),
+      .ecc_corr         (peer_ecc_corr),
+      .ecc_uncorr       (peer_ecc_uncorr),
+      .ecc_repair       (peer_ecc_repair)
   );
 
   // ----------------------------------------------------------------------------

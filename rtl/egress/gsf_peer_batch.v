@@ -1,0 +1,350 @@
+// ============================================================================
+// gsf_peer_batch.v
+// Entry batches, cell opcodes and plane masks
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_peer_batch #(
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter LINKS   = 4,
+    parameter PEER_W  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                   cfg_enable,
+    input wire [      NODES-1:0] cfg_peer_present,
+    input wire [            7:0] cfg_ctrl_gap,
+    input wire [`GSF_MASK_W-1:0] local_mask,
+    input wire                   tick,
+
+    // Credit entries to send
+    input  wire                   s_ice_valid,
+    output wire                   s_ice_ready,
+    input  wire [`GSF_CENT_W-1:0] s_ice,
+    input  wire                   s_ece_valid,
+    output wire                   s_ece_ready,
+    input  wire [`GSF_CENT_W-1:0] s_ece,
+
+    // Done entries of the DONE sequence
+    input  wire              done_entry_due,
+    input  wire [PEER_W-1:0] done_peer,
+    input  wire [      31:0] done_word,
+    output wire              done_entry_take,
+
+    // Resync state per peer
+    input  wire [ NODES-1:0] frozen,
+    input  wire [ NODES-1:0] owner_busy,
+    input  wire [ NODES-1:0] done_cell_due,
+    input  wire [ NODES-1:0] freeze_cell_due,
+    input  wire [ NODES-1:0] ask_due,
+    input  wire [ NODES-1:0] state_due,
+    output wire              state_last,
+    output wire [PEER_W-1:0] state_peer,
+
+    // Received headers and mask acknowledgements
+    input wire                   header_take,
+    input wire [     PEER_W-1:0] src,
+    input wire [            2:0] item_opcode,
+    input wire [`GSF_MASK_W-1:0] item_mask,
+    input wire                   ack_take,
+    input wire [`GSF_MASK_W-1:0] ack_mask,
+
+    // Cell start and its word 0 fields
+    output wire                    tx_start,
+    output wire [      PEER_W-1:0] tx_peer,
+    output reg  [             2:0] tx_opcode,
+    input  wire [`GSF_EPOCH_W-1:0] tx_own_epoch,
+    input  wire [`GSF_EPOCH_W-1:0] tx_fwd_epoch,
+    input  wire [`GSF_EPOCH_W-1:0] tx_held_epoch,
+    input  wire                    tx_held,
+
+    // Control pool, ingress buffer and spray
+    input  wire                    cpool_valid,
+    input  wire [ `GSF_SLOT_W-1:0] cpool_slot,
+    output wire                    cpool_pop,
+    output wire                    buf_wr_valid,
+    input  wire                    buf_wr_ready,
+    output wire [ `GSF_SLOT_W-1:0] buf_wr_slot,
+    output wire                    buf_wr_half,
+    output wire [ `GSF_HALF_W-1:0] buf_wr_data,
+    output wire                    m_cell_valid,
+    input  wire                    m_cell_ready,
+    output wire [`GSF_IDESC_W-1:0] m_cell_desc,
+
+    output wire [NODES*`GSF_MASK_W-1:0] peer_mask,
+    output wire                         mask_acked,
+    output wire                         ecc_corr,
+    output wire                         ecc_uncorr
+);
+
+  localparam integer NODE_COUNT = NODES;
+  localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
+  localparam EW = `GSF_EPOCH_W;
+  localparam MW = `GSF_MASK_W;
+  localparam CENT_W = `GSF_CENT_W;
+  localparam [MW-1:0] ALL_PLANES = (1 << LINKS) - 1;
+  localparam integer LAST_CLASS = CLASSES - 1;
+  localparam UNUSED_W = `GSF_ENT_UNUSED_W;
+
+  // ----------------------------------------------------------------------------
+  // Entry formats
+  // ----------------------------------------------------------------------------
+  // The peer field is dropped, as the batch address carries it. The demand
+  // not yet used of a state entry stops at its 9-bit field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [31:0] entry_word;
+    input [CENT_W-1:0] ce;
+    reg [2:0] kind;
+    reg [`GSF_COUNT_W-2:0] unused;
+    reg [UNUSED_W-1:0] unused_field;
+    begin
+      kind = ce[`GSF_CE_TYPE];
+      unused = ce[`GSF_CE_UNUSED];
+      unused_field = (unused > {{(`GSF_COUNT_W - 1 - UNUSED_W) {1'b0}}, {UNUSED_W{1'b1}}}) ?
+          {UNUSED_W{1'b1}} : unused[UNUSED_W-1:0];
+      entry_word = {kind, ce[`GSF_CE_CLASS], ce[`GSF_CE_COUNT], ce[`GSF_CE_SEQ]};
+      if (kind == `GSF_ET_STATE) begin
+        entry_word = {
+          kind, ce[`GSF_CE_CLASS], ce[`GSF_CE_INSIDE_BIT], unused_field, 5'd0, ce[`GSF_CE_SEQ]
+        };
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ----------------------------------------------------------------------------
+  // Entries into the batches
+  // ----------------------------------------------------------------------------
+  reg     [    MW-1:0] peer_mask_reg  [0:NODES-1];
+  reg     [    MW-1:0] acked_mask_reg [0:NODES-1];
+  reg     [ NODES-1:0] ack_due_reg;
+  reg     [ NODES-1:0] advert_due_reg;
+  reg     [    MW-1:0] last_mask_reg;
+  reg     [PEER_W-1:0] ack_peer;
+  reg                  ack_any;
+  integer              p_ack;
+  integer              p_seq;
+  integer              p_acked;
+
+  always @(*) begin
+    ack_peer = {PEER_W{1'b0}};
+    ack_any  = 1'b0;
+    for (p_ack = NODES - 1; p_ack >= 0; p_ack = p_ack - 1) begin
+      if (ack_due_reg[p_ack]) begin
+        ack_peer = p_ack[PEER_W-1:0];
+        ack_any  = 1'b1;
+      end
+    end
+  end
+
+  wire [`GSF_NODE_W-1:0] ice_peer = s_ice[`GSF_CE_PEER];
+  wire [`GSF_NODE_W-1:0] ece_peer = s_ece[`GSF_CE_PEER];
+  wire [PEER_W-1:0] ice_index = ice_peer[PEER_W-1:0];
+  wire [PEER_W-1:0] ece_index = ece_peer[PEER_W-1:0];
+  wire [2:0] ice_type = s_ice[`GSF_CE_TYPE];
+  wire [2:0] ece_type = s_ece[`GSF_CE_TYPE];
+  wire ice_state = (ice_type == `GSF_ET_STATE);
+  wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
+
+  // Requests and returns stop while frozen, and grants while the relation
+  // is in resync. State entries wait while another resync cell is due for
+  // the peer, and done entries while a state cell is, so each rides in a
+  // cell of its own opcode.
+  wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
+                && ((ice_credit && !frozen[ice_index]) || ice_state);
+  wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
+                && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
+  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT)
+                && (done_cell_due[ice_index] || freeze_cell_due[ice_index] || ask_due[ice_index]);
+  wire done_hold = state_due[done_peer];
+
+  reg turn_reg;
+  reg ent_valid;
+  reg [`GSF_NODE_W-1:0] ent_peer;
+  reg [31:0] ent_word;
+  reg sel_done;
+  reg sel_ack;
+  reg sel_ice;
+  reg sel_ece;
+  wire ent_ready;
+
+  always @(*) begin
+    sel_done  = done_entry_due && !done_hold;
+    sel_ack   = !sel_done && ack_any;
+    sel_ice   = !sel_done && !sel_ack && s_ice_valid && !ice_hold && (!s_ece_valid || !turn_reg);
+    sel_ece   = !sel_done && !sel_ack && !sel_ice && s_ece_valid;
+    ent_valid = 1'b0;
+    ent_peer  = {`GSF_NODE_W{1'b0}};
+    ent_word  = 32'd0;
+    if (sel_done) begin
+      ent_valid = 1'b1;
+      ent_peer  = {{(`GSF_NODE_W - PEER_W) {1'b0}}, done_peer};
+      ent_word  = done_word;
+    end else if (sel_ack) begin
+      ent_valid = 1'b1;
+      ent_peer = {{(`GSF_NODE_W - PEER_W) {1'b0}}, ack_peer};
+      ent_word = {
+        `GSF_ET_MASK_ACK, {`GSF_CLASS_W{1'b0}}, {(26 - MW) {1'b0}}, peer_mask_reg[ack_peer]
+      };
+    end else if (sel_ice) begin
+      ent_valid = ice_keep;
+      ent_peer  = ice_peer;
+      ent_word  = entry_word(s_ice);
+    end else if (sel_ece) begin
+      ent_valid = ece_keep;
+      ent_peer  = ece_peer;
+      ent_word  = entry_word(s_ece);
+    end
+  end
+
+  wire ent_take = ent_valid && ent_ready;
+
+  assign done_entry_take = sel_done && ent_ready;
+  assign s_ice_ready = sel_ice && (!ice_keep || ent_ready);
+  assign s_ece_ready = sel_ece && (!ece_keep || ent_ready);
+
+  // The STATE cell leaves once the answer for the last class is in
+  assign state_last = sel_ice && ent_take && ice_state
+                    && (s_ice[`GSF_CE_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
+  assign state_peer = ice_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_reg <= 1'b0;
+    end else if ((s_ice_valid && s_ice_ready) || (s_ece_valid && s_ece_ready)) begin
+      turn_reg <= s_ice_valid && s_ice_ready;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Cell composition
+  // ----------------------------------------------------------------------------
+  wire [NODES-1:0] force_cell = advert_due_reg | freeze_cell_due | done_cell_due | ask_due
+                              | state_due;
+  wire tx_state = (tx_opcode == `GSF_OP_STATE);
+
+  // One opcode per cell. DONE goes first because its entries count only
+  // in a DONE cell, and STATE next for the same reason.
+  always @(*) begin
+    if (done_cell_due[tx_peer]) begin
+      tx_opcode = `GSF_OP_DONE;
+    end else if (state_due[tx_peer]) begin
+      tx_opcode = `GSF_OP_STATE;
+    end else if (freeze_cell_due[tx_peer]) begin
+      tx_opcode = `GSF_OP_FREEZE;
+    end else if (ask_due[tx_peer]) begin
+      tx_opcode = `GSF_OP_RESYNC_REQ;
+    end else if (advert_due_reg[tx_peer]) begin
+      tx_opcode = `GSF_OP_MASK;
+    end else begin
+      tx_opcode = `GSF_OP_NONE;
+    end
+  end
+
+  wire [31:0] tx_word0 = {
+    7'd0, tx_state && tx_held, tx_state ? tx_held_epoch : {EW{1'b0}}, tx_own_epoch, tx_fwd_epoch
+  };
+
+  gsf_peer_tx #(
+      .NODES(NODES)
+  ) u_tx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_enable  (cfg_enable),
+      .cfg_ctrl_gap(cfg_ctrl_gap),
+      .ent_valid   (ent_valid),
+      .ent_ready   (ent_ready),
+      .ent_peer    (ent_peer),
+      .ent_word    (ent_word),
+      .force_cell  (force_cell),
+      .peer_present(cfg_peer_present),
+      .start       (tx_start),
+      .start_peer  (tx_peer),
+      .start_opcode(tx_opcode),
+      .start_word0 (tx_word0),
+      .start_mask  (local_mask),
+      .cpool_valid (cpool_valid),
+      .cpool_slot  (cpool_slot),
+      .cpool_pop   (cpool_pop),
+      .buf_wr_valid(buf_wr_valid),
+      .buf_wr_ready(buf_wr_ready),
+      .buf_wr_slot (buf_wr_slot),
+      .buf_wr_half (buf_wr_half),
+      .buf_wr_data (buf_wr_data),
+      .m_cell_valid(m_cell_valid),
+      .m_cell_ready(m_cell_ready),
+      .m_cell_desc (m_cell_desc),
+      .ecc_corr    (ecc_corr),
+      .ecc_uncorr  (ecc_uncorr)
+  );
+
+
+  // ----------------------------------------------------------------------------
+  // Plane masks and their acknowledgement
+  // ----------------------------------------------------------------------------
+  wire mask_changed = (local_mask != last_mask_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        peer_mask_reg[p_seq]  <= ALL_PLANES;
+        acked_mask_reg[p_seq] <= {MW{1'b0}};
+      end
+      ack_due_reg    <= {NODES{1'b0}};
+      advert_due_reg <= {NODES{1'b0}};
+      last_mask_reg  <= {MW{1'b0}};
+    end else begin
+      last_mask_reg <= local_mask;
+      if (mask_changed) begin
+        advert_due_reg <= cfg_peer_present;
+      end
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        if (tick && cfg_peer_present[p_seq] && (acked_mask_reg[p_seq] != local_mask)) begin
+          advert_due_reg[p_seq] <= 1'b1;
+        end
+      end
+      if (tx_start && (tx_opcode == `GSF_OP_MASK)) begin
+        advert_due_reg[tx_peer] <= 1'b0;
+      end
+      if (sel_ack && ent_ready) begin
+        ack_due_reg[ack_peer] <= 1'b0;
+      end
+      if (header_take) begin
+        peer_mask_reg[src] <= item_mask;
+        if (item_opcode == `GSF_OP_MASK) begin
+          ack_due_reg[src] <= 1'b1;
+        end
+      end
+      if (ack_take) begin
+        acked_mask_reg[src] <= ack_mask;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Status
+  // ----------------------------------------------------------------------------
+  reg all_acked;
+
+  always @(*) begin
+    all_acked = 1'b1;
+    for (p_acked = 0; p_acked < NODES; p_acked = p_acked + 1) begin
+      if (cfg_peer_present[p_acked] && (acked_mask_reg[p_acked] != local_mask)) begin
+        all_acked = 1'b0;
+      end
+    end
+  end
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NODES; g = g + 1) begin : gen_status
+      assign peer_mask[g*MW+:MW] = peer_mask_reg[g];
+    end
+  endgenerate
+
+  assign mask_acked = all_acked && !mask_changed;
+
+endmodule

@@ -1,0 +1,181 @@
+// ============================================================================
+// gsf_peer_source.v
+// Source side of resync: freeze, state, done
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_peer_source #(
+    parameter NODES  = 16,
+    parameter PEER_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [NODES-1:0] cfg_peer_present,
+    input wire             tick,
+    input wire [NODES-1:0] ask_start,
+
+    // Header of the received cell being handled
+    input  wire                    header_take,
+    input  wire [             2:0] item_opcode,
+    input  wire [      PEER_W-1:0] src,
+    input  wire [`GSF_EPOCH_W-1:0] item_rev,
+    output wire                    freeze_new,
+    output wire                    done_accept,
+    output wire                    rev_ok,
+    output wire                    src_frozen,
+
+    // A grant with a wrong epoch while not frozen
+    input wire wrong_reverse,
+
+    // FREEZE repeats toward the credit table
+    output wire                    refreeze_any,
+    output reg  [      PEER_W-1:0] refreeze_peer,
+    output wire [`GSF_EPOCH_W-1:0] refreeze_epoch,
+    input  wire                    refreeze_sent,
+
+    // Cell composition toward one peer
+    input  wire                    state_last,
+    input  wire [      PEER_W-1:0] state_peer,
+    input  wire                    tx_start,
+    input  wire [      PEER_W-1:0] tx_peer,
+    input  wire [             2:0] tx_opcode,
+    output wire [`GSF_EPOCH_W-1:0] tx_fwd_epoch,
+    output wire [`GSF_EPOCH_W-1:0] tx_held_epoch,
+    output wire                    tx_held,
+
+    output wire [NODES-1:0] ask_due,
+    output wire [NODES-1:0] state_due,
+    output wire [NODES-1:0] frozen
+);
+
+  localparam EW = `GSF_EPOCH_W;
+
+  // 255 wraps to 1, and none (0) is followed by 1
+  function automatic [EW-1:0] next_epoch;
+    input [EW-1:0] epoch;
+    begin
+      next_epoch = (epoch == {EW{1'b1}}) ? {{(EW - 1) {1'b0}}, 1'b1} : epoch + 1'b1;
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Per-peer state
+  // ----------------------------------------------------------------------------
+  reg [EW-1:0] held_epoch_reg[0:NODES-1];
+  reg [EW-1:0] freeze_epoch_reg[0:NODES-1];
+  reg [NODES-1:0] frozen_reg;
+  reg [NODES-1:0] asking_reg;
+  reg [NODES-1:0] ask_due_reg;
+  reg [NODES-1:0] state_due_reg;
+  reg [NODES-1:0] refreeze_due_reg;
+  integer p_pick;
+  integer p_seq;
+
+  // ----------------------------------------------------------------------------
+  // Header checks
+  // ----------------------------------------------------------------------------
+  // held_epoch_reg is the epoch in which the relation runs, or ran before the
+  // freeze. A FREEZE with that epoch is a late copy, but epoch 0 never names
+  // a running relation, so a reset owner's FREEZE is always answered.
+  wire [EW-1:0] src_held = held_epoch_reg[src];
+  wire [EW-1:0] src_freeze = freeze_epoch_reg[src];
+  wire [EW-1:0] src_end = (src_freeze != {EW{1'b0}}) ? src_freeze : next_epoch(src_held);
+
+  assign freeze_new  = (item_rev == {EW{1'b0}}) || (item_rev != src_held);
+  assign done_accept = frozen_reg[src] && (item_opcode == `GSF_OP_DONE) && (item_rev == src_end);
+  assign rev_ok      = (item_rev == src_held) && (src_held != {EW{1'b0}});
+  assign src_frozen  = frozen_reg[src];
+
+  wire freeze_take = header_take && (item_opcode == `GSF_OP_FREEZE) && freeze_new;
+  wire done_take = header_take && done_accept;
+
+  // ----------------------------------------------------------------------------
+  // Repeated FREEZE toward the credit table, lowest peer first
+  // ----------------------------------------------------------------------------
+  always @(*) begin
+    refreeze_peer = {PEER_W{1'b0}};
+    for (p_pick = NODES - 1; p_pick >= 0; p_pick = p_pick - 1) begin
+      if (refreeze_due_reg[p_pick]) begin
+        refreeze_peer = p_pick[PEER_W-1:0];
+      end
+    end
+  end
+
+  assign refreeze_any   = (refreeze_due_reg != {NODES{1'b0}});
+  assign refreeze_epoch = freeze_epoch_reg[refreeze_peer];
+
+  // ----------------------------------------------------------------------------
+  // State update
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        held_epoch_reg[p_seq]   <= {EW{1'b0}};
+        freeze_epoch_reg[p_seq] <= {EW{1'b0}};
+      end
+      frozen_reg       <= {NODES{1'b0}};
+      asking_reg       <= {NODES{1'b0}};
+      ask_due_reg      <= {NODES{1'b0}};
+      state_due_reg    <= {NODES{1'b0}};
+      refreeze_due_reg <= {NODES{1'b0}};
+    end else begin
+      // Resync requests, repeated until a FREEZE arrives
+      ask_due_reg <= ask_due_reg | (ask_start & cfg_peer_present);
+      asking_reg  <= asking_reg | (ask_start & cfg_peer_present);
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        if (tick && asking_reg[p_seq] && !frozen_reg[p_seq] && cfg_peer_present[p_seq]) begin
+          ask_due_reg[p_seq] <= 1'b1;
+        end
+        if (tick && frozen_reg[p_seq]) begin
+          refreeze_due_reg[p_seq] <= 1'b1;
+        end
+      end
+      if (wrong_reverse) begin
+        ask_due_reg[src] <= 1'b1;
+        asking_reg[src]  <= 1'b1;
+      end
+      if (refreeze_sent) begin
+        refreeze_due_reg[refreeze_peer] <= 1'b0;
+      end
+
+      // Cells toward a peer
+      if (state_last) begin
+        state_due_reg[state_peer] <= 1'b1;
+      end
+      if (tx_start) begin
+        state_due_reg[tx_peer] <= 1'b0;
+        if (tx_opcode == `GSF_OP_RESYNC_REQ) begin
+          ask_due_reg[tx_peer] <= 1'b0;
+        end
+      end
+
+      // FREEZE and DONE
+      if (freeze_take) begin
+        frozen_reg[src]       <= 1'b1;
+        freeze_epoch_reg[src] <= item_rev;
+        asking_reg[src]       <= 1'b0;
+        ask_due_reg[src]      <= 1'b0;
+      end
+      if (done_take) begin
+        frozen_reg[src]       <= 1'b0;
+        held_epoch_reg[src]   <= item_rev;
+        refreeze_due_reg[src] <= 1'b0;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Word 0 of a cell toward tx_peer
+  // ----------------------------------------------------------------------------
+  wire [EW-1:0] tx_held_value = held_epoch_reg[tx_peer];
+
+  assign tx_fwd_epoch  = frozen_reg[tx_peer] ? freeze_epoch_reg[tx_peer] : tx_held_value;
+  assign tx_held_epoch = tx_held_value;
+  assign tx_held       = (tx_held_value != {EW{1'b0}});
+
+  assign ask_due       = ask_due_reg;
+  assign state_due     = state_due_reg;
+  assign frozen        = frozen_reg;
+
+endmodule

@@ -39,6 +39,9 @@ module tb_egr_sched;
   reg  [     FLOW_W-1:0] leave_flow;
   reg  [            1:0] space_cells;
   wire [  `GSF_SLOT_W:0] unreserved;
+  wire                   mark_valid;
+  wire [     FLOW_W-1:0] mark_flow;
+  wire [`GSF_FSEQ_W-1:0] mark_cells;
   wire                   init_done;
   wire                   ev_grant;
   wire                   ev_reserve_wait;
@@ -72,6 +75,9 @@ module tb_egr_sched;
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
       .space_cells     (space_cells),
+      .mark_valid      (mark_valid),
+      .mark_flow       (mark_flow),
+      .mark_cells      (mark_cells),
       .unreserved      (unreserved),
       .ev_grant        (ev_grant),
       .ev_reserve_wait (ev_reserve_wait),
@@ -237,11 +243,21 @@ module tb_egr_sched;
     int d;
     int new_g;
     int left_add;
-    if (kind == 4) begin
-      no_state[f] = (count == 0);
+    int opening;
+    if (kind == 3) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        m_frozen[f/CLASSES*CLASSES+c] = 1;
+        no_state[f/CLASSES*CLASSES+c] = 1;
+        m_unused[f/CLASSES*CLASSES+c] = 0;
+      end
+    end else if (kind == 4) begin
+      no_state[f] = !count[14];
+      m_unused[f] = count & 511;
     end else if (kind == 5) begin
+      opening = held_of(f) < m_unused[f] ? held_of(f) : m_unused[f];
       if (no_state[f]) m_reserved[f] = 0;
-      else m_reserved[f] = held_of(f);
+      else m_reserved[f] = opening;
+      m_frozen[f] = 0;
       m_demand[f] = m_reserved[f];
       m_granted[f] = 0;
       m_accounted[f] = 0;
@@ -251,6 +267,7 @@ module tb_egr_sched;
       m_left[f] = 0;
       m_span_left[f] = 0;
       no_state[f] = 0;
+    end else if (m_frozen[f]) begin
     end else if (kind == 1) begin
       if (count > m_demand[f]) m_demand[f] = count;
     end else if (kind == 2) begin
@@ -297,6 +314,12 @@ module tb_egr_sched;
   int special_flow_q[$];
   int special_count_q[$];
   bit no_state[FLOWS];
+  bit m_frozen[FLOWS];
+  int m_unused[FLOWS];
+  int send_limit[FLOWS];
+  int pkt_fill[FLOWS];
+  bit hold_packets;
+  int marks_seen;
 
   task automatic drive_entry();
     int f;
@@ -344,6 +367,10 @@ module tb_egr_sched;
   int probe_cells;
   int probe_g;
   int probe_end;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && mark_valid) marks_seen++;
+  end
 
   always @(posedge clk) begin
     if (rst_n && init_done) begin
@@ -471,7 +498,8 @@ module tb_egr_sched;
     for (int k = 0; k < sends_per_cycle; k++) begin
       for (int j = 0; j < n_flows; j++) begin
         f = (send_turn + j) % FLOWS;
-        if (!hold_send[f] && balance(f) > 0 && queued(f) > 0) begin
+        if (!hold_send[f] && balance(f) > 0 && queued(f) > 0
+            && (send_limit[f] < 0 || sent[f] < send_limit[f])) begin
           sent[f] = sent[f] + 1;
           consumed[f] = consumed[f] + 1;
           while (pkt_end[f].size() > 0 && pkt_end[f][0] <= consumed[f])
@@ -530,7 +558,16 @@ module tb_egr_sched;
       leave_valid = 1;
       leave_flow = e.flow;
       m_left[e.flow] = m_left[e.flow] + 1;
-      if (!e.lost) output_q.push_back(e);
+      // With whole packets held, a packet leaves only once it is complete
+      if (!hold_packets) begin
+        if (!e.lost) output_q.push_back(e);
+      end else begin
+        pkt_fill[e.flow] = pkt_fill[e.flow] + 1;
+        if (pkt_fill[e.flow] == 165) begin
+          repeat (165) output_q.push_back(e);
+          pkt_fill[e.flow] = 0;
+        end
+      end
     end
     pending_space = 0;
     while (pending_space < 2 && output_q.size() > 0 && cycle >= next_output) begin
@@ -563,6 +600,10 @@ module tb_egr_sched;
       ret_point[f] = 0;
       hold_send[f] = 0;
       no_state[f] = 0;
+      m_frozen[f] = 0;
+      m_unused[f] = 0;
+      send_limit[f] = -1;
+      pkt_fill[f] = 0;
       m_demand[f] = 0;
       m_reserved[f] = 0;
       m_granted[f] = 0;
@@ -577,6 +618,8 @@ module tb_egr_sched;
     for (int c = 0; c < n_classes; c++) class_cells[c] = 0;
     for (int s = 0; s < n_nodes; s++) source_cells[s] = 0;
     free_model = DATA_CELLS;
+    hold_packets = 0;
+    marks_seen = 0;
     grant_cells_total = 0;
     reserve_count = 0;
     reserve_wait_max = 0;
@@ -866,6 +909,67 @@ module tb_egr_sched;
     special_count_q.push_back(count);
   endtask
 
+  // Six sources at 152 of the 165 cells of a jumbo packet, 80 slots free,
+  // then a resync with each: the opening reservations let every packet end
+  task automatic scenario_jumbo_resync();
+    int f;
+    int start;
+    int res_before;
+    bit ready;
+    hold_packets = 1;
+    for (int src = 0; src < 6; src++) begin
+      f = src * CLASSES;
+      enqueue(f, 165);
+      send_limit[f] = 152;
+    end
+    start = cycle;
+    ready = 0;
+    while (!ready && cycle - start < 40000) begin
+      run_cycles(1);
+      ready = (arrive_q.size() == 0) && (leave_q.size() == 0);
+      for (int src = 0; src < 6; src++) if (m_accounted[src*CLASSES] != 152) ready = 0;
+    end
+    if (!ready) fail("jumbo packets did not reach 152 cells");
+    if (free_model != 80) fail($sformatf("%0d slots free, 80 expected", free_model));
+    if (unreserved != 2) fail($sformatf("unreserved %0d before the resync", unreserved));
+    for (int src = 0; src < 6; src++) begin
+      f = src * CLASSES;
+      hold_send[f] = 1;
+      send_special(3, f, 0, 0, 1);
+    end
+    run_cycles(50);
+    // The sources zero their balances and report 13 cells not yet used
+    for (int src = 0; src < 6; src++) begin
+      f = src * CLASSES;
+      gsrc[f] = consumed[f];
+      send_special(4, f, 15'h4000 | 13, 152, 0);
+    end
+    run_cycles(50);
+    if (marks_seen != 6) fail($sformatf("%0d owed counts for 6 state entries", marks_seen));
+    for (int src = 0; src < 6; src++)
+      for (int c = 0; c < CLASSES; c++) send_special(5, src * CLASSES + c, 0, 152, 2);
+    run_cycles(50);
+    if (unreserved != 2) fail($sformatf("unreserved %0d after the DONE entries", unreserved));
+    res_before = reserve_count;
+    for (int src = 0; src < 6; src++) begin
+      f = src * CLASSES;
+      gsrc[f] = 0;
+      dsrc[f] = 0;
+      sent[f] = 0;
+      returned[f] = 0;
+      consumed[f] = 0;
+      pkt_end[f].delete();
+      enq_end[f] = 0;
+      send_limit[f] = -1;
+      enqueue(f, 13);
+      hold_send[f] = 0;
+    end
+    drain(40000);
+    if (reserve_count != res_before) fail("carried reservation was reserved again");
+    for (int src = 0; src < 6; src++)
+      if (pkt_fill[src*CLASSES] != 0) fail($sformatf("packet of source %0d did not end", src));
+  endtask
+
   task automatic scenario_resync();
     int f;
     int g;
@@ -895,7 +999,7 @@ module tb_egr_sched;
       fail("cells granted before the FREEZE did not drain");
     // The source zeroes its balance and keeps its queue, STATE valid for f,
     // and for g it reports a reset with no state.
-    send_special(4, f, 15'h4000, 0, 0);
+    send_special(4, f, 15'h4000 | 36, 0, 0);
     send_special(4, g, 0, 0, 0);
     run_cycles(20);
     unres_before = unreserved;
@@ -1028,6 +1132,7 @@ module tb_egr_sched;
       "refresh": scenario_refresh();
       "return":  scenario_return();
       "resync":  scenario_resync();
+      "jumbo_resync": scenario_jumbo_resync();
       "reset":   scenario_reset();
       default:   fail({"unknown scenario ", scenario});
     endcase

@@ -29,6 +29,7 @@ module gsf_peer_batch #(
 
     // Done entries of the DONE sequence
     input  wire              done_entry_due,
+    input  wire              done_busy,
     input  wire [PEER_W-1:0] done_peer,
     input  wire [      31:0] done_word,
     output wire              done_entry_take,
@@ -156,9 +157,16 @@ module gsf_peer_batch #(
                 && ((ice_credit && !frozen[ice_index]) || ice_state);
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
-  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT)
-                && (done_cell_due[ice_index] || freeze_cell_due[ice_index] || ask_due[ice_index]);
-  wire done_hold = state_due[done_peer];
+  reg [NODES-1:0] state_open_reg;
+  wire [NODES-1:0] done_here = done_busy ? ({{(NODES - 1) {1'b0}}, 1'b1} << done_peer) : {NODES{1'b0}};
+  wire [NODES-1:0] resync_due = done_cell_due | freeze_cell_due | ask_due | done_here;
+  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_open_reg[ice_index]
+                && resync_due[ice_index];
+  wire done_hold = state_due[done_peer] || state_open_reg[done_peer];
+
+  // A peer's cell waits while its state or done entries are only partly in
+  // the batch, unless the batch is full
+  wire [NODES-1:0] hold_peer = (state_open_reg & ~state_due) | (done_here & ~done_cell_due);
 
   reg turn_reg;
   reg ent_valid;
@@ -218,6 +226,20 @@ module gsf_peer_batch #(
     end
   end
 
+  // State entries in the batch of a peer, until its next cell starts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_open_reg <= {NODES{1'b0}};
+    end else begin
+      if (tx_start) begin
+        state_open_reg[tx_peer] <= 1'b0;
+      end
+      if (sel_ice && ent_take && ice_state) begin
+        state_open_reg[ice_index] <= 1'b1;
+      end
+    end
+  end
+
   // ----------------------------------------------------------------------------
   // Cell composition
   // ----------------------------------------------------------------------------
@@ -230,7 +252,7 @@ module gsf_peer_batch #(
   always @(*) begin
     if (done_cell_due[tx_peer]) begin
       tx_opcode = `GSF_OP_DONE;
-    end else if (state_due[tx_peer]) begin
+    end else if (state_due[tx_peer] || state_open_reg[tx_peer]) begin
       tx_opcode = `GSF_OP_STATE;
     end else if (freeze_cell_due[tx_peer]) begin
       tx_opcode = `GSF_OP_FREEZE;
@@ -259,6 +281,7 @@ module gsf_peer_batch #(
       .ent_peer    (ent_peer),
       .ent_word    (ent_word),
       .force_cell  (force_cell),
+      .hold_peer   (hold_peer),
       .peer_present(cfg_peer_present),
       .start       (tx_start),
       .start_peer  (tx_peer),

@@ -593,6 +593,7 @@ module gsf_peer_ctl #(
       .s_ece_ready     (s_ece_ready),
       .s_ece           (s_ece),
       .done_entry_due  (done_entry_due),
+      .done_busy       (done_busy),
       .done_peer       (done_peer),
       .done_word       (done_word),
       .done_entry_take (done_entry_take),

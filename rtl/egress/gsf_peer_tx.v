@@ -7,7 +7,7 @@
 // Entries wait in a RAM with sixteen words per peer. A peer's batch is
 // built into a cell when it holds 13 entries, when its oldest entry has
 // waited cfg_ctrl_gap cycles, or when the controller forces a cell, and
-// only while the peer is present. One
+// only while the peer is present. A held peer waits for a full batch. One
 // cell is built at a time, which also bounds the control cell rate to one
 // per build (at least 18 cycles). Entries for the peer being built are held
 // off until the build ends, because they would land on the words being read.
@@ -27,6 +27,7 @@ module gsf_peer_tx #(
 
     // Cell contents supplied by the controller for the peer being started
     input  wire [                          NODES-1:0] force_cell,
+    input  wire [                          NODES-1:0] hold_peer,
     input  wire [                          NODES-1:0] peer_present,
     output wire                                       start,
     output wire [(NODES > 1 ? $clog2(NODES) : 1)-1:0] start_peer,
@@ -90,8 +91,9 @@ module gsf_peer_tx #(
   always @(*) begin
     for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
       ready_vec[p_ready] = peer_present[p_ready]
-          && ((count_reg[p_ready] == MAX_ENTRIES) || force_cell[p_ready]
-              || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= cfg_ctrl_gap)));
+          && ((count_reg[p_ready] == MAX_ENTRIES)
+              || (!hold_peer[p_ready] && (force_cell[p_ready]
+                  || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= cfg_ctrl_gap)))));
     end
   end
 
@@ -186,7 +188,10 @@ module gsf_peer_tx #(
   reg [2:0] filled_reg;
   wire [15:0] crc_next;
   wire first_word = (filled_reg == 3'd0) && !half_sel_reg;
-  wire [31:0] capture_word = capture_ram_reg ? ram_rdata : first_word ? word0_reg : 32'd0;
+  // An entry word read with an uncorrectable error goes out empty, which the
+  // receiver ignores. Refresh and resync retries repair the lost entry.
+  wire [31:0] ram_word = ram_rd_uncorr ? 32'd0 : ram_rdata;
+  wire [31:0] capture_word = capture_ram_reg ? ram_word : first_word ? word0_reg : 32'd0;
   assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
 
   gsf_crc16 #(
@@ -294,7 +299,7 @@ module gsf_peer_tx #(
   assign m_cell_desc  = desc;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, pick_grant, ram_rvalid, ram_rd_corr, ram_rd_uncorr};
+  wire unused_ok = &{1'b0, pick_grant, ram_rvalid, ram_rd_corr};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

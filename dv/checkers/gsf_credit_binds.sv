@@ -33,6 +33,7 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(
+    .NODES (NODES),
     .LINKS (LINKS),
     .FLOW_W(FLOW_W)
 ) u_gsf_peer_ctl_chk (
@@ -73,5 +74,15 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .arm_seq      (arm_seq),
     .nxt_req_valid(nxt_req_valid),
     .nxt_req_ready(nxt_req_ready),
-    .nxt_req_flow (nxt_req_flow)
+    .nxt_req_flow (nxt_req_flow),
+    .seta_valid   (seta_valid),
+    .seta_ready   (seta_ready),
+    .seta_flow    (seta_flow),
+    .seta_seq     (seta_seq),
+    .drop_valid   (drop_valid),
+    .drop_ready   (drop_ready),
+    .drop_flow    (drop_flow),
+    .drop_source  (drop_source),
+    .peer_resync  (peer_resync),
+    .init_done    (init_done)
 );

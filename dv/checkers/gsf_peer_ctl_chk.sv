@@ -5,6 +5,7 @@
 `include "gsf_defs.vh"
 
 module gsf_peer_ctl_chk #(
+    parameter NODES  = 16,
     parameter LINKS  = 4,
     parameter FLOW_W = 6
 ) (
@@ -45,7 +46,17 @@ module gsf_peer_ctl_chk #(
     input logic [ `GSF_FSEQ_W-1:0] arm_seq,
     input logic                    nxt_req_valid,
     input logic                    nxt_req_ready,
-    input logic [      FLOW_W-1:0] nxt_req_flow
+    input logic [      FLOW_W-1:0] nxt_req_flow,
+    input logic                    seta_valid,
+    input logic                    seta_ready,
+    input logic [      FLOW_W-1:0] seta_flow,
+    input logic [ `GSF_FSEQ_W-1:0] seta_seq,
+    input logic                    drop_valid,
+    input logic                    drop_ready,
+    input logic [      FLOW_W-1:0] drop_flow,
+    input logic [       NODES-1:0] drop_source,
+    input logic [       NODES-1:0] peer_resync,
+    input logic                    init_done
 );
 
   // ----------------------------------------------------------------------------
@@ -133,6 +144,39 @@ module gsf_peer_ctl_chk #(
       nxt_req_flow
   ))
   else $error("gsf_peer_ctl_chk: nxt_req changed before ready");
+
+  seta_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seta_valid && !seta_ready |=> seta_valid && $stable(
+      {seta_flow, seta_seq}
+  ))
+  else $error("gsf_peer_ctl_chk: seta changed before ready");
+
+  drop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid && !drop_ready |=> drop_valid && $stable(
+      drop_flow
+  ))
+  else $error("gsf_peer_ctl_chk: drop changed before ready");
+
+  // ----------------------------------------------------------------------------
+  // Resync
+  // ----------------------------------------------------------------------------
+  // A reset mark only clears, and only at the end of a resync
+  drop_source_clears_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && init_done) |-> ((drop_source & ~$past(drop_source)) == '0))
+  else $error("gsf_peer_ctl_chk: a drop mark was set again without a reset");
+
+  drop_source_ends_resync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && init_done) |-> ((~drop_source & $past(drop_source) & ~$past(peer_resync)) == '0))
+  else $error("gsf_peer_ctl_chk: a drop mark cleared outside a resync");
+
+  no_jobs_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !(arm_valid || nxt_req_valid || seta_valid))
+  else $error("gsf_peer_ctl_chk: resequencer request before the mark RAM is initialized");
 
   // ----------------------------------------------------------------------------
   // Cells and slots

@@ -80,6 +80,22 @@ module tb_peer_ctl;
   wire                           ev_stale_epoch;
   wire                           ev_resync;
   wire                           ev_ctrl_drop;
+  reg  [                   15:0] cfg_loss_timeout;
+  wire                           seta_valid;
+  reg                            seta_ready;
+  wire [             FLOW_W-1:0] seta_flow;
+  wire [        `GSF_FSEQ_W-1:0] seta_seq;
+  wire                           drop_valid;
+  reg                            drop_ready;
+  wire [             FLOW_W-1:0] drop_flow;
+  reg                            mark_valid;
+  reg  [             FLOW_W-1:0] mark_flow;
+  reg  [        `GSF_FSEQ_W-1:0] mark_cells;
+  wire                           init_done;
+  wire [              NODES-1:0] drop_source;
+  wire                           ecc_corr;
+  wire                           ecc_uncorr;
+  wire                           ecc_repair;
 
   gsf_peer_ctl #(
       .NODES  (NODES),
@@ -92,6 +108,7 @@ module tb_peer_ctl;
       .cfg_node_id     (cfg_node_id),
       .cfg_peer_present(cfg_peer_present),
       .cfg_resync_timer(cfg_resync_timer),
+      .cfg_loss_timeout(cfg_loss_timeout),
       .cfg_ctrl_gap    (cfg_ctrl_gap),
       .local_mask      (local_mask),
       .resync_all      (resync_all),
@@ -141,14 +158,29 @@ module tb_peer_ctl;
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
+      .seta_valid      (seta_valid),
+      .seta_ready      (seta_ready),
+      .seta_flow       (seta_flow),
+      .seta_seq        (seta_seq),
+      .drop_valid      (drop_valid),
+      .drop_ready      (drop_ready),
+      .drop_flow       (drop_flow),
+      .mark_valid      (mark_valid),
+      .mark_flow       (mark_flow),
+      .mark_cells      (mark_cells),
       .peer_mask       (peer_mask),
       .mask_acked      (mask_acked),
+      .init_done       (init_done),
+      .drop_source     (drop_source),
       .peer_resync     (peer_resync),
       .ev_ctrl_tx      (ev_ctrl_tx),
       .ev_ctrl_rx      (ev_ctrl_rx),
       .ev_stale_epoch  (ev_stale_epoch),
       .ev_resync       (ev_resync),
-      .ev_ctrl_drop    (ev_ctrl_drop)
+      .ev_ctrl_drop    (ev_ctrl_drop),
+      .ecc_corr        (ecc_corr),
+      .ecc_uncorr      (ecc_uncorr),
+      .ecc_repair      (ecc_repair)
   );
 
   // ----------------------------------------------------------------------------
@@ -196,7 +228,14 @@ module tb_peer_ctl;
     reg [14:0] count;
     count = e[`GSF_CE_COUNT];
     if (e[`GSF_CE_TYPE] == `GSF_ET_STATE)
-      return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], count[14], e[`GSF_CE_EPOCH], 6'd0, e[`GSF_CE_SEQ]};
+      return {
+        e[`GSF_CE_TYPE],
+        e[`GSF_CE_CLASS],
+        count[14],
+        (count[13:0] > 511) ? 9'd511 : count[8:0],
+        5'd0,
+        e[`GSF_CE_SEQ]
+      };
     return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], e[`GSF_CE_COUNT], e[`GSF_CE_SEQ]};
   endfunction
 
@@ -236,6 +275,14 @@ module tb_peer_ctl;
   int opcode_count[8];
   int last_rev[NODES];
   int last_fwd[NODES];
+  int freeze_cells[NODES];
+  int freeze_rev[NODES];
+  int done_cells[NODES];
+  int done_rev[NODES];
+  int state_cells[NODES];
+  int state_word0[NODES];
+  int ask_cells[NODES];
+  int done_seq_out[NODES][8];
 
   task automatic check_cell(reg [`GSF_IDESC_W-1:0] d);
     int slot;
@@ -261,6 +308,22 @@ module tb_peer_ctl;
     cells_out++;
     cells_per_peer[peer]++;
     opcode_count[d[`GSF_ID_CLASS]]++;
+    case (d[`GSF_ID_CLASS])
+      `GSF_OP_FREEZE: begin
+        freeze_cells[peer]++;
+        freeze_rev[peer] = payload[15:8];
+      end
+      `GSF_OP_DONE: begin
+        done_cells[peer]++;
+        done_rev[peer] = payload[15:8];
+      end
+      `GSF_OP_STATE: begin
+        state_cells[peer]++;
+        state_word0[peer] = payload[31:0];
+      end
+      `GSF_OP_RESYNC_REQ: ask_cells[peer]++;
+      default: ;
+    endcase
     last_cell_entries[peer] = n;
     last_rev[peer] = payload[15:8];
     last_fwd[peer] = payload[7:0];
@@ -272,6 +335,8 @@ module tb_peer_ctl;
         mask_acks_out[peer].push_back(w[5:0]);
       end else if (w[31:29] == `GSF_ET_DONE) begin
         done_entries_out[peer]++;
+        done_seq_out[peer][w[28:26]] = w[10:0];
+        if (d[`GSF_ID_CLASS] != `GSF_OP_DONE) fail("done entry outside a DONE cell");
       end else begin
         entries_out++;
         if (exp_word[peer].size() == 0) begin
@@ -333,7 +398,8 @@ module tb_peer_ctl;
   reg [16:0] cell_arm[32][$];
 
   // Build a received cell and queue its descriptor on a link
-  task automatic receive_cell(int src, int opcode, int mask, int fwd, int rev, reg [31:0] words[$]);
+  task automatic receive_cell(int src, int opcode, int mask, int fwd, int rev, reg [31:0] words[$],
+                              input int held = 0, input int held_epoch = 0);
     reg [447:0] payload;
     reg [`GSF_ECDESC_W-1:0] d;
     int slot;
@@ -341,6 +407,8 @@ module tb_peer_ctl;
     payload = '0;
     payload[7:0] = fwd[7:0];
     payload[15:8] = rev[7:0];
+    payload[23:16] = held_epoch[7:0];
+    payload[24] = held[0];
     for (int k = 0; k < words.size(); k++) payload[(k+1)*32+:32] = words[k];
     while (slot_busy.exists(1024 + rx_slot)) rx_slot = (rx_slot + 1) % 32;
     slot = 1024 + rx_slot;
@@ -420,6 +488,14 @@ module tb_peer_ctl;
       if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
         ice_freeze_seen[m_ice[`GSF_CE_PEER]]++;
         ice_freeze_epoch[m_ice[`GSF_CE_PEER]] = m_ice[`GSF_CE_EPOCH];
+        // The credit table model answers with one state entry per class
+        if (credit_model)
+          for (int c = 0; c < CLASSES; c++)
+          ice_q.push_back(make_ce(`GSF_ET_STATE, m_ice[`GSF_CE_PEER], c,
+                                  state_count[m_ice[`GSF_CE_PEER]*CLASSES+c],
+                                  state_seq[m_ice[`GSF_CE_PEER]*CLASSES+c], 0));
+      end else if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_DONE && !strict_done) begin
+        ice_done_q.push_back(m_ice);
       end else if (m_ice_valid && m_ice_ready) begin
         if (exp_ice_ce.size() == 0) fail($sformatf("unexpected m_ice entry %h", m_ice));
         else begin
@@ -431,6 +507,14 @@ module tb_peer_ctl;
       if (m_ece_valid && m_ece_ready && m_ece[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
         ece_freeze_seen[m_ece[`GSF_CE_PEER]]++;
         ece_freeze_epoch[m_ece[`GSF_CE_PEER]] = m_ece[`GSF_CE_EPOCH];
+      end else if (m_ece_valid && m_ece_ready && m_ece[`GSF_CE_TYPE] == `GSF_ET_STATE) begin
+        // The scheduler model answers every state entry with its owed count
+        ece_state_q.push_back(m_ece);
+        mark_due_q.push_back(cycle + 3);
+        mark_flow_q.push_back(m_ece[`GSF_CE_PEER] * CLASSES + m_ece[`GSF_CE_CLASS]);
+      end else if (m_ece_valid && m_ece_ready && m_ece[`GSF_CE_TYPE] == `GSF_ET_DONE) begin
+        ece_done_q.push_back(m_ece);
+        done_time[m_ece[`GSF_CE_PEER]] = cycle;
       end else if (m_ece_valid && m_ece_ready) begin
         if (exp_ece_ce.size() == 0) fail($sformatf("unexpected m_ece entry %h", m_ece));
         else begin
@@ -440,8 +524,17 @@ module tb_peer_ctl;
         end
       end
       if (ev_stale_epoch) stale_seen++;
+      if (ev_resync) resync_events++;
+      if (m_ice_valid && m_ice_ready) m_ice_count++;
+      if (m_ece_valid && m_ece_ready) m_ece_count++;
       if (nxt_req_valid && nxt_req_ready) nxt_flow_q.push_back(nxt_req_flow);
-      if (arm_valid && arm_ready) begin
+      if (seta_valid && seta_ready) begin
+        a_of_flow[seta_flow] = seta_seq;
+        seta_log.push_back({seta_flow, seta_seq});
+      end
+      if (drop_valid && drop_ready) drop_log.push_back(drop_flow);
+      if (arm_valid && arm_ready && !arm_strict) arm_log.push_back({arm_flow, arm_seq});
+      if (arm_valid && arm_ready && arm_strict) begin
         arms_seen++;
         if (arm_exp_q.size() == 0) fail("unexpected arm");
         else begin
@@ -498,6 +591,15 @@ module tb_peer_ctl;
     m_ece_ready = ($urandom_range(3) != 0);
     arm_ready = ($urandom_range(1) != 0);
     nxt_req_ready = ($urandom_range(1) != 0);
+    seta_ready = ($urandom_range(1) != 0);
+    drop_ready = ($urandom_range(1) != 0);
+    mark_valid = 0;
+    if (mark_due_q.size() > 0 && mark_due_q[0] <= cycle) begin
+      mark_valid = 1;
+      mark_flow  = mark_flow_q.pop_front();
+      mark_cells = owed_of[mark_flow];
+      void'(mark_due_q.pop_front());
+    end
     nxt_rsp_valid = 0;
     if (nxt_flow_q.size() > 0 && $urandom_range(2) == 0) begin
       int f;
@@ -509,6 +611,27 @@ module tb_peer_ctl;
   endtask
 
   bit flow_idle[64];
+
+  // Models of the credit table, the egress scheduler, the resequencer and
+  // reassembly for the resync scenarios
+  bit credit_model;
+  bit arm_strict;
+  bit strict_done;
+  int resync_events;
+  int m_ice_count;
+  int m_ece_count;
+  int state_count[64];
+  int state_seq[64];
+  int owed_of[64];
+  int mark_due_q[$];
+  int mark_flow_q[$];
+  int done_time[NODES];
+  reg [CW-1:0] ice_done_q[$];
+  reg [CW-1:0] ece_state_q[$];
+  reg [CW-1:0] ece_done_q[$];
+  reg [16:0] seta_log[$];
+  reg [16:0] arm_log[$];
+  int drop_log[$];
 
   function automatic bit nxt_idle_of(int f);
     return flow_idle[f];
@@ -622,6 +745,9 @@ module tb_peer_ctl;
     int cls;
     int count;
     int seq;
+    establish_all();
+    arm_strict = 1;
+    for (int p = 0; p < NODES; p++) ece_freeze_seen[p] = 0;
     for (int f = 0; f < 64; f++) begin
       a_of_flow[f] = $urandom_range(2047);
       flow_idle[f] = $urandom_range(1);
@@ -629,8 +755,8 @@ module tb_peer_ctl;
     repeat (300) begin
       src = $urandom_range(NODES - 1);
       if (!cfg_peer_present[src]) continue;
-      fwd = ($urandom_range(59) == 0) ? 3 : 0;
-      rev = ($urandom_range(9) == 0) ? 5 : 0;
+      fwd = ($urandom_range(59) == 0) ? 3 : 1;
+      rev = ($urandom_range(9) == 0) ? 5 : 1;
       n   = $urandom_range(13);
       words.delete();
       for (int k = 0; k < n; k++) begin
@@ -642,16 +768,16 @@ module tb_peer_ctl;
         if (kind == `GSF_ET_GRANT) seq = 0;
         words.push_back({kind[2:0], cls[2:0], count[14:0], seq[10:0]});
         if (kind == `GSF_ET_GRANT) begin
-          if (rev == 0) stage_ice.push_back(make_ce(kind, src, cls, count, seq, rev));
+          if (rev == 1) stage_ice.push_back(make_ce(kind, src, cls, count, seq, rev));
           else stale_expected++;
         end else begin
           // A wrong forward epoch starts a resync as owner, which then
           // ignores every request and return from the source
-          if (fwd != 0 && !owner_busy[src]) begin
+          if (fwd != 1 && !owner_busy[src]) begin
             owner_busy[src] = 1;
             resyncs_expected++;
           end
-          if (fwd == 0 && !owner_busy[src]) begin
+          if (fwd == 1 && !owner_busy[src]) begin
             stage_ece.push_back(make_ce(kind, src, cls, count, seq, fwd));
             if (kind == `GSF_ET_REQUEST) begin
               int flow;
@@ -719,159 +845,358 @@ module tb_peer_ctl;
     if (!mask_acked) fail("mask_acked not set after every present peer acknowledged");
   endtask
 
-  // Owner resync: FREEZE to every present peer with the advanced epoch,
-  // STATE answers, drain, DONE entries to the scheduler and the peer
-  task automatic scenario_resync();
+  // ----------------------------------------------------------------------------
+  // Resync helpers: the far end of each relation
+  // ----------------------------------------------------------------------------
+  task automatic send_state(int peer, int echo, int held, int held_epoch, int seq_base,
+                            input int inside_mask = 'hF, input int unused = 0);
     reg [31:0] words[$];
-    int peer;
-    int start;
-    peer = 6;
-    // Let the mask advertisements from reset finish first
-    run_cycles(600);
-    cfg_peer_present = 16'h0040;
-    for (int f = 0; f < 64; f++) a_of_flow[f] = 40 + f;
-    resync_all = 1;
-    run_cycles(1);
-    resync_all = 0;
-    run_cycles(200);
-    // After reset the owner holds no epoch and freezes with epoch 0
-    if (!peer_resync[peer]) fail("peer_resync not set");
-    if (ece_freeze_seen[peer] != 1 || ece_freeze_epoch[peer] != 0) fail("FREEZE to the scheduler");
-    if (opcode_count[`GSF_OP_FREEZE] == 0 || last_rev[peer] != 0)
-      fail("no FREEZE cell with epoch 0");
-    if (opcode_count[`GSF_OP_RESYNC_REQ] == 0) fail("no resync request cell");
-    // STATE reporting epoch 5: the owner takes 6 and freezes again, with
-    // no timer armed
+    int inside_bit;
     words.delete();
     for (int c = 0; c < CLASSES; c++) begin
-      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
-      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 500 + c, 5));
+      inside_bit = (inside_mask >> c) & 1;
+      words.push_back({`GSF_ET_STATE, c[2:0], inside_bit[0], unused[8:0], 5'd0, 11'(seq_base + c)});
     end
-    start = opcode_count[`GSF_OP_FREEZE];
-    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 0, 0, words);
-    settle(2000);
-    if (opcode_count[`GSF_OP_FREEZE] == start || last_rev[peer] != 6)
-      fail("no FREEZE with epoch 6");
-    // STATE echoing epoch 6 starts the drain. The owner was reset, so it
-    // arms no timer.
-    words.delete();
-    for (int c = 0; c < CLASSES; c++) begin
-      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
-      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 500 + c, 5));
-    end
-    start = cells_in;
-    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 6, 0, words);
-    while (cells_in == start) run_cycles(1);
-    // Class 2 still holds a cell at the resequencer, so DONE must wait
-    for (int c = 0; c < CLASSES; c++) flow_idle[peer*CLASSES+c] = (c != 2);
-    run_cycles(8 * 100);
-    if (done_entries_out[peer] != 0) fail("DONE sent while a class of the source was not idle");
-    if (!peer_resync[peer]) fail("resync ended while a class was not idle");
-    for (int c = 0; c < CLASSES; c++)
-      exp_ece_ce.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 40 + peer * CLASSES + c, 6));
-    flow_idle[peer*CLASSES+2] = 1;
-    start = cycle;
-    while (done_entries_out[peer] < CLASSES && cycle - start < 3000) run_cycles(1);
-    if (done_entries_out[peer] != CLASSES) fail("DONE entries not sent to the peer");
-    if (last_rev[peer] != 6) fail("DONE cell without the new epoch");
-    run_cycles(50);
-    if (peer_resync[peer]) fail("peer_resync still set after DONE");
-    settle(2000);
-    // A STATE echoing the current epoch after DONE gets the DONE cell again
-    start = done_entries_out[peer];
-    words.delete();
-    for (int c = 0; c < CLASSES; c++)
-      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd5, 6'd0, 11'd500 + c[10:0]});
-    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 6, 0, words);
-    settle(2000);
-    start = cycle;
-    while (done_entries_out[peer] < 2 * CLASSES && cycle - start < 3000) run_cycles(1);
-    if (done_entries_out[peer] != 2 * CLASSES)
-      fail($sformatf("%0d DONE entries after the repeated STATE", done_entries_out[peer]));
-    // A second resync, with the owner's epoch known: FREEZE with 7, then
-    // STATE arms the timers up to the reported sequences
-    start = opcode_count[`GSF_OP_FREEZE];
-    resync_all = 1;
-    run_cycles(1);
-    resync_all = 0;
-    run_cycles(300);
-    if (opcode_count[`GSF_OP_FREEZE] == start || last_rev[peer] != 7)
-      fail("no FREEZE with epoch 7");
-    words.delete();
-    for (int c = 0; c < CLASSES; c++) begin
-      words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 8'd6, 6'd0, 11'd700 + c[10:0]});
-      stage_ece.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 700 + c, 6));
-      stage_arm.push_back({6'(peer * CLASSES + c), 11'd700 + c[10:0]});
-    end
-    for (int c = 0; c < CLASSES; c++)
-      stage_ece.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 40 + peer * CLASSES + c, 7));
-    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 7, 0, words);
-    start = cycle;
-    while (done_entries_out[peer] < 3 * CLASSES && cycle - start < 3000) run_cycles(1);
-    if (done_entries_out[peer] != 3 * CLASSES) fail("second resync did not finish");
-    if (last_rev[peer] != 7) fail("second DONE cell without epoch 7");
-    settle(2000);
-    if (arm_exp_q.size() != 0) fail("loss timers not armed up to the reported sequences");
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, echo, 0, words, held, held_epoch);
+    while (slot_busy.size() > 24) run_cycles(1);
   endtask
 
-  // Source side: FREEZE from the owner, STATE answers from the credit
-  // table, DONE back, then grants of the new epoch
-  task automatic scenario_freeze();
+  task automatic send_done(int peer, int epoch, int seq_base, input int grant_count = 0);
     reg [31:0] words[$];
+    words.delete();
+    for (int c = 0; c < CLASSES; c++) words.push_back({`GSF_ET_DONE, c[2:0], 15'd0, 11'(seq_base + c)});
+    if (grant_count != 0) words.push_back({`GSF_ET_GRANT, 3'd1, grant_count[14:0], 11'd0});
+    receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, epoch, words);
+    while (slot_busy.size() > 24) run_cycles(1);
+  endtask
+
+  task automatic send_op(int peer, int opcode, int fwd, int rev);
+    reg [31:0] words[$];
+    words.delete();
+    receive_cell(peer, opcode, 6'h0F, fwd, rev, words);
+    while (slot_busy.size() > 24) run_cycles(1);
+  endtask
+
+  // A FREEZE cell with the given epoch after the first `since` of them
+  task automatic wait_freeze(int peer, int epoch, int since, int limit);
+    int start;
+    start = cycle;
+    while (!(freeze_cells[peer] > since && freeze_rev[peer] == epoch) && cycle - start < limit)
+      run_cycles(1);
+    if (!(freeze_cells[peer] > since && freeze_rev[peer] == epoch))
+      fail($sformatf("no FREEZE with epoch %0d to peer %0d (last %0d)", epoch, peer,
+                     freeze_rev[peer]));
+  endtask
+
+  task automatic wait_done_cell(int peer, int since, int limit);
+    int start;
+    start = cycle;
+    while (done_cells[peer] <= since && cycle - start < limit) run_cycles(1);
+    if (done_cells[peer] <= since) fail($sformatf("no DONE cell to peer %0d", peer));
+  endtask
+
+  task automatic models_on(int seq_base);
+    credit_model = 1;
+    arm_strict   = 0;
+    for (int f = 0; f < 64; f++) begin
+      state_count[f] = 15'h4000;
+      state_seq[f]   = seq_base + f;
+      flow_idle[f]   = 1;
+      a_of_flow[f]   = 0;
+      owed_of[f]     = 0;
+    end
+  endtask
+
+  // Both directions with every present peer reach epoch 1 after
+  // CTRL.ENABLE rises, all relations of the controller starting reset
+  task automatic establish_all();
+    int waited;
+    models_on(100);
+    cfg_enable = 0;
+    run_cycles(2);
+    cfg_enable = 1;
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) wait_freeze(p, 0, 0, 8000);
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) send_state(p, 0, 0, 0, 10 * p);
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) wait_freeze(p, 1, 1, 8000);
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) send_state(p, 1, 0, 0, 10 * p);
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) send_op(p, `GSF_OP_FREEZE, 0, 1);
+    for (int p = 0; p < NODES; p++) begin
+      waited = 0;
+      while (cfg_peer_present[p] && state_cells[p] == 0 && waited < 8000) begin
+        run_cycles(1);
+        waited++;
+      end
+    end
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) send_done(p, 1, 20 * p);
+    for (int p = 0; p < NODES; p++) if (cfg_peer_present[p]) wait_done_cell(p, 0, 8000);
+    settle(4000);
+    for (int p = 0; p < NODES; p++) begin
+      if (cfg_peer_present[p] && done_rev[p] != 1) fail($sformatf("peer %0d DONE epoch", p));
+      if (cfg_peer_present[p] && peer_resync[p]) fail($sformatf("peer %0d still in resync", p));
+    end
+    if (drop_source != 0) fail("reset marks left after the first resync");
+    ice_done_q.delete();
+    ece_done_q.delete();
+    ece_state_q.delete();
+    seta_log.delete();
+    arm_log.delete();
+    drop_log.delete();
+  endtask
+
+  // The controller as owner of the relation from peer to it, holding an
+  // epoch: resync request, FREEZE, STATE, drain, DONE
+  task automatic owner_round(int peer, int epoch, int held, int held_epoch, int seq_base,
+                             int inside_mask, output int state_cycle);
+    int freezes;
+    freezes = freeze_cells[peer];
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_freeze(peer, epoch, freezes, 4000);
+    send_state(peer, epoch, held, held_epoch, seq_base, inside_mask);
+    state_cycle = cycle;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Resync scenarios
+  // ----------------------------------------------------------------------------
+  // Reset owner: FREEZE with epoch 0, the epoch after the reported one, set
+  // A from the state entries, no timer, cells dropped until DONE
+  task automatic scenario_egress_reset_same_epoch();
     int peer;
     int start;
-    peer = 4;
-    run_cycles(600);
-    // A long timer period keeps the frozen retry out of the way until it
-    // is tested at the end
-    cfg_resync_timer = 16'd1000;
-    // Grants of the old epoch pass before the FREEZE
-    words.delete();
-    words.push_back({`GSF_ET_GRANT, 3'd1, 15'd80, 11'd0});
-    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 1, 80, 0, 0));
-    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 0, words);
-    settle(500);
-    words.delete();
-    receive_cell(peer, `GSF_OP_FREEZE, 6'h0F, 0, 7, words);
-    settle(500);
-    if (!peer_resync[peer]) fail("peer_resync not set by FREEZE");
-    if (ice_freeze_seen[peer] == 0 || ice_freeze_epoch[peer] != 7)
-      fail("FREEZE not handed to the credit table");
-    // A grant while frozen is ignored
-    words.delete();
-    words.push_back({`GSF_ET_GRANT, 3'd1, 15'd96, 11'd0});
-    start = stale_seen;
-    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 7, words);
-    settle(500);
-    if (stale_seen != start + 1) fail("grant accepted while frozen");
-    // STATE answers go out in a STATE cell
-    start = opcode_count[`GSF_OP_STATE];
+    int dones;
+    peer = 6;
+    models_on(0);
+    if (drop_source != cfg_peer_present && (drop_source & cfg_peer_present) != cfg_peer_present)
+      fail("reset relations do not drop their cells");
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_freeze(peer, 0, 0, 4000);
+    if (ece_freeze_seen[peer] != 1 || ece_freeze_epoch[peer] != 0) fail("FREEZE to the scheduler");
+    // The source still holds epoch 0 of nothing, then reports epoch 255
+    send_state(peer, 0, 1, 255, 500);
+    wait_freeze(peer, 1, 1, 4000);
+    if (!drop_source[peer]) fail("drop mark cleared before DONE");
+    dones = done_cells[peer];
+    send_state(peer, 1, 1, 255, 500);
+    start = cycle;
+    wait_done_cell(peer, dones, 8000);
+    if (cycle - start < cfg_loss_timeout)
+      fail($sformatf("DONE %0d cycles after the state cell", cycle - start));
+    if (done_rev[peer] != 1) fail($sformatf("DONE epoch %0d", done_rev[peer]));
+    if (drop_source[peer]) fail("drop mark left after DONE");
+    if (seta_log.size() != CLASSES) fail($sformatf("%0d set-A requests", seta_log.size()));
+    foreach (seta_log[k])
+      if (seta_log[k] != {6'(peer * CLASSES + k), 11'(500 + k)}) fail("set-A flow or sequence");
+    if (arm_log.size() != 0) fail("a reset owner armed a timer");
     for (int c = 0; c < CLASSES; c++)
-      ice_q.push_back(make_ce(`GSF_ET_STATE, peer, c, 15'h4000, 300 + c, 7));
-    settle(500);
-    if (opcode_count[`GSF_OP_STATE] != start + 1) fail("STATE answers not sent in one STATE cell");
-    if (last_fwd[peer] != 7) fail("STATE cell does not carry the owner's new epoch");
-    // While frozen the FREEZE goes to the credit table again every timer
-    // period, so the STATE answer is repeated
-    start = ice_freeze_seen[peer];
-    run_cycles(3200);
-    if (ice_freeze_seen[peer] < start + 3) fail("frozen source did not repeat its STATE answer");
-    if (ice_freeze_epoch[peer] != 7) fail("repeated FREEZE with the wrong epoch");
-    // DONE entries reach the credit table and thaw the relation
-    words.delete();
-    for (int c = 0; c < CLASSES; c++) begin
-      words.push_back({`GSF_ET_DONE, c[2:0], 15'd0, 11'd600 + c[10:0]});
-      stage_ice.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 600 + c, 7));
-    end
-    receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, 7, words);
-    settle(500);
-    if (peer_resync[peer]) fail("peer_resync still set after DONE");
-    words.delete();
-    words.push_back({`GSF_ET_GRANT, 3'd2, 15'd16, 11'd0});
-    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 2, 16, 0, 7));
-    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 0, 7, words);
-    settle(500);
+      if (done_seq_out[peer][c] != 500 + c) fail("DONE entry A");
+    if (ece_done_q.size() != CLASSES || ece_done_q[0][`GSF_CE_EPOCH] != 1)
+      fail("DONE entries to the scheduler");
+    settle(2000);
   endtask
+
+  // Marks of a source holding an epoch: timers armed at the reported
+  // sequences, DONE only once every class has reached its mark, at least
+  // LOSS_TIMEOUT after the state cell, and a discard where the source is not
+  // inside a packet
+  task automatic scenario_lost_last_cell();
+    int peer;
+    int at;
+    int dones;
+    peer = 5;
+    establish_all();
+    for (int f = 0; f < 64; f++) a_of_flow[f] = 20 * 5 + (f % CLASSES);
+    dones = done_cells[peer];
+    owner_round(peer, 2, 1, 1, 700, 'b1101, at);
+    run_cycles(50);
+    if (arm_log.size() != CLASSES) fail($sformatf("%0d timers armed", arm_log.size()));
+    foreach (arm_log[k])
+      if (arm_log[k] != {6'(peer * CLASSES + k), 11'(700 + k)}) fail("armed sequence");
+    // Class 2 goes idle short of its mark: the check arms it again
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = (c == 2) ? 690 : 700 + c;
+    run_cycles(4 * cfg_loss_timeout);
+    if (done_cells[peer] != dones) fail("DONE before class 2 reached its mark");
+    if (arm_log.size() <= CLASSES) fail("mark not armed again");
+    a_of_flow[peer*CLASSES+2] = 702;
+    wait_done_cell(peer, dones, 4000);
+    if (done_time[peer] - at < cfg_loss_timeout) fail("drain shorter than LOSS_TIMEOUT");
+    if (drop_log.size() != 1 || drop_log[0] != peer * CLASSES + 1)
+      fail("open packet discard outside a packet");
+    for (int c = 0; c < CLASSES; c++)
+      if (done_seq_out[peer][c] != 700 + c) fail("DONE entry A");
+    settle(2000);
+  endtask
+
+  // Marks of a source with no state: A plus the cells granted and not
+  // accounted, and every open packet discarded
+  task automatic scenario_no_state();
+    int peer;
+    int at;
+    int dones;
+    peer = 9;
+    establish_all();
+    for (int c = 0; c < CLASSES; c++) begin
+      a_of_flow[peer*CLASSES+c] = 300 + c;
+      owed_of[peer*CLASSES+c]   = (c == 3) ? 0 : 5 + c;
+    end
+    dones = done_cells[peer];
+    owner_round(peer, 2, 0, 0, 1000, 'hF, at);
+    run_cycles(100);
+    if (arm_log.size() != CLASSES - 1) fail($sformatf("%0d timers armed", arm_log.size()));
+    foreach (arm_log[k])
+      if (arm_log[k] != {6'(peer * CLASSES + k), 11'(300 + k + 5 + k)}) fail("no-state mark");
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = 300 + c + owed_of[peer*CLASSES+c];
+    wait_done_cell(peer, dones, 4000);
+    if (drop_log.size() != CLASSES) fail("open packets of a source with no state not discarded");
+    settle(2000);
+  endtask
+
+  // A repeated request during a resync starts no second one
+  task automatic scenario_double_ask();
+    int peer;
+    int at;
+    int events;
+    peer = 3;
+    establish_all();
+    events = resync_events;
+    owner_round(peer, 2, 1, 1, 40, 'hF, at);
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_done_cell(peer, 1, 4000);
+    if (resync_events != events + 1) fail($sformatf("%0d resyncs", resync_events - events));
+    if (done_rev[peer] != 2) fail("DONE epoch");
+    // A wrong forward epoch after the resync starts the next one
+    send_request(peer, 1);
+    run_cycles(200);
+    if (resync_events != events + 2) fail("wrong forward epoch did not start a resync");
+    if (freeze_rev[peer] != 3) fail("resync after the wrong epoch does not advance to 3");
+  endtask
+
+  // A STATE cell after DONE, echoing the epoch or 0, gets the same DONE
+  task automatic scenario_redone();
+    int peer;
+    int at;
+    int dones;
+    peer = 7;
+    establish_all();
+    owner_round(peer, 2, 1, 1, 70, 'hF, at);
+    wait_done_cell(peer, 1, 4000);
+    dones = done_cells[peer];
+    send_state(peer, 2, 1, 1, 70);
+    wait_done_cell(peer, dones, 4000);
+    send_state(peer, 0, 1, 1, 70);
+    wait_done_cell(peer, dones + 1, 4000);
+    send_state(peer, 1, 1, 1, 70);
+    run_cycles(500);
+    if (done_cells[peer] != dones + 2) fail("DONE repeated for a STATE of another epoch");
+    if (done_rev[peer] != 2) fail("repeated DONE epoch");
+    for (int c = 0; c < CLASSES; c++)
+      if (done_seq_out[peer][c] != 70 + c) fail("repeated DONE entry A");
+  endtask
+
+  // Source side: a late FREEZE of the running epoch is ignored, a FREEZE
+  // with epoch 0 is always answered
+  task automatic scenario_stale_freeze();
+    int peer;
+    int states;
+    peer = 4;
+    establish_all();
+    states = state_cells[peer];
+    send_op(peer, `GSF_OP_FREEZE, 0, 1);
+    run_cycles(500);
+    if (state_cells[peer] != states || peer_resync[peer]) fail("late FREEZE answered");
+    send_op(peer, `GSF_OP_FREEZE, 0, 0);
+    run_cycles(500);
+    if (state_cells[peer] == states) fail("FREEZE with epoch 0 not answered");
+    if (state_word0[peer][24] != 1 || state_word0[peer][23:16] != 1 || state_word0[peer][7:0] != 0)
+      fail($sformatf("STATE cell word 0 %h", state_word0[peer]));
+  endtask
+
+  // Source side: DONE only for the epoch that ends the resync, which after
+  // a FREEZE with epoch 0 is the one after the reported epoch (255 wraps
+  // to 1, skipping 0)
+  task automatic scenario_epoch_wrap();
+    int peer;
+    peer = 8;
+    establish_all();
+    // Run the relation up to epoch 255
+    send_op(peer, `GSF_OP_FREEZE, 0, 255);
+    run_cycles(400);
+    send_done(peer, 255, 0);
+    run_cycles(400);
+    if (peer_resync[peer]) fail("DONE 255 not taken");
+    // A reset owner freezes with 0: DONE 255, 0 and 2 are ignored, 1 ends it
+    send_op(peer, `GSF_OP_FREEZE, 0, 0);
+    run_cycles(400);
+    if (state_word0[peer][23:16] != 255) fail("STATE does not report epoch 255");
+    send_done(peer, 255, 0);
+    send_done(peer, 0, 0);
+    send_done(peer, 2, 0);
+    run_cycles(400);
+    if (!peer_resync[peer]) fail("DONE of a wrong epoch taken");
+    send_done(peer, 1, 0);
+    run_cycles(400);
+    if (peer_resync[peer]) fail("DONE with the epoch after 255 not taken");
+    // A DONE outside a resync is ignored
+    send_done(peer, 1, 0);
+    run_cycles(400);
+    if (ice_done_q.size() != 3 * CLASSES) fail($sformatf("%0d DONE entries taken", ice_done_q.size()));
+  endtask
+
+  // A grant in the DONE cell belongs to the new epoch and reaches the
+  // credit table after every done entry
+  task automatic scenario_carry_before_request();
+    int peer;
+    int stale;
+    int asks;
+    peer = 10;
+    establish_all();
+    send_op(peer, `GSF_OP_FREEZE, 0, 2);
+    run_cycles(400);
+    stale = stale_seen;
+    asks  = ask_cells[peer];
+    for (int c = 0; c < CLASSES; c++)
+      stage_ice.push_back(make_ce(`GSF_ET_DONE, peer, c, 0, 60 + c, 2));
+    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 1, 24, 0, 2));
+    credit_model = 0;
+    strict_done = 1;
+    send_done(peer, 2, 60, 24);
+    settle(2000);
+    if (stale_seen != stale) fail("grant in the DONE cell counted stale");
+    run_cycles(3 * cfg_resync_timer);
+    if (ask_cells[peer] != asks) fail("grant in the DONE cell asked for a resync");
+  endtask
+
+  // Every trigger of the specification starts both directions
+  task automatic scenario_triggers();
+    int freezes_before[NODES];
+    int asks[NODES];
+    establish_all();
+    // Own link down
+    for (int p = 0; p < NODES; p++) begin
+      freezes_before[p] = freeze_cells[p];
+      asks[p]   = ask_cells[p];
+    end
+    resync_all = 1;
+    run_cycles(1);
+    resync_all = 0;
+    run_cycles(1500);
+    for (int p = 0; p < NODES; p++)
+      if (cfg_peer_present[p] && (freeze_cells[p] == freezes_before[p] || ask_cells[p] == asks[p]))
+        fail($sformatf("link failure: peer %0d not resynced", p));
+    // A peer becoming present while enabled
+    cfg_peer_present[1] = 1;
+    run_cycles(800);
+    if (freeze_cells[1] == 0 || ask_cells[1] == 0) fail("new peer not resynced");
+  endtask
+
+  task automatic send_request(int peer, int fwd);
+    reg [31:0] words[$];
+    words.delete();
+    words.push_back({`GSF_ET_REQUEST, 3'd0, 15'd16, 11'd3});
+    receive_cell(peer, `GSF_OP_NONE, 6'h0F, fwd, 1, words);
+    while (slot_busy.size() > 24) run_cycles(1);
+  endtask
+
 
   // Reset in mid-traffic, with cells being built and read, then an entry
   // in the first cycle after reset and a normal exchange
@@ -880,12 +1205,6 @@ module tb_peer_ctl;
     int p;
     repeat (400) begin
       if ($urandom_range(99) < 10) push_random_entry($urandom_range(NODES - 1));
-      if ($urandom_range(99) < 5) begin
-        words.delete();
-        words.push_back({`GSF_ET_GRANT, 3'd1, 15'd8, 11'd0});
-        stage_ice.push_back(make_ce(`GSF_ET_GRANT, 3, 1, 8, 0, 0));
-        receive_cell(3, `GSF_OP_NONE, 6'h0F, 0, 0, words);
-      end
       run_cycles(1);
     end
     @(negedge clk);
@@ -924,13 +1243,24 @@ module tb_peer_ctl;
     settle(3000);
     p = cells_per_peer[7];
     if (p == 0) fail("entry offered after reset never sent");
+    // Relations start reset after reset: a request of any epoch is stale
     words.delete();
     words.push_back({`GSF_ET_REQUEST, 3'd0, 15'd12, 11'd4});
-    stage_ece.push_back(make_ce(`GSF_ET_REQUEST, 9, 0, 12, 4, 0));
+    stale_expected = stale_seen + 1;
     receive_cell(9, `GSF_OP_NONE, 6'h0F, 0, 0, words);
     settle(2000);
+    if (stale_seen != stale_expected) fail("request taken by a reset relation");
   endtask
 
+  // First outputs from random initial state: no cell, entry or request
+  // leaves before anything is received or offered
+  task automatic scenario_first_outputs();
+    int cells;
+    cells = cells_out;
+    run_cycles(3000);
+    if (resync_events != 0) fail("resync without a trigger");
+    if (m_ece_count != 0 || m_ice_count != 0) fail("entry to a credit unit without an input");
+  endtask
   // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
@@ -943,6 +1273,27 @@ module tb_peer_ctl;
     cfg_node_id = 6'd2;
     cfg_peer_present = 16'hF7FD;
     cfg_resync_timer = 16'd100;
+    cfg_loss_timeout = 16'd300;
+    credit_model = 0;
+    arm_strict = 1;
+    strict_done = 0;
+    resync_events = 0;
+    m_ice_count = 0;
+    m_ece_count = 0;
+    seta_ready = 0;
+    drop_ready = 0;
+    mark_valid = 0;
+    mark_flow = 0;
+    mark_cells = 0;
+    for (int p = 0; p < NODES; p++) begin
+      freeze_cells[p] = 0;
+      done_cells[p] = 0;
+      state_cells[p] = 0;
+      ask_cells[p] = 0;
+      freeze_rev[p] = -1;
+      done_rev[p] = -1;
+      done_time[p] = 0;
+    end
     cfg_ctrl_gap = 8'd64;
     local_mask = 6'h0F;
     resync_all = 0;
@@ -1009,9 +1360,17 @@ module tb_peer_ctl;
       "pair":    scenario_pair();
       "receive": scenario_receive();
       "mask":    scenario_mask();
-      "resync":  scenario_resync();
-      "freeze":  scenario_freeze();
       "reset":   scenario_reset();
+      "resync_egress_reset_same_epoch": scenario_egress_reset_same_epoch();
+      "resync_lost_last_cell": scenario_lost_last_cell();
+      "resync_no_state": scenario_no_state();
+      "resync_double_ask": scenario_double_ask();
+      "resync_redone": scenario_redone();
+      "resync_stale_freeze": scenario_stale_freeze();
+      "resync_epoch_wrap": scenario_epoch_wrap();
+      "resync_carry_before_request": scenario_carry_before_request();
+      "resync_triggers": scenario_triggers();
+      "first_outputs": scenario_first_outputs();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

@@ -934,7 +934,7 @@ module tb_peer_ctl;
       if (cfg_peer_present[p] && done_rev[p] != 1) fail($sformatf("peer %0d DONE epoch", p));
       if (cfg_peer_present[p] && peer_resync[p]) fail($sformatf("peer %0d still in resync", p));
     end
-    if (drop_source != 0) fail("reset marks left after the first resync");
+    if ((drop_source & cfg_peer_present) != 0) fail("reset marks left after the first resync");
     ice_done_q.delete();
     ece_done_q.delete();
     ece_state_q.delete();

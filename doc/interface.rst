@@ -692,8 +692,10 @@ one, and an old one never lowers a stored count.
 
 The opcode acts on the cell before its entries are processed. A cell
 carries one opcode. When several wait for one peer they leave in successive
-cells in the order done, freeze, resync request, state, mask. The opcodes
-are given in this table.
+cells in the order done, state, freeze, resync request, mask. Done and state
+entries count only in a cell of their own opcode, so a state entry is held
+back while a done, freeze or resync request cell is due for the peer, and a
+done entry while a state cell is due. The opcodes are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +742,8 @@ are given in this table.
 -------------------------
 
 A node sends control cells only to present peers, and entries for a peer that
-is not present are discarded. It holds the entries for one peer for up to
+is not present are discarded. An entry word read from the batch RAM with an
+uncorrectable error is sent as an empty entry. It holds the entries for one peer for up to
 ``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
 it holds 13 entries. Entries for both directions of a pair go into the same
 cell. A cell with an opcode other than 0 leaves at once, and a state cell
@@ -1315,16 +1318,20 @@ flushed VOQ adds no balance at the source.
 The relation from source S to destination D has an epoch owned by D, with
 values 1 to 255 and 0 meaning none. Every request and return carries it as
 the forward epoch and every grant as the reverse epoch. Initialization sets
-every epoch to none and marks every relation that D owns as reset. A resync
-is triggered at D by any of these events:
+every epoch to none and marks every relation that D owns as reset. No
+relation runs in epoch 0, so a credit entry is taken only when its epoch
+equals a held epoch other than 0. A resync is triggered at D by any of these
+events:
 
 - a failure of one of D's own links (with every present S)
-- ``CTRL.ENABLE`` rising at D, or a peer becoming present while enabled
+- ``CTRL.ENABLE`` rising at D, including its first rise after reset, or a
+  peer becoming present while enabled
 - a resync request from S
 - a request or return from S whose forward epoch is not D's epoch, while no
   resync with S is in progress
 
-A trigger for a relation already in resync is ignored. A source sends a
+A trigger for a relation already in resync is ignored, and so is a trigger
+for a peer that is not present. A source sends a
 resync request to every present peer when its own link fails, when
 ``CTRL.ENABLE`` rises, when a peer becomes present, and when it receives a
 grant with a wrong epoch while not frozen, and it repeats the request every
@@ -1333,11 +1340,12 @@ steps.
 
 1. D counts ``RESYNC`` and raises the ``RESYNC`` interrupt. When D holds an
    epoch it advances it by one (255 wraps to 1) and takes it as the freeze
-   epoch F. When D was reset, F is 0. D stops granting to S, ignores every
-   request and return from S (counting them as ``STALE_EPOCH``), and sends a
-   freeze with reverse epoch F every ``RESYNC_TIMER`` cycles until it
-   receives a state cell whose forward epoch is F. A state cell with any
-   other forward epoch is ignored.
+   epoch F. When D was reset, F is 0. D stops granting to S (a grant already
+   made and not yet in a cell is discarded), ignores every request and
+   return from S (counting them as ``STALE_EPOCH``), and sends a freeze with
+   reverse epoch F every ``RESYNC_TIMER`` cycles until it receives a state
+   cell whose forward epoch is F. A state cell with any other forward epoch
+   is ignored, and so are the state cells that repeat it during the drain.
 2. S on a freeze whose epoch is not its own current epoch becomes frozen
    toward D. It stops dequeuing data for D and sets Gv to Uv in every VOQ
    toward D, so no balance remains and the granted cells not yet sent stay
@@ -1353,15 +1361,22 @@ steps.
    reset owner is always answered.
 3. When F is 0, D on the state cell sets F to one past the epoch S reported
    (1 when S reported none), sends a freeze with the new F, and repeats
-   steps 1 and 2 for it. A D that was reset takes the next flow sequence
-   of each state entry as the flow's A, arms no timers, and until the
-   resync with S is done drops every data cell from S at the header
-   without taking a slot. Any other D arms loss timers for each flow of S,
-   up to the reported next sequence when S holds an epoch, and up to
-   A + (Gf - Af) when S reported none. D sends the done cell
-   once at least ``LOSS_TIMEOUT`` cycles have passed since it took the state
-   cell and every flow of S has reached its mark with no cell stored and no
-   timer running. It checks this every ``RESYNC_TIMER`` cycles.
+   steps 1 and 2 for it. The state entries of that first cell are not used.
+   A D that was reset takes the next flow sequence of each state entry as
+   the flow's A and its mark, arms no timers, and until the resync with S is
+   done drops every data cell from S at the header without taking a slot.
+   Any other D records a mark for each flow of S and arms its loss timer up
+   to it. The mark is the reported next sequence when S holds an epoch, and
+   A + (Gf - Af), taken when the state entry is handled, when S reported
+   none. A class without a state entry in the cell has no mark and is
+   carried as if S had reported no epoch. D checks every ``RESYNC_TIMER``
+   cycles, once at least ``LOSS_TIMEOUT`` cycles have passed since it took
+   the state cell, whether every flow of S has reached its mark with no cell
+   stored and no timer running. A flow that is idle short of its mark has
+   its timer armed again up to the mark. When every flow has reached its
+   mark D goes on with step 4. The drain therefore lasts at least
+   ``LOSS_TIMEOUT`` cycles and, for flows that reach their marks, at most
+   twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` cycles.
 4. D carries each flow of S into the new epoch. When S holds an epoch, the
    opening reservation of the flow is the smaller of its Rf - Af at this
    point and the demand not yet used that S reported, and the rest returns
@@ -1373,7 +1388,8 @@ steps.
    epoch to F, sets each flow's Df and Rf to its opening reservation and
    Gf, Af, Pf and Xf to zero, clears the reset mark, and sends a done cell
    with reverse epoch F and the A of each class. Grants resume from the
-   opening reservation.
+   opening reservation. A grant made before the last done entry is in the
+   batch is discarded, and the refresh sends it again.
 5. S on a done cell accepts it only when frozen and its reverse epoch is the
    epoch that ends the resync it answered: the latest freeze epoch, or after
    a freeze with epoch 0 the epoch after the one S reported in its state
@@ -1383,7 +1399,8 @@ steps.
    the frozen state. In the same step it computes its new demand and queues
    its request, before it accepts any grant of the new epoch. A done cell at
    any other time is ignored. Each class leaves the frozen state at its own
-   done entry.
+   done entry. A grant that follows the done entries in the same cell
+   belongs to the new epoch and is taken.
 
 D answers a state cell that echoes its current epoch or epoch 0, received
 after the done cell, with the same done cell again, which repairs a lost
@@ -2301,7 +2318,7 @@ the other copy, and read zero for sources without mirrored words.
      - Egress link RAM, egress free FIFO, reassembly RAM
    * - 7
      - ``GRANT``
-     - Grant RAM
+     - Grant RAM, peer controller entry RAM and mark RAM
 
 An error is counted once per read that finds it, including scrub reads.
 
@@ -2435,9 +2452,11 @@ releases the node's reservations and discards its open packets. A peer, as
 source, reports its epoch, and the reset node takes one past it, so no entry
 from before the reset can match. Until the resync with a peer is done, the
 reset node drops every data cell from that peer at the header without
-taking a slot, and then takes the peer's reported next sequences as its A
-values. Cells still in the fabric from before the reset therefore never
-reach a window. The resync drain, at least ``LOSS_TIMEOUT`` long, lets them
+taking a slot, and it takes the peer's reported next sequences as its A
+values. A dropped cell is received at the link layer as usual (link
+sequence, CRC-16, ACK, ``CELL_RX``) but takes no slot, writes nothing and
+reaches no window. Cells still in the fabric from before the reset
+therefore never reach a window. The resync drain, at least ``LOSS_TIMEOUT`` long, lets them
 clear before grants resume.
 
 11 Errors
@@ -2590,6 +2609,15 @@ and interrupts are ``INT_STATUS`` causes.
      - ``ECC_UNCORR``
    * - SECDED double-bit error in the egress payload at output
      - Beat sent as read, packet counted as ``PKT_OUT``
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in a peer controller entry word
+     - Entry sent empty, repaired by refresh or resync retries
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in a peer controller mark word
+     - The flow's mark is taken as absent, so the drain waits only for the
+       flow to go idle
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in the counter RAM

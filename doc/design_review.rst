@@ -105,7 +105,7 @@ The findings of the review of the plan are given in this table.
      - The state message carries the source's last epoch, and a reset owner
        takes one past it. The owner ignores credit entries during resync.
      - credit protocol model, source and egress reset runs (make model),
-       sys_quad_reset_peer, sys_hex_reset_peer, peer_ctl_resync,
+       sys_quad_reset_peer, sys_hex_reset_peer, peer_ctl_resync_egress_reset_same_epoch,
        egr_sched_resync
      - Unit tests pass. System tests fail (known issues). The source reset
        run passes (invariants only), and the egress reset run passes its

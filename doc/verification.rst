@@ -244,6 +244,10 @@ covers.
    * - ``egr_sched_resync``
      - Resync of one source, carried reservation
      - Section 7.8, R-d
+   * - ``egr_sched_jumbo_resync``
+     - Six sources at 152 of 165 cells of a jumbo packet with 80 slots free,
+       then a resync: the opening reservations let every packet end
+     - Section 7.8, S11
    * - ``egr_sched_reset``
      - Reset in mid-traffic, then a clean start
      - Section 10.1
@@ -261,12 +265,45 @@ covers.
      - A received mask is acknowledged, a local mask change is advertised
        until every peer acknowledges it
      - Section 5.6, R10
-   * - ``peer_ctl_resync``
-     - Owner resync: freeze, state, drain, done
-     - Section 7.8, R6, R7
-   * - ``peer_ctl_freeze``
-     - Source side: freeze, state, done, then grants of the new epoch
-     - Section 7.8, S7, S8
+   * - ``peer_ctl_resync_triggers``
+     - Own link failure and a peer becoming present start both directions
+     - Section 7.8
+   * - ``peer_ctl_resync_egress_reset_same_epoch``
+     - Reset owner: freeze 0, the epoch after the reported one (255 wraps to
+       1), set-A, no timer, cells dropped at the header until done, drain of
+       at least ``LOSS_TIMEOUT``
+     - Sections 7.8, 10.4, S7, S15, C13
+   * - ``peer_ctl_resync_lost_last_cell``
+     - Marks at the reported sequences, a flow idle short of its mark armed
+       again, done only once every mark is reached, open packet discarded
+       outside a packet
+     - Section 7.8, S13, S16, C11
+   * - ``peer_ctl_resync_no_state``
+     - Marks at A plus the cells granted and not accounted, every open
+       packet discarded
+     - Section 7.8, S14
+   * - ``peer_ctl_resync_double_ask``
+     - A repeated request during a resync starts none, a wrong forward
+       epoch afterwards does
+     - Section 7.8, S10, C6
+   * - ``peer_ctl_resync_redone``
+     - A state cell after done, echoing the epoch or 0, gets the same done
+     - Section 7.8, S9
+   * - ``peer_ctl_resync_stale_freeze``
+     - Source side: a late freeze is ignored, a freeze with epoch 0 is
+       answered with the held epoch in word 0
+     - Sections 4.2, 7.8, S7, C5
+   * - ``peer_ctl_resync_epoch_wrap``
+     - Source side: done taken only for the epoch that ends the resync, 255
+       followed by 1
+     - Section 7.8, S8, C9
+   * - ``peer_ctl_resync_carry_before_request``
+     - Source side: a grant in the done cell belongs to the new epoch and
+       reaches the credit table after the done entries
+     - Section 7.8, S12, C7
+   * - ``peer_ctl_first_outputs``
+     - From random initial state, no entry and no resync without an input
+     - Section 10.1
    * - ``peer_ctl_reset``
      - Reset while cells are built and read, an entry in the first cycle
        after reset

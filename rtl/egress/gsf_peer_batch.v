@@ -158,7 +158,8 @@ module gsf_peer_batch #(
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
   reg [NODES-1:0] state_open_reg;
-  wire [NODES-1:0] done_here = done_busy ? ({{(NODES - 1) {1'b0}}, 1'b1} << done_peer) : {NODES{1'b0}};
+  wire [NODES-1:0] done_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << done_peer;
+  wire [NODES-1:0] done_here = done_busy ? done_onehot : {NODES{1'b0}};
   wire [NODES-1:0] resync_due = done_cell_due | freeze_cell_due | ask_due | done_here;
   wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_open_reg[ice_index]
                 && resync_due[ice_index];

@@ -292,7 +292,30 @@ of the resequencer with one fault (a cell one ahead of the next expected
 sequence taken as in order). The proof failed at step 15 in 4 seconds, and
 ``prop_release_held`` fired in simulation at 295 ns.
 
-6 Running
+6 Mutant equivalence
+====================
+
+Mutants M21 and M24 change the reset value of ``done_peer_reg`` and the
+default of ``internal_ece_entry`` in ``gsf_peer_done``. Both are read only
+while the DONE sequence is busy or its FREEZE or DONE entry is valid.
+``formal/eqy/run_eqy.sh <id>`` writes the mutated copy of the file, wraps
+gold and gate in ``gsf_peer_done_seen`` (four peers, two classes), which
+holds each output at zero while the qualifier that ``gsf_peer_ctl`` reads it
+with is low, starts every run in reset, and hides internal names so that
+only the wrapper output is matched. eqy then proves each output bit with
+``abc pdr``, which is unbounded. The results are given in this table.
+
+======= ================================= ===========
+Mutant  Result                            Wall time
+======= ================================= ===========
+M21     proved equivalent (31 partitions) 162 s
+M24     proved equivalent (31 partitions) 162 s
+======= ================================= ===========
+
+The same run on M06, which changes the query condition of the same file,
+is the check that the wrapper observes a real fault.
+
+7 Running
 =========
 
 ``make -C formal`` runs the bounded proofs, the resequencer cover run and the
@@ -307,7 +330,7 @@ runner by these lines.
     gsf_egr_sched_fv verilator gsf_egr_sched_fv_tb formal/gsf_egr_sched_fv.f
     gsf_voq_mgr_fv verilator gsf_voq_mgr_fv_tb formal/gsf_voq_mgr_fv.f
 
-7 What the proofs leave out
+8 What the proofs leave out
 ===========================
 
 The proofs leave out the following:

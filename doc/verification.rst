@@ -459,6 +459,11 @@ Formal Proofs.
      - Unreserved space, reservation, span and grant rules of the egress
        scheduler
      - Sections 7.2 to 7.4, R1, R8
+   * - Mutant equivalence (``formal/eqy/run_eqy.sh M21``, ``M24``)
+     - The mutated DONE sequence against the RTL with eqy and abc pdr
+       (unbounded), every output masked by the qualifier the peer
+       controller reads it with, four peers and two classes
+     - Mutants M21 and M24
    * - VOQ list proof (``bmc``, ``cover``)
      - Free FIFO and control pool pops, dequeue head and count, and every
        VOQ state write against a shadow model that gives each slot one

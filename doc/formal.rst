@@ -313,7 +313,8 @@ M24     proved equivalent (31 partitions) 162 s
 ======= ================================= ===========
 
 The same run on M06, which changes the query condition of the same file,
-is the check that the wrapper observes a real fault.
+fails (one output bit not equivalent, 112 s), so the wrapper does observe a
+real fault of this file.
 
 7 Running
 =========

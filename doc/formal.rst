@@ -313,8 +313,8 @@ M24     proved equivalent (31 partitions) 162 s
 ======= ================================= ===========
 
 The same run on M06, which changes the query condition of the same file,
-fails (the wrapper output is not equivalent, 112 s), so the wrapper does observe a
-real fault of this file.
+fails (the wrapper output is not equivalent, 112 s), so the wrapper does
+observe a real fault of this file.
 
 7 Running
 =========

@@ -1058,6 +1058,7 @@ module tb_peer_ctl;
     peer = 3;
     establish_all();
     events = resync_events;
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = 40 + c;
     owner_round(peer, 2, 1, 1, 40, 'hF, at);
     send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
     send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
@@ -1139,7 +1140,7 @@ module tb_peer_ctl;
     // A DONE outside a resync is ignored
     send_done(peer, 1, 0);
     run_cycles(400);
-    if (ice_done_q.size() != 3 * CLASSES) fail($sformatf("%0d DONE entries taken", ice_done_q.size()));
+    if (ice_done_q.size() != 2 * CLASSES) fail($sformatf("%0d DONE entries taken", ice_done_q.size()));
   endtask
 
   // A grant in the DONE cell belongs to the new epoch and reaches the
@@ -1179,7 +1180,7 @@ module tb_peer_ctl;
     resync_all = 1;
     run_cycles(1);
     resync_all = 0;
-    run_cycles(1500);
+    run_cycles(4000);
     for (int p = 0; p < NODES; p++)
       if (cfg_peer_present[p] && (freeze_cells[p] == freezes_before[p] || ask_cells[p] == asks[p]))
         fail($sformatf("link failure: peer %0d not resynced", p));

@@ -365,8 +365,8 @@ module tb_credit_tbl;
         last_state_seq[v]   = entry[`GSF_CE_SEQ];
         last_state_count[v] = count;
         state_inside[v]     = count[14];
-        state_unused[v]     = (count >> 5) & 511;
-        if ((count & 31) != 0) fail("STATE entry with bits 15:11 set");
+        state_unused[v]     = count & 511;
+        if (((count >> 9) & 31) != 0) fail("STATE entry with count bits 13:9 set");
       end
       default: fail("unexpected entry type out");
     endcase

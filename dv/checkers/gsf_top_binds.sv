@@ -1,6 +1,6 @@
 // ============================================================================
 // gsf_top_binds.sv
-// Checker bind for the top-level ports
+// Checker binds for the top-level ports and flow order
 // ============================================================================
 
 bind gsf_top gsf_top_port_chk #(
@@ -35,4 +35,19 @@ bind gsf_top gsf_top_port_chk #(
     .pcs_tx_data  (pcs_tx_data),
     .pcs_tx_ctl   (pcs_tx_ctl),
     .pcs_tx_ready (pcs_tx_ready)
+);
+
+bind gsf_reseq gsf_top_order_chk #(
+    .NODES  (NODES),
+    .CLASSES(CLASSES),
+    .LINKS  (LINKS)
+) u_gsf_top_order_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_data_valid(s_data_valid),
+    .s_data_ready(s_data_ready),
+    .s_data_desc (s_data_desc),
+    .m_rel_valid (m_rel_valid),
+    .m_rel_ready (m_rel_ready),
+    .m_rel_desc  (m_rel_desc)
 );

@@ -106,6 +106,10 @@ module gsf_tb_env #(
   int                      errors;
   int                      delay_step;
   logic                    apb_dead;
+  logic                    loss_permitted;
+  logic                    latency_sample;
+  logic   [     NODES-1:0] node_enabled;
+  logic   [     PORTS-1:0] link_alive_reg;
   logic   [     8*200-1:0] first_message;
 
   // Port index of (node, link) in the plane-major fabric vectors
@@ -285,6 +289,28 @@ module gsf_tb_env #(
                       sink_ok[node]);
     end
 
+`ifndef GSF_TB_NO_BIND
+    // Lost markers at the release port of the node
+    int lost_reported;
+    initial lost_reported = 0;
+    always @(posedge clk) begin
+      if (u_dut.u_top.u_reseq.u_gsf_top_order_chk.lost_markers != lost_reported) begin
+        lost_reported = u_dut.u_top.u_reseq.u_gsf_top_order_chk.lost_markers;
+        if (!loss_permitted)
+          fail($sformatf("node %0d declared a flow sequence lost with no error injected", node));
+      end
+    end
+
+    // Copy of the release latency histogram, taken on request
+    int latency_view[1024];
+    always @(posedge clk) begin
+      if (latency_sample) begin
+        for (int index = 0; index < 1024; index++)
+          latency_view[index] = u_dut.u_top.u_reseq.u_gsf_top_order_chk.latency_histogram[index];
+      end
+    end
+`endif
+
     for (genvar link = 0; link < LINKS; link++) begin : g_link
       localparam int PORT = link * NODES + node;
 
@@ -366,6 +392,10 @@ module gsf_tb_env #(
     cycle = 0;
     errors = 0;
     apb_dead = 1'b0;
+    loss_permitted = 1'b0;
+    node_enabled = '0;
+    link_alive_reg = '1;
+    latency_sample = 1'b0;
     if (!$value$plusargs("seed=%d", payload_seed)) payload_seed = 32'd1;
     if (!$value$plusargs("link_delay_step=%d", delay_step)) delay_step = 0;
     node_rst_n = '0;
@@ -402,10 +432,34 @@ module gsf_tb_env #(
 
   always @(posedge clk) cycle++;
 
+  // ----------------------------------------------------------------------------
+  // Loss permission
+  // ----------------------------------------------------------------------------
+  task automatic permit_loss(input string reason);
+    if (!loss_permitted) $display("env: cycle %0d: losses permitted from here (%0s)", cycle, reason);
+    loss_permitted = 1'b1;
+  endtask
+
+  // A lane lost while its link is up can strand cells, and so can a node reset once enabled
+  always @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (link_alive_reg[port] && !link_alive[port] && fe_link_up[port])
+        permit_loss($sformatf("lane of node %0d link %0d lost", port % NODES, port / NODES));
+    end
+    link_alive_reg <= link_alive;
+  end
+
   task automatic fail(input string message);
     if (errors == 0) $sformat(first_message, "%0s", message);
     errors++;
     if (errors <= 20) $display("env: cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic sample_latency();
+    latency_sample <= 1'b1;
+    @(posedge clk);
+    latency_sample <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic wait_cycles(input int cycles);
@@ -491,6 +545,8 @@ module gsf_tb_env #(
   // Reset and start
   // ----------------------------------------------------------------------------
   task automatic reset_assert(input int node);
+    if (node_enabled[node]) permit_loss($sformatf("node %0d reset", node));
+    node_enabled[node] = 1'b0;
     node_rst_n[node] <= 1'b0;
   endtask
 
@@ -531,6 +587,7 @@ module gsf_tb_env #(
     apb_write(node, REG_PEER_PRESENT_HI, mask[63:32]);
     apb_write(node, REG_LINK_ENABLE, 32'(links));
     apb_write(node, REG_CTRL, 32'd1);
+    node_enabled[node] = 1'b1;
   endtask
 
   task automatic node_start(input int node);
@@ -682,6 +739,14 @@ module gsf_tb_env #(
         if (value != 0) fail($sformatf("node %0d link %0d CELL_LOST %0d", node, link, value));
       end
     end
+  endtask
+
+  // LOST counts only once an error that can strand a cell was injected
+  task automatic check_losses(input int node);
+    int value;
+    read_counter(node, REG_NODE_CNT + 12'(4 * `GSF_EV_LOST), value);
+    if (value != 0 && !loss_permitted)
+      fail($sformatf("node %0d LOST %0d with no error injected", node, value));
   endtask
 
   // Every slot and every reservation must be back once the node is idle

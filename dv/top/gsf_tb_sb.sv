@@ -65,11 +65,20 @@ module gsf_tb_sb #(
   int                 delivered        [      NODES];
   int                 missed           [      NODES];
   int                 offered          [      NODES];
+  longint             offered_bytes    [      NODES];
+  int                 flow_delivered   [      FLOWS];
+  longint             flow_bytes       [      FLOWS];
+  longint             pair_bytes       [NODES*NODES];
   int                 latency_count;
   int                 latency_histogram[  HISTOGRAM];
   logic               latency_enable;
 
   initial begin
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      flow_delivered[flow] = 0;
+      flow_bytes[flow] = 0;
+    end
+    for (int pair = 0; pair < NODES * NODES; pair++) pair_bytes[pair] = 0;
     packets = 0;
     errors = 0;
     now = 0;
@@ -93,6 +102,7 @@ module gsf_tb_sb #(
       delivered[node] = 0;
       missed[node] = 0;
       offered[node] = 0;
+      offered_bytes[node] = 0;
     end
     for (int index = 0; index < HISTOGRAM; index++) latency_histogram[index] = 0;
   end
@@ -166,6 +176,7 @@ module gsf_tb_sb #(
     packet_state[id] = STATE_OFFERED;
     packet_time[id] = now;
     offered[source]++;
+    if (packet_fate[id] <= FATE_MAY_REFUSE) offered_bytes[packet_dest[id]] += packet_length[id];
     case (packet_fate[id])
       FATE_DELIVER: expect_pkt_in[source]++;
       FATE_MAY_LOSE: may_lose_in[source]++;
@@ -262,7 +273,15 @@ module gsf_tb_sb #(
     head = flow_head[flow];
     while (head >= 0 && head != id) begin
       if (packet_fate[head] == FATE_DELIVER && packet_state[head] != STATE_ABORTED)
-        fail($sformatf("node %0d packet %0d overtook packet %0d of its flow", node, id, head));
+        fail($sformatf(
+             "cycle %0d: node %0d flow from node %0d class %0d: packet %0d overtook packet %0d",
+             now,
+             node,
+             packet_source[id],
+             packet_class[id],
+             id,
+             head
+             ));
       packet_state[head] = (packet_state[head] == STATE_ABORTED) ? STATE_ABORTED : STATE_MISSED;
       missed[node]++;
       head = packet_next[head];
@@ -275,6 +294,9 @@ module gsf_tb_sb #(
     if (flow_head[flow] < 0) flow_tail[flow] = -1;
     packet_state[id] = STATE_DELIVERED;
     delivered[node]++;
+    flow_delivered[flow]++;
+    flow_bytes[flow] += length;
+    pair_bytes[node*NODES+packet_source[id]] += length;
 
     if (latency_enable) begin
       latency_count++;
@@ -327,6 +349,44 @@ module gsf_tb_sb #(
       end
     end
     if (shown > 0) $display("sb: %0d packets missing", shown);
+    check_flows();
+  endtask
+
+  // Delivered count and bytes of every flow against the packets the model let through
+  task automatic check_flows();
+    int     least   [FLOWS];
+    int     most    [FLOWS];
+    longint expected[FLOWS];
+    int     flow;
+    for (flow = 0; flow < FLOWS; flow++) begin
+      least[flow] = 0;
+      most[flow] = 0;
+      expected[flow] = 0;
+    end
+    for (int id = 0; id < packets; id++) begin
+      if (packet_fate[id] <= FATE_MAY_REFUSE && packet_state[id] != STATE_QUEUED &&
+          packet_state[id] != STATE_ABORTED) begin
+        flow = flow_of(packet_source[id], packet_dest[id], packet_class[id]);
+        if (packet_fate[id] == FATE_DELIVER) least[flow]++;
+        most[flow]++;
+        if (packet_state[id] == STATE_DELIVERED) expected[flow] += packet_length[id];
+      end
+    end
+    for (flow = 0; flow < FLOWS; flow++) begin
+      if (flow_delivered[flow] < least[flow] || flow_delivered[flow] > most[flow] ||
+          flow_bytes[flow] != expected[flow])
+        fail($sformatf(
+             "flow from node %0d to node %0d class %0d: %0d packets and %0d bytes out, expected %0d to %0d packets and %0d bytes",
+             flow / (NODES * 8),
+             (flow / 8) % NODES,
+             flow % 8,
+             flow_delivered[flow],
+             flow_bytes[flow],
+             least[flow],
+             most[flow],
+             expected[flow]
+             ));
+    end
   endtask
 
   function automatic int latency_percentile(input int per_mille_tenths);

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +define+GSF_TB_NODES=1
++define+GSF_TB_NO_BIND
 rtl/common/gsf_secded_enc.v
 rtl/common/gsf_secded_dec.v
 rtl/common/gsf_sram_1p_model.v

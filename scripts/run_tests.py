@@ -5,30 +5,40 @@
 # ============================================================================
 """Reads every tests.list under dv/, builds each (simulator, top, file list)
 once under build/test/, runs the tests in parallel and checks the final
-TEST PASS / TEST FAIL line of each. Names in dv/known_issues.list are
-expected to fail: they are reported but do not fail the run."""
+TEST PASS / TEST FAIL line of each and every TARGET line. Names in
+dv/known_issues.list are expected to fail: they are reported but do not fail
+the run."""
 
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 
+# OPT_SLOW only covers the code that runs once at start-up, so building it
+# unoptimized shortens the C++ compile without touching the simulation.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl/include",
+    "--output-split", "8000", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
+TARGET_LINE = re.compile(
+    r"^TARGET (\S+) measured=(-?[0-9.]+) target=(-?[0-9.]+) (PASS|MISS)$")
+
+# Relative run cost per cycle and node, for ordering only
+ICARUS_SLOWDOWN = 40
 
 
 def read_tests(pattern):
@@ -66,6 +76,27 @@ def build_key(test):
     text = f"{test['sim']}:{test['top']}:{test['flist']}"
     digest = hashlib.sha1(text.encode()).hexdigest()[:8]
     return f"{test['sim']}_{test['top']}_{digest}"
+
+
+def file_list_facts(flist):
+    """Whole-design builds are the heavy ones; the node count scales run time."""
+    text = (ROOT / flist).read_text() if (ROOT / flist).exists() else ""
+    heavy = re.search(r"^-f\s+rtl/", text, re.M) is not None
+    nodes = re.search(r"GSF_TB_NODES=(\d+)", text)
+    return heavy, int(nodes.group(1)) if nodes else 1
+
+
+def run_cost(test):
+    heavy, nodes = file_list_facts(test["flist"])
+    cycles = 20000
+    for arg in test["args"]:
+        match = re.match(r"\+max_cycles=(\d+)", arg)
+        if match:
+            cycles = int(match.group(1))
+    cost = cycles * nodes * (3 if "+test=random" in test["args"] else 1)
+    if test["sim"] == "icarus":
+        cost *= ICARUS_SLOWDOWN
+    return cost if heavy else cost // 100
 
 
 def build(key, test, jobs):
@@ -111,15 +142,65 @@ def run(test, exe, timeout):
     if status is None:
         verdicts = re.findall(r"^TEST (PASS|FAIL)\b.*$", text, re.M)
         lines = re.findall(r"^TEST (?:PASS|FAIL)\b.*$", text, re.M)
+        targets = re.findall(r"^TARGET\b.*$", text, re.M)
+        bad_targets = [line for line in targets if not TARGET_LINE.match(line)]
+        missed = [line for line in targets if line.endswith(" MISS")]
         if len(verdicts) != 1:
             status = f"FAIL (found {len(verdicts)} verdict lines)"
+        elif bad_targets:
+            status = f"FAIL (unparsed target line '{bad_targets[0]}')"
+        elif verdicts[0] == "PASS" and missed:
+            status = f"FAIL (target missed after PASS: {missed[0]})"
         elif verdicts[0] == "PASS" and re.search(r"%Error|Assertion failed|ASSERT", text):
             status = "FAIL (assertion or error message after PASS)"
         elif verdicts[0] == "PASS":
             status = "PASS"
         else:
             status = "FAIL " + lines[0][len("TEST FAIL"):].strip()
-    return test, status, time.time() - started
+    else:
+        targets = []
+    return test, status, time.time() - started, targets
+
+
+class Scheduler:
+    """Runs builds and tests on a pool of job tokens. Builds go first, the
+    heaviest first and each with a share of the tokens; a test is ready once
+    its build is done, and the costliest ready test goes first."""
+
+    def __init__(self, tokens):
+        self.tokens = tokens
+        self.free = tokens
+        self.ready = []
+        self.running = 0
+        self.order = 0
+        self.lock = threading.Condition()
+
+    def submit(self, priority, need, action):
+        with self.lock:
+            self.order += 1
+            heapq.heappush(self.ready, (priority, self.order, min(need, self.tokens), action))
+            self.lock.notify_all()
+
+    def worker(self):
+        while True:
+            with self.lock:
+                while True:
+                    if not self.ready and self.running == 0:
+                        self.lock.notify_all()
+                        return
+                    if self.ready and self.ready[0][2] <= self.free:
+                        _, _, need, action = heapq.heappop(self.ready)
+                        self.free -= need
+                        self.running += 1
+                        break
+                    self.lock.wait()
+            try:
+                action()
+            finally:
+                with self.lock:
+                    self.free += need
+                    self.running -= 1
+                    self.lock.notify_all()
 
 
 def main():
@@ -135,33 +216,58 @@ def main():
         sys.exit("no tests found")
 
     builds = {}
+    tests_of = {}
     for test in tests:
-        builds.setdefault(build_key(test), test)
-    # Most builds are small; the system testbenches are large and compile
-    # many files, so every build may use all the jobs.
-    per_build = options.jobs
-    executables = {}
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for key, ok, exe, seconds in pool.map(
-                lambda item: build(item[0], item[1], per_build), builds.items()):
-            executables[key] = exe if ok else None
-            print(f"build {key:50s} {'ok' if ok else 'FAILED'} {seconds:6.1f}s", flush=True)
+        key = build_key(test)
+        builds.setdefault(key, test)
+        tests_of.setdefault(key, []).append(test)
 
+    # Verilation is mostly serial, so the heavy builds run four at a time
+    # and share the tokens for their split C++ compile
+    heavy = [key for key, test in builds.items()
+             if test["sim"] == "verilator" and file_list_facts(test["flist"])[0]]
+    per_heavy = max(1, options.jobs // 4)
+
+    scheduler = Scheduler(options.jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = []
-        for test in tests:
-            exe = executables[build_key(test)]
+    lock = threading.Lock()
+
+    def start_tests(key, exe):
+        for test in tests_of[key]:
             if exe is None:
-                results.append((test, "FAIL (build failed)", 0.0))
+                with lock:
+                    results.append((test, "FAIL (build failed)", 0.0, []))
                 continue
-            futures.append(pool.submit(run, test, exe, options.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
+            scheduler.submit((1, -run_cost(test)), 1,
+                             lambda test=test: record(run(test, exe, options.timeout)))
+
+    def record(result):
+        with lock:
+            results.append(result)
+
+    def start_build(key, test, threads):
+        key, ok, exe, seconds = build(key, test, threads)
+        print(f"build {key:50s} {'ok' if ok else 'FAILED'} {seconds:6.1f}s", flush=True)
+        start_tests(key, exe if ok else None)
+
+    for key, test in builds.items():
+        threads = per_heavy if key in heavy else 1
+        weight = sum(run_cost(item) for item in tests_of[key])
+        scheduler.submit((0, -int(key in heavy), -weight), threads,
+                         lambda key=key, test=test, threads=threads:
+                         start_build(key, test, threads))
+
+    started = time.time()
+    workers = [threading.Thread(target=scheduler.worker) for _ in range(options.jobs)]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+    print(f"wall time {time.time() - started:.1f}s", flush=True)
 
     unexpected = 0
     summary = []
-    for test, status, seconds in sorted(results, key=lambda item: item[0]["name"]):
+    for test, status, seconds, targets in sorted(results, key=lambda item: item[0]["name"]):
         passed = status == "PASS"
         if test["name"] in known:
             label = "XPASS" if passed else "XFAIL"
@@ -175,7 +281,10 @@ def main():
             line += f"  [known issue: {known[test['name']]}]"
         summary.append(line)
         print(line)
-    counts = {label: sum(1 for line in summary if line.startswith(label))
+        for target in targets:
+            summary.append(f"      {target}")
+            print(f"      {target}")
+    counts = {label: sum(1 for line in summary if line.startswith(label + " "))
               for label in ("PASS", "FAIL", "XFAIL", "XPASS")}
     total = ", ".join(f"{count} {label}" for label, count in counts.items())
     print(f"tests: {len(results)} run, {total}")

@@ -21,6 +21,7 @@ module gsf_tb_top;
   longint             stray_ready;
   logic   [NODES-1:0] enabled;
   logic   [NODES-1:0] reset_seen;
+  int                 packets_override;
 
   gsf_tb_env #(.NODES(NODES)) u_env (.clk(clk));
 
@@ -103,7 +104,22 @@ module gsf_tb_top;
     u_env.wait_cycles(4000);
     u_env.u_sb.final_check();
     u_env.check_fabric();
-    for (int node = 0; node < NODES; node++) u_env.check_idle_space(node);
+    for (int node = 0; node < NODES; node++) begin
+      u_env.check_idle_space(node);
+      u_env.check_losses(node);
+    end
+  endtask
+
+  // Packet count of a test, shortened by +packets for the slower simulator
+  function automatic int packet_count(input int nominal);
+    return packets_override > 0 ? packets_override : nominal;
+  endfunction
+
+  task automatic report_target(input string name, input real measured, input real target,
+                               input logic met);
+    $display("TARGET %0s measured=%0.3f target=%0.3f %0s", name, measured, target, met ? "PASS" :
+             "MISS");
+    if (!met) u_env.fail($sformatf("target %0s missed: %0.3f against %0.3f", name, measured, target));
   endtask
 
   task automatic random_traffic(input int packets, input int min_length, input int max_length,
@@ -156,7 +172,7 @@ module gsf_tb_top;
   task automatic test_uniform();
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    random_traffic(100, 64, 1518, 1'b1);
+    random_traffic(packet_count(100), 64, 1518, 1'b1);
     u_env.drain(400000);
     end_checks(1'b1);
   endtask
@@ -168,7 +184,7 @@ module gsf_tb_top;
       u_env.sink_stall[16*node+:16] = 16'd600;
       u_env.src_gap[16*node+:16] = 16'd500;
     end
-    random_traffic(80, 64, 2000, 1'b1);
+    random_traffic(packet_count(80), 64, 2000, 1'b1);
     u_env.drain(600000);
     end_checks(1'b1);
   endtask
@@ -202,7 +218,7 @@ module gsf_tb_top;
   task automatic test_reset_node(input int victim);
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    random_traffic(30, 64, 3000, 1'b1);
+    random_traffic(packet_count(30), 64, 3000, 1'b1);
     u_env.wait_cycles(6000);
     u_env.u_sb.mark_in_flight_lossy(victim);
     u_env.reset_assert(victim);
@@ -215,7 +231,7 @@ module gsf_tb_top;
       u_env.wait_resync_done(node, 60000);
     end
     u_env.u_sb.mark_in_flight_lossy(victim);
-    random_traffic(30, 64, 3000, 1'b1);
+    random_traffic(packet_count(30), 64, 3000, 1'b1);
     u_env.drain(600000);
     end_checks_lossy();
   endtask
@@ -264,7 +280,7 @@ module gsf_tb_top;
   task automatic test_drops();
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    for (int index = 0; index < 50; index++) begin
+    for (int index = 0; index < packet_count(50); index++) begin
       case (index % 5)
         1: u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(1, 63));
         2: u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(9217, 9400));
@@ -410,7 +426,7 @@ module gsf_tb_top;
       u_env.fe_corrupt_rx_permille[16*port+:16] = 16'd4;
       u_env.fe_corrupt_tx_permille[16*port+:16] = 16'd4;
     end
-    random_traffic(60, 64, 3000, 1'b1);
+    random_traffic(packet_count(60), 64, 3000, 1'b1);
     u_env.wait_cycles(5000);
     u_env.fe_lose_nak_tx[u_env.fabric_port(0, 0)] <= 1'b1;
     u_env.fe_corrupt_rx[u_env.fabric_port(0, 0)]  <= 1'b1;
@@ -506,30 +522,38 @@ module gsf_tb_top;
       $display("throughput: node %0d egress %0.3f Gb/s", node, rate);
       if (rate < worst) worst = rate;
     end
-    $display("MEASURE throughput_egress_min %0.3f Gb/s", worst);
-    if (worst < 0.95 * 4.096)
-      u_env.fail($sformatf("egress payload %0.3f Gb/s below 95%% of 4.096 Gb/s", worst));
+    report_target("throughput_egress_gbps", worst, 0.95 * 4.096, worst >= 0.95 * 4.096);
     u_env.u_sb.loss_allowed = 1'b0;
     u_env.drain(400000);
     end_checks_lossy();
     check_ingress_drops();
   endtask
 
-  // Port-to-port latency with and without 64 cycles of link skew
+  // Resequencing latency with 64 cycles of link skew, and the port-to-port figure for reference
   task automatic test_latency();
     int base;
     int skewed;
+    int reseq_bins[1024];
+    int reseq_count;
+    int reseq_p999;
+    int seen;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     u_env.src_gap[15:0] = 16'd0;
+    for (int index = 0; index < 1024; index++) reseq_bins[index] = 0;
     for (int phase = 0; phase < 2; phase++) begin
       if (phase == 1) begin
         set_skew(0, 64 / (LINKS - 1) + 1);
         u_env.link_delay[16*u_env.fabric_port(0, LINKS-1)+:16] = 16'd64;
+`ifndef GSF_TB_NO_BIND
+        u_env.sample_latency();
+        for (int index = 0; index < 1024; index++)
+          reseq_bins[index] = -u_env.g_node[0].latency_view[index];
+`endif
       end
       u_env.u_sb.latency_reset();
       u_env.u_sb.latency_enable = 1'b1;
-      for (int index = 0; index < 1200; index++) begin
+      for (int index = 0; index < packet_count(1200); index++) begin
         u_env.send(0, 0, 0, random_range(64, 1518));
         u_env.wait_cycles(random_range(60, 400));
       end
@@ -537,16 +561,176 @@ module gsf_tb_top;
       u_env.u_sb.latency_enable = 1'b0;
       if (phase == 0) base = u_env.u_sb.latency_percentile(9990);
       else skewed = u_env.u_sb.latency_percentile(9990);
-      $display("latency: phase %0d p50 %0d p99.9 %0d cycles over %0d packets", phase,
+      $display("latency: phase %0d port-to-port p50 %0d p99.9 %0d cycles over %0d packets", phase,
                u_env.u_sb.latency_percentile(5000), u_env.u_sb.latency_percentile(9990),
                u_env.u_sb.latency_count);
     end
-    $display("MEASURE port_latency_p999_noskew %0d cycles", base);
-    $display("MEASURE port_latency_p999_skew64 %0d cycles", skewed);
-    $display("MEASURE reseq_added_latency_p999 %0d cycles", skewed - base);
-    if (skewed - base > 64 + 32)
-      u_env.fail($sformatf("added latency %0d cycles above skew plus 32", skewed - base));
+    $display("MEASURE port_to_port_latency_p999_noskew %0d cycles", base);
+    $display("MEASURE port_to_port_latency_p999_skew64 %0d cycles", skewed);
+    $display("MEASURE port_to_port_added_latency_p999 %0d cycles", skewed - base);
+
+    // Hand-off to release, every cell of the skewed phase
+`ifndef GSF_TB_NO_BIND
+    reseq_count = 0;
+    u_env.sample_latency();
+    for (int index = 0; index < 1024; index++) begin
+      reseq_bins[index] += u_env.g_node[0].latency_view[index];
+      reseq_count += reseq_bins[index];
+    end
+    seen = 0;
+    reseq_p999 = 1023;
+    for (int index = 0; index < 1024; index++) begin
+      seen += reseq_bins[index];
+      if (seen * 1000 >= reseq_count * 999 && reseq_count > 0) begin
+        reseq_p999 = index;
+        break;
+      end
+    end
+    $display("latency: %0d cells released with 64 cycles of skew", reseq_count);
+    report_target("reseq_latency_p999_cycles", real'(reseq_p999), 96.0, reseq_p999 <= 64 + 32);
+`else
+    u_env.fail("resequencing latency needs the bound order checker");
+`endif
     end_checks(1'b1);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Isolation, fan-in and random traffic
+  // ----------------------------------------------------------------------------
+
+  // Every node sends half its port to node 0 and half to the others. Node 0 is
+  // shaped to half the port rate, so it is oversubscribed 4:1 while the other
+  // egresses run below their rate.
+  task automatic test_isolation();
+    longint start_cycle;
+    longint start_pair  [NODES];
+    longint start_offered;
+    longint start_out;
+    longint hot_bytes;
+    longint offered_bytes;
+    longint other_bytes;
+    real    share;
+    real    deviation;
+    real    kept;
+    int     voq;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'h0000_1249);
+    voq = u_env.id_of(0) * CLASSES;
+    for (int node = 0; node < NODES; node++) begin
+      u_env.apb_write(node, u_env.REG_VOQ_SEL, 32'(voq));
+      u_env.apb_write(node, u_env.REG_VOQ_DATA, 32'd256);
+      u_env.apb_write(node, u_env.REG_VOQ_CMD, 32'd2);
+      u_env.wait_voq_idle(node);
+    end
+
+    isolation_load(u_env.cycle + 40000);
+    start_cycle = u_env.cycle;
+    for (int node = 0; node < NODES; node++) start_pair[node] = u_env.u_sb.pair_bytes[node];
+    start_offered = isolation_offered();
+    start_out = 0;
+    for (int node = 1; node < NODES; node++) start_out += u_env.sink_bytes[node];
+    isolation_load(u_env.cycle + packet_count(120000));
+
+    hot_bytes = 0;
+    for (int node = 0; node < NODES; node++)
+      hot_bytes += u_env.u_sb.pair_bytes[node] - start_pair[node];
+    deviation = 0.0;
+    for (int node = 0; node < NODES; node++) begin
+      share = 100.0 * real'(u_env.u_sb.pair_bytes[node] - start_pair[node]) / real'(hot_bytes);
+      $display("isolation: node %0d gets %0.2f%% of node 0 (%0.3f Gb/s)", node, share,
+               real'(u_env.u_sb.pair_bytes[node] - start_pair[node]) * 8.0 * 0.064 /
+               real'(u_env.cycle - start_cycle));
+      if (share - 25.0 > deviation) deviation = share - 25.0;
+      if (25.0 - share > deviation) deviation = 25.0 - share;
+    end
+    offered_bytes = isolation_offered() - start_offered;
+    other_bytes = -start_out;
+    for (int node = 1; node < NODES; node++) other_bytes += u_env.sink_bytes[node];
+    kept = 100.0 * real'(other_bytes) / real'(offered_bytes);
+    $display("isolation: other egresses offered %0d bytes, delivered %0d", offered_bytes,
+             other_bytes);
+    report_target("isolation_share_deviation_pct", deviation, 2.0, deviation <= 2.0);
+    report_target("isolation_other_load_pct", kept, 95.0, kept >= 95.0);
+
+    u_env.drain(600000);
+    end_checks_lossy();
+  endtask
+
+  // Bytes accepted at every source for the egresses other than node 0
+  function automatic longint isolation_offered();
+    longint total;
+    total = 0;
+    for (int node = 1; node < NODES; node++) total += u_env.u_sb.offered_bytes[node];
+    return total;
+  endfunction
+
+  task automatic isolation_load(input longint end_cycle);
+    int dest;
+    while (u_env.cycle < end_cycle) begin
+      for (int node = 0; node < NODES; node++) begin
+        if (u_env.src_queued[node] < 16) begin
+          dest = random_range(0, 2 * NODES - 3);
+          if (dest >= NODES - 1) begin
+            u_env.u_sb.refusal_allowed = 1'b1;
+            u_env.send(node, 0, 0, random_range(64, 1518));
+            u_env.u_sb.refusal_allowed = 1'b0;
+          end else begin
+            u_env.send(node, dest + 1, random_range(0, CLASSES - 1), random_range(64, 1518));
+          end
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Thirteen flows (sources times classes) of 9,216-byte packets into node 0
+  task automatic test_jumbo_fanin();
+    int flows;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int round = 0; round < packet_count(3); round++) begin
+      flows = 0;
+      for (int class_index = 0; class_index < CLASSES && flows < 13; class_index++) begin
+        for (int node = 0; node < NODES && flows < 13; node++) begin
+          u_env.send(node, 0, class_index, 9216);
+          flows++;
+        end
+      end
+    end
+    u_env.drain(1500000);
+    end_checks(1'b1);
+  endtask
+
+  // Random sizes, destinations and classes with output backpressure and link CRC errors
+  task automatic test_random();
+    int length;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int port = 0; port < NODES * LINKS; port++) begin
+      u_env.fe_corrupt_rx_permille[16*port+:16] = 16'd2;
+      u_env.fe_corrupt_tx_permille[16*port+:16] = 16'd2;
+    end
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int node = 0; node < NODES; node++) begin
+        u_env.sink_stall[16*node+:16] = 16'(random_range(0, 3) * 200);
+        u_env.src_gap[16*node+:16] = 16'(random_range(0, 2) * 300);
+      end
+      for (int index = 0; index < packet_count(40); index++) begin
+        for (int node = 0; node < NODES; node++) begin
+          case (random_range(0, 9))
+            0: length = random_range(1519, 9216);
+            1, 2: length = random_range(64, 128);
+            default: length = random_range(64, 1518);
+          endcase
+          u_env.send(node, random_range(0, NODES - 1), random_range(0, CLASSES - 1), length);
+        end
+      end
+      u_env.wait_cycles(random_range(5000, 20000));
+    end
+    u_env.drain(1500000);
+    end_checks(1'b1);
+    for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
   endtask
 
   // ----------------------------------------------------------------------------
@@ -559,6 +743,7 @@ module gsf_tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_packet";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("rng=%d", rng)) rng = 32'h0BAD_5EED;
+    if (!$value$plusargs("packets=%d", packets_override)) packets_override = 0;
     case (test_name)
       "one_packet": test_one_packet();
       "random_sizes": test_random_sizes();
@@ -578,6 +763,9 @@ module gsf_tb_top;
       "crc_errors": test_crc_errors();
       "throughput": test_throughput();
       "latency": test_latency();
+      "isolation": test_isolation();
+      "jumbo_fanin": test_jumbo_fanin();
+      "random": test_random();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

@@ -30,11 +30,62 @@ design.
   (``gsf_tb_sb``) predicts which packets leave each node and in which order
   per flow, and allows loss only for flows that a test marks as exposed to
   it.
+* The flow-order checker (``gsf_top_order_chk``) is bound to the
+  resequencer of every node in the system builds. It records the flow and
+  sequence of each cell handed over by a link receiver and stops the run at
+  the first release that is not the next sequence of its flow, naming the
+  cycle, source and class. A lost marker stands in for one sequence. After a
+  reset of the node the first release of each flow sets the expected
+  sequence, because a reset egress takes A from the source's state entries.
+  The checker also keeps the histogram of resequencing latency per cell.
 
-Icarus runs (test names ending in ``_iv``) compile without the bound
-checkers, because Icarus has no ``bind`` and no concurrent assertions. They
-check that the testbench and design stay in the subset both simulators
-accept, and that the outputs match the same expected values.
+The system testbench fails a test at the first lost marker that appears
+before an error that can strand a cell was injected. Such errors are a lane
+lost while its link is up and the reset of a node that was enabled, and a
+test that injects another one (a double-bit error, for example) permits
+losses explicitly with ``permit_loss``. At the end of every test the
+``LOST`` counter of each node is read against the same rule, and the count
+and bytes of every flow are compared with the packets that the model let
+through.
+
+Icarus runs (test names ending in ``_iv``) compile with ``GSF_TB_NO_BIND``
+and without the bound checkers, because Icarus has no ``bind`` and no
+concurrent assertions. They check that the testbench and design stay in the
+subset both simulators accept, and that the outputs match the same expected
+values. The checks that run on each simulator are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Check
+     - Verilator
+     - Icarus
+   * - Bound checkers, port checker included
+     - Yes
+     - No
+   * - Flow-order checker at the resequencer release
+     - Yes
+     - No
+   * - Lost markers against injected errors, during the run
+     - Yes
+     - No
+   * - Per-flow order, contents and framing of every output packet
+     - Yes
+     - Yes
+   * - Per-flow count and bytes, counters, free space and ``LOST`` at the end
+     - Yes
+     - Yes
+   * - Resequencing latency (needs the flow-order checker)
+     - Yes
+     - No
+
+``scripts/run_tests.py`` runs builds and tests on a pool of ``JOBS`` job
+tokens. The whole-design Verilator builds start first, four at a time with
+a quarter of the tokens each for their C++ compile, and each test starts as
+soon as its build is done, the longest first by maximum cycles and node
+count. A test that prints a ``TARGET`` line ending in ``MISS``, or one that
+does not parse, fails.
 
 Every testbench prints one final ``TEST PASS <name>`` or ``TEST FAIL <name>``
 line and has a cycle watchdog. ``scripts/run_tests.py`` builds and runs every
@@ -347,7 +398,9 @@ with the scoreboard's checks.
        skew between links
      - Section 8.2, R3, wraparound corner case
    * - ``sys_loop_latency``
-     - Added port latency at the 99.9th percentile with 64 cycles of skew
+     - Resequencing latency per cell at the 99.9th percentile with 64 cycles
+       of skew (target line), and the port-to-port added latency for
+       reference
      - Resequencing target, R11
    * - ``sys_loop_drops``, ``sys_large_drops``
      - Runts, giants and out-of-build destinations and classes between good
@@ -380,8 +433,70 @@ with the scoreboard's checks.
        corruption, link counters
      - Sections 5.2, 5.3, R8, R-b
    * - ``sys_quad_throughput``
-     - Egress payload with one of four links down at every node
+     - Egress payload with one of four links down at every node (target
+       line), no sequence declared lost
      - Throughput target, R5
+   * - ``sys_quad_isolation``
+     - Four sources oversubscribe node 0 by 4:1 while loading the other
+       egresses, share of each source and load kept by the others (target
+       lines)
+     - Isolation target, sections 6.2, 7.3, 7.4
+   * - ``sys_quad_random``, ``sys_tri_random``
+     - Random sizes up to 9,216 bytes, destinations and classes on a fixed
+       seed, changing output backpressure and source gaps, CRC errors on
+       every link in both directions, no loss, link counters
+     - Sections 2.3, 5.2, 5.3, 8
+   * - ``sys_tri_uniform``
+     - Uniform random traffic between three nodes of the large build
+     - Sections 6, 7, 8
+   * - ``sys_tri_jumbo_fanin``
+     - Thirteen flows (three sources by five classes, less two) of
+       9,216-byte packets into one egress of the large build, no deadlock,
+       every packet delivered
+     - Section 7.3, R1
+   * - ``sys_loop_uniform_iv``, ``sys_loop_backpressure_iv``,
+       ``sys_loop_crc_errors_iv``, ``sys_loop_reset_iv``,
+       ``sys_loop_drops_iv``
+     - Icarus, looped node, shortened with ``+packets``: uniform traffic,
+       output backpressure, CRC errors, reset under traffic and drops
+     - As the Verilator tests of the same scenario
+
+3.1 Targets
+-----------
+
+The targets of the requirements are measured by the tests in this table.
+Each test prints one line ``TARGET <name> measured=<x> target=<y> PASS`` or
+``MISS`` per figure, and a missed target fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Figure
+     - Conditions and target
+     - Test
+   * - ``throughput_egress_gbps``
+     - Small build, four nodes, one of four links down, uniform 64 to
+       1,518-byte packets at full load, worst egress payload at least 95%
+       of 4.096 Gb/s (3.891 Gb/s)
+     - ``sys_quad_throughput``
+   * - ``isolation_share_deviation_pct``
+     - Each of four sources gets 25% of the oversubscribed egress within 2
+       percentage points. The egress is shaped to half the port rate
+       (``SHAPER_RATE`` 0x1249) and every source offers half its port to it,
+       so the oversubscription is 4:1. Its VOQ at each source has a drop
+       threshold of 256 cells.
+     - ``sys_quad_isolation``
+   * - ``isolation_other_load_pct``
+     - Traffic to the other three egresses (the other half of every
+       source's port) is delivered at no less than 95% of the bytes accepted
+       for it
+     - ``sys_quad_isolation``
+   * - ``reseq_latency_p999_cycles``
+     - Cycles from a cell's hand-off to the resequencer (accepted
+       ``s_data`` handshake) to its release on ``m_rel``, with 64 cycles of
+       skew between links, at most 96 at the 99.9th percentile
+     - ``sys_loop_latency``
 
 4 Model and proof runs
 ======================

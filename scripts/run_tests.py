@@ -30,7 +30,7 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl/include",
-    "--output-split", "8000", "-MAKEFLAGS", "OPT_SLOW=-O0",
+    "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
@@ -104,7 +104,11 @@ def build(key, test, jobs):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     if test["sim"] == "verilator":
-        cmd = ["verilator"] + VERILATOR_FLAGS + [
+        # OPT_FAST from the environment (make test OPT_FAST=-O0) trades run
+        # speed for a shorter C++ compile
+        extra = ["-MAKEFLAGS", f"OPT_FAST={os.environ['OPT_FAST']}"] \
+            if os.environ.get("OPT_FAST") else []
+        cmd = ["verilator"] + VERILATOR_FLAGS + extra + [
             "-f", test["flist"], "--top-module", test["top"],
             "-Mdir", str(out / "obj"), "-o", "sim", "-j", str(jobs)]
         exe = out / "obj" / "sim"
@@ -163,9 +167,9 @@ def run(test, exe, timeout):
 
 
 class Scheduler:
-    """Runs builds and tests on a pool of job tokens. Builds go first, the
-    heaviest first and each with a share of the tokens; a test is ready once
-    its build is done, and the costliest ready test goes first."""
+    """Runs actions on a pool of job tokens, strictly by priority. Builds
+    come before tests, a test is ready once its build is done, and the
+    costliest ready test goes first."""
 
     def __init__(self, tokens):
         self.tokens = tokens
@@ -250,10 +254,12 @@ def main():
         print(f"build {key:50s} {'ok' if ok else 'FAILED'} {seconds:6.1f}s", flush=True)
         start_tests(key, exe if ok else None)
 
+    # Icarus builds take seconds, then the heavy builds, then the unit builds
     for key, test in builds.items():
         threads = per_heavy if key in heavy else 1
         weight = sum(run_cost(item) for item in tests_of[key])
-        scheduler.submit((0, -int(key in heavy), -weight), threads,
+        rank = 0 if test["sim"] == "icarus" else 1 if key in heavy else 2
+        scheduler.submit((0, rank, -weight), threads,
                          lambda key=key, test=test, threads=threads:
                          start_build(key, test, threads))
 

@@ -250,7 +250,11 @@ def main():
             results.append(result)
 
     def start_build(key, test, threads):
-        key, ok, exe, seconds = build(key, test, threads)
+        try:
+            key, ok, exe, seconds = build(key, test, threads)
+        except OSError as error:
+            print(f"build {key}: {error}", flush=True)
+            ok, exe, seconds = False, None, 0.0
         print(f"build {key:50s} {'ok' if ok else 'FAILED'} {seconds:6.1f}s", flush=True)
         start_tests(key, exe if ok else None)
 

@@ -5,7 +5,8 @@
 `include "gsf_defs.vh"
 
 module gsf_ebuf_arb_chk #(
-    parameter LINKS = 4
+    parameter LINKS   = 4,
+    parameter READERS = 4
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -13,11 +14,11 @@ module gsf_ebuf_arb_chk #(
     input logic [            LINKS-1:0] rx_wr_ready,
     input logic [LINKS*`GSF_SLOT_W-1:0] rx_wr_slot,
     input logic [            LINKS-1:0] rx_wr_half,
-    input logic [                  2:0] rd_valid,
-    input logic [                  2:0] rd_ready,
-    input logic [                  2:0] rd_half,
-    input logic [    3*`GSF_SLOT_W-1:0] rd_slot,
-    input logic [                  2:0] rsp_valid,
+    input logic [          READERS-1:0] rd_valid,
+    input logic [          READERS-1:0] rd_ready,
+    input logic [          READERS-1:0] rd_half,
+    input logic [READERS*`GSF_SLOT_W-1:0] rd_slot,
+    input logic [          READERS-1:0] rsp_valid,
     input logic                         ev_write_late
 );
 
@@ -58,7 +59,7 @@ module gsf_ebuf_arb_chk #(
       else $error("gsf_ebuf_arb_chk: write %0d waited %0d cycles", link, waited);
     end
 
-    for (genvar reader = 0; reader < 3; reader++) begin : g_reader
+    for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
       read_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_valid[reader] && !rd_ready[reader] |=> rd_valid[reader] && $stable(

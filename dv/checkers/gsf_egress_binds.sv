@@ -38,7 +38,8 @@ bind gsf_reseq gsf_reseq_chk #(
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(
-    .LINKS(LINKS)
+    .LINKS  (LINKS),
+    .READERS(4)
 ) u_gsf_ebuf_arb_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -48,7 +49,7 @@ bind gsf_ebuf_arb gsf_ebuf_arb_chk #(
     .rx_wr_half   (rx_wr_half),
     .rd_valid     ({pc_rd_valid, out_rd_valid, crc_rd_valid}),
     .rd_ready     ({pc_rd_ready, out_rd_ready, crc_rd_ready}),
-    .rd_half      ({pc_rd_half, out_rd_half, crc_rd_half}),
+    .rd_half      ({pc_rd_half, out_rd_half, 1'b1, 1'b0}),
     .rd_slot      ({pc_rd_slot, out_rd_slot, crc_rd_slot}),
     .rsp_valid    ({pc_rsp_valid, out_rsp_valid, crc_rsp_valid}),
     .ev_write_late(ev_write_late)
@@ -63,10 +64,11 @@ bind gsf_reasm gsf_reasm_chk #(
     .init_done    (init_done),
     .s_rel_valid  (s_rel_valid),
     .s_rel_ready  (s_rel_ready),
+    .drop_valid   (drop_valid),
+    .drop_ready   (drop_ready),
     .crc_rd_valid (crc_rd_valid),
     .crc_rd_ready (crc_rd_ready),
     .crc_rd_slot  (crc_rd_slot),
-    .crc_rd_half  (crc_rd_half),
     .out_rd_valid (out_rd_valid),
     .out_rd_ready (out_rd_ready),
     .out_rd_slot  (out_rd_slot),
@@ -91,5 +93,13 @@ bind gsf_reasm gsf_reasm_chk #(
     .ev_incomplete(ev_incomplete),
     .ev_headless  (ev_headless),
     .list_count   (u_out.list_count_reg),
-    .queue_valid  (u_out.queue_valid_reg)
+    .queue_valid  (u_out.queue_valid_reg),
+    .link_rd_req  (u_out.link_rd_req),
+    .link_rd_slot (u_out.link_rd_slot),
+    .link_wr_req  (u_out.link_wr_req),
+    .link_wr_slot (u_out.link_wr_slot),
+    .splice_push  (u_upd.splice_go_reg),
+    .splice_full  (u_upd.splice_full),
+    .disc_push    (u_upd.disc_go_reg),
+    .disc_full    (u_upd.disc_full)
 );

@@ -13,10 +13,11 @@ module gsf_reasm_chk #(
     input logic                         init_done,
     input logic                         s_rel_valid,
     input logic                         s_rel_ready,
-    input logic                         crc_rd_valid,
-    input logic                         crc_rd_ready,
-    input logic [      `GSF_SLOT_W-1:0] crc_rd_slot,
-    input logic                         crc_rd_half,
+    input logic                         drop_valid,
+    input logic                         drop_ready,
+    input logic [                  1:0] crc_rd_valid,
+    input logic [                  1:0] crc_rd_ready,
+    input logic [    2*`GSF_SLOT_W-1:0] crc_rd_slot,
     input logic                         out_rd_valid,
     input logic                         out_rd_ready,
     input logic [      `GSF_SLOT_W-1:0] out_rd_slot,
@@ -41,7 +42,15 @@ module gsf_reasm_chk #(
     input logic                         ev_incomplete,
     input logic                         ev_headless,
     input logic [ $clog2(EBUF_CELLS):0] list_count,
-    input logic [                  1:0] queue_valid
+    input logic [                  1:0] queue_valid,
+    input logic                         link_rd_req,
+    input logic [      `GSF_SLOT_W-1:0] link_rd_slot,
+    input logic                         link_wr_req,
+    input logic [      `GSF_SLOT_W-1:0] link_wr_slot,
+    input logic                         splice_push,
+    input logic                         splice_full,
+    input logic                         disc_push,
+    input logic                         disc_full
 );
 
   localparam integer DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -54,6 +63,7 @@ module gsf_reasm_chk #(
       {
         init_done,
         s_rel_ready,
+        drop_ready,
         crc_rd_valid,
         out_rd_valid,
         m_axis_tvalid,
@@ -93,14 +103,16 @@ module gsf_reasm_chk #(
   ))
   else $error("gsf_reasm_chk: beat dropped or changed before tready");
 
-  crc_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      crc_rd_valid && !crc_rd_ready |=> crc_rd_valid && $stable(
-      crc_rd_slot
-  ) && $stable(
-      crc_rd_half
-  ))
-  else $error("gsf_reasm_chk: CRC read withdrawn or changed");
+  generate
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      crc_read_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          crc_rd_valid[bank] && !crc_rd_ready[bank] |=> crc_rd_valid[bank] && $stable(
+          crc_rd_slot[bank*`GSF_SLOT_W+:`GSF_SLOT_W]
+      ))
+      else $error("gsf_reasm_chk: CRC read on bank %0d withdrawn or changed", bank);
+    end
+  endgenerate
 
   out_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,7 +125,8 @@ module gsf_reasm_chk #(
 
   closed_until_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !s_rel_ready && !m_axis_tvalid && (dslot_valid == '0) && (cslot_valid == '0))
+      !init_done |-> !s_rel_ready && !drop_ready && !m_axis_tvalid && (dslot_valid == '0) &&
+      (cslot_valid == '0))
   else $error("gsf_reasm_chk: transfer before initialization ended");
 
   dslot_pop_valid :
@@ -200,6 +213,21 @@ module gsf_reasm_chk #(
       end
     end
   endgenerate
+
+  // The link RAM macro returns undefined data for a read of the address
+  // written in the same cycle
+  link_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_rd_req && link_wr_req |-> link_rd_slot != link_wr_slot)
+  else $error("gsf_reasm_chk: link RAM slot %0d read and written in one cycle", link_rd_slot);
+
+  splice_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(splice_push && splice_full))
+  else $error("gsf_reasm_chk: completed packet pushed into a full splice FIFO");
+
+  discard_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(disc_push && disc_full))
+  else $error("gsf_reasm_chk: discard pushed into a full discard FIFO");
 
   queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid != 2'b10)

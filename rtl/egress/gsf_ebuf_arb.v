@@ -19,14 +19,13 @@ module gsf_ebuf_arb #(
     input  wire [            LINKS-1:0] rx_wr_half,
     input  wire [LINKS*`GSF_HALF_W-1:0] rx_wr_data,
 
-    // Reassembly CRC pass reads
-    input  wire                   crc_rd_valid,
-    output wire                   crc_rd_ready,
-    input  wire [`GSF_SLOT_W-1:0] crc_rd_slot,
-    input  wire                   crc_rd_half,
-    output wire                   crc_rsp_valid,
-    output wire                   crc_rsp_uncorr,
-    output wire [`GSF_HALF_W-1:0] crc_rsp_data,
+    // Reassembly CRC pass reads, one port per bank (bit 0 is L)
+    input  wire [              1:0] crc_rd_valid,
+    output wire [              1:0] crc_rd_ready,
+    input  wire [2*`GSF_SLOT_W-1:0] crc_rd_slot,
+    output wire [              1:0] crc_rsp_valid,
+    output wire [              1:0] crc_rsp_uncorr,
+    output wire [2*`GSF_HALF_W-1:0] crc_rsp_data,
 
     // Output reads
     input  wire                   out_rd_valid,
@@ -56,18 +55,19 @@ module gsf_ebuf_arb #(
   localparam HW = `GSF_HALF_W;
   localparam ADDR_W = $clog2(EBUF_CELLS);
   localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
-  localparam READERS = 3;
+  localparam READERS = 4;
   localparam READER_IW = 2;
   localparam WAIT_W = 4;
   localparam [WAIT_W-1:0] DEADLINE = `GSF_RX_WRITE_DEADLINE;
 
   // Reader order in the request vectors
-  localparam RD_CRC = 0;
-  localparam RD_OUT = 1;
-  localparam RD_PC = 2;
+  localparam RD_CRC_L = 0;
+  localparam RD_CRC_R = 1;
+  localparam RD_OUT = 2;
+  localparam RD_PC = 3;
 
   wire [   READERS-1:0] rd_valid = {pc_rd_valid, out_rd_valid, crc_rd_valid};
-  wire [   READERS-1:0] rd_half = {pc_rd_half, out_rd_half, crc_rd_half};
+  wire [   READERS-1:0] rd_half = {pc_rd_half, out_rd_half, `GSF_HALF_R, `GSF_HALF_L};
   wire [READERS*SW-1:0] rd_slot = {pc_rd_slot, out_rd_slot, crc_rd_slot};
   wire [  LINKS*SW-1:0] wr_slot = rx_wr_slot;
 
@@ -157,7 +157,7 @@ module gsf_ebuf_arb #(
   assign rd_grant_any = rd_grant_bank[READERS-1:0] | rd_grant_bank[2*READERS-1:READERS];
 
   assign rx_wr_ready  = wr_grant_any;
-  assign crc_rd_ready = rd_grant_any[RD_CRC];
+  assign crc_rd_ready = rd_grant_any[RD_CRC_R:RD_CRC_L];
   assign out_rd_ready = rd_grant_any[RD_OUT];
   assign pc_rd_ready  = rd_grant_any[RD_PC];
 
@@ -165,7 +165,7 @@ module gsf_ebuf_arb #(
   // Responses, one cycle after the grant
   // ----------------------------------------------------------------------------
   reg [READERS-1:0] rsp_valid_reg;
-  reg [READERS-1:0] rsp_half_reg;
+  reg [        1:0] rsp_half_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -176,18 +176,18 @@ module gsf_ebuf_arb #(
   end
 
   always @(posedge clk) begin
-    rsp_half_reg <= rd_half;
+    rsp_half_reg <= {pc_rd_half, out_rd_half};
   end
 
-  assign crc_rsp_valid  = rsp_valid_reg[RD_CRC];
-  assign crc_rsp_data   = bank_rdata[rsp_half_reg[RD_CRC]*HW+:HW];
-  assign crc_rsp_uncorr = rsp_valid_reg[RD_CRC] && bank_uncorr[rsp_half_reg[RD_CRC]];
+  assign crc_rsp_valid  = rsp_valid_reg[RD_CRC_R:RD_CRC_L];
+  assign crc_rsp_data   = bank_rdata;
+  assign crc_rsp_uncorr = rsp_valid_reg[RD_CRC_R:RD_CRC_L] & bank_uncorr;
   assign out_rsp_valid  = rsp_valid_reg[RD_OUT];
-  assign out_rsp_data   = bank_rdata[rsp_half_reg[RD_OUT]*HW+:HW];
-  assign out_rsp_uncorr = rsp_valid_reg[RD_OUT] && bank_uncorr[rsp_half_reg[RD_OUT]];
+  assign out_rsp_data   = bank_rdata[rsp_half_reg[0]*HW+:HW];
+  assign out_rsp_uncorr = rsp_valid_reg[RD_OUT] && bank_uncorr[rsp_half_reg[0]];
   assign pc_rsp_valid   = rsp_valid_reg[RD_PC];
-  assign pc_rsp_data    = bank_rdata[rsp_half_reg[RD_PC]*HW+:HW];
-  assign pc_rsp_uncorr  = rsp_valid_reg[RD_PC] && bank_uncorr[rsp_half_reg[RD_PC]];
+  assign pc_rsp_data    = bank_rdata[rsp_half_reg[1]*HW+:HW];
+  assign pc_rsp_uncorr  = rsp_valid_reg[RD_PC] && bank_uncorr[rsp_half_reg[1]];
 
   // ----------------------------------------------------------------------------
   // Write deadline

@@ -91,7 +91,7 @@ module gsf_reasm_out #(
   localparam [7:0] CELLS_ONE = 8'd1;
 
   // ----------------------------------------------------------------------------
-  // Link RAM port
+  // Link RAM ports
   // ----------------------------------------------------------------------------
   reg walk_busy_reg;
   reg [ADDR_W:0] list_count_reg;
@@ -110,35 +110,37 @@ module gsf_reasm_out #(
   wire splice_take;
   wire disc_read;
 
-  // Chain writes win, then splice writes, output walk and discard walk
-  wire link_req = chain_valid || splice_write || walk_read || disc_read;
-  wire link_we = chain_valid || splice_write;
-  wire [    SW-1:0]  link_addr = chain_valid ? chain_slot : splice_write ? list_tail_reg :
-                                 walk_read ? list_head_reg : disc_slot_reg;
-  wire [LINK_W-1:0]  link_wdata = chain_valid ? {chain_flow, chain_eop, chain_obytes, chain_next} :
-                                               {list_tail_info_reg, s_splice_head};
+  // The small build addresses with the low slot bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SW-1:0] link_wr_slot = chain_valid ? chain_slot : list_tail_reg;
+  wire [SW-1:0] link_rd_slot = walk_read ? list_head_reg : disc_slot_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire link_wr_req = chain_valid || splice_write;
+  wire [LINK_W-1:0] link_wr_data = chain_valid ? {chain_flow, chain_eop, chain_obytes, chain_next} :
+                                                 {list_tail_info_reg, s_splice_head};
+  wire link_rd_req = walk_read || disc_read;
   /* verilator lint_off UNUSEDSIGNAL */
   wire link_rvalid;
   wire link_rd_corr;
   wire link_rd_uncorr;
-  wire [SW-1:0] link_addr_full = link_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LINK_W-1:0] link_rdata;
 
-  gsf_ram_mirror_1p #(
+  gsf_ram_mirror_2p #(
       .DEPTH (EBUF_CELLS),
       .DATA_W(LINK_W)
   ) u_link_ram (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req          (link_req),
-      .we           (link_we),
-      .addr         (link_addr_full[ADDR_W-1:0]),
-      .wdata        (link_wdata),
+      .rd_req       (link_rd_req),
+      .rd_addr      (link_rd_slot[ADDR_W-1:0]),
       .rvalid       (link_rvalid),
       .rdata        (link_rdata),
       .rd_err_corr  (link_rd_corr),
       .rd_err_uncorr(link_rd_uncorr),
+      .wr_req       (link_wr_req),
+      .wr_addr      (link_wr_slot[ADDR_W-1:0]),
+      .wr_data      (link_wr_data),
       .scrub_en     (scrub_en),
       .err_corr     (ecc_corr),
       .err_uncorr   (ecc_uncorr),
@@ -172,8 +174,7 @@ module gsf_reasm_out #(
   // Only the tail entry is unwritten, so the walk reads the head entry
   // while two or more cells are listed and takes a lone tail from registers.
   assign walk_direct = !walk_busy_reg && queue_room && (list_count_reg == 1);
-  assign walk_read = !walk_busy_reg && queue_room && (list_count_reg > 1) &&
-                     !chain_valid && !splice_write;
+  assign walk_read   = !walk_busy_reg && queue_room && (list_count_reg > 1);
   assign walk_return = walk_busy_reg;
 
   wire            list_take = walk_direct || walk_return;
@@ -212,7 +213,7 @@ module gsf_reasm_out #(
   wire disc_free_empty;
   wire disc_last = disc_active_reg && !disc_busy_reg && (disc_left_reg == CELLS_ONE);
   assign disc_read = disc_active_reg && !disc_busy_reg && (disc_left_reg != CELLS_ONE) &&
-                     !chain_valid && !splice_write && !walk_read && !disc_free_full;
+                     !walk_read && !disc_free_full;
   // A read in flight finds room, because disc_read waited for it
   wire disc_free_push = (disc_last && !disc_free_full) || disc_busy_reg;
   assign s_disc_ready = !disc_active_reg;

@@ -86,6 +86,10 @@ module gsf_top #(
   wire                        credit_init_done;
   wire                        reseq_init_done;
   wire                        reasm_init_done;
+  // The open-packet drop is not driven yet, so its ready has no consumer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        reasm_drop_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        esched_init_done;
   wire                        init_done;
 
@@ -273,13 +277,12 @@ module gsf_top #(
   wire [LINKS-1:0]            rx_ctrl_valid;
   wire [LINKS-1:0]            rx_ctrl_ready;
   wire [LINKS*`GSF_ECDESC_W-1:0] rx_ctrl_desc;
-  wire                        crc_rd_valid;
-  wire                        crc_rd_ready;
-  wire [SW-1:0]               crc_rd_slot;
-  wire                        crc_rd_half;
-  wire                        crc_rsp_valid;
-  wire                        crc_rsp_uncorr;
-  wire [HW-1:0]               crc_rsp_data;
+  wire [1:0]                  crc_rd_valid;
+  wire [1:0]                  crc_rd_ready;
+  wire [2*SW-1:0]             crc_rd_slot;
+  wire [1:0]                  crc_rsp_valid;
+  wire [1:0]                  crc_rsp_uncorr;
+  wire [2*HW-1:0]             crc_rsp_data;
   wire                        out_rd_valid;
   wire                        out_rd_ready;
   wire [SW-1:0]               out_rd_slot;
@@ -811,7 +814,6 @@ module gsf_top #(
       .crc_rd_valid   (crc_rd_valid),
       .crc_rd_ready   (crc_rd_ready),
       .crc_rd_slot    (crc_rd_slot),
-      .crc_rd_half    (crc_rd_half),
       .crc_rsp_valid  (crc_rsp_valid),
       .crc_rsp_uncorr (crc_rsp_uncorr),
       .crc_rsp_data   (crc_rsp_data),
@@ -891,10 +893,12 @@ module gsf_top #(
       .s_rel_valid    (rel_desc_valid),
       .s_rel_ready    (rel_desc_ready),
       .s_rel_desc     (rel_desc),
+      .drop_valid     (1'b0),
+      .drop_ready     (reasm_drop_ready),
+      .drop_flow      ({FLOW_W{1'b0}}),
       .crc_rd_valid   (crc_rd_valid),
       .crc_rd_ready   (crc_rd_ready),
       .crc_rd_slot    (crc_rd_slot),
-      .crc_rd_half    (crc_rd_half),
       .crc_rsp_valid  (crc_rsp_valid),
       .crc_rsp_uncorr (crc_rsp_uncorr),
       .crc_rsp_data   (crc_rsp_data),

@@ -10,7 +10,7 @@ module tb_ebuf_arb;
   localparam EBUF_CELLS = 1024;
   localparam SW = `GSF_SLOT_W;
   localparam HW = `GSF_HALF_W;
-  localparam READERS = 3;
+  localparam READERS = 4;
   localparam MAX_CYCLES = 200000;
 
   // ----------------------------------------------------------------------------
@@ -46,27 +46,26 @@ module tb_ebuf_arb;
       .rx_wr_slot    (rx_wr_slot),
       .rx_wr_half    (rx_wr_half),
       .rx_wr_data    (rx_wr_data),
-      .crc_rd_valid  (rd_valid[0]),
-      .crc_rd_ready  (rd_ready[0]),
-      .crc_rd_slot   (rd_slot[0]),
-      .crc_rd_half   (rd_half[0]),
-      .crc_rsp_valid (rsp_valid[0]),
-      .crc_rsp_uncorr(rsp_uncorr[0]),
-      .crc_rsp_data  (rsp_data[0]),
-      .out_rd_valid  (rd_valid[1]),
-      .out_rd_ready  (rd_ready[1]),
-      .out_rd_slot   (rd_slot[1]),
-      .out_rd_half   (rd_half[1]),
-      .out_rsp_valid (rsp_valid[1]),
-      .out_rsp_uncorr(rsp_uncorr[1]),
-      .out_rsp_data  (rsp_data[1]),
-      .pc_rd_valid   (rd_valid[2]),
-      .pc_rd_ready   (rd_ready[2]),
-      .pc_rd_slot    (rd_slot[2]),
-      .pc_rd_half    (rd_half[2]),
-      .pc_rsp_valid  (rsp_valid[2]),
-      .pc_rsp_uncorr (rsp_uncorr[2]),
-      .pc_rsp_data   (rsp_data[2]),
+      .crc_rd_valid  (rd_valid[1:0]),
+      .crc_rd_ready  (rd_ready[1:0]),
+      .crc_rd_slot   ({rd_slot[1], rd_slot[0]}),
+      .crc_rsp_valid (rsp_valid[1:0]),
+      .crc_rsp_uncorr(rsp_uncorr[1:0]),
+      .crc_rsp_data  ({rsp_data[1], rsp_data[0]}),
+      .out_rd_valid  (rd_valid[2]),
+      .out_rd_ready  (rd_ready[2]),
+      .out_rd_slot   (rd_slot[2]),
+      .out_rd_half   (rd_half[2]),
+      .out_rsp_valid (rsp_valid[2]),
+      .out_rsp_uncorr(rsp_uncorr[2]),
+      .out_rsp_data  (rsp_data[2]),
+      .pc_rd_valid   (rd_valid[3]),
+      .pc_rd_ready   (rd_ready[3]),
+      .pc_rd_slot    (rd_slot[3]),
+      .pc_rd_half    (rd_half[3]),
+      .pc_rsp_valid  (rsp_valid[3]),
+      .pc_rsp_uncorr (rsp_uncorr[3]),
+      .pc_rsp_data   (rsp_data[3]),
       .ev_write_late (ev_write_late),
       .ecc_corr      (ecc_corr),
       .ecc_uncorr    (ecc_uncorr)
@@ -114,10 +113,11 @@ module tb_ebuf_arb;
     rx_wr_data[link*HW+:HW] <= random_half();
   endtask
 
+  // Readers 0 and 1 are the CRC ports of banks L and R
   task automatic offer_read(input int reader);
     int slot;
     int half;
-    half = $urandom % 2;
+    half = (reader < 2) ? reader : $urandom % 2;
     slot = $urandom % EBUF_CELLS;
     if (!written[half][slot]) return;
     rd_valid[reader] <= 1'b1;

@@ -18,6 +18,7 @@ module tb_reasm;
   localparam RDW = `GSF_RDESC_W;
   localparam DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam MAX_CYCLES = 3000000;
+  localparam MIN_RATE = 0.95;
 
   // ----------------------------------------------------------------------------
   // Devices under test
@@ -29,13 +30,15 @@ module tb_reasm;
   logic                    s_rel_valid;
   logic                    s_rel_ready;
   logic [         RDW-1:0] s_rel_desc;
-  logic                    crc_rd_valid;
-  logic                    crc_rd_ready;
-  logic [          SW-1:0] crc_rd_slot;
-  logic                    crc_rd_half;
-  logic                    crc_rsp_valid;
-  logic                    crc_rsp_uncorr;
-  logic [          HW-1:0] crc_rsp_data;
+  logic                    drop_valid;
+  logic                    drop_ready;
+  logic [      FLOW_W-1:0] drop_flow;
+  logic [             1:0] crc_rd_valid;
+  logic [             1:0] crc_rd_ready;
+  logic [        2*SW-1:0] crc_rd_slot;
+  logic [             1:0] crc_rsp_valid;
+  logic [             1:0] crc_rsp_uncorr;
+  logic [        2*HW-1:0] crc_rsp_data;
   logic                    out_rd_valid;
   logic                    out_rd_ready;
   logic [          SW-1:0] out_rd_slot;
@@ -103,7 +106,6 @@ module tb_reasm;
       .crc_rd_valid  (crc_rd_valid),
       .crc_rd_ready  (crc_rd_ready),
       .crc_rd_slot   (crc_rd_slot),
-      .crc_rd_half   (crc_rd_half),
       .crc_rsp_valid (crc_rsp_valid),
       .crc_rsp_uncorr(crc_rsp_uncorr),
       .crc_rsp_data  (crc_rsp_data),
@@ -140,10 +142,12 @@ module tb_reasm;
       .s_rel_valid   (s_rel_valid),
       .s_rel_ready   (s_rel_ready),
       .s_rel_desc    (s_rel_desc),
+      .drop_valid    (drop_valid),
+      .drop_ready    (drop_ready),
+      .drop_flow     (drop_flow),
       .crc_rd_valid  (crc_rd_valid),
       .crc_rd_ready  (crc_rd_ready),
       .crc_rd_slot   (crc_rd_slot),
-      .crc_rd_half   (crc_rd_half),
       .crc_rsp_valid (crc_rsp_valid),
       .crc_rsp_uncorr(crc_rsp_uncorr),
       .crc_rsp_data  (crc_rsp_data),
@@ -192,13 +196,14 @@ module tb_reasm;
   always #5 clk = ~clk;
 
   // ----------------------------------------------------------------------------
-  // Packets and cells
+  // Cells, packets and checks
   // ----------------------------------------------------------------------------
   typedef byte unsigned bytes_t[$];
 
   typedef struct {
-    int flow;
+    int            flow;
     bit            lost;
+    bit            drop;
     bit [1:0]      pos;
     int            bcnt;
     int            slot;
@@ -206,137 +211,330 @@ module tb_reasm;
     logic [HW-1:0] right;
     int            id;
     bit            written;
+    int            uncorr_half;
   } cell_t;
 
-  localparam KIND_GOOD = 0;
-  localparam KIND_BAD_CRC = 1;
-  localparam KIND_LOST = 2;
-  localparam KIND_HEADLESS = 3;
+  typedef struct {
+    int     flow;
+    bytes_t data;
+  } packet_t;
 
-  bytes_t packet_data      [int];
-  int     expect_packets   [     FLOWS] [$];
-  cell_t  make_queue       [         $];
-  cell_t  release_queue    [     FLOWS] [$];
-  bit     last_faulty      [     FLOWS];
-  int     packet_id;
-  int     cell_id;
-  int     first_beat;
-  int     last_beat;
-  int     failures;
-  int     cycle;
-  int     count_good;
-  int     count_crc_bad;
-  int     count_incomplete;
-  int     count_headless;
-  int     seen_pkt_out;
-  int     seen_crc_bad;
-  int     seen_incomplete;
-  int     seen_headless;
-  int     slotted_released;
-  int     space_total;
-  int     beats_out;
-  int     busy_cycles;
-  int     active_flows;
-  int     ready_percent;
-  int     fault_percent;
-  bit     slot_held        [EBUF_CELLS];
+  // Faults a generated packet can carry
+  localparam F_NONE = 0;
+  localparam F_BAD_CRC = 1;
+  localparam F_LOST = 2;
+  localparam F_HEADLESS = 3;
+  localparam F_TRUNCATED = 4;
+  localparam F_UNCORR = 5;
+  localparam F_DROP = 6;
+
+  // Release policies
+  localparam PICK_RANDOM = 0;
+  localparam PICK_ROUND = 1;
+
+  string   scenario;
+  cell_t   release_queue [FLOWS] [$];
+  int      failures;
+  int      cycle;
+  int      slotted_released;
+  int      space_total;
+  int      active_flows;
+  int      ready_percent;
+  int      stall_left;
+  int      pick_policy;
+  int      round_flow;
+  bit      release_hold;
+  bit      side_on;
+  bit      slot_held     [EBUF_CELLS];
+
+  // Counts seen at the ports and predicted by the model
+  int      seen_pkt_out;
+  int      seen_crc_bad;
+  int      seen_incomplete;
+  int      seen_headless;
+
+  // Intake rate
+  bit      measuring;
+  int      measured_ops;
+  int      measure_first;
+  int      measure_last;
+  int      valid_idle;
 
   task automatic fail(input string message);
     failures++;
     if (failures <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  // Bytewise reflected CRC-32, written apart from the design
-  function automatic bit [31:0] crc32_bytes(input bytes_t data);
-    bit [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    foreach (data[index]) begin
-      crc = crc ^ {24'd0, data[index]};
-      for (int step = 0; step < 8; step++) begin
-        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+  // ----------------------------------------------------------------------------
+  // Reference model of the reassembly table
+  // ----------------------------------------------------------------------------
+  localparam M_IDLE = 0;
+  localparam M_OPEN = 1;
+  localparam M_DROP = 2;
+
+  class reasm_model;
+    int      state      [64];
+    bit      taint      [64];
+    cell_t   cells      [64] [$];
+    packet_t expect_out [$];
+    int      pkt_out;
+    int      crc_bad;
+    int      incomplete;
+    int      headless;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int flow = 0; flow < 64; flow++) begin
+        state[flow] = M_IDLE;
+        taint[flow] = 1'b0;
+        cells[flow].delete();
       end
-    end
-    return ~crc;
-  endfunction
+      expect_out.delete();
+      pkt_out    = 0;
+      crc_bad    = 0;
+      incomplete = 0;
+      headless   = 0;
+    endfunction
 
-  function automatic int pick_length();
-    int choice;
-    choice = $urandom % 100;
-    if (choice < 10) return 1 + $urandom % 60;
-    if (choice < 25) begin
-      case ($urandom % 8)
-        0: return 52;
-        1: return 53;
-        2: return 56;
-        3: return 108;
-        4: return 109;
-        5: return 110;
-        6: return 111;
-        default: return 112;
-      endcase
-    end
-    if (choice < 27) return 9216;
-    return 64 + $urandom % (1518 - 64 + 1);
-  endfunction
-
-  // Build one packet, split it into cells and apply at most one fault
-  task automatic make_packet(input int flow);
-    bytes_t        data;
-    bytes_t        wire_bytes;
-    bit     [31:0] crc;
-    int            length;
-    int            cells;
-    int            kind;
-    int            victim;
-    cell_t         piece;
-    length = pick_length();
-    data   = {};
-    for (int index = 0; index < length; index++) data.push_back(8'($urandom));
-    crc        = crc32_bytes(data);
-    wire_bytes = data;
-    for (int index = 0; index < 4; index++) wire_bytes.push_back(crc[index*8+:8]);
-    cells = (wire_bytes.size() + 55) / 56;
-
-    kind  = KIND_GOOD;
-    if (!last_faulty[flow] && ($urandom % 100) < fault_percent) begin
-      kind = 1 + $urandom % 3;
-      if (kind == KIND_HEADLESS && cells == 1) kind = KIND_BAD_CRC;
-    end
-    last_faulty[flow] = (kind != KIND_GOOD);
-    victim = $urandom % cells;
-
-    case (kind)
-      KIND_GOOD: begin
-        packet_data[packet_id] = data;
-        expect_packets[flow].push_back(packet_id);
-        count_good++;
-      end
-      KIND_BAD_CRC: begin
-        wire_bytes[$urandom%wire_bytes.size()] ^= 8'(1 + $urandom % 255);
-        count_crc_bad++;
-      end
-      KIND_LOST: count_incomplete++;
-      default:   count_headless++;
-    endcase
-    packet_id++;
-
-    for (int index = 0; index < cells; index++) begin
-      piece.flow  = flow;
-      piece.lost  = (kind == KIND_LOST) && (index == victim);
-      piece.pos   = {index == cells - 1, index == 0};
-      piece.bcnt  = (index == cells - 1) ? wire_bytes.size() - 56 * index : 56;
-      piece.slot  = 0;
-      piece.left  = '0;
-      piece.right = '0;
-      piece.id    = cell_id++;
-      piece.written = 1'b0;
-      for (int offset = 0; offset < 56; offset++) begin
-        if (56 * index + offset < wire_bytes.size()) begin
-          if (offset < 28) piece.left[offset*8+:8] = wire_bytes[56*index+offset];
-          else piece.right[(offset-28)*8+:8] = wire_bytes[56*index+offset];
+    // Bytewise reflected CRC-32, written apart from the design
+    static function bit [31:0] crc32(input bytes_t data);
+      bit [31:0] crc;
+      crc = 32'hFFFF_FFFF;
+      foreach (data[index]) begin
+        crc = crc ^ {24'd0, data[index]};
+        for (int step = 0; step < 8; step++) begin
+          crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
         end
       end
-      if (!(kind == KIND_HEADLESS && index == 0)) make_queue.push_back(piece);
+      return ~crc;
+    endfunction
+
+    function bit broken(input cell_t piece, input int count);
+      bit first;
+      bit last;
+      first = piece.pos[0];
+      last  = piece.pos[1];
+      if (piece.bcnt == 0 || piece.bcnt > 56) return 1'b1;
+      if (!last && piece.bcnt != 56) return 1'b1;
+      if (first && last && piece.bcnt <= 4) return 1'b1;
+      if (!last && count >= `GSF_PKT_MAX_CELLS) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void complete(input int flow);
+      bytes_t    wire_bytes;
+      bytes_t    data;
+      bit [31:0] carried;
+      packet_t   packet;
+      wire_bytes = {};
+      foreach (cells[flow][index]) begin
+        for (int offset = 0; offset < cells[flow][index].bcnt; offset++) begin
+          if (offset < 28) wire_bytes.push_back(cells[flow][index].left[offset*8+:8]);
+          else wire_bytes.push_back(cells[flow][index].right[(offset-28)*8+:8]);
+        end
+      end
+      data = wire_bytes[0:wire_bytes.size()-5];
+      for (int index = 0; index < 4; index++) begin
+        carried[index*8+:8] = wire_bytes[wire_bytes.size()-4+index];
+      end
+      if (!taint[flow] && crc32(data) == carried) begin
+        packet.flow = flow;
+        packet.data = data;
+        expect_out.push_back(packet);
+        pkt_out++;
+      end else begin
+        crc_bad++;
+      end
+      cells[flow].delete();
+      state[flow] = M_IDLE;
+    endfunction
+
+    function void apply(input cell_t piece);
+      int flow;
+      bit first;
+      bit last;
+      flow  = piece.flow;
+      first = piece.pos[0];
+      last  = piece.pos[1];
+      if (piece.drop) begin
+        if (state[flow] == M_OPEN) incomplete++;
+        cells[flow].delete();
+        state[flow] = M_IDLE;
+      end else if (piece.lost) begin
+        if (state[flow] != M_DROP) incomplete++;
+        cells[flow].delete();
+        state[flow] = M_DROP;
+      end else if (first) begin
+        if (state[flow] == M_OPEN) incomplete++;
+        cells[flow].delete();
+        cells[flow].push_back(piece);
+        taint[flow] = (piece.uncorr_half >= 0);
+        state[flow] = M_OPEN;
+        if (broken(piece, 1)) begin
+          crc_bad++;
+          cells[flow].delete();
+          state[flow] = last ? M_IDLE : M_DROP;
+        end else if (last) begin
+          complete(flow);
+        end
+      end else if (state[flow] == M_OPEN) begin
+        cells[flow].push_back(piece);
+        if (piece.uncorr_half >= 0) taint[flow] = 1'b1;
+        if (broken(piece, cells[flow].size())) begin
+          crc_bad++;
+          cells[flow].delete();
+          state[flow] = last ? M_IDLE : M_DROP;
+        end else if (last) begin
+          complete(flow);
+        end
+      end else if (state[flow] == M_IDLE) begin
+        headless++;
+        state[flow] = last ? M_IDLE : M_DROP;
+      end else if (last) begin
+        state[flow] = M_IDLE;
+      end
+    endfunction
+  endclass
+
+  // ----------------------------------------------------------------------------
+  // Stimulus
+  // ----------------------------------------------------------------------------
+  class reasm_stim;
+    cell_t queue[$];
+    int    next_id;
+
+    function new();
+      next_id = 0;
+    endfunction
+
+    function int pick_length();
+      int choice;
+      choice = $urandom % 100;
+      if (choice < 10) return 1 + $urandom % 60;
+      if (choice < 25) begin
+        case ($urandom % 8)
+          0: return 52;
+          1: return 53;
+          2: return 56;
+          3: return 108;
+          4: return 109;
+          5: return 110;
+          6: return 111;
+          default: return 112;
+        endcase
+      end
+      if (choice < 27) return 9216;
+      return 64 + $urandom % (1518 - 64 + 1);
+    endfunction
+
+    function cell_t marker(input int flow, input bit drop);
+      cell_t piece;
+      piece             = '{default: 0};
+      piece.flow        = flow;
+      piece.lost        = !drop;
+      piece.drop        = drop;
+      piece.id          = next_id++;
+      piece.written     = 1'b1;
+      piece.uncorr_half = -1;
+      return piece;
+    endfunction
+
+    // Wire bytes cut into cells of 56 bytes, unused bytes random
+    function void cut(input int flow, input bytes_t wire_bytes, output cell_t cells[$]);
+      cell_t piece;
+      int    count;
+      count = (wire_bytes.size() + 55) / 56;
+      cells = {};
+      for (int index = 0; index < count; index++) begin
+        piece             = '{default: 0};
+        piece.flow        = flow;
+        piece.pos         = {index == count - 1, index == 0};
+        piece.bcnt        = (index == count - 1) ? wire_bytes.size() - 56 * index : 56;
+        piece.id          = next_id++;
+        piece.uncorr_half = -1;
+        for (int offset = 0; offset < 56; offset++) begin
+          if (offset < 28) piece.left[offset*8+:8] = 8'($urandom);
+          else piece.right[(offset-28)*8+:8] = 8'($urandom);
+          if (56 * index + offset < wire_bytes.size()) begin
+            if (offset < 28) piece.left[offset*8+:8] = wire_bytes[56*index+offset];
+            else piece.right[(offset-28)*8+:8] = wire_bytes[56*index+offset];
+          end
+        end
+        cells.push_back(piece);
+      end
+    endfunction
+
+    function bytes_t with_crc(input bytes_t data);
+      bytes_t    wire_bytes;
+      bit [31:0] crc;
+      crc        = reasm_model::crc32(data);
+      wire_bytes = data;
+      for (int index = 0; index < 4; index++) wire_bytes.push_back(crc[index*8+:8]);
+      return wire_bytes;
+    endfunction
+
+    function bytes_t random_bytes(input int length);
+      bytes_t data;
+      data = {};
+      for (int index = 0; index < length; index++) data.push_back(8'($urandom));
+      return data;
+    endfunction
+
+    function void submit(input cell_t cells[$]);
+      foreach (cells[index]) queue.push_back(cells[index]);
+    endfunction
+
+    // One packet of the given length with at most one fault
+    function void add_packet(input int flow, input int length, input int fault);
+      bytes_t wire_bytes;
+      cell_t  cells      [$];
+      int     victim;
+      wire_bytes = with_crc(random_bytes(length));
+      if (fault == F_BAD_CRC) wire_bytes[$urandom%wire_bytes.size()] ^= 8'(1 + $urandom % 255);
+      cut(flow, wire_bytes, cells);
+      victim = $urandom % cells.size();
+      case (fault)
+        F_LOST: cells[victim] = marker(flow, 1'b0);
+        F_HEADLESS: cells.delete(0);
+        F_TRUNCATED: cells.delete(cells.size() - 1);
+        F_UNCORR: cells[victim].uncorr_half = (cells[victim].bcnt > 28) ? $urandom % 2 : 0;
+        F_DROP: begin
+          cells.delete(cells.size() - 1);
+          cells.push_back(marker(flow, 1'b1));
+        end
+        default: ;
+      endcase
+      submit(cells);
+    endfunction
+
+    function void add_marker(input int flow, input bit drop);
+      queue.push_back(marker(flow, drop));
+    endfunction
+  endclass
+
+  reasm_model model;
+  reasm_stim  stim;
+
+  task automatic add_packet(input int flow, input int length, input int fault);
+    stim.add_packet(flow, length, fault);
+  endtask
+
+  task automatic add_marker(input int flow, input bit drop);
+    stim.add_marker(flow, drop);
+  endtask
+
+  task automatic random_packets(input int packets, input int flows, input int fault_percent);
+    int fault;
+    active_flows = flows;
+    for (int index = 0; index < packets; index++) begin
+      while (stim.queue.size() > 400) @(posedge clk);
+      fault = F_NONE;
+      if (($urandom % 100) < fault_percent) fault = 1 + $urandom % 6;
+      add_packet($urandom % flows, stim.pick_length(), fault);
+      if (($urandom % 200) < fault_percent) add_marker($urandom % flows, $urandom % 2);
     end
   endtask
 
@@ -347,7 +545,7 @@ module tb_reasm;
   cell_t link_cell [LINKS];
 
   function automatic logic [RDW-1:0] release_desc(input cell_t piece);
-    logic [RDW-1:0] desc;
+        logic [RDW-1:0] desc;
     desc = '0;
     if (piece.lost) begin
       desc[`GSF_RD_LOST] = 1'b1;
@@ -366,22 +564,47 @@ module tb_reasm;
     slot_held[slot] = 1'b0;
   endtask
 
-  int rel_flow;
-  bit side_on;
-  cell_t piece;
-  int out_flow;
+  // Two bit flips in one half make its next read uncorrectable
+  task automatic spoil_half(input int slot, input int half);
+        int first_bit;
+    first_bit = $urandom % 200;
+    if (half == 0) begin
+      u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit);
+      u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit + 9);
+    end else begin
+      u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit);
+      u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit + 9);
+    end
+  endtask
+
+  task automatic mark_written(input cell_t piece);
+        foreach (release_queue[piece.flow][index]) begin
+      if (release_queue[piece.flow][index].id == piece.id) begin
+        release_queue[piece.flow][index].written = 1'b1;
+      end
+    end
+  endtask
+
+  // Spoiled halves are flipped after the edge that wrote them
+  int     spoil_slot    [$];
+  int     spoil_bank    [$];
+
+  always @(negedge clk) begin
+    while (spoil_slot.size() != 0) spoil_half(spoil_slot.pop_front(), spoil_bank.pop_front());
+  end
+
+  int     rel_flow;
+  int     drop_item_flow;
   bytes_t out_bytes;
-  bit out_open;
-  int out_tid;
-  int out_tuser;
-  int side_state;
-  int side_slot;
+  bit     out_open;
+  int     out_tid;
+  int     out_tuser;
 
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       cycle <= cycle + 1;
 
-      // Buffer writes finish a piece, which then waits for release
+      // Buffer writes finish a cell, which then waits for release
       for (int link = 0; link < LINKS; link++) begin
         if (rx_wr_valid[link] && rx_wr_ready[link]) begin
           if (link_stage[link] == 1) begin
@@ -391,23 +614,23 @@ module tb_reasm;
           end else begin
             link_stage[link]  <= 0;
             rx_wr_valid[link] <= 1'b0;
-            foreach (release_queue[link_cell[link].flow][index]) begin
-              if (release_queue[link_cell[link].flow][index].id == link_cell[link].id) begin
-                release_queue[link_cell[link].flow][index].written = 1'b1;
-              end
+            if (link_cell[link].uncorr_half >= 0) begin
+              spoil_slot.push_back(link_cell[link].slot);
+              spoil_bank.push_back(link_cell[link].uncorr_half);
             end
+            mark_written(link_cell[link]);
           end
         end
       end
       dslot_pop <= '0;
       for (int link = 0; link < LINKS; link++) begin
-        if (link_stage[link] == 0 && !dslot_pop[link] && make_queue.size() != 0 && link == (cycle % LINKS)) begin
-          if (make_queue[0].lost) begin
-            make_queue[0].written = 1'b1;
-            release_queue[make_queue[0].flow].push_back(make_queue[0]);
-            void'(make_queue.pop_front());
+        if (link_stage[link] == 0 && !dslot_pop[link] && stim.queue.size() != 0 &&
+            link == (cycle % LINKS)) begin
+          if (stim.queue[0].lost || stim.queue[0].drop) begin
+            release_queue[stim.queue[0].flow].push_back(stim.queue[0]);
+            void'(stim.queue.pop_front());
           end else if (dslot_valid[link]) begin
-            link_cell[link] = make_queue.pop_front();
+            link_cell[link] = stim.queue.pop_front();
             link_cell[link].slot = int'(dslot[link*SW+:SW]);
             if (slot_held[link_cell[link].slot])
               fail($sformatf("slot %0d handed out twice", link_cell[link].slot));
@@ -424,24 +647,57 @@ module tb_reasm;
         end
       end
 
-      // Release in flow order, flows interleaved at random
+      // Intake: the model sees operations in the order the design takes them
+      if (measuring && measured_ops != 0 && queued() != 0 && !(s_rel_valid || drop_valid))
+        valid_idle++;
       if (s_rel_valid && s_rel_ready) begin
         if (!release_queue[rel_flow][0].lost) slotted_released++;
-        void'(release_queue[rel_flow].pop_front());
+        model.apply(release_queue[rel_flow].pop_front());
         s_rel_valid <= 1'b0;
       end
-      if (!s_rel_valid || s_rel_ready) begin
+      if (drop_valid && drop_ready) begin
+        model.apply(release_queue[drop_item_flow].pop_front());
+        drop_valid <= 1'b0;
+      end
+      if (s_rel_valid && s_rel_ready && drop_valid && drop_ready) fail("release and drop in one cycle");
+      if (measuring && ((s_rel_valid && s_rel_ready) || (drop_valid && drop_ready))) begin
+        if (measured_ops == 0) measure_first = cycle;
+        measure_last = cycle;
+        measured_ops++;
+      end
+
+      // Next operations, one per port and on different flows
+      if (!release_hold) begin
+        bit rel_free;
+        bit drop_free;
         int start;
-        start = $urandom % active_flows;
+        rel_free  = !s_rel_valid || s_rel_ready;
+        drop_free = !drop_valid || drop_ready;
+        start     = (pick_policy == PICK_ROUND) ? round_flow + 1 : $urandom % active_flows;
         for (int step = 0; step < active_flows; step++) begin
           int flow;
           flow = (start + step) % active_flows;
+          if ((s_rel_valid && !s_rel_ready && flow == rel_flow) ||
+              (drop_valid && !drop_ready && flow == drop_item_flow))
+            continue;
           if (release_queue[flow].size() != 0 && release_queue[flow][0].written) begin
-            rel_flow    <= flow;
-            s_rel_valid <= 1'b1;
-            s_rel_desc  <= release_desc(release_queue[flow][0]);
-            break;
+            if (release_queue[flow][0].drop) begin
+              if (drop_free) begin
+                drop_free      = 1'b0;
+                drop_item_flow <= flow;
+                drop_valid     <= 1'b1;
+                drop_flow      <= FLOW_W'(flow);
+              end
+            end else if (rel_free) begin
+              rel_free    = 1'b0;
+              rel_flow    <= flow;
+              round_flow  <= flow;
+              s_rel_valid <= 1'b1;
+              s_rel_desc  <= release_desc(release_queue[flow][0]);
+            end
           end
+          if (!rel_free && !drop_free) break;
+          if (pick_policy == PICK_ROUND && !rel_free) break;
         end
       end
 
@@ -470,8 +726,9 @@ module tb_reasm;
           end
         end
       end
-      if (link_stage[LINKS-1] == 0 && !dslot_pop[LINKS-1] && dslot_valid[LINKS-1] && !ret_valid[LINKS-1] &&
-          !rsq_free_valid && side_on && (cycle % LINKS) != LINKS - 1 && ($urandom % 100) < 2) begin
+      if (link_stage[LINKS-1] == 0 && !dslot_pop[LINKS-1] && dslot_valid[LINKS-1] &&
+          !ret_valid[LINKS-1] && !rsq_free_valid && side_on && (cycle % LINKS) != LINKS - 1 &&
+          ($urandom % 100) < 2) begin
         dslot_pop[LINKS-1] <= 1'b1;
         if (slot_held[dslot[(LINKS-1)*SW+:SW]]) fail("slot handed out twice");
         slot_held[dslot[(LINKS-1)*SW+:SW]] = 1'b1;
@@ -490,12 +747,8 @@ module tb_reasm;
       end
 
       // Packet port
-      if (m_axis_tvalid) busy_cycles++;
       if (m_axis_tvalid && m_axis_tready) begin
         int valid_bytes;
-        beats_out++;
-        if (beats_out == 1) first_beat = cycle;
-        last_beat   = cycle;
         valid_bytes = 0;
         for (int lane = 0; lane < 8; lane++) begin
           if (m_axis_tkeep[lane]) begin
@@ -512,28 +765,33 @@ module tb_reasm;
         out_tid   = m_axis_tid;
         out_tuser = m_axis_tuser;
         if (m_axis_tlast) begin
-          out_flow = (out_tid << CLASS_IW) | out_tuser;
-          if (out_flow >= FLOWS || expect_packets[out_flow].size() == 0) begin
-            fail($sformatf("unexpected packet on flow %0d", out_flow));
+          int flow;
+          flow = (out_tid << CLASS_IW) | out_tuser;
+          if (model.expect_out.size() == 0) begin
+            fail($sformatf("unexpected packet on flow %0d", flow));
           end else begin
-            int id;
-            id = expect_packets[out_flow].pop_front();
-            if (out_bytes != packet_data[id]) begin
-              fail($sformatf(
-                   "packet %0d on flow %0d: %0d bytes, expected %0d or data differs",
-                   id,
-                   out_flow,
-                   out_bytes.size(),
-                   packet_data[id].size()
-                   ));
+            packet_t expected;
+            expected = model.expect_out.pop_front();
+            if (expected.flow != flow) begin
+              fail($sformatf("packet on flow %0d, expected flow %0d", flow, expected.flow));
+            end else if (out_bytes != expected.data) begin
+              fail($sformatf("flow %0d: %0d bytes, expected %0d or data differs", flow,
+                             out_bytes.size(), expected.data.size()));
             end
-            packet_data.delete(id);
           end
           out_bytes = {};
           out_open  = 1'b0;
         end
       end
-      m_axis_tready <= ($urandom % 100) < ready_percent;
+
+      // Sink readiness: a percentage with occasional long stalls
+      if (stall_left > 0) begin
+        stall_left    <= stall_left - 1;
+        m_axis_tready <= 1'b0;
+      end else begin
+        m_axis_tready <= ($urandom % 100) < ready_percent;
+        if (ready_percent < 100 && ($urandom % 1000) == 0) stall_left <= 200 + $urandom % 400;
+      end
 
       if (ev_pkt_out) seen_pkt_out++;
       if (ev_crc_bad) seen_crc_bad++;
@@ -545,28 +803,109 @@ module tb_reasm;
   end
 
   // ----------------------------------------------------------------------------
-  // Sequence
+  // Phases
   // ----------------------------------------------------------------------------
-  task automatic run_packets(input int packets, input int flows, input int ready_p,
-                             input int fault_p);
-    active_flows  = flows;
-    side_on       = 1'b1;
-    ready_percent = ready_p;
-    fault_percent = fault_p;
-    for (int index = 0; index < packets; index++) begin
-      while (make_queue.size() > 400) @(posedge clk);
-      make_packet($urandom % flows);
+  function automatic int queued();
+    int remaining;
+    remaining = stim.queue.size();
+    for (int flow = 0; flow < FLOWS; flow++) remaining += release_queue[flow].size();
+    return remaining;
+  endfunction
+
+  task automatic drain();
+    int quiet;
+    quiet         = 0;
+    ready_percent = 100;
+    side_on       = 1'b0;
+    release_hold  = 1'b0;
+    while (quiet < 2000) begin
+      @(posedge clk);
+      if (queued() == 0 && !m_axis_tvalid && ret_valid == '0 && !rsq_free_valid &&
+          !pc_free_valid && !s_rel_valid && !drop_valid)
+        quiet++;
+      else quiet = 0;
     end
+  endtask
+
+  // Counts, slots and output all agree with the model once drained
+  task automatic check_settled(input string phase);
+        if (model.expect_out.size() != 0) fail($sformatf("%s: %0d packets never came out", phase, model.expect_out.size()));
+    if (seen_pkt_out != model.pkt_out)
+      fail($sformatf("%s: PKT_OUT %0d, model %0d", phase, seen_pkt_out, model.pkt_out));
+    if (seen_crc_bad != model.crc_bad)
+      fail($sformatf("%s: CRC_BAD %0d, model %0d", phase, seen_crc_bad, model.crc_bad));
+    if (seen_incomplete != model.incomplete)
+      fail($sformatf("%s: INCOMPLETE %0d, model %0d", phase, seen_incomplete, model.incomplete));
+    if (seen_headless != model.headless)
+      fail($sformatf("%s: HEADLESS %0d, model %0d", phase, seen_headless, model.headless));
+    if (space_total != slotted_released)
+      fail($sformatf("%s: space %0d, released %0d", phase, space_total, slotted_released));
+    $display("tb_reasm %s: %0d out, %0d CRC_BAD, %0d INCOMPLETE, %0d HEADLESS", phase,
+             seen_pkt_out, seen_crc_bad, seen_incomplete, seen_headless);
+  endtask
+
+  // Open packets left by a phase would change the outcome of the next one
+  task automatic close_flows();
+    drain();
+    active_flows = FLOWS;
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      if (model.state[flow] != M_IDLE) add_marker(flow, 1'b1);
+    end
+  endtask
+
+  task automatic check_slots();
+        if (free_count != DATA_SLOTS) fail($sformatf("free count %0d at the end", free_count));
+    if (cslot_valid != '1) fail("control slots missing");
+    for (int slot = 0; slot < EBUF_CELLS; slot++) begin
+      if (slot_held[slot]) fail($sformatf("slot %0d never came back", slot));
+    end
+  endtask
+
+
+  // Cells written first, then released as fast as the design takes them
+  // with the port always ready
+  task automatic rate_run(input string name, input int flows, input int cells_wanted);
+    real rate;
+    int  cells_made;
+    active_flows  = flows;
+    pick_policy   = PICK_ROUND;
+    release_hold  = 1'b1;
+    ready_percent = 100;
+    cells_made    = 0;
+    while (cells_made < cells_wanted) begin
+      int length;
+      length = 64 + $urandom % (1518 - 64 + 1);
+      add_packet(cells_made % flows, length, F_NONE);
+      cells_made += (length + 4 + 55) / 56;
+    end
+    while (stim.queue.size() != 0 || link_stage[0] != 0 || link_stage[1] != 0 ||
+           link_stage[2] != 0 || link_stage[3] != 0)
+      @(posedge clk);
+    repeat (4) @(posedge clk);
+    measured_ops  = 0;
+    valid_idle    = 0;
+    measuring     = 1'b1;
+    release_hold  = 1'b0;
+    while (queued() != 0) @(posedge clk);
+    measuring = 1'b0;
+    rate = real'(measured_ops) / real'(measure_last - measure_first + 1);
+    $display("tb_reasm %s: %0d cells in %0d cycles, %0.3f cells per cycle", name, measured_ops,
+             measure_last - measure_first + 1, rate);
+    if (valid_idle != 0) fail($sformatf("%s: the testbench left %0d idle cycles", name, valid_idle));
+    if (rate < MIN_RATE) fail($sformatf("%s: %0.3f cells per cycle, below %0.2f", name, rate, MIN_RATE));
+    pick_policy = PICK_RANDOM;
   endtask
 
   // Reset in mid-traffic: whatever was in flight is gone, and a lost marker
   // waits at s_rel from the first cycle after the reset
   task automatic reset_midway();
-    run_packets(200, 8, 60, 20);
+    cell_t piece;
+    random_packets(200, 8, 20);
     repeat (1500) @(posedge clk);
     @(negedge clk);
     rst_n          = 1'b0;
     s_rel_valid    = 1'b0;
+    drop_valid     = 1'b0;
     rx_wr_valid    = '0;
     dslot_pop      = '0;
     cslot_pop      = '0;
@@ -574,19 +913,11 @@ module tb_reasm;
     rsq_free_valid = 1'b0;
     pc_free_valid  = 1'b0;
     repeat (3) @(negedge clk);
-    make_queue.delete();
-    packet_data.delete();
-    for (int flow = 0; flow < FLOWS; flow ++) begin
-      expect_packets[flow].delete();
-      release_queue[flow].delete();
-      last_faulty[flow] = 1'b1;
-    end
+    stim.queue.delete();
+    model.clear();
+    for (int flow = 0; flow < FLOWS; flow++) release_queue[flow].delete();
     for (int slot = 0; slot < EBUF_CELLS; slot++) slot_held[slot] = 1'b0;
     for (int link = 0; link < LINKS; link++) link_stage[link] = 0;
-    count_good       = 0;
-    count_crc_bad    = 0;
-    count_incomplete = 1;
-    count_headless   = 0;
     seen_pkt_out     = 0;
     seen_crc_bad     = 0;
     seen_incomplete  = 0;
@@ -595,9 +926,7 @@ module tb_reasm;
     space_total      = 0;
     out_open         = 1'b0;
     out_bytes        = {};
-    piece            = '{default: 0};
-    piece.lost       = 1'b1;
-    piece.written    = 1'b1;
+    piece            = stim.marker(0, 1'b0);
     release_queue[0].push_back(piece);
     rst_n       = 1'b1;
     rel_flow    = 0;
@@ -605,60 +934,250 @@ module tb_reasm;
     s_rel_desc  = release_desc(piece);
     while (!init_done) begin
       @(negedge clk);
-      if (s_rel_ready && !init_done) fail("release taken during initialization");
+      if ((s_rel_ready || drop_ready) && !init_done) fail("intake open during initialization");
     end
     if (free_count != DATA_SLOTS) fail($sformatf("free count %0d after reset", free_count));
   endtask
 
-  task automatic drain();
-    int quiet;
-    int remaining;
-    quiet = 0;
+  // ----------------------------------------------------------------------------
+  // Scenarios
+  // ----------------------------------------------------------------------------
+  task automatic scenario_random();
+    side_on = 1'b1;
     ready_percent = 100;
-    side_on = 1'b0;
-    while (quiet < 2000) begin
-      @(posedge clk);
-      remaining = make_queue.size();
-      for (int flow = 0; flow < FLOWS; flow ++) remaining += release_queue[flow].size();
-      if (remaining == 0 && !m_axis_tvalid && ret_valid == '0 && !rsq_free_valid && !pc_free_valid)
-        quiet++;
-      else quiet = 0;
-    end
+    random_packets(300, 1, 0);
+    drain();
+    side_on = 1'b1;
+    ready_percent = 60;
+    random_packets(1500, 8, 20);
+    drain();
+    reset_midway();
+    drain();
+    side_on = 1'b1;
+    ready_percent = 15;
+    random_packets(600, 16, 10);
+    close_flows();
+    drain();
+    check_settled("random");
   endtask
 
+  task automatic scenario_rate();
+    rate_run("one flow", 1, 900);
+    drain();
+    rate_run("four flows interleaved", 4, 900);
+    drain();
+    rate_run("sixty-four flows interleaved", 64, 900);
+    drain();
+    check_settled("rate");
+  endtask
+
+  // Every row of the reassembly table on its own flow
+  task automatic scenario_table();
+    bytes_t wire_bytes;
+    cell_t  cells      [$];
+    cell_t  broken     [$];
+    active_flows = 16;
+
+    // First cell, no open packet; other cell, packet open; last completes
+    add_packet(0, 200, F_NONE);
+    add_packet(0, 30, F_NONE);
+
+    // First cell, packet open
+    add_packet(1, 300, F_TRUNCATED);
+    add_packet(1, 150, F_NONE);
+
+    // Other cell, no open packet, not discarding: a middle and a last cell
+    add_packet(2, 300, F_HEADLESS);
+    wire_bytes = stim.with_crc(stim.random_bytes(100));
+    stim.cut(2, wire_bytes, cells);
+    cells.delete(0);
+    stim.submit(cells);
+
+    // Other cell, discarding, and first cell, discarding
+    add_packet(3, 400, F_HEADLESS);
+    add_packet(3, 120, F_NONE);
+    add_marker(3, 1'b0);
+    add_packet(3, 250, F_HEADLESS);
+    add_packet(3, 90, F_NONE);
+
+    // Lost marker: packet open, idle, discarding
+    wire_bytes = stim.with_crc(stim.random_bytes(500));
+    stim.cut(4, wire_bytes, cells);
+    cells[2] = stim.marker(4, 1'b0);
+    stim.submit(cells);
+    add_marker(5, 1'b0);
+    add_marker(5, 1'b0);
+    add_packet(5, 70, F_NONE);
+
+    // Broken first cell, packet open: a bad single cell and a short middle
+    add_packet(6, 300, F_TRUNCATED);
+    wire_bytes = stim.with_crc(stim.random_bytes(1));
+    stim.cut(6, wire_bytes, broken);
+    broken[0].bcnt = 3;
+    stim.submit(broken);
+    add_packet(7, 300, F_TRUNCATED);
+    wire_bytes = stim.with_crc(stim.random_bytes(150));
+    stim.cut(7, wire_bytes, broken);
+    broken[0].bcnt = 40;
+    stim.submit(broken);
+    add_packet(7, 80, F_NONE);
+
+    // Bad CRC on a single cell and on a long packet
+    add_packet(8, 20, F_BAD_CRC);
+    add_packet(8, 1500, F_BAD_CRC);
+    add_packet(8, 64, F_NONE);
+
+    // Last cell holding only CRC bytes, so the previous cell ends the packet
+    add_packet(9, 54, F_NONE);
+    add_packet(9, 108, F_NONE);
+    add_packet(9, 110, F_NONE);
+    close_flows();
+    drain();
+    check_settled("table");
+    if (model.headless < 2 || model.incomplete < 5 || model.crc_bad < 4)
+      fail("table rows not all reached");
+  endtask
+
+  // Broken cells by every byte count rule
+  task automatic scenario_broken();
+    bytes_t wire_bytes;
+    cell_t  cells      [$];
+    active_flows = 8;
+    for (int round = 0; round < 30; round++) begin
+      int flow;
+      int rule;
+      flow = $urandom % 8;
+      rule = $urandom % 6;
+      if (($urandom % 2) == 0) add_packet(flow, 200 + $urandom % 400, F_TRUNCATED);
+      wire_bytes = stim.with_crc(stim.random_bytes(60 + $urandom % 400));
+      stim.cut(flow, wire_bytes, cells);
+      case (rule)
+        0: cells[$urandom%cells.size()].bcnt = 0;
+        1: cells[$urandom%cells.size()].bcnt = 57 + $urandom % 7;
+        2: cells[0].bcnt = 1 + $urandom % 55;
+        3: begin
+          cells = cells[0:0];
+          cells[0].pos  = 2'b11;
+          cells[0].bcnt = 1 + $urandom % 4;
+        end
+        default: ;
+      endcase
+      stim.submit(cells);
+      add_packet(flow, 64 + $urandom % 200, F_NONE);
+    end
+
+    // Longer than 165 cells, and exactly 165
+    wire_bytes = stim.with_crc(stim.random_bytes(165 * 56 + 20));
+    stim.cut(9, wire_bytes, cells);
+    stim.submit(cells);
+    add_packet(9, 165 * 56 - 4, F_NONE);
+    add_packet(9, 100, F_NONE);
+    active_flows = 10;
+    close_flows();
+    drain();
+    check_settled("broken");
+  endtask
+
+  // Uncorrectable reads in every position of a packet
+  task automatic scenario_uncorr();
+    active_flows = 8;
+    side_on      = 1'b1;
+    for (int round = 0; round < 300; round++) begin
+      add_packet($urandom % 8, stim.pick_length(), ($urandom % 3 == 0) ? F_UNCORR : F_NONE);
+    end
+    close_flows();
+    drain();
+    check_settled("uncorr");
+    if (model.crc_bad < 50) fail("too few uncorrectable reads");
+  endtask
+
+  // The port holds back for long stretches and nothing is lost
+  task automatic scenario_backpressure();
+    side_on       = 1'b1;
+    ready_percent = 5;
+    random_packets(800, 16, 0);
+    repeat (20000) @(posedge clk);
+    ready_percent = 40;
+    random_packets(800, 4, 10);
+    close_flows();
+    drain();
+    check_settled("backpressure");
+  endtask
+
+  // Drops against every flow state, in order with releases of the flow
+  task automatic scenario_drop();
+    active_flows = 8;
+    add_packet(0, 400, F_DROP);
+    add_packet(0, 120, F_NONE);
+    add_marker(1, 1'b1);
+    add_packet(1, 90, F_NONE);
+    add_packet(2, 300, F_HEADLESS);
+    add_marker(2, 1'b1);
+    add_packet(2, 150, F_NONE);
+    add_marker(3, 1'b0);
+    add_marker(3, 1'b1);
+    add_packet(3, 60, F_NONE);
+    add_packet(4, 200, F_NONE);
+    add_marker(4, 1'b1);
+    add_marker(4, 1'b1);
+    add_packet(4, 200, F_NONE);
+    drain();
+    check_settled("drop directed");
+    if (model.incomplete != 1 || model.headless != 1) fail("drop counts");
+
+    // Drops mixed into random traffic, several flows at once
+    side_on = 1'b1;
+    ready_percent = 70;
+    for (int round = 0; round < 600; round++) begin
+      int flow;
+      flow = $urandom % 8;
+      add_packet(flow, stim.pick_length(), ($urandom % 4 == 0) ? F_DROP : F_NONE);
+      if (($urandom % 5) == 0) add_marker($urandom % 8, 1'b1);
+    end
+    close_flows();
+    drain();
+    check_settled("drop random");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Sequence
+  // ----------------------------------------------------------------------------
   initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     failures         = 0;
     cycle            = 0;
-    packet_id        = 0;
-    cell_id          = 0;
-    first_beat       = 0;
-    last_beat        = 0;
-    count_good       = 0;
-    count_crc_bad    = 0;
-    count_incomplete = 0;
-    count_headless   = 0;
+    model            = new();
+    stim             = new();
     seen_pkt_out     = 0;
     seen_crc_bad     = 0;
     seen_incomplete  = 0;
     seen_headless    = 0;
     slotted_released = 0;
     space_total      = 0;
-    beats_out        = 0;
-    busy_cycles      = 0;
     active_flows     = 1;
     ready_percent    = 100;
-    fault_percent    = 0;
+    stall_left       = 0;
+    pick_policy      = PICK_RANDOM;
+    round_flow       = 0;
+    release_hold     = 1'b0;
+    measuring        = 1'b0;
+    measured_ops     = 0;
+    measure_first    = 0;
+    measure_last     = 0;
+    valid_idle       = 0;
     out_open         = 1'b0;
     out_bytes        = {};
     rel_flow         = 0;
+    drop_item_flow   = 0;
     side_on          = 1'b0;
-    for (int flow = 0; flow < FLOWS; flow ++) last_faulty[flow] = 1'b0;
     for (int slot = 0; slot < EBUF_CELLS; slot++) slot_held[slot] = 1'b0;
     for (int link = 0; link < LINKS; link++) link_stage[link] = 0;
     rst_n          = 1'b0;
     cfg_enable     = 1'b1;
     s_rel_valid    = 1'b0;
     s_rel_desc     = '0;
+    drop_valid     = 1'b0;
+    drop_flow      = '0;
     m_axis_tready  = 1'b1;
     dslot_pop      = '0;
     cslot_pop      = '0;
@@ -679,55 +1198,20 @@ module tb_reasm;
     while (!init_done) @(posedge clk);
     if (free_count != DATA_SLOTS) fail($sformatf("free count %0d after init", free_count));
 
-    // Good packets of every size on one flow, full rate
-    run_packets(300, 1, 100, 0);
-    drain();
+    case (scenario)
+      "random":       scenario_random();
+      "rate":         scenario_rate();
+      "table":        scenario_table();
+      "broken":       scenario_broken();
+      "uncorr":       scenario_uncorr();
+      "backpressure": scenario_backpressure();
+      "drop":         scenario_drop();
+      default:        fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    check_slots();
 
-    // Eight flows, faults and backpressure
-    run_packets(1500, 8, 60, 20);
-    drain();
-
-    reset_midway();
-    drain();
-
-    // Heavy backpressure, sixteen flows
-    run_packets(600, 16, 15, 10);
-    drain();
-
-    // Output throughput with an always-ready port
-    beats_out   = 0;
-    busy_cycles = 0;
-    run_packets(600, 4, 100, 0);
-    drain();
-
-    for (int flow = 0; flow < FLOWS; flow ++) begin
-      if (expect_packets[flow].size() != 0) begin
-        fail($sformatf("flow %0d: %0d packets never came out", flow, expect_packets[flow].size()));
-      end
-    end
-    if (seen_pkt_out != count_good)
-      fail($sformatf("pkt_out %0d, expected %0d", seen_pkt_out, count_good));
-    if (seen_crc_bad != count_crc_bad)
-      fail($sformatf("crc_bad %0d, expected %0d", seen_crc_bad, count_crc_bad));
-    if (seen_incomplete != count_incomplete) begin
-      fail($sformatf("incomplete %0d, expected %0d", seen_incomplete, count_incomplete));
-    end
-    if (seen_headless != count_headless)
-      fail($sformatf("headless %0d, expected %0d", seen_headless, count_headless));
-    if (space_total != slotted_released)
-      fail($sformatf("space %0d, released %0d", space_total, slotted_released));
-    if (free_count != DATA_SLOTS) fail($sformatf("free count %0d at the end", free_count));
-    if (cslot_valid != '1) fail("control slots missing");
-
-    for (int slot = 0; slot < EBUF_CELLS; slot++) begin
-      if (slot_held[slot]) fail($sformatf("slot %0d never came back", slot));
-    end
-    $display("tb_reasm: %0d good, %0d bad CRC, %0d incomplete, %0d headless packets", count_good,
-             count_crc_bad, count_incomplete, count_headless);
-    $display("tb_reasm: last phase %0d beats in %0d cycles (%0d per mille)", beats_out,
-             last_beat - first_beat + 1, 1000 * beats_out / (last_beat - first_beat + 1));
-    if (failures == 0) $display("TEST PASS tb_reasm");
-    else $display("TEST FAIL tb_reasm: %0d check(s) failed", failures);
+    if (failures == 0) $display("TEST PASS tb_reasm %s", scenario);
+    else $display("TEST FAIL tb_reasm %s: %0d check(s) failed", scenario, failures);
     $finish;
   end
 
@@ -736,7 +1220,7 @@ module tb_reasm;
   // ----------------------------------------------------------------------------
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
-    $display("TEST FAIL tb_reasm: watchdog");
+    $display("TEST FAIL tb_reasm %s: watchdog", scenario);
     $finish;
   end
 

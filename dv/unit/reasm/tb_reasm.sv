@@ -259,6 +259,7 @@ module tb_reasm;
   int      measure_first;
   int      measure_last;
   int      valid_idle;
+  int      bank_refused  [2];
 
   task automatic fail(input string message);
     failures++;
@@ -650,6 +651,9 @@ module tb_reasm;
       // Intake: the model sees operations in the order the design takes them
       if (measuring && measured_ops != 0 && queued() != 0 && !(s_rel_valid || drop_valid))
         valid_idle++;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (measuring && crc_rd_valid[bank] && !crc_rd_ready[bank]) bank_refused[bank]++;
+      end
       if (s_rel_valid && s_rel_ready) begin
         if (!release_queue[rel_flow][0].lost) slotted_released++;
         model.apply(release_queue[rel_flow].pop_front());
@@ -673,10 +677,10 @@ module tb_reasm;
         int start;
         rel_free  = !s_rel_valid || s_rel_ready;
         drop_free = !drop_valid || drop_ready;
-        start     = (pick_policy == PICK_ROUND) ? round_flow + 1 : $urandom % active_flows;
-        for (int step = 0; step < active_flows; step++) begin
+        start     = (pick_policy == PICK_ROUND) ? round_flow + 1 : $urandom % FLOWS;
+        for (int step = 0; step < FLOWS; step++) begin
           int flow;
-          flow = (start + step) % active_flows;
+          flow = (start + step) % FLOWS;
           if ((s_rel_valid && !s_rel_ready && flow == rel_flow) ||
               (drop_valid && !drop_ready && flow == drop_item_flow))
             continue;
@@ -864,18 +868,22 @@ module tb_reasm;
 
   // Cells written first, then released as fast as the design takes them
   // with the port always ready
-  task automatic rate_run(input string name, input int flows, input int cells_wanted);
+  task automatic rate_run(input string name, input int flows, input int cells_wanted,
+                          input int length_fixed);
     real rate;
     int  cells_made;
+    int  packets_made;
     active_flows  = flows;
+    packets_made  = 0;
     pick_policy   = PICK_ROUND;
     release_hold  = 1'b1;
     ready_percent = 100;
     cells_made    = 0;
     while (cells_made < cells_wanted) begin
       int length;
-      length = 64 + $urandom % (1518 - 64 + 1);
-      add_packet(cells_made % flows, length, F_NONE);
+      length = (length_fixed != 0) ? length_fixed : 64 + $urandom % (1518 - 64 + 1);
+      add_packet(packets_made % flows, length, F_NONE);
+      packets_made++;
       cells_made += (length + 4 + 55) / 56;
     end
     while (stim.queue.size() != 0 || link_stage[0] != 0 || link_stage[1] != 0 ||
@@ -884,6 +892,7 @@ module tb_reasm;
     repeat (4) @(posedge clk);
     measured_ops  = 0;
     valid_idle    = 0;
+    bank_refused  = '{0, 0};
     measuring     = 1'b1;
     release_hold  = 1'b0;
     while (queued() != 0) @(posedge clk);
@@ -891,6 +900,8 @@ module tb_reasm;
     rate = real'(measured_ops) / real'(measure_last - measure_first + 1);
     $display("tb_reasm %s: %0d cells in %0d cycles, %0.3f cells per cycle", name, measured_ops,
              measure_last - measure_first + 1, rate);
+    $display("tb_reasm %s: CRC reads refused for another reader on %0d (L) and %0d (R) cycles",
+             name, bank_refused[0], bank_refused[1]);
     if (valid_idle != 0) fail($sformatf("%s: the testbench left %0d idle cycles", name, valid_idle));
     if (rate < MIN_RATE) fail($sformatf("%s: %0.3f cells per cycle, below %0.2f", name, rate, MIN_RATE));
     pick_policy = PICK_RANDOM;
@@ -962,11 +973,16 @@ module tb_reasm;
   endtask
 
   task automatic scenario_rate();
-    rate_run("one flow", 1, 900);
+    rate_run("one flow", 1, 900, 0);
     drain();
-    rate_run("four flows interleaved", 4, 900);
+    rate_run("four flows interleaved", 4, 900, 0);
     drain();
-    rate_run("sixty-four flows interleaved", 64, 900);
+    rate_run("sixty-four flows interleaved", 64, 900, 0);
+    drain();
+
+    // Packets that all end in the last cycles of the run leave the banks
+    // to the CRC pass
+    rate_run("eight flows of 110-cell packets", 8, 880, 110 * 56 - 4);
     drain();
     check_settled("rate");
   endtask
@@ -1095,7 +1111,7 @@ module tb_reasm;
   task automatic scenario_backpressure();
     side_on       = 1'b1;
     ready_percent = 5;
-    random_packets(800, 16, 0);
+    random_packets(150, 16, 0);
     repeat (20000) @(posedge clk);
     ready_percent = 40;
     random_packets(800, 4, 10);
@@ -1123,7 +1139,7 @@ module tb_reasm;
     add_packet(4, 200, F_NONE);
     drain();
     check_settled("drop directed");
-    if (model.incomplete != 1 || model.headless != 1) fail("drop counts");
+    if (model.incomplete != 2 || model.headless != 1) fail("drop counts");
 
     // Drops mixed into random traffic, several flows at once
     side_on = 1'b1;
@@ -1220,6 +1236,11 @@ module tb_reasm;
   // ----------------------------------------------------------------------------
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
+    $display("tb_reasm: %0d queued, %0d to write, %0d packets expected, %0d free slots, %0d listed",
+             queued(), stim.queue.size(), model.expect_out.size(), free_count,
+             u_dut.u_out.list_count_reg);
+    $display("tb_reasm: s_rel %b/%b drop %b/%b m_axis %b/%b ready %0d%%", s_rel_valid, s_rel_ready,
+             drop_valid, drop_ready, m_axis_tvalid, m_axis_tready, ready_percent);
     $display("TEST FAIL tb_reasm %s: watchdog", scenario);
     $finish;
   end

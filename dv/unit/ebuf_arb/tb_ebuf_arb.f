@@ -22,6 +22,7 @@ rtl/egress/gsf_ebuf_arb.v
 rtl/egress/gsf_reseq_rel.v
 rtl/egress/gsf_reseq.v
 rtl/egress/gsf_reasm_crc.v
+rtl/egress/gsf_reasm_upd.v
 rtl/egress/gsf_reasm_free.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v

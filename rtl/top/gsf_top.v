@@ -86,10 +86,6 @@ module gsf_top #(
   wire                        credit_init_done;
   wire                        reseq_init_done;
   wire                        reasm_init_done;
-  // The open-packet drop is not driven yet, so its ready has no consumer
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                        reasm_drop_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                        esched_init_done;
   wire                        peer_init_done;
   wire                        init_done;
@@ -923,9 +919,9 @@ module gsf_top #(
       .s_rel_valid    (rel_desc_valid),
       .s_rel_ready    (rel_desc_ready),
       .s_rel_desc     (rel_desc),
-      .drop_valid     (1'b0),
-      .drop_ready     (reasm_drop_ready),
-      .drop_flow      ({FLOW_W{1'b0}}),
+      .drop_valid     (open_drop_valid),
+      .drop_ready     (open_drop_ready),
+      .drop_flow      (open_drop_flow),
       .crc_rd_valid   (crc_rd_valid),
       .crc_rd_ready   (crc_rd_ready),
       .crc_rd_slot    (crc_rd_slot),
@@ -1014,13 +1010,6 @@ module gsf_top #(
   assign ecc_corr[`GSF_ECC_GRANT]   = esched_ecc_corr | peer_ecc_corr;
   assign ecc_uncorr[`GSF_ECC_GRANT] = esched_ecc_uncorr | peer_ecc_uncorr;
   assign ecc_repair[`GSF_ECC_GRANT] = esched_ecc_repair | peer_ecc_repair;
-
-  // Reassembly does not take open packet discards yet
-  assign open_drop_ready = 1'b1;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_stubs = &{1'b0, open_drop_valid, open_drop_flow};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   gsf_peer_ctl #(
       .NODES   (NODES),

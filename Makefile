@@ -71,11 +71,19 @@ formal:
 	$(MAKE) -C formal
 
 # ----------------------------------------------------------------------------
-# Synthesis of the small build with the SRAM macros, flop count (outside CI)
+# Synthesis in the OpenROAD flow and pre-layout timing (outside CI)
 # ----------------------------------------------------------------------------
+BUILD     ?= small
+SYNTH_DIR := $(BUILD_DIR)/synth/$(BUILD)
+FLOW      := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk GSF_BUILD=$(BUILD) \
+             WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=3
+
 synth:
-	@mkdir -p $(BUILD_DIR)/synth
-	sh syn/synth.sh small $(BUILD_DIR)/synth
+	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "synth: BUILD must be one of $(BUILDS)"; exit 1; }
+	$(FLOW) synth
+	GSF_PRE_LAYOUT=1 $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	python3 syn/report.py $(SYNTH_DIR) $(BUILD)
 
 clean:
 	rm -rf $(BUILD_DIR)

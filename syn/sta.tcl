@@ -1,115 +1,115 @@
 # ============================================================================
 # sta.tcl
-# Pre-layout setup and hold timing in OpenSTA
+# Pre-layout timing of the synthesized netlist
 # ============================================================================
 
-set top     $::env(GSF_TOP)
-set netlist $::env(GSF_NETLIST)
-set sdc     $::env(GSF_SDC)
-set corner  $::env(GSF_CORNER)
-set libs    $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+source $::env(SCRIPTS_DIR)/util.tcl
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+
+read_db  $::env(RESULTS_DIR)/1_synth.odb
+read_sdc $::env(SDC_FILE)
+
+set reports $::env(REPORTS_DIR)
+set corners $::env(CORNERS)
+set worst_per_unit 10
 
 # ----------------------------------------------------------------------------
-# Libraries of the corner
+# Path helpers
 # ----------------------------------------------------------------------------
-if {$corner eq "slow"} {
-  set cell_corner  slow_1p08V_125C
-  set macro_corner slow_1p08V_125C
-} else {
-  set cell_corner  fast_1p32V_m40C
-  set macro_corner fast_1p32V_m55C
+proc unit_of {name} {
+  if {[regexp {^u_top\.(g_link\[[0-9]+\]\.[^.]+|[^.]+)\.} $name -> unit]} {
+    return $unit
+  }
+  if {[regexp {^u_top\.} $name]} {
+    return top
+  }
+  return ports
 }
 
-read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_$cell_corner.lib
-foreach lib [lsort [glob $libs/sg13g2_sram/lib/RM_IHPSG13_*_$macro_corner.lib]] {
-  read_liberty $lib
+# Cells between start and end, the launching register not counted
+proc logic_levels {path_end} {
+  set levels 0
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      if {!$first} {
+        incr levels
+      }
+    }
+    set first 0
+  }
+  return $levels
 }
 
-read_verilog $netlist
-link_design $top
-read_sdc $sdc
-
-# ----------------------------------------------------------------------------
-# Register and unit of a pin
-# ----------------------------------------------------------------------------
-# Flop instances are named after their register bit and cell type, for
-# example u_top.u_reseq.head_reg[3]$_DFF_P_/D, and macro pins after the macro
-proc register_of {pin} {
-  regsub {/[^/]*$} $pin {} name
+# Flop and macro pins are named after the register bit, for example
+# u_top.u_reseq.head_reg[3]$_DFF_P_/D
+proc register_of {name} {
+  regsub {/[^/]*$} $name {} name
   regsub {\$.*$} $name {} name
   regsub {\[[0-9]+\]$} $name {} name
   return $name
 }
 
-proc unit_of {pin} {
-  if {[regexp {^u_top\.(g_link\[[0-9]+\]\.[^.]+|[^.]+)} $pin -> unit]} {
-    return $unit
+# ----------------------------------------------------------------------------
+# Slack summary per corner
+# ----------------------------------------------------------------------------
+set summary [open $reports/gsf_timing.txt w]
+puts $summary "design $::env(DESIGN_NAME)"
+foreach corner $corners {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
+    puts $summary [format "%-5s %-5s worst %.3f tns %.3f failing %d" $corner $check \
+      [sta::worst_slack -$delay -corner $corner] [sta::total_negative_slack -$delay -corner $corner] \
+      [llength $ends]]
   }
-  return top
 }
+puts $summary "end"
+close $summary
 
 # ----------------------------------------------------------------------------
-# Worst registers and units
+# Worst setup paths per unit, slow corner
 # ----------------------------------------------------------------------------
-# Lists the worst bit of the worst failing registers, then the failing
-# endpoints of every unit with its worst register. Returns the endpoint pins
-# of both lists.
-proc report_registers {delay count} {
-  set ends [find_timing_paths -path_delay $delay -group_path_count 100000 \
-    -endpoint_path_count 1 -sort_by_slack -slack_max 0.0]
-  set listed {}
-  set pins {}
-  set macro_ends 0
-  array set unit_count {}
-  array set unit_line {}
-  foreach end $ends {
-    set pin   [get_full_name [get_property $end endpoint]]
-    set from  [register_of [get_full_name [get_property $end startpoint]]]
-    set slack [get_property $end slack]
-    set unit  [unit_of $pin]
-    set register [register_of $pin]
-    if {[string match {*u_macro/*} $pin]} {
-      incr macro_ends
-    }
-    set line [format "%8.3f  %s  from  %s" $slack $register $from]
-    if {![info exists unit_count($unit)]} {
-      set unit_count($unit) 0
-      set unit_line($unit) $line
-      lappend pins $pin
-    }
-    incr unit_count($unit)
-    if {[lsearch -exact $listed $register] < 0 && [llength $listed] < $count} {
-      lappend listed $register
-      lappend pins $pin
-      puts "  $line"
-    }
+# One line per failing register, worst bit first, up to ten per unit
+set ends [find_timing_paths -path_delay max -corner slow \
+  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack]
+array set listed {}
+array set count {}
+set lines {}
+foreach end $ends {
+  set to   [get_full_name [get_property $end endpoint]]
+  set from [get_full_name [get_property $end startpoint]]
+  set unit [unit_of $to]
+  set register [register_of $to]
+  if {[info exists listed($register)]} {
+    continue
   }
-  puts "failing endpoints ($delay): [llength $ends], $macro_ends of them SRAM macro pins"
-  foreach unit [lsort [array names unit_count]] {
-    puts [format "  %-22s %6d  %s" $unit $unit_count($unit) $unit_line($unit)]
+  set listed($register) 1
+  if {![info exists count($unit)]} {
+    set count($unit) 0
   }
-  return [lsort -unique $pins]
+  if {$count($unit) >= $worst_per_unit} {
+    continue
+  }
+  incr count($unit)
+  lappend lines [list $unit [get_property $end slack] [logic_levels $end] $from $to]
 }
+
+set paths [open $reports/gsf_worst_paths.txt w]
+puts $paths [format "%-22s %9s %6s  %s" unit slack levels "start -> end"]
+foreach line [lsort -index 0 -stable $lines] {
+  lassign $line unit slack levels from to
+  puts $paths [format "%-22s %9.3f %6d  %s -> %s" $unit $slack $levels $from $to]
+}
+close $paths
 
 # ----------------------------------------------------------------------------
-# Reports
+# Full reports of the worst paths
 # ----------------------------------------------------------------------------
-puts "corner $corner"
-report_worst_slack -max -digits 3
-report_tns -max -digits 3
-report_worst_slack -min -digits 3
-report_tns -min -digits 3
-
-puts "\nworst setup registers"
-set setup_pins [report_registers max 10]
-puts "\nworst hold registers"
-set hold_pins [report_registers min 5]
-
-foreach pin $setup_pins {
-  report_checks -path_delay max -to $pin -fields {fanout slew capacitance} -digits 3
+foreach corner $corners {
+  report_checks -path_delay max -corner $corner -group_path_count 5 \
+    -fields {fanout slew capacitance} -digits 3 > $reports/gsf_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 5 \
+    -fields {fanout slew capacitance} -digits 3 > $reports/gsf_hold_$corner.rpt
 }
-foreach pin $hold_pins {
-  report_checks -path_delay min -to $pin -fields {fanout slew capacitance} -digits 3
-}
-
-report_check_types -max_slew -max_capacitance -max_fanout -digits 3

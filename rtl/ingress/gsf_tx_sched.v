@@ -93,10 +93,10 @@ module gsf_tx_sched #(
   // ----------------------------------------------------------------------------
   // Picks in flight
   // ----------------------------------------------------------------------------
-  // A pick at cycle p gets deq_cnt at p+2 and cdq_rsp at p+3. The pick of
-  // this cycle and the two before are masked, so a VOQ can be picked again
-  // at p+4. The current pick comes from the class choice through a short
-  // path (a few classes), not through another wide search.
+  // A pick at cycle p gets deq_cnt at p+2 and cdq_rsp at p+3, so it is kept
+  // out of the candidates until a pick at p+4. The two older picks are masked
+  // from registers. The pick of this cycle is never fed back into the search.
+  // Its class takes the second candidate instead, found in parallel.
   wire             pick_valid;
   wire [VOQ_W-1:0] pick_voq;
   reg              pick1_valid_reg;
@@ -122,10 +122,34 @@ module gsf_tx_sched #(
   // ----------------------------------------------------------------------------
   // Candidate stage: round-robin over destinations per class
   // ----------------------------------------------------------------------------
-  reg     [        CLASSES-1:0] cand_valid_reg;
-  reg     [CLASSES*NODE_IW-1:0] cand_dest_reg;
-  reg     [           VOQS-1:0] eligible;
-  integer                       v;
+  localparam NODE_SPAN = 1 << NODE_IW;
+
+  // Lowest set bit as a balanced tree of pairs, returned as {found, index}
+  function [NODE_IW:0] first_set;
+    input [NODE_SPAN-1:0] bits;
+    reg     [        NODE_SPAN-1:0] found;
+    reg     [NODE_SPAN*NODE_IW-1:0] index;
+    reg     [          NODE_IW-1:0] upper;
+    integer                         level;
+    integer                         pair;
+    begin
+      found = bits;
+      index = {(NODE_SPAN * NODE_IW) {1'b0}};
+      for (level = 0; level < NODE_IW; level = level + 1) begin
+        upper = {NODE_IW{1'b0}};
+        upper[level] = 1'b1;
+        for (pair = 0; pair < (NODE_SPAN >> (level + 1)); pair = pair + 1) begin
+          index[pair*NODE_IW+:NODE_IW] = found[2*pair] ? index[2*pair*NODE_IW+:NODE_IW] :
+              (index[(2*pair+1)*NODE_IW+:NODE_IW] | upper);
+          found[pair] = found[2*pair] || found[2*pair+1];
+        end
+      end
+      first_set = {found[0], index[NODE_IW-1:0]};
+    end
+  endfunction
+
+  reg     [VOQS-1:0] eligible;
+  integer            v;
 
   always @(*) begin
     for (v = 0; v < VOQS; v = v + 1) begin
@@ -137,54 +161,55 @@ module gsf_tx_sched #(
     if (pick2_valid_reg) begin
       eligible[pick2_voq_reg] = 1'b0;
     end
-    if (pick_valid) begin
-      eligible[pick_voq] = 1'b0;
-    end
   end
 
+  // Per class, the stay candidate is the first eligible destination at or
+  // after the pointer, and the move candidate the first one after the
+  // current candidate, which itself is left out.
+  reg     [        CLASSES-1:0] cand_valid_reg;
+  reg     [CLASSES*NODE_IW-1:0] cand_dest_reg;
   reg     [CLASSES*NODE_IW-1:0] rr_ptr_reg;
-  reg     [        CLASSES-1:0] cand_valid;
-  reg     [CLASSES*NODE_IW-1:0] cand_dest;
-  reg     [          NODES-1:0] class_vec;
-  reg     [        NODE_IW-1:0] ptr;
+  reg     [        CLASSES-1:0] stay_valid;
+  reg     [CLASSES*NODE_IW-1:0] stay_dest;
+  reg     [        CLASSES-1:0] move_valid;
+  reg     [CLASSES*NODE_IW-1:0] move_dest;
+  reg     [      NODE_SPAN-1:0] class_vec;
+  reg     [      NODE_SPAN-1:0] move_vec;
+  reg     [      NODE_SPAN-1:0] at_ptr;
+  reg     [      NODE_SPAN-1:0] cand_bit;
+  reg     [      NODE_SPAN-1:0] after_cand;
+  reg     [          NODE_IW:0] wrap_hit;
+  reg     [          NODE_IW:0] high_hit;
   integer                       c;
   integer                       d;
 
   always @(*) begin
-    cand_valid = {CLASSES{1'b0}};
-    cand_dest  = {(CLASSES * NODE_IW) {1'b0}};
-    class_vec  = {NODES{1'b0}};
-    ptr        = {NODE_IW{1'b0}};
+    stay_valid = {CLASSES{1'b0}};
+    stay_dest  = {(CLASSES * NODE_IW) {1'b0}};
+    move_valid = {CLASSES{1'b0}};
+    move_dest  = {(CLASSES * NODE_IW) {1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
+      class_vec = {NODE_SPAN{1'b0}};
       for (d = 0; d < NODES; d = d + 1) begin
         class_vec[d] = eligible[d*CLASSES+c];
       end
-      ptr = rr_ptr_reg[c*NODE_IW+:NODE_IW];
-      // Lowest set bit, then lowest set bit at or above the pointer
-      for (d = NODES - 1; d >= 0; d = d - 1) begin
-        if (class_vec[d]) begin
-          cand_valid[c]                 = 1'b1;
-          cand_dest[c*NODE_IW+:NODE_IW] = d[NODE_IW-1:0];
-        end
-      end
-      for (d = NODES - 1; d >= 0; d = d - 1) begin
-        if (class_vec[d] && (d[NODE_IW-1:0] >= ptr)) begin
-          cand_dest[c*NODE_IW+:NODE_IW] = d[NODE_IW-1:0];
-        end
-      end
-    end
-  end
+      at_ptr = {NODE_SPAN{1'b1}} << rr_ptr_reg[c*NODE_IW+:NODE_IW];
+      cand_bit = {{(NODE_SPAN - 1) {1'b0}}, 1'b1} << cand_dest_reg[c*NODE_IW+:NODE_IW];
+      after_cand = {{(NODE_SPAN - 1) {1'b1}}, 1'b0} << cand_dest_reg[c*NODE_IW+:NODE_IW];
+      move_vec = class_vec & ~cand_bit;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cand_valid_reg <= {CLASSES{1'b0}};
-    end else begin
-      cand_valid_reg <= cand_valid;
-    end
-  end
+      high_hit = first_set(class_vec & at_ptr);
+      wrap_hit = first_set(class_vec);
+      stay_valid[c] = wrap_hit[NODE_IW];
+      stay_dest[c*NODE_IW+:NODE_IW] = high_hit[NODE_IW] ? high_hit[NODE_IW-1:0] :
+          wrap_hit[NODE_IW-1:0];
 
-  always @(posedge clk) begin
-    cand_dest_reg <= cand_dest;
+      high_hit = first_set(class_vec & after_cand);
+      wrap_hit = first_set(move_vec);
+      move_valid[c] = wrap_hit[NODE_IW];
+      move_dest[c*NODE_IW+:NODE_IW] = high_hit[NODE_IW] ? high_hit[NODE_IW-1:0] :
+          wrap_hit[NODE_IW-1:0];
+    end
   end
 
   // ----------------------------------------------------------------------------
@@ -206,7 +231,6 @@ module gsf_tx_sched #(
       cand_node = cand_dest_reg[k*NODE_IW+:NODE_IW];
       cand_voq = {cand_node, k[CLASS_IW-1:0]};
       live[k] = cand_valid_reg[k] && !dest_blocked[cand_node]
-          && !(pick1_valid_reg && (pick1_voq_reg == cand_voq))
           && !(bal_clr_valid && (bal_clr_voq == cand_voq));
     end
     if (!cfg_enable || !room) begin
@@ -300,18 +324,31 @@ module gsf_tx_sched #(
   assign cdq_valid  = pick_valid;
   assign cdq_voq    = pick_voq;
 
-  // Round-robin pointers move past the destination served
+  // Round-robin pointers move past the destination served, and the served
+  // class takes its move candidate
   integer r;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rr_ptr_reg <= {(CLASSES * NODE_IW) {1'b0}};
+      rr_ptr_reg     <= {(CLASSES * NODE_IW) {1'b0}};
+      cand_valid_reg <= {CLASSES{1'b0}};
     end else begin
+      cand_valid_reg <= stay_valid;
       for (r = 0; r < CLASSES; r = r + 1) begin
         if (chosen_valid && (chosen_class == r[CLASS_IW-1:0])) begin
           rr_ptr_reg[r*NODE_IW+:NODE_IW] <= (chosen_node == LAST_NODE[NODE_IW-1:0]) ?
               {NODE_IW{1'b0}} : chosen_node + 1'b1;
+          cand_valid_reg[r] <= move_valid[r];
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_dest_reg <= stay_dest;
+    for (r = 0; r < CLASSES; r = r + 1) begin
+      if (chosen_valid && (chosen_class == r[CLASS_IW-1:0])) begin
+        cand_dest_reg[r*NODE_IW+:NODE_IW] <= move_dest[r*NODE_IW+:NODE_IW];
       end
     end
   end

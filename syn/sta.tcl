@@ -98,7 +98,7 @@ foreach end $ends {
 
 set paths [open $reports/gsf_worst_paths.txt w]
 puts $paths [format "%-22s %9s %6s  %s" unit slack levels "start -> end"]
-foreach line [lsort -index 0 -stable $lines] {
+foreach line [lsort -index 0 $lines] {
   lassign $line unit slack levels from to
   puts $paths [format "%-22s %9.3f %6d  %s -> %s" $unit $slack $levels $from $to]
 }

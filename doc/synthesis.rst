@@ -2,71 +2,95 @@
 Garryowen-SF Synthesis and Timing
 =================================
 
-The small build (``gsf_top_small``) is synthesized for IHP SG13G2 with its
-SRAM macros and timed before layout at the 64 MHz core clock. ``make synth``
-runs ``syn/synth.sh small build/synth``. The results in this document come
-from one run on the RTL of commit bc6b4e6, which took 7.6 minutes on an
-8-core machine shared with other jobs.
+Both builds are synthesized in the stock OpenROAD flow for IHP SG13G2 with
+the PDK's SRAM macros, and the synthesized netlist is timed at the slow and
+fast corners at the 64 MHz core clock. The same flow settings
+(``syn/config.mk``) and constraints (``syn/gsf.sdc``) are meant for the
+later layout run.
 
 1 Flow
 ======
 
-Yosys reads the RTL through its slang front end with ``GSF_SRAM_MACROS``
-defined, so every RAM wrapper is built from SG13G2 SRAM macros. The macros
-are read from their Liberty files as black-box cells. The design is
-flattened and synthesized to generic gates (``synth -flatten -noabc``), and
-the flop bits are counted on that netlist. A second Yosys run keeps the
-hierarchy (``read_slang --keep-hierarchy``, then ``synth``) to give the count
-per unit.
+``make synth BUILD=small`` or ``make synth BUILD=large`` (small is the
+default) runs three steps with their outputs under
+``build/synth/<build>``:
 
-The generic netlist is then mapped to the standard cells of the slow corner
-by ``dfflibmap`` and one ``abc`` pass (``strash``, ``map`` with a 15,625 ps
-target, then gate sizing). The cells that the OpenROAD platform marks as
-do-not-use are excluded. The default ``abc`` scripts are not used because
-they ran for more than 20 minutes on the CRC logic without finishing.
+1. The synthesis step of the OpenROAD flow (``make synth`` in
+   ``$FLOW_HOME``, platform ``ihp-sg13g2``) with ``syn/config.mk``. Yosys
+   reads the RTL through slang, flattens the design and maps it with the
+   flow's own ``abc`` script. Three cores are given to the flow.
+2. Pre-layout timing (``syn/sta.tcl``) in OpenROAD on the synthesized
+   design, with the Liberty files of the standard cells and the macros at
+   both corners.
+3. ``syn/report.py``, which prints the figures of section 3 and writes them
+   to ``summary.txt``.
 
-OpenROAD removes the buffers that ``abc`` inserted and buffers the
-high-fanout nets again (``repair_design -pre_placement``), as the layout flow
-will. Nothing is placed, so every wire has zero length. OpenSTA then times
-the buffered netlist at the slow and fast corners, and the unbuffered
-netlist at the slow corner for comparison.
-
-The outputs in ``build/synth`` are given in this table.
+The settings of ``syn/config.mk`` that shape synthesis are given in this
+table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``, so the coarse synthesis skips ``abc`` and only the
+       flow's mapping pass runs it
+   * - ``VERILOG_DEFINES``
+     - ``-DGSF_SRAM_MACROS``, which builds every RAM wrapper from SG13G2
+       macros
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 4,096
+   * - ``CORNERS``
+     - ``slow fast``
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS``, ``ADDITIONAL_*_LIBS``
+     - Every macro in the wrappers' table (``gsf_sram_macros.vh``), at the
+       slow, typical and fast corners
+   * - ``TMPDIR``
+     - ``/tmp``, because ``abc`` hangs on a long temporary path
+
+The macros' ``A_DLY`` and ``B_DLY`` inputs are tied to 1 in
+``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. No memory array reaches
+Yosys from the RTL, because every RAM is built from macros by its wrapper.
+The flow refuses any inferred array over 4,096 bits.
+
+The reports that the target reads are given in this table, all under
+``build/synth/<build>/reports/ihp-sg13g2/gsf_<build>/base``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
    * - File
      - Content
-   * - ``summary.txt``
-     - Flop bits in total and per unit, macros, worst slacks, run time
-   * - ``generic.txt``
-     - Cell statistics of the flat generic netlist
-   * - ``units.json``
-     - Cell statistics per module with the hierarchy kept
-   * - ``gsf_top_small.v``
-     - Netlist mapped to SG13G2 cells
-   * - ``gsf_top_small_buffered.v``
-     - Mapped netlist after fanout buffering
-   * - ``timing_<corner>_<netlist>.rpt``
-     - Worst slacks, failing registers per unit and their paths
-   * - ``synth.log``, ``units.log``, ``repair.log``
-     - Tool logs
+   * - ``synth_stat.txt``
+     - Yosys cell statistics of the mapped netlist
+   * - ``gsf_timing.txt``
+     - Worst slack, total negative slack and failing endpoints per corner
+       and check
+   * - ``gsf_worst_paths.txt``
+     - Failing setup paths at the slow corner, up to ten registers per unit,
+       with start, end, slack and logic levels
+   * - ``gsf_setup_<corner>.rpt``, ``gsf_hold_<corner>.rpt``
+     - Full reports of the worst paths
 
-``make synth`` fails when a tool fails, when a timing report is incomplete
-or when the small build holds more than 24,000 flop bits. Negative slack is
-reported and does not fail the target.
+``make synth`` fails when a flow step fails, when a report or one of its
+sections is missing, when a report line cannot be parsed, or when the small
+build holds more than 24,000 flop bits. Negative slack is reported and does
+not fail the target.
 
-1.1 Constraints
----------------
+2 Constraints
+=============
 
-The constraints in ``syn/gsf.sdc`` are given in this table. Every port delay
-is relative to ``clk``.
+The constraints in ``syn/gsf.sdc`` are given in this table. Every port
+delay is relative to ``clk``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 55 45
 
    * - Constraint
      - Value
@@ -84,8 +108,13 @@ is relative to ``clk``.
      - ``sg13g2_buf_4``
    * - Output load
      - 6 fF
-   * - Wire load
-     - None
+
+Before placement only data paths are timed. The synchronous reset
+``rst_n`` reaches every control flop through an unbuffered net, which the
+layout flow buffers, so its slew in the synthesized netlist means nothing.
+The pre-layout run therefore sets ``GSF_PRE_LAYOUT``, and the SDC then
+declares the paths from ``rst_n`` false. A layout run does not set it and
+times ``rst_n`` like every other input.
 
 The corners are given in this table.
 
@@ -103,216 +132,254 @@ The corners are given in this table.
      - ``sg13g2_stdcell_fast_1p32V_m40C``
      - ``*_fast_1p32V_m55C``
 
-2 Flop count
-============
+3 Results
+=========
 
-The small build must hold no more than 24,000 flop bits as counted by
-Yosys. The count is the number of flip-flop cells (``$_DFF_*``,
-``$_DFFE_*``, ``$_SDFF_*``, ``$_SDFFE_*``, ``$_SDFFCE_*``) in the flat
-generic netlist, each of which holds one bit. The flat netlist holds
-17,600 flop bits.
-
-The count per unit is given in this table, next to each unit's budget. It
-is taken with the hierarchy kept, so a unit's RAM wrappers and FIFOs count
-in that unit. Its total is 17,878 bits, more than the flat count because
-flattening also removes flops whose outputs reach nothing and flops that
-hold a constant.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 36 15 15
-
-   * - Unit
-     - Instances
-     - Flop bits
-     - Budget
-   * - Link transmitters (4)
-     - ``g_link[0..3].u_link_tx`` (764 each)
-     - 3,056
-     - 2,800
-   * - Link receivers (4)
-     - ``g_link[0..3].u_link_rx`` (712 each)
-     - 2,848
-     - 2,800
-   * - Segmenter
-     - ``u_seg``
-     - 794
-     - 1,100
-   * - VOQ manager, credit table, transmit scheduler, spray
-     - ``u_voq_mgr`` (919), ``u_credit_tbl`` (1,396), ``u_tx_sched`` (443), ``u_spray`` (80)
-     - 2,838
-     - 2,100
-   * - Resequencer
-     - ``u_reseq``
-     - 1,009
-     - 900
-   * - Reassembly and output
-     - ``u_reasm``
-     - 1,718
-     - 1,300
-   * - Egress scheduler
-     - ``u_egr_sched``
-     - 956
-     - 700
-   * - Peer controller
-     - ``u_peer_ctl``
-     - 1,777
-     - 1,500
-   * - Register file and link health
-     - ``u_regs``
-     - 1,565
-     - 3,000
-   * - Buffer arbiters, replay RAM, top level
-     - ``u_ibuf_arb`` (667), ``u_ebuf_arb`` (550), ``u_replay_ram`` (98), ``u_back_arb`` (2), top level (0)
-     - 1,317
-     - 1,300
-   * - Total
-     -
-     - 17,878
-     - 17,500
-
-3 SRAM macros
-=============
-
-The flat netlist contains 65 SG13G2 SRAM macros. They are given in this
-table with the units that use them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 10 50
-
-   * - Macro
-     - Count
-     - Units (count)
-   * - ``RM_IHPSG13_1P_1024x64_c2_bm_bist``
-     - 16
-     - ``u_ibuf_arb`` (8), ``u_ebuf_arb`` (8)
-   * - ``RM_IHPSG13_1P_1024x16_c2_bm_bist``
-     - 9
-     - ``u_voq_mgr`` (7), ``u_reasm`` (2)
-   * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
-     - 7
-     - ``u_reseq`` (4), ``u_reasm`` (2), ``u_voq_mgr`` (1)
-   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
-     - 6
-     - ``u_reasm`` (4), ``u_reseq`` (2)
-   * - ``RM_IHPSG13_1P_256x32_c2_bm_bist``
-     - 1
-     - ``u_reseq`` (1)
-   * - ``RM_IHPSG13_1P_256x64_c2_bm_bist``
-     - 1
-     - ``u_replay_ram`` (1)
-   * - ``RM_IHPSG13_2P_256x16_c2_bm_bist``
-     - 12
-     - ``u_voq_mgr`` (6), ``u_peer_ctl`` (3), ``u_regs`` (3)
-   * - ``RM_IHPSG13_2P_256x32_c2_bm_bist``
-     - 13
-     - ``u_credit_tbl`` (8), ``u_egr_sched`` (4), ``u_voq_mgr`` (1)
-
-4 Timing
-========
-
-4.1 Summary
+3.1 Figures
 -----------
 
-The worst slacks are given in this table.
+The figures of both builds are given in this table, each with the target
+that measures it. The small build's flop bits are held against the
+requirement's limit of 24,000 bits as counted by Yosys. A flop bit is one
+flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``. The small build was
+measured on the RTL of commit afbfed3, before the transmit scheduler change
+of commit 45ce6d4.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 15 15 15 15
+   :widths: 40 30 30
 
-   * - Netlist
-     - Corner
-     - Worst setup slack (ns)
-     - Failing setup endpoints
-     - Worst hold slack (ns)
-     - Failing hold endpoints
-   * - Buffered
-     - Slow
-     - -53.831
-     - 1,160
-     - -0.656
-     - 2,654
-   * - Buffered
-     - Fast
-     - -16.143
-     - 799
-     - -0.294
-     - 2,809
-   * - Unbuffered
-     - Slow
-     - -97.712
-     - 12,034
-     - -0.652
-     - 2,313
+   * - Figure
+     - Small build (afbfed3)
+     - Large build
+   * - Target
+     - ``make synth BUILD=small``
+     - ``make synth BUILD=large``
+   * - Flop bits (limit 24,000 for the small build)
+     - 17,590
+     - not measured
+   * - Cells
+     - 263,976
+     - not measured
+   * - SRAM macros
+     - 65
+     - not measured
+   * - Worst setup slack, slow corner (ns)
+     - -32.993 (6,666 failing endpoints)
+     - not measured
+   * - Worst hold slack, slow corner (ns)
+     - -0.635 (2,136 failing endpoints)
+     - not measured
+   * - Worst setup slack, fast corner (ns)
+     - -5.198 (623 failing endpoints)
+     - not measured
+   * - Worst hold slack, fast corner (ns)
+     - -0.288 (2,545 failing endpoints)
+     - not measured
 
-4.2 Setup
----------
+The large build on afbfed3 and the small build on 45ce6d4 had not got
+through the flow's ``abc`` mapping pass when these figures were taken, as
+section 3.2 describes. Neither build has been measured on 45ce6d4.
 
-The failing setup paths of the buffered netlist at the slow corner are
-given in this table, one line per cause, worst first. Every failing endpoint
-lies in one of these cones.
+3.2 Mapping run time
+--------------------
+
+The flow's ``abc`` mapping pass is by far the longest step. On the small
+build it took 1,312 s of processor time out of 1,673 s for the whole Yosys
+run, which took 2 hours 8 minutes of elapsed time on a machine shared with
+other jobs. On the large build it had not finished after 70 minutes of
+elapsed time and 25 minutes of processor time. Its input was a netlist of
+21 MB (small) and 33 MB (large) in BLIF. The bit-serial CRC functions
+(``gsf_crc32``, ``gsf_crc16``) are the largest part of that logic. They compute one step
+per data bit, so each instance is a deep chain of XOR gates and
+multiplexers. Before synthesis they hold 34,624 of the 88,976 cell bits of
+the small build. The instances with their cell bits are given in this
+table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 40 60
 
    * - Unit
-     - Path
+     - CRC cell bits before synthesis, small build
+   * - Reassembly (``u_reasm``)
+     - 14,336
+   * - Link transmitters (``u_link_tx``, 4)
+     - 10,240
+   * - Segmenter (``u_seg``)
+     - 7,968
+   * - Link receivers (``u_link_rx``, 4)
+     - 1,920
+   * - Peer controller (``u_peer_ctl``)
+     - 160
+
+These counts were taken from the flow's canonical netlist
+(``1_1_yosys_canonicalize.rtlil``), adding the output width of every cell.
+
+4 Worst paths
+=============
+
+4.1 Small build
+---------------
+
+The failing setup paths at the slow corner are written per unit to
+``gsf_worst_paths.txt`` by every run. The worst path of each unit in the
+small build (commit afbfed3) is given in this table. Logic levels count
+the cells between the launching register and the endpoint. Register names
+carry the flow's cell suffix (``$_DFF_P_`` and similar), which is left out
+here. An unnamed endpoint is a flop that lost its name in synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 33 33 10 10
+
+   * - Unit
+     - Start
+     - End
      - Slack (ns)
-     - Failing endpoints
+     - Levels
    * - ``u_seg``
-     - ``s_axis_tdata`` through the packet CRC-32 of each partial beat width
-       to ``lq0_reg`` and ``lq1_reg``
-     - -53.831
-     - 48
-   * - ``u_reseq``
-     - ``s2_op_reg`` through the flow state update to ``s2_word_reg``, the
-       flow RAM write and the loss timer RAM
-     - -47.921
-     - 320
-   * - ``u_link_tx`` (each of 4)
-     - ``cur_seq_reg`` and ``cur_desc_reg`` through the header CRC-16 and its
-       advance over the zero payload to ``word_reg``
-     - -28.743
-     - 16 each
+     - ``u_seg.in_pkt_reg``
+     - ``u_seg.lq0_reg[30]``
+     - -32.993
+     - 299
    * - ``u_reasm``
-     - ``u2_word_reg`` through the running CRC-32 advanced over one zero cell
-       and the packet decision to the egress link RAM, the output list and
-       the discard FIFO
-     - -25.709
-     - 718 (plus 2 at the top level)
+     - ``u_reasm.u2_word_reg[22]``
+     - ``u_reasm.u_out.u_link_ram.u_core.wb_data_reg[21]``
+     - -29.877
+     - 331
+   * - unnamed
+     - ``u_reasm.u2_word_reg[22]``
+     - ``_489712_``
+     - -28.301
+     - 319
+   * - ``u_credit_tbl``
+     - ``u_credit_tbl.s3_valid_reg``
+     - ``u_credit_tbl.ce_push_data[12]``
+     - -28.213
+     - 123
    * - ``u_regs``
-     - ``u_reasm.u2_word_reg`` through the same packet decision to the
-       counter event register ``u_counters.pend_reg``
-     - -24.877
-     - 8
+     - ``u_reasm.u2_word_reg[22]``
+     - ``u_regs.u_counters.pend_reg[62]``
+     - -27.900
+     - 315
+   * - ``u_ibuf_arb``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_ibuf_arb`` bank 0 macro ``A_ADDR[7]``
+     - -17.316
+     - 22
+   * - ``u_egr_sched``
+     - ``u_egr_sched.s2_count_reg[1]``
+     - ``u_egr_sched.want_grant_reg[39]``
+     - -13.195
+     - 199
+   * - ``u_reseq``
+     - ``u_reseq.s2_op_reg[0]``
+     - ``u_reseq.u_flow_ram`` macro ``A_DIN[29]``
+     - -12.184
+     - 262
+   * - ports
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``s_axis_tready``
+     - -10.052
+     - 38
+   * - ``u_spray``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_spray.rr_ptr_reg[1]``
+     - -9.705
+     - 98
+   * - ``u_voq_mgr``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_voq_mgr.u_free.u_prefetch.rd_ptr_reg[0]``
+     - -8.383
+     - 55
+   * - ``u_link_tx`` (worst of 4)
+     - ``u_regs.cfg_node_id[2]``
+     - ``g_link[1].u_link_tx.pcs_tx_data[27]``
+     - -8.221
+     - 163
+   * - ``u_peer_ctl``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_peer_ctl.u_tx.filled_reg[0]``
+     - -6.020
+     - 26
+   * - ``u_ebuf_arb``
+     - ``g_link[3].u_link_rx.r_older_reg``
+     - ``u_ebuf_arb`` bank 1 macro ``A_ADDR[6]``
+     - -4.242
+     - 7
+   * - ``u_link_rx`` (worst of 4)
+     - ``g_link[3].u_link_rx.r_older_reg``
+     - ``g_link[3].u_link_rx.r_older_reg``
+     - -3.329
+     - 26
+   * - ``u_tx_sched``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_tx_sched.a_full_reg[1]``
+     - -1.121
+     - 26
+   * - ``u_back_arb``
+     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_back_arb.next_reg[0]``
+     - -0.446
+     - 16
 
-The CRC modules (``gsf_crc32``, ``gsf_crc16``) compute the CRC with a loop
-of one step per data bit. Yosys keeps the loop as a chain of XOR gates one
-step deep per bit, even where the data input is zero and the function is a
-fixed XOR matrix of the CRC input. The light ``abc`` mapping does not
-rebuild the chain as a tree. The resequencer path is a serial chain of
-about 230 AND-OR gates in the flow state update, and the segmenter path
-about 215 gates.
+The paths of more than 100 levels run through the CRC functions of
+section 3.2, the resequencer flow state update and the egress scheduler
+accounting. The paths that start at ``g_link[3].u_link_tx.cur_word_reg[1]``
+cross several units. That flop drives 138 loads, and the nets after it
+include one of 112 and one of 233 loads, none of them buffered, so their
+slews of several nanoseconds make most of the delay. The layout flow
+buffers such nets.
 
-The unbuffered netlist fails at many more endpoints because its
-high-fanout nets (enables, selects and resets) have slews of several
-nanoseconds. Those nets are buffered in layout.
+4.2 Transmit scheduler
+----------------------
 
-4.3 Hold
---------
+The transmit scheduler (``gsf_tx_sched``) was restructured for the large
+build, where a class searches 64 destinations. Each class computes two
+candidates in parallel from registers and the eligibility vector. The stay
+candidate is the first eligible destination at or after the round-robin
+pointer, and the move candidate is the first one after the current
+candidate. Each search is a balanced tree of pairs, six levels deep for 64
+destinations. The pick of the cycle selects the move candidate for its
+class and the stay candidate for the others, so it no longer feeds back
+into the search, and one pick is still made every cycle.
 
-Every failing hold endpoint is an input pin of an SRAM macro (address,
-data or enable) driven from a flop through little or no logic. The macros'
-hold times are longer than that delay at both corners. Flop-to-flop paths
-and ports meet hold. Hold buffers are inserted in layout after clock tree
-synthesis, which this flow does not run.
+The unit alone was synthesized with the large build's parameters (Yosys
+``synth`` and its default ``abc`` mapping to the slow-corner cells, outside
+the flow) and timed with the port delays of section 2 and no clock
+uncertainty. The results before and after the change are given in this
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - RTL
+     - Worst path
+     - Slack (ns)
+     - Cells on path
+   * - afbfed3
+     - ``bal_clr_voq`` through the class choice and the destination search
+       to a candidate register
+     - -2.983
+     - 82
+   * - 45ce6d4
+     - ``dest_blocked`` through the class choice to ``deq_voq``
+     - -0.808
+     - 17
+
+The remaining path runs from input to output of the unit, so in the unit
+run it carries both port delays (7.8 ns together). In the top level it
+continues into the VOQ manager and the credit table, and it has not been
+timed there yet.
 
 5 Limits
 ========
 
-These results come from synthesis alone. No floorplan, placement, clock
+These figures come from synthesis alone. No floorplan, placement, clock
 tree or routing was made and no parasitics were extracted, so net delays
-hold only pin capacitance. The clock is ideal and no hold buffers were
-inserted. The large build was not synthesized.
+hold only pin capacitance, the clock is ideal and no hold buffers were
+inserted. The layout settings at the end of ``syn/config.mk`` have not been
+run. The macro power grid (``VDD!``, ``VDDARRAY!`` and ``VSS!``) is not yet
+in the flow settings, and a layout run needs it.

@@ -23,6 +23,9 @@ proc unit_of {name} {
   if {[regexp {^u_top\.} $name]} {
     return top
   }
+  if {[string first / $name] >= 0} {
+    return unnamed
+  }
   return ports
 }
 

@@ -53,9 +53,10 @@ table.
      - ``/tmp``, because ``abc`` hangs on a long temporary path
 
 The macros' ``A_DLY`` and ``B_DLY`` inputs are tied to 1 in
-``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. No memory array reaches
-Yosys from the RTL, because every RAM is built from macros by its wrapper.
-The flow refuses any inferred array over 4,096 bits.
+``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. Every RAM wrapper is
+built from macros, and only small arrays (FIFOs and the transmit
+scheduler's descriptor buffer) are left to Yosys as flops. The flow refuses
+an inferred array over 4,096 bits, and its check passed in both builds.
 
 The reports that the target reads are given in this table, all under
 ``build/synth/<build>/reports/ihp-sg13g2/gsf_<build>/base``.

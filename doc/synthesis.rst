@@ -333,6 +333,10 @@ include one of 112 and one of 233 loads, none of them buffered, so their
 slews of several nanoseconds make most of the delay. The layout flow
 buffers such nets.
 
+The worst hold paths end at SRAM macro data inputs driven straight from a
+flop (``wb_data_reg`` to the ingress buffer macros at -0.635 ns). Hold
+buffers are inserted in layout after clock tree synthesis.
+
 4.2 Transmit scheduler
 ----------------------
 

@@ -363,14 +363,16 @@ module gsf_tx_sched #(
   localparam A_W = VOQ_W + `GSF_FSEQ_W;
   localparam B_W = `GSF_SLOT_W + `GSF_POS_W + `GSF_BCNT_W + `GSF_CRC16_W;
 
-  reg  [      A_W-1:0] part_a_mem                         [0:OUT_DEPTH-1];
-  reg  [      B_W-1:0] part_b_mem                         [0:OUT_DEPTH-1];
+  reg  [      A_W-1:0] part_a_mem [0:OUT_DEPTH-1];
+  reg  [      B_W-1:0] part_b_mem [0:OUT_DEPTH-1];
   reg  [OUT_DEPTH-1:0] a_full_reg;
   reg  [OUT_DEPTH-1:0] b_full_reg;
   reg  [OUT_PTR_W-1:0] a_ptr_reg;
   reg  [OUT_PTR_W-1:0] b_ptr_reg;
   reg  [OUT_PTR_W-1:0] rd_ptr_reg;
-  wire                 pop = m_desc_valid && m_desc_ready;
+  wire                 head_full;
+  wire                 head_null;
+  wire                 pop;
 
   always @(posedge clk) begin
     if (cdq_rsp_valid) begin
@@ -421,14 +423,19 @@ module gsf_tx_sched #(
     head_class[CLASS_IW-1:0] = head_voq[CLASS_IW-1:0];
   end
 
-  assign m_desc_valid          = a_full_reg[rd_ptr_reg] && b_full_reg[rd_ptr_reg];
-  assign m_desc[`GSF_ID_SLOT]  = head_b[`GSF_SLOT_W-1:0];
-  assign m_desc[`GSF_ID_DEST]  = head_dest;
+  // A dequeue that found its VOQ flushed answers with a null descriptor
+  // (byte count zero), which is dropped here instead of reaching spray.
+  assign head_full = a_full_reg[rd_ptr_reg] && b_full_reg[rd_ptr_reg];
+  assign head_null = (head_b[`GSF_SLOT_W+`GSF_POS_W+:`GSF_BCNT_W] == {`GSF_BCNT_W{1'b0}});
+  assign pop = head_full && (head_null || m_desc_ready);
+  assign m_desc_valid = head_full && !head_null;
+  assign m_desc[`GSF_ID_SLOT] = head_b[`GSF_SLOT_W-1:0];
+  assign m_desc[`GSF_ID_DEST] = head_dest;
   assign m_desc[`GSF_ID_CLASS] = head_class;
-  assign m_desc[`GSF_ID_FSEQ]  = head_a[`GSF_FSEQ_W-1:0];
-  assign m_desc[`GSF_ID_POS]   = head_b[`GSF_SLOT_W+:`GSF_POS_W];
-  assign m_desc[`GSF_ID_BCNT]  = head_b[`GSF_SLOT_W+`GSF_POS_W+:`GSF_BCNT_W];
-  assign m_desc[`GSF_ID_CRC]   = head_b[B_W-1-:`GSF_CRC16_W];
-  assign m_desc[`GSF_ID_CTRL]  = 1'b0;
+  assign m_desc[`GSF_ID_FSEQ] = head_a[`GSF_FSEQ_W-1:0];
+  assign m_desc[`GSF_ID_POS] = head_b[`GSF_SLOT_W+:`GSF_POS_W];
+  assign m_desc[`GSF_ID_BCNT] = head_b[`GSF_SLOT_W+`GSF_POS_W+:`GSF_BCNT_W];
+  assign m_desc[`GSF_ID_CRC] = head_b[B_W-1-:`GSF_CRC16_W];
+  assign m_desc[`GSF_ID_CTRL] = 1'b0;
 
 endmodule

@@ -140,47 +140,56 @@ The corners are given in this table.
 -----------
 
 The figures of both builds are given in this table, each with the target
-that measures it. The small build's flop bits are held against the
+that measures it and the commit of the RTL it was measured on. Commit
+45ce6d4 holds the transmit scheduler of section 4.2 and is otherwise the
+RTL of commit afbfed3. The small build's flop bits are held against the
 requirement's limit of 24,000 bits as counted by Yosys. A flop bit is one
-flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``. The small build was
-measured on the RTL of commit afbfed3, before the transmit scheduler change
-of commit 45ce6d4.
+flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
+     - Small build (45ce6d4)
      - Small build (afbfed3)
      - Large build
    * - Target
      - ``make synth BUILD=small``
+     - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
      - 17,590
+     - 17,590
      - not measured
    * - Cells
+     - 264,494
      - 263,976
      - not measured
    * - SRAM macros
      - 65
+     - 65
      - not measured
    * - Worst setup slack, slow corner (ns)
+     - -33.960 (6,092 failing endpoints)
      - -32.993 (6,666 failing endpoints)
      - not measured
    * - Worst hold slack, slow corner (ns)
+     - -0.649 (2,113 failing endpoints)
      - -0.635 (2,136 failing endpoints)
      - not measured
    * - Worst setup slack, fast corner (ns)
+     - -5.350 (627 failing endpoints)
      - -5.198 (623 failing endpoints)
      - not measured
    * - Worst hold slack, fast corner (ns)
+     - -0.293 (2,519 failing endpoints)
      - -0.288 (2,545 failing endpoints)
      - not measured
 
-The large build on afbfed3 and the small build on 45ce6d4 had not got
-through the flow's ``abc`` mapping pass when these figures were taken, as
-section 3.2 describes. Neither build has been measured on 45ce6d4.
+The large build on afbfed3 had not got through the flow's ``abc`` mapping
+pass when these figures were taken, as section 3.2 describes, and it has
+not been run on 45ce6d4.
 
 3.2 Mapping run time
 --------------------
@@ -225,7 +234,9 @@ These counts were taken from the flow's canonical netlist
 
 The failing setup paths at the slow corner are written per unit to
 ``gsf_worst_paths.txt`` by every run. The worst path of each unit in the
-small build (commit afbfed3) is given in this table. Logic levels count
+small build on commit afbfed3 is given in this table. On commit 45ce6d4 no
+path of the transmit scheduler or ``u_back_arb`` fails, and every other
+unit's worst slack is within 3.2 ns of its value here. Logic levels count
 the cells between the launching register and the endpoint. Register names
 carry the flow's cell suffix (``$_DFF_P_`` and similar), which is left out
 here. An unnamed endpoint is a flop that lost its name in synthesis.

@@ -153,7 +153,7 @@ flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
    * - Figure
      - Small build (45ce6d4)
      - Small build (afbfed3)
-     - Large build
+     - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
@@ -161,35 +161,37 @@ flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
    * - Flop bits (limit 24,000 for the small build)
      - 17,590
      - 17,590
-     - not measured
+     - 26,429
    * - Cells
      - 264,494
      - 263,976
-     - not measured
+     - 390,927
    * - SRAM macros
      - 65
      - 65
-     - not measured
+     - 104
    * - Worst setup slack, slow corner (ns)
      - -33.960 (6,092 failing endpoints)
      - -32.993 (6,666 failing endpoints)
-     - not measured
+     - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
      - -0.649 (2,113 failing endpoints)
      - -0.635 (2,136 failing endpoints)
-     - not measured
+     - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
      - -5.350 (627 failing endpoints)
      - -5.198 (623 failing endpoints)
-     - not measured
+     - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
      - -0.293 (2,519 failing endpoints)
      - -0.288 (2,545 failing endpoints)
-     - not measured
+     - -0.280 (3,113 failing endpoints)
 
-The large build on afbfed3 had not got through the flow's ``abc`` mapping
-pass when these figures were taken, as section 3.2 describes, and it has
-not been run on 45ce6d4.
+The large build has not been run on 45ce6d4. Its worst paths on afbfed3
+have the causes of section 4.1. Its worst setup path (``u_ibuf_arb``,
+-35.369 ns, 35 levels) starts at ``u_regs.gen_link[2].u_health.state[2]``
+and crosses unbuffered high-fanout nets. The transmit scheduler's worst
+path there (-16.864 ns, 37 levels) starts at the same flop.
 
 3.2 Mapping run time
 --------------------
@@ -197,8 +199,8 @@ not been run on 45ce6d4.
 The flow's ``abc`` mapping pass is by far the longest step. On the small
 build it took 1,312 s of processor time out of 1,673 s for the whole Yosys
 run, which took 2 hours 8 minutes of elapsed time on a machine shared with
-other jobs. On the large build it had not finished after 70 minutes of
-elapsed time and 25 minutes of processor time. Its input was a netlist of
+other jobs. On the large build it took 2,108 s out of 2,748 s, in 2 hours
+26 minutes of elapsed time. Its input was a netlist of
 21 MB (small) and 33 MB (large) in BLIF. The bit-serial CRC functions
 (``gsf_crc32``, ``gsf_crc16``) are the largest part of that logic. They compute one step
 per data bit, so each instance is a deep chain of XOR gates and

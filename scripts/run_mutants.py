@@ -7,7 +7,8 @@
 into build/mutants/<id>/, replaces the row's old line with its new text,
 and runs the named test there with the test runner. A mutant is killed when
 the test fails; a build error is not a kill. A test column of eqy:<config>
-names an eqy equivalence proof instead, run on the mutated copy, and the row
+names an eqy equivalence proof instead, run on the mutated copy, and one of
+sh:<script> runs that script with the row's id as its argument, and the row
 passes only when the proof passes. With --find, a row whose test
 column is '-' is tried against each test of its unit until one kills it.
 Without --find such a row is a survivor: it is reported, and it is listed
@@ -94,12 +95,22 @@ def prove(row):
     return "not proved"
 
 
+def prove_script(row):
+    script = row[5][len("sh:"):]
+    result = subprocess.run(["sh", script, row[0]], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (WORK / row[0] / "eqy.log").write_text(result.stdout)
+    return "equivalent" if result.returncode == 0 else "not proved"
+
+
 def evaluate(row, find):
     copy, problem = prepare(row)
     if problem:
         return row, problem, row[5]
     if row[5].startswith("eqy:"):
         return row, prove(row), row[5]
+    if row[5].startswith("sh:"):
+        return row, prove_script(row), row[5]
     tests = [row[5]] if row[5] != "-" else (unit_tests(row[1]) if find else [])
     if not tests:
         return row, "survivor", "-"

@@ -167,9 +167,10 @@ def run(test, exe, timeout):
 
 
 class Scheduler:
-    """Runs actions on a pool of job tokens, strictly by priority. Builds
-    come before tests, a test is ready once its build is done, and the
-    costliest ready test goes first."""
+    """Runs actions on a pool of job tokens, strictly by priority. A test is
+    ready once its build is done. Whole-design tests come ahead of the unit
+    builds, so the long runs start as early as they can, and the costliest
+    ready test goes first."""
 
     def __init__(self, tokens):
         self.tokens = tokens
@@ -242,7 +243,8 @@ def main():
                 with lock:
                     results.append((test, "FAIL (build failed)", 0.0, []))
                 continue
-            scheduler.submit((1, -run_cost(test)), 1,
+            rank = 2 if file_list_facts(test["flist"])[0] else 4
+            scheduler.submit((0, rank, -run_cost(test)), 1,
                              lambda test=test: record(run(test, exe, options.timeout)))
 
     def record(result):
@@ -262,7 +264,7 @@ def main():
     for key, test in builds.items():
         threads = per_heavy if key in heavy else 1
         weight = sum(run_cost(item) for item in tests_of[key])
-        rank = 0 if test["sim"] == "icarus" else 1 if key in heavy else 2
+        rank = 0 if test["sim"] == "icarus" else 1 if key in heavy else 3
         scheduler.submit((0, rank, -weight), threads,
                          lambda key=key, test=test, threads=threads:
                          start_build(key, test, threads))

@@ -367,7 +367,8 @@ module gsf_tb_sb #(
       if (packet_fate[id] <= FATE_MAY_REFUSE && packet_state[id] != STATE_QUEUED &&
           packet_state[id] != STATE_ABORTED) begin
         flow = flow_of(packet_source[id], packet_dest[id], packet_class[id]);
-        if (packet_fate[id] == FATE_DELIVER) least[flow]++;
+        // An overtaken packet has been reported already
+        if (packet_fate[id] == FATE_DELIVER && packet_state[id] != STATE_MISSED) least[flow]++;
         most[flow]++;
         if (packet_state[id] == STATE_DELIVERED) expected[flow] += packet_length[id];
       end

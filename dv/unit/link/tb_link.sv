@@ -381,6 +381,7 @@ module tb_link;
             .pcs_rx_valid    (pcs_rx_valid[K]),
             .pcs_rx_data     (pcs_rx_data[K]),
             .pcs_rx_ctl      (pcs_rx_ctl[K]),
+            .drop_source     ({16{1'b0}}),
             .peer_train_state(peer_train_state[K]),
             .peer_node_id    (peer_node_id[K]),
             .peer_plane      (peer_plane[K]),

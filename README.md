@@ -60,7 +60,7 @@ make ci        # lint, test, elab and mutants
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` with a killing test, applied to a copy and run |
 | `make model` | Murphi models with rumur (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
-| `make synth` | Yosys synthesis of the small build with SG13G2 macros, flop count and timing (outside CI) |
+| `make synth BUILD=small` or `BUILD=large` | Synthesis step of the OpenROAD flow for IHP SG13G2 with the SRAM macros, pre-layout timing at the slow and fast corners, and a summary of flop bits, cells, macros and slack (outside CI) |
 
 ## Features
 
@@ -73,29 +73,45 @@ These work in the RTL and are covered by the tests named in the test plan
 - Per-VOQ linked lists in single-port SRAM, VOQ state on two-port SRAM,
   mirrored pointers repaired from the good copy, one read-modify-write
   pipeline per state RAM with forwarding.
+- Flush at a packet boundary: a started packet is sent to its end, the
+  flushed demand is given up once, the granted count is raised to the
+  demand, and a later grant adds no balance.
 - Credit table with the packet-aligned request cursor (demand capped at 192
-  cells beyond granted), cumulative counts, request refresh, aging, flush
-  returns and the freeze/done side of resync.
-- Transmit scheduler with strict priority, DWRR and destination round-robin;
-  soonest-start spray with per-destination plane masks.
+  cells beyond granted), cumulative counts, refresh of requests and
+  returns, aging, and the source side of resync (state entries with the
+  demand not yet used and the inside-a-packet bit).
+- Transmit scheduler with strict priority, DWRR and destination round-robin
+  over a log-depth search; soonest-start spray with per-destination plane
+  masks.
 - Link transmitter and receiver: training, framing, CRC-16, go-back-N with
   ACK, NAK, replay timeout and credit limit, zero-payload resend of a cell
-  whose buffer read was uncorrectable.
-- Egress resequencer with 64-entry windows, duplicate, stale and
-  beyond-window drops and loss timers in RAM; reassembly with the CRC-32
-  check and discard of bad, incomplete and headless packets; AXI4-Stream
-  output that never drops under backpressure.
+  whose buffer read was uncorrectable. Reserved bits of idle words and link
+  control words are ignored.
+- CRC-8, CRC-16 and CRC-32 as XOR reductions over constant masks computed
+  at elaboration, with no bit-serial chain.
+- Egress resequencer with 64-entry windows, a five-stage flow-state
+  pipeline with forwarding, duplicate, stale and beyond-window drops, loss
+  timers in RAM and a set-A operation for resync.
+- Reassembly at one released cell per cycle while the egress buffer banks
+  are free, with the CRC-32 check and discard of bad, incomplete and
+  headless packets, and AXI4-Stream output that never drops under
+  backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
   free-space accounting, the window span rule, port shaper, class weights,
   source round-robin, reservation order that cannot starve a large request,
-  and grant refresh.
+  grant refresh, and the opening reservation carried into a new epoch.
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, epochs per relation, plane masks and their
-  acknowledgement, and the resync message exchange.
-- APB4 register file with saturating counters in SECDED RAM, interrupts and
-  link state machines.
-- One node with its fabric looped back and four nodes through fabric-element
-  models carry traffic end to end in the system tests.
+  acknowledgement, and the resync exchange: every trigger of the
+  specification, the epoch rules of the credit model, a drain of at least
+  `LOSS_TIMEOUT`, loss-timer marks, set-A and the open-packet discard of a
+  reset node, and dropping a reset source's cells at the header until done.
+- APB4 register file with one wait state on every read, saturating counters
+  in SECDED RAM, interrupts and link state machines.
+- One node with its fabric looped back, four and six small-build nodes and
+  three large-build nodes through fabric-element models carry traffic end
+  to end in the system tests, including a reset of one node while its peers
+  carry traffic.
 
 ## Measured results
 
@@ -104,15 +120,17 @@ The requirement's target is given beside it.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 17,600 | `make synth`, `build/synth/summary.txt` |
-| Worst setup slack at 64 MHz, slow corner, before layout | 0 ns or more | -53.8 ns | `make synth` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.826 Gb/s (93.4%) | `make test`, `sys_quad_throughput` |
-| Added latency at the 99.9th percentile with 64 cycles of link skew | at most 96 cycles | 26 cycles, measured at the ports | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1 | 25% each, within 2% | not measured | none |
+| Flop bits, small build | at most 24,000 | 18,746 | `make synth BUILD=small`, `syn/report.py` |
+| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -25.314 ns | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.811 Gb/s (93.0%) | `make test`, `sys_quad_throughput` |
+| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.114 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
 
-The latency figure is taken from the ports (last input beat to last output
-beat, with skew minus without), not from the receiver hand-off to the
-release as the specification defines it.
+`sys_loop_latency` also prints the added latency seen at the ports (last
+input beat to last output beat, with skew minus without) for reference. It
+is 113 cycles at the 99.9th percentile, and it is not the quantity of the
+requirement.
 
 ## Known issues
 
@@ -121,25 +139,22 @@ them as XFAIL without failing.
 
 | Item | Reason |
 |------|--------|
-| `sys_hex_uniform` fails | With six nodes one packet overtook an earlier packet of its flow; the cause is not found, so per-flow order is not yet assured |
-| `sys_quad_link_death` fails | After a lane loss the resync with the peers never completes and packets in flight are never delivered |
-| `sys_quad_reset_peer`, `sys_hex_reset_peer` fail | Resync of a reset node is incomplete; the egress scheduler checker `grant_within_window` fires |
-| `sys_quad_throughput` misses its target | 3.826 Gb/s (93.4%) against 95%, with sequences declared lost under load and no error injected |
-| Timing not met | `make synth` gives -53.8 ns worst setup slack at the slow corner; the bit-serial CRC loops (segmenter, link transmitter, reassembly) and the resequencer flow-state update are long chains, and the counter RAM read reaches `s_apb_prdata` unregistered |
-| Flop allocation | 17,600 bits in total is within the 24,000 limit, but the VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
-| Flush at a packet boundary | The VOQ manager flushes the whole list, where the specification (from the credit model) flushes at a packet boundary; a started packet is left open at the egress |
-| Flush and granted count | A flush leaves the granted count alone, where the specification raises it to the demand |
-| Return refresh | The refresh timer resends requests and grants but not returns, so a lost return with no grant pending is not repaired |
-| State entries | State entries carry no demand-not-used or inside-a-packet bit, so the opening reservation after resync is all of the reserved-not-accounted cells |
-| Resync gaps | Not built: discarding the open packet at done, dropping a reset source's cells at the header until done, setting A from state entries, resync on `CTRL.ENABLE` rising or a peer becoming present, timer marks for a source with no state, a drain of at least `LOSS_TIMEOUT`, and the epoch-0 freeze rules found by the credit model |
-| Reassembly rate | Reassembly takes about 0.5 released cells per cycle where the specification assumes one, which eats into the resequencing latency budget |
-| Idle words | The link receiver requires the reserved idle-word bits to be zero; the specification says they are ignored |
-| Peer controller ECC | The peer controller's entry RAM has no ECC outputs, so its errors are not counted |
-| Mutant survivors | M03, M04, M09, M14, M21, M24, M25 and M29 have no killing test and no equivalence proof; most change reset values of registers qualified by a valid bit |
-| Model counterexamples | Directed tests for the credit model's counterexamples C1 to C13 are not yet written |
-| Tests not built | Hitless link removal and re-admission at system level, the 4:1 isolation target, the 13-flow jumbo case on the large build, and system-level double-bit SRAM errors (covered in unit tests only) |
-| Icarus | Icarus runs the system testbench without the bound checkers, and only `sys_loop_one_packet_iv` and `sys_loop_first_cycle_iv` of the full design; most unit testbenches use SystemVerilog that only Verilator takes |
+| Cells dropped as `NO_SLOT` | `sys_quad_uniform`, `sys_hex_uniform`, `sys_tri_jumbo_fanin` and `sys_quad_throughput` fail because a link receiver drops a good data cell as `NO_SLOT`, its sequence is declared lost after the timeout and its packet is discarded. A receiver does this when its hand-off to the resequencer is still full at the start of the next cell, or when no slot is prefetched. `sys_quad_uniform` passed before the resequencer and reassembly pipelines were restructured. The cause is not yet found, so per-flow delivery without loss is not assured under load |
+| `sys_quad_link_death` fails | After a lane loss, sequences are still declared lost long after the failure and a packet is discarded |
+| Throughput target missed | 3.811 Gb/s (93.0%) against 95%, with the losses above |
+| Timing not met | `make synth BUILD=small` gives -25.314 ns worst setup slack at the slow corner and -1.986 ns at the fast corner. The worst path is the credit table's S2 update (85 levels, from `s3_valid_reg` through forwarding and the demand arithmetic). The next are one flop of the ingress buffer arbiter (`rsp_link_reg`) driving the link transmitters, `s_axis_tready` and the ingress buffer data pins through unbuffered high-fanout nets (-14.4 ns), and the peer controller batch (-8.1 ns). Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
+| Large build timing | The large build was synthesized only before the CRC and resequencer restructuring (-35.369 ns); see `doc/synthesis.rst` |
+| Reassembly rate | 0.86 to 0.88 cells per cycle while the output streams full cells, because the CRC pass and the output share the banks round-robin (`reasm_rate` fails) |
+| Resequencer backlog | With releases taken in half the cycles the run queue fills and an arrival waits 38 cycles, past the 21-cycle bound of a receiver's hand-off (`reseq_rate_half` fails) |
+| Resync request starved | With `RESYNC_TIMER` at 100 cycles and 14 peers, repeated freeze cells always win over resync-request cells (`peer_ctl_resync_triggers` fails) |
+| Control cells while disabled | The peer controller sends no control cells while `CTRL.ENABLE` is low, so a resync in progress when the enable is cleared does not complete |
+| Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
+| Flop allocation | 18,746 bits in total is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
+| Mutant M04 waived | It changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. M03, M14, M21, M24 and M25 are proved equivalent with eqy, and M09 and M29 are killed by `credit_tbl_first_pass` and `voq_mgr` |
+| Model counterexamples | C5, C6, C7, C9, C11 and C13 have unit tests in `dv/unit/peer_ctl`; C1 to C4, C8, C10 and C12 have no test of their own name yet |
+| Tests not built | Hitless link removal and re-admission at system level, system-level double-bit SRAM errors (unit tests only), and a top-level checker that counts every slot in exactly one place |
+| Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Model run time | The egress-reset credit model run took 306 s on a loaded machine, over the five-minute limit |
-| Formal depth | The proofs are bounded at depths 17 (resequencer), 18 (egress accounting) and 77 (VOQ lists, 13 cycles after initialization); the unbounded attempt is undecided |
-| CI time | `.ci/run` took 18.7 minutes on a clean clone against the ten-minute aim, mostly in the four system testbench builds |
-| Not yet run | Coverage, the large-build synthesis and layout (`make pnr` does not exist yet) |
+| Formal depth | The proofs are bounded at depths 17 (resequencer), 18 (egress accounting) and 77 (VOQ lists). The resequencer proof was not rerun on the five-stage pipeline beyond its order property, and the VOQ list proof was not rerun after the held flush |
+| CI time | `make test` alone took 33 minutes of wall time on 8 cores, mostly in the six whole-design Verilator builds, against the ten-minute aim |
+| Not yet run | Coverage, and layout (`make pnr` does not exist yet) |

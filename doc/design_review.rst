@@ -43,8 +43,9 @@ The findings of the review of the plan are given in this table.
      - Unit tests pass. System test passes. The credit
        accounting proof passes to depth 18, which reaches reservations but
        no grant (Garryowen-SF Formal Proofs, section 3.3). The large-build
-       case of 13 flows has no test, because no multi-node configuration
-       of the large build exists.
+       case of 13 flows runs as sys_tri_jumbo_fanin on three large-build
+       nodes and fails (known issue): sequences are declared lost with no
+       error injected, so packets are discarded, although no hang occurs.
    * - R2
      - A VOQ holds one cell. A dequeue reads its state, a splice then
        appends two cells, and the dequeue writes back its stale copy, so the
@@ -107,8 +108,8 @@ The findings of the review of the plan are given in this table.
      - credit protocol model, source and egress reset runs (make model),
        sys_quad_reset_peer, sys_hex_reset_peer, peer_ctl_resync_egress_reset_same_epoch,
        egr_sched_resync
-     - Unit tests pass. System tests fail (known issues). The source reset
-       run passes (invariants only), and the egress reset run passes its
+     - Unit tests pass. Both system tests pass. The source reset run
+       passes (invariants only), and the egress reset run passes its
        liveness check with the fix of C13.
    * - R7
      - S is reset and its granted count restarts at 0 while D still holds
@@ -119,8 +120,7 @@ The findings of the review of the plan are given in this table.
      - credit protocol model, source and egress reset runs,
        sys_quad_reset_peer, sys_hex_reset_peer, credit_tbl_resync,
        egr_sched_resync
-     - Unit tests pass. System tests fail (known issues). Model results as
-       for R6.
+     - Unit tests pass. Both system tests pass. Model results as for R6.
    * - R8
      - Cell 200 is held up by a replay while cells 201 to 263 arrive, so
        only one cell is outstanding. Seven more credits are granted, 56
@@ -243,11 +243,12 @@ The findings of the review of the plan are given in this table.
        epoch as its opening reservation. When the source reports that it was
        reset, they are released and its open packets discarded.
      - sys_quad_link_death, sys_quad_reset_peer (source reset variant),
-       egr_sched_resync
-     - Unit test passes. System tests fail (known issues). The carried
-       reservation is built as Rf - Af, not the smaller of that and the
-       reported demand, and the open packets of a reset source are not
-       discarded.
+       egr_sched_resync, egr_sched_jumbo_resync
+     - Unit tests pass, including egr_sched_jumbo_resync (six jumbo
+       packets at 152 of 165 cells, 80 slots free, every packet finishes).
+       The carried reservation is the smaller of Rf - Af and the reported
+       demand not yet used, and a reset source's open packets are discarded.
+       sys_quad_reset_peer passes. sys_quad_link_death fails (known issue).
    * - R-e
      - A flush returns the flushed demand, and a grant already in flight
        then reaches the flushed VOQ and is returned again, so the same cells

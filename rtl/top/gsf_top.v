@@ -1011,6 +1011,49 @@ module gsf_top #(
   assign ecc_uncorr[`GSF_ECC_GRANT] = esched_ecc_uncorr | peer_ecc_uncorr;
   assign ecc_repair[`GSF_ECC_GRANT] = esched_ecc_repair | peer_ecc_repair;
 
+  // ----------------------------------------------------------------------------
+  // Control cell queues
+  // ----------------------------------------------------------------------------
+  // A control cell waiting for the peer controller must not hold up the data
+  // cells behind it in its receiver, because a receiver with a full hand-off
+  // drops the next cell. Each receiver therefore hands its control cells to
+  // a queue of its own.
+  localparam CTRL_QUEUE_DEPTH = 4;
+  localparam CTRL_QUEUE_CW = $clog2(CTRL_QUEUE_DEPTH + 1);
+
+  wire [LINKS-1:0]               ctrl_queue_valid;
+  wire [LINKS-1:0]               ctrl_queue_ready;
+  wire [LINKS*`GSF_ECDESC_W-1:0] ctrl_queue_desc;
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < LINKS; queue = queue + 1) begin : g_ctrl_queue
+      wire                     queue_full;
+      wire                     queue_empty;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CTRL_QUEUE_CW-1:0] queue_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      gsf_fifo #(
+          .WIDTH(`GSF_ECDESC_W),
+          .DEPTH(CTRL_QUEUE_DEPTH)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (rx_ctrl_valid[queue]),
+          .push_data(rx_ctrl_desc[queue*`GSF_ECDESC_W+:`GSF_ECDESC_W]),
+          .full     (queue_full),
+          .pop      (ctrl_queue_ready[queue]),
+          .pop_data (ctrl_queue_desc[queue*`GSF_ECDESC_W+:`GSF_ECDESC_W]),
+          .empty    (queue_empty),
+          .count    (queue_count)
+      );
+
+      assign rx_ctrl_ready[queue]    = !queue_full;
+      assign ctrl_queue_valid[queue] = !queue_empty;
+    end
+  endgenerate
+
   gsf_peer_ctl #(
       .NODES   (NODES),
       .CLASSES (CLASSES),
@@ -1049,9 +1092,9 @@ module gsf_top #(
       .m_cell_valid     (pc_cell_valid),
       .m_cell_ready     (pc_cell_ready),
       .m_cell_desc      (pc_cell_desc),
-      .s_ctrl_valid     (rx_ctrl_valid),
-      .s_ctrl_ready     (rx_ctrl_ready),
-      .s_ctrl_desc      (rx_ctrl_desc),
+      .s_ctrl_valid     (ctrl_queue_valid),
+      .s_ctrl_ready     (ctrl_queue_ready),
+      .s_ctrl_desc      (ctrl_queue_desc),
       .buf_rd_valid     (pc_rd_valid),
       .buf_rd_ready     (pc_rd_ready),
       .buf_rd_slot      (pc_rd_slot),

@@ -141,53 +141,72 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
-45ce6d4 holds the transmit scheduler of section 4.2 and is otherwise the
-RTL of commit afbfed3. The small build's flop bits are held against the
+80c6963 holds the CRC updates as constant masks, the five-stage
+resequencer, reassembly at one cell per cycle, the split credit table and
+the resync units. It does not yet hold the control cell queues at the link
+receivers, which add about 510 flop bits to the small build. Commit 45ce6d4 holds
+the transmit scheduler of section 4.2 and is otherwise the RTL of commit
+afbfed3. The small build's flop bits are held against the
 requirement's limit of 24,000 bits as counted by Yosys. A flop bit is one
 flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - Figure
+     - Small build (80c6963)
      - Small build (45ce6d4)
      - Small build (afbfed3)
      - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
+     - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
+     - 18,746
      - 17,590
      - 17,590
      - 26,429
    * - Cells
+     - 271,159
      - 264,494
      - 263,976
      - 390,927
    * - SRAM macros
+     - 72
      - 65
      - 65
      - 104
    * - Worst setup slack, slow corner (ns)
+     - -25.314 (4,229 failing endpoints)
      - -33.960 (6,092 failing endpoints)
      - -32.993 (6,666 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
+     - -0.634 (2,123 failing endpoints)
      - -0.649 (2,113 failing endpoints)
      - -0.635 (2,136 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
+     - -1.986 (83 failing endpoints)
      - -5.350 (627 failing endpoints)
      - -5.198 (623 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
+     - -0.286 (2,535 failing endpoints)
      - -0.293 (2,519 failing endpoints)
      - -0.288 (2,545 failing endpoints)
      - -0.280 (3,113 failing endpoints)
 
-The large build has not been run on 45ce6d4. Its worst paths on afbfed3
+On commit 80c6963 the worst small-build path is the credit table's S2
+update (-25.314 ns, 85 levels, from ``s3_valid_reg`` through forwarding
+and the demand arithmetic into ``s3_cur_reg``). Next come paths from one
+ingress buffer arbiter flop (``rsp_link_reg``) through unbuffered
+high-fanout nets into the link transmitters, ``s_axis_tready`` and the
+ingress buffer data pins (-14.4 ns), and the peer controller batch
+(-8.1 ns). The large build has not been run on 45ce6d4. Its worst paths on afbfed3
 have the causes of section 4.1. Its worst setup path (``u_ibuf_arb``,
 -35.369 ns, 35 levels) starts at ``u_regs.gen_link[2].u_health.state[2]``
 and crosses unbuffered high-fanout nets. The transmit scheduler's worst

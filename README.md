@@ -106,6 +106,9 @@ These work in the RTL and are covered by the tests named in the test plan
   specification, the epoch rules of the credit model, a drain of at least
   `LOSS_TIMEOUT`, loss-timer marks, set-A and the open-packet discard of a
   reset node, and dropping a reset source's cells at the header until done.
+- A queue of four control cells behind every link receiver, so a control
+  cell waiting for the peer controller never holds up the data cells behind
+  it.
 - APB4 register file with one wait state on every read, saturating counters
   in SECDED RAM, interrupts and link state machines.
 - One node with its fabric looped back, four and six small-build nodes and
@@ -120,16 +123,16 @@ The requirement's target is given beside it.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 18,746 | `make synth BUILD=small`, `syn/report.py` |
-| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -25.314 ns | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.811 Gb/s (93.0%) | `make test`, `sys_quad_throughput` |
+| Flop bits, small build | at most 24,000 | 18,746, measured before the control cell queues were added (about 510 more) | `make synth BUILD=small`, `syn/report.py` |
+| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -25.314 ns, same code as the flop count | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.892 Gb/s (95.0%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.114 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.058 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.7% | `make test`, `sys_quad_isolation` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference. It
-is 113 cycles at the 99.9th percentile, and it is not the quantity of the
+is 131 cycles at the 99.9th percentile, and it is not the quantity of the
 requirement.
 
 ## Known issues
@@ -139,9 +142,8 @@ them as XFAIL without failing.
 
 | Item | Reason |
 |------|--------|
-| Cells dropped as `NO_SLOT` | `sys_quad_uniform`, `sys_hex_uniform`, `sys_tri_jumbo_fanin` and `sys_quad_throughput` fail because a link receiver drops a good data cell as `NO_SLOT`, its sequence is declared lost after the timeout and its packet is discarded. A receiver does this when its hand-off to the resequencer is still full at the start of the next cell, or when no slot is prefetched. `sys_quad_uniform` passed before the resequencer and reassembly pipelines were restructured. The cause is not yet found, so per-flow delivery without loss is not assured under load |
-| `sys_quad_link_death` fails | After a lane loss, sequences are still declared lost long after the failure and a packet is discarded |
-| Throughput target missed | 3.811 Gb/s (93.0%) against 95%, with the losses above |
+| `sys_quad_flush_grant` fails | Packet 4 of the flushed flow is discarded where the test expects it delivered. The flush now waits for a packet boundary and removes the packets queued while it is held (`doc/interface.rst` section 6.9), but the test marks the flow lossy only around the flush command, so either the test or the held flush is at fault. The test passed before the control cell queues changed the timing |
+| HEXROW |
 | Timing not met | `make synth BUILD=small` gives -25.314 ns worst setup slack at the slow corner and -1.986 ns at the fast corner. The worst path is the credit table's S2 update (85 levels, from `s3_valid_reg` through forwarding and the demand arithmetic). The next are one flop of the ingress buffer arbiter (`rsp_link_reg`) driving the link transmitters, `s_axis_tready` and the ingress buffer data pins through unbuffered high-fanout nets (-14.4 ns), and the peer controller batch (-8.1 ns). Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
 | Large build timing | The large build was synthesized only before the CRC and resequencer restructuring (-35.369 ns); see `doc/synthesis.rst` |
 | Reassembly rate | 0.86 to 0.88 cells per cycle while the output streams full cells, because the CRC pass and the output share the banks round-robin (`reasm_rate` fails) |
@@ -149,7 +151,7 @@ them as XFAIL without failing.
 | Resync request starved | With `RESYNC_TIMER` at 100 cycles and 14 peers, repeated freeze cells always win over resync-request cells (`peer_ctl_resync_triggers` fails) |
 | Control cells while disabled | The peer controller sends no control cells while `CTRL.ENABLE` is low, so a resync in progress when the enable is cleared does not complete |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | 18,746 bits in total is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
+| Flop allocation | 18,746 bits in total (before the control cell queues) is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
 | Mutant M04 waived | It changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. M03, M14, M21, M24 and M25 are proved equivalent with eqy, and M09 and M29 are killed by `credit_tbl_first_pass` and `voq_mgr` |
 | Model counterexamples | C5, C6, C7, C9, C11 and C13 have unit tests in `dv/unit/peer_ctl`; C1 to C4, C8, C10 and C12 have no test of their own name yet |
 | Tests not built | Hitless link removal and re-admission at system level, system-level double-bit SRAM errors (unit tests only), and a top-level checker that counts every slot in exactly one place |

@@ -1040,7 +1040,7 @@ module gsf_top #(
       ) u_queue (
           .clk      (clk),
           .rst_n    (rst_n),
-          .push     (rx_ctrl_valid[queue]),
+          .push     (rx_ctrl_valid[queue] && !queue_full),
           .push_data(rx_ctrl_desc[queue*`GSF_ECDESC_W+:`GSF_ECDESC_W]),
           .full     (queue_full),
           .pop      (ctrl_queue_ready[queue]),

@@ -143,7 +143,7 @@ them as XFAIL without failing.
 | Item | Reason |
 |------|--------|
 | `sys_quad_flush_grant` fails | Packet 4 of the flushed flow is discarded where the test expects it delivered. The flush now waits for a packet boundary and removes the packets queued while it is held (`doc/interface.rst` section 6.9), but the test marks the flow lossy only around the flush command, so either the test or the held flush is at fault. The test passed before the control cell queues changed the timing |
-| HEXROW |
+| Control cell queue depth | The queue of four control cells behind each receiver was seen full at six nodes, and while it is full a waiting control cell again holds up the data cells behind it in the receiver. No bound on the depth is shown, and the fault has no directed test or receiver assertion of its own yet (a data cell dropped as `NO_SLOT` while its pool holds a slot) |
 | Timing not met | `make synth BUILD=small` gives -25.314 ns worst setup slack at the slow corner and -1.986 ns at the fast corner. The worst path is the credit table's S2 update (85 levels, from `s3_valid_reg` through forwarding and the demand arithmetic). The next are one flop of the ingress buffer arbiter (`rsp_link_reg`) driving the link transmitters, `s_axis_tready` and the ingress buffer data pins through unbuffered high-fanout nets (-14.4 ns), and the peer controller batch (-8.1 ns). Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
 | Large build timing | The large build was synthesized only before the CRC and resequencer restructuring (-35.369 ns); see `doc/synthesis.rst` |
 | Reassembly rate | 0.86 to 0.88 cells per cycle while the output streams full cells, because the CRC pass and the output share the banks round-robin (`reasm_rate` fails) |

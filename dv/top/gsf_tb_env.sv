@@ -103,6 +103,10 @@ module gsf_tb_env #(
   logic   [     PORTS-1:0] fe_limit_hold;
   logic   [FC_W*PORTS-1:0] fe_counters;
   logic   [     LINKS-1:0] fe_overflow;
+  logic   [          63:0] fe_hook_data;
+  logic   [          63:0] fe_hook_entry;
+  logic   [  64*LINKS-1:0] fe_hook_hits;
+  logic   [  32*LINKS-1:0] fe_hook_held;
   int                      errors;
   int                      delay_step;
   logic                    apb_dead;
@@ -380,6 +384,10 @@ module gsf_tb_env #(
         .lose_nak_tx_pulse  (fe_lose_nak_tx[NODES*link+:NODES]),
         .lose_nak_rx_pulse  (fe_lose_nak_rx[NODES*link+:NODES]),
         .limit_hold         (fe_limit_hold[NODES*link+:NODES]),
+        .hook_data          (fe_hook_data),
+        .hook_entry         (fe_hook_entry),
+        .hook_hits          (fe_hook_hits[64*link+:64]),
+        .hook_held          (fe_hook_held[32*link+:32]),
         .counters           (fe_counters[FC_W*NODES*link+:FC_W*NODES]),
         .overflow           (fe_overflow[link])
     );
@@ -415,6 +423,8 @@ module gsf_tb_env #(
     fe_lose_nak_tx = '0;
     fe_lose_nak_rx = '0;
     fe_limit_hold = '0;
+    fe_hook_data = 64'd0;
+    fe_hook_entry = 64'd0;
     for (int node = 0; node < NODES; node++) begin
       apb_psel[node] = 1'b0;
       apb_penable[node] = 1'b0;
@@ -831,6 +841,28 @@ module gsf_tb_env #(
 
   function automatic int fe_count(input int port, input int index);
     return fe_counters[FC_W*port+32*index+:32];
+  endfunction
+
+  // Hook hits and held cells summed over the planes
+  function automatic int hook_data_hits();
+    int total;
+    total = 0;
+    for (int link = 0; link < LINKS; link++) total += int'(fe_hook_hits[64*link+:32]);
+    return total;
+  endfunction
+
+  function automatic int hook_entry_hits();
+    int total;
+    total = 0;
+    for (int link = 0; link < LINKS; link++) total += int'(fe_hook_hits[64*link+32+:32]);
+    return total;
+  endfunction
+
+  function automatic int hook_held();
+    int total;
+    total = 0;
+    for (int link = 0; link < LINKS; link++) total += int'(fe_hook_held[32*link+:32]);
+    return total;
   endfunction
 
   task automatic check_fabric();

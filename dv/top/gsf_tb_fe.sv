@@ -9,6 +9,7 @@ module gsf_tb_fe #(
     parameter logic [ 2:0] PLANE      = 3'd0,
     parameter logic [35:0] PORT_NODES = 36'd0,
     parameter int          QUEUE      = 2048,
+    parameter int          HOLD       = 256,
     parameter int          INIT_OPEN  = 0,
     parameter logic [31:0] SEED       = 32'h0000_0001
 ) (
@@ -30,6 +31,10 @@ module gsf_tb_fe #(
     input  logic [                 PORTS-1:0] lose_nak_tx_pulse,
     input  logic [                 PORTS-1:0] lose_nak_rx_pulse,
     input  logic [                 PORTS-1:0] limit_hold,
+    input  logic [                      63:0] hook_data,
+    input  logic [                      63:0] hook_entry,
+    output logic [                      63:0] hook_hits,
+    output logic [                      31:0] hook_held,
     output logic [gsf_tb_pkg::FC_W*PORTS-1:0] counters,
     output logic                              overflow
 );
@@ -47,6 +52,15 @@ module gsf_tb_fe #(
   int                    head           [      PORTS];
   int                    fill           [      PORTS];
   logic [          31:0] dropped        [      PORTS];
+
+  // Cells taken aside by a delay hook, released in order
+  logic [         511:0] hold_frame     [       HOLD];
+  int                    hold_target    [       HOLD];
+  int                    hold_source    [       HOLD];
+  longint                hold_release   [       HOLD];
+  int                    hold_head;
+  int                    hold_fill;
+  longint                now;
 
   // ----------------------------------------------------------------------------
   // Ports
@@ -93,6 +107,11 @@ module gsf_tb_fe #(
   // ----------------------------------------------------------------------------
   initial begin
     overflow = 1'b0;
+    hook_hits = 64'd0;
+    hook_held = 32'd0;
+    hold_head = 0;
+    hold_fill = 0;
+    now = 0;
     for (int port = 0; port < PORTS; port++) begin
       head[port] = 0;
       fill[port] = 0;
@@ -109,10 +128,99 @@ module gsf_tb_fe #(
     return -1;
   endfunction
 
+  task automatic enqueue(input logic [511:0] frame, input int source, input int target);
+    if (target < 0 || !link_up[target]) begin
+      dropped[source] = dropped[source] + 32'd1;
+    end else if (fill[target] == QUEUE) begin
+      overflow <= 1'b1;
+      dropped[source] = dropped[source] + 32'd1;
+    end else begin
+      queue[target*QUEUE+(head[target]+fill[target])%QUEUE] = frame;
+      fill[target]++;
+    end
+  endtask
+
+  task automatic hold(input logic [511:0] frame, input int source, input int target,
+                      input logic [15:0] delay);
+    int index;
+    if (hold_fill == HOLD) begin
+      overflow <= 1'b1;
+      dropped[source] = dropped[source] + 32'd1;
+      return;
+    end
+    index = (hold_head + hold_fill) % HOLD;
+    hold_frame[index] = frame;
+    hold_target[index] = target;
+    hold_source[index] = source;
+    hold_release[index] = now + longint'(delay);
+    hold_fill++;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Hooks
+  // ----------------------------------------------------------------------------
+  function automatic logic hook_data_match(input logic [511:0] frame);
+    return frame[`GSF_HDR_DELIM] == `GSF_K_DATA &&
+        frame[`GSF_HDR_SRC] == hook_data[HOOK_SOURCE_LSB+:6] &&
+        frame[`GSF_HDR_DEST] == hook_data[HOOK_DEST_LSB+:6] &&
+        frame[`GSF_HDR_CLASS] == hook_data[HOOK_CLASS_LSB+:3] &&
+        (frame[41] || !hook_data[HOOK_LAST_BIT]);
+  endfunction
+
+  function automatic logic hook_entry_match(input logic [511:0] frame, input int entry);
+    logic [31:0] word;
+    word = frame[64+32*entry+:32];
+    return frame[`GSF_HDR_DELIM] == `GSF_K_CTRL &&
+        frame[`GSF_HDR_SRC] == hook_entry[HOOK_SOURCE_LSB+:6] &&
+        frame[`GSF_HDR_DEST] == hook_entry[HOOK_DEST_LSB+:6] &&
+        entry <= int'(frame[`GSF_HDR_BCNT]) &&
+        word[`GSF_ENT_TYPE] == hook_entry[HOOK_TYPE_LSB+:3] &&
+        word[`GSF_ENT_CLASS] == hook_entry[HOOK_CLASS_LSB+:3];
+  endfunction
+
+  // Returns 1 when the cell goes on to its queue now
+  task automatic apply_hooks(inout logic [511:0] frame, input int source, input int target,
+                             output logic forward);
+    logic matched;
+    int   mode;
+    forward = 1'b1;
+
+    mode = int'(hook_data[HOOK_MODE_LSB+:2]);
+    if (mode != HOOK_OFF && hook_data_match(frame)) begin
+      hook_hits[31:0] = hook_hits[31:0] + 32'd1;
+      if (mode == HOOK_DROP) begin
+        dropped[source] = dropped[source] + 32'd1;
+        forward = 1'b0;
+      end else if (mode == HOOK_DELAY) begin
+        hold(frame, source, target, hook_data[HOOK_DELAY_LSB+:16]);
+        forward = 1'b0;
+      end
+      return;
+    end
+
+    // A dropped entry becomes an empty entry, and the cell goes on
+    mode = int'(hook_entry[HOOK_MODE_LSB+:2]);
+    if (mode == HOOK_OFF) return;
+    matched = 1'b0;
+    for (int entry = 1; entry <= 13; entry++) begin
+      if (hook_entry_match(frame, entry)) begin
+        matched = 1'b1;
+        hook_hits[63:32] = hook_hits[63:32] + 32'd1;
+        if (mode == HOOK_DROP) frame[64+32*entry+:32] = 32'd0;
+      end
+    end
+    if (matched && mode == HOOK_DELAY) begin
+      hold(frame, source, target, hook_entry[HOOK_DELAY_LSB+:16]);
+      forward = 1'b0;
+    end
+  endtask
+
   always @(posedge clk) begin
     logic [511:0] frame;
     int           target;
+    logic         forward;
 
+    now++;
     for (int port = 0; port < PORTS; port++) begin
       if (cell_in_pop[port] && fill[port] > 0) begin
         head[port] = (head[port] + 1) % QUEUE;
@@ -120,21 +228,21 @@ module gsf_tb_fe #(
       end
     end
 
+    while (hold_fill > 0 && hold_release[hold_head] <= now) begin
+      enqueue(hold_frame[hold_head], hold_source[hold_head], hold_target[hold_head]);
+      hold_head = (hold_head + 1) % HOLD;
+      hold_fill--;
+    end
+
     for (int port = 0; port < PORTS; port++) begin
       if (cell_out_valid[port]) begin
         frame  = cell_out[512*port+:512];
         target = route(frame[`GSF_HDR_DEST]);
-        if (target < 0 || !link_up[target]) begin
-          dropped[port] = dropped[port] + 32'd1;
-        end else if (fill[target] == QUEUE) begin
-          overflow <= 1'b1;
-          dropped[port] = dropped[port] + 32'd1;
-        end else begin
-          queue[target*QUEUE+(head[target]+fill[target])%QUEUE] = frame;
-          fill[target]++;
-        end
+        apply_hooks(frame, port, target, forward);
+        if (forward) enqueue(frame, port, target);
       end
     end
+    hook_held = 32'(hold_fill);
 
     for (int port = 0; port < PORTS; port++) begin
       if (!link_up[port] && fill[port] > 0) begin

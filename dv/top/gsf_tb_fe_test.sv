@@ -85,6 +85,10 @@ module gsf_tb_fe_test;
       .lose_nak_tx_pulse  (fe_lose_nak_tx),
       .lose_nak_rx_pulse  (fe_lose_nak_rx),
       .limit_hold         (fe_limit_hold),
+      .hook_data          (64'd0),
+      .hook_entry         (64'd0),
+      .hook_hits          (),
+      .hook_held          (),
       .counters           (fe_counters),
       .overflow           (fe_overflow)
   );

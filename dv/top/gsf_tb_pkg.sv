@@ -38,6 +38,54 @@ package gsf_tb_pkg;
   localparam int FC_W = 32 * FC_COUNT;
 
   // ----------------------------------------------------------------------------
+  // Fabric-element cell hooks, one 64-bit setting each
+  // ----------------------------------------------------------------------------
+  localparam int HOOK_OFF = 0;
+  localparam int HOOK_COUNT = 1;
+  localparam int HOOK_DROP = 2;
+  localparam int HOOK_DELAY = 3;
+
+  localparam int HOOK_MODE_LSB = 0;
+  localparam int HOOK_SOURCE_LSB = 2;
+  localparam int HOOK_DEST_LSB = 8;
+  localparam int HOOK_CLASS_LSB = 14;
+  localparam int HOOK_LAST_BIT = 17;
+  localparam int HOOK_TYPE_LSB = 18;
+  localparam int HOOK_DELAY_LSB = 32;
+
+  // Data cells of one flow, all of them or only last cells
+  function automatic logic [63:0] hook_data_build(input int mode, input logic [5:0] source,
+                                                  input logic [5:0] dest,
+                                                  input logic [2:0] class_index,
+                                                  input logic last_only, input int delay);
+    logic [63:0] setting;
+    setting = 64'd0;
+    setting[HOOK_MODE_LSB+:2] = 2'(mode);
+    setting[HOOK_SOURCE_LSB+:6] = source;
+    setting[HOOK_DEST_LSB+:6] = dest;
+    setting[HOOK_CLASS_LSB+:3] = class_index;
+    setting[HOOK_LAST_BIT] = last_only;
+    setting[HOOK_DELAY_LSB+:16] = 16'(delay);
+    return setting;
+  endfunction
+
+  // Control entries of one type and class from one node to another
+  function automatic logic [63:0] hook_entry_build(input int mode, input logic [5:0] source,
+                                                   input logic [5:0] dest,
+                                                   input logic [2:0] class_index,
+                                                   input logic [2:0] entry_type, input int delay);
+    logic [63:0] setting;
+    setting = 64'd0;
+    setting[HOOK_MODE_LSB+:2] = 2'(mode);
+    setting[HOOK_SOURCE_LSB+:6] = source;
+    setting[HOOK_DEST_LSB+:6] = dest;
+    setting[HOOK_CLASS_LSB+:3] = class_index;
+    setting[HOOK_TYPE_LSB+:3] = entry_type;
+    setting[HOOK_DELAY_LSB+:16] = 16'(delay);
+    return setting;
+  endfunction
+
+  // ----------------------------------------------------------------------------
   // CRC-16 over header bytes 1 to 5 and payload bytes 8 to 63 of a cell
   // ----------------------------------------------------------------------------
   function automatic logic [15:0] crc16_byte(input logic [15:0] crc, input logic [7:0] value);

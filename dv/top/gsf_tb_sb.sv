@@ -24,6 +24,7 @@ module gsf_tb_sb #(
   localparam int FATE_GIANT = 4;
   localparam int FATE_DEST = 5;
   localparam int FATE_NO_PEER = 6;
+  localparam int FATE_FLUSHED = 7;
 
   localparam int STATE_QUEUED = 0;
   localparam int STATE_OFFERED = 1;
@@ -218,6 +219,12 @@ module gsf_tb_sb #(
     end
   endtask
 
+  // A packet removed by a flush before any of its cells left must never arrive
+  task automatic mark_flushed(input int id);
+    if (packet_fate[id] == FATE_DELIVER) packet_fate[id] = FATE_FLUSHED;
+    else fail($sformatf("packet %0d marked flushed with fate %0d", id, packet_fate[id]));
+  endtask
+
   task automatic mark_all_lossy();
     for (int node = 0; node < NODES; node++) mark_in_flight_lossy(node);
   endtask
@@ -256,6 +263,10 @@ module gsf_tb_sb #(
     end
     if (packet_state[id] == STATE_DELIVERED) begin
       fail($sformatf("node %0d packet %0d delivered twice", node, id));
+      return;
+    end
+    if (packet_fate[id] == FATE_FLUSHED) begin
+      fail($sformatf("node %0d packet %0d delivered although flushed", node, id));
       return;
     end
     if (packet_state[id] != STATE_OFFERED || packet_fate[id] > FATE_MAY_REFUSE) begin

@@ -733,6 +733,8 @@ module gsf_tb_top;
     for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
   endtask
 
+`include "dv/top/gsf_tb_tests_credit.svh"
+
   // ----------------------------------------------------------------------------
   // Selection
   // ----------------------------------------------------------------------------
@@ -766,6 +768,12 @@ module gsf_tb_top;
       "isolation": test_isolation();
       "jumbo_fanin": test_jumbo_fanin();
       "random": test_random();
+      "credit_flush_unreserved_return": test_credit_flush_unreserved_return();
+      "credit_return_lost": test_credit_return_lost();
+      "credit_return_overtakes_cell": test_credit_return_overtakes_cell();
+      "credit_return_cell_in_flight": test_credit_return_cell_in_flight();
+      "credit_flush_mid_packet": test_credit_flush_mid_packet();
+      "credit_return_lost_large_demand": test_credit_return_lost_large_demand();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

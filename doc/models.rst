@@ -314,42 +314,45 @@ S17 The credit pipeline searches the S3 register, then two history entries
 =================
 
 Every counterexample met while the models were written is listed in this
-table with its fix, where one exists, and a proposed directed test. The state
-count is where the run stopped.
+table with its fix, where one exists, and the directed test that reproduces
+it. The state count is where the run stopped. Tests named ``gsf_credit_`` are
+system tests on four small-build nodes, ``peer_ctl_resync_`` tests drive the
+peer controller alone, and ``gsf_credit_pipe_read_during_write`` is a unit
+test of the credit table pipeline.
 
-=== ===================================================== ====== ============================ ==================================
-No. Failing case                                          States Fix                          Proposed test
-=== ===================================================== ====== ============================ ==================================
-C1  Flush returns demand that was never reserved, and     177    S1                           gsf_credit_flush_unreserved_return
+=== ===================================================== ====== ============================ ===========================================
+No. Failing case                                          States Fix                          Test
+=== ===================================================== ====== ============================ ===========================================
+C1  Flush returns demand that was never reserved, and     177    S1                           ``gsf_credit_flush_unreserved_return``
     unreserved space grows past the free slots
-C2  The return after a flush is lost, and the egress      1,371  S4                           gsf_credit_return_lost
+C2  The return after a flush is lost, and the egress      1,371  S4                           ``gsf_credit_return_lost``
     holds the reservation for ever
-C3  A return overtakes a cell sent before the flush, and  771 k  S5                           gsf_credit_return_overtakes_cell
+C3  A return overtakes a cell sent before the flush, and  771 k  S5                           ``gsf_credit_return_overtakes_cell``
     the cell finds granted equal to accounted
-C4  A return counted as releasing reserved cells frees    2.7 M  S1                           gsf_credit_return_cell_in_flight
+C4  A return counted as releasing reserved cells frees    2.7 M  S1                           ``gsf_credit_return_cell_in_flight``
     the slot of a cell still in flight
-C5  A repeated FREEZE reaches a source after DONE, and    2.0 M  S7                           gsf_resync_stale_freeze
+C5  A repeated FREEZE reaches a source after DONE, and    2.0 M  S7                           ``peer_ctl_resync_stale_freeze``
     a second DONE zeroes its counts mid-epoch
-C6  A repeated ask starts a second resync, a STATE of the 5.8 M  S8                           gsf_resync_double_ask
+C6  A repeated ask starts a second resync, a STATE of the 5.8 M  S8                           ``peer_ctl_resync_double_ask``
     first answers it, and DONE of an unknown epoch
     reaches a running source
-C7  The carried reservation is granted before the         13.6 M S11, S12                     gsf_resync_carry_before_request
+C7  The carried reservation is granted before the         13.6 M S11, S12                     ``peer_ctl_resync_carry_before_request``
     source's new request, so the grant exceeds its demand
-C8  Flush of a started packet leaves the egress packet    505 k  S2                           gsf_credit_flush_mid_packet
+C8  Flush of a started packet leaves the egress packet    505 k  S2                           ``gsf_credit_flush_mid_packet``
     open, and the next packet joins it
-C9  Repeated asks wrap the epoch, and an old grant        3.8 M  S10, S16                     gsf_resync_epoch_wrap
+C9  Repeated asks wrap the epoch, and an old grant        3.8 M  S10, S16                     ``peer_ctl_resync_epoch_wrap``
     matches the new epoch
-C10 The return is lost, and flushed plus new demand       1.2 M  S4                           gsf_credit_return_lost_large_demand
+C10 The return is lost, and flushed plus new demand       1.2 M  S4                           ``gsf_credit_return_lost_large_demand``
     exceeds the buffer, so the reservation never fits
-C11 The last cell of a packet is lost with its link, and  4.0 M  S13                          gsf_resync_lost_last_cell
+C11 The last cell of a packet is lost with its link, and  4.0 M  S13                          ``peer_ctl_resync_lost_last_cell``
     the open packet never closes
-C12 Pipeline with one history entry: two operations on a  0.6 M  S17 (two entries)            gsf_credit_pipe_read_during_write
+C12 Pipeline with one history entry: two operations on a  0.6 M  S17 (two entries)            ``gsf_credit_pipe_read_during_write``
     VOQ three cycles apart, with writes to the other VOQ
     between, and the later one takes the undefined read
-C13 A reset egress sends FREEZE with epoch 0 to a source  715 k  S7, S8, S9                   gsf_resync_egress_reset_same_epoch
+C13 A reset egress sends FREEZE with epoch 0 to a source  715 k  S7, S8, S9                   ``peer_ctl_resync_egress_reset_same_epoch``
     still running epoch 0, which ignores it as a repeat
     (S7), and the resync never ends
-=== ===================================================== ====== ============================ ==================================
+=== ===================================================== ====== ============================ ===========================================
 
 C13 is fixed by S7 to S9 together. Epoch 0 is kept for the FREEZE of a reset
 egress, so it never matches a running relation. The reset egress then ends the

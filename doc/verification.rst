@@ -668,67 +668,118 @@ review are given in this table with the tests that cover them.
 6 Model counterexamples
 =======================
 
-Each counterexample of the protocol models is to become a directed test with
-the name given in this table. None of them has been written yet. The last
-column names an existing test that reaches the same case in part.
+Every counterexample of the protocol models has a directed test that builds
+its case. The flush and return cases C1 to C4, C8 and C10 are system tests on
+four small-build nodes (``dv/top/gsf_tb_small_n4.f``), in which node 1 is the
+source and node 0 the egress of one class-0 flow. The resync cases run
+against the peer controller alone, and C12 against the credit table
+pipeline. The tests are given in this table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 38 30 24
+   :widths: 8 30 62
 
    * - No.
-     - Case
-     - Directed test
-     - Nearest existing test
+     - Test
+     - Case built
    * - C1
-     - Flush returns demand never reserved
-     - ``gsf_credit_flush_unreserved_return``, not yet written
-     - ``egr_sched_return``
+     - ``gsf_credit_flush_unreserved_return``
+     - Node 0 holds ``m_axis_tready`` low while node 2 fills its buffer with
+       seven jumbo packets, so unreserved space falls below one jumbo
+       packet. A jumbo request from node 1 then waits unreserved and is
+       flushed.
    * - C2
-     - Return after a flush lost
-     - ``gsf_credit_return_lost``, not yet written
-     -
+     - ``gsf_credit_return_lost``
+     - Node 1 flushes while a jumbo packet is half sent, with a short packet
+       queued behind it. The fabric blanks the return entry of the flush.
    * - C3
-     - Return overtakes a cell sent before the flush
-     - ``gsf_credit_return_overtakes_cell``, not yet written
-     -
+     - ``gsf_credit_return_overtakes_cell``
+     - As C2, but the fabric holds the last cell of the jumbo packet for 600
+       cycles, so the return reaches node 0 ahead of it.
    * - C4
-     - Return frees the slot of a cell in flight
-     - ``gsf_credit_return_cell_in_flight``, not yet written
-     - ``egr_sched_return``
+     - ``gsf_credit_return_cell_in_flight``
+     - As C2, but every cell sent after the flush command is held for 1,500
+       cycles, with ``LOSS_TIMEOUT`` at node 0 raised to 4,096 to stay above
+       that fabric latency.
    * - C5
-     - Repeated freeze after done
-     - ``gsf_resync_stale_freeze``, not yet written
-     -
+     - ``peer_ctl_resync_stale_freeze``
+     - Peer controller unit test
    * - C6
-     - Repeated resync ask starts a second resync
-     - ``gsf_resync_double_ask``, not yet written
-     -
+     - ``peer_ctl_resync_double_ask``
+     - Peer controller unit test
    * - C7
-     - Carried reservation granted before the new request
-     - ``gsf_resync_carry_before_request``, not yet written
-     -
+     - ``peer_ctl_resync_carry_before_request``
+     - Peer controller unit test
    * - C8
-     - Flush of a started packet
-     - ``gsf_credit_flush_mid_packet``, not yet written
-     -
+     - ``gsf_credit_flush_mid_packet``
+     - Node 1 flushes in the middle of a jumbo packet, queues a packet while
+       the flush is held and more once it has taken effect.
    * - C9
-     - Epoch wrap by repeated asks
-     - ``gsf_resync_epoch_wrap``, not yet written
-     -
+     - ``peer_ctl_resync_epoch_wrap``
+     - Peer controller unit test
    * - C10
-     - Lost return with flushed plus new demand above the buffer
-     - ``gsf_credit_return_lost_large_demand``, not yet written
-     -
+     - ``gsf_credit_return_lost_large_demand``
+     - Node 1 queues and at once flushes seven jumbo packets while the
+       fabric blanks every return entry, so node 0 reserves 990 cells of
+       flushed demand. Node 2 sends to node 0 before the returns pass again.
    * - C11
-     - Last cell of a packet lost with its link
-     - ``gsf_resync_lost_last_cell``, not yet written
-     - ``sys_quad_link_death``
+     - ``peer_ctl_resync_lost_last_cell``
+     - Peer controller unit test
    * - C12
-     - Credit pipeline read during write, one history entry
-     - ``gsf_credit_pipe_read_during_write``, not yet written
-     - ``credit_tbl_interleave``
+     - ``gsf_credit_pipe_read_during_write``
+     - Credit table unit test
    * - C13
-     - Reset egress sends freeze with an epoch the source still runs
-     - ``gsf_resync_egress_reset_same_epoch``, not yet written
-     - ``sys_quad_reset_peer``
+     - ``peer_ctl_resync_egress_reset_same_epoch``
+     - Peer controller unit test
+
+The fabric-element model steers these cases with two hooks, one for the data
+cells of a flow (every cell or last cells only) and one for control entries
+of one type and class between two nodes. Each hook counts its matches and
+can drop or hold back the cell for a set number of cycles. A blanked entry
+becomes an empty entry, and the rest of its control cell is delivered.
+
+Every system test of this group checks the outcome of its rule with these
+checks.
+
+* Every packet that was not flushed is delivered once, in order and intact
+  against the reference model. A packet that the flush removes (queued and
+  not started when the flush took effect) fails the test if it reaches
+  ``m_axis``.
+* Every node ends with ``IBUF_FREE``, ``EBUF_FREE`` and
+  ``EBUF_UNRESERVED`` at the 992 data slots, and with no count of
+  ``CRC_BAD``, ``INCOMPLETE``, ``HEADLESS``, ``DUPLICATE``, ``STALE``,
+  ``BEYOND``, ``LOST``, ``DROP_NOBUF``, ``NO_SLOT`` or ``CELL_LOST``.
+* Packets sent on the flushed VOQ after the flush are delivered, so no
+  source credit leaked.
+
+Each test also checks the state that its counterexample breaks, as given in
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - No.
+     - Check
+   * - C1
+     - With node 0 settled, ``EBUF_UNRESERVED`` equals ``EBUF_FREE`` and is
+       below 165. The request of node 1 leaves both unchanged, and so does
+       the return of its flush. ``RESERVE_WAIT`` counts at node 0.
+   * - C2
+     - The blanked return is repaired. Node 1 counts at least two
+       ``RETURN`` entries and node 0 ends with all its space unreserved.
+   * - C3
+     - The return entry passes the fabric while the last cell is held, and
+       the held cell is accepted and its packet delivered.
+   * - C4
+     - 300 cycles after the return leaves node 1, with n cells held in the
+       fabric, ``EBUF_UNRESERVED`` equals ``EBUF_FREE`` less n at node 0.
+   * - C8
+     - The started packet arrives whole, the packet queued before the flush
+       and the one queued while it was held never arrive, and the packets
+       queued after it arrive intact.
+   * - C10
+     - At least seven return entries are blanked and node 0 settles with
+       less than 165 cells of unreserved space. Once the hook is off, the
+       repeated return frees that space and the packets of nodes 1 and 2
+       are delivered.

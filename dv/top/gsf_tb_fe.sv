@@ -41,26 +41,26 @@ module gsf_tb_fe #(
 
   import gsf_tb_pkg::*;
 
-  logic [     PORTS-1:0] cell_out_valid;
-  logic [ 512*PORTS-1:0] cell_out;
-  logic [     PORTS-1:0] cell_in_avail;
-  logic [ 512*PORTS-1:0] cell_in;
-  logic [     PORTS-1:0] cell_in_pop;
-  logic [FC_W*PORTS-1:0] port_counters;
+  logic   [     PORTS-1:0] cell_out_valid;
+  logic   [ 512*PORTS-1:0] cell_out;
+  logic   [     PORTS-1:0] cell_in_avail;
+  logic   [ 512*PORTS-1:0] cell_in;
+  logic   [     PORTS-1:0] cell_in_pop;
+  logic   [FC_W*PORTS-1:0] port_counters;
 
-  logic [         511:0] queue          [PORTS*QUEUE];
-  int                    head           [      PORTS];
-  int                    fill           [      PORTS];
-  logic [          31:0] dropped        [      PORTS];
+  logic   [         511:0] queue          [PORTS*QUEUE];
+  int                      head           [      PORTS];
+  int                      fill           [      PORTS];
+  logic   [          31:0] dropped        [      PORTS];
 
   // Cells taken aside by a delay hook, released in order
-  logic [         511:0] hold_frame     [       HOLD];
-  int                    hold_target    [       HOLD];
-  int                    hold_source    [       HOLD];
-  longint                hold_release   [       HOLD];
-  int                    hold_head;
-  int                    hold_fill;
-  longint                now;
+  logic   [         511:0] hold_frame     [       HOLD];
+  int                      hold_target    [       HOLD];
+  int                      hold_source    [       HOLD];
+  longint                  hold_release   [       HOLD];
+  int                      hold_head;
+  int                      hold_fill;
+  longint                  now;
 
   // ----------------------------------------------------------------------------
   // Ports
@@ -178,7 +178,7 @@ module gsf_tb_fe #(
         word[`GSF_ENT_CLASS] == hook_entry[HOOK_CLASS_LSB+:3];
   endfunction
 
-  // Returns 1 when the cell goes on to its queue now
+  // Forward is cleared when the hook drops or holds the cell
   task automatic apply_hooks(inout logic [511:0] frame, input int source, input int target,
                              output logic forward);
     logic matched;

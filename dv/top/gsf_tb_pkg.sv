@@ -54,10 +54,9 @@ package gsf_tb_pkg;
   localparam int HOOK_DELAY_LSB = 32;
 
   // Data cells of one flow, all of them or only last cells
-  function automatic logic [63:0] hook_data_build(input int mode, input logic [5:0] source,
-                                                  input logic [5:0] dest,
-                                                  input logic [2:0] class_index,
-                                                  input logic last_only, input int delay);
+  function automatic logic [63:0] hook_data_build(
+      input int mode, input logic [5:0] source, input logic [5:0] dest,
+      input logic [2:0] class_index, input logic last_only, input int delay);
     logic [63:0] setting;
     setting = 64'd0;
     setting[HOOK_MODE_LSB+:2] = 2'(mode);
@@ -70,10 +69,9 @@ package gsf_tb_pkg;
   endfunction
 
   // Control entries of one type and class from one node to another
-  function automatic logic [63:0] hook_entry_build(input int mode, input logic [5:0] source,
-                                                   input logic [5:0] dest,
-                                                   input logic [2:0] class_index,
-                                                   input logic [2:0] entry_type, input int delay);
+  function automatic logic [63:0] hook_entry_build(
+      input int mode, input logic [5:0] source, input logic [5:0] dest,
+      input logic [2:0] class_index, input logic [2:0] entry_type, input int delay);
     logic [63:0] setting;
     setting = 64'd0;
     setting[HOOK_MODE_LSB+:2] = 2'(mode);

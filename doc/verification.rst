@@ -737,6 +737,8 @@ cells of a flow (every cell or last cells only) and one for control entries
 of one type and class between two nodes. Each hook counts its matches and
 can drop or hold back the cell for a set number of cycles. A blanked entry
 becomes an empty entry, and the rest of its control cell is delivered.
+``sys_fe_hook_drop_vl`` checks the data hook against the fabric-element
+model alone, where every dropped cell must show as exactly one sequence gap.
 
 Every system test of this group checks the outcome of its rule with these
 checks.
@@ -764,7 +766,9 @@ this table.
    * - C1
      - With node 0 settled, ``EBUF_UNRESERVED`` equals ``EBUF_FREE`` and is
        below 165. The request of node 1 leaves both unchanged, and so does
-       the return of its flush. ``RESERVE_WAIT`` counts at node 0.
+       the return of its flush. ``RESERVE_WAIT`` counts at node 0. Once
+       node 0 has drained, node 1 has counted no ``GRANT_LATE``, so the
+       flushed demand was never granted.
    * - C2
      - The blanked return is repaired. Node 1 counts at least two
        ``RETURN`` entries and node 0 ends with all its space unreserved.

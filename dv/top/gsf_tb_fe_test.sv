@@ -40,6 +40,9 @@ module gsf_tb_fe_test;
   logic   [     NODES-1:0] fe_limit_hold;
   logic   [FC_W*NODES-1:0] fe_counters;
   logic                    fe_overflow;
+  logic   [          63:0] fe_hook_data;
+  logic   [          63:0] fe_hook_hits;
+  logic   [          31:0] fe_hook_held;
 
   logic   [     NODES-1:0] node_tx_valid;
   logic   [     NODES-1:0] node_tx_ctl;
@@ -85,10 +88,10 @@ module gsf_tb_fe_test;
       .lose_nak_tx_pulse  (fe_lose_nak_tx),
       .lose_nak_rx_pulse  (fe_lose_nak_rx),
       .limit_hold         (fe_limit_hold),
-      .hook_data          (64'd0),
+      .hook_data          (fe_hook_data),
       .hook_entry         (64'd0),
-      .hook_hits          (),
-      .hook_held          (),
+      .hook_hits          (fe_hook_hits),
+      .hook_held          (fe_hook_held),
       .counters           (fe_counters),
       .overflow           (fe_overflow)
   );
@@ -380,6 +383,7 @@ module gsf_tb_fe_test;
     fe_lose_nak_tx = '0;
     fe_lose_nak_rx = '0;
     fe_limit_hold = '0;
+    fe_hook_data = 64'd0;
     node_corrupt_tx = '0;
     node_delay = '0;
     node_stall = '0;
@@ -468,6 +472,23 @@ module gsf_tb_fe_test;
         if (fe_count(2, FC_LINK_UP) != 2) begin
           errors++;
           $display("fe_test: port 2 trained %0d times", fe_count(2, FC_LINK_UP));
+        end
+      end
+
+      // Every dropped cell must show as exactly one sequence gap
+      "fe_hook_drop": begin
+        allow_gaps = 1'b1;
+        start_traffic(3000);
+        wait_cycles(500);
+        fe_hook_data = hook_data_build(HOOK_DROP, 6'd1, 6'd0, 3'd3, 1'b0, 0);
+        wait_cycles(2000);
+        fe_hook_data = 64'd0;
+        drain(200000);
+        $display("fe_test: hook dropped %0d cells", fe_hook_hits[31:0]);
+        if (fe_hook_hits[31:0] == 0 || gap_cells != int'(fe_hook_hits[31:0]) ||
+            fe_hook_hits[63:32] != 0 || fe_hook_held != 0) begin
+          errors++;
+          $display("fe_test: %0d gaps for %0d hook drops", gap_cells, fe_hook_hits[31:0]);
         end
       end
 

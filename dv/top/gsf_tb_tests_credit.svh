@@ -181,7 +181,12 @@
     credit_counter(CREDIT_DEST, `GSF_EV_RESERVE_WAIT, value);
     if (value == 0) u_env.fail("node 0 counted no RESERVE_WAIT");
 
+    // Nothing was reserved for the flushed demand, so no grant for it may reach node 1
     u_env.sink_stall[16*CREDIT_DEST+:16] = 16'd0;
+    u_env.drain(600000);
+    credit_counter(CREDIT_SOURCE, `GSF_EV_GRANT_LATE, value);
+    if (value != 0) u_env.fail($sformatf("node 1 counted %0d late grants after the flush", value));
+
     credit_follow_up(3);
     u_env.drain(600000);
     end_checks(1'b1);

@@ -28,7 +28,7 @@ error.
 
 The bounded proofs use ``abc bmc3`` on a gate-level model
 (``formal/bitlevel.ys``), the cover runs use ``smtbmc`` with Bitwuzla, and the
-unbounded attempt uses ``abc pdr``. Every run has a budget of 10 minutes. A
+unbounded attempt uses ``abc pdr``. Every run has a budget of 10 minutes, and the resequencer cover run one of 25 minutes. A
 depth of N means that no property fails in steps 0 to N-1, where step 0 is
 the reset cycle. A run that ends on its budget is undecided and fails its
 target.
@@ -104,23 +104,22 @@ The runs gave the results in this table. Times are wall-clock on a shared
 =============== ======================= ============= ====== ======== ========
 Task            Properties              RAM core      Engine Depth    Result
 =============== ======================= ============= ====== ======== ========
-``arrival``     classified, accept,     error-free    bmc3   17       pass, 37 s
+``arrival``     classified, accept,     error-free    bmc3   19       pass, 57 s
                 drop, free, window
-``order``       release held, order,    error-free    bmc3   17       pass, 33 s
+``order``       release held, order,    error-free    bmc3   19       pass, 45 s
                 flow, lost, ahead
-``ecc``         all                     SECDED        bmc3   17       pass, 62 s
-``cover``       four cover points       error-free    smtbmc 22       reached, 474 s
+``ecc``         all                     SECDED        bmc3   19       pass, 105 s
+``cover``       four cover points       error-free    smtbmc 25       three reached, 509 s
 =============== ======================= ============= ====== ======== ========
 
-Depth 18 did not finish within 10 minutes for any of the three bounded tasks.
-A run with one link instead of two reached depth 18 for the ``order`` group
-and depth 17 for the ``arrival`` group. The cover run shows what depth 17
-reaches. The
-first drop is at step 13, the first release at step 16, the first release of
-a sequence other than zero at step 17 and the first lost marker at step 21.
-The bounded proofs therefore cover initialization, arrivals of every class,
-stores and drops, and one first release at the last step. They do not reach
-a release run of stored cells, a second release or a loss timeout.
+The cover run reaches the first drop at step 15, the first release at step
+18 and the first release of a sequence other than zero at step 20. The lost
+marker is not reached within 25 steps, so the ``cover`` task fails. The
+bounded proofs therefore cover initialization, arrivals of every class,
+stores and drops, and the first release at the last step. Runs at depth 22
+with a 25-minute budget cleared steps 0 to 19 of ``arrival`` and ``order``
+and then ended on the budget. The proofs do not reach a release run of
+stored cells, a second release or a loss timeout.
 Those are covered only by the Verilator run in section 5.
 
 3 Credit accounting
@@ -244,15 +243,14 @@ RAM read check         Every port read returns a written word
 4.3 Results
 -----------
 
-With the repository RTL the VOQ tasks fail at elaboration, so ``make -C
-formal`` fails on them. A copy of ``gsf_voq_mgr.v`` with the count width
-raised to at least 9 bits elaborates, and the results on that copy are given
-in this table. They are not results for the repository RTL.
+The VOQ tasks gave the results in this table. The ``bmc`` run of depth 77
+is on the repository RTL with the held flush. The other two rows are from an
+earlier copy of ``gsf_voq_mgr.v`` and were not rerun.
 
 =========== ====== ======== =========================================
-Task        Engine Depth    Result on the modified copy
+Task        Engine Depth    Result
 =========== ====== ======== =========================================
-``bmc``     bmc3   77       pass, 135 s
+``bmc``     bmc3   77       pass, 418 s
 ``bmc``     bmc3   78       no failure, step 78 stopped at 10 minutes
 ``cover``   smtbmc 80       undecided, stopped at step 70
 =========== ====== ======== =========================================

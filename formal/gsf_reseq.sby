@@ -13,12 +13,15 @@ ecc
 arrival: mode bmc
 order: mode bmc
 ecc: mode bmc
-arrival: depth 17
-order: depth 17
+arrival: depth 19
+order: depth 19
 cover: mode cover
-cover: depth 22
-ecc: depth 17
-timeout 600
+cover: depth 25
+ecc: depth 19
+arrival: timeout 600
+order: timeout 600
+ecc: timeout 600
+cover: timeout 1500
 
 [engines]
 arrival: abc bmc3

@@ -787,3 +787,35 @@ this table.
        less than 165 cells of unreserved space. Once the hook is off, the
        repeated return frees that space and the packets of nodes 1 and 2
        are delivered.
+
+The six system tests were run on Verilator with
+``OPT_FAST=-O0 make test TEST_FILTER='^gsf_credit_'`` and all passed. The
+values that each printed are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 52 12
+
+   * - Test
+     - Values seen
+     - Result
+   * - ``gsf_credit_flush_unreserved_return``
+     - Unreserved space and free slots 2 and 2 before the request, after
+       it and after the flush return
+     - Pass
+   * - ``gsf_credit_return_lost``
+     - Four return entries sent by node 1, the first blanked
+     - Pass
+   * - ``gsf_credit_return_overtakes_cell``
+     - The return passed the fabric with the last cell held
+     - Pass
+   * - ``gsf_credit_return_cell_in_flight``
+     - 37 cells held, 827 cells unreserved and 864 free slots
+     - Pass
+   * - ``gsf_credit_flush_mid_packet``
+     - Flush took effect with the jumbo packet still in the fabric
+     - Pass
+   * - ``gsf_credit_return_lost_large_demand``
+     - 19 return entries blanked, 2 cells unreserved with 992 free slots,
+       22 return entries sent by node 1 in all
+     - Pass

@@ -84,5 +84,13 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .drop_flow    (drop_flow),
     .drop_source  (drop_source),
     .peer_resync  (peer_resync),
-    .init_done    (init_done)
+    .init_done    (init_done),
+    .done_cell_due  (done_cell_due),
+    .state_due      (state_due),
+    .freeze_cell_due(freeze_cell_due),
+    .ask_due        (ask_due),
+    .advert_due     (u_batch.advert_due_reg),
+    .tx_start       (tx_start),
+    .tx_peer        (tx_peer),
+    .tx_opcode      (tx_opcode)
 );

@@ -7,7 +7,8 @@
 module gsf_peer_ctl_chk #(
     parameter NODES  = 16,
     parameter LINKS  = 4,
-    parameter FLOW_W = 6
+    parameter FLOW_W = 6,
+    parameter PEER_W = (NODES > 1) ? $clog2(NODES) : 1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -56,7 +57,15 @@ module gsf_peer_ctl_chk #(
     input logic [      FLOW_W-1:0] drop_flow,
     input logic [       NODES-1:0] drop_source,
     input logic [       NODES-1:0] peer_resync,
-    input logic                    init_done
+    input logic                    init_done,
+    input logic [       NODES-1:0] done_cell_due,
+    input logic [       NODES-1:0] state_due,
+    input logic [       NODES-1:0] freeze_cell_due,
+    input logic [       NODES-1:0] ask_due,
+    input logic [       NODES-1:0] advert_due,
+    input logic                    tx_start,
+    input logic [      PEER_W-1:0] tx_peer,
+    input logic [             2:0] tx_opcode
 );
 
   // ----------------------------------------------------------------------------
@@ -177,6 +186,57 @@ module gsf_peer_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> !(arm_valid || nxt_req_valid || seta_valid))
   else $error("gsf_peer_ctl_chk: resequencer request before the mark RAM is initialized");
+
+  // ----------------------------------------------------------------------------
+  // Message bound
+  // ----------------------------------------------------------------------------
+  // A waiting message lets at most four cells of other opcodes go to its
+  // peer first, one for each other opcode of the round.
+  localparam int MESSAGES = 5;
+  localparam int MAX_PASSED = 4;
+  localparam logic [2:0] MESSAGE_OPCODE[MESSAGES] = '{
+      `GSF_OP_DONE,
+      `GSF_OP_STATE,
+      `GSF_OP_FREEZE,
+      `GSF_OP_RESYNC_REQ,
+      `GSF_OP_MASK
+  };
+
+  logic [NODES-1:0] message_due[MESSAGES];
+  int unsigned passed[NODES][MESSAGES];
+  logic passed_over;
+
+  assign message_due[0] = done_cell_due;
+  assign message_due[1] = state_due;
+  assign message_due[2] = freeze_cell_due;
+  assign message_due[3] = ask_due;
+  assign message_due[4] = advert_due;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NODES; p++) begin
+      for (int m = 0; m < MESSAGES; m++) begin
+        if (!rst_n || !message_due[m][p]) begin
+          passed[p][m] <= 0;
+        end else if (tx_start && (tx_peer == PEER_W'(p)) && (tx_opcode != MESSAGE_OPCODE[m])) begin
+          passed[p][m] <= passed[p][m] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    passed_over = 1'b0;
+    for (int p = 0; p < NODES; p++) begin
+      for (int m = 0; m < MESSAGES; m++) begin
+        if (passed[p][m] > MAX_PASSED) passed_over = 1'b1;
+      end
+    end
+  end
+
+  message_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
+  else $error("gsf_peer_ctl_chk: a due control message passed over by more than %0d cells",
+              MAX_PASSED);
 
   // ----------------------------------------------------------------------------
   // Cells and slots

@@ -89,6 +89,14 @@ module gsf_peer_batch #(
   localparam integer LAST_CLASS = CLASSES - 1;
   localparam UNUSED_W = `GSF_ENT_UNUSED_W;
 
+  // Opcode turns, in the order of the specification
+  localparam TURNS = 5;
+  localparam [2:0] TURN_DONE = 3'd0;
+  localparam [2:0] TURN_STATE = 3'd1;
+  localparam [2:0] TURN_FREEZE = 3'd2;
+  localparam [2:0] TURN_ASK = 3'd3;
+  localparam [2:0] TURN_MASK = 3'd4;
+
   // ----------------------------------------------------------------------------
   // Entry formats
   // ----------------------------------------------------------------------------
@@ -115,13 +123,56 @@ module gsf_peer_batch #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // First turn after last, cyclically, whose bit is set in due. Returns
+  // last when due is empty.
+  function automatic [2:0] turn_after;
+    input [2:0] last;
+    input [TURNS-1:0] due;
+    integer k;
+    reg [3:0] sum;
+    reg [2:0] index;
+    begin
+      turn_after = last;
+      for (k = TURNS; k >= 1; k = k - 1) begin
+        sum   = {1'b0, last} + k[3:0];
+        index = (sum >= TURNS) ? sum[2:0] - TURNS[2:0] : sum[2:0];
+        if (due[index]) begin
+          turn_after = index;
+        end
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Opcode turns per peer
+  // ----------------------------------------------------------------------------
+  // Each peer serves its waiting opcodes round-robin, starting after the
+  // opcode of its previous cell, so a FREEZE repeated every timer period
+  // can't starve the other messages. State and done entries enter the
+  // batch only on their opcode's turn, because the cell they ride in must
+  // carry that opcode.
+  reg     [       2:0] last_turn_reg  [0:NODES-1];
+  reg     [ NODES-1:0] advert_due_reg;
+  wire    [ NODES-1:0] state_turn;
+  wire    [ NODES-1:0] done_turn;
+
+  genvar t;
+
+  generate
+    for (t = 0; t < NODES; t = t + 1) begin : gen_turn
+      wire [TURNS-1:0] bare = {advert_due_reg[t], ask_due[t], freeze_cell_due[t], 2'b00};
+
+      assign state_turn[t] = (turn_after(last_turn_reg[t], bare | 5'b00010) == TURN_STATE);
+      assign done_turn[t]  = (turn_after(last_turn_reg[t], bare | 5'b00001) == TURN_DONE);
+    end
+  endgenerate
+
   // ----------------------------------------------------------------------------
   // Entries into the batches
   // ----------------------------------------------------------------------------
   reg     [    MW-1:0] peer_mask_reg  [0:NODES-1];
   reg     [    MW-1:0] acked_mask_reg [0:NODES-1];
   reg     [ NODES-1:0] ack_due_reg;
-  reg     [ NODES-1:0] advert_due_reg;
   reg     [    MW-1:0] last_mask_reg;
   reg     [PEER_W-1:0] ack_peer;
   reg                  ack_any;
@@ -150,24 +201,26 @@ module gsf_peer_batch #(
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
   // Requests and returns stop while frozen, and grants while the relation
-  // is in resync. State entries wait while another resync cell is due for
-  // the peer, and done entries while a state cell is, so each rides in a
-  // cell of its own opcode.
+  // is in resync. State entries wait while the peer's DONE sequence runs,
+  // and done entries while a state cell is due, so each rides in a cell of
+  // its own opcode.
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
                 && ((ice_credit && !frozen[ice_index]) || ice_state);
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
   reg [NODES-1:0] state_open_reg;
+  reg [NODES-1:0] done_open_reg;
   wire [NODES-1:0] done_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << done_peer;
   wire [NODES-1:0] done_here = done_busy ? done_onehot : {NODES{1'b0}};
-  wire [NODES-1:0] resync_due = done_cell_due | freeze_cell_due | ask_due | done_here;
+  wire [NODES-1:0] state_wait = done_cell_due | done_here | ~state_turn;
   wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_open_reg[ice_index]
-                && resync_due[ice_index];
-  wire done_hold = state_due[done_peer] || state_open_reg[done_peer];
+                && state_wait[ice_index];
+  wire done_hold = state_due[done_peer] || state_open_reg[done_peer]
+                 || (!done_open_reg[done_peer] && !done_turn[done_peer]);
 
   // A peer's cell waits while its state or done entries are only partly in
   // the batch, unless the batch is full
-  wire [NODES-1:0] hold_peer = (state_open_reg & ~state_due) | (done_here & ~done_cell_due);
+  wire [NODES-1:0] hold_peer = (state_open_reg & ~state_due) | (done_open_reg & ~done_cell_due);
 
   reg turn_reg;
   reg ent_valid;
@@ -227,16 +280,22 @@ module gsf_peer_batch #(
     end
   end
 
-  // State entries in the batch of a peer, until its next cell starts
+  // State and done entries in the batch of a peer, until its next cell
+  // starts
   always @(posedge clk) begin
     if (!rst_n) begin
       state_open_reg <= {NODES{1'b0}};
+      done_open_reg  <= {NODES{1'b0}};
     end else begin
       if (tx_start) begin
         state_open_reg[tx_peer] <= 1'b0;
+        done_open_reg[tx_peer]  <= 1'b0;
       end
       if (sel_ice && ent_take && ice_state) begin
         state_open_reg[ice_index] <= 1'b1;
+      end
+      if (sel_done && ent_take) begin
+        done_open_reg[done_peer] <= 1'b1;
       end
     end
   end
@@ -248,21 +307,41 @@ module gsf_peer_batch #(
                               | state_due;
   wire tx_state = (tx_opcode == `GSF_OP_STATE);
 
-  // One opcode per cell. DONE goes first because its entries count only
-  // in a DONE cell, and STATE next for the same reason.
+  // One opcode per cell. Done and state entries in the batch fix the
+  // opcode, as they entered on its turn. Otherwise the next waiting opcode
+  // after the peer's last one goes.
+  wire [TURNS-1:0] tx_bare = {
+    advert_due_reg[tx_peer], ask_due[tx_peer], freeze_cell_due[tx_peer], 2'b00
+  };
+  wire [2:0] tx_next = turn_after(last_turn_reg[tx_peer], tx_bare);
+  reg [2:0] tx_turn;
+
   always @(*) begin
+    tx_turn = TURN_DONE;
     if (done_cell_due[tx_peer]) begin
       tx_opcode = `GSF_OP_DONE;
     end else if (state_due[tx_peer] || state_open_reg[tx_peer]) begin
       tx_opcode = `GSF_OP_STATE;
-    end else if (freeze_cell_due[tx_peer]) begin
-      tx_opcode = `GSF_OP_FREEZE;
-    end else if (ask_due[tx_peer]) begin
-      tx_opcode = `GSF_OP_RESYNC_REQ;
-    end else if (advert_due_reg[tx_peer]) begin
-      tx_opcode = `GSF_OP_MASK;
-    end else begin
+      tx_turn   = TURN_STATE;
+    end else if (tx_bare == {TURNS{1'b0}}) begin
       tx_opcode = `GSF_OP_NONE;
+    end else begin
+      tx_turn = tx_next;
+      case (tx_next)
+        TURN_FREEZE: tx_opcode = `GSF_OP_FREEZE;
+        TURN_ASK:    tx_opcode = `GSF_OP_RESYNC_REQ;
+        default:     tx_opcode = `GSF_OP_MASK;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
+        last_turn_reg[p_seq] <= TURN_MASK;
+      end
+    end else if (tx_start && (tx_opcode != `GSF_OP_NONE)) begin
+      last_turn_reg[tx_peer] <= tx_turn;
     end
   end
 

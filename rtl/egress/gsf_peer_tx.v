@@ -8,9 +8,9 @@
 // built into a cell when it holds 13 entries, when its oldest entry has
 // waited cfg_ctrl_gap cycles, or when the controller forces a cell, and
 // only while the peer is present. A held peer waits for a full batch. One
-// cell is built at a time, which also bounds the control cell rate to one
-// per build (at least 18 cycles). Entries for the peer being built are held
-// off until the build ends, because they would land on the words being read.
+// cell is built at a time, which also bounds the control cell rate. Entries
+// for the peer being built are held off until the build ends, because they
+// would land on the words being read.
 module gsf_peer_tx #(
     parameter NODES = 16
 ) (
@@ -63,6 +63,7 @@ module gsf_peer_tx #(
   localparam [2:0] ST_FILL = 3'd1;
   localparam [2:0] ST_WRITE = 3'd2;
   localparam [2:0] ST_DESC = 3'd3;
+  localparam [2:0] ST_PICK = 3'd4;
 
   // ----------------------------------------------------------------------------
   // Batch counts and ages
@@ -78,15 +79,13 @@ module gsf_peer_tx #(
   wire    [PEER_W-1:0] ent_index = ent_peer[PEER_W-1:0];
   wire    [ NODES-1:0] pick_grant;
   wire    [PEER_W-1:0] pick_index;
-  wire                 can_start;
+  wire                 pick_go;
   wire                 ent_take = ent_valid && ent_ready;
   wire                 build_active = (state_reg != ST_IDLE);
   wire                 finish;
 
-  // The peer picked in this cycle is held off too, as its count is taken now
   assign ent_ready = ({1'b0, ent_peer} < NODE_LIMIT) && (count_reg[ent_index] != MAX_ENTRIES)
-                   && !(build_active && (peer_reg == ent_index))
-                   && !(can_start && (pick_index == ent_index));
+                   && !(build_active && (peer_reg == ent_index));
 
   always @(*) begin
     for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
@@ -120,22 +119,50 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   // Peer choice
   // ----------------------------------------------------------------------------
-  assign can_start = !build_active && cfg_enable && cpool_valid && (ready_vec != {NODES{1'b0}});
+  // The choice is split over three cycles to keep the arbiter off the cell
+  // start: ready peers are registered, the arbiter picks one of them, and
+  // the picked peer starts only if it is still ready. A pick that went stale
+  // in between is dropped and the arbiter runs again.
+  reg [NODES-1:0] ready_reg;
+  reg             opened_reg;
+  wire            start_go;
+
+  wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
+                                           : {NODES{1'b0}};
+
+  // Cells start after the first CTRL.ENABLE and carry on while it is low,
+  // so a resync in progress when the enable is cleared still completes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg  <= {NODES{1'b0}};
+      opened_reg <= 1'b0;
+    end else begin
+      ready_reg <= ready_vec & ~building;
+      if (cfg_enable) begin
+        opened_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign pick_go = !build_active && opened_reg && cpool_valid && (ready_reg != {NODES{1'b0}});
 
   gsf_rr_arb #(
       .N(NODES)
   ) u_pick (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (ready_vec),
+      .req      (ready_reg),
       .grant    (pick_grant),
       .grant_idx(pick_index),
-      .accept   (can_start)
+      .accept   (pick_go)
   );
 
-  assign start      = can_start;
-  assign start_peer = pick_index;
-  assign cpool_pop  = can_start;
+  wire pick_live = ready_vec[peer_reg];
+
+  assign start_go   = (state_reg == ST_PICK) && pick_live && cpool_valid;
+  assign start      = start_go;
+  assign start_peer = peer_reg;
+  assign cpool_pop  = start_go;
 
   // ----------------------------------------------------------------------------
   // Entry RAM
@@ -223,7 +250,14 @@ module gsf_peer_tx #(
       end
       case (state_reg)
         ST_IDLE: begin
-          if (can_start) begin
+          if (pick_go) begin
+            state_reg <= ST_PICK;
+          end
+        end
+        ST_PICK: begin
+          if (!pick_live) begin
+            state_reg <= ST_IDLE;
+          end else if (cpool_valid) begin
             state_reg    <= ST_FILL;
             half_sel_reg <= 1'b0;
             filled_reg   <= 3'd0;
@@ -257,9 +291,11 @@ module gsf_peer_tx #(
   end
 
   always @(posedge clk) begin
-    if (can_start) begin
-      peer_reg    <= pick_index;
-      entries_reg <= count_reg[pick_index];
+    if (pick_go) begin
+      peer_reg <= pick_index;
+    end
+    if (start_go) begin
+      entries_reg <= count_reg[peer_reg];
       opcode_reg  <= start_opcode;
       word0_reg   <= start_word0;
       mask_reg    <= start_mask;

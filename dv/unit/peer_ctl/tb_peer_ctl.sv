@@ -1190,6 +1190,51 @@ module tb_peer_ctl;
     if (freeze_cells[1] == 0 || ask_cells[1] == 0) fail("new peer not resynced");
   endtask
 
+  // CTRL.ENABLE cleared while both directions with one peer are in resync:
+  // the STATE answer, the DONE after the drain and later entries still leave
+  task automatic scenario_enable_low();
+    int peer;
+    int freezes;
+    int states;
+    int dones;
+    int at;
+    peer = 12;
+    establish_all();
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = 120 + c;
+    freezes = freeze_cells[peer];
+    dones   = done_cells[peer];
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_freeze(peer, 2, freezes, 4000);
+    cfg_enable = 0;
+    run_cycles(50);
+
+    // Source side frozen by the peer
+    states = state_cells[peer];
+    send_op(peer, `GSF_OP_FREEZE, 0, 2);
+    run_cycles(400);
+    if (state_cells[peer] == states) fail("FREEZE not answered while disabled");
+    if (state_word0[peer][7:0] != 2) fail($sformatf("STATE cell echoes epoch %0d", state_word0[peer][7:0]));
+
+    // Owner side drains and sends DONE
+    send_state(peer, 2, 1, 1, 120);
+    at = cycle;
+    wait_done_cell(peer, dones, 4000);
+    if (done_rev[peer] != 2) fail($sformatf("DONE epoch %0d", done_rev[peer]));
+    if (done_time[peer] - at < cfg_loss_timeout) fail("drain shorter than LOSS_TIMEOUT");
+    for (int c = 0; c < CLASSES; c++)
+      if (done_seq_out[peer][c] != 120 + c) fail("DONE entry A");
+    send_done(peer, 2, 40);
+    run_cycles(400);
+    if (peer_resync[peer]) fail("resync not finished while disabled");
+
+    // Credit entries handed in while disabled
+    repeat (30) begin
+      push_random_entry(peer);
+      run_cycles(5);
+    end
+    settle(3000);
+  endtask
+
   task automatic send_request(int peer, int fwd);
     reg [31:0] words[$];
     words.delete();
@@ -1372,6 +1417,7 @@ module tb_peer_ctl;
       "resync_carry_before_request": scenario_carry_before_request();
       "resync_triggers": scenario_triggers();
       "first_outputs": scenario_first_outputs();
+      "enable_low": scenario_enable_low();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

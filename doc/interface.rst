@@ -692,11 +692,25 @@ one, and an old one never lowers a stored count.
 -----------
 
 The opcode acts on the cell before its entries are processed. A cell
-carries one opcode. When several wait for one peer they leave in successive
-cells in the order done, state, freeze, resync request, mask. Done and state
-entries count only in a cell of their own opcode, so a state entry is held
-back while a done, freeze or resync request cell is due for the peer, and a
-done entry while a state cell is due. The opcodes are given in this table.
+carries one opcode. The opcodes waiting for one peer take turns in the
+cyclic order done, state, freeze, resync request, mask. After a cell with an
+opcode, the next turn for that peer goes to the first waiting opcode that
+follows it in this order, wrapping from mask to done. An opcode that is due
+again before the others have had their turn, such as a freeze repeated every
+``RESYNC_TIMER`` cycles, therefore waits for them.
+
+Done and state entries count only in a cell of their own opcode. A state
+entry is held back until the state opcode has the turn for its peer and
+while the done sequence for that peer runs. A done entry is held back until
+the done opcode has the turn and while a state cell is due. A cell that
+holds done or state entries carries their opcode.
+
+A message that is due for a peer leaves in one of the next five cells to
+that peer, because at most one cell of each other opcode goes first. Peers
+are served round-robin, so at most NODES - 1 cells to other peers come
+between two cells to a peer with a message due, unless that peer is waiting
+for the rest of its state or done entries. A due message therefore leaves
+within 5 x NODES control cells. The opcodes are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -747,8 +761,10 @@ is not present are discarded. An entry word read from the batch RAM with an
 uncorrectable error is sent as an empty entry. It holds the entries for one peer for up to
 ``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
 it holds 13 entries. Entries for both directions of a pair go into the same
-cell. A cell with an opcode other than 0 leaves at once, and a state cell
-leaves when it holds the entry of the last class. A freeze covers every class
+cell. A cell with an opcode other than 0 does not wait for ``CTRL_GAP``,
+and a state cell leaves when it holds the entry of the last class. No
+control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
+After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze covers every class
 of the relation. A received control cell is discarded whole and counted as
 ``CTRL_DROP`` when its source is not below NODES or not present, when its
 destination is not the own ``NODE_ID``, when its opcode is reserved, when its
@@ -2466,7 +2482,9 @@ plane to it is usable.
 Clearing ``CTRL.ENABLE`` closes packet input at the next packet boundary and
 stops dequeuing and grant generation. The link layer, control cells,
 resequencing, reassembly and output carry on, so a resync in progress still
-completes and received packets still leave.
+completes and received packets still leave. The requests, returns and
+grants already handed to the peer controller, mask messages and every
+resync message are still sent.
 
 10.4 Remote reset
 -----------------

@@ -151,10 +151,10 @@ module gsf_peer_batch #(
   // can't starve the other messages. State and done entries enter the
   // batch only on their opcode's turn, because the cell they ride in must
   // carry that opcode.
-  reg     [       2:0] last_turn_reg  [0:NODES-1];
-  reg     [ NODES-1:0] advert_due_reg;
-  wire    [ NODES-1:0] state_turn;
-  wire    [ NODES-1:0] done_turn;
+  reg  [      2:0] last_turn_reg  [0:NODES-1];
+  reg  [NODES-1:0] advert_due_reg;
+  wire [NODES-1:0] state_turn;
+  wire [NODES-1:0] done_turn;
 
   genvar t;
 
@@ -170,8 +170,8 @@ module gsf_peer_batch #(
   // ----------------------------------------------------------------------------
   // Entries into the batches
   // ----------------------------------------------------------------------------
-  reg     [    MW-1:0] peer_mask_reg  [0:NODES-1];
-  reg     [    MW-1:0] acked_mask_reg [0:NODES-1];
+  reg     [    MW-1:0] peer_mask_reg [0:NODES-1];
+  reg     [    MW-1:0] acked_mask_reg[0:NODES-1];
   reg     [ NODES-1:0] ack_due_reg;
   reg     [    MW-1:0] last_mask_reg;
   reg     [PEER_W-1:0] ack_peer;

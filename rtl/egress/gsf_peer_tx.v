@@ -124,8 +124,8 @@ module gsf_peer_tx #(
   // the picked peer starts only if it is still ready. A pick that went stale
   // in between is dropped and the arbiter runs again.
   reg [NODES-1:0] ready_reg;
-  reg             opened_reg;
-  wire            start_go;
+  reg opened_reg;
+  wire start_go;
 
   wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
                                            : {NODES{1'b0}};

@@ -89,8 +89,9 @@ module gsf_peer_batch #(
   localparam integer LAST_CLASS = CLASSES - 1;
   localparam UNUSED_W = `GSF_ENT_UNUSED_W;
 
-  // Opcode turns, in the order of the specification
-  localparam TURNS = 5;
+  // Opcode turns in serving order
+  localparam integer TURN_COUNT = 5;
+  localparam [2:0] TURNS = TURN_COUNT[2:0];
   localparam [2:0] TURN_DONE = 3'd0;
   localparam [2:0] TURN_STATE = 3'd1;
   localparam [2:0] TURN_FREEZE = 3'd2;
@@ -133,9 +134,9 @@ module gsf_peer_batch #(
     reg [2:0] index;
     begin
       turn_after = last;
-      for (k = TURNS; k >= 1; k = k - 1) begin
+      for (k = TURN_COUNT; k >= 1; k = k - 1) begin
         sum   = {1'b0, last} + k[3:0];
-        index = (sum >= TURNS) ? sum[2:0] - TURNS[2:0] : sum[2:0];
+        index = (sum >= {1'b0, TURNS}) ? sum[2:0] - TURNS : sum[2:0];
         if (due[index]) begin
           turn_after = index;
         end
@@ -201,9 +202,9 @@ module gsf_peer_batch #(
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
   // Requests and returns stop while frozen, and grants while the relation
-  // is in resync. State entries wait while the peer's DONE sequence runs,
-  // and done entries while a state cell is due, so each rides in a cell of
-  // its own opcode.
+  // is in resync. State entries wait for their turn and while the peer's
+  // DONE sequence runs, and done entries for their turn and while a state
+  // cell is due, so each rides in a cell of its own opcode.
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
                 && ((ice_credit && !frozen[ice_index]) || ice_state);
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]

@@ -764,8 +764,8 @@ it holds 13 entries. Entries for both directions of a pair go into the same
 cell. A cell with an opcode other than 0 does not wait for ``CTRL_GAP``,
 and a state cell leaves when it holds the entry of the last class. No
 control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
-After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze covers every class
-of the relation. A received control cell is discarded whole and counted as
+After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze
+covers every class of the relation. A received control cell is discarded whole and counted as
 ``CTRL_DROP`` when its source is not below NODES or not present, when its
 destination is not the own ``NODE_ID``, when its opcode is reserved, when its
 entry count exceeds 13, or when reading it from the egress buffer reports an

@@ -316,6 +316,7 @@ module gsf_peer_batch #(
   };
   wire [2:0] tx_next = turn_after(last_turn_reg[tx_peer], tx_bare);
   reg [2:0] tx_turn;
+  integer p_turn;
 
   always @(*) begin
     tx_turn = TURN_DONE;
@@ -338,8 +339,8 @@ module gsf_peer_batch #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (p_seq = 0; p_seq < NODES; p_seq = p_seq + 1) begin
-        last_turn_reg[p_seq] <= TURN_MASK;
+      for (p_turn = 0; p_turn < NODES; p_turn = p_turn + 1) begin
+        last_turn_reg[p_turn] <= TURN_MASK;
       end
     end else if (tx_start && (tx_opcode != `GSF_OP_NONE)) begin
       last_turn_reg[tx_peer] <= tx_turn;

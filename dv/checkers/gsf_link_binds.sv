@@ -49,8 +49,10 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .lcw_tx_done (lcw_tx_done),
     .dslot_valid (dslot_valid),
     .dslot_pop   (dslot_pop),
+    .dslot       (dslot),
     .cslot_valid (cslot_valid),
     .cslot_pop   (cslot_pop),
+    .cslot       (cslot),
     .buf_wr_valid(buf_wr_valid),
     .buf_wr_ready(buf_wr_ready),
     .buf_wr_slot (buf_wr_slot),
@@ -73,5 +75,10 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .ev_lcw_err  (ev_lcw_err),
     .l_pend      (l_pend_reg),
     .r_pend      (r_pend_reg),
-    .overrun     (overrun)
+    .overrun     (overrun),
+    .cell_start  (start),
+    .start_ctrl  (delim_ctrl),
+    .start_fate  (start_fate),
+    .fin_valid   (fin_valid_reg),
+    .fin_shed    (fin_shed_reg)
 );

@@ -13,8 +13,10 @@ module gsf_link_rx_chk (
     input logic                      lcw_tx_done,
     input logic                      dslot_valid,
     input logic                      dslot_pop,
+    input logic [  `GSF_SLOT_W-1:0]  dslot,
     input logic                      cslot_valid,
     input logic                      cslot_pop,
+    input logic [  `GSF_SLOT_W-1:0]  cslot,
     input logic                      buf_wr_valid,
     input logic                      buf_wr_ready,
     input logic [  `GSF_SLOT_W-1:0]  buf_wr_slot,
@@ -37,7 +39,12 @@ module gsf_link_rx_chk (
     input logic                      ev_lcw_err,
     input logic                      l_pend,
     input logic                      r_pend,
-    input logic                      overrun
+    input logic                      overrun,
+    input logic                      cell_start,
+    input logic                      start_ctrl,
+    input logic [               2:0] start_fate,
+    input logic                      fin_valid,
+    input logic                      fin_shed
 );
 
   localparam integer WRITE_DEADLINE = `GSF_RX_WRITE_DEADLINE;
@@ -74,10 +81,16 @@ module gsf_link_rx_chk (
       m_data_valid && !m_data_ready |=> m_data_valid && $stable(m_data_desc))
   else $error("gsf_link_rx_chk: data descriptor dropped or changed before ready");
 
-  ctrl_stable :
+  // A control descriptor is offered once, and a refused one is shed
+  ctrl_refused_shed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ctrl_valid && !m_ctrl_ready |=> m_ctrl_valid && $stable(m_ctrl_desc))
-  else $error("gsf_link_rx_chk: control descriptor dropped or changed before ready");
+      m_ctrl_valid && !m_ctrl_ready |=> !m_ctrl_valid && ret_valid && ret_ctrl &&
+      (ret_slot == $past(m_ctrl_desc[`GSF_EC_SLOT])))
+  else $error("gsf_link_rx_chk: refused control cell not returned at once");
+
+  shed_only_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_shed |-> fin_valid && ret_valid && ret_ctrl)
+  else $error("gsf_link_rx_chk: shed state without a control cell to return");
 
   one_hand_off :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,6 +110,70 @@ module gsf_link_rx_chk (
       lcw_tx_req && !lcw_tx_done && (link_state == `GSF_LINK_UP) && $past(link_state == `GSF_LINK_UP) |=>
       lcw_tx_req || (link_state != `GSF_LINK_UP))
   else $error("gsf_link_rx_chk: link control request withdrawn before it was sent");
+
+  // ----------------------------------------------------------------------------
+  // Pools and hand-off
+  // ----------------------------------------------------------------------------
+  localparam logic [2:0] FATE_NO_SLOT = 3'd2;
+  localparam integer ORDER_DEPTH = 8;
+  localparam integer ORDER_W = 3;
+
+  // A data cell is refused only when its pool is empty. A full hand-off is
+  // not a reason, because a control cell never waits in it.
+  data_no_slot_pool_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_start && !start_ctrl && (start_fate == FATE_NO_SLOT) |-> !dslot_valid)
+  else $error("gsf_link_rx_chk: data cell dropped as NO_SLOT while its pool holds a slot");
+
+  // Every slot taken leaves the hand-off exactly once, in the order taken
+  logic [  `GSF_SLOT_W-1:0] order_slot [ORDER_DEPTH];
+  logic                     order_ctrl [ORDER_DEPTH];
+  logic [      ORDER_W-1:0] order_head;
+  logic [        ORDER_W:0] order_used;
+  logic                     hand_off;
+  logic [  `GSF_SLOT_W-1:0] hand_off_slot;
+  logic                     hand_off_ctrl;
+
+  always_comb begin
+    hand_off      = 1'b1;
+    hand_off_slot = ret_slot;
+    hand_off_ctrl = ret_ctrl;
+    if (m_data_valid && m_data_ready) begin
+      hand_off_slot = m_data_desc[`GSF_ED_SLOT];
+      hand_off_ctrl = 1'b0;
+    end else if (m_ctrl_valid && m_ctrl_ready) begin
+      hand_off_slot = m_ctrl_desc[`GSF_EC_SLOT];
+      hand_off_ctrl = 1'b1;
+    end else if (!(ret_valid && ret_ready)) begin
+      hand_off = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_head <= '0;
+      order_used <= '0;
+    end else begin
+      if (dslot_pop || cslot_pop) begin
+        order_slot[order_head+order_used[ORDER_W-1:0]] <= cslot_pop ? cslot : dslot;
+        order_ctrl[order_head+order_used[ORDER_W-1:0]] <= cslot_pop;
+      end
+      if (hand_off) begin
+        order_head <= order_head + 1'b1;
+      end
+      order_used <= order_used + (dslot_pop || cslot_pop) - hand_off;
+    end
+  end
+
+  hand_off_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_off |-> (order_used != 0) && (hand_off_slot == order_slot[order_head]) &&
+      (hand_off_ctrl == order_ctrl[order_head]))
+  else $error("gsf_link_rx_chk: hand-off of a slot out of the order taken");
+
+  hand_off_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) order_used <= 3)
+  else $error("gsf_link_rx_chk: more than three cells held between slot and hand-off");
 
   // ----------------------------------------------------------------------------
   // Half write deadline

@@ -189,6 +189,7 @@ module gsf_link_rx #(
   reg  [      `GSF_FSEQ_W-1:0] fin_fseq_reg;
   reg  [       `GSF_POS_W-1:0] fin_pos_reg;
   reg  [      `GSF_BCNT_W-1:0] fin_bcnt_reg;
+  reg                          fin_shed_reg;
 
   // Half buffers and their writes
   reg  [               HW-1:0] lbuf_reg;
@@ -501,6 +502,23 @@ module gsf_link_rx #(
   assign fin_fire = (m_data_valid && m_data_ready) || (m_ctrl_valid && m_ctrl_ready) ||
       (ret_valid && ret_ready);
 
+  // A control cell is offered to its queue for one cycle only. If the queue
+  // is full it is shed and its slot returned, so the data cells behind it
+  // never wait for the peer controller.
+  wire ctrl_refused;
+
+  assign ctrl_refused = m_ctrl_valid && !m_ctrl_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fin_shed_reg <= 1'b0;
+    end else if (fin_take || fin_fire) begin
+      fin_shed_reg <= 1'b0;
+    end else if (ctrl_refused) begin
+      fin_shed_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       held_valid_reg <= 1'b0;
@@ -711,7 +729,7 @@ module gsf_link_rx #(
   assign buf_wr_slot = (fin_valid_reg && (fin_tag_reg == wr_tag)) ? fin_slot_reg :
       (held_valid_reg && (held_tag_reg == wr_tag)) ? held_slot_reg : hdr_slot_reg;
 
-  assign ret_valid = fin_show && !fin_good_reg;
+  assign ret_valid = fin_show && (!fin_good_reg || fin_shed_reg);
   assign ret_slot = fin_slot_reg;
   assign ret_ctrl = fin_ctrl_reg;
 
@@ -719,7 +737,7 @@ module gsf_link_rx #(
   assign m_data_desc = {
     fin_bcnt_reg, fin_pos_reg, fin_fseq_reg, fin_class_reg, fin_src_reg, fin_slot_reg
   };
-  assign m_ctrl_valid = fin_show && fin_good_reg && fin_ctrl_reg;
+  assign m_ctrl_valid = fin_show && fin_good_reg && fin_ctrl_reg && !fin_shed_reg;
   assign m_ctrl_desc = {
     fin_bcnt_reg[3:0], fin_fseq_reg[`GSF_MASK_W-1:0], fin_class_reg, fin_src_reg, fin_slot_reg
   };

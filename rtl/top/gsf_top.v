@@ -1014,16 +1014,18 @@ module gsf_top #(
   // ----------------------------------------------------------------------------
   // Control cell queues
   // ----------------------------------------------------------------------------
-  // A control cell waiting for the peer controller must not hold up the data
-  // cells behind it in its receiver, because a receiver with a full hand-off
-  // drops the next cell. Each receiver therefore hands its control cells to
-  // a queue of its own.
-  localparam CTRL_QUEUE_DEPTH = 4;
+  // A receiver offers each control cell to its queue once and sheds it when
+  // the queue is full, so data cells never wait behind it. The depth is the
+  // most that keeps every control slot a receiver can hold (prefetch and
+  // three hand-off stages) plus the one being read within the pool, so a
+  // control cell never finds the pool empty.
+  localparam CTRL_QUEUE_DEPTH = (`GSF_CTRL_SLOTS - 1) / LINKS - 4;
   localparam CTRL_QUEUE_CW = $clog2(CTRL_QUEUE_DEPTH + 1);
 
   wire [LINKS-1:0]               ctrl_queue_valid;
   wire [LINKS-1:0]               ctrl_queue_ready;
   wire [LINKS*`GSF_ECDESC_W-1:0] ctrl_queue_desc;
+  wire [LINKS-1:0]               ctrl_shed;
 
   genvar queue;
   generate
@@ -1051,8 +1053,52 @@ module gsf_top #(
 
       assign rx_ctrl_ready[queue]    = !queue_full;
       assign ctrl_queue_valid[queue] = !queue_empty;
+      assign ctrl_shed[queue]        = rx_ctrl_valid[queue] && queue_full;
     end
   endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Control cell counts
+  // ----------------------------------------------------------------------------
+  // A shed cell counts as CTRL_RX and CTRL_DROP. Several can fall in the
+  // cycle in which the peer controller counts its own, so each count keeps
+  // a backlog and reports one event a cycle. The backlog stays below 32
+  // because a link ends at most one cell in 16 cycles.
+  localparam CTRL_BACKLOG_W = 6;
+
+  wire                      peer_ctrl_rx;
+  wire                      peer_ctrl_drop;
+  reg  [CTRL_BACKLOG_W-1:0] shed_count;
+  reg  [CTRL_BACKLOG_W-1:0] ctrl_rx_backlog_reg;
+  reg  [CTRL_BACKLOG_W-1:0] ctrl_drop_backlog_reg;
+
+  integer shed_link;
+  always @(*) begin
+    shed_count = {CTRL_BACKLOG_W{1'b0}};
+    for (shed_link = 0; shed_link < LINKS; shed_link = shed_link + 1) begin
+      shed_count = shed_count + {{(CTRL_BACKLOG_W - 1) {1'b0}}, ctrl_shed[shed_link]};
+    end
+  end
+
+  wire ctrl_rx_report = (ctrl_rx_backlog_reg != {CTRL_BACKLOG_W{1'b0}});
+  wire ctrl_drop_report = (ctrl_drop_backlog_reg != {CTRL_BACKLOG_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_rx_backlog_reg   <= {CTRL_BACKLOG_W{1'b0}};
+      ctrl_drop_backlog_reg <= {CTRL_BACKLOG_W{1'b0}};
+    end else begin
+      ctrl_rx_backlog_reg <= ctrl_rx_backlog_reg + shed_count +
+          {{(CTRL_BACKLOG_W - 1) {1'b0}}, peer_ctrl_rx} -
+          {{(CTRL_BACKLOG_W - 1) {1'b0}}, ctrl_rx_report};
+      ctrl_drop_backlog_reg <= ctrl_drop_backlog_reg + shed_count +
+          {{(CTRL_BACKLOG_W - 1) {1'b0}}, peer_ctrl_drop} -
+          {{(CTRL_BACKLOG_W - 1) {1'b0}}, ctrl_drop_report};
+    end
+  end
+
+  assign ev_node[`GSF_EV_CTRL_RX]   = ctrl_rx_report;
+  assign ev_node[`GSF_EV_CTRL_DROP] = ctrl_drop_report;
 
   gsf_peer_ctl #(
       .NODES   (NODES),
@@ -1131,10 +1177,10 @@ module gsf_top #(
       .drop_source      (drop_source),
       .peer_resync      (peer_resync),
       .ev_ctrl_tx       (ev_node[`GSF_EV_CTRL_TX]),
-      .ev_ctrl_rx       (ev_node[`GSF_EV_CTRL_RX]),
+      .ev_ctrl_rx       (peer_ctrl_rx),
       .ev_stale_epoch   (ev_node[`GSF_EV_STALE_EPOCH]),
       .ev_resync        (ev_node[`GSF_EV_RESYNC]),
-      .ev_ctrl_drop     (ev_node[`GSF_EV_CTRL_DROP]),
+      .ev_ctrl_drop     (peer_ctrl_drop),
       .ecc_corr         (peer_ecc_corr),
       .ecc_uncorr       (peer_ecc_uncorr),
       .ecc_repair       (peer_ecc_repair)

@@ -524,6 +524,7 @@ module tb_link;
   integer          n_resent        [PORTS];
   integer          n_back          [PORTS];
   integer          n_ret           [PORTS];
+  integer          n_shed          [PORTS];
   integer          max_unacked     [PORTS];
   integer          expect_lost     [PORTS];
 
@@ -665,6 +666,7 @@ module tb_link;
       n_resent[k]       = 0;
       n_back[k]         = 0;
       n_ret[k]          = 0;
+      n_shed[k]         = 0;
       max_unacked[k]    = 0;
       expect_lost[k]    = 0;
       for (int i = 0; i < LINE; i++) begin
@@ -1079,8 +1081,10 @@ module tb_link;
   endfunction
 
   // Cells reach receiver k in the order its peer transmitter accepted them
+  // A shed control cell is checked like a delivered one, and its slot then
+  // comes back through the return port
   task automatic check_delivery(input integer k, input bit ctrl, input [`GSF_EDESC_W-1:0] data_desc,
-                                input [`GSF_ECDESC_W-1:0] ctrl_desc);
+                                input [`GSF_ECDESC_W-1:0] ctrl_desc, input bit shed = 1'b0);
     integer n, t, entry, slot;
     reg [DW-1:0] d;
     reg [PW-1:0] payload;
@@ -1130,8 +1134,10 @@ module tb_link;
         );
     end
     q_deliver[t] = q_deliver[t] + 1;
-    eg_busy[n][slot] = 0;
-    eg_owner[n][slot] = -1;
+    if (!shed) begin
+      eg_busy[n][slot]  = 0;
+      eg_owner[n][slot] = -1;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -1204,6 +1210,10 @@ module tb_link;
         // Delivered cells
         if (m_data_valid[k] && m_data_ready[k]) check_delivery(k, 1'b0, m_data_desc[k], '0);
         if (m_ctrl_valid[k] && m_ctrl_ready[k]) check_delivery(k, 1'b1, '0, m_ctrl_desc[k]);
+        if (m_ctrl_valid[k] && !m_ctrl_ready[k]) begin
+          check_delivery(k, 1'b1, '0, m_ctrl_desc[k], 1'b1);
+          n_shed[k] = n_shed[k] + 1;
+        end
         // The consumers also stall for up to 12 cycles now and then, which
         // the receiver must absorb without dropping a cell
         if (stall_left[k] > 0) begin
@@ -1502,17 +1512,19 @@ module tb_link;
     end
 
     begin
-      integer total_tx, total_rx, total_replay;
+      integer total_tx, total_rx, total_replay, total_shed;
       total_tx = 0;
       total_rx = 0;
       total_replay = 0;
+      total_shed = 0;
       for (int k = 0; k < PORTS; k++) begin
         total_tx += n_new[k];
         total_rx += n_cell_rx[k];
         total_replay += n_replay[k];
+        total_shed += n_shed[k];
       end
-      $display("tb_link_%0s: %0d cells sent, %0d received, %0d replays, %0d cycles", test_name,
-               total_tx, total_rx, total_replay, cycle);
+      $display("tb_link_%0s: %0d cells sent, %0d received, %0d replays, %0d control cells shed, %0d cycles",
+               test_name, total_tx, total_rx, total_replay, total_shed, cycle);
     end
     if (failures == 0) $display("TEST PASS tb_link_%0s", test_name);
     else $display("TEST FAIL tb_link_%0s: %0d check(s) failed", test_name, failures);

@@ -80,21 +80,29 @@ module gsf_ebuf_arb_chk #(
   // ----------------------------------------------------------------------------
   // One access per bank and cycle
   // ----------------------------------------------------------------------------
-  bank_left_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      rx_wr_ready & ~rx_wr_half
-  ) + $countones(
-      rd_ready & ~rd_half
-  ) <= 1)
-  else $error("gsf_ebuf_arb_chk: two accesses to bank L in one cycle");
+  // A bank holds one half of the even or of the odd slots
+  logic [LINKS-1:0] wr_odd;
+  logic [READERS-1:0] rd_odd;
 
-  bank_right_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      rx_wr_ready & rx_wr_half
-  ) + $countones(
-      rd_ready & rd_half
-  ) <= 1)
-  else $error("gsf_ebuf_arb_chk: two accesses to bank R in one cycle");
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) wr_odd[link] = rx_wr_slot[link*`GSF_SLOT_W];
+    for (int reader = 0; reader < READERS; reader++) rd_odd[reader] = rd_slot[reader*`GSF_SLOT_W];
+  end
+
+  generate
+    for (genvar bank = 0; bank < 4; bank++) begin : g_bank
+      localparam logic HALF = bank[0];
+      localparam logic ODD = bank[1];
+
+      bank_once :
+      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+          rx_wr_ready & (HALF ? rx_wr_half : ~rx_wr_half) & (ODD ? wr_odd : ~wr_odd)
+      ) + $countones(
+          rd_ready & (HALF ? rd_half : ~rd_half) & (ODD ? rd_odd : ~rd_odd)
+      ) <= 1)
+      else $error("gsf_ebuf_arb_chk: two accesses to bank %0d in one cycle", bank);
+    end
+  endgenerate
 
   ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -114,6 +114,28 @@ module gsf_reasm_chk #(
     end
   endgenerate
 
+  // Writes, six cycles of patience and one rival reader bound every wait
+  localparam integer READ_WAIT_MAX = 24;
+
+  int crc_wait[2];
+  int out_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      crc_wait <= '{0, 0};
+      out_wait <= 0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++)
+        crc_wait[bank] <= (crc_rd_valid[bank] && !crc_rd_ready[bank]) ? crc_wait[bank] + 1 : 0;
+      out_wait <= (out_rd_valid && !out_rd_ready) ? out_wait + 1 : 0;
+    end
+  end
+
+  read_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (crc_wait[0] <= READ_WAIT_MAX) && (crc_wait[1] <= READ_WAIT_MAX) && (out_wait <= READ_WAIT_MAX))
+  else $error("gsf_reasm_chk: a buffer read waited more than %0d cycles", READ_WAIT_MAX);
+
   out_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_rd_valid && !out_rd_ready |=> out_rd_valid && $stable(

@@ -54,6 +54,9 @@ module gsf_ebuf_arb #(
   localparam SW = `GSF_SLOT_W;
   localparam HW = `GSF_HALF_W;
   localparam ADDR_W = $clog2(EBUF_CELLS);
+  localparam BANK_CELLS = EBUF_CELLS / 2;
+  localparam BANKS = 4;
+  localparam BANK_IW = 2;
   localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
   localparam READERS = 4;
   localparam READER_IW = 2;
@@ -66,39 +69,103 @@ module gsf_ebuf_arb #(
   localparam RD_OUT = 2;
   localparam RD_PC = 3;
 
+  // An output or peer controller read that has waited this long goes ahead
+  // of the CRC pass
+  localparam PATIENCE_W = 3;
+  localparam [PATIENCE_W-1:0] PATIENCE = 3'd6;
+  localparam [READERS-1:0] CRC_READERS = 4'b0011;
+
   wire [   READERS-1:0] rd_valid = {pc_rd_valid, out_rd_valid, crc_rd_valid};
   wire [   READERS-1:0] rd_half = {pc_rd_half, out_rd_half, `GSF_HALF_R, `GSF_HALF_L};
   wire [READERS*SW-1:0] rd_slot = {pc_rd_slot, out_rd_slot, crc_rd_slot};
   wire [  LINKS*SW-1:0] wr_slot = rx_wr_slot;
 
-  wire [     LINKS-1:0] wr_grant_any;
-  wire [   READERS-1:0] rd_grant_any;
-  wire [   2*LINKS-1:0] wr_grant_bank;
-  wire [ 2*READERS-1:0] rd_grant_bank;
-  wire [      2*HW-1:0] bank_rdata;
-  wire [           1:0] bank_uncorr;
-  wire [           1:0] bank_err_corr;
-  wire [           1:0] bank_err_uncorr;
+  // Bank {slot bit 0, half} of every request
+  wire [ READERS*BANK_IW-1:0] rd_bank;
+  wire [   LINKS*BANK_IW-1:0] wr_bank;
+
+  genvar reader;
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rd_bank
+      assign rd_bank[reader*BANK_IW+:BANK_IW] = {rd_slot[reader*SW], rd_half[reader]};
+    end
+  endgenerate
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_wr_bank
+      assign wr_bank[link*BANK_IW+:BANK_IW] = {wr_slot[link*SW], rx_wr_half[link]};
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
-  // Banks L and R
+  // Read patience
   // ----------------------------------------------------------------------------
+  reg  [READERS*PATIENCE_W-1:0] waited_reg;
+  wire [           READERS-1:0] urgent;
+  wire [           READERS-1:0] rd_grant_any;
+
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_patience
+      wire [PATIENCE_W-1:0] waited = waited_reg[reader*PATIENCE_W+:PATIENCE_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          waited_reg[reader*PATIENCE_W+:PATIENCE_W] <= {PATIENCE_W{1'b0}};
+        end else if (!rd_valid[reader] || rd_grant_any[reader]) begin
+          waited_reg[reader*PATIENCE_W+:PATIENCE_W] <= {PATIENCE_W{1'b0}};
+        end else if (waited != PATIENCE) begin
+          waited_reg[reader*PATIENCE_W+:PATIENCE_W] <= waited + 1'b1;
+        end
+      end
+
+      assign urgent[reader] = !CRC_READERS[reader] && (waited == PATIENCE);
+    end
+  endgenerate
+
+  wire [  BANKS*LINKS-1:0] wr_grant_bank;
+  wire [BANKS*READERS-1:0] rd_grant_bank;
+  wire [     BANKS*HW-1:0] bank_rdata;
+  wire [        BANKS-1:0] bank_uncorr;
+  wire [        BANKS-1:0] bank_err_corr;
+  wire [        BANKS-1:0] bank_err_uncorr;
+
+  // ----------------------------------------------------------------------------
+  // Banks by half and slot parity
+  // ----------------------------------------------------------------------------
+  // Odd and even slots sit in separate banks, so the output and the peer
+  // controller mostly find a bank that the CRC pass is not reading, and the
+  // CRC pass can take a cell in every cycle.
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire [LINKS-1:0] wr_req = rx_wr_valid & (bank ? rx_wr_half : ~rx_wr_half);
-      wire [READERS-1:0] rd_req = rd_valid & (bank ? rd_half : ~rd_half);
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [LINKS-1:0] wr_req;
+      wire [READERS-1:0] rd_req;
       wire [LINKS-1:0] wr_grant;
       wire [LINK_IW-1:0] wr_index;
+      wire [READERS-1:0] rd_pick;
       wire [READERS-1:0] rd_grant_raw;
       wire [READER_IW-1:0] rd_index;
-      wire writing = |wr_req;
-      wire reading = !writing && (|rd_req);
       // Responses are timed by the grant, not by rvalid
       /* verilator lint_off UNUSEDSIGNAL */
       wire rd_corr;
       wire rvalid;
       /* verilator lint_on UNUSEDSIGNAL */
+
+      genvar index;
+      for (index = 0; index < LINKS; index = index + 1) begin : g_wr_req
+        assign wr_req[index] = rx_wr_valid[index] && (wr_bank[index*BANK_IW+:BANK_IW] == bank);
+      end
+      for (index = 0; index < READERS; index = index + 1) begin : g_rd_req
+        assign rd_req[index] = rd_valid[index] && (rd_bank[index*BANK_IW+:BANK_IW] == bank);
+      end
+
+      wire writing = |wr_req;
+      wire reading = !writing && (|rd_req);
+
+      // Waiting readers first, then the CRC pass, then the rest
+      assign rd_pick = (|(rd_req & urgent)) ? (rd_req & urgent) :
+          (|(rd_req & CRC_READERS)) ? (rd_req & CRC_READERS) : rd_req;
 
       // Writes first, so a receiver never waits behind a read
       gsf_rr_arb #(
@@ -117,27 +184,27 @@ module gsf_ebuf_arb #(
       ) u_rd_arb (
           .clk      (clk),
           .rst_n    (rst_n),
-          .req      (rd_req),
+          .req      (rd_pick),
           .grant    (rd_grant_raw),
           .grant_idx(rd_index),
           .accept   (reading)
       );
 
-      // The small build addresses with the low slot bits only
+      // Bit 0 picks the bank, and the small build drops the top slot bit
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SW-1:0] wr_slot_pick = wr_slot[wr_index*SW+:SW];
       wire [SW-1:0] rd_slot_pick = rd_slot[rd_index*SW+:SW];
       /* verilator lint_on UNUSEDSIGNAL */
 
       gsf_ram_1p #(
-          .DEPTH (EBUF_CELLS),
+          .DEPTH (BANK_CELLS),
           .DATA_W(HW)
       ) u_half_ram (
           .clk          (clk),
           .rst_n        (rst_n),
           .req          (writing || reading),
           .we           (writing),
-          .addr         (writing ? wr_slot_pick[ADDR_W-1:0] : rd_slot_pick[ADDR_W-1:0]),
+          .addr         (writing ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1]),
           .wdata        (rx_wr_data[wr_index*HW+:HW]),
           .rvalid       (rvalid),
           .rdata        (bank_rdata[bank*HW+:HW]),
@@ -153,9 +220,23 @@ module gsf_ebuf_arb #(
     end
   endgenerate
 
-  assign wr_grant_any = wr_grant_bank[LINKS-1:0] | wr_grant_bank[2*LINKS-1:LINKS];
-  assign rd_grant_any = rd_grant_bank[READERS-1:0] | rd_grant_bank[2*READERS-1:READERS];
+  // ----------------------------------------------------------------------------
+  // Grants
+  // ----------------------------------------------------------------------------
+  reg [LINKS-1:0] wr_grant_any;
+  reg [READERS-1:0] rd_grant_or;
 
+  integer grant_bank;
+  always @(*) begin
+    wr_grant_any = {LINKS{1'b0}};
+    rd_grant_or  = {READERS{1'b0}};
+    for (grant_bank = 0; grant_bank < BANKS; grant_bank = grant_bank + 1) begin
+      wr_grant_any = wr_grant_any | wr_grant_bank[grant_bank*LINKS+:LINKS];
+      rd_grant_or  = rd_grant_or | rd_grant_bank[grant_bank*READERS+:READERS];
+    end
+  end
+
+  assign rd_grant_any = rd_grant_or;
   assign rx_wr_ready  = wr_grant_any;
   assign crc_rd_ready = rd_grant_any[RD_CRC_R:RD_CRC_L];
   assign out_rd_ready = rd_grant_any[RD_OUT];
@@ -164,8 +245,10 @@ module gsf_ebuf_arb #(
   // ----------------------------------------------------------------------------
   // Responses, one cycle after the grant
   // ----------------------------------------------------------------------------
-  reg [READERS-1:0] rsp_valid_reg;
-  reg [        1:0] rsp_half_reg;
+  reg  [        READERS-1:0] rsp_valid_reg;
+  reg  [READERS*BANK_IW-1:0] rsp_bank_reg;
+  wire [        READERS-1:0] rsp_uncorr;
+  wire [     READERS*HW-1:0] rsp_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -176,18 +259,27 @@ module gsf_ebuf_arb #(
   end
 
   always @(posedge clk) begin
-    rsp_half_reg <= {pc_rd_half, out_rd_half};
+    rsp_bank_reg <= rd_bank;
   end
 
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rsp
+      wire [BANK_IW-1:0] from = rsp_bank_reg[reader*BANK_IW+:BANK_IW];
+
+      assign rsp_data[reader*HW+:HW] = bank_rdata[from*HW+:HW];
+      assign rsp_uncorr[reader]      = rsp_valid_reg[reader] && bank_uncorr[from];
+    end
+  endgenerate
+
   assign crc_rsp_valid  = rsp_valid_reg[RD_CRC_R:RD_CRC_L];
-  assign crc_rsp_data   = bank_rdata;
-  assign crc_rsp_uncorr = rsp_valid_reg[RD_CRC_R:RD_CRC_L] & bank_uncorr;
+  assign crc_rsp_data   = rsp_data[2*HW-1:0];
+  assign crc_rsp_uncorr = rsp_uncorr[RD_CRC_R:RD_CRC_L];
   assign out_rsp_valid  = rsp_valid_reg[RD_OUT];
-  assign out_rsp_data   = bank_rdata[rsp_half_reg[0]*HW+:HW];
-  assign out_rsp_uncorr = rsp_valid_reg[RD_OUT] && bank_uncorr[rsp_half_reg[0]];
+  assign out_rsp_data   = rsp_data[RD_OUT*HW+:HW];
+  assign out_rsp_uncorr = rsp_uncorr[RD_OUT];
   assign pc_rsp_valid   = rsp_valid_reg[RD_PC];
-  assign pc_rsp_data    = bank_rdata[rsp_half_reg[1]*HW+:HW];
-  assign pc_rsp_uncorr  = rsp_valid_reg[RD_PC] && bank_uncorr[rsp_half_reg[1]];
+  assign pc_rsp_data    = rsp_data[RD_PC*HW+:HW];
+  assign pc_rsp_uncorr  = rsp_uncorr[RD_PC];
 
   // ----------------------------------------------------------------------------
   // Write deadline
@@ -195,7 +287,6 @@ module gsf_ebuf_arb #(
   reg  [LINKS*WAIT_W-1:0] wait_reg;
   wire [       LINKS-1:0] late;
 
-  genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_wait
       wire [WAIT_W-1:0] waited = wait_reg[link*WAIT_W+:WAIT_W];

@@ -83,7 +83,7 @@ module gsf_reasm_upd #(
 
   localparam SPLICE_W = 2 * SW + CNT_W + BW + 1 + FLOW_W;
   localparam DISC_W = SW + CNT_W;
-  localparam JOB_DEPTH = 4;
+  localparam JOB_DEPTH = 8;
   localparam JOB_CW = $clog2(JOB_DEPTH + 1);
 
   localparam [BW-1:0] CELL_BYTES = `GSF_PAYLOAD_BYTES;

@@ -569,13 +569,25 @@ module tb_reasm;
   task automatic spoil_half(input int slot, input int half);
         int first_bit;
     first_bit = $urandom % 200;
-    if (half == 0) begin
-      u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit);
-      u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit + 9);
-    end else begin
-      u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit);
-      u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot, first_bit + 9);
-    end
+    // Banks are numbered {slot bit 0, half} and addressed by the slot above bit 0
+    case ({slot[0], half[0]})
+      2'd0: begin
+        u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit);
+        u_buf.g_bank[0].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit + 9);
+      end
+      2'd1: begin
+        u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit);
+        u_buf.g_bank[1].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit + 9);
+      end
+      2'd2: begin
+        u_buf.g_bank[2].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit);
+        u_buf.g_bank[2].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit + 9);
+      end
+      default: begin
+        u_buf.g_bank[3].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit);
+        u_buf.g_bank[3].u_half_ram.u_core.u_copy0.u_model.flip_bit(slot >> 1, first_bit + 9);
+      end
+    endcase
   endtask
 
   task automatic mark_written(input cell_t piece);

@@ -756,6 +756,25 @@ entry count exceeds 13, or when reading it from the egress buffer reports an
 uncorrectable error. Every control cell received with a good CRC-16 is counted
 as ``CTRL_RX``, and every one handed to a link as ``CTRL_TX``.
 
+Each link receiver hands its control cells to a queue of its own, and the
+peer controller takes cells from the queues round-robin. A control cell that
+finds its queue full is discarded whole, its slot goes back to the control
+pool, and it is counted as ``CTRL_RX`` and ``CTRL_DROP``. It is not held in
+the receiver, because a data cell behind it would then find no room and be
+dropped. Nothing is lost for good, because every control cell content is
+repaired when a cell is lost. Counts are cumulative and refreshed (sections
+4.3 and 7.6), and freeze, state and mask cells are repeated every
+``RESYNC_TIMER`` cycles until answered (section 7.8).
+
+No queue depth can absorb the worst case, since every link can deliver a
+control cell in every 16 cycles while the peer controller reads a cell in
+two half reads and hands on its entries one a cycle. The depth is instead
+the largest that keeps every control slot of the egress within the 32 of
+the control pool. A receiver holds up to four (one taken in advance and
+three between slot and hand-off) and the peer controller one, so the depth
+is (31 / LINKS) - 4 rounded down, which is 3 in the small build and 1 in the
+large. A control cell therefore never finds the control pool empty.
+
 The plane mask in the header of every received control cell from a present
 peer replaces that peer's mask (section 6.8). A cell with the mask opcode is
 answered with a mask acknowledgement entry holding the received mask.
@@ -849,6 +868,14 @@ misses the ten-cycle deadline is handled in the same way and also counts
 ``WRITE_LATE``. Under the credit rules a data cell never finds the data pool
 empty. A cell is handed to the resequencer or the peer controller only
 after both of its halves are written.
+
+A receiver holds at most three finished cells between slot and hand-off.
+A control cell among them is offered to the control cell queue of its link
+in one cycle only, and when the queue is full it is discarded as given in
+section 4.5. A control cell therefore never holds up the cells behind it,
+and a data cell is dropped as ``NO_SLOT`` only when the data pool is empty.
+Finished cells leave the hand-off in the order in which they took their
+slots.
 
 5.4 Acknowledgement and credit
 ------------------------------
@@ -1557,6 +1584,11 @@ packet of one cell with a byte count of 4 or less, or a packet longer than
 165 cells. Every discarded cell has its slot freed. Reassembly does not
 depend on ``CTRL.ENABLE``.
 
+Reassembly takes one released cell or lost marker per cycle. It falls behind
+that rate only when a CRC read is refused on a bank (section 12), or when
+completed packets wait to be linked onto the output list, because that link
+write and the chaining of a cell share one link RAM write per cycle.
+
 8.5 Output
 ----------
 
@@ -2233,7 +2265,8 @@ table.
    * - 18
      - 0x448
      - ``CTRL_DROP``
-     - Received control cells discarded whole (section 4.5)
+     - Received control cells discarded whole, including those that found
+       their queue full (section 4.5)
    * - 19
      - 0x44C
      - ``REQUEST``
@@ -2755,10 +2788,18 @@ table.
        ten cycles. The order in which the resequencer takes them is free,
        and order within a flow comes from flow sequences only.
    * - Egress buffer writes and reads on one bank
-     - Receiver writes go first, round-robin among links. Reads (CRC pass,
-       output, peer controller) take the cycles left over, round-robin. A
-       read answer comes exactly one cycle after its request is taken.
-       Several writes late in one cycle count ``WRITE_LATE`` once.
+     - The buffer has four banks, the L and R halves of the even slots and
+       of the odd slots. On each bank receiver writes go first,
+       round-robin among links. Reads take the cycles left over. An output
+       or peer controller read that has waited six cycles goes first, then
+       the CRC pass, then the other reads round-robin. A read answer comes
+       exactly one cycle after its request is taken. Several writes late in
+       one cycle count ``WRITE_LATE`` once.
+   * - Control cells from several links in one cycle
+     - Each is offered to its own link's queue, so none waits for another.
+       A cell that finds its queue full is discarded (section 4.5).
+       ``CTRL_RX`` and ``CTRL_DROP`` count every such cell, reported one a
+       cycle.
    * - Two control cells from one peer on different links in one cycle
      - Order free. Counts are cumulative, so either order gives the same
        state.

@@ -149,6 +149,8 @@ module gsf_tb_top;
       u_env.link_delay[16*u_env.fabric_port(node, link)+:16] = 16'((link * step));
   endtask
 
+`include "dv/top/gsf_tb_tests_rx.svh"
+
   // ----------------------------------------------------------------------------
   // Tests
   // ----------------------------------------------------------------------------
@@ -766,6 +768,7 @@ module gsf_tb_top;
       "isolation": test_isolation();
       "jumbo_fanin": test_jumbo_fanin();
       "random": test_random();
+      "ctrl_burst": test_ctrl_burst();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

@@ -10,9 +10,9 @@
   // ----------------------------------------------------------------------------
   // Control cell burst into one node
   // ----------------------------------------------------------------------------
-  // Every peer sends each entry in a cell of its own and refreshes its
-  // requests every 64 cycles, so control cells reach node 0 faster than its
-  // peer controller reads them while data of every class flows into it.
+  // Every peer sends each entry in a cell of its own. Short packets move the
+  // demand of their VOQ at every packet, so each peer sends node 0 a request
+  // cell about every eight cycles, far more than its peer controller reads.
   task automatic test_ctrl_burst();
     int ctrl_rx;
     int ctrl_drop;
@@ -25,12 +25,15 @@
       u_env.apb_write(node, RX_REG_RESYNC_TIMER, 32'd64);
     end
 
-    // Data into node 0
+    // Short packets of every class into node 0, then mixed sizes
     for (int index = 0; index < packet_count(120); index++) begin
+      for (int node = 1; node < NODES; node++) u_env.send(node, 0, index % CLASSES, 64);
+    end
+    for (int index = 0; index < packet_count(120) / 4; index++) begin
       for (int node = 0; node < NODES; node++)
         u_env.send(node, 0, index % CLASSES, random_range(64, 1518));
     end
-    u_env.drain(800000);
+    u_env.drain(200000);
 
     // Shed cells are counted, and a sequence is never lost
     shed_total = 0;

@@ -869,13 +869,14 @@ misses the ten-cycle deadline is handled in the same way and also counts
 empty. A cell is handed to the resequencer or the peer controller only
 after both of its halves are written.
 
-A receiver holds at most three finished cells between slot and hand-off.
-A control cell among them is offered to the control cell queue of its link
-in one cycle only, and when the queue is full it is discarded as given in
-section 4.5. A control cell therefore never holds up the cells behind it,
-and a data cell is dropped as ``NO_SLOT`` only when the data pool is empty.
-Finished cells leave the hand-off in the order in which they took their
-slots.
+A receiver holds at most three cells between slot and hand-off, so the
+resequencer must take each data cell before the third cell behind it
+starts. A control cell is offered to the control cell queue of its link in
+one cycle only, and when the queue is full it is discarded as given in
+section 4.5. A control cell therefore never holds up the cells behind it.
+While the resequencer keeps its bound, a data cell is dropped as
+``NO_SLOT`` only when the data pool is empty. Cells leave the hand-off in
+the order in which they took their slots.
 
 5.4 Acknowledgement and credit
 ------------------------------

@@ -10,17 +10,18 @@
   // ----------------------------------------------------------------------------
   // Control cell burst into one node
   // ----------------------------------------------------------------------------
-  // Every peer sends each entry in a cell of its own. Short packets move the
-  // demand of their VOQ at every packet, so each peer sends node 0 a request
-  // cell about every eight cycles, far more than its peer controller reads.
+  // Every peer sends each entry in a cell of its own, and short packets move
+  // the demand of their VOQ at every packet. Node 0 also refreshes its grants
+  // every 64 cycles, which keeps its egress scheduler busy, so its peer
+  // controller takes the request cells more slowly than they arrive.
   task automatic test_ctrl_burst();
     int ctrl_rx;
     int ctrl_drop;
     int shed_total;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    for (int node = 1; node < NODES; node++) begin
-      u_env.apb_write(node, RX_REG_CTRL_GAP, 32'd0);
+    for (int node = 0; node < NODES; node++) begin
+      if (node != 0) u_env.apb_write(node, RX_REG_CTRL_GAP, 32'd0);
       u_env.apb_write(node, RX_REG_REFRESH_TIME, 32'd64);
       u_env.apb_write(node, RX_REG_RESYNC_TIMER, 32'd64);
     end

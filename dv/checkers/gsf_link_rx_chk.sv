@@ -118,8 +118,9 @@ module gsf_link_rx_chk (
   localparam integer ORDER_DEPTH = 8;
   localparam integer ORDER_W = 3;
 
-  // A data cell is refused only when its pool is empty. A full hand-off is
-  // not a reason, because a control cell never waits in it.
+  // A data cell is refused only when its pool is empty. A full hand-off
+  // would mean that the resequencer missed its bound, because a control cell
+  // never waits in it.
   data_no_slot_pool_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       cell_start && !start_ctrl && (start_fate == FATE_NO_SLOT) |-> !dslot_valid)

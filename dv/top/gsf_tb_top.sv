@@ -149,6 +149,8 @@ module gsf_tb_top;
       u_env.link_delay[16*u_env.fabric_port(node, link)+:16] = 16'((link * step));
   endtask
 
+`include "dv/top/gsf_tb_tests_rx.svh"
+
   // ----------------------------------------------------------------------------
   // Tests
   // ----------------------------------------------------------------------------
@@ -774,6 +776,7 @@ module gsf_tb_top;
       "credit_return_cell_in_flight": test_credit_return_cell_in_flight();
       "credit_flush_mid_packet": test_credit_flush_mid_packet();
       "credit_return_lost_large_demand": test_credit_return_lost_large_demand();
+      "ctrl_burst": test_ctrl_burst();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

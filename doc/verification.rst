@@ -48,6 +48,26 @@ losses explicitly with ``permit_loss``. At the end of every test the
 and bytes of every flow are compared with the packets that the model let
 through.
 
+Where the specification bounds a loss to the relations of one node, a test
+opens a loss window on that node before it resets the node or drops one of
+its lanes, and closes it once every resync with that node has completed. A
+packet to or from the node that is in flight when the window opens, or that
+is accepted while it is open, may be lost. Every other packet must be
+delivered, those between the node's peers during the window included.
+
+The model predicts the outcome of a flush packet by packet. It counts the
+data cells of each flow that the fabric-element models accept, and it knows
+the cell count of every queued packet, so it can place the next cell of the
+flow within its packet. The packet in progress when the flush is accepted
+is delivered whole. Every packet queued behind it is predicted as flushed
+and must never leave, including the packets accepted while the flush is
+held. A packet accepted after the last cell of the packet in progress has
+been seen must be delivered. The model assumes that a dequeued cell reaches
+its fabric element within 200 cycles and that an accepted packet is spliced
+within 16 cycles. A packet accepted within these margins of the boundary is
+reported as undecidable and fails the test, so a flush test keeps that
+interval free of packets of the flushed flow.
+
 Icarus runs (test names ending in ``_iv``) compile with ``GSF_TB_NO_BIND``
 and without the bound checkers, because Icarus has no ``bind`` and no
 concurrent assertions. They check that the testbench and design stay in the
@@ -487,8 +507,36 @@ with the scoreboard's checks.
      - A link dies under traffic, resync, the link returns
      - Section 5.7, R-d, link-death corner case
    * - ``sys_quad_flush_grant``
-     - Flush of a VOQ with grants in flight, ``GRANT_LATE`` reported
-     - Sections 6.9, 7.5, R-e, grant-after-flush corner case
+     - Flush of a VOQ inside a 9,216-byte packet while the destination's
+       shaper holds its grants back, small packets queued while the flush
+       is held, the outcome of every packet of the flow predicted by the
+       model, another class of the same destination untouched, no loss
+       counter, all space returned, ``GRANT_LATE`` reported
+     - Sections 6.9, 7.5, 7.7, R-e, grant-after-flush corner case
+   * - ``top_link_remove_readmit``, ``sys_tri_link_remove_readmit``
+     - Hitless removal by ``LINK_ENABLE`` under traffic of every class, first
+       of one link and then of two links of two nodes on different planes.
+       Draining state and local mask at once, ``MASK_ACKED``, disabled with
+       an empty replay list, re-admission, data on the re-admitted plane in
+       both directions. No packet lost, no cell dropped by a fabric element
+       after bring-up, link counters against the fabric. Four nodes of the
+       small build, and three of the large build.
+     - Sections 5.5, 5.6, 6.8, R10
+   * - ``sys_quad_lane_loss_readmit``
+     - Lane loss on link 3 of node 1 under traffic of every class. Down with
+       cause 1, ``LINK_DOWN`` and ``CELL_LOST`` for that link only, loss
+       allowed only on flows to and from node 1 until its resyncs end. The
+       lane returns, the link trains, rejoins the mask and carries data in
+       both directions, and two packets of every flow are then delivered.
+     - Sections 5.5, 5.7, 7.8, link-death corner case
+   * - ``sys_quad_reset_peer_access``
+     - Reset of node 2 while every node carries traffic. An ``INT_ENABLE``
+       write in the first cycle after reset, read back at once, and a
+       ``STATUS`` read in the first cycle in which ``irq`` shows the end of
+       initialization, then the space registers. Loss allowed only on flows
+       to and from node 2 until its resyncs end, then two packets of every
+       flow delivered.
+     - Sections 9.1, 9.8, 10.1, 10.2, 10.4
    * - ``sys_quad_crc_errors``
      - Random CRC errors, a lost NAK on one link in each direction, LCW
        corruption, link counters
@@ -629,7 +677,7 @@ review are given in this table with the tests that cover them.
      - Covered by
      - Missing
    * - A link dies mid-flow
-     - ``sys_quad_link_death``, ``link_down``
+     - ``sys_quad_link_death``, ``sys_quad_lane_loss_readmit``, ``link_down``
      -
    * - Sequence wraparound under maximum skew
      - ``sys_loop_wrap_skew``, ``reseq``

@@ -55,6 +55,7 @@ module gsf_tb_env #(
   localparam logic [11:0] REG_LINK_ENABLE = 12'h040;
   localparam logic [11:0] REG_LINK_STATUS = 12'h060;
   localparam logic [11:0] REG_INT_STATUS = 12'h080;
+  localparam logic [11:0] REG_INT_ENABLE = 12'h084;
   localparam logic [11:0] REG_SHAPER_RATE = 12'h0B4;
   localparam logic [11:0] REG_LOSS_TIMEOUT = 12'h0C8;
   localparam logic [11:0] REG_VOQ_SEL = 12'h100;
@@ -110,6 +111,8 @@ module gsf_tb_env #(
   logic                    latency_sample;
   logic   [     NODES-1:0] node_enabled;
   logic   [     PORTS-1:0] link_alive_reg;
+  int                      plane_from    [PORTS];
+  int                      plane_to      [PORTS];
   logic   [     8*200-1:0] first_message;
 
   // Port index of (node, link) in the plane-major fabric vectors
@@ -383,6 +386,23 @@ module gsf_tb_env #(
         .counters           (fe_counters[FC_W*NODES*link+:FC_W*NODES]),
         .overflow           (fe_overflow[link])
     );
+
+    // Data cells accepted by the plane, per flow and per port in each direction
+    always @(posedge clk) begin
+      logic [511:0] frame;
+      int           dest;
+      for (int port = 0; port < NODES; port++) begin
+        if (u_fe.cell_out_valid[port]) begin
+          frame = u_fe.cell_out[512*port+:512];
+          if (frame[`GSF_HDR_DELIM] == `GSF_K_DATA) begin
+            dest = u_sb.dest_index(frame[`GSF_HDR_DEST]);
+            u_sb.cell_sent(u_sb.dest_index(frame[`GSF_HDR_SRC]), dest, int'(frame[`GSF_HDR_CLASS]));
+            plane_from[link*NODES+port]++;
+            if (dest >= 0) plane_to[link*NODES+dest]++;
+          end
+        end
+      end
+    end
   end
 
   // ----------------------------------------------------------------------------
@@ -395,6 +415,10 @@ module gsf_tb_env #(
     loss_permitted = 1'b0;
     node_enabled = '0;
     link_alive_reg = '1;
+    for (int port = 0; port < PORTS; port++) begin
+      plane_from[port] = 0;
+      plane_to[port]   = 0;
+    end
     latency_sample = 1'b0;
     if (!$value$plusargs("seed=%d", payload_seed)) payload_seed = 32'd1;
     if (!$value$plusargs("link_delay_step=%d", delay_step)) delay_step = 0;

@@ -125,6 +125,8 @@ module gsf_tb_fe #(
         frame  = cell_out[512*port+:512];
         target = route(frame[`GSF_HDR_DEST]);
         if (target < 0 || !link_up[target]) begin
+          $display("fe: plane %0d: %0t: cell from port %0d to node %0d dropped (delimiter 0x%02h)",
+                   PLANE, $time, port, frame[`GSF_HDR_DEST], frame[`GSF_HDR_DELIM]);
           dropped[port] = dropped[port] + 32'd1;
         end else if (fill[target] == QUEUE) begin
           overflow <= 1'b1;

@@ -24,6 +24,7 @@ module gsf_tb_sb #(
   localparam int FATE_GIANT = 4;
   localparam int FATE_DEST = 5;
   localparam int FATE_NO_PEER = 6;
+  localparam int FATE_FLUSHED = 7;
 
   localparam int STATE_QUEUED = 0;
   localparam int STATE_OFFERED = 1;
@@ -32,6 +33,18 @@ module gsf_tb_sb #(
   localparam int STATE_ABORTED = 4;
 
   localparam int FLOWS = NODES * NODES * 8;
+
+  // Flush stages of a flow
+  localparam int FLUSH_NONE = 0;
+  localparam int FLUSH_WRITTEN = 1;
+  localparam int FLUSH_HELD = 2;
+
+  // A dequeued cell reaches its fabric element within FLUSH_LATENCY cycles,
+  // and an accepted packet is spliced within SPLICE_LATENCY cycles. Both are
+  // margins of the testbench, and a packet that falls inside them is
+  // reported as undecidable rather than guessed.
+  localparam int FLUSH_LATENCY = 200;
+  localparam int SPLICE_LATENCY = 16;
 
   int                 packet_source    [MAX_PACKETS];
   int                 packet_dest      [MAX_PACKETS];
@@ -54,6 +67,16 @@ module gsf_tb_sb #(
   // Loss and refusal windows set by the tests
   logic               loss_allowed;
   logic               refusal_allowed;
+  logic   [NODES-1:0] loss_window;
+
+  // Data cells of each flow seen at the fabric elements, and flush state
+  int                 flow_cells_sent  [      FLOWS];
+  int                 flush_stage      [      FLOWS];
+  int                 flush_cells      [      FLOWS];
+  longint             flush_time       [      FLOWS];
+  int                 flush_partial    [      FLOWS];
+  int                 flush_boundary   [      FLOWS];
+  int                 flushed          [      NODES];
 
   // Expected and seen totals per node
   int                 expect_pkt_in    [      NODES];
@@ -77,6 +100,12 @@ module gsf_tb_sb #(
     for (int flow = 0; flow < FLOWS; flow++) begin
       flow_delivered[flow] = 0;
       flow_bytes[flow] = 0;
+      flow_cells_sent[flow] = 0;
+      flush_stage[flow] = FLUSH_NONE;
+      flush_cells[flow] = 0;
+      flush_time[flow] = 0;
+      flush_partial[flow] = -1;
+      flush_boundary[flow] = 0;
     end
     for (int pair = 0; pair < NODES * NODES; pair++) pair_bytes[pair] = 0;
     packets = 0;
@@ -84,6 +113,7 @@ module gsf_tb_sb #(
     now = 0;
     loss_allowed = 1'b0;
     refusal_allowed = 1'b0;
+    loss_window = '0;
     latency_enable = 1'b0;
     latency_count = 0;
     node_present = '1;
@@ -103,6 +133,7 @@ module gsf_tb_sb #(
       missed[node] = 0;
       offered[node] = 0;
       offered_bytes[node] = 0;
+      flushed[node] = 0;
     end
     for (int index = 0; index < HISTOGRAM; index++) latency_histogram[index] = 0;
   end
@@ -175,6 +206,9 @@ module gsf_tb_sb #(
     source = packet_source[id];
     packet_state[id] = STATE_OFFERED;
     packet_time[id] = now;
+    if (packet_fate[id] == FATE_DELIVER &&
+        (loss_window[source] || (packet_dest[id] >= 0 && loss_window[packet_dest[id]])))
+      packet_fate[id] = FATE_MAY_LOSE;
     offered[source]++;
     if (packet_fate[id] <= FATE_MAY_REFUSE) offered_bytes[packet_dest[id]] += packet_length[id];
     case (packet_fate[id])
@@ -220,6 +254,123 @@ module gsf_tb_sb #(
 
   task automatic mark_all_lossy();
     for (int node = 0; node < NODES; node++) mark_in_flight_lossy(node);
+  endtask
+
+  // Flows to and from a node may lose packets accepted while its window is open
+  task automatic open_loss_window(input int node);
+    loss_window[node] = 1'b1;
+    mark_in_flight_lossy(node);
+  endtask
+
+  task automatic close_loss_window(input int node);
+    loss_window[node] = 1'b0;
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Flush prediction
+  // ----------------------------------------------------------------------------
+  function automatic int packet_cells(input int length);
+    return (length + 4 + 55) / 56;
+  endfunction
+
+  // Packets of a flow that are queued or sent, in order, give the cell ranges.
+  // Finds the packet that holds cell number cells of the flow.
+  task automatic flow_locate(input int flow, input int cells, output int id, output int first,
+                             output int last);
+    int start;
+    start = 0;
+    id    = -1;
+    first = 0;
+    last  = 0;
+    for (int index = 0; index < packets; index++) begin
+      if (flow_of(packet_source[index], packet_dest[index], packet_class[index]) == flow &&
+          packet_fate[index] <= FATE_MAY_LOSE && packet_state[index] != STATE_QUEUED &&
+          packet_state[index] != STATE_ABORTED) begin
+        if (cells < start + packet_cells(packet_length[index])) begin
+          id    = index;
+          first = start;
+          last  = start + packet_cells(packet_length[index]);
+          return;
+        end
+        start += packet_cells(packet_length[index]);
+      end
+    end
+    first = start;
+    last  = start;
+  endtask
+
+  // A data cell of the flow was accepted by a fabric element
+  task automatic cell_sent(input int source, input int dest, input int class_index);
+    int flow;
+    if (source < 0 || dest < 0) return;
+    flow = flow_of(source, dest, class_index);
+    flow_cells_sent[flow]++;
+    if (flush_stage[flow] == FLUSH_HELD && flow_cells_sent[flow] >= flush_boundary[flow]) begin
+      flush_packets_after(flow, flush_partial[flow], now - FLUSH_LATENCY - SPLICE_LATENCY, now);
+      flush_stage[flow] = FLUSH_NONE;
+    end
+  endtask
+
+  // Every packet of the flow behind the given one that was spliced before the
+  // flush took effect is removed. Packets accepted after latest stay.
+  task automatic flush_packets_after(input int flow, input int after, input longint earliest,
+                                     input longint latest);
+    for (int index = after + 1; index < packets; index++) begin
+      if (flow_of(packet_source[index], packet_dest[index], packet_class[index]) == flow &&
+          packet_fate[index] == FATE_DELIVER && packet_state[index] == STATE_OFFERED) begin
+        if (packet_time[index] < earliest) begin
+          packet_fate[index] = FATE_FLUSHED;
+          flushed[packet_source[index]]++;
+        end else if (packet_time[index] <= latest) begin
+          fail($sformatf(
+               "packet %0d accepted at cycle %0d, too close to the flush of its flow to predict",
+               index,
+               packet_time[index]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // The test writes VOQ_CMD.FLUSH for the flow
+  task automatic flush_written(input int source, input int dest, input int class_index);
+    int flow;
+    flow = flow_of(source, dest, class_index);
+    flush_stage[flow] = FLUSH_WRITTEN;
+    flush_cells[flow] = flow_cells_sent[flow];
+    flush_time[flow]  = now;
+  endtask
+
+  // Called FLUSH_LATENCY cycles after BUSY was seen clear at cycle observed.
+  // The flush takes effect at the first packet boundary after its acceptance,
+  // so the packet in progress then is sent whole and the rest go.
+  task automatic flush_accepted(input int source, input int dest, input int class_index,
+                                input longint observed);
+    int flow;
+    int id;
+    int first;
+    int last;
+    flow = flow_of(source, dest, class_index);
+    flow_locate(flow, flush_cells[flow], id, first, last);
+    if (id >= 0 && flush_cells[flow] > first && flow_cells_sent[flow] < last) begin
+      flush_stage[flow]    = FLUSH_HELD;
+      flush_partial[flow]  = id;
+      flush_boundary[flow] = last;
+      $display("sb: cycle %0d: flush of flow %0d held behind packet %0d", now, flow, id);
+    end else if (flush_cells[flow] == first && flow_cells_sent[flow] == first) begin
+      flush_packets_after(flow, id < 0 ? packets : id - 1,
+                          flush_time[flow] - SPLICE_LATENCY, observed);
+      flush_stage[flow] = FLUSH_NONE;
+      $display("sb: cycle %0d: flush of flow %0d took effect at once", now, flow);
+    end else begin
+      fail($sformatf(
+           "flush of flow %0d crossed a packet boundary (cells %0d to %0d), the outcome can't be told from the ports",
+           flow,
+           flush_cells[flow],
+           flow_cells_sent[flow]
+           ));
+      flush_stage[flow] = FLUSH_NONE;
+    end
   endtask
 
   // ----------------------------------------------------------------------------

@@ -7,7 +7,7 @@ module gsf_tb_sb_test;
 
   logic clk;
   int   failures;
-  int   id            [16];
+  int   id            [24];
   int   errors_before;
 
   gsf_tb_sb #(
@@ -109,6 +109,62 @@ module gsf_tb_sb_test;
     expect_errors(0, "right packet");
     u_sb.received(0, id[11], 500, 6'd8, 3'd0, 1'b1);
     expect_errors(1, "duplicate");
+
+    // Held flush: the packet in progress is sent whole, packets queued behind
+    // it and while it is held go, a packet accepted later stays
+    u_sb.create(1, 6'd3, 3'd1, 9216, id[15]);
+    u_sb.create(1, 6'd3, 3'd1, 9216, id[16]);
+    u_sb.create(1, 6'd3, 3'd1, 100, id[17]);
+    for (int index = 15; index < 18; index++) u_sb.accepted(id[index]);
+    repeat (20) u_sb.cell_sent(1, 0, 1);
+    u_sb.flush_written(1, 0, 1);
+    repeat (10) u_sb.cell_sent(1, 0, 1);
+    u_sb.flush_accepted(1, 0, 1, u_sb.now);
+    u_sb.create(1, 6'd3, 3'd1, 100, id[18]);
+    u_sb.accepted(id[18]);
+    repeat (300) @(posedge clk);
+    repeat (135) u_sb.cell_sent(1, 0, 1);
+    expect_fate(id[15], u_sb.FATE_DELIVER, "packet in progress at the flush");
+    expect_fate(id[16], u_sb.FATE_FLUSHED, "packet queued at the flush");
+    expect_fate(id[17], u_sb.FATE_FLUSHED, "second packet queued at the flush");
+    expect_fate(id[18], u_sb.FATE_FLUSHED, "packet queued while the flush is held");
+    u_sb.create(1, 6'd3, 3'd1, 100, id[19]);
+    u_sb.accepted(id[19]);
+    expect_fate(id[19], u_sb.FATE_DELIVER, "packet after the flush");
+    expect_errors(0, "held flush");
+
+    // Flush at a packet boundary takes effect at once
+    repeat (2) u_sb.cell_sent(1, 0, 1);
+    u_sb.create(1, 6'd3, 3'd1, 300, id[20]);
+    u_sb.accepted(id[20]);
+    repeat (20) @(posedge clk);
+    u_sb.flush_written(1, 0, 1);
+    repeat (5) @(posedge clk);
+    u_sb.flush_accepted(1, 0, 1, u_sb.now);
+    u_sb.create(1, 6'd3, 3'd1, 300, id[21]);
+    u_sb.accepted(id[21]);
+    expect_fate(id[20], u_sb.FATE_FLUSHED, "packet queued at a boundary flush");
+    expect_fate(id[21], u_sb.FATE_DELIVER, "packet after a boundary flush");
+    u_sb.received(0, id[15], 9216, 6'd8, 3'd1, 1'b1);
+    u_sb.received(0, id[19], 100, 6'd8, 3'd1, 1'b1);
+    u_sb.received(0, id[21], 300, 6'd8, 3'd1, 1'b1);
+    expect_errors(0, "delivery around two flushes");
+    u_sb.received(0, id[20], 300, 6'd8, 3'd1, 1'b1);
+    expect_errors(1, "flushed packet delivered");
+
+    // Packet accepted within the margin of the flush boundary
+    u_sb.create(1, 6'd3, 3'd1, 9216, id[22]);
+    u_sb.accepted(id[22]);
+    repeat (170) u_sb.cell_sent(1, 0, 1);
+    u_sb.flush_written(1, 0, 1);
+    u_sb.flush_accepted(1, 0, 1, u_sb.now);
+    u_sb.create(1, 6'd3, 3'd1, 100, id[23]);
+    u_sb.accepted(id[23]);
+    u_sb.cell_sent(1, 0, 1);
+    expect_errors(1, "packet too close to the flush boundary");
+    u_sb.received(0, id[22], 9216, 6'd8, 3'd1, 1'b1);
+    expect_errors(0, "packet in progress at the second held flush");
+    u_sb.mark_flow_lossy(1, 0, 1);
 
     // Lossy window: a skipped packet is allowed, a later one is not
     u_sb.create(0, 6'd3, 3'd0, 100, id[12]);

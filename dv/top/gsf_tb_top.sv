@@ -384,29 +384,6 @@ module gsf_tb_top;
     u_env.check_link_counters(0);
   endtask
 
-  // Flush a VOQ while its grants are in flight
-  task automatic test_flush_grant();
-    int source;
-    int voq;
-    int late;
-    source = NODES > 1 ? 1 : 0;
-    u_env.bring_up_all();
-    if (u_env.errors != 0) return;
-    for (int index = 0; index < 40; index++) u_env.send(source, 0, 0, random_range(1000, 9216));
-    u_env.wait_cycles(3000);
-    voq = u_env.id_of(0) * CLASSES;
-    u_env.u_sb.mark_flow_lossy(source, 0, 0);
-    u_env.apb_write(source, u_env.REG_VOQ_SEL, 32'(voq));
-    u_env.apb_write(source, u_env.REG_VOQ_CMD, 32'd4);
-    u_env.wait_cycles(40);
-    u_env.u_sb.mark_flow_lossy(source, 0, 0);
-    for (int index = 0; index < 20; index++) u_env.send(source, 0, 0, random_range(64, 3000));
-    u_env.drain(600000);
-    u_env.read_counter(source, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_GRANT_LATE), late);
-    $display("flush test: GRANT_LATE %0d", late);
-    end_checks_lossy();
-  endtask
-
   // Flow sequence wraparound with 64 cycles of skew between links
   task automatic test_wrap_skew();
     u_env.bring_up_all();
@@ -733,6 +710,8 @@ module gsf_tb_top;
     for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
   endtask
 
+`include "dv/top/gsf_tb_tests_link.svh"
+
   // ----------------------------------------------------------------------------
   // Selection
   // ----------------------------------------------------------------------------
@@ -766,6 +745,9 @@ module gsf_tb_top;
       "isolation": test_isolation();
       "jumbo_fanin": test_jumbo_fanin();
       "random": test_random();
+      "link_remove_readmit": test_link_remove_readmit();
+      "lane_loss_readmit": test_lane_loss_readmit();
+      "reset_peer_access": test_reset_peer_access();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

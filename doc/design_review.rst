@@ -152,8 +152,13 @@ The findings of the review of the plan are given in this table.
      - medium
      - The new mask is sent to every present peer and acknowledged before
        the link is disabled.
-     - link_drain, peer_ctl_mask, spray_planes, top_link_remove_readmit
-     - Unit tests pass. top_link_remove_readmit not yet written.
+     - link_drain, peer_ctl_mask, spray_planes, top_link_remove_readmit,
+       sys_tri_link_remove_readmit
+     - Unit tests pass. top_link_remove_readmit passes on four nodes of the
+       small build: one link and then two links of two nodes are removed
+       under traffic and re-admitted, and one link has its enable bit set
+       again while it drains. No packet is lost and no fabric element drops
+       a cell.
    * - R11
      - Two queued descriptors, a cell in progress and a control cell ahead
        give 47 cycles of extra start difference between links, so a cell

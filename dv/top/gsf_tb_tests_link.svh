@@ -184,6 +184,42 @@
     end
   endtask
 
+  // The enable bit set again while the link drains must not cut the drain short
+  task automatic remove_and_reenable_draining(input int node, input int link);
+    logic   [     31:0] status;
+    logic   [LINKS-1:0] full;
+    longint             removed;
+    int                 waited;
+    full = '1;
+    $display("link test: cycle %0d: node %0d link %0d removed and enabled again", u_env.cycle, node,
+             link);
+    set_link_enable(node, link, 1'b0);
+    removed = u_env.cycle;
+    set_link_enable(node, link, 1'b1);
+    link_state(node, link, status);
+    if (status[2:0] != `GSF_LINK_DRAINING)
+      u_env.fail($sformatf("node %0d link %0d: state %0d after the enable bit was set again",
+                           node, link, status[2:0]));
+    expect_local_mask(node, full & ~(LINKS'(1) << link));
+    waited = 0;
+    do begin
+      link_state(node, link, status);
+      waited += 3;
+    end while (status[2:0] == `GSF_LINK_DRAINING && waited < 40000 && !u_env.apb_dead);
+    $display("link test: cycle %0d: node %0d link %0d left draining for state %0d", u_env.cycle,
+             node, link, status[2:0]);
+    if (status[2:0] == `GSF_LINK_UP || status[2:0] == `GSF_LINK_DOWN ||
+        status[2:0] == `GSF_LINK_DRAINING)
+      u_env.fail($sformatf("node %0d link %0d: state %0d after draining", node, link, status[2:0]));
+    if (u_env.cycle - removed < 1024)
+      u_env.fail($sformatf("node %0d link %0d drained in %0d cycles, below LOSS_TIMEOUT", node, link,
+                           u_env.cycle - removed));
+    u_env.wait_links_up(node, '1, 20000);
+    expect_local_mask(node, full);
+    wait_mask_acked(node, 20000);
+    u_env.wait_cycles(4000);
+  endtask
+
   function automatic int fabric_dropped();
     int total;
     total = 0;
@@ -207,6 +243,7 @@
         u_env.wait_cycles(5000);
         remove_and_readmit(0, 2, -1, 0);
         remove_and_readmit(1, 1, NODES - 1, 0);
+        remove_and_reenable_draining(NODES / 2, LINKS - 1);
         traffic_run = 1'b0;
       end
     join

@@ -158,7 +158,8 @@ The findings of the review of the plan are given in this table.
        small build: one link and then two links of two nodes are removed
        under traffic and re-admitted, and one link has its enable bit set
        again while it drains. No packet is lost and no fabric element drops
-       a cell.
+       a cell. sys_tri_link_remove_readmit passes the same test on three
+       nodes of the large build.
    * - R11
      - Two queued descriptors, a cell in progress and a control cell ahead
        give 47 cycles of extra start difference between links, so a cell

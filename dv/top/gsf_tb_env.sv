@@ -101,6 +101,12 @@ module gsf_tb_env #(
   logic   [     PORTS-1:0] fe_lose_nak_tx;
   logic   [     PORTS-1:0] fe_lose_nak_rx;
   logic   [     PORTS-1:0] fe_limit_hold;
+  logic   [          31:0] fe_ctrl_match;
+  logic   [     PORTS-1:0] fe_ctrl_discard;
+  logic   [     PORTS-1:0] fe_ctrl_seen;
+  logic   [     PORTS-1:0] fe_ctrl_discarded;
+  logic   [     PORTS-1:0] tx_hold;
+  logic   [     PORTS-1:0] tx_held;
   logic   [FC_W*PORTS-1:0] fe_counters;
   logic   [     LINKS-1:0] fe_overflow;
   int                      errors;
@@ -313,8 +319,17 @@ module gsf_tb_env #(
 
     for (genvar link = 0; link < LINKS; link++) begin : g_link
       localparam int PORT = link * NODES + node;
+      logic pcs_ready;
+      logic cell_start;
 
       assign pcs_lane_up[node][link] = link_alive[PORT];
+
+      // Transmitter hold: the PCS stops taking words while the node presents a cell start
+      assign cell_start = pcs_tx_ctl[node][link] &&
+          (pcs_tx_data[node][32*link+:8] == `GSF_K_DATA ||
+           pcs_tx_data[node][32*link+:8] == `GSF_K_CTRL);
+      assign tx_held[PORT] = tx_hold[PORT] && cell_start;
+      assign pcs_tx_ready[node][link] = pcs_ready && !tx_held[PORT];
 
       gsf_tb_pcs #(
           .LATENCY(4),
@@ -322,12 +337,12 @@ module gsf_tb_env #(
       ) u_up (
           .clk           (clk),
           .lane_up       (link_alive[PORT]),
-          .in_valid      (1'b1),
+          .in_valid      (!tx_held[PORT]),
           .in_ctl        (pcs_tx_ctl[node][link]),
           .in_data       (pcs_tx_data[node][32*link+:32]),
           .extra_delay   (link_delay_up[16*PORT+:16]),
           .stall_permille(tx_stall[16*PORT+:16]),
-          .ready         (pcs_tx_ready[node][link]),
+          .ready         (pcs_ready),
           .out_valid     (fe_rx_valid[PORT]),
           .out_ctl       (fe_rx_ctl[PORT]),
           .out_data      (fe_rx_data[32*PORT+:32])
@@ -380,6 +395,10 @@ module gsf_tb_env #(
         .lose_nak_tx_pulse  (fe_lose_nak_tx[NODES*link+:NODES]),
         .lose_nak_rx_pulse  (fe_lose_nak_rx[NODES*link+:NODES]),
         .limit_hold         (fe_limit_hold[NODES*link+:NODES]),
+        .ctrl_match         (fe_ctrl_match),
+        .ctrl_discard       (fe_ctrl_discard[NODES*link+:NODES]),
+        .ctrl_seen          (fe_ctrl_seen[NODES*link+:NODES]),
+        .ctrl_discarded     (fe_ctrl_discarded[NODES*link+:NODES]),
         .counters           (fe_counters[FC_W*NODES*link+:FC_W*NODES]),
         .overflow           (fe_overflow[link])
     );
@@ -415,6 +434,9 @@ module gsf_tb_env #(
     fe_lose_nak_tx = '0;
     fe_lose_nak_rx = '0;
     fe_limit_hold = '0;
+    fe_ctrl_match = 32'd0;
+    fe_ctrl_discard = '0;
+    tx_hold = '0;
     for (int node = 0; node < NODES; node++) begin
       apb_psel[node] = 1'b0;
       apb_penable[node] = 1'b0;

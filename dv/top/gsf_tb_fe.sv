@@ -30,6 +30,10 @@ module gsf_tb_fe #(
     input  logic [                 PORTS-1:0] lose_nak_tx_pulse,
     input  logic [                 PORTS-1:0] lose_nak_rx_pulse,
     input  logic [                 PORTS-1:0] limit_hold,
+    input  logic [                      31:0] ctrl_match,
+    input  logic [                 PORTS-1:0] ctrl_discard,
+    output logic [                 PORTS-1:0] ctrl_seen,
+    output logic [                 PORTS-1:0] ctrl_discarded,
     output logic [gsf_tb_pkg::FC_W*PORTS-1:0] counters,
     output logic                              overflow
 );
@@ -81,6 +85,10 @@ module gsf_tb_fe #(
         .lose_nak_tx_pulse  (lose_nak_tx_pulse[port]),
         .lose_nak_rx_pulse  (lose_nak_rx_pulse[port]),
         .limit_hold         (limit_hold[port]),
+        .ctrl_match         (ctrl_match),
+        .ctrl_discard       (ctrl_discard[port]),
+        .ctrl_seen          (ctrl_seen[port]),
+        .ctrl_discarded     (ctrl_discarded[port]),
         .counters           (port_counters[FC_W*port+:FC_W])
     );
 

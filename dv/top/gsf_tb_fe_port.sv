@@ -39,6 +39,10 @@ module gsf_tb_fe_port #(
     input  logic                        lose_nak_tx_pulse,
     input  logic                        lose_nak_rx_pulse,
     input  logic                        limit_hold,
+    input  logic [                31:0] ctrl_match,
+    input  logic                        ctrl_discard,
+    output logic                        ctrl_seen,
+    output logic                        ctrl_discarded,
     output logic [gsf_tb_pkg::FC_W-1:0] counters
 );
 
@@ -109,6 +113,8 @@ module gsf_tb_fe_port #(
     cell_out_valid = 1'b0;
     cell_out = '0;
     cell_in_pop = 1'b0;
+    ctrl_seen = 1'b0;
+    ctrl_discarded = 1'b0;
     link_up = 1'b0;
     reset_link();
   end
@@ -158,6 +164,22 @@ module gsf_tb_fe_port #(
   endtask
 
   // ----------------------------------------------------------------------------
+  // Control cell match
+  // ----------------------------------------------------------------------------
+  function automatic logic ctrl_match_hit(input logic [511:0] frame);
+    logic [31:0] entry;
+    if (!ctrl_match[CM_ENABLE] || frame[7:0] != `GSF_K_CTRL) return 1'b0;
+    if (frame[`GSF_HDR_DEST] != ctrl_match[CM_DEST+:6]) return 1'b0;
+    for (int index = 1; index <= 13; index++) begin
+      entry = frame[32*(2+index)+:32];
+      if (index <= int'(frame[`GSF_HDR_BCNT]) && entry[31:29] == ctrl_match[CM_TYPE+:3] &&
+          entry[28:26] == ctrl_match[CM_CLASS+:3] && entry[25:11] == ctrl_match[CM_COUNT+:15])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ----------------------------------------------------------------------------
   // Receive side
   // ----------------------------------------------------------------------------
   task automatic receive_error();
@@ -194,6 +216,16 @@ module gsf_tb_fe_port #(
       accepted_since_ack++;
       bump(FC_RX_CELL);
       if (frame[7:0] == `GSF_K_CTRL) bump(FC_RX_CTRL);
+      if (ctrl_match_hit(frame)) begin
+        ctrl_seen <= 1'b1;
+
+        // A reserved opcode makes the destination node discard the cell whole
+        // after the link layer has accepted it, so no replay brings it back.
+        if (ctrl_discard) begin
+          frame[`GSF_HDR_CLASS] = CTRL_OPCODE_RESERVED;
+          ctrl_discarded <= 1'b1;
+        end
+      end
       cell_out <= frame;
       deliver = 1'b1;
     end
@@ -412,6 +444,8 @@ module gsf_tb_fe_port #(
     if (lose_nak_tx_pulse) lose_nak_tx_left++;
     if (lose_nak_rx_pulse) lose_nak_rx_left++;
     cell_out_valid <= 1'b0;
+    ctrl_seen <= 1'b0;
+    ctrl_discarded <= 1'b0;
 
     if (!enable) begin
       if (up || train != `GSF_TRAIN_RESET || good_idles != 0) reset_link();

@@ -85,6 +85,10 @@ module gsf_tb_fe_test;
       .lose_nak_tx_pulse  (fe_lose_nak_tx),
       .lose_nak_rx_pulse  (fe_lose_nak_rx),
       .limit_hold         (fe_limit_hold),
+      .ctrl_match         (32'd0),
+      .ctrl_discard       ('0),
+      .ctrl_seen          (),
+      .ctrl_discarded     (),
       .counters           (fe_counters),
       .overflow           (fe_overflow)
   );
@@ -152,6 +156,10 @@ module gsf_tb_fe_test;
         .lose_nak_tx_pulse  (1'b0),
         .lose_nak_rx_pulse  (1'b0),
         .limit_hold         (node_limit_hold[node]),
+        .ctrl_match         (32'd0),
+        .ctrl_discard       (1'b0),
+        .ctrl_seen          (),
+        .ctrl_discarded     (),
         .counters           (node_counters[FC_W*node+:FC_W])
     );
   end

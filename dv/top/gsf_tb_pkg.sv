@@ -38,6 +38,32 @@ package gsf_tb_pkg;
   localparam int FC_W = 32 * FC_COUNT;
 
   // ----------------------------------------------------------------------------
+  // Control cell match word of the fabric-element model
+  // ----------------------------------------------------------------------------
+  localparam int CM_COUNT = 0;
+  localparam int CM_CLASS = 15;
+  localparam int CM_TYPE = 18;
+  localparam int CM_DEST = 21;
+  localparam int CM_ENABLE = 31;
+  localparam logic [2:0] ENTRY_REQUEST = 3'd1;
+  localparam logic [2:0] ENTRY_GRANT = 3'd2;
+  localparam logic [2:0] CTRL_OPCODE_RESERVED = 3'd6;
+
+  // Entry of a type, class and count in a control cell to one node
+  function automatic logic [31:0] ctrl_match_build(input logic [5:0] dest, input logic [2:0] kind,
+                                                   input logic [2:0] class_index,
+                                                   input logic [14:0] count);
+    logic [31:0] match;
+    match = 32'd0;
+    match[CM_ENABLE] = 1'b1;
+    match[CM_DEST+:6] = dest;
+    match[CM_TYPE+:3] = kind;
+    match[CM_CLASS+:3] = class_index;
+    match[CM_COUNT+:15] = count;
+    return match;
+  endfunction
+
+  // ----------------------------------------------------------------------------
   // CRC-16 over header bytes 1 to 5 and payload bytes 8 to 63 of a cell
   // ----------------------------------------------------------------------------
   function automatic logic [15:0] crc16_byte(input logic [15:0] crc, input logic [7:0] value);

@@ -733,6 +733,8 @@ module gsf_tb_top;
     for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
   endtask
 
+  `include "dv/top/gsf_tb_tests_review.svh"
+
   // ----------------------------------------------------------------------------
   // Selection
   // ----------------------------------------------------------------------------
@@ -766,6 +768,9 @@ module gsf_tb_top;
       "isolation": test_isolation();
       "jumbo_fanin": test_jumbo_fanin();
       "random": test_random();
+      "tx_all_links_start": test_tx_all_links_start();
+      "lost_control_cell": test_lost_control_cell();
+      "reserve_order": test_reserve_order();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

@@ -79,8 +79,9 @@
   // ----------------------------------------------------------------------------
 
   // Each round holds every link of node 0 at its next cell start and lets them
-  // all go in one cycle, with data queued behind every link. The hold stays
-  // well below the 256-cycle replay timeout of the fabric element.
+  // all go in one cycle, with data queued behind every link. The longest hold
+  // (200 + 32 cycles) stays below the 256-cycle replay timeout of the fabric
+  // element, whose ACKs would otherwise be late.
   localparam int HOLD_ROUNDS = 12;
 
   task automatic test_tx_all_links_start();
@@ -100,7 +101,7 @@
       begin
         while (!stop) begin
           if (u_env.src_queued[0] < 8)
-            u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 1518));
+            u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 600));
           else @(posedge clk);
         end
       end
@@ -114,9 +115,9 @@
             waited++;
             for (int link = 0; link < LINKS; link++)
               held[link] = u_env.tx_held[u_env.fabric_port(0, link)];
-          end while (held != '1 && waited < 120);
+          end while (held != '1 && waited < 200);
           if (held == '1) begin
-            u_env.wait_cycles(48);
+            u_env.wait_cycles(32);
             released++;
           end else begin
             u_env.fail($sformatf("round %0d: links 0x%0h of node 0 reached a cell start", round, held

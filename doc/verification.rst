@@ -521,6 +521,23 @@ with the scoreboard's checks.
      - Icarus, looped node, shortened with ``+packets``: uniform traffic,
        output backpressure, CRC errors, reset under traffic and drops
      - As the Verilator tests of the same scenario
+   * - ``top_tx_all_links_start_small``, ``top_tx_all_links_start_large``
+     - Looped node of each build. Every link is held at its next cell start
+       and all are let go in one cycle, twelve times under traffic. No
+       ``UNDERRUN`` count or interrupt, and the ``no_underrun`` assertion
+       stays quiet.
+     - Sections 5.2, 6.8, R13
+   * - ``top_lost_control_cell``
+     - Four nodes. The last request of a flow, and then the last grant of
+       another, is discarded at the destination. The refresh sends the
+       count again within its bound and every packet is delivered.
+     - Sections 4.5, 7.6, R-b
+   * - ``top_reserve_order``
+     - Four nodes. Three sources stream 2- to 4-cell packets into a slowed
+       egress and a fourth sends one 9,216-byte packet in the same class.
+       The jumbo packet leaves within its bound and every packet is
+       delivered.
+     - Sections 7.3, 7.4, R-c
 
 3.1 Targets
 -----------
@@ -558,6 +575,57 @@ Each test prints one line ``TARGET <name> measured=<x> target=<y> PASS`` or
        ``s_data`` handshake) to its release on ``m_rel``, with 64 cycles of
        skew between links, at most 96 at the 99.9th percentile
      - ``sys_loop_latency``
+
+3.2 Design review cases
+-----------------------
+
+Three system tests reproduce cases of the design review at the ports. They
+use two hooks of the testbench.
+
+* The environment can hold a transmitter at its next cell start. The PCS
+  model then keeps ``pcs_tx_ready`` low while the node presents word 0 of a
+  cell, so the links of a node that are held together start their cells in
+  one cycle when the hold is released.
+* The fabric-element model matches a control entry by the destination of
+  its cell, its type, its class and its count, and reports each cell that
+  holds it. When asked, it rewrites the opcode of that cell to a reserved
+  value after its own link layer has accepted the cell. The destination
+  node then discards the cell whole and counts ``CTRL_DROP``. A CRC error
+  would not serve, because the link replay would deliver the cell again.
+
+The bounds that these tests check are derived from the specification as
+given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Test
+     - Bound
+     - Derivation
+   * - ``top_lost_control_cell``
+     - 4,224 cycles from the discarded cell to the resent count at the
+       fabric element
+     - The refresh examines every VOQ and flow once per ``REFRESH_TIME``
+       (2,048 cycles) in a free order, so two examinations can be almost two
+       periods apart. The entry then waits at most ``CTRL_GAP`` (64 cycles)
+       and needs at most 64 more to reach the fabric element behind one
+       data cell, one control cell and an LCW (53 cycles with the 4-cycle
+       PCS latency).
+   * - ``top_reserve_order``
+     - 2,072 cells of other flows output by the egress between the jumbo
+       request reaching the fabric element and the jumbo packet leaving
+     - At most the 992 data slots are committed when the request arrives.
+       Source round-robin places at most one reservation of each of the
+       three other sources (at most 192 cells each) ahead of it, and a
+       request that does not fit holds every other reservation. With one
+       class and ``WEIGHT`` at 1, each of the 21 grants of the jumbo flow is
+       followed by at most one 8-cell credit for each other source.
+
+The egress of ``top_reserve_order`` takes its output with
+``m_axis_tready`` low in 60% of the cycles, and the jumbo packet is sent
+only once ``EBUF_UNRESERVED`` has fallen below 165 cells, so its request
+can't fit when it arrives. The test fails if that state is not reached.
 
 4 Model and proof runs
 ======================
@@ -648,12 +716,12 @@ review are given in this table with the tests that cover them.
      - ``credit_tbl_cursor``
      -
    * - R-b, lost last request or grant
-     - ``credit_tbl_refresh``, ``egr_sched_refresh``, in part
-       ``sys_quad_crc_errors``
-     - ``top_lost_control_cell`` not yet written
+     - ``credit_tbl_refresh``, ``egr_sched_refresh``,
+       ``top_lost_control_cell``, in part ``sys_quad_crc_errors``
+     -
    * - R-c, jumbo request starved by small ones
-     - ``egr_sched_hold``
-     - ``top_reserve_order`` not yet written
+     - ``egr_sched_hold``, ``top_reserve_order``
+     -
    * - R-d, link failure with packets half sent
      - ``sys_quad_link_death``, ``sys_quad_reset_peer``,
        ``egr_sched_resync``

@@ -80,8 +80,8 @@
 
   // Each round holds every link of node 0 at its next cell start and lets them
   // all go in one cycle, with data queued behind every link. The longest hold
-  // (200 + 32 cycles) stays below the 256-cycle replay timeout of the fabric
-  // element, whose ACKs would otherwise be late.
+  // (200 + 32 cycles) is kept below the 256-cycle replay timeout of the fabric
+  // element, because the node's ACKs wait behind the held cell.
   localparam int HOLD_ROUNDS = 12;
 
   task automatic test_tx_all_links_start();

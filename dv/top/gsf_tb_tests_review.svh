@@ -52,6 +52,13 @@
     end
   end
 
+  // First cycle of the NO_SLOT interrupt at node 0, once it is enabled
+  localparam logic [11:0] REG_INT_ENABLE = 12'h084;
+  localparam logic [31:0] INT_NO_SLOT = 32'h0000_0200;
+  longint                 no_slot_cycle = 0;
+
+  always @(posedge clk) if (u_env.irq[0] && no_slot_cycle == 0) no_slot_cycle = u_env.cycle;
+
   // Output of node 0, cells per source and the packet being waited for
   int     egress_packets[NODES];
   int     egress_cells = 0;
@@ -266,8 +273,13 @@
     int          other_cells;
     int          value;
     logic [31:0] unreserved;
+    logic [31:0] free;
+    logic [31:0] least_free;
+    logic [31:0] last_free;
+    logic [31:0] last_unreserved;
     logic        stop;
     logic        stressed;
+    logic        no_slot_shown;
     if (NODES < 4) begin
       u_env.fail("reserve_order needs four nodes");
       return;
@@ -275,6 +287,12 @@
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     for (int node = 0; node < NODES; node++) sent[node] = 0;
+    no_slot_cycle = 0;
+    u_env.apb_write(0, REG_INT_ENABLE, INT_NO_SLOT);
+    least_free = 32'hFFFF_FFFF;
+    last_free = 32'd0;
+    last_unreserved = 32'd0;
+    no_slot_shown = 1'b0;
     u_env.sink_stall[15:0] = 16'd600;
     u_env.fe_ctrl_match = ctrl_match_build(u_env.id_of(0), ENTRY_REQUEST, 3'd0, 15'(JUMBO_CELLS));
     watch_node = -1;
@@ -297,12 +315,23 @@
         end
       end
       begin
+        // Egress space at node 0 while it fills, and at the first NO_SLOT drop
         waited = 0;
         do begin
-          u_env.wait_cycles(200);
-          waited += 200;
+          u_env.wait_cycles(40);
+          waited += 40;
           u_env.apb_read(0, u_env.REG_EBUF_UNRESERVED, unreserved);
+          u_env.apb_read(0, u_env.REG_EBUF_FREE, free);
+          if (free < least_free) least_free = free;
+          if (no_slot_cycle != 0 && !no_slot_shown) begin
+            no_slot_shown = 1'b1;
+            $display("reserve_order: NO_SLOT at node 0 in cycle %0d, EBUF_FREE %0d then %0d, EBUF_UNRESERVED %0d then %0d",
+                     no_slot_cycle, last_free, free, last_unreserved, unreserved);
+          end
+          last_free = free;
+          last_unreserved = unreserved;
         end while (unreserved >= JUMBO_CELLS && waited < 100000);
+        $display("reserve_order: least EBUF_FREE at node 0 while it filled %0d", least_free);
         if (unreserved >= JUMBO_CELLS) begin
           u_env.fail($sformatf("node 0 unreserved space still %0d after %0d cycles", unreserved,
                                waited));
@@ -331,9 +360,12 @@
     end
     for (int node = 0; node < OTHER_SOURCES; node++)
       $display("reserve_order: source %0d sent %0d small packets", node, sent[node]);
+    if (no_slot_cycle != 0)
+      $display("reserve_order: first NO_SLOT interrupt at node 0 in cycle %0d", no_slot_cycle);
     u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_RESERVE_WAIT), value);
     $display("reserve_order: node 0 RESERVE_WAIT %0d", value);
 
+    u_env.apb_write(0, REG_INT_ENABLE, 32'd0);
     u_env.sink_stall[15:0] = 16'd0;
     watch_node = -1;
     u_env.fe_ctrl_match = 32'd0;

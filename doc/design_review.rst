@@ -183,8 +183,12 @@ The findings of the review of the plan are given in this table.
      - no_underrun assertion of gsf_link_tx_chk, bound to every
        transmitter in the Verilator system tests, read_deadline assertion
        of gsf_ibuf_arb_chk, ibuf_arb and ibuf_arb_large (every link
-       requesting in one cycle), link_stress
-     - Unit tests pass. top_tx_all_links_start not yet written.
+       requesting in one cycle), link_stress,
+       top_tx_all_links_start_small and top_tx_all_links_start_large
+       (every link of the looped node let go at a cell start in one cycle,
+       twelve times under traffic)
+     - Unit tests pass. Both system tests pass with no ``UNDERRUN`` count,
+       interrupt or assertion, on four and six links.
    * - R14
      - One loss timer per flow in flops is 64 x 17 bits, more than the
        resequencer's flop allocation.
@@ -220,9 +224,12 @@ The findings of the review of the plan are given in this table.
        demand exceeds granted, and the egress resends its cumulative grant
        while granted exceeds accounted. Both are idempotent.
      - credit_tbl_refresh, egr_sched_refresh, sys_quad_crc_errors (control
-       cells lost to random CRC errors), top_lost_control_cell
-     - Unit tests pass. System test passes.
-       top_lost_control_cell not yet written.
+       cells lost to random CRC errors), top_lost_control_cell (the cell
+       holding the last request, and then the last grant, is discarded at
+       its destination)
+     - Unit tests pass. Both system tests pass. The lost request was sent
+       again after 145 cycles and the lost grant after 1,296, against a
+       bound of 4,224, and every packet was delivered.
    * - R-c
      - Small packets from several sources keep fitting into unreserved space
        as it frees, while one 165-cell request never finds 165 cells free,
@@ -232,8 +239,13 @@ The findings of the review of the plan are given in this table.
        picked request that does not fit holds every other reservation until
        it fits.
      - egr_sched_hold (six sources of 2-cell packets and one of 165
-       cells), top_reserve_order
-     - Unit test passes. top_reserve_order not yet written.
+       cells), top_reserve_order (three sources of 2- to 4-cell packets and
+       one of 165 cells into an egress slowed to 40% of its output rate)
+     - Unit test passes. top_reserve_order fails (known issue). The jumbo
+       packet left after 991 cells of other flows against a bound of 2,072,
+       but three data cells of a small-packet flow were dropped as
+       ``NO_SLOT`` at the slowed egress, so their sequences were declared
+       lost and three packets discarded.
    * - R-d
      - A link fails while packets are half sent. Zeroing the counts at
        resync drops their reservation, so their remaining cells arrive

@@ -324,7 +324,7 @@ module gsf_tb_env #(
 
       assign pcs_lane_up[node][link] = link_alive[PORT];
 
-      // Transmitter hold: the PCS stops taking words while the node presents a cell start
+      // Transmitter hold at the next cell start
       assign cell_start = pcs_tx_ctl[node][link] &&
           (pcs_tx_data[node][32*link+:8] == `GSF_K_DATA ||
            pcs_tx_data[node][32*link+:8] == `GSF_K_CTRL);

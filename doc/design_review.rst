@@ -242,10 +242,11 @@ The findings of the review of the plan are given in this table.
        cells), top_reserve_order (three sources of 2- to 4-cell packets and
        one of 165 cells into an egress slowed to 40% of its output rate)
      - Unit test passes. top_reserve_order fails (known issue). The jumbo
-       packet left after 991 cells of other flows against a bound of 2,072,
-       but three data cells of a small-packet flow were dropped as
-       ``NO_SLOT`` at the slowed egress, so their sequences were declared
-       lost and three packets discarded.
+       packet left after 911 cells of other flows against a bound of 2,072,
+       but nine data cells of the small-packet flows were dropped as
+       ``NO_SLOT`` on link 0 of the slowed egress while ``EBUF_FREE`` read
+       870, so their sequences were declared lost and nine packets
+       discarded.
    * - R-d
      - A link fails while packets are half sent. Zeroing the counts at
        resync drops their reservation, so their remaining cells arrive

@@ -35,6 +35,10 @@ module gsf_tb_fe #(
     input  logic [                      63:0] hook_entry,
     output logic [                      63:0] hook_hits,
     output logic [                      31:0] hook_held,
+    input  logic [                      31:0] ctrl_match,
+    input  logic [                 PORTS-1:0] ctrl_discard,
+    output logic [                 PORTS-1:0] ctrl_seen,
+    output logic [                 PORTS-1:0] ctrl_discarded,
     output logic [gsf_tb_pkg::FC_W*PORTS-1:0] counters,
     output logic                              overflow
 );
@@ -95,6 +99,10 @@ module gsf_tb_fe #(
         .lose_nak_tx_pulse  (lose_nak_tx_pulse[port]),
         .lose_nak_rx_pulse  (lose_nak_rx_pulse[port]),
         .limit_hold         (limit_hold[port]),
+        .ctrl_match         (ctrl_match),
+        .ctrl_discard       (ctrl_discard[port]),
+        .ctrl_seen          (ctrl_seen[port]),
+        .ctrl_discarded     (ctrl_discarded[port]),
         .counters           (port_counters[FC_W*port+:FC_W])
     );
 

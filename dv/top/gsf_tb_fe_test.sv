@@ -92,6 +92,10 @@ module gsf_tb_fe_test;
       .hook_entry         (64'd0),
       .hook_hits          (fe_hook_hits),
       .hook_held          (fe_hook_held),
+      .ctrl_match         (32'd0),
+      .ctrl_discard       ('0),
+      .ctrl_seen          (),
+      .ctrl_discarded     (),
       .counters           (fe_counters),
       .overflow           (fe_overflow)
   );
@@ -159,6 +163,10 @@ module gsf_tb_fe_test;
         .lose_nak_tx_pulse  (1'b0),
         .lose_nak_rx_pulse  (1'b0),
         .limit_hold         (node_limit_hold[node]),
+        .ctrl_match         (32'd0),
+        .ctrl_discard       (1'b0),
+        .ctrl_seen          (),
+        .ctrl_discarded     (),
         .counters           (node_counters[FC_W*node+:FC_W])
     );
   end

@@ -714,6 +714,7 @@ module gsf_tb_top;
 
 `include "dv/top/gsf_tb_tests_credit.svh"
 `include "dv/top/gsf_tb_tests_link.svh"
+`include "dv/top/gsf_tb_tests_review.svh"
 
   // ----------------------------------------------------------------------------
   // Selection
@@ -758,6 +759,9 @@ module gsf_tb_top;
       "link_remove_readmit": test_link_remove_readmit();
       "lane_loss_readmit": test_lane_loss_readmit();
       "reset_peer_access": test_reset_peer_access();
+      "tx_all_links_start": test_tx_all_links_start();
+      "lost_control_cell": test_lost_control_cell();
+      "reserve_order": test_reserve_order();
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

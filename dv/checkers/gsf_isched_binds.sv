@@ -35,8 +35,8 @@ bind gsf_credit_tbl gsf_credit_tbl_chk #(
     .s2_valid        (s2_valid_reg),
     .s2_op           (s2_op_reg),
     .s2_balance      (bal_before),
-    .s3_valid        (s3_valid_reg),
-    .s3_cur          (s3_cur_reg)
+    .s3_valid        (s4_valid_reg),
+    .s3_cur          (s4_cur_reg)
 );
 
 bind gsf_tx_sched gsf_tx_sched_chk #(

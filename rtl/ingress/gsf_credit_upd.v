@@ -1,20 +1,17 @@
 // ============================================================================
 // gsf_credit_upd.v
-// Credit word update of the S2 stage
+// Credit word count update of the S2 stage
 // ============================================================================
 `include "gsf_defs.vh"
 
-// Word layouts are defined here. The cursor word has at-end in bit 0, which
-// is the only bit gsf_credit_tbl sets when it initializes the RAM.
+// Word layouts are defined here and repeated in gsf_credit_cover. The cursor
+// word has at-end in bit 0, which is the only bit gsf_credit_tbl sets when it
+// initializes the RAM.
 module gsf_credit_upd #(
-    parameter NODES   = 16,
-    parameter CLASSES = 4,
-    parameter VOQ_W   = $clog2(NODES * CLASSES),
-    parameter CUR_W   = 4 + 3 * `GSF_SLOT_W + 8,
-    parameter CNT_W   = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 5
+    parameter CUR_W = 4 + 3 * `GSF_SLOT_W + 8,
+    parameter CNT_W = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 5
 ) (
     input  wire [             3:0] op,
-    input  wire [       VOQ_W-1:0] voq,
     input  wire [       CUR_W-1:0] cur_in,
     input  wire [       CNT_W-1:0] cnt_in,
     input  wire                    deq_real,
@@ -24,9 +21,6 @@ module gsf_credit_upd #(
     input  wire [ `GSF_SLOT_W-1:0] arg_track,
     input  wire                    refresh,
     input  wire                    visit,
-    input  wire                    ce_tok,
-    input  wire                    cur_tok,
-    input  wire                    read_room,
     input  wire [            15:0] now,
     input  wire [            15:0] cfg_age_time,
     output wire [       CUR_W-1:0] new_cur,
@@ -37,19 +31,19 @@ module gsf_credit_upd #(
     output wire                    cdq_more,
     output wire                    bal_pulse,
     output wire                    bal_clr_pulse,
-    output wire                    ce_valid,
-    output wire [ `GSF_CENT_W-1:0] ce_data,
-    output wire                    cur_valid,
-    output wire                    cur_is_write,
-    output wire [ `GSF_SLOT_W-1:0] cur_addr,
-    output wire [ `GSF_SLOT_W-1:0] cur_link,
+    output wire                    want_request,
+    output wire                    want_return,
+    output wire                    want_state,
+    output wire                    may_cover,
+    output wire                    may_read,
+    output wire [`GSF_COUNT_W-1:0] state_count,
+    output wire                    link_valid,
+    output wire [ `GSF_SLOT_W-1:0] link_addr,
+    output wire [ `GSF_SLOT_W-1:0] link_next,
     output wire                    thaw_pulse,
-    output wire                    late_pulse,
-    output wire                    retry
+    output wire                    late_pulse
 );
 
-  localparam CLASS_IW = CLASSES > 1 ? $clog2(CLASSES) : 1;
-  localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
   localparam SW = `GSF_SLOT_W;
   localparam CW = `GSF_COUNT_W;
   localparam FW = `GSF_FSEQ_W;
@@ -91,7 +85,6 @@ module gsf_credit_upd #(
   localparam [3:0] OP_CURSOR = 4'd6;
 
   localparam [CW-1:0] HALF_RANGE = 15'h4000;
-  localparam [CW-1:0] DEMAND_CAP = `GSF_DEMAND_CAP;
   localparam UNUSED_W = 9;
   localparam [CW-1:0] UNUSED_MAX = 15'd511;
 
@@ -143,76 +136,64 @@ module gsf_credit_upd #(
   reg [CW-1:0] bal_before;
   reg [CW-1:0] bal_after;
   reg [CW-1:0] covered;
-  reg [CW-1:0] gap;
   reg [FW-1:0] fseq_out;
   reg cdq_out;
   reg bal_out;
   reg bal_clr_out;
-
-
-
-  reg want_request;
-  reg want_return;
+  reg want_request_out;
+  reg want_return_out;
   reg refresh_return;
-  reg want_state;
-  reg ce_out_push;
-  reg [2:0] ce_out_type;
-  reg cur_out_push;
-  reg cur_out_write;
-  reg [SW-1:0] cur_out_slot;
-  reg [SW-1:0] cur_out_next;
+  reg want_state_out;
+  reg link_out;
   reg thaw_out;
   reg late_out;
-  reg defer_out;
-  reg may_cover;
-  reg may_read;
+  reg may_cover_out;
+  reg may_read_out;
   reg aged;
   reg idle;
   reg [TW-1:0] idle_time;
 
+  wire [SW-1:0] last_first_in = cur_in[C_LAST+:SW];
 
   always @(*) begin
-    at_end         = cur_in[C_END];
-    known          = cur_in[C_KNOWN];
-    busy           = cur_in[C_BUSY];
-    next_ok        = cur_in[C_NEXT_OK];
-    cur_slot       = cur_in[C_SLOT+:SW];
-    cur_next       = cur_in[C_NEXT+:SW];
-    last_first     = cur_in[C_LAST+:SW];
-    cur_cells      = cur_in[C_CELLS+:8];
-    demand         = cnt_in[N_DEMAND+:CW];
-    granted        = cnt_in[N_GRANTED+:CW];
-    used           = cnt_in[N_USED+:CW];
-    returned       = cnt_in[N_RETURNED+:CW];
-    fseq           = cnt_in[N_FSEQ+:FW];
-    last_use       = cnt_in[N_LAST_USE+:TW];
-    frozen         = cnt_in[N_FROZEN];
-    req_due        = cnt_in[N_REQ_DUE];
-    ret_due        = cnt_in[N_RET_DUE];
-    aging          = cnt_in[N_AGING];
-    in_packet      = cnt_in[N_IN_PACKET];
+    at_end           = cur_in[C_END];
+    known            = cur_in[C_KNOWN];
+    busy             = cur_in[C_BUSY];
+    next_ok          = cur_in[C_NEXT_OK];
+    cur_slot         = cur_in[C_SLOT+:SW];
+    cur_next         = cur_in[C_NEXT+:SW];
+    last_first       = cur_in[C_LAST+:SW];
+    cur_cells        = cur_in[C_CELLS+:8];
+    demand           = cnt_in[N_DEMAND+:CW];
+    granted          = cnt_in[N_GRANTED+:CW];
+    used             = cnt_in[N_USED+:CW];
+    returned         = cnt_in[N_RETURNED+:CW];
+    fseq             = cnt_in[N_FSEQ+:FW];
+    last_use         = cnt_in[N_LAST_USE+:TW];
+    frozen           = cnt_in[N_FROZEN];
+    req_due          = cnt_in[N_REQ_DUE];
+    ret_due          = cnt_in[N_RET_DUE];
+    aging            = cnt_in[N_AGING];
+    in_packet        = cnt_in[N_IN_PACKET];
 
-    bal_before     = balance(granted, used);
-    covered        = newer(demand, used) ? demand - used : {CW{1'b0}};
-    fseq_out       = fseq;
-    cdq_out        = 1'b0;
-    bal_out        = 1'b0;
-    bal_clr_out    = 1'b0;
-    want_request   = 1'b0;
-    want_return    = 1'b0;
-    refresh_return = 1'b0;
-    want_state     = 1'b0;
-    thaw_out       = 1'b0;
-    late_out       = 1'b0;
-    cur_out_push   = 1'b0;
-    cur_out_write  = 1'b0;
-    cur_out_slot   = cur_slot;
-    cur_out_next   = {SW{1'b0}};
-    may_cover      = 1'b0;
-    may_read       = 1'b0;
-    idle_time      = now - last_use;
-    aged           = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
-    idle           = at_end && (covered == {CW{1'b0}});
+    bal_before       = balance(granted, used);
+    covered          = newer(demand, used) ? demand - used : {CW{1'b0}};
+    fseq_out         = fseq;
+    cdq_out          = 1'b0;
+    bal_out          = 1'b0;
+    bal_clr_out      = 1'b0;
+    want_request_out = 1'b0;
+    want_return_out  = 1'b0;
+    refresh_return   = 1'b0;
+    want_state_out   = 1'b0;
+    thaw_out         = 1'b0;
+    late_out         = 1'b0;
+    link_out         = 1'b0;
+    may_cover_out    = 1'b0;
+    may_read_out     = 1'b0;
+    idle_time        = now - last_use;
+    aged             = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
+    idle             = at_end && (covered == {CW{1'b0}});
 
     case (op)
       // One cell of balance and the next flow sequence. A dequeue that
@@ -240,25 +221,22 @@ module gsf_credit_upd #(
           cur_slot  = arg_slot;
           cur_cells = arg_cells;
         end else begin
-          cur_out_push  = 1'b1;
-          cur_out_write = 1'b1;
-          cur_out_slot  = last_first;
-          cur_out_next  = arg_slot;
+          link_out = 1'b1;
           if (cur_slot == last_first) begin
             cur_next = arg_slot;
             next_ok  = 1'b1;
           end
         end
         last_first = arg_slot;
-        may_cover  = 1'b1;
+        may_cover_out = 1'b1;
       end
 
       // Flushed list: give back the covered cells and count them used and
       // granted, so that late grants add nothing
       OP_FLUSH: begin
-        want_return = (covered != {CW{1'b0}});
-        returned    = returned + covered;
-        used        = newer(demand, used) ? demand : used;
+        want_return_out = (covered != {CW{1'b0}});
+        returned        = returned + covered;
+        used            = newer(demand, used) ? demand : used;
         if (newer(demand, granted)) begin
           granted = demand;
         end
@@ -284,41 +262,41 @@ module gsf_credit_upd #(
         end else if (!frozen) begin
           // A grant at or below granted means an entry was lost: answer
           // with the current return and request
-          want_request = 1'b1;
-          want_return  = (returned != {CW{1'b0}});
-          late_out     = (arg_count != granted);
+          want_request_out = 1'b1;
+          want_return_out  = (returned != {CW{1'b0}});
+          late_out         = (arg_count != granted);
         end
-        may_cover = 1'b1;
-        may_read  = 1'b1;
+        may_cover_out = 1'b1;
+        may_read_out  = 1'b1;
       end
 
       // Resync step 2: zero the balance and report the next sequence
       OP_FREEZE: begin
-        bal_clr_out = (bal_before != {CW{1'b0}});
-        granted     = used;
-        frozen      = 1'b1;
-        aging       = 1'b0;
-        want_state  = 1'b1;
+        bal_clr_out    = (bal_before != {CW{1'b0}});
+        granted        = used;
+        frozen         = 1'b1;
+        aging          = 1'b0;
+        want_state_out = 1'b1;
       end
 
       // Resync step 4: restart the counts, keep the covered cells requested
       OP_DONE: begin
         if (frozen) begin
-          demand       = covered;
-          granted      = {CW{1'b0}};
-          used         = {CW{1'b0}};
-          returned     = {CW{1'b0}};
-          fseq         = arg_count[FW-1:0];
-          last_use     = now;
-          frozen       = 1'b0;
-          aging        = 1'b0;
-          ret_due      = 1'b0;
-          req_due      = 1'b0;
-          thaw_out     = 1'b1;
-          want_request = (covered != {CW{1'b0}});
+          demand           = covered;
+          granted          = {CW{1'b0}};
+          used             = {CW{1'b0}};
+          returned         = {CW{1'b0}};
+          fseq             = arg_count[FW-1:0];
+          last_use         = now;
+          frozen           = 1'b0;
+          aging            = 1'b0;
+          ret_due          = 1'b0;
+          req_due          = 1'b0;
+          thaw_out         = 1'b1;
+          want_request_out = (covered != {CW{1'b0}});
         end
-        may_cover = 1'b1;
-        may_read  = 1'b1;
+        may_cover_out = 1'b1;
+        may_read_out  = 1'b1;
       end
 
       // Cursor read answered; stale answers are dropped
@@ -332,8 +310,8 @@ module gsf_credit_upd #(
             next_ok  = 1'b1;
           end
         end
-        may_cover = 1'b1;
-        may_read  = 1'b1;
+        may_cover_out = 1'b1;
+        may_read_out  = 1'b1;
       end
 
       // Scan visit: aging in two passes, refresh, deferred entries. The
@@ -343,9 +321,9 @@ module gsf_credit_upd #(
         if (visit && aging) begin
           aging = 1'b0;
           if (!frozen && idle && (bal_before != {CW{1'b0}})) begin
-            returned    = returned + bal_before;
-            used        = granted;
-            want_return = 1'b1;
+            returned        = returned + bal_before;
+            used            = granted;
+            want_return_out = 1'b1;
             if (newer(used, demand)) begin
               demand = used;
             end
@@ -356,92 +334,26 @@ module gsf_credit_upd #(
           aging       = 1'b1;
           bal_clr_out = 1'b1;
         end
-        refresh_return = refresh && (returned != {CW{1'b0}});
-        want_return = want_return || (!frozen && (ret_due || refresh_return));
+        refresh_return  = refresh && (returned != {CW{1'b0}});
+        want_return_out = want_return_out || (!frozen && (ret_due || refresh_return));
         if (!frozen && (req_due || (refresh && newer(demand, granted)))) begin
-          want_request = 1'b1;
+          want_request_out = 1'b1;
         end
-        may_cover = 1'b1;
-        may_read  = 1'b1;
+        may_cover_out = 1'b1;
+        may_read_out  = 1'b1;
       end
     endcase
 
-    // Cover the packet at the cursor when it fits under the cap
-    gap = demand + {{(CW - 8) {1'b0}}, cur_cells} - granted;
-    if (may_cover && !frozen && !at_end && known && (gap <= DEMAND_CAP)
-        && (next_ok || (cur_slot == last_first))) begin
-      demand       = demand + {{(CW - 8) {1'b0}}, cur_cells};
-      want_request = 1'b1;
-      known        = 1'b0;
-      busy         = 1'b0;
-      next_ok      = 1'b0;
-      if (cur_slot == last_first) begin
-        at_end = 1'b1;
-      end else begin
-        cur_slot = cur_next;
-      end
-    end
-
-    // Fetch the packet at the cursor
-    if (may_read && cur_tok && read_room && !at_end && !known && !busy) begin
-      busy          = 1'b1;
-      cur_out_push  = 1'b1;
-      cur_out_write = 1'b0;
-      cur_out_slot  = cur_slot;
-    end
-
-    // One credit entry per op, the rest is deferred to the scan
-    ce_out_push = 1'b0;
-    ce_out_type = `GSF_ET_REQUEST;
-    if (want_state) begin
-      ce_out_push = ce_tok;
-      ce_out_type = `GSF_ET_STATE;
-    end else if (want_return && !frozen) begin
-      ce_out_push = ce_tok;
-      ce_out_type = `GSF_ET_RETURN;
-      ret_due     = !ce_tok;
-      if (want_request) begin
-        req_due = 1'b1;
-      end
-    end else if (want_request) begin
-      ce_out_push = ce_tok && !frozen;
-      ce_out_type = `GSF_ET_REQUEST;
-      req_due     = !(ce_tok && !frozen);
-    end
     bal_after = balance(granted, used);
-    defer_out = (op != OP_DEQ) && !frozen && (ret_due || req_due);
   end
 
   // ----------------------------------------------------------------------------
-  // Credit entry
+  // State entry count
   // ----------------------------------------------------------------------------
-  // RETURN carries the used count and the low bits of the given-up count.
   // STATE carries the in_packet bit and the demand not yet used, which can't
   // pass 384 cells but is clipped to its field all the same.
-  wire [CW-1:0] unused_full = covered;
-  wire [UNUSED_W-1:0] unused_field = (unused_full > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
-      unused_full[UNUSED_W-1:0];
-  wire [CW-1:0] state_field = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
-  wire [CW-1:0] ce_count_field = (ce_out_type == `GSF_ET_RETURN) ? used :
-      (ce_out_type == `GSF_ET_STATE) ? state_field : demand;
-  wire [NODE_IW-1:0] s2_peer = voq[VOQ_W-1:CLASS_IW];
-  wire [CLASS_IW-1:0] s2_class = voq[CLASS_IW-1:0];
-  reg [`GSF_NODE_W-1:0] ce_peer_out;
-  reg [`GSF_CLASS_W-1:0] ce_class_out;
-
-  always @(*) begin
-    ce_peer_out                = {`GSF_NODE_W{1'b0}};
-    ce_peer_out[NODE_IW-1:0]   = s2_peer;
-    ce_class_out               = {`GSF_CLASS_W{1'b0}};
-    ce_class_out[CLASS_IW-1:0] = s2_class;
-  end
-
-  assign ce_data[`GSF_CE_TYPE] = ce_out_type;
-  assign ce_data[`GSF_CE_EPOCH] = {`GSF_EPOCH_W{1'b0}};
-  assign ce_data[`GSF_CE_SEQ] = (ce_out_type == `GSF_ET_RETURN) ? returned[FW-1:0] : fseq;
-  assign ce_data[`GSF_CE_COUNT] = ce_count_field;
-  assign ce_data[`GSF_CE_CLASS] = ce_class_out;
-  assign ce_data[`GSF_CE_PEER] = ce_peer_out;
+  wire [UNUSED_W-1:0] unused_field = (covered > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
+      covered[UNUSED_W-1:0];
 
   // ----------------------------------------------------------------------------
   // Results
@@ -456,13 +368,16 @@ module gsf_credit_upd #(
   assign cdq_more = (bal_after != {CW{1'b0}});
   assign bal_pulse = bal_out;
   assign bal_clr_pulse = bal_clr_out;
-  assign ce_valid = ce_out_push;
-  assign cur_valid = cur_out_push;
-  assign cur_is_write = cur_out_write;
-  assign cur_addr = cur_out_slot;
-  assign cur_link = cur_out_next;
+  assign want_request = want_request_out;
+  assign want_return = want_return_out;
+  assign want_state = want_state_out;
+  assign may_cover = may_cover_out;
+  assign may_read = may_read_out;
+  assign state_count = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
+  assign link_valid = link_out;
+  assign link_addr = last_first_in;
+  assign link_next = arg_slot;
   assign thaw_pulse = thaw_out;
   assign late_pulse = late_out;
-  assign retry = defer_out;
 
 endmodule

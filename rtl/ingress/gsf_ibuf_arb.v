@@ -187,8 +187,6 @@ module gsf_ibuf_arb #(
   wire [        BANKS-1:0] bank_err_corr;
   wire [        BANKS-1:0] bank_err_uncorr;
   reg  [        BANKS-1:0] pc_first_reg;
-  reg  [        BANKS-1:0] rsp_valid_reg;
-  reg  [BANKS*LINK_IW-1:0] rsp_link_reg;
 
   assign served = grant[0+:LINKS] | grant[LINKS+:LINKS];
 
@@ -261,18 +259,10 @@ module gsf_ibuf_arb #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          pc_first_reg[bank]  <= 1'b0;
-          rsp_valid_reg[bank] <= 1'b0;
-        end else begin
-          rsp_valid_reg[bank] <= bank_read[bank];
-          if (seg_want && pc_want && !bank_read[bank]) begin
-            pc_first_reg[bank] <= !pc_first_reg[bank];
-          end
+          pc_first_reg[bank] <= 1'b0;
+        end else if (seg_want && pc_want && !bank_read[bank]) begin
+          pc_first_reg[bank] <= !pc_first_reg[bank];
         end
-      end
-
-      always @(posedge clk) begin
-        rsp_link_reg[bank*LINK_IW+:LINK_IW] <= grant_idx[bank*LINK_IW+:LINK_IW];
       end
     end
   endgenerate
@@ -283,24 +273,32 @@ module gsf_ibuf_arb #(
   // ----------------------------------------------------------------------------
   // Answers, one per link and cycle
   // ----------------------------------------------------------------------------
-  reg [       LINKS-1:0] rsp_valid;
-  reg [       LINKS-1:0] rsp_uncorr;
-  reg [LINKS*HALF_W-1:0] rsp_data;
+  // Each link has its own answer flag and bank select, decoded from the
+  // grant before the edge. A shared link index would fan out to every
+  // transmitter's data mux and read logic.
+  reg  [       LINKS-1:0] rsp_valid_reg;
+  reg  [       LINKS-1:0] rsp_bank_reg;
+  reg  [       LINKS-1:0] rsp_uncorr;
+  reg  [LINKS*HALF_W-1:0] rsp_data;
+  wire [       LINKS-1:0] rsp_valid = rsp_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= {LINKS{1'b0}};
+    end else begin
+      rsp_valid_reg <= served;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_bank_reg <= grant[LINKS+:LINKS];
+  end
 
   always @(*) begin
     for (link = 0; link < LINKS; link = link + 1) begin
-      rsp_valid[link] = 1'b0;
-      rsp_uncorr[link] = 1'b0;
-      rsp_data[link*HALF_W+:HALF_W] = bank_rdata[0+:HALF_W];
-      if (rsp_valid_reg[0] && (rsp_link_reg[0+:LINK_IW] == link[LINK_IW-1:0])) begin
-        rsp_valid[link]  = 1'b1;
-        rsp_uncorr[link] = bank_uncorr[0];
-      end
-      if (rsp_valid_reg[1] && (rsp_link_reg[LINK_IW+:LINK_IW] == link[LINK_IW-1:0])) begin
-        rsp_valid[link] = 1'b1;
-        rsp_uncorr[link] = bank_uncorr[1];
-        rsp_data[link*HALF_W+:HALF_W] = bank_rdata[HALF_W+:HALF_W];
-      end
+      rsp_uncorr[link] = rsp_valid_reg[link] && bank_uncorr[rsp_bank_reg[link]];
+      rsp_data[link*HALF_W+:HALF_W] = rsp_bank_reg[link] ? bank_rdata[HALF_W+:HALF_W] :
+          bank_rdata[0+:HALF_W];
     end
   end
 

@@ -548,6 +548,71 @@ module tb_credit_tbl;
   // ----------------------------------------------------------------------------
   // Scenarios
   // ----------------------------------------------------------------------------
+  // Two ops on one VOQ k cycles apart (k = 1 to 7) with dequeues of another
+  // VOQ in every cycle between, for each pair of grant and dequeue. At k = 4
+  // the second op reads the word in the cycle the first one writes it, and
+  // the RAM model answers that read with a random word. The VOQ is then
+  // drained, so a lost grant or dequeue shows in a dequeue response.
+  task automatic pipe_op(input int kind, input int v);
+    if (kind == 0) begin
+      dequeue(v);
+    end else begin
+      e_granted[v] = (r_granted[v] + 1) & 32'h7FFF;
+      ce_queue.push_back(entry(`GSF_ET_GRANT, v, e_granted[v], 0));
+    end
+  endtask
+
+  task automatic run_read_during_write();
+    int v = 9;
+    int w = 22;
+    void'(enqueue(v, 165));
+    step(100);
+    void'(enqueue(w, 165));
+    settle();
+    for (int gap = 1; gap <= 7; gap++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        int first = pair & 1;
+        int second = pair >> 1;
+        // Cells and balance for the pattern
+        if (voq_cells[v].size() < 20) begin
+          void'(enqueue(v, 100));
+          step(100);
+        end
+        if (voq_cells[w].size() < 20) void'(enqueue(w, 100));
+        grant_to(v, (r_used[v] + 3) & 32'h7FFF);
+        grant_to(w, (r_used[w] + 10) & 32'h7FFF);
+        settle();
+        if (balance_of(r_granted[v], r_used[v]) != 3) fail("pattern setup balance");
+
+        // First op, dequeues of the other VOQ, second op
+        for (int c = 0; c <= gap; c++) begin
+          @(negedge clk);
+          clear_pulses();
+          serve_cursor();
+          ce_out_ready  = 1'b1;
+          cur_req_ready = 1'b1;
+          if (c == 0) pipe_op(first, v);
+          else if (c == gap) pipe_op(second, v);
+          else dequeue(w);
+          drive_ce();
+        end
+        settle();
+
+        // Drain v, every response checked by the monitor
+        while (balance_of(r_granted[v], r_used[v]) != 0) begin
+          @(negedge clk);
+          clear_pulses();
+          serve_cursor();
+          drive_ce();
+          dequeue(v);
+          idle(3);
+        end
+        settle();
+        if (sched_bal[v]) fail($sformatf("gap %0d pair %0d: balance left after drain", gap, pair));
+      end
+    end
+  endtask
+
   // Grant and dequeue on one VOQ in every interleaving over four cycles,
   // with a second VOQ in between where the pattern asks for it.
   task automatic run_interleave();
@@ -1051,6 +1116,10 @@ module tb_credit_tbl;
       "flush":   run_flush();
       "resync":  run_resync();
       "aging":   run_aging();
+      "read_during_write": begin
+        check_reads = 1'b1;
+        run_read_during_write();
+      end
       default:   fail("unknown scenario");
     endcase
 

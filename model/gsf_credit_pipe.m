@@ -21,12 +21,11 @@ type
   hist_t  : 0 .. HISTORY - 1;
 
   -- Flush clears the word. Grant stands for every updater that needs the
-  -- whole word in S2 (grant, return, cursor step, aging): it counts from
-  -- both fields in S2 and covers from both in S3. Dequeue counts in S2 only
-  -- and never waits. Scrub writes the word back unchanged. Any op can
-  -- issue in any cycle that the hold rule allows, so every outcome of the
-  -- fixed priority is covered.
-  op_t    : enum { OP_FLUSH, OP_GRANT, OP_DEQ, OP_SCRUB };
+  -- whole word in S2 (grant, return, freeze, done, cursor step, scan): it
+  -- counts from both fields in S2 and covers from both in S3. Dequeue
+  -- counts in S2 only and never waits. Any op can issue in any cycle that
+  -- the hold rule allows, so every outcome of the fixed priority is covered.
+  op_t    : enum { OP_FLUSH, OP_GRANT, OP_DEQ };
 
   word_t  : record
     count  : count_t;
@@ -67,7 +66,6 @@ begin
     case OP_FLUSH: return 0;
     case OP_GRANT: return (w.count + w.demand + 1) % COUNTS;
     case OP_DEQ:   return (w.count + 1) % COUNTS;
-    case OP_SCRUB: return w.count;
   endswitch;
 end;
 
@@ -78,7 +76,6 @@ begin
     case OP_FLUSH: return 0;
     case OP_GRANT: return (w.demand + w.count) % DEMANDS;
     case OP_DEQ:   return w.demand;
-    case OP_SCRUB: return w.demand;
   endswitch;
 end;
 
@@ -227,7 +224,7 @@ ruleset junk : junk_t do
     (s4.valid & s0.valid & s4.index = s0.index) | junk = 0
   ==>
   begin
-    clock(false, OP_SCRUB, 0, junk);
+    clock(false, OP_DEQ, 0, junk);
   end;
 end;
 

@@ -31,11 +31,11 @@ module gsf_credit_upd #(
     output wire                    cdq_more,
     output wire                    bal_pulse,
     output wire                    bal_clr_pulse,
-    output wire                    want_request,
-    output wire                    want_return,
-    output wire                    want_state,
-    output wire                    may_cover,
-    output wire                    may_read,
+    output wire                    need_request,
+    output wire                    need_return,
+    output wire                    need_state,
+    output wire                    cover_ok,
+    output wire                    read_ok,
     output wire [`GSF_COUNT_W-1:0] state_count,
     output wire                    link_valid,
     output wire [ `GSF_SLOT_W-1:0] link_addr,
@@ -140,15 +140,15 @@ module gsf_credit_upd #(
   reg cdq_out;
   reg bal_out;
   reg bal_clr_out;
-  reg want_request_out;
-  reg want_return_out;
+  reg want_request;
+  reg want_return;
   reg refresh_return;
-  reg want_state_out;
+  reg want_state;
   reg link_out;
   reg thaw_out;
   reg late_out;
-  reg may_cover_out;
-  reg may_read_out;
+  reg may_cover;
+  reg may_read;
   reg aged;
   reg idle;
   reg [TW-1:0] idle_time;
@@ -156,44 +156,44 @@ module gsf_credit_upd #(
   wire [SW-1:0] last_first_in = cur_in[C_LAST+:SW];
 
   always @(*) begin
-    at_end           = cur_in[C_END];
-    known            = cur_in[C_KNOWN];
-    busy             = cur_in[C_BUSY];
-    next_ok          = cur_in[C_NEXT_OK];
-    cur_slot         = cur_in[C_SLOT+:SW];
-    cur_next         = cur_in[C_NEXT+:SW];
-    last_first       = cur_in[C_LAST+:SW];
-    cur_cells        = cur_in[C_CELLS+:8];
-    demand           = cnt_in[N_DEMAND+:CW];
-    granted          = cnt_in[N_GRANTED+:CW];
-    used             = cnt_in[N_USED+:CW];
-    returned         = cnt_in[N_RETURNED+:CW];
-    fseq             = cnt_in[N_FSEQ+:FW];
-    last_use         = cnt_in[N_LAST_USE+:TW];
-    frozen           = cnt_in[N_FROZEN];
-    req_due          = cnt_in[N_REQ_DUE];
-    ret_due          = cnt_in[N_RET_DUE];
-    aging            = cnt_in[N_AGING];
-    in_packet        = cnt_in[N_IN_PACKET];
+    at_end         = cur_in[C_END];
+    known          = cur_in[C_KNOWN];
+    busy           = cur_in[C_BUSY];
+    next_ok        = cur_in[C_NEXT_OK];
+    cur_slot       = cur_in[C_SLOT+:SW];
+    cur_next       = cur_in[C_NEXT+:SW];
+    last_first     = cur_in[C_LAST+:SW];
+    cur_cells      = cur_in[C_CELLS+:8];
+    demand         = cnt_in[N_DEMAND+:CW];
+    granted        = cnt_in[N_GRANTED+:CW];
+    used           = cnt_in[N_USED+:CW];
+    returned       = cnt_in[N_RETURNED+:CW];
+    fseq           = cnt_in[N_FSEQ+:FW];
+    last_use       = cnt_in[N_LAST_USE+:TW];
+    frozen         = cnt_in[N_FROZEN];
+    req_due        = cnt_in[N_REQ_DUE];
+    ret_due        = cnt_in[N_RET_DUE];
+    aging          = cnt_in[N_AGING];
+    in_packet      = cnt_in[N_IN_PACKET];
 
-    bal_before       = balance(granted, used);
-    covered          = newer(demand, used) ? demand - used : {CW{1'b0}};
-    fseq_out         = fseq;
-    cdq_out          = 1'b0;
-    bal_out          = 1'b0;
-    bal_clr_out      = 1'b0;
-    want_request_out = 1'b0;
-    want_return_out  = 1'b0;
-    refresh_return   = 1'b0;
-    want_state_out   = 1'b0;
-    thaw_out         = 1'b0;
-    late_out         = 1'b0;
-    link_out         = 1'b0;
-    may_cover_out    = 1'b0;
-    may_read_out     = 1'b0;
-    idle_time        = now - last_use;
-    aged             = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
-    idle             = at_end && (covered == {CW{1'b0}});
+    bal_before     = balance(granted, used);
+    covered        = newer(demand, used) ? demand - used : {CW{1'b0}};
+    fseq_out       = fseq;
+    cdq_out        = 1'b0;
+    bal_out        = 1'b0;
+    bal_clr_out    = 1'b0;
+    want_request   = 1'b0;
+    want_return    = 1'b0;
+    refresh_return = 1'b0;
+    want_state     = 1'b0;
+    thaw_out       = 1'b0;
+    late_out       = 1'b0;
+    link_out       = 1'b0;
+    may_cover      = 1'b0;
+    may_read       = 1'b0;
+    idle_time      = now - last_use;
+    aged           = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
+    idle           = at_end && (covered == {CW{1'b0}});
 
     case (op)
       // One cell of balance and the next flow sequence. A dequeue that
@@ -228,15 +228,15 @@ module gsf_credit_upd #(
           end
         end
         last_first = arg_slot;
-        may_cover_out = 1'b1;
+        may_cover  = 1'b1;
       end
 
       // Flushed list: give back the covered cells and count them used and
       // granted, so that late grants add nothing
       OP_FLUSH: begin
-        want_return_out = (covered != {CW{1'b0}});
-        returned        = returned + covered;
-        used            = newer(demand, used) ? demand : used;
+        want_return = (covered != {CW{1'b0}});
+        returned    = returned + covered;
+        used        = newer(demand, used) ? demand : used;
         if (newer(demand, granted)) begin
           granted = demand;
         end
@@ -262,41 +262,41 @@ module gsf_credit_upd #(
         end else if (!frozen) begin
           // A grant at or below granted means an entry was lost: answer
           // with the current return and request
-          want_request_out = 1'b1;
-          want_return_out  = (returned != {CW{1'b0}});
-          late_out         = (arg_count != granted);
+          want_request = 1'b1;
+          want_return  = (returned != {CW{1'b0}});
+          late_out     = (arg_count != granted);
         end
-        may_cover_out = 1'b1;
-        may_read_out  = 1'b1;
+        may_cover = 1'b1;
+        may_read  = 1'b1;
       end
 
       // Resync step 2: zero the balance and report the next sequence
       OP_FREEZE: begin
-        bal_clr_out    = (bal_before != {CW{1'b0}});
-        granted        = used;
-        frozen         = 1'b1;
-        aging          = 1'b0;
-        want_state_out = 1'b1;
+        bal_clr_out = (bal_before != {CW{1'b0}});
+        granted     = used;
+        frozen      = 1'b1;
+        aging       = 1'b0;
+        want_state  = 1'b1;
       end
 
       // Resync step 4: restart the counts, keep the covered cells requested
       OP_DONE: begin
         if (frozen) begin
-          demand           = covered;
-          granted          = {CW{1'b0}};
-          used             = {CW{1'b0}};
-          returned         = {CW{1'b0}};
-          fseq             = arg_count[FW-1:0];
-          last_use         = now;
-          frozen           = 1'b0;
-          aging            = 1'b0;
-          ret_due          = 1'b0;
-          req_due          = 1'b0;
-          thaw_out         = 1'b1;
-          want_request_out = (covered != {CW{1'b0}});
+          demand       = covered;
+          granted      = {CW{1'b0}};
+          used         = {CW{1'b0}};
+          returned     = {CW{1'b0}};
+          fseq         = arg_count[FW-1:0];
+          last_use     = now;
+          frozen       = 1'b0;
+          aging        = 1'b0;
+          ret_due      = 1'b0;
+          req_due      = 1'b0;
+          thaw_out     = 1'b1;
+          want_request = (covered != {CW{1'b0}});
         end
-        may_cover_out = 1'b1;
-        may_read_out  = 1'b1;
+        may_cover = 1'b1;
+        may_read  = 1'b1;
       end
 
       // Cursor read answered; stale answers are dropped
@@ -310,8 +310,8 @@ module gsf_credit_upd #(
             next_ok  = 1'b1;
           end
         end
-        may_cover_out = 1'b1;
-        may_read_out  = 1'b1;
+        may_cover = 1'b1;
+        may_read  = 1'b1;
       end
 
       // Scan visit: aging in two passes, refresh, deferred entries. The
@@ -321,9 +321,9 @@ module gsf_credit_upd #(
         if (visit && aging) begin
           aging = 1'b0;
           if (!frozen && idle && (bal_before != {CW{1'b0}})) begin
-            returned        = returned + bal_before;
-            used            = granted;
-            want_return_out = 1'b1;
+            returned    = returned + bal_before;
+            used        = granted;
+            want_return = 1'b1;
             if (newer(used, demand)) begin
               demand = used;
             end
@@ -334,13 +334,13 @@ module gsf_credit_upd #(
           aging       = 1'b1;
           bal_clr_out = 1'b1;
         end
-        refresh_return  = refresh && (returned != {CW{1'b0}});
-        want_return_out = want_return_out || (!frozen && (ret_due || refresh_return));
+        refresh_return = refresh && (returned != {CW{1'b0}});
+        want_return = want_return || (!frozen && (ret_due || refresh_return));
         if (!frozen && (req_due || (refresh && newer(demand, granted)))) begin
-          want_request_out = 1'b1;
+          want_request = 1'b1;
         end
-        may_cover_out = 1'b1;
-        may_read_out  = 1'b1;
+        may_cover = 1'b1;
+        may_read  = 1'b1;
       end
     endcase
 
@@ -368,11 +368,11 @@ module gsf_credit_upd #(
   assign cdq_more = (bal_after != {CW{1'b0}});
   assign bal_pulse = bal_out;
   assign bal_clr_pulse = bal_clr_out;
-  assign want_request = want_request_out;
-  assign want_return = want_return_out;
-  assign want_state = want_state_out;
-  assign may_cover = may_cover_out;
-  assign may_read = may_read_out;
+  assign need_request = want_request;
+  assign need_return = want_return;
+  assign need_state = want_state;
+  assign cover_ok = may_cover;
+  assign read_ok = may_read;
   assign state_count = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
   assign link_valid = link_out;
   assign link_addr = last_first_in;

@@ -1431,12 +1431,12 @@ dequeue, packet and flush events, freeze, grant and done, retry, cursor step
 and scan, and presents the read address. S1 registers the read data. S2
 takes the newest copy of the word and updates the counts. S3 covers the
 packet at the cursor, starts a cursor read and builds the credit entry. S4
-writes the word and pushes it into a two-entry history. The dequeue answer
-and the balance events leave at S3, three cycles after their operation was
-selected.
+writes the word. A two-entry history holds what S4 held in the last two
+cycles, whether or not it wrote. The dequeue answer and the balance events
+leave at S3, three cycles after their operation was selected.
 
-S2 searches the S3 register first, then the S4 register, then the last two
-words written, newest first, and only then the read data. The read data is
+S2 searches the S3 register first, then the S4 register, then the two
+history entries, newest first, and only then the read data. The read data is
 never used when a newer copy matches, because the RAM returns an undefined
 value for a read of the word written at the same edge. No unit keeps a copy
 of a credit word across cycles.

@@ -205,7 +205,8 @@ operation per cycle.
   the S4 register, then the write history newest first, then the S1 data,
   and updates the count field.
 * S3 updates the demand field from both fields.
-* S4 writes the word and pushes index and data into a two-entry history.
+* S4 writes the word. A two-entry history takes what S4 held in each cycle,
+  valid or not.
 
 An operation other than a dequeue is not issued in the cycle after an
 operation on the same VOQ. A dequeue is always issued. Its S2 step takes the
@@ -322,7 +323,8 @@ S16 A resync ends only when every sequence below the mark is released or
     declared lost and no cell or entry sent before the resync can still
     arrive. The drain time must cover control entries as well as data cells.
 S17 The credit pipeline searches the S3 and S4 registers, then two history
-    entries newest first, then the read data. Every write pushes the history.
+    entries newest first, then the read data. The history holds S4 of the last
+    two cycles.
     The read data is never used when a newer copy matches, because a read of
     the word written at the same edge is undefined. An operation other than a
     dequeue is held for one cycle behind an operation on the same VOQ.

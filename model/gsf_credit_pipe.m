@@ -11,7 +11,7 @@ const
   VOQS      : 2;     -- credit RAM entries
   COUNTS    : 2;     -- values of the count field, updated in S2
   DEMANDS    : 2;     -- values of the demand field, updated in S3
-  HISTORY   : 2;     -- write history entries searched in S2
+  HISTORY   : 2;     -- history entries searched in S2
 
 type
   voq_t   : 0 .. VOQS - 1;
@@ -54,7 +54,7 @@ var
   s2      : stage_t;
   s3      : stage_t;
   s4      : stage_t;
-  history : array [hist_t] of entry_t;    -- entry 0 newest
+  history : array [hist_t] of entry_t;    -- S4 of the last cycles, 0 newest
 
 -- ----------------------------------------------------------------------------
 -- Word update per op, split as in the RTL
@@ -127,7 +127,8 @@ end;
 -- Each rule is one clock edge. The op at S4 writes the RAM, the op that
 -- presented its address in the last cycle captures read data into S1 (any
 -- value when that address was written at the same edge), S2 counts, S3
--- covers, and a new op (or a bubble) presents its address.
+-- covers, and a new op (or a bubble) presents its address. The history
+-- holds what S4 held in the last cycles.
 procedure clock(issue : boolean; op : op_t; index : voq_t; junk : junk_t);
 var
   next_s1 : stage_t;
@@ -171,17 +172,22 @@ begin
            next_s4.data.demand = s3.expect.demand "lost update in S3";
   endif;
 
-  -- S4 write and history push
+  -- S4 write; the history shifts every cycle and takes S4, valid or not
   if s4.valid then
     ram[s4.index] := s4.data;
-    for h : hist_t do
-      if h < HISTORY - 1 then
-        history[HISTORY - 1 - h] := history[HISTORY - 2 - h];
-      endif;
-    endfor;
-    history[0].valid := true;
+  endif;
+  for h : hist_t do
+    if h < HISTORY - 1 then
+      history[HISTORY - 1 - h] := history[HISTORY - 2 - h];
+    endif;
+  endfor;
+  history[0].valid := s4.valid;
+  if s4.valid then
     history[0].index := s4.index;
     history[0].data  := s4.data;
+  else
+    undefine history[0].index;
+    undefine history[0].data;
   endif;
 
   s4 := next_s4;

@@ -160,15 +160,23 @@ module gsf_credit_tbl #(
   reg [SW-1:0] s4_cur_next_reg;
   reg s4_defer_reg;
 
-  // Last two written words, newest first
+  // Words that S4 held in the last two cycles, newest first. The older one
+  // is matched a cycle ahead, while it is still the newer one.
   reg hist0_valid_reg;
   reg [VOQ_W-1:0] hist0_voq_reg;
   reg [CUR_W-1:0] hist0_cur_reg;
   reg [CNT_W-1:0] hist0_cnt_reg;
-  reg hist1_valid_reg;
-  reg [VOQ_W-1:0] hist1_voq_reg;
   reg [CUR_W-1:0] hist1_cur_reg;
   reg [CNT_W-1:0] hist1_cnt_reg;
+
+  // S2 operand source, one-hot
+  localparam SRC_W = 5;
+  localparam SRC_S3 = 0;
+  localparam SRC_S4 = 1;
+  localparam SRC_HIST0 = 2;
+  localparam SRC_HIST1 = 3;
+  localparam SRC_RAM = 4;
+  reg [SRC_W-1:0] s2_source_reg;
 
   // ----------------------------------------------------------------------------
   // Queues
@@ -556,33 +564,47 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // S2: operand forwarding
   // ----------------------------------------------------------------------------
-  // Newest first: the S3 word, the S4 word, the two last written words, then
-  // the read data. A word read in the cycle it was written is junk, and is
-  // always covered by the second history entry. Only a dequeue can match S3,
-  // and it uses only the counts that S3 does not change.
-  reg [CUR_W-1:0] op_cur;
-  reg [CNT_W-1:0] op_cnt;
+  // Newest first: the S3 word, the S4 word, the two history words, then the
+  // read data. A word read in the cycle it was written is junk, and is always
+  // covered by the second history entry. Only a dequeue can match S3, and it
+  // uses only the counts that S3 does not change. The source is chosen in S1
+  // from the stages that will hold those words a cycle later, so the wide
+  // operand mux is steered by flops.
+  wire s1_hit_s3 = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
+  wire s1_hit_s4 = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
+  wire s1_hit_hist0 = s4_valid_reg && (s4_voq_reg == s1_voq_reg);
+  wire s1_hit_hist1 = hist0_valid_reg && (hist0_voq_reg == s1_voq_reg);
+  reg [SRC_W-1:0] s1_source;
 
   always @(*) begin
-    op_cur = s2_cur_ram_reg;
-    op_cnt = s2_cnt_ram_reg;
-    if (hist1_valid_reg && (hist1_voq_reg == s2_voq_reg)) begin
-      op_cur = hist1_cur_reg;
-      op_cnt = hist1_cnt_reg;
-    end
-    if (hist0_valid_reg && (hist0_voq_reg == s2_voq_reg)) begin
-      op_cur = hist0_cur_reg;
-      op_cnt = hist0_cnt_reg;
-    end
-    if (s4_valid_reg && (s4_voq_reg == s2_voq_reg)) begin
-      op_cur = s4_cur_reg;
-      op_cnt = s4_cnt_reg;
-    end
-    if (s3_valid_reg && (s3_voq_reg == s2_voq_reg)) begin
-      op_cur = s3_cur_reg;
-      op_cnt = s3_cnt_reg;
+    s1_source = {SRC_W{1'b0}};
+    if (s1_hit_s3) begin
+      s1_source[SRC_S3] = 1'b1;
+    end else if (s1_hit_s4) begin
+      s1_source[SRC_S4] = 1'b1;
+    end else if (s1_hit_hist0) begin
+      s1_source[SRC_HIST0] = 1'b1;
+    end else if (s1_hit_hist1) begin
+      s1_source[SRC_HIST1] = 1'b1;
+    end else begin
+      s1_source[SRC_RAM] = 1'b1;
     end
   end
+
+  always @(posedge clk) begin
+    s2_source_reg <= s1_source;
+  end
+
+  wire [CUR_W-1:0] op_cur = ({CUR_W{s2_source_reg[SRC_S3]}} & s3_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_S4]}} & s4_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_HIST0]}} & hist0_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_HIST1]}} & hist1_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_RAM]}} & s2_cur_ram_reg);
+  wire [CNT_W-1:0] op_cnt = ({CNT_W{s2_source_reg[SRC_S3]}} & s3_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_S4]}} & s4_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_HIST0]}} & hist0_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_HIST1]}} & hist1_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_RAM]}} & s2_cnt_ram_reg);
 
   // ----------------------------------------------------------------------------
   // S2: counts
@@ -776,26 +798,23 @@ module gsf_credit_tbl #(
     s4_cur_next_reg  <= cur_out_next;
   end
 
-  // History of written words
+  // History shifts every cycle, so its data flops need no enable. The
+  // junk read is always two cycles behind its write, so two cycles of S4
+  // cover it with or without bubbles.
   always @(posedge clk) begin
     if (!rst_n) begin
       hist0_valid_reg <= 1'b0;
-      hist1_valid_reg <= 1'b0;
-    end else if (s4_valid_reg) begin
-      hist0_valid_reg <= 1'b1;
-      hist1_valid_reg <= hist0_valid_reg;
+    end else begin
+      hist0_valid_reg <= s4_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s4_valid_reg) begin
-      hist0_voq_reg <= s4_voq_reg;
-      hist0_cur_reg <= s4_cur_reg;
-      hist0_cnt_reg <= s4_cnt_reg;
-      hist1_voq_reg <= hist0_voq_reg;
-      hist1_cur_reg <= hist0_cur_reg;
-      hist1_cnt_reg <= hist0_cnt_reg;
-    end
+    hist0_voq_reg <= s4_voq_reg;
+    hist0_cur_reg <= s4_cur_reg;
+    hist0_cnt_reg <= s4_cnt_reg;
+    hist1_cur_reg <= hist0_cur_reg;
+    hist1_cnt_reg <= hist0_cnt_reg;
   end
 
   // Frozen destinations

@@ -241,20 +241,19 @@ These properties are checked.
 3.3 Runs
 --------
 
-The pipeline result of the run with ``make -C model pipe`` is given in this
-table.
+The pipeline result of ``make -C model pipe THREADS=4`` (4 threads on a
+machine shared with other jobs) is given in this table.
 
 ============================ ============ ======== ======
 Configuration                States       Time (s) Result
 ============================ ============ ======== ======
-Two-entry history (shipped)  3,210,656    168      pass
+Two-entry history (shipped)  2,279,120    85       pass
 ============================ ============ ======== ======
 
 The same model with a one-entry history was also run once by hand on 4
-threads. It fails the S2 assertion after 1,166,916 states, when an operation
+threads. It fails the S2 assertion after 1,065,433 states, when an operation
 reads its word in the cycle that an operation issued four cycles earlier
-writes it, with writes to the other VOQ between. Two history entries are
-therefore the minimum.
+writes it. Two history entries are therefore the minimum.
 
 3.4 What it leaves out
 ----------------------

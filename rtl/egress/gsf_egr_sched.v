@@ -608,23 +608,10 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Free space, shaper and refresh
   // ----------------------------------------------------------------------------
-  // Freed slots are counted a cycle late, because space_cells follows
-  // m_axis_tready through the output stage in the same cycle. Late is safe
-  // since unreserved space may only understate the free slots.
-  reg [1:0] space_cells_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      space_cells_reg <= 2'd0;
-    end else begin
-      space_cells_reg <= space_cells;
-    end
-  end
-
   // A cell that arrives past its flow's reservation takes its slot from
   // unreserved space, which stops at zero.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
-                            + {{(CW - 1) {1'b0}}, space_cells_reg}
+                            + {{(CW - 1) {1'b0}}, space_cells}
                             + {1'b0, (s2_valid_reg ? release_cells : {CW{1'b0}})};
   wire [CW:0] unreserved_down = {1'b0, (s2_valid_reg ? reserve_cells : {CW{1'b0}})}
                               + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})};

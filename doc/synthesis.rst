@@ -141,111 +141,113 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
-80c6963 holds the CRC updates as constant masks, the five-stage
-resequencer, reassembly at one cell per cycle, the split credit table and
-the resync units. It does not yet hold the control cell queues at the link
-receivers, which add about 510 flop bits to the small build. Commit 45ce6d4 holds
-the transmit scheduler of section 4.2 and is otherwise the RTL of commit
-afbfed3. The small build's flop bits are held against the
-requirement's limit of 24,000 bits as counted by Yosys. A flop bit is one
-flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
+6179417 holds the four-stage credit table pipeline of section 4.3 and the
+per-link answer registers of section 4.4, and it is otherwise the RTL of
+commit 24ffa75. Commit 80c6963 holds the CRC updates as constant masks, the
+five-stage resequencer, reassembly at one cell per cycle, the split credit
+table and the resync units, but not yet the control cell queues at the link
+receivers. The large build was last run on commit afbfed3. The small build's
+flop bits are held against the requirement's limit of 24,000 bits as counted
+by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
+``synth_stat.txt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 34 22 22 22
 
    * - Figure
+     - Small build (6179417)
      - Small build (80c6963)
-     - Small build (45ce6d4)
-     - Small build (afbfed3)
      - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
-     - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
+     - 19,447
      - 18,746
-     - 17,590
-     - 17,590
      - 26,429
    * - Cells
+     - 270,302
      - 271,159
-     - 264,494
-     - 263,976
      - 390,927
    * - SRAM macros
      - 72
-     - 65
-     - 65
+     - 72
      - 104
    * - Worst setup slack, slow corner (ns)
+     - -24.245 (2,502 failing endpoints)
      - -25.314 (4,229 failing endpoints)
-     - -33.960 (6,092 failing endpoints)
-     - -32.993 (6,666 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
+     - -0.595 (2,080 failing endpoints)
      - -0.634 (2,123 failing endpoints)
-     - -0.649 (2,113 failing endpoints)
-     - -0.635 (2,136 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
+     - -1.776 (59 failing endpoints)
      - -1.986 (83 failing endpoints)
-     - -5.350 (627 failing endpoints)
-     - -5.198 (623 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
+     - -0.266 (2,503 failing endpoints)
      - -0.286 (2,535 failing endpoints)
-     - -0.293 (2,519 failing endpoints)
-     - -0.288 (2,545 failing endpoints)
      - -0.280 (3,113 failing endpoints)
 
-On commit 80c6963 the worst small-build path is the credit table's S2
-update (-25.314 ns, 85 levels, from ``s3_valid_reg`` through forwarding
-and the demand arithmetic into ``s3_cur_reg``). Next come paths from one
-ingress buffer arbiter flop (``rsp_link_reg``) through unbuffered
-high-fanout nets into the link transmitters, ``s_axis_tready`` and the
-ingress buffer data pins (-14.4 ns), and the peer controller batch
-(-8.1 ns). The large build has not been run on 45ce6d4. Its worst paths on afbfed3
-have the causes of section 4.1. Its worst setup path (``u_ibuf_arb``,
--35.369 ns, 35 levels) starts at ``u_regs.gen_link[2].u_health.state[2]``
-and crosses unbuffered high-fanout nets. The transmit scheduler's worst
-path there (-16.864 ns, 37 levels) starts at the same flop.
+On commit 6179417 the worst small-build path is still in the credit table
+(-24.245 ns, 69 levels, from ``s4_valid_reg`` to ``cdq_rsp_more``), but its
+delay is no longer logic depth. The net after ``s4_valid_reg`` has 768 loads
+and takes 14.4 ns, and the forwarding select after it has 269 loads and
+takes 10.5 ns. The logic behind them takes about 10 ns. Section 4.3 gives
+the change that removes both nets. The failing paths of the link
+transmitters (-4.7 ns on commit 80c6963) are gone, and the ingress buffer
+arbiter's worst path has moved from -14.4 ns to -5.851 ns (section 4.4).
 
 3.2 Mapping run time
 --------------------
 
-The flow's ``abc`` mapping pass is by far the longest step. On the small
-build it took 1,312 s of processor time out of 1,673 s for the whole Yosys
-run, which took 2 hours 8 minutes of elapsed time on a machine shared with
-other jobs. On the large build it took 2,108 s out of 2,748 s, in 2 hours
-26 minutes of elapsed time. Its input was a netlist of
-21 MB (small) and 33 MB (large) in BLIF. The bit-serial CRC functions
-(``gsf_crc32``, ``gsf_crc16``) are the largest part of that logic. They compute one step
-per data bit, so each instance is a deep chain of XOR gates and
-multiplexers. Before synthesis they hold 34,624 of the 88,976 cell bits of
-the small build. The instances with their cell bits are given in this
-table.
+The flow's ``abc`` mapping pass is by far the longest step. On commit
+6179417 the small build's Yosys run took 1,026 s of processor time, of which
+``abc`` took 766 s, in 26 minutes 42 seconds of elapsed time on a machine
+shared with other jobs. The whole ``make synth BUILD=small`` took 28
+minutes. On commit afbfed3 the large build's ``abc`` pass took 2,108 s of
+processor time out of 2,748 s, in 2 hours 26 minutes of elapsed time.
+
+The large build was not run on commit 6179417. To see which logic grows
+with the large build, each unit was synthesized alone with the large
+build's parameters (Yosys ``synth -flatten -noabc`` with the SRAM macros as
+black boxes, outside the flow). The units of more than 10,000 cells are
+given in this table with the same count at the small build's parameters
+where it was taken. A link transmitter has 2,865 cells and a link receiver
+3,681, six of each in the large build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - Unit
-     - CRC cell bits before synthesis, small build
-   * - Reassembly (``u_reasm``)
-     - 14,336
-   * - Link transmitters (``u_link_tx``, 4)
-     - 10,240
-   * - Segmenter (``u_seg``)
-     - 7,968
-   * - Link receivers (``u_link_rx``, 4)
-     - 1,920
-   * - Peer controller (``u_peer_ctl``)
-     - 160
+     - Cells, large parameters
+     - Cells, small parameters
+   * - Peer controller (``gsf_peer_ctl``)
+     - 41,333
+     - 13,531
+   * - Transmit scheduler (``gsf_tx_sched``)
+     - 27,247
+     - 4,353
+   * - Egress scheduler (``gsf_egr_sched``)
+     - 21,732
+     - 11,841
+   * - Reassembly (``gsf_reasm``)
+     - 17,155
+     -
+   * - Registers (``gsf_regs``)
+     - 15,695
+     -
+   * - Resequencer (``gsf_reseq``)
+     - 10,734
+     -
 
-These counts were taken from the flow's canonical netlist
-(``1_1_yosys_canonicalize.rtlil``), adding the output width of every cell.
+The peer controller and the transmit scheduler grow most with the number of
+peers and VOQs, and together they hold 68,580 of the generic cells
+that reach ``abc`` in the large build.
 
 4 Worst paths
 =============
@@ -255,9 +257,7 @@ These counts were taken from the flow's canonical netlist
 
 The failing setup paths at the slow corner are written per unit to
 ``gsf_worst_paths.txt`` by every run. The worst path of each unit in the
-small build on commit afbfed3 is given in this table. On commit 45ce6d4 no
-path of the transmit scheduler or ``u_back_arb`` fails, and every other
-unit's worst slack is within 3.2 ns of its value here. Logic levels count
+small build on commit 6179417 is given in this table. Logic levels count
 the cells between the launching register and the endpoint. Register names
 carry the flow's cell suffix (``$_DFF_P_`` and similar), which is left out
 here. An unnamed endpoint is a flop that lost its name in synthesis.
@@ -271,103 +271,61 @@ here. An unnamed endpoint is a flop that lost its name in synthesis.
      - End
      - Slack (ns)
      - Levels
-   * - ``u_seg``
-     - ``u_seg.in_pkt_reg``
-     - ``u_seg.lq0_reg[30]``
-     - -32.993
-     - 299
-   * - ``u_reasm``
-     - ``u_reasm.u2_word_reg[22]``
-     - ``u_reasm.u_out.u_link_ram.u_core.wb_data_reg[21]``
-     - -29.877
-     - 331
-   * - unnamed
-     - ``u_reasm.u2_word_reg[22]``
-     - ``_489712_``
-     - -28.301
-     - 319
    * - ``u_credit_tbl``
-     - ``u_credit_tbl.s3_valid_reg``
-     - ``u_credit_tbl.ce_push_data[12]``
-     - -28.213
-     - 123
-   * - ``u_regs``
-     - ``u_reasm.u2_word_reg[22]``
-     - ``u_regs.u_counters.pend_reg[62]``
-     - -27.900
-     - 315
+     - ``u_credit_tbl.s4_valid_reg``
+     - ``u_credit_tbl.cdq_rsp_more``
+     - -24.245
+     - 69
    * - ``u_ibuf_arb``
      - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_ibuf_arb`` bank 0 macro ``A_ADDR[7]``
-     - -17.316
-     - 22
+     - ``u_ibuf_arb`` bank 0 macro ``A_DIN[40]``
+     - -5.851
+     - 40
+   * - ``u_seg``
+     - ``u_seg.in_pkt_reg``
+     - ``u_seg.lq0_reg[42]``
+     - -5.606
+     - 104
    * - ``u_egr_sched``
-     - ``u_egr_sched.s2_count_reg[1]``
-     - ``u_egr_sched.want_grant_reg[39]``
-     - -13.195
-     - 199
-   * - ``u_reseq``
-     - ``u_reseq.s2_op_reg[0]``
-     - ``u_reseq.u_flow_ram`` macro ``A_DIN[29]``
-     - -12.184
-     - 262
+     - ``u_egr_sched.s2_count_reg[8]``
+     - ``u_egr_sched.want_grant_reg[0]``
+     - -3.449
+     - 113
    * - ports
      - ``g_link[3].u_link_tx.cur_word_reg[1]``
      - ``s_axis_tready``
-     - -10.052
-     - 38
+     - -3.426
+     - 36
    * - ``u_spray``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``g_link[1].u_link_tx.cur_word_reg[1]``
      - ``u_spray.rr_ptr_reg[1]``
-     - -9.705
-     - 98
+     - -2.116
+     - 89
+   * - ``u_regs``
+     - ``u_regs.u_counters.s1_index_reg[0]``
+     - ``u_regs.prdata_reg[29]``
+     - -1.938
+     - 80
    * - ``u_voq_mgr``
      - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_voq_mgr.u_free.u_prefetch.rd_ptr_reg[0]``
-     - -8.383
-     - 55
-   * - ``u_link_tx`` (worst of 4)
-     - ``u_regs.cfg_node_id[2]``
-     - ``g_link[1].u_link_tx.pcs_tx_data[27]``
-     - -8.221
-     - 163
-   * - ``u_peer_ctl``
+     - ``u_voq_mgr.u_free.u_prefetch.count[1]``
+     - -1.711
+     - 53
+   * - unnamed
      - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_peer_ctl.u_tx.filled_reg[0]``
-     - -6.020
-     - 26
-   * - ``u_ebuf_arb``
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - ``u_ebuf_arb`` bank 1 macro ``A_ADDR[6]``
-     - -4.242
-     - 7
-   * - ``u_link_rx`` (worst of 4)
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - -3.329
-     - 26
-   * - ``u_tx_sched``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_tx_sched.a_full_reg[1]``
-     - -1.121
-     - 26
-   * - ``u_back_arb``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_back_arb.next_reg[0]``
-     - -0.446
-     - 16
+     - ``_498477_``
+     - -1.641
+     - 52
 
-The paths of more than 100 levels run through the CRC functions of
-section 3.2, the resequencer flow state update and the egress scheduler
-accounting. The paths that start at ``g_link[3].u_link_tx.cur_word_reg[1]``
-cross several units. That flop drives 138 loads, and the nets after it
-include one of 112 and one of 233 loads, none of them buffered, so their
-slews of several nanoseconds make most of the delay. The layout flow
-buffers such nets.
+No other unit has a failing path. The paths that start at
+``g_link[3].u_link_tx.cur_word_reg[1]`` cross several units. That flop
+drives 138 loads in 3.7 ns, and the nets after it include ones of 103, 70
+and 67 loads, none of them buffered. The egress scheduler's path has nets
+of at most 55 loads, and its delay is the 113 levels of the S2 update that
+``abc`` produced in the flattened design.
 
 The worst hold paths end at SRAM macro data inputs driven straight from a
-flop (``wb_data_reg`` to the ingress buffer macros at -0.635 ns). Hold
-buffers are inserted in layout after clock tree synthesis.
+flop. Hold buffers are inserted in layout after clock tree synthesis.
 
 4.2 Transmit scheduler
 ----------------------
@@ -410,6 +368,80 @@ The remaining path runs from input to output of the unit, so in the unit
 run it carries both port delays (7.8 ns together). In the top level it
 continues into the VOQ manager and the credit table, and it has not been
 timed there yet.
+
+4.3 Credit table
+----------------
+
+The credit table's update was one stage, which searched four copies of the
+word and then ran the counts, the cursor cover and the credit entry in
+series. On commit 6179417 it runs over two stages and writes in S4 (the
+specification, section 7.9). S2 forwards and updates the counts
+(``gsf_credit_upd``), and S3 covers the packet at the cursor, starts a
+cursor read and builds the credit entry (``gsf_credit_cover``). A dequeue is
+still answered three cycles after it is selected. An operation other than a
+dequeue is held for one cycle behind an operation on the same VOQ.
+
+The whole-design run of section 3.1 showed that the remaining delay came
+from two unbuffered nets, the one after the S4 valid flop (768 loads) and
+the forwarding select (269 loads). In the RTL that flop enables the
+history's 286 data flops and steers the write ports of the credit RAM
+wrappers. Commit 3fbcb0a therefore shifts the history every cycle, so its
+data flops need no enable, and chooses the operand source in S1 into a
+one-hot register, so the 137-bit operand mux is steered by flops. That
+commit has not been run in the whole design.
+
+The unit alone was synthesized in the flow at the small build's parameters
+with the constraints of section 2, and its worst register-to-register path
+is given in this table for each step. In these runs ``abc`` buffered the
+high-fanout nets (the S4 valid flop drives 2 loads), so they show the logic
+depth that remains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 15 15
+
+   * - RTL
+     - Worst register-to-register path
+     - Slack (ns)
+     - Levels
+   * - 24ffa75
+     - ``s2_voq_reg`` through forwarding and the update to
+       ``s3_cur_slot_reg``
+     - 5.990
+     - 52
+   * - f31bae7
+     - Credit RAM macro output through SECDED to the write-back register
+     - 6.443
+     - 19
+   * - 3fbcb0a
+     - Credit RAM macro output through SECDED to the write-back register
+     - 6.665
+     - 20
+
+The S2 update is no longer the unit's worst path. The same unit path met
+timing before the change, so the failure in the whole design comes from
+the unbuffered nets and the deeper mapping of the flattened run, which a
+whole-design run on commit 3fbcb0a has to confirm.
+
+4.4 Ingress buffer answers
+--------------------------
+
+Each bank of the ingress buffer arbiter kept the index of the link it
+served in one register (``rsp_link_reg``). Every link's answer flag, error
+flag and 224-bit data select were decoded from it, and the answer flag ran
+on through the transmitter's next read request into the arbiter's grant,
+the bank address and the segmenter's ready. On commit 6179417 the arbiter
+registers an answer flag and a bank select per link, taken from the grant
+before the edge. The worst arbiter path moved from -14.4 ns to -5.851 ns,
+and no link transmitter path fails.
+
+The arbiter's remaining path starts at a transmitter's word counter
+(``cur_word_reg``), runs through that transmitter's read request into the
+same-cycle read grant, and ends at a bank's write data and, through the
+segmenter, at ``s_axis_tready``. It is cut only by registering the read
+requests before the grant, which adds a cycle to every half-cell read
+against the transmitter's seven-cycle deadline, and that change has not
+been made.
 
 5 Limits
 ========

@@ -5,7 +5,6 @@ rtl/ingress/gsf_voq_walk.v
 rtl/ingress/gsf_voq_link.v
 rtl/ingress/gsf_voq_mgr.v
 rtl/ingress/gsf_credit_upd.v
-rtl/ingress/gsf_credit_cover.v
 rtl/ingress/gsf_credit_src.v
 rtl/ingress/gsf_credit_io.v
 rtl/ingress/gsf_credit_tbl.v

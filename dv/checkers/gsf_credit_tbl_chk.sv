@@ -35,22 +35,19 @@ module gsf_credit_tbl_chk #(
     input logic [             2:0] reads_out,
     input logic                    s2_valid,
     input logic [             3:0] s2_op,
-    input logic [       VOQ_W-1:0] s2_voq,
     input logic [`GSF_COUNT_W-1:0] s2_balance,
     input logic                    s3_valid,
-    input logic [       VOQ_W-1:0] s3_voq,
-    input logic                    wr_valid,
-    input logic [       CUR_W-1:0] wr_cur
+    input logic [       CUR_W-1:0] s3_cur
 );
 
   localparam SW = `GSF_SLOT_W;
   localparam OP_DEQ = 4'd0;
 
-  wire wr_at_end = wr_cur[0];
-  wire wr_known = wr_cur[1];
-  wire wr_next_ok = wr_cur[3];
-  wire [SW-1:0] wr_slot = wr_cur[4+:SW];
-  wire [SW-1:0] wr_last = wr_cur[4+2*SW+:SW];
+  wire s3_at_end = s3_cur[0];
+  wire s3_known = s3_cur[1];
+  wire s3_next_ok = s3_cur[3];
+  wire [SW-1:0] s3_slot = s3_cur[4+:SW];
+  wire [SW-1:0] s3_last = s3_cur[4+2*SW+:SW];
 
   // ----------------------------------------------------------------------------
   // Handshakes
@@ -136,15 +133,8 @@ module gsf_credit_tbl_chk #(
 
   cursor_next_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && wr_known && !wr_at_end && (wr_slot != wr_last) |-> wr_next_ok)
+      s3_valid && s3_known && !s3_at_end && (s3_slot != s3_last) |-> s3_next_ok)
   else $error("gsf_credit_tbl_chk: cursor packet has a successor but no link");
-
-  // Only a dequeue may follow an op on its VOQ in the next cycle, because
-  // S2 can't see the cover step of the op in S3
-  only_dequeue_behind_same_voq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && s3_valid && (s2_voq == s3_voq) |-> s2_op == OP_DEQ)
-  else $error("gsf_credit_tbl_chk: op other than a dequeue right behind an op on its VOQ");
 
   balance_events_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(bal_valid && bal_clr_valid))

@@ -34,12 +34,9 @@ bind gsf_credit_tbl gsf_credit_tbl_chk #(
     .reads_out       (3'(u_io.reads_out_reg)),
     .s2_valid        (s2_valid_reg),
     .s2_op           (s2_op_reg),
-    .s2_voq          (s2_voq_reg),
     .s2_balance      (bal_before),
     .s3_valid        (s3_valid_reg),
-    .s3_voq          (s3_voq_reg),
-    .wr_valid        (s4_valid_reg),
-    .wr_cur          (s4_cur_reg)
+    .s3_cur          (s3_cur_reg)
 );
 
 bind gsf_tx_sched gsf_tx_sched_chk #(

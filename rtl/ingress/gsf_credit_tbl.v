@@ -71,6 +71,7 @@ module gsf_credit_tbl #(
   localparam CUR_W = 4 + 3 * SW + 8;
   localparam CNT_W = 4 * CW + FW + TW + 5;
   localparam [CUR_W-1:0] CUR_INIT = {{(CUR_W - 1) {1'b0}}, 1'b1};
+  localparam N_IN_PACKET = CNT_W - 1;
 
   // Operations
   localparam OP_W = 4;
@@ -122,7 +123,6 @@ module gsf_credit_tbl #(
   reg [CNT_W-1:0] s2_cnt_ram_reg;
 
   reg s3_valid_reg;
-  reg s3_deq_reg;
   reg [VOQ_W-1:0] s3_voq_reg;
   reg [CUR_W-1:0] s3_cur_reg;
   reg [CNT_W-1:0] s3_cnt_reg;
@@ -130,37 +130,22 @@ module gsf_credit_tbl #(
   reg s3_cur_tok_reg;
   reg s3_cdq_reg;
   reg s3_deq_real_reg;
+  reg [CNT_W-1:0] s3_cnt_final;
   reg [FW-1:0] s3_fseq_reg;
   reg s3_more_reg;
   reg s3_bal_reg;
   reg s3_bal_clr_reg;
+  reg s3_ce_push_reg;
+  reg [EW-1:0] s3_ce_data_reg;
+  reg s3_cur_push_reg;
+  reg s3_cur_write_reg;
+  reg [SW-1:0] s3_cur_slot_reg;
+  reg [SW-1:0] s3_cur_next_reg;
   reg s3_thaw_reg;
   reg s3_late_reg;
-  reg s3_want_request_reg;
-  reg s3_want_return_reg;
-  reg s3_want_state_reg;
-  reg s3_may_cover_reg;
-  reg s3_may_read_reg;
-  reg [CW-1:0] s3_state_count_reg;
-  reg s3_link_reg;
-  reg [SW-1:0] s3_link_addr_reg;
-  reg [SW-1:0] s3_link_next_reg;
+  reg s3_defer_reg;
 
-  reg s4_valid_reg;
-  reg [VOQ_W-1:0] s4_voq_reg;
-  reg [CUR_W-1:0] s4_cur_reg;
-  reg [CNT_W-1:0] s4_cnt_reg;
-  reg s4_ce_tok_reg;
-  reg s4_cur_tok_reg;
-  reg s4_ce_push_reg;
-  reg [EW-1:0] s4_ce_data_reg;
-  reg s4_cur_push_reg;
-  reg s4_cur_write_reg;
-  reg [SW-1:0] s4_cur_slot_reg;
-  reg [SW-1:0] s4_cur_next_reg;
-  reg s4_defer_reg;
-
-  // Words that S4 held in the last two cycles, newest first. The older one
+  // Words that S3 held in the last two cycles, newest first. The older one
   // is matched a cycle ahead, while it is still the newer one.
   reg hist0_valid_reg;
   reg [VOQ_W-1:0] hist0_voq_reg;
@@ -170,12 +155,11 @@ module gsf_credit_tbl #(
   reg [CNT_W-1:0] hist1_cnt_reg;
 
   // S2 operand source, one-hot
-  localparam SRC_W = 5;
+  localparam SRC_W = 4;
   localparam SRC_S3 = 0;
-  localparam SRC_S4 = 1;
-  localparam SRC_HIST0 = 2;
-  localparam SRC_HIST1 = 3;
-  localparam SRC_RAM = 4;
+  localparam SRC_HIST0 = 1;
+  localparam SRC_HIST1 = 2;
+  localparam SRC_RAM = 3;
   reg [SRC_W-1:0] s2_source_reg;
 
   // ----------------------------------------------------------------------------
@@ -206,14 +190,14 @@ module gsf_credit_tbl #(
   ) u_io (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s3_voq       (s4_voq_reg),
-      .s3_cur_push  (s4_cur_push_reg),
-      .s3_cur_write (s4_cur_write_reg),
-      .s3_cur_slot  (s4_cur_slot_reg),
-      .s3_cur_next  (s4_cur_next_reg),
-      .s3_ce_push   (s4_ce_push_reg),
-      .s3_ce_data   (s4_ce_data_reg),
-      .s3_defer     (s4_defer_reg),
+      .s3_voq       (s3_voq_reg),
+      .s3_cur_push  (s3_cur_push_reg),
+      .s3_cur_write (s3_cur_write_reg),
+      .s3_cur_slot  (s3_cur_slot_reg),
+      .s3_cur_next  (s3_cur_next_reg),
+      .s3_ce_push   (s3_ce_push_reg),
+      .s3_ce_data   (s3_ce_data_reg),
+      .s3_defer     (s3_defer_reg),
       .cur_req_valid(cur_req_valid),
       .cur_req_ready(cur_req_ready),
       .cur_req_write(cur_req_write),
@@ -242,12 +226,11 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // Token accounting
   // ----------------------------------------------------------------------------
-  wire [2:0] ce_tok_flight = {2'b0, s1_ce_tok_reg} + {2'b0, s2_ce_tok_reg}
-      + {2'b0, s3_ce_tok_reg} + {2'b0, s4_ce_tok_reg};
-  wire [2:0] cur_tok_flight = {2'b0, s1_cur_tok_reg} + {2'b0, s2_cur_tok_reg}
-      + {2'b0, s3_cur_tok_reg} + {2'b0, s4_cur_tok_reg};
-  wire ce_tok_free = ({2'b0, ce_count} + {1'b0, ce_tok_flight}) < CE_DEPTH;
-  wire cur_tok_free = ({2'b0, cur_count} + {1'b0, cur_tok_flight}) < CUR_DEPTH;
+  wire [1:0] ce_tok_flight = {1'b0, s1_ce_tok_reg} + {1'b0, s2_ce_tok_reg} + {1'b0, s3_ce_tok_reg};
+  wire [1:0] cur_tok_flight = {1'b0, s1_cur_tok_reg} + {1'b0, s2_cur_tok_reg}
+      + {1'b0, s3_cur_tok_reg};
+  wire ce_tok_free = ({1'b0, ce_count} + {1'b0, ce_tok_flight}) < CE_DEPTH;
+  wire cur_tok_free = ({1'b0, cur_count} + {1'b0, cur_tok_flight}) < CUR_DEPTH;
 
   // ----------------------------------------------------------------------------
   // Credit entries in
@@ -431,19 +414,6 @@ module gsf_credit_tbl #(
       s0_cur_tok = cur_tok_free;
       s0_scan    = 1'b1;
     end
-
-    // Hold an op a cycle when the op just ahead is on the same VOQ, because
-    // that op's word leaves S3 too late for this op's S2. A dequeue never
-    // waits and takes the S3 counts instead.
-    if (s0_valid && (s0_op != OP_DEQ) && s1_valid_reg && (s1_voq_reg == s0_voq)) begin
-      s0_valid    = 1'b0;
-      s0_retry    = 1'b0;
-      s0_evq_pop  = 1'b0;
-      s0_ce_take  = 1'b0;
-      s0_fz_issue = 1'b0;
-      s0_rsp_pop  = 1'b0;
-      s0_scan     = 1'b0;
-    end
   end
 
   assign evq_pop = s0_evq_pop;
@@ -460,10 +430,10 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // RAMs
   // ----------------------------------------------------------------------------
-  wire             wr_req = init_active || s4_valid_reg;
-  wire [VOQ_W-1:0] wr_addr = init_active ? init_index : s4_voq_reg;
-  wire [CUR_W-1:0] wr_cur = init_active ? CUR_INIT : s4_cur_reg;
-  wire [CNT_W-1:0] wr_cnt = init_active ? {CNT_W{1'b0}} : s4_cnt_reg;
+  wire             wr_req = init_active || s3_valid_reg;
+  wire [VOQ_W-1:0] wr_addr = init_active ? init_index : s3_voq_reg;
+  wire [CUR_W-1:0] wr_cur = init_active ? CUR_INIT : s3_cur_reg;
+  wire [CNT_W-1:0] wr_cnt = init_active ? {CNT_W{1'b0}} : s3_cnt_final;
   wire [CUR_W-1:0] rd_cur;
   wire [CNT_W-1:0] rd_cnt;
   wire             cur_err_corr;
@@ -564,15 +534,13 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // S2: operand forwarding
   // ----------------------------------------------------------------------------
-  // Newest first: the S3 word, the S4 word, the two history words, then the
-  // read data. A word read in the cycle it was written is junk, and is always
-  // covered by the second history entry. Only a dequeue can match S3, and it
-  // uses only the counts that S3 does not change. The source is chosen in S1
-  // from the stages that will hold those words a cycle later, so the wide
-  // operand mux is steered by flops.
+  // The S3 word is newest, then the two history words, then the read data.
+  // A word read in the cycle it was written is junk, and is always covered
+  // by the second history entry. The source is chosen in S1 from the stages
+  // that will hold those words a cycle later, so the wide operand mux is
+  // steered by flops.
   wire s1_hit_s3 = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
-  wire s1_hit_s4 = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
-  wire s1_hit_hist0 = s4_valid_reg && (s4_voq_reg == s1_voq_reg);
+  wire s1_hit_hist0 = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
   wire s1_hit_hist1 = hist0_valid_reg && (hist0_voq_reg == s1_voq_reg);
   reg [SRC_W-1:0] s1_source;
 
@@ -580,8 +548,6 @@ module gsf_credit_tbl #(
     s1_source = {SRC_W{1'b0}};
     if (s1_hit_s3) begin
       s1_source[SRC_S3] = 1'b1;
-    end else if (s1_hit_s4) begin
-      s1_source[SRC_S4] = 1'b1;
     end else if (s1_hit_hist0) begin
       s1_source[SRC_HIST0] = 1'b1;
     end else if (s1_hit_hist1) begin
@@ -596,21 +562,19 @@ module gsf_credit_tbl #(
   end
 
   wire [CUR_W-1:0] op_cur = ({CUR_W{s2_source_reg[SRC_S3]}} & s3_cur_reg)
-      | ({CUR_W{s2_source_reg[SRC_S4]}} & s4_cur_reg)
       | ({CUR_W{s2_source_reg[SRC_HIST0]}} & hist0_cur_reg)
       | ({CUR_W{s2_source_reg[SRC_HIST1]}} & hist1_cur_reg)
       | ({CUR_W{s2_source_reg[SRC_RAM]}} & s2_cur_ram_reg);
-  wire [CNT_W-1:0] op_cnt = ({CNT_W{s2_source_reg[SRC_S3]}} & s3_cnt_reg)
-      | ({CNT_W{s2_source_reg[SRC_S4]}} & s4_cnt_reg)
+  wire [CNT_W-1:0] op_cnt = ({CNT_W{s2_source_reg[SRC_S3]}} & s3_cnt_final)
       | ({CNT_W{s2_source_reg[SRC_HIST0]}} & hist0_cnt_reg)
       | ({CNT_W{s2_source_reg[SRC_HIST1]}} & hist1_cnt_reg)
       | ({CNT_W{s2_source_reg[SRC_RAM]}} & s2_cnt_ram_reg);
 
   // ----------------------------------------------------------------------------
-  // S2: counts
+  // S2: modify
   // ----------------------------------------------------------------------------
-  wire [CUR_W-1:0] mid_cur;
-  wire [CNT_W-1:0] mid_cnt;
+  wire [CUR_W-1:0] new_cur;
+  wire [CNT_W-1:0] new_cnt;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CW-1:0] bal_before;
@@ -620,24 +584,26 @@ module gsf_credit_tbl #(
   wire more_out;
   wire bal_out;
   wire bal_clr_out;
-  wire want_request;
-  wire want_return;
-  wire want_state;
-  wire may_cover;
-  wire may_read;
-  wire [CW-1:0] state_count;
-  wire link_out;
-  wire [SW-1:0] link_addr;
-  wire [SW-1:0] link_next;
+  wire ce_out_push;
+  wire [EW-1:0] ce_entry;
+  wire cur_out_push;
+  wire cur_out_write;
+  wire [SW-1:0] cur_out_slot;
+  wire [SW-1:0] cur_out_next;
   wire thaw_out;
   wire late_out;
+  wire defer_out;
 
   gsf_credit_upd #(
-      .CUR_W(CUR_W),
-      .CNT_W(CNT_W)
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .VOQ_W  (VOQ_W),
+      .CUR_W  (CUR_W),
+      .CNT_W  (CNT_W)
   ) u_upd (
       .op           (s2_op_reg),
       .deq_real     (cdq_real),
+      .voq          (s2_voq_reg),
       .cur_in       (op_cur),
       .cnt_in       (op_cnt),
       .arg_count    (s2_count_reg),
@@ -646,32 +612,34 @@ module gsf_credit_tbl #(
       .arg_track    (s2_track_reg),
       .refresh      (s2_flag_reg),
       .visit        (s2_visit_reg),
+      .ce_tok       (s2_ce_tok_reg),
+      .cur_tok      (s2_cur_tok_reg),
+      .read_room    (read_room),
       .now          (now),
       .cfg_age_time (cfg_age_time),
-      .new_cur      (mid_cur),
-      .new_cnt      (mid_cnt),
+      .new_cur      (new_cur),
+      .new_cnt      (new_cnt),
       .bal_now      (bal_before),
       .cdq_pulse    (cdq_out),
       .cdq_fseq     (fseq_out),
       .cdq_more     (more_out),
       .bal_pulse    (bal_out),
       .bal_clr_pulse(bal_clr_out),
-      .need_request (want_request),
-      .need_return  (want_return),
-      .need_state   (want_state),
-      .cover_ok     (may_cover),
-      .read_ok      (may_read),
-      .state_count  (state_count),
-      .link_valid   (link_out),
-      .link_addr    (link_addr),
-      .link_next    (link_next),
+      .ce_valid     (ce_out_push),
+      .ce_data      (ce_entry),
+      .cur_valid    (cur_out_push),
+      .cur_is_write (cur_out_write),
+      .cur_addr     (cur_out_slot),
+      .cur_link     (cur_out_next),
       .thaw_pulse   (thaw_out),
-      .late_pulse   (late_out)
+      .late_pulse   (late_out),
+      .retry        (defer_out)
   );
 
   // ----------------------------------------------------------------------------
-  // S3: dequeue response and balance events
+  // S3: write and outputs
   // ----------------------------------------------------------------------------
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg    <= 1'b0;
@@ -681,8 +649,11 @@ module gsf_credit_tbl #(
       s3_deq_real_reg <= 1'b0;
       s3_bal_reg      <= 1'b0;
       s3_bal_clr_reg  <= 1'b0;
+      s3_ce_push_reg  <= 1'b0;
+      s3_cur_push_reg <= 1'b0;
       s3_thaw_reg     <= 1'b0;
       s3_late_reg     <= 1'b0;
+      s3_defer_reg    <= 1'b0;
     end else begin
       s3_valid_reg    <= s2_valid_reg;
       s3_ce_tok_reg   <= s2_valid_reg && s2_ce_tok_reg;
@@ -691,128 +662,50 @@ module gsf_credit_tbl #(
       s3_deq_real_reg <= s2_valid_reg && cdq_out && cdq_real;
       s3_bal_reg      <= s2_valid_reg && bal_out;
       s3_bal_clr_reg  <= s2_valid_reg && bal_clr_out;
+      s3_ce_push_reg  <= s2_valid_reg && ce_out_push;
+      s3_cur_push_reg <= s2_valid_reg && cur_out_push;
       s3_thaw_reg     <= s2_valid_reg && thaw_out;
       s3_late_reg     <= s2_valid_reg && late_out;
+      s3_defer_reg    <= s2_valid_reg && defer_out;
     end
   end
 
   always @(posedge clk) begin
-    s3_deq_reg          <= (s2_op_reg == OP_DEQ);
-    s3_voq_reg          <= s2_voq_reg;
-    s3_cur_reg          <= mid_cur;
-    s3_cnt_reg          <= mid_cnt;
-    s3_fseq_reg         <= fseq_out;
-    s3_more_reg         <= more_out;
-    s3_want_request_reg <= want_request;
-    s3_want_return_reg  <= want_return;
-    s3_want_state_reg   <= want_state;
-    s3_may_cover_reg    <= may_cover;
-    s3_may_read_reg     <= may_read;
-    s3_state_count_reg  <= state_count;
-    s3_link_reg         <= link_out;
-    s3_link_addr_reg    <= link_addr;
-    s3_link_next_reg    <= link_next;
+    s3_voq_reg <= s2_voq_reg;
+    s3_cur_reg <= new_cur;
+    s3_cnt_reg <= new_cnt;
+    s3_fseq_reg <= fseq_out;
+    s3_more_reg <= more_out;
+    s3_ce_data_reg <= ce_entry;
+    s3_cur_write_reg <= cur_out_write;
+    s3_cur_slot_reg <= cur_out_slot;
+    s3_cur_next_reg <= cur_out_next;
   end
 
-  // ----------------------------------------------------------------------------
-  // S3: cover, fetch and entry
-  // ----------------------------------------------------------------------------
-  wire             chain = s3_deq_reg && s4_valid_reg && (s4_voq_reg == s3_voq_reg);
-  wire [CUR_W-1:0] new_cur;
-  wire [CNT_W-1:0] new_cnt;
-  wire             ce_out_push;
-  wire [   EW-1:0] ce_entry;
-  wire             cur_out_push;
-  wire             cur_out_write;
-  wire [   SW-1:0] cur_out_slot;
-  wire [   SW-1:0] cur_out_next;
-  wire             defer_out;
-
-  gsf_credit_cover #(
-      .NODES  (NODES),
-      .CLASSES(CLASSES),
-      .VOQ_W  (VOQ_W),
-      .CUR_W  (CUR_W),
-      .CNT_W  (CNT_W)
-  ) u_cover (
-      .is_deq      (s3_deq_reg),
-      .deq_real    (s3_deq_real_reg),
-      .deq_last    (cdq_last),
-      .voq         (s3_voq_reg),
-      .cur_in      (s3_cur_reg),
-      .cnt_in      (s3_cnt_reg),
-      .chain       (chain),
-      .chain_cur   (s4_cur_reg),
-      .chain_cnt   (s4_cnt_reg),
-      .want_request(s3_want_request_reg),
-      .want_return (s3_want_return_reg),
-      .want_state  (s3_want_state_reg),
-      .may_cover   (s3_may_cover_reg),
-      .may_read    (s3_may_read_reg),
-      .state_count (s3_state_count_reg),
-      .link_valid  (s3_link_reg),
-      .link_addr   (s3_link_addr_reg),
-      .link_next   (s3_link_next_reg),
-      .ce_tok      (s3_ce_tok_reg),
-      .cur_tok     (s3_cur_tok_reg),
-      .read_room   (read_room),
-      .new_cur     (new_cur),
-      .new_cnt     (new_cnt),
-      .ce_valid    (ce_out_push),
-      .ce_data     (ce_entry),
-      .cur_valid   (cur_out_push),
-      .cur_is_write(cur_out_write),
-      .cur_addr    (cur_out_slot),
-      .cur_link    (cur_out_next),
-      .retry       (defer_out)
-  );
-
-  // ----------------------------------------------------------------------------
-  // S4: write and queue pushes
-  // ----------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s4_valid_reg    <= 1'b0;
-      s4_ce_tok_reg   <= 1'b0;
-      s4_cur_tok_reg  <= 1'b0;
-      s4_ce_push_reg  <= 1'b0;
-      s4_cur_push_reg <= 1'b0;
-      s4_defer_reg    <= 1'b0;
-    end else begin
-      s4_valid_reg    <= s3_valid_reg;
-      s4_ce_tok_reg   <= s3_valid_reg && s3_ce_tok_reg;
-      s4_cur_tok_reg  <= s3_valid_reg && s3_cur_tok_reg;
-      s4_ce_push_reg  <= s3_valid_reg && ce_out_push;
-      s4_cur_push_reg <= s3_valid_reg && cur_out_push;
-      s4_defer_reg    <= s3_valid_reg && defer_out;
+  // The VOQ manager reads the dequeued cell's position in the same cycle, so
+  // the inside bit of a dequeue is set here rather than in S2
+  always @(*) begin
+    s3_cnt_final = s3_cnt_reg;
+    if (s3_deq_real_reg) begin
+      s3_cnt_final[N_IN_PACKET] = !cdq_last;
     end
-  end
-
-  always @(posedge clk) begin
-    s4_voq_reg       <= s3_voq_reg;
-    s4_cur_reg       <= new_cur;
-    s4_cnt_reg       <= new_cnt;
-    s4_ce_data_reg   <= ce_entry;
-    s4_cur_write_reg <= cur_out_write;
-    s4_cur_slot_reg  <= cur_out_slot;
-    s4_cur_next_reg  <= cur_out_next;
   end
 
   // History shifts every cycle, so its data flops need no enable. The
-  // junk read is always two cycles behind its write, so two cycles of S4
+  // junk read is always two cycles behind its write, so two cycles of S3
   // cover it with or without bubbles.
   always @(posedge clk) begin
     if (!rst_n) begin
       hist0_valid_reg <= 1'b0;
     end else begin
-      hist0_valid_reg <= s4_valid_reg;
+      hist0_valid_reg <= s3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    hist0_voq_reg <= s4_voq_reg;
-    hist0_cur_reg <= s4_cur_reg;
-    hist0_cnt_reg <= s4_cnt_reg;
+    hist0_voq_reg <= s3_voq_reg;
+    hist0_cur_reg <= s3_cur_reg;
+    hist0_cnt_reg <= s3_cnt_final;
     hist1_cur_reg <= hist0_cur_reg;
     hist1_cnt_reg <= hist0_cnt_reg;
   end
@@ -840,8 +733,8 @@ module gsf_credit_tbl #(
   assign bal_voq       = s3_voq_reg;
   assign bal_clr_valid = s3_bal_clr_reg;
   assign bal_clr_voq   = s3_voq_reg;
-  assign ev_request    = s4_ce_push_reg && (s4_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
-  assign ev_return     = s4_ce_push_reg && (s4_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
+  assign ev_request    = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
+  assign ev_return     = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
   assign ev_grant_late = s3_late_reg;
 
 endmodule

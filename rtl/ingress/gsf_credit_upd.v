@@ -1,17 +1,20 @@
 // ============================================================================
 // gsf_credit_upd.v
-// Credit word count update of the S2 stage
+// Credit word update of the S2 stage
 // ============================================================================
 `include "gsf_defs.vh"
 
-// Word layouts are defined here and repeated in gsf_credit_cover. The cursor
-// word has at-end in bit 0, which is the only bit gsf_credit_tbl sets when it
-// initializes the RAM.
+// Word layouts are defined here. The cursor word has at-end in bit 0, which
+// is the only bit gsf_credit_tbl sets when it initializes the RAM.
 module gsf_credit_upd #(
-    parameter CUR_W = 4 + 3 * `GSF_SLOT_W + 8,
-    parameter CNT_W = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 5
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter VOQ_W   = $clog2(NODES * CLASSES),
+    parameter CUR_W   = 4 + 3 * `GSF_SLOT_W + 8,
+    parameter CNT_W   = 4 * `GSF_COUNT_W + `GSF_FSEQ_W + 16 + 5
 ) (
     input  wire [             3:0] op,
+    input  wire [       VOQ_W-1:0] voq,
     input  wire [       CUR_W-1:0] cur_in,
     input  wire [       CNT_W-1:0] cnt_in,
     input  wire                    deq_real,
@@ -21,6 +24,9 @@ module gsf_credit_upd #(
     input  wire [ `GSF_SLOT_W-1:0] arg_track,
     input  wire                    refresh,
     input  wire                    visit,
+    input  wire                    ce_tok,
+    input  wire                    cur_tok,
+    input  wire                    read_room,
     input  wire [            15:0] now,
     input  wire [            15:0] cfg_age_time,
     output wire [       CUR_W-1:0] new_cur,
@@ -31,19 +37,19 @@ module gsf_credit_upd #(
     output wire                    cdq_more,
     output wire                    bal_pulse,
     output wire                    bal_clr_pulse,
-    output wire                    need_request,
-    output wire                    need_return,
-    output wire                    need_state,
-    output wire                    cover_ok,
-    output wire                    read_ok,
-    output wire [`GSF_COUNT_W-1:0] state_count,
-    output wire                    link_valid,
-    output wire [ `GSF_SLOT_W-1:0] link_addr,
-    output wire [ `GSF_SLOT_W-1:0] link_next,
+    output wire                    ce_valid,
+    output wire [ `GSF_CENT_W-1:0] ce_data,
+    output wire                    cur_valid,
+    output wire                    cur_is_write,
+    output wire [ `GSF_SLOT_W-1:0] cur_addr,
+    output wire [ `GSF_SLOT_W-1:0] cur_link,
     output wire                    thaw_pulse,
-    output wire                    late_pulse
+    output wire                    late_pulse,
+    output wire                    retry
 );
 
+  localparam CLASS_IW = CLASSES > 1 ? $clog2(CLASSES) : 1;
+  localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
   localparam SW = `GSF_SLOT_W;
   localparam CW = `GSF_COUNT_W;
   localparam FW = `GSF_FSEQ_W;
@@ -85,6 +91,7 @@ module gsf_credit_upd #(
   localparam [3:0] OP_CURSOR = 4'd6;
 
   localparam [CW-1:0] HALF_RANGE = 15'h4000;
+  localparam [CW-1:0] DEMAND_CAP = `GSF_DEMAND_CAP;
   localparam UNUSED_W = 9;
   localparam [CW-1:0] UNUSED_MAX = 15'd511;
 
@@ -136,24 +143,33 @@ module gsf_credit_upd #(
   reg [CW-1:0] bal_before;
   reg [CW-1:0] bal_after;
   reg [CW-1:0] covered;
+  reg [CW-1:0] gap;
   reg [FW-1:0] fseq_out;
   reg cdq_out;
   reg bal_out;
   reg bal_clr_out;
+
+
+
   reg want_request;
   reg want_return;
   reg refresh_return;
   reg want_state;
-  reg link_out;
+  reg ce_out_push;
+  reg [2:0] ce_out_type;
+  reg cur_out_push;
+  reg cur_out_write;
+  reg [SW-1:0] cur_out_slot;
+  reg [SW-1:0] cur_out_next;
   reg thaw_out;
   reg late_out;
+  reg defer_out;
   reg may_cover;
   reg may_read;
   reg aged;
   reg idle;
   reg [TW-1:0] idle_time;
 
-  wire [SW-1:0] last_first_in = cur_in[C_LAST+:SW];
 
   always @(*) begin
     at_end         = cur_in[C_END];
@@ -188,7 +204,10 @@ module gsf_credit_upd #(
     want_state     = 1'b0;
     thaw_out       = 1'b0;
     late_out       = 1'b0;
-    link_out       = 1'b0;
+    cur_out_push   = 1'b0;
+    cur_out_write  = 1'b0;
+    cur_out_slot   = cur_slot;
+    cur_out_next   = {SW{1'b0}};
     may_cover      = 1'b0;
     may_read       = 1'b0;
     idle_time      = now - last_use;
@@ -221,7 +240,10 @@ module gsf_credit_upd #(
           cur_slot  = arg_slot;
           cur_cells = arg_cells;
         end else begin
-          link_out = 1'b1;
+          cur_out_push  = 1'b1;
+          cur_out_write = 1'b1;
+          cur_out_slot  = last_first;
+          cur_out_next  = arg_slot;
           if (cur_slot == last_first) begin
             cur_next = arg_slot;
             next_ok  = 1'b1;
@@ -344,16 +366,82 @@ module gsf_credit_upd #(
       end
     endcase
 
+    // Cover the packet at the cursor when it fits under the cap
+    gap = demand + {{(CW - 8) {1'b0}}, cur_cells} - granted;
+    if (may_cover && !frozen && !at_end && known && (gap <= DEMAND_CAP)
+        && (next_ok || (cur_slot == last_first))) begin
+      demand       = demand + {{(CW - 8) {1'b0}}, cur_cells};
+      want_request = 1'b1;
+      known        = 1'b0;
+      busy         = 1'b0;
+      next_ok      = 1'b0;
+      if (cur_slot == last_first) begin
+        at_end = 1'b1;
+      end else begin
+        cur_slot = cur_next;
+      end
+    end
+
+    // Fetch the packet at the cursor
+    if (may_read && cur_tok && read_room && !at_end && !known && !busy) begin
+      busy          = 1'b1;
+      cur_out_push  = 1'b1;
+      cur_out_write = 1'b0;
+      cur_out_slot  = cur_slot;
+    end
+
+    // One credit entry per op, the rest is deferred to the scan
+    ce_out_push = 1'b0;
+    ce_out_type = `GSF_ET_REQUEST;
+    if (want_state) begin
+      ce_out_push = ce_tok;
+      ce_out_type = `GSF_ET_STATE;
+    end else if (want_return && !frozen) begin
+      ce_out_push = ce_tok;
+      ce_out_type = `GSF_ET_RETURN;
+      ret_due     = !ce_tok;
+      if (want_request) begin
+        req_due = 1'b1;
+      end
+    end else if (want_request) begin
+      ce_out_push = ce_tok && !frozen;
+      ce_out_type = `GSF_ET_REQUEST;
+      req_due     = !(ce_tok && !frozen);
+    end
     bal_after = balance(granted, used);
+    defer_out = (op != OP_DEQ) && !frozen && (ret_due || req_due);
   end
 
   // ----------------------------------------------------------------------------
-  // State entry count
+  // Credit entry
   // ----------------------------------------------------------------------------
+  // RETURN carries the used count and the low bits of the given-up count.
   // STATE carries the in_packet bit and the demand not yet used, which can't
   // pass 384 cells but is clipped to its field all the same.
-  wire [UNUSED_W-1:0] unused_field = (covered > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
-      covered[UNUSED_W-1:0];
+  wire [CW-1:0] unused_full = covered;
+  wire [UNUSED_W-1:0] unused_field = (unused_full > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
+      unused_full[UNUSED_W-1:0];
+  wire [CW-1:0] state_field = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
+  wire [CW-1:0] ce_count_field = (ce_out_type == `GSF_ET_RETURN) ? used :
+      (ce_out_type == `GSF_ET_STATE) ? state_field : demand;
+  wire [NODE_IW-1:0] s2_peer = voq[VOQ_W-1:CLASS_IW];
+  wire [CLASS_IW-1:0] s2_class = voq[CLASS_IW-1:0];
+  reg [`GSF_NODE_W-1:0] ce_peer_out;
+  reg [`GSF_CLASS_W-1:0] ce_class_out;
+
+  always @(*) begin
+    ce_peer_out                = {`GSF_NODE_W{1'b0}};
+    ce_peer_out[NODE_IW-1:0]   = s2_peer;
+    ce_class_out               = {`GSF_CLASS_W{1'b0}};
+    ce_class_out[CLASS_IW-1:0] = s2_class;
+  end
+
+  assign ce_data[`GSF_CE_TYPE] = ce_out_type;
+  assign ce_data[`GSF_CE_EPOCH] = {`GSF_EPOCH_W{1'b0}};
+  assign ce_data[`GSF_CE_SEQ] = (ce_out_type == `GSF_ET_RETURN) ? returned[FW-1:0] : fseq;
+  assign ce_data[`GSF_CE_COUNT] = ce_count_field;
+  assign ce_data[`GSF_CE_CLASS] = ce_class_out;
+  assign ce_data[`GSF_CE_PEER] = ce_peer_out;
 
   // ----------------------------------------------------------------------------
   // Results
@@ -368,16 +456,13 @@ module gsf_credit_upd #(
   assign cdq_more = (bal_after != {CW{1'b0}});
   assign bal_pulse = bal_out;
   assign bal_clr_pulse = bal_clr_out;
-  assign need_request = want_request;
-  assign need_return = want_return;
-  assign need_state = want_state;
-  assign cover_ok = may_cover;
-  assign read_ok = may_read;
-  assign state_count = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
-  assign link_valid = link_out;
-  assign link_addr = last_first_in;
-  assign link_next = arg_slot;
+  assign ce_valid = ce_out_push;
+  assign cur_valid = cur_out_push;
+  assign cur_is_write = cur_out_write;
+  assign cur_addr = cur_out_slot;
+  assign cur_link = cur_out_next;
   assign thaw_pulse = thaw_out;
   assign late_pulse = late_out;
+  assign retry = defer_out;
 
 endmodule

@@ -549,7 +549,7 @@ module tb_credit_tbl;
   // Scenarios
   // ----------------------------------------------------------------------------
   // Two ops on one VOQ k cycles apart (k = 1 to 7) with dequeues of another
-  // VOQ in every cycle between, for each pair of grant and dequeue. At k = 4
+  // VOQ in every cycle between, for each pair of grant and dequeue. At k = 3
   // the second op reads the word in the cycle the first one writes it, and
   // the RAM model answers that read with a random word. The VOQ is then
   // drained, so a lost grant or dequeue shows in a dequeue response.

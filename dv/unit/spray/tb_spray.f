@@ -1,7 +1,6 @@
 +incdir+rtl/include
 -f rtl/gsf_common.f
 rtl/ingress/gsf_credit_upd.v
-rtl/ingress/gsf_credit_cover.v
 rtl/ingress/gsf_credit_src.v
 rtl/ingress/gsf_credit_io.v
 rtl/ingress/gsf_credit_tbl.v

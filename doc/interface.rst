@@ -1429,24 +1429,14 @@ Every updater of a credit RAM word enters one read-modify-write pipeline,
 with one operation selected per cycle. Stage S0 selects by fixed priority
 dequeue, packet and flush events, freeze, grant and done, retry, cursor step
 and scan, and presents the read address. S1 registers the read data. S2
-takes the newest copy of the word and updates the counts. S3 covers the
-packet at the cursor, starts a cursor read and builds the credit entry. S4
-writes the word. A two-entry history holds what S4 held in the last two
-cycles, whether or not it wrote. The dequeue answer and the balance events
-leave at S3, three cycles after their operation was selected.
-
-S2 searches the S3 register first, then the S4 register, then the two
-history entries, newest first, and only then the read data. The read data is
-never used when a newer copy matches, because the RAM returns an undefined
-value for a read of the word written at the same edge. No unit keeps a copy
-of a credit word across cycles.
-
-An operation other than a dequeue is not selected in the cycle after an
-operation on the same VOQ, because the S3 step of that operation is not done
-when the second one reaches S2. A dequeue is never held. It takes the counts
-from the S3 register, and its own S3 step takes the rest of the word from
-the S4 register. The priority order and the held cycle are internal, and
-only the absence of a lost update is visible.
+takes the newest copy of the word, searching the S3 register first, then the
+two history entries, newest first, and only then the read data, and computes
+the new word. S3 writes the word. The history holds what S3 held in the last
+two cycles, whether or not it wrote. The read data is never used when a
+newer copy matches, because the RAM returns an undefined value for a read of
+the word written at the same edge. No unit keeps a copy of a credit word
+across cycles. The priority order is internal, and only the absence of a
+lost update is visible.
 
 8 Egress
 ========

@@ -202,41 +202,28 @@ operation per cycle.
 * S0 presents the VOQ index to the read port.
 * S1 registers the decoded read data.
 * S2 takes the newest copy of the word, searching the S3 register first, then
-  the S4 register, then the write history newest first, then the S1 data,
-  and updates the count field.
-* S3 updates the demand field from both fields.
-* S4 writes the word. A two-entry history takes what S4 held in each cycle,
+  the history newest first, then the S1 data, and computes the new word.
+* S3 writes the word. A two-entry history takes what S3 held in each cycle,
   valid or not.
 
-An operation other than a dequeue is not issued in the cycle after an
-operation on the same VOQ. A dequeue is always issued. Its S2 step takes the
-count field from the S3 register, and its S3 step takes the demand field
-from the S4 register when the operation ahead is on the same VOQ.
-
-Each rule of the model is one clock edge. In every cycle any operation that
-the hold rule allows (or a bubble) can issue on either VOQ, so every outcome
-of the fixed priority is covered. A golden word per VOQ is updated when its
-operation issues, and each operation carries the golden value it must
-produce.
+Each rule of the model is one clock edge. In every cycle any operation (or a
+bubble) can issue on either VOQ, so every outcome of the fixed priority is
+covered. A golden word per VOQ is updated when its operation issues, and each
+operation carries the golden value it must produce.
 
 3.2 Sizes and properties
 ------------------------
 
-The model has two VOQs and a word of two fields with two values each. The
-count field stands for the counts updated in S2 and the demand field for the
-cursor and demand updated in S3. Flush clears the word. Grant stands for
-every updater that needs the whole word in S2 (grant, return, freeze, done,
-cursor step and scan), and computes both fields from both fields. Dequeue
-adds one to the count field only. The start state takes any pair of words.
-These properties are checked.
+The model has two VOQs and a word of four values. Flush clears the word, grant
+stands for every counting updater (grant, return, dequeue, cursor step and
+aging) and adds one, and scrub writes the word back unchanged. The start state
+takes any pair of words. These properties are checked.
 
-* The count field computed in S2 equals the golden word's.
-* The word computed in S3 equals the golden word of its operation (no lost
+* The word computed in S2 equals the golden word of its operation (no lost
   update).
-* No operation other than a dequeue meets an operation on its VOQ in S3.
 * A VOQ with no operation in flight holds its golden word in the RAM.
-* The newest copy of a VOQ's word (S4 register or RAM) equals the golden word
-  once only S4 holds an operation on it.
+* The newest copy of a VOQ's word (S3 register or RAM) equals the golden word
+  once only S3 holds an operation on it.
 
 3.3 Runs
 --------
@@ -247,21 +234,19 @@ machine shared with other jobs) is given in this table.
 ============================ ============ ======== ======
 Configuration                States       Time (s) Result
 ============================ ============ ======== ======
-Two-entry history (shipped)  2,279,120    85       pass
+Two-entry history (shipped)  2,020,368    73       pass
 ============================ ============ ======== ======
 
 The same model with a one-entry history was also run once by hand on 4
-threads. It fails the S2 assertion after 1,065,433 states, when an operation
-reads its word in the cycle that an operation issued four cycles earlier
-writes it. Two history entries are therefore the minimum.
+threads. It fails after 739,074 states, which shows that the arbitrary read
+value is exercised. Two history entries are therefore the minimum, and no
+stall is needed.
 
 3.4 What it leaves out
 ----------------------
 
-The fields are small counters, not the word's separate counts. SECDED
-correction is not modeled. An operation that writes its word back unchanged
-is not modeled apart from grant, which uses the same forwarding. The model
-has two VOQs.
+The word is one small counter, not its separate fields. SECDED correction is
+not modeled and scrub leaves the word unchanged. The model has two VOQs.
 
 4 Specification rules
 =====================
@@ -321,12 +306,10 @@ S15 After an egress reset, data cells from a source are dropped at the header,
 S16 A resync ends only when every sequence below the mark is released or
     declared lost and no cell or entry sent before the resync can still
     arrive. The drain time must cover control entries as well as data cells.
-S17 The credit pipeline searches the S3 and S4 registers, then two history
-    entries newest first, then the read data. The history holds S4 of the last
-    two cycles.
-    The read data is never used when a newer copy matches, because a read of
-    the word written at the same edge is undefined. An operation other than a
-    dequeue is held for one cycle behind an operation on the same VOQ.
+S17 The credit pipeline searches the S3 register, then two history entries
+    newest first, then the read data. The history holds S3 of the last two
+    cycles. The read data is never used when a newer copy matches, because a
+    read of the word written at the same edge is undefined.
 === ===========================================================================
 
 5 Counterexamples

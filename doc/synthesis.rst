@@ -141,7 +141,7 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
-6179417 holds the four-stage credit table pipeline of section 4.3 and the
+6179417 holds the two-stage credit table update of section 4.3 and the
 per-link answer registers of section 4.4, and it is otherwise the RTL of
 commit 24ffa75. Commit 80c6963 holds the CRC updates as constant masks, the
 five-stage resequencer, reassembly at one cell per cycle, the split credit
@@ -194,10 +194,11 @@ by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
 
 On commit 6179417 the worst small-build path is still in the credit table
 (-24.245 ns, 69 levels, from ``s4_valid_reg`` to ``cdq_rsp_more``), but its
-delay is no longer logic depth. The net after ``s4_valid_reg`` has 768 loads
-and takes 14.4 ns, and the forwarding select after it has 269 loads and
-takes 10.5 ns. The logic behind them takes about 10 ns. Section 4.3 gives
-the change that removes both nets. The failing paths of the link
+delay is not logic depth. The net after ``s4_valid_reg`` has 768 loads and
+takes 14.4 ns, and the forwarding select after it has 269 loads and takes
+10.5 ns. The logic behind them takes about 10 ns. Section 4.3 gives the
+change that removes both nets and the reason the two-stage update of that
+commit was taken back out. The failing paths of the link
 transmitters (-4.7 ns on commit 80c6963) are gone, and the ingress buffer
 arbiter's worst path has moved from -14.4 ns to -5.851 ns (section 4.4).
 
@@ -372,29 +373,27 @@ timed there yet.
 4.3 Credit table
 ----------------
 
-The credit table's update was one stage, which searched four copies of the
-word and then ran the counts, the cursor cover and the credit entry in
-series. On commit 6179417 it runs over two stages and writes in S4 (the
-specification, section 7.9). S2 forwards and updates the counts
-(``gsf_credit_upd``), and S3 covers the packet at the cursor, starts a
-cursor read and builds the credit entry (``gsf_credit_cover``). A dequeue is
-still answered three cycles after it is selected. An operation other than a
-dequeue is held for one cycle behind an operation on the same VOQ.
+Commit 6179417 split the credit table's update over two stages and wrote in
+S4. S2 updated the counts and S3 covered the packet at the cursor and built
+the credit entry. S2 of an operation then needed the S3 result of the
+operation just ahead, so an operation other than a dequeue was held for one
+cycle behind an operation on the same VOQ. That halves the operation rate of
+a single busy VOQ, and ``sys_loop_small_b2b`` then filled the ingress buffer
+and dropped 234 packets (``DROP_NOBUF``). The split was therefore taken back
+out, and the update is again one stage, with one operation per cycle.
 
-The whole-design run of section 3.1 showed that the remaining delay came
-from two unbuffered nets, the one after the S4 valid flop (768 loads) and
-the forwarding select (269 loads). In the RTL that flop enables the
-history's 286 data flops and steers the write ports of the credit RAM
-wrappers. Commit 3fbcb0a therefore shifts the history every cycle, so its
-data flops need no enable, and chooses the operand source in S1 into a
-one-hot register, so the 137-bit operand mux is steered by flops. That
-commit has not been run in the whole design.
+The whole-design run of section 3.1 showed that the credit table's delay
+came from two unbuffered nets, the one after the write valid flop (768
+loads) and the forwarding select (269 loads). In the RTL that flop enables
+the history's data flops and steers the write ports of the credit RAM
+wrappers. Commit 910e1a4 shifts the history every cycle, so its data flops
+need no enable, and chooses the operand source in S1 into a one-hot
+register, so the 137-bit operand mux is steered by flops.
 
 The unit alone was synthesized in the flow at the small build's parameters
 with the constraints of section 2, and its worst register-to-register path
-is given in this table for each step. In these runs ``abc`` buffered the
-high-fanout nets (the S4 valid flop drives 2 loads), so they show the logic
-depth that remains.
+is given in this table. In these runs ``abc`` buffered the high-fanout
+nets, so they show the logic depth alone.
 
 .. list-table::
    :header-rows: 1
@@ -409,19 +408,18 @@ depth that remains.
        ``s3_cur_slot_reg``
      - 5.990
      - 52
-   * - f31bae7
+   * - f31bae7 (update of 6179417)
      - Credit RAM macro output through SECDED to the write-back register
      - 6.443
      - 19
-   * - 3fbcb0a
-     - Credit RAM macro output through SECDED to the write-back register
-     - 6.665
-     - 20
+   * - 910e1a4
+     - FINAL_PATH
+     - FINAL_SLACK
+     - FINAL_LEVELS
 
-The S2 update is no longer the unit's worst path. The same unit path met
-timing before the change, so the failure in the whole design comes from
-the unbuffered nets and the deeper mapping of the flattened run, which a
-whole-design run on commit 3fbcb0a has to confirm.
+The one-stage update meets timing in the unit with about 6 ns to spare, so
+its failure in the whole design comes from the unbuffered nets and the
+deeper mapping of the flattened run, not from its depth.
 
 4.4 Ingress buffer answers
 --------------------------

@@ -413,13 +413,14 @@ nets, so they show the logic depth alone.
      - 6.443
      - 19
    * - 910e1a4
-     - FINAL_PATH
-     - FINAL_SLACK
-     - FINAL_LEVELS
+     - Credit RAM macro output through SECDED to the write-back register
+     - 6.283
+     - 20
 
-The one-stage update meets timing in the unit with about 6 ns to spare, so
-its failure in the whole design comes from the unbuffered nets and the
-deeper mapping of the flattened run, not from its depth.
+On commit 910e1a4 the S2 update is no longer the unit's worst path. The
+one-stage update met timing in the unit before any change, with 5.990 ns to
+spare, so its failure in the whole design comes from the unbuffered nets and
+the deeper mapping of the flattened run, not from its depth.
 
 4.4 Ingress buffer answers
 --------------------------

@@ -141,9 +141,10 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
-6179417 holds the two-stage credit table update of section 4.3 and the
-per-link answer registers of section 4.4, and it is otherwise the RTL of
-commit 24ffa75. Commit 80c6963 holds the CRC updates as constant masks, the
+910e1a4 holds the one-stage credit table update with the fanout changes of
+section 4.3 and the per-link answer registers of section 4.4, and it is
+otherwise the RTL of commit 24ffa75. Commit 6179417 holds the two-stage
+credit table update of section 4.3 instead. Commit 80c6963 holds the CRC updates as constant masks, the
 five-stage resequencer, reassembly at one cell per cycle, the split credit
 table and the resync units, but not yet the control cell queues at the link
 receivers. The large build was last run on commit afbfed3. The small build's
@@ -153,44 +154,65 @@ by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - Figure
+     - Small build (910e1a4)
      - Small build (6179417)
      - Small build (80c6963)
      - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
+     - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
+     - 19,261
      - 19,447
      - 18,746
      - 26,429
    * - Cells
+     - 265,775
      - 270,302
      - 271,159
      - 390,927
    * - SRAM macros
      - 72
      - 72
+     - 72
      - 104
    * - Worst setup slack, slow corner (ns)
+     - -13.210 (3,479 failing endpoints)
      - -24.245 (2,502 failing endpoints)
      - -25.314 (4,229 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
+     - -0.648 (2,103 failing endpoints)
      - -0.595 (2,080 failing endpoints)
      - -0.634 (2,123 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
+     - 2.312 (none failing)
      - -1.776 (59 failing endpoints)
      - -1.986 (83 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
+     - -0.293 (2,532 failing endpoints)
      - -0.266 (2,503 failing endpoints)
      - -0.286 (2,535 failing endpoints)
      - -0.280 (3,113 failing endpoints)
+
+On commit 910e1a4 the credit table's worst path is -0.712 ns (55 levels,
+from ``s2_source_reg`` to ``s3_cur_slot_reg``). The worst small-build path
+(-13.210 ns, 27 levels) now starts at a link state flop
+(``u_regs.gen_link[1].u_health.state[2]``) and runs through the link
+transmitters' read requests into an ingress buffer bank address. Paths from
+that flop and from ``u_seg.in_pkt_reg`` fail in the segmenter, the VOQ
+manager, the spray unit, the peer controller and the link transmitters
+through unbuffered nets. They are worse than on commit 6179417 although
+those units did not change. Their delay is mostly the slew of unbuffered
+high-fanout nets, which follows how ``abc`` maps the whole flattened
+design.
 
 On commit 6179417 the worst small-build path is still in the credit table
 (-24.245 ns, 69 levels, from ``s4_valid_reg`` to ``cdq_rsp_more``), but its
@@ -258,7 +280,7 @@ that reach ``abc`` in the large build.
 
 The failing setup paths at the slow corner are written per unit to
 ``gsf_worst_paths.txt`` by every run. The worst path of each unit in the
-small build on commit 6179417 is given in this table. Logic levels count
+small build on commit 910e1a4 is given in this table. Logic levels count
 the cells between the launching register and the endpoint. Register names
 carry the flow's cell suffix (``$_DFF_P_`` and similar), which is left out
 here. An unnamed endpoint is a flop that lost its name in synthesis.
@@ -272,58 +294,91 @@ here. An unnamed endpoint is a flop that lost its name in synthesis.
      - End
      - Slack (ns)
      - Levels
-   * - ``u_credit_tbl``
-     - ``u_credit_tbl.s4_valid_reg``
-     - ``u_credit_tbl.cdq_rsp_more``
-     - -24.245
-     - 69
    * - ``u_ibuf_arb``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_ibuf_arb`` bank 0 macro ``A_DIN[40]``
-     - -5.851
-     - 40
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_ibuf_arb`` bank 0 macro ``A_ADDR[0]``
+     - -13.210
+     - 27
    * - ``u_seg``
      - ``u_seg.in_pkt_reg``
      - ``u_seg.lq0_reg[42]``
-     - -5.606
-     - 104
-   * - ``u_egr_sched``
-     - ``u_egr_sched.s2_count_reg[8]``
-     - ``u_egr_sched.want_grant_reg[0]``
-     - -3.449
-     - 113
+     - -12.345
+     - 98
    * - ports
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_seg.in_pkt_reg``
      - ``s_axis_tready``
-     - -3.426
-     - 36
-   * - ``u_spray``
-     - ``g_link[1].u_link_tx.cur_word_reg[1]``
-     - ``u_spray.rr_ptr_reg[1]``
-     - -2.116
-     - 89
-   * - ``u_regs``
-     - ``u_regs.u_counters.s1_index_reg[0]``
-     - ``u_regs.prdata_reg[29]``
-     - -1.938
-     - 80
-   * - ``u_voq_mgr``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_voq_mgr.u_free.u_prefetch.count[1]``
-     - -1.711
-     - 53
-   * - unnamed
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``_498477_``
-     - -1.641
+     - -9.805
      - 52
+   * - ``u_voq_mgr``
+     - ``u_seg.in_pkt_reg``
+     - ``u_voq_mgr.u_free.u_prefetch.rd_ptr_reg[0]``
+     - -8.551
+     - 74
+   * - unnamed
+     - ``u_seg.in_pkt_reg``
+     - ``_489899_``
+     - -8.551
+     - 74
+   * - ``u_spray``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_spray.out_link_reg[2]``
+     - -8.472
+     - 87
+   * - ``u_peer_ctl``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_peer_ctl.u_batch.u_tx.filled_reg[0]``
+     - -4.972
+     - 31
+   * - ``u_egr_sched``
+     - ``u_egr_sched.s2_count_reg[2]``
+     - ``u_egr_sched.want_grant_reg[0]``
+     - -4.822
+     - 90
+   * - ``u_link_tx`` (worst of 4)
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``g_link[0].u_link_tx.cur_desc_reg[12]``
+     - -2.979
+     - 38
+   * - ``u_regs``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_regs.u_counters.pend_reg[207]``
+     - -2.834
+     - 36
+   * - ``u_ebuf_arb``
+     - ``g_link[0].u_link_rx.l_pend_reg``
+     - ``u_ebuf_arb`` bank 1 ``wb_addr_reg[5]``
+     - -1.472
+     - 52
+   * - ``u_tx_sched``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_tx_sched.a_full_reg[0]``
+     - -1.463
+     - 31
+   * - ``u_link_rx`` (worst of 4)
+     - ``g_link[2].u_link_rx.r_older_reg``
+     - ``g_link[3].u_link_rx.lcw_tx_ack[4]``
+     - -0.861
+     - 51
+   * - ``u_credit_tbl``
+     - ``u_credit_tbl.s2_source_reg[3]``
+     - ``u_credit_tbl.s3_cur_slot_reg[6]``
+     - -0.712
+     - 55
+   * - ``u_back_arb``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_back_arb.next_reg[0]``
+     - -0.692
+     - 19
 
-No other unit has a failing path. The paths that start at
-``g_link[3].u_link_tx.cur_word_reg[1]`` cross several units. That flop
-drives 138 loads in 3.7 ns, and the nets after it include ones of 103, 70
-and 67 loads, none of them buffered. The egress scheduler's path has nets
-of at most 55 loads, and its delay is the 113 levels of the S2 update that
-``abc`` produced in the flattened design.
+The paths from ``u_regs.gen_link[1].u_health.state[2]`` and
+``u_seg.in_pkt_reg`` cross several units through unbuffered nets of tens
+to hundreds of loads. On commit 6179417 the same role was taken by
+``g_link[3].u_link_tx.cur_word_reg[1]``, which drove 138 loads in 3.7 ns.
+The egress scheduler's path has no net of more than 55 loads, and its delay
+is the 90 to 113 levels of the S2 update that ``abc`` produced in the
+flattened design. The unit alone met timing with 1.867 ns to spare at its
+worst path, an input port, when it was synthesized in the flow at the small
+build's parameters.
 
 The worst hold paths end at SRAM macro data inputs driven straight from a
 flop. Hold buffers are inserted in layout after clock tree synthesis.
@@ -431,16 +486,18 @@ flag and 224-bit data select were decoded from it, and the answer flag ran
 on through the transmitter's next read request into the arbiter's grant,
 the bank address and the segmenter's ready. On commit 6179417 the arbiter
 registers an answer flag and a bank select per link, taken from the grant
-before the edge. The worst arbiter path moved from -14.4 ns to -5.851 ns,
-and no link transmitter path fails.
+before the edge. On commit 6179417 the worst arbiter path moved from -14.4
+ns to -5.851 ns, and no link transmitter path failed.
 
-The arbiter's remaining path starts at a transmitter's word counter
-(``cur_word_reg``), runs through that transmitter's read request into the
-same-cycle read grant, and ends at a bank's write data and, through the
-segmenter, at ``s_axis_tready``. It is cut only by registering the read
-requests before the grant, which adds a cycle to every half-cell read
-against the transmitter's seven-cycle deadline, and that change has not
-been made.
+The arbiter's remaining paths start at a transmitter's word counter
+(``cur_word_reg``) or a link state flop, run through that transmitter's
+read request into the same-cycle read grant, and end at a bank's address or
+write data and, through the segmenter, at ``s_axis_tready``. They are cut
+only by registering the read requests before the grant, which adds a cycle
+to every half-cell read against the transmitter's seven-cycle deadline, and
+that change has not been made. On commit 910e1a4 this path is the worst of
+the small build (-13.210 ns) and the link transmitters fail by up to
+-2.979 ns on paths from the same link state flop.
 
 5 Limits
 ========

@@ -231,12 +231,14 @@ The flow's ``abc`` mapping pass is by far the longest step. On commit
 6179417 the small build's Yosys run took 1,026 s of processor time, of which
 ``abc`` took 766 s, in 26 minutes 42 seconds of elapsed time on a machine
 shared with other jobs. The whole ``make synth BUILD=small`` took 28
-minutes. On commit afbfed3 the large build's ``abc`` pass took 2,108 s of
+minutes. On commit 910e1a4 the Yosys run took 904 s of processor time, of
+which ``abc`` took 654 s, in 14 minutes 53 seconds with less load on the
+machine. On commit afbfed3 the large build's ``abc`` pass took 2,108 s of
 processor time out of 2,748 s, in 2 hours 26 minutes of elapsed time.
 
-The large build was not run on commit 6179417. To see which logic grows
-with the large build, each unit was synthesized alone with the large
-build's parameters (Yosys ``synth -flatten -noabc`` with the SRAM macros as
+The large build was not run on commits 6179417 and 910e1a4. To see which
+logic grows with the large build, each unit was synthesized alone with the
+large build's parameters (Yosys ``synth -flatten -noabc`` with the SRAM macros as
 black boxes, outside the flow). The units of more than 10,000 cells are
 given in this table with the same count at the small build's parameters
 where it was taken. A link transmitter has 2,865 cells and a link receiver

@@ -1471,15 +1471,16 @@ rules of section 8.3 apply to the marks.
 
 Every updater of a credit RAM word enters one read-modify-write pipeline,
 with one operation selected per cycle. Stage S0 selects by fixed priority
-flush, grant, return, dequeue, cursor step, aging and scrub, and presents
-the read address. S1 registers the read data. S2 takes the newest copy of
-the word, searching the S3 register first, then the last two words written,
-newest first, and only then the read data, and computes the new word. S3
-writes the word and pushes it into the two-entry history. The read data is
-never used when a newer copy matches, because the RAM returns an undefined
-value for a read of the word written at the same edge. No unit keeps a copy
-of a credit word across cycles. The priority order is internal, and only
-the absence of a lost update is visible.
+dequeue, packet and flush events, freeze, grant and done, retry, cursor step
+and scan, and presents the read address. S1 registers the read data. S2
+takes the newest copy of the word, searching the S3 register first, then the
+two history entries, newest first, and only then the read data, and computes
+the new word. S3 writes the word. The history holds what S3 held in the last
+two cycles, whether or not it wrote. The read data is never used when a
+newer copy matches, because the RAM returns an undefined value for a read of
+the word written at the same edge. No unit keeps a copy of a credit word
+across cycles. The priority order is internal, and only the absence of a
+lost update is visible.
 
 8 Egress
 ========

@@ -202,8 +202,9 @@ operation per cycle.
 * S0 presents the VOQ index to the read port.
 * S1 registers the decoded read data.
 * S2 takes the newest copy of the word, searching the S3 register first, then
-  the write history newest first, then the S1 data, and computes the new word.
-* S3 writes the word and pushes index and data into a two-entry history.
+  the history newest first, then the S1 data, and computes the new word.
+* S3 writes the word. A two-entry history takes what S3 held in each cycle,
+  valid or not.
 
 Each rule of the model is one clock edge. In every cycle any operation (or a
 bubble) can issue on either VOQ, so every outcome of the fixed priority is
@@ -227,18 +228,19 @@ takes any pair of words. These properties are checked.
 3.3 Runs
 --------
 
-The pipeline result of the same run is given in this table.
+The pipeline result of ``make -C model pipe THREADS=4`` (4 threads on a
+machine shared with other jobs) is given in this table.
 
 ============================ ============ ======== ======
 Configuration                States       Time (s) Result
 ============================ ============ ======== ======
-Two-entry history (shipped)  1,943,536    31       pass
+Two-entry history (shipped)  2,020,368    73       pass
 ============================ ============ ======== ======
 
-The same model with a one-entry history was also run once by hand. It fails
-after about 0.6 million states (the count depends on thread timing), which
-shows that the arbitrary read value is exercised.
-Two history entries are therefore the minimum, and no stall is needed.
+The same model with a one-entry history was also run once by hand on 4
+threads. It fails after 739,074 states, which shows that the arbitrary read
+value is exercised. Two history entries are therefore the minimum, and no
+stall is needed.
 
 3.4 What it leaves out
 ----------------------
@@ -305,9 +307,9 @@ S16 A resync ends only when every sequence below the mark is released or
     declared lost and no cell or entry sent before the resync can still
     arrive. The drain time must cover control entries as well as data cells.
 S17 The credit pipeline searches the S3 register, then two history entries
-    newest first, then the read data. Every write pushes the history. The read
-    data is never used when a newer copy matches, because a read of the word
-    written at the same edge is undefined.
+    newest first, then the read data. The history holds S3 of the last two
+    cycles. The read data is never used when a newer copy matches, because a
+    read of the word written at the same edge is undefined.
 === ===========================================================================
 
 5 Counterexamples

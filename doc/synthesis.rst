@@ -141,23 +141,25 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
-80c6963 holds the CRC updates as constant masks, the five-stage
-resequencer, reassembly at one cell per cycle, the split credit table and
-the resync units. It does not yet hold the control cell queues at the link
-receivers, which add about 510 flop bits to the small build. Commit 45ce6d4 holds
-the transmit scheduler of section 4.2 and is otherwise the RTL of commit
-afbfed3. The small build's flop bits are held against the
-requirement's limit of 24,000 bits as counted by Yosys. A flop bit is one
-flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
+910e1a4 holds the one-stage credit table update with the fanout changes of
+section 4.3 and the per-link answer registers of section 4.4, and it is
+otherwise the RTL of commit 24ffa75. Commit 6179417 holds the two-stage
+credit table update of section 4.3 instead. Commit 80c6963 holds the CRC updates as constant masks, the
+five-stage resequencer, reassembly at one cell per cycle, the split credit
+table and the resync units, but not yet the control cell queues at the link
+receivers. The large build was last run on commit afbfed3. The small build's
+flop bits are held against the requirement's limit of 24,000 bits as counted
+by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
+``synth_stat.txt``.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 18 18 18 18
 
    * - Figure
+     - Small build (910e1a4)
+     - Small build (6179417)
      - Small build (80c6963)
-     - Small build (45ce6d4)
-     - Small build (afbfed3)
      - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
@@ -165,87 +167,112 @@ flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``.
      - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
+     - 19,261
+     - 19,447
      - 18,746
-     - 17,590
-     - 17,590
      - 26,429
    * - Cells
+     - 265,775
+     - 270,302
      - 271,159
-     - 264,494
-     - 263,976
      - 390,927
    * - SRAM macros
      - 72
-     - 65
-     - 65
+     - 72
+     - 72
      - 104
    * - Worst setup slack, slow corner (ns)
+     - -13.210 (3,479 failing endpoints)
+     - -24.245 (2,502 failing endpoints)
      - -25.314 (4,229 failing endpoints)
-     - -33.960 (6,092 failing endpoints)
-     - -32.993 (6,666 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
+     - -0.648 (2,103 failing endpoints)
+     - -0.595 (2,080 failing endpoints)
      - -0.634 (2,123 failing endpoints)
-     - -0.649 (2,113 failing endpoints)
-     - -0.635 (2,136 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
+     - 2.312 (none failing)
+     - -1.776 (59 failing endpoints)
      - -1.986 (83 failing endpoints)
-     - -5.350 (627 failing endpoints)
-     - -5.198 (623 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
+     - -0.293 (2,532 failing endpoints)
+     - -0.266 (2,503 failing endpoints)
      - -0.286 (2,535 failing endpoints)
-     - -0.293 (2,519 failing endpoints)
-     - -0.288 (2,545 failing endpoints)
      - -0.280 (3,113 failing endpoints)
 
-On commit 80c6963 the worst small-build path is the credit table's S2
-update (-25.314 ns, 85 levels, from ``s3_valid_reg`` through forwarding
-and the demand arithmetic into ``s3_cur_reg``). Next come paths from one
-ingress buffer arbiter flop (``rsp_link_reg``) through unbuffered
-high-fanout nets into the link transmitters, ``s_axis_tready`` and the
-ingress buffer data pins (-14.4 ns), and the peer controller batch
-(-8.1 ns). The large build has not been run on 45ce6d4. Its worst paths on afbfed3
-have the causes of section 4.1. Its worst setup path (``u_ibuf_arb``,
--35.369 ns, 35 levels) starts at ``u_regs.gen_link[2].u_health.state[2]``
-and crosses unbuffered high-fanout nets. The transmit scheduler's worst
-path there (-16.864 ns, 37 levels) starts at the same flop.
+On commit 910e1a4 the credit table's worst path is -0.712 ns (55 levels,
+from ``s2_source_reg`` to ``s3_cur_slot_reg``). The worst small-build path
+(-13.210 ns, 27 levels) now starts at a link state flop
+(``u_regs.gen_link[1].u_health.state[2]``) and runs through the link
+transmitters' read requests into an ingress buffer bank address. Paths from
+that flop and from ``u_seg.in_pkt_reg`` fail in the segmenter, the VOQ
+manager, the spray unit, the peer controller and the link transmitters
+through unbuffered nets. They are worse than on commit 6179417 although
+those units did not change. Their delay is mostly the slew of unbuffered
+high-fanout nets, which follows how ``abc`` maps the whole flattened
+design.
+
+On commit 6179417 the worst small-build path is still in the credit table
+(-24.245 ns, 69 levels, from ``s4_valid_reg`` to ``cdq_rsp_more``), but its
+delay is not logic depth. The net after ``s4_valid_reg`` has 768 loads and
+takes 14.4 ns, and the forwarding select after it has 269 loads and takes
+10.5 ns. The logic behind them takes about 10 ns. Section 4.3 gives the
+change that removes both nets and the reason the two-stage update of that
+commit was taken back out. The failing paths of the link
+transmitters (-4.7 ns on commit 80c6963) are gone, and the ingress buffer
+arbiter's worst path has moved from -14.4 ns to -5.851 ns (section 4.4).
 
 3.2 Mapping run time
 --------------------
 
-The flow's ``abc`` mapping pass is by far the longest step. On the small
-build it took 1,312 s of processor time out of 1,673 s for the whole Yosys
-run, which took 2 hours 8 minutes of elapsed time on a machine shared with
-other jobs. On the large build it took 2,108 s out of 2,748 s, in 2 hours
-26 minutes of elapsed time. Its input was a netlist of
-21 MB (small) and 33 MB (large) in BLIF. The bit-serial CRC functions
-(``gsf_crc32``, ``gsf_crc16``) are the largest part of that logic. They compute one step
-per data bit, so each instance is a deep chain of XOR gates and
-multiplexers. Before synthesis they hold 34,624 of the 88,976 cell bits of
-the small build. The instances with their cell bits are given in this
-table.
+The flow's ``abc`` mapping pass is by far the longest step. On commit
+6179417 the small build's Yosys run took 1,026 s of processor time, of which
+``abc`` took 766 s, in 26 minutes 42 seconds of elapsed time on a machine
+shared with other jobs. The whole ``make synth BUILD=small`` took 28
+minutes. On commit 910e1a4 the Yosys run took 904 s of processor time, of
+which ``abc`` took 654 s, in 14 minutes 53 seconds with less load on the
+machine. On commit afbfed3 the large build's ``abc`` pass took 2,108 s of
+processor time out of 2,748 s, in 2 hours 26 minutes of elapsed time.
+
+The large build was not run on commits 6179417 and 910e1a4. To see which
+logic grows with the large build, each unit was synthesized alone with the
+large build's parameters (Yosys ``synth -flatten -noabc`` with the SRAM macros as
+black boxes, outside the flow). The units of more than 10,000 cells are
+given in this table with the same count at the small build's parameters
+where it was taken. A link transmitter has 2,865 cells and a link receiver
+3,681, six of each in the large build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - Unit
-     - CRC cell bits before synthesis, small build
-   * - Reassembly (``u_reasm``)
-     - 14,336
-   * - Link transmitters (``u_link_tx``, 4)
-     - 10,240
-   * - Segmenter (``u_seg``)
-     - 7,968
-   * - Link receivers (``u_link_rx``, 4)
-     - 1,920
-   * - Peer controller (``u_peer_ctl``)
-     - 160
+     - Cells, large parameters
+     - Cells, small parameters
+   * - Peer controller (``gsf_peer_ctl``)
+     - 41,333
+     - 13,531
+   * - Transmit scheduler (``gsf_tx_sched``)
+     - 27,247
+     - 4,353
+   * - Egress scheduler (``gsf_egr_sched``)
+     - 21,732
+     - 11,841
+   * - Reassembly (``gsf_reasm``)
+     - 17,155
+     -
+   * - Registers (``gsf_regs``)
+     - 15,695
+     -
+   * - Resequencer (``gsf_reseq``)
+     - 10,734
+     -
 
-These counts were taken from the flow's canonical netlist
-(``1_1_yosys_canonicalize.rtlil``), adding the output width of every cell.
+The peer controller and the transmit scheduler grow most with the number of
+peers and VOQs, and together they hold 68,580 of the generic cells
+that reach ``abc`` in the large build.
 
 4 Worst paths
 =============
@@ -255,9 +282,7 @@ These counts were taken from the flow's canonical netlist
 
 The failing setup paths at the slow corner are written per unit to
 ``gsf_worst_paths.txt`` by every run. The worst path of each unit in the
-small build on commit afbfed3 is given in this table. On commit 45ce6d4 no
-path of the transmit scheduler or ``u_back_arb`` fails, and every other
-unit's worst slack is within 3.2 ns of its value here. Logic levels count
+small build on commit 910e1a4 is given in this table. Logic levels count
 the cells between the launching register and the endpoint. Register names
 carry the flow's cell suffix (``$_DFF_P_`` and similar), which is left out
 here. An unnamed endpoint is a flop that lost its name in synthesis.
@@ -271,103 +296,94 @@ here. An unnamed endpoint is a flop that lost its name in synthesis.
      - End
      - Slack (ns)
      - Levels
+   * - ``u_ibuf_arb``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_ibuf_arb`` bank 0 macro ``A_ADDR[0]``
+     - -13.210
+     - 27
    * - ``u_seg``
      - ``u_seg.in_pkt_reg``
-     - ``u_seg.lq0_reg[30]``
-     - -32.993
-     - 299
-   * - ``u_reasm``
-     - ``u_reasm.u2_word_reg[22]``
-     - ``u_reasm.u_out.u_link_ram.u_core.wb_data_reg[21]``
-     - -29.877
-     - 331
-   * - unnamed
-     - ``u_reasm.u2_word_reg[22]``
-     - ``_489712_``
-     - -28.301
-     - 319
-   * - ``u_credit_tbl``
-     - ``u_credit_tbl.s3_valid_reg``
-     - ``u_credit_tbl.ce_push_data[12]``
-     - -28.213
-     - 123
-   * - ``u_regs``
-     - ``u_reasm.u2_word_reg[22]``
-     - ``u_regs.u_counters.pend_reg[62]``
-     - -27.900
-     - 315
-   * - ``u_ibuf_arb``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_ibuf_arb`` bank 0 macro ``A_ADDR[7]``
-     - -17.316
-     - 22
-   * - ``u_egr_sched``
-     - ``u_egr_sched.s2_count_reg[1]``
-     - ``u_egr_sched.want_grant_reg[39]``
-     - -13.195
-     - 199
-   * - ``u_reseq``
-     - ``u_reseq.s2_op_reg[0]``
-     - ``u_reseq.u_flow_ram`` macro ``A_DIN[29]``
-     - -12.184
-     - 262
-   * - ports
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``s_axis_tready``
-     - -10.052
-     - 38
-   * - ``u_spray``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_spray.rr_ptr_reg[1]``
-     - -9.705
+     - ``u_seg.lq0_reg[42]``
+     - -12.345
      - 98
+   * - ports
+     - ``u_seg.in_pkt_reg``
+     - ``s_axis_tready``
+     - -9.805
+     - 52
    * - ``u_voq_mgr``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_seg.in_pkt_reg``
      - ``u_voq_mgr.u_free.u_prefetch.rd_ptr_reg[0]``
-     - -8.383
-     - 55
-   * - ``u_link_tx`` (worst of 4)
-     - ``u_regs.cfg_node_id[2]``
-     - ``g_link[1].u_link_tx.pcs_tx_data[27]``
-     - -8.221
-     - 163
+     - -8.551
+     - 74
+   * - unnamed
+     - ``u_seg.in_pkt_reg``
+     - ``_489899_``
+     - -8.551
+     - 74
+   * - ``u_spray``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_spray.out_link_reg[2]``
+     - -8.472
+     - 87
    * - ``u_peer_ctl``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_peer_ctl.u_tx.filled_reg[0]``
-     - -6.020
-     - 26
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_peer_ctl.u_batch.u_tx.filled_reg[0]``
+     - -4.972
+     - 31
+   * - ``u_egr_sched``
+     - ``u_egr_sched.s2_count_reg[2]``
+     - ``u_egr_sched.want_grant_reg[0]``
+     - -4.822
+     - 90
+   * - ``u_link_tx`` (worst of 4)
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``g_link[0].u_link_tx.cur_desc_reg[12]``
+     - -2.979
+     - 38
+   * - ``u_regs``
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_regs.u_counters.pend_reg[207]``
+     - -2.834
+     - 36
    * - ``u_ebuf_arb``
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - ``u_ebuf_arb`` bank 1 macro ``A_ADDR[6]``
-     - -4.242
-     - 7
-   * - ``u_link_rx`` (worst of 4)
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - ``g_link[3].u_link_rx.r_older_reg``
-     - -3.329
-     - 26
+     - ``g_link[0].u_link_rx.l_pend_reg``
+     - ``u_ebuf_arb`` bank 1 ``wb_addr_reg[5]``
+     - -1.472
+     - 52
    * - ``u_tx_sched``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
-     - ``u_tx_sched.a_full_reg[1]``
-     - -1.121
-     - 26
+     - ``u_regs.gen_link[1].u_health.state[2]``
+     - ``u_tx_sched.a_full_reg[0]``
+     - -1.463
+     - 31
+   * - ``u_link_rx`` (worst of 4)
+     - ``g_link[2].u_link_rx.r_older_reg``
+     - ``g_link[3].u_link_rx.lcw_tx_ack[4]``
+     - -0.861
+     - 51
+   * - ``u_credit_tbl``
+     - ``u_credit_tbl.s2_source_reg[3]``
+     - ``u_credit_tbl.s3_cur_slot_reg[6]``
+     - -0.712
+     - 55
    * - ``u_back_arb``
-     - ``g_link[3].u_link_tx.cur_word_reg[1]``
+     - ``u_regs.gen_link[1].u_health.state[2]``
      - ``u_back_arb.next_reg[0]``
-     - -0.446
-     - 16
+     - -0.692
+     - 19
 
-The paths of more than 100 levels run through the CRC functions of
-section 3.2, the resequencer flow state update and the egress scheduler
-accounting. The paths that start at ``g_link[3].u_link_tx.cur_word_reg[1]``
-cross several units. That flop drives 138 loads, and the nets after it
-include one of 112 and one of 233 loads, none of them buffered, so their
-slews of several nanoseconds make most of the delay. The layout flow
-buffers such nets.
+The paths from ``u_regs.gen_link[1].u_health.state[2]`` and
+``u_seg.in_pkt_reg`` cross several units through unbuffered nets of tens
+to hundreds of loads. On commit 6179417 the same role was taken by
+``g_link[3].u_link_tx.cur_word_reg[1]``, which drove 138 loads in 3.7 ns.
+The egress scheduler's path has no net of more than 55 loads, and its delay
+is the 90 to 113 levels of the S2 update that ``abc`` produced in the
+flattened design. The unit alone met timing with 1.867 ns to spare at its
+worst path, an input port, when it was synthesized in the flow at the small
+build's parameters.
 
 The worst hold paths end at SRAM macro data inputs driven straight from a
-flop (``wb_data_reg`` to the ingress buffer macros at -0.635 ns). Hold
-buffers are inserted in layout after clock tree synthesis.
+flop. Hold buffers are inserted in layout after clock tree synthesis.
 
 4.2 Transmit scheduler
 ----------------------
@@ -410,6 +426,80 @@ The remaining path runs from input to output of the unit, so in the unit
 run it carries both port delays (7.8 ns together). In the top level it
 continues into the VOQ manager and the credit table, and it has not been
 timed there yet.
+
+4.3 Credit table
+----------------
+
+Commit 6179417 split the credit table's update over two stages and wrote in
+S4. S2 updated the counts and S3 covered the packet at the cursor and built
+the credit entry. S2 of an operation then needed the S3 result of the
+operation just ahead, so an operation other than a dequeue was held for one
+cycle behind an operation on the same VOQ. That halves the operation rate of
+a single busy VOQ, and ``sys_loop_small_b2b`` then filled the ingress buffer
+and dropped 234 packets (``DROP_NOBUF``). The split was therefore taken back
+out, and the update is again one stage, with one operation per cycle.
+
+The whole-design run of section 3.1 showed that the credit table's delay
+came from two unbuffered nets, the one after the write valid flop (768
+loads) and the forwarding select (269 loads). In the RTL that flop enables
+the history's data flops and steers the write ports of the credit RAM
+wrappers. Commit 910e1a4 shifts the history every cycle, so its data flops
+need no enable, and chooses the operand source in S1 into a one-hot
+register, so the 137-bit operand mux is steered by flops.
+
+The unit alone was synthesized in the flow at the small build's parameters
+with the constraints of section 2, and its worst register-to-register path
+is given in this table. In these runs ``abc`` buffered the high-fanout
+nets, so they show the logic depth alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 15 15
+
+   * - RTL
+     - Worst register-to-register path
+     - Slack (ns)
+     - Levels
+   * - 24ffa75
+     - ``s2_voq_reg`` through forwarding and the update to
+       ``s3_cur_slot_reg``
+     - 5.990
+     - 52
+   * - f31bae7 (update of 6179417)
+     - Credit RAM macro output through SECDED to the write-back register
+     - 6.443
+     - 19
+   * - 910e1a4
+     - Credit RAM macro output through SECDED to the write-back register
+     - 6.283
+     - 20
+
+On commit 910e1a4 the S2 update is no longer the unit's worst path. The
+one-stage update met timing in the unit before any change, with 5.990 ns to
+spare, so its failure in the whole design comes from the unbuffered nets and
+the deeper mapping of the flattened run, not from its depth.
+
+4.4 Ingress buffer answers
+--------------------------
+
+Each bank of the ingress buffer arbiter kept the index of the link it
+served in one register (``rsp_link_reg``). Every link's answer flag, error
+flag and 224-bit data select were decoded from it, and the answer flag ran
+on through the transmitter's next read request into the arbiter's grant,
+the bank address and the segmenter's ready. On commit 6179417 the arbiter
+registers an answer flag and a bank select per link, taken from the grant
+before the edge. On commit 6179417 the worst arbiter path moved from -14.4
+ns to -5.851 ns, and no link transmitter path failed.
+
+The arbiter's remaining paths start at a transmitter's word counter
+(``cur_word_reg``) or a link state flop, run through that transmitter's
+read request into the same-cycle read grant, and end at a bank's address or
+write data and, through the segmenter, at ``s_axis_tready``. They are cut
+only by registering the read requests before the grant, which adds a cycle
+to every half-cell read against the transmitter's seven-cycle deadline, and
+that change has not been made. On commit 910e1a4 this path is the worst of
+the small build (-13.210 ns) and the link transmitters fail by up to
+-2.979 ns on paths from the same link state flop.
 
 5 Limits
 ========

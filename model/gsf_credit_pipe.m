@@ -10,7 +10,7 @@
 const
   VOQS      : 2;     -- credit RAM entries
   WORDS     : 4;     -- abstract word values, arithmetic modulo WORDS
-  HISTORY   : 2;     -- write history entries searched in S2
+  HISTORY   : 2;     -- history entries searched in S2
 
 type
   voq_t   : 0 .. VOQS - 1;
@@ -44,7 +44,7 @@ var
   s1      : stage_t;
   s2      : stage_t;
   s3      : stage_t;
-  history : array [hist_t] of entry_t;    -- entry 0 newest
+  history : array [hist_t] of entry_t;    -- S3 of the last cycles, 0 newest
 
 -- ----------------------------------------------------------------------------
 -- Word update per op
@@ -93,7 +93,8 @@ end;
 -- Each rule is one clock edge. The op at S3 writes the RAM, the op that
 -- presented its address in the last cycle captures read data into S1 (any
 -- value when that address was written at the same edge), S2 computes, and
--- a new op (or a bubble) presents its address.
+-- a new op (or a bubble) presents its address. The history holds what S3
+-- held in the last cycles.
 procedure clock(issue : boolean; op : op_t; index : voq_t; junk : word_t);
 var
   next_s1 : stage_t;
@@ -116,17 +117,22 @@ begin
     assert next_s3.data = s2.expect "lost update in S2";
   endif;
 
-  -- S3 write and history push
+  -- S3 write; the history shifts every cycle and takes S3, valid or not
   if s3.valid then
     ram[s3.index] := s3.data;
-    for h : hist_t do
-      if h < HISTORY - 1 then
-        history[HISTORY - 1 - h] := history[HISTORY - 2 - h];
-      endif;
-    endfor;
-    history[0].valid := true;
+  endif;
+  for h : hist_t do
+    if h < HISTORY - 1 then
+      history[HISTORY - 1 - h] := history[HISTORY - 2 - h];
+    endif;
+  endfor;
+  history[0].valid := s3.valid;
+  if s3.valid then
     history[0].index := s3.index;
     history[0].data  := s3.data;
+  else
+    undefine history[0].index;
+    undefine history[0].data;
   endif;
 
   s3 := next_s3;

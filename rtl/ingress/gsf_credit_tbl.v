@@ -145,15 +145,22 @@ module gsf_credit_tbl #(
   reg s3_late_reg;
   reg s3_defer_reg;
 
-  // Last two written words, newest first
+  // Words that S3 held in the last two cycles, newest first. The older one
+  // is matched a cycle ahead, while it is still the newer one.
   reg hist0_valid_reg;
   reg [VOQ_W-1:0] hist0_voq_reg;
   reg [CUR_W-1:0] hist0_cur_reg;
   reg [CNT_W-1:0] hist0_cnt_reg;
-  reg hist1_valid_reg;
-  reg [VOQ_W-1:0] hist1_voq_reg;
   reg [CUR_W-1:0] hist1_cur_reg;
   reg [CNT_W-1:0] hist1_cnt_reg;
+
+  // S2 operand source, one-hot
+  localparam SRC_W = 4;
+  localparam SRC_S3 = 0;
+  localparam SRC_HIST0 = 1;
+  localparam SRC_HIST1 = 2;
+  localparam SRC_RAM = 3;
+  reg [SRC_W-1:0] s2_source_reg;
 
   // ----------------------------------------------------------------------------
   // Queues
@@ -527,28 +534,41 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // S2: operand forwarding
   // ----------------------------------------------------------------------------
-  // The S3 word is newest, then the two last written words, then the read
-  // data. A word read in the cycle it was written is junk, and is always
-  // covered by the first history entry.
-  reg [CUR_W-1:0] op_cur;
-  reg [CNT_W-1:0] op_cnt;
+  // The S3 word is newest, then the two history words, then the read data.
+  // A word read in the cycle it was written is junk, and is always covered
+  // by the second history entry. The source is chosen in S1 from the stages
+  // that will hold those words a cycle later, so the wide operand mux is
+  // steered by flops.
+  wire s1_hit_s3 = s2_valid_reg && (s2_voq_reg == s1_voq_reg);
+  wire s1_hit_hist0 = s3_valid_reg && (s3_voq_reg == s1_voq_reg);
+  wire s1_hit_hist1 = hist0_valid_reg && (hist0_voq_reg == s1_voq_reg);
+  reg [SRC_W-1:0] s1_source;
 
   always @(*) begin
-    op_cur = s2_cur_ram_reg;
-    op_cnt = s2_cnt_ram_reg;
-    if (hist1_valid_reg && (hist1_voq_reg == s2_voq_reg)) begin
-      op_cur = hist1_cur_reg;
-      op_cnt = hist1_cnt_reg;
-    end
-    if (hist0_valid_reg && (hist0_voq_reg == s2_voq_reg)) begin
-      op_cur = hist0_cur_reg;
-      op_cnt = hist0_cnt_reg;
-    end
-    if (s3_valid_reg && (s3_voq_reg == s2_voq_reg)) begin
-      op_cur = s3_cur_reg;
-      op_cnt = s3_cnt_final;
+    s1_source = {SRC_W{1'b0}};
+    if (s1_hit_s3) begin
+      s1_source[SRC_S3] = 1'b1;
+    end else if (s1_hit_hist0) begin
+      s1_source[SRC_HIST0] = 1'b1;
+    end else if (s1_hit_hist1) begin
+      s1_source[SRC_HIST1] = 1'b1;
+    end else begin
+      s1_source[SRC_RAM] = 1'b1;
     end
   end
+
+  always @(posedge clk) begin
+    s2_source_reg <= s1_source;
+  end
+
+  wire [CUR_W-1:0] op_cur = ({CUR_W{s2_source_reg[SRC_S3]}} & s3_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_HIST0]}} & hist0_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_HIST1]}} & hist1_cur_reg)
+      | ({CUR_W{s2_source_reg[SRC_RAM]}} & s2_cur_ram_reg);
+  wire [CNT_W-1:0] op_cnt = ({CNT_W{s2_source_reg[SRC_S3]}} & s3_cnt_final)
+      | ({CNT_W{s2_source_reg[SRC_HIST0]}} & hist0_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_HIST1]}} & hist1_cnt_reg)
+      | ({CNT_W{s2_source_reg[SRC_RAM]}} & s2_cnt_ram_reg);
 
   // ----------------------------------------------------------------------------
   // S2: modify
@@ -671,26 +691,23 @@ module gsf_credit_tbl #(
     end
   end
 
-  // History of written words
+  // History shifts every cycle, so its data flops need no enable. The
+  // junk read is always two cycles behind its write, so two cycles of S3
+  // cover it with or without bubbles.
   always @(posedge clk) begin
     if (!rst_n) begin
       hist0_valid_reg <= 1'b0;
-      hist1_valid_reg <= 1'b0;
-    end else if (s3_valid_reg) begin
-      hist0_valid_reg <= 1'b1;
-      hist1_valid_reg <= hist0_valid_reg;
+    end else begin
+      hist0_valid_reg <= s3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s3_valid_reg) begin
-      hist0_voq_reg <= s3_voq_reg;
-      hist0_cur_reg <= s3_cur_reg;
-      hist0_cnt_reg <= s3_cnt_final;
-      hist1_voq_reg <= hist0_voq_reg;
-      hist1_cur_reg <= hist0_cur_reg;
-      hist1_cnt_reg <= hist0_cnt_reg;
-    end
+    hist0_voq_reg <= s3_voq_reg;
+    hist0_cur_reg <= s3_cur_reg;
+    hist0_cnt_reg <= s3_cnt_final;
+    hist1_cur_reg <= hist0_cur_reg;
+    hist1_cnt_reg <= hist0_cnt_reg;
   end
 
   // Frozen destinations

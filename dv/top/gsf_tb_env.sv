@@ -111,6 +111,8 @@ module gsf_tb_env #(
   logic   [     NODES-1:0] node_enabled;
   logic   [     PORTS-1:0] link_alive_reg;
   logic   [     8*200-1:0] first_message;
+  logic   [     NODES-1:0] idle_request;
+  int                      window_leak   [NODES];
 
   // Port index of (node, link) in the plane-major fabric vectors
   function automatic int fabric_port(input int node, input int link);
@@ -309,6 +311,15 @@ module gsf_tb_env #(
           latency_view[index] = u_dut.u_top.u_reseq.u_gsf_top_order_chk.latency_histogram[index];
       end
     end
+
+    // Slot places and reservations once the node is idle
+    always @(posedge clk) begin
+      string report;
+      if (idle_request[node]) begin
+        report = u_dut.u_top.u_gsf_top_slots_chk.idle_report(window_leak[node]);
+        if (report != "") fail($sformatf("node %0d slot accounting at idle:%0s", node, report));
+      end
+    end
 `endif
 
     for (genvar link = 0; link < LINKS; link++) begin : g_link
@@ -396,6 +407,7 @@ module gsf_tb_env #(
     node_enabled = '0;
     link_alive_reg = '1;
     latency_sample = 1'b0;
+    idle_request = '0;
     if (!$value$plusargs("seed=%d", payload_seed)) payload_seed = 32'd1;
     if (!$value$plusargs("link_delay_step=%d", delay_step)) delay_step = 0;
     node_rst_n = '0;
@@ -427,6 +439,7 @@ module gsf_tb_env #(
       src_push_len[node] = 16'd0;
       src_push_dest[node] = 6'd0;
       src_push_class[node] = 3'd0;
+      window_leak[node] = 0;
     end
   end
 
@@ -749,13 +762,18 @@ module gsf_tb_env #(
       fail($sformatf("node %0d LOST %0d with no error injected", node, value));
   endtask
 
-  // Every slot and every reservation must be back once the node is idle
+  // Every slot and every reservation must be back once the node is idle,
+  // except slots stranded by a window RAM error
   task automatic check_idle_space(input int node);
     int data_slots;
     data_slots = IBUF_CELLS - `GSF_CTRL_SLOTS;
     apb_expect(node, REG_IBUF_FREE, 32'(data_slots), 32'h0000_0FFF);
-    apb_expect(node, REG_EBUF_FREE, 32'(data_slots), 32'h0000_0FFF);
-    apb_expect(node, REG_EBUF_UNRESERVED, 32'(data_slots), 32'h0000_0FFF);
+    apb_expect(node, REG_EBUF_FREE, 32'(data_slots - window_leak[node]), 32'h0000_0FFF);
+    apb_expect(node, REG_EBUF_UNRESERVED, 32'(data_slots - window_leak[node]), 32'h0000_0FFF);
+    idle_request[node] <= 1'b1;
+    @(posedge clk);
+    idle_request[node] <= 1'b0;
+    @(posedge clk);
   endtask
 
   // No error interrupt cause in a clean run (resync and end of initialization aside)

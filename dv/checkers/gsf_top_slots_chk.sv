@@ -1,0 +1,374 @@
+// ============================================================================
+// gsf_top_slots_chk.sv
+// Buffer slot places and egress reservation totals
+// ============================================================================
+`include "gsf_defs.vh"
+
+module gsf_top_slots_chk #(
+    parameter LINKS      = 4,
+    parameter IBUF_CELLS = 1024,
+    parameter EBUF_CELLS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ingress free FIFO and control pool
+    input logic                                  ifree_init_done,
+    input logic                                  ifree_pop,
+    input logic [        $clog2(IBUF_CELLS)-1:0] ifree_pop_slot,
+    input logic                                  ifree_push,
+    input logic [         $clog2(LINKS+2)-1:0] ifree_push_source,
+    input logic [        $clog2(IBUF_CELLS)-1:0] ifree_push_slot,
+    input logic                                  icpool_take,
+    input logic [$clog2(`GSF_CTRL_SLOTS)-1:0]    icpool_pick,
+    input logic [          `GSF_CTRL_SLOTS-1:0]  icpool_free,
+    input logic [                   LINKS-1:0]   irel_valid,
+    input logic [                   LINKS-1:0]   irel_ctrl,
+    input logic [       LINKS*`GSF_SLOT_W-1:0]   irel_slot,
+    input logic [             `GSF_SLOT_W:0]     ibuf_free,
+
+    // Scheduler to spray
+    input logic                    sched_valid,
+    input logic                    sched_ready,
+    input logic [`GSF_IDESC_W-1:0] sched_desc,
+
+    // Egress free FIFO and control pool
+    input logic                              efree_init_done,
+    input logic [               LINKS-1:0]   dslot_valid,
+    input logic [               LINKS-1:0]   dslot_pop,
+    input logic [   LINKS*`GSF_SLOT_W-1:0]   dslot,
+    input logic [               LINKS-1:0]   cslot_valid,
+    input logic [               LINKS-1:0]   cslot_pop,
+    input logic [   LINKS*`GSF_SLOT_W-1:0]   cslot,
+    input logic                              efree_push,
+    input logic [     $clog2(LINKS+4)-1:0]   efree_push_source,
+    input logic [         `GSF_SLOT_W-1:0]   efree_push_slot,
+    input logic [             LINKS+3:0]     efree_ctrl_return,
+    input logic [ (LINKS+4)*`GSF_SLOT_W-1:0] efree_source_slot,
+    input logic [      `GSF_CTRL_SLOTS-1:0]  ecpool_free,
+    input logic [             `GSF_SLOT_W:0] ebuf_free,
+    input logic [                     1:0]   out_free_queued,
+    input logic [                     1:0]   disc_free_queued,
+
+    // Receiver hand-offs and release
+    input logic [               LINKS-1:0] rx_data_valid,
+    input logic [               LINKS-1:0] rx_data_ready,
+    input logic [LINKS*`GSF_EDESC_W-1:0]   rx_data_desc,
+    input logic [               LINKS-1:0] rx_ctrl_valid,
+    input logic [               LINKS-1:0] rx_ctrl_ready,
+    input logic [LINKS*`GSF_ECDESC_W-1:0]  rx_ctrl_desc,
+    input logic                            rel_valid,
+    input logic                            rel_ready,
+    input logic [      `GSF_RDESC_W-1:0]   rel_desc,
+
+    // Grant RAM update stage
+    input logic                      esched_init_done,
+    input logic                      grant_update,
+    input logic [`GSF_COUNT_W-1:0]   grant_held,
+    input logic [`GSF_COUNT_W-1:0]   grant_reserved_after,
+    input logic [`GSF_COUNT_W-1:0]   grant_accounted_after,
+    input logic [             `GSF_SLOT_W:0] ebuf_unreserved
+);
+
+  localparam int CTRL = `GSF_CTRL_SLOTS;
+  localparam int SW = `GSF_SLOT_W;
+  localparam int CW = `GSF_COUNT_W;
+  localparam int IDATA = IBUF_CELLS - CTRL;
+  localparam int EDATA = EBUF_CELLS - CTRL;
+
+  // ----------------------------------------------------------------------------
+  // Places
+  // ----------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    I_FREE,
+    I_QUEUED,
+    I_LINK,
+    I_CTRL_FREE,
+    I_CTRL_USED
+  } ingress_place_t;
+
+  typedef enum logic [2:0] {
+    E_FREE,
+    E_RECEIVER,
+    E_WINDOW,
+    E_REASSEMBLY,
+    E_CTRL_FREE,
+    E_CTRL_RECEIVER,
+    E_CTRL_PEER
+  } egress_place_t;
+
+  localparam int I_PLACES = 5;
+  localparam int E_PLACES = 7;
+
+  ingress_place_t ingress_place [IBUF_CELLS];
+  egress_place_t  egress_place  [EBUF_CELLS];
+
+  // Read by the testbench
+  logic           ingress_active;
+  logic           egress_active;
+  int             ingress_count [I_PLACES];
+  int             egress_count  [E_PLACES];
+  int             reserved_total;
+  int             faults;
+
+  initial begin
+    ingress_active = 1'b0;
+    egress_active  = 1'b0;
+    reserved_total = 0;
+    faults         = 0;
+  end
+
+  function automatic string ingress_name(input ingress_place_t place);
+    case (place)
+      I_FREE:      return "free list";
+      I_QUEUED:    return "segmenter or VOQ";
+      I_LINK:      return "link";
+      I_CTRL_FREE: return "control pool";
+      default:     return "control cell";
+    endcase
+  endfunction
+
+  function automatic string egress_name(input egress_place_t place);
+    case (place)
+      E_FREE:          return "free list";
+      E_RECEIVER:      return "receiver";
+      E_WINDOW:        return "window";
+      E_REASSEMBLY:    return "reassembly or output";
+      E_CTRL_FREE:     return "control pool";
+      E_CTRL_RECEIVER: return "receiver control";
+      default:         return "peer controller";
+    endcase
+  endfunction
+
+  function automatic void fault(input string message);
+    faults++;
+    $error("gsf_top_slots_chk: %m: %0s", message);
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Moves
+  // ----------------------------------------------------------------------------
+  function automatic void ingress_move(input int slot, input ingress_place_t from,
+                                       input ingress_place_t to, input string step);
+    if (slot < 0 || slot >= IBUF_CELLS) begin
+      fault($sformatf("ingress %0s of slot %0d outside the buffer", step, slot));
+      return;
+    end
+    if (ingress_place[slot] != from) begin
+      fault($sformatf("ingress %0s of slot %0d found it in %0s, expected %0s", step, slot,
+                      ingress_name(ingress_place[slot]), ingress_name(from)));
+      return;
+    end
+    ingress_place[slot] = to;
+    ingress_count[from]--;
+    ingress_count[to]++;
+  endfunction
+
+  function automatic void egress_move(input int slot, input egress_place_t from,
+                                      input egress_place_t to, input string step);
+    if (slot < 0 || slot >= EBUF_CELLS) begin
+      fault($sformatf("egress %0s of slot %0d outside the buffer", step, slot));
+      return;
+    end
+    if (egress_place[slot] != from) begin
+      fault($sformatf("egress %0s of slot %0d found it in %0s, expected %0s", step, slot,
+                      egress_name(egress_place[slot]), egress_name(from)));
+      return;
+    end
+    egress_place[slot] = to;
+    egress_count[from]--;
+    egress_count[to]++;
+  endfunction
+
+  // A control slot may come back from the peer controller or from its receiver
+  function automatic void egress_ctrl_return(input int slot, input int source);
+    if (source < LINKS && egress_place[slot] == E_CTRL_RECEIVER)
+      egress_move(slot, E_CTRL_RECEIVER, E_CTRL_FREE, "receiver return");
+    else if (source == LINKS + 1) egress_move(slot, E_CTRL_PEER, E_CTRL_FREE, "peer return");
+    else
+      fault($sformatf("egress control slot %0d returned by source %0d from %0s", slot, source,
+                      egress_name(egress_place[slot])));
+  endfunction
+
+  function automatic int popcount(input logic [CTRL-1:0] bits);
+    int total;
+    total = 0;
+    for (int index = 0; index < CTRL; index++) total += int'(bits[index]);
+    return total;
+  endfunction
+
+  function automatic int held_after(input logic [CW-1:0] reserved, input logic [CW-1:0] accounted);
+    logic [CW-1:0] diff;
+    diff = reserved - accounted;
+    return (diff != '0 && !diff[CW-1]) ? int'(diff) : 0;
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Ingress buffer
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ingress_active <= 1'b0;
+    end else if (!ingress_active) begin
+      if (ifree_init_done) begin
+        for (int slot = 0; slot < IBUF_CELLS; slot++)
+          ingress_place[slot] = (slot < CTRL) ? I_CTRL_FREE : I_FREE;
+        for (int place = 0; place < I_PLACES; place++) ingress_count[place] = 0;
+        ingress_count[I_FREE] = IDATA;
+        ingress_count[I_CTRL_FREE] = CTRL;
+        ingress_active <= 1'b1;
+      end
+    end else begin
+
+      // Counts before this edge's moves
+      if (int'(ibuf_free) != ingress_count[I_FREE])
+        fault($sformatf("ingress free count %0d, %0d slots in the free list", ibuf_free,
+                        ingress_count[I_FREE]));
+      if (popcount(icpool_free) != ingress_count[I_CTRL_FREE])
+        fault($sformatf("ingress control pool holds %0d, %0d slots counted free",
+                        popcount(icpool_free), ingress_count[I_CTRL_FREE]));
+
+      // Returns to the free list and the control pool
+      if (ifree_push) begin
+        if (int'(ifree_push_source) < LINKS)
+          ingress_move(int'(ifree_push_slot), I_LINK, I_FREE, "link release");
+        else ingress_move(int'(ifree_push_slot), I_QUEUED, I_FREE, "chain return");
+      end
+      for (int link = 0; link < LINKS; link++) begin
+        if (irel_valid[link] && irel_ctrl[link])
+          ingress_move(int'(irel_slot[link*SW+:SW]), I_CTRL_USED, I_CTRL_FREE, "control release");
+      end
+
+      // Takes
+      if (ifree_pop) ingress_move(int'(ifree_pop_slot), I_FREE, I_QUEUED, "free pop");
+      if (icpool_take) ingress_move(int'(icpool_pick), I_CTRL_FREE, I_CTRL_USED, "control take");
+
+      // Dequeue to the spray unit
+      if (sched_valid && sched_ready && !sched_desc[`GSF_ID_CTRL])
+        ingress_move(int'(sched_desc[`GSF_ID_SLOT]), I_QUEUED, I_LINK, "dequeue");
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Egress buffer
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    logic [`GSF_EDESC_W-1:0] data_desc;
+    logic [`GSF_ECDESC_W-1:0] ctrl_desc;
+    int held_step;
+    if (!rst_n) begin
+      egress_active <= 1'b0;
+    end else if (!egress_active) begin
+      if (efree_init_done) begin
+        for (int slot = 0; slot < EBUF_CELLS; slot++)
+          egress_place[slot] = (slot < CTRL) ? E_CTRL_FREE : E_FREE;
+        for (int place = 0; place < E_PLACES; place++) egress_count[place] = 0;
+        egress_count[E_FREE] = EDATA;
+        egress_count[E_CTRL_FREE] = CTRL;
+        egress_active <= 1'b1;
+      end
+    end else begin
+
+      // Counts before this edge's moves
+      if (int'(ebuf_free) != egress_count[E_FREE])
+        fault($sformatf("egress free count %0d, %0d slots in the free list", ebuf_free,
+                        egress_count[E_FREE]));
+      if (popcount(ecpool_free) + $countones(cslot_valid) != egress_count[E_CTRL_FREE])
+        fault($sformatf("egress control pool holds %0d, %0d slots counted free",
+                        popcount(ecpool_free) + $countones(cslot_valid),
+                        egress_count[E_CTRL_FREE]));
+
+      // Returns
+      if (efree_push) begin
+        case (int'(efree_push_source))
+          LINKS: egress_move(int'(efree_push_slot), E_WINDOW, E_FREE, "resequencer drop");
+          LINKS + 1: egress_move(int'(efree_push_slot), E_CTRL_PEER, E_FREE, "peer return");
+          LINKS + 2: egress_move(int'(efree_push_slot), E_REASSEMBLY, E_FREE, "output");
+          LINKS + 3: egress_move(int'(efree_push_slot), E_REASSEMBLY, E_FREE, "discard");
+          default: egress_move(int'(efree_push_slot), E_RECEIVER, E_FREE, "receiver return");
+        endcase
+      end
+      for (int source = 0; source < LINKS + 4; source++) begin
+        if (efree_ctrl_return[source])
+          egress_ctrl_return(int'(efree_source_slot[source*SW+:SW]), source);
+      end
+
+      // Takes by the receivers
+      for (int link = 0; link < LINKS; link++) begin
+        if (dslot_pop[link] && dslot_valid[link])
+          egress_move(int'(dslot[link*SW+:SW]), E_FREE, E_RECEIVER, "data slot take");
+        if (cslot_pop[link] && cslot_valid[link])
+          egress_move(int'(cslot[link*SW+:SW]), E_CTRL_FREE, E_CTRL_RECEIVER, "control slot take");
+      end
+
+      // Hand-offs and release
+      for (int link = 0; link < LINKS; link++) begin
+        if (rx_data_valid[link] && rx_data_ready[link]) begin
+          data_desc = rx_data_desc[link*`GSF_EDESC_W+:`GSF_EDESC_W];
+          egress_move(int'(data_desc[`GSF_ED_SLOT]), E_RECEIVER, E_WINDOW, "data hand-off");
+        end
+        if (rx_ctrl_valid[link] && rx_ctrl_ready[link]) begin
+          ctrl_desc = rx_ctrl_desc[link*`GSF_ECDESC_W+:`GSF_ECDESC_W];
+          egress_move(int'(ctrl_desc[`GSF_EC_SLOT]), E_CTRL_RECEIVER, E_CTRL_PEER,
+                      "control hand-off");
+        end
+      end
+      if (rel_valid && rel_ready && !rel_desc[`GSF_RD_LOST])
+        egress_move(int'(rel_desc[`GSF_RD_SLOT]), E_WINDOW, E_REASSEMBLY, "release");
+    end
+
+    // Cells reserved and not yet accounted, summed over the grant RAM updates
+    if (!rst_n || !esched_init_done) begin
+      reserved_total = 0;
+    end else begin
+      if (egress_active && reserved_total > int'(ebuf_free) + egress_count[E_RECEIVER] +
+          egress_count[E_WINDOW] + int'(out_free_queued) + int'(disc_free_queued))
+        fault($sformatf(
+              "%0d cells reserved against %0d free slots, %0d in receivers and %0d in windows",
+              reserved_total, ebuf_free, egress_count[E_RECEIVER], egress_count[E_WINDOW]));
+      if (grant_update) begin
+        held_step = held_after(grant_reserved_after, grant_accounted_after) - int'(grant_held);
+        reserved_total += held_step;
+      end
+      if (reserved_total < 0) fault($sformatf("reserved total %0d below zero", reserved_total));
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Idle check, called by the testbench
+  // ----------------------------------------------------------------------------
+  // A window entry lost to a double-bit error strands its slot in the window
+  // until reset, so the caller gives the number of such slots.
+  function automatic string idle_report(input int window_leak);
+    string report;
+    report = "";
+    if (!ingress_active || !egress_active) return "slot accounting not started";
+    for (int place = 0; place < I_PLACES; place++) begin
+      if (place != I_FREE && place != I_CTRL_FREE && ingress_count[place] != 0)
+        report = {report, $sformatf(" ingress %0s holds %0d;", ingress_name(
+                  ingress_place_t'(place)), ingress_count[place])};
+    end
+    for (int place = 0; place < E_PLACES; place++) begin
+      if (place != E_FREE && place != E_CTRL_FREE && place != E_WINDOW && egress_count[place] != 0)
+        report = {report, $sformatf(" egress %0s holds %0d;", egress_name(
+                  egress_place_t'(place)), egress_count[place])};
+    end
+    if (egress_count[E_WINDOW] != window_leak)
+      report = {report, $sformatf(" egress window holds %0d, %0d stranded;",
+                                  egress_count[E_WINDOW], window_leak)};
+    if (ingress_count[I_FREE] != IDATA || ingress_count[I_CTRL_FREE] != CTRL)
+      report = {report, $sformatf(" ingress free %0d and control %0d of %0d and %0d;",
+                                  ingress_count[I_FREE], ingress_count[I_CTRL_FREE], IDATA, CTRL)};
+    if (egress_count[E_FREE] != EDATA - window_leak || egress_count[E_CTRL_FREE] != CTRL)
+      report = {report, $sformatf(" egress free %0d and control %0d of %0d and %0d;",
+                                  egress_count[E_FREE], egress_count[E_CTRL_FREE],
+                                  EDATA - window_leak, CTRL)};
+    if (reserved_total + int'(ebuf_unreserved) != EDATA - window_leak)
+      report = {report, $sformatf(" %0d reserved and %0d unreserved make %0d of %0d;",
+                                  reserved_total, ebuf_unreserved,
+                                  reserved_total + int'(ebuf_unreserved), EDATA - window_leak)};
+    if (report != "") faults++;
+    return report;
+  endfunction
+
+endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/top
 +define+GSF_TB_NODES=3
 +define+GSF_TB_LARGE
 -f rtl/gsf_large.f

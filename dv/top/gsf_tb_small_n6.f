@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/top
 +define+GSF_TB_NODES=6
 -f rtl/gsf_small.f
 dv/checkers/gsf_credit_tbl_chk.sv

@@ -733,6 +733,10 @@ module gsf_tb_top;
     for (int node = 0; node < NODES; node++) u_env.check_link_counters(node);
   endtask
 
+`ifndef GSF_TB_NO_BIND
+`include "gsf_tb_tests_ded.svh"
+`endif
+
   // ----------------------------------------------------------------------------
   // Selection
   // ----------------------------------------------------------------------------
@@ -766,6 +770,13 @@ module gsf_tb_top;
       "isolation": test_isolation();
       "jumbo_fanin": test_jumbo_fanin();
       "random": test_random();
+`ifndef GSF_TB_NO_BIND
+      "ded_free_pointer": test_ded_free_pointer();
+      "ded_voq_link": test_ded_voq_link();
+      "ded_window": test_ded_window();
+      "ded_payload": test_ded_payload();
+      "ded_peer_ctl": test_ded_peer_ctl();
+`endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

@@ -1,0 +1,333 @@
+// ============================================================================
+// gsf_tb_tests_ded.svh
+// System tests with double-bit RAM errors
+// ============================================================================
+
+// Errors go into node 0, whose RAM models are reached by name
+`define GSF_DED_TOP u_env.g_node[0].u_dut.u_top
+
+  localparam logic [1:0] DED_POS_MIDDLE = 2'b00;
+  localparam int DED_STATE_QUEUED = 0;
+  localparam int DED_STATE_DELIVERED = 2;
+  localparam int DED_FATE_DELIVER = 0;
+  localparam int DED_FATE_MAY_LOSE = 1;
+  localparam int DED_INT_ECC_UNCORR = 10;
+  localparam int DED_INT_ECC_REPAIR = 11;
+  localparam logic [11:0] DED_ECC_UNCORR_CNT = 12'h720;
+  localparam logic [11:0] DED_ECC_REPAIR_CNT = 12'h740;
+
+  // ----------------------------------------------------------------------------
+  // Reference model outcomes
+  // ----------------------------------------------------------------------------
+  // The packet is expected to be discarded at its egress, so the model stops
+  // waiting for it and it must not come out.
+  task automatic ded_expect_discard(input int id);
+    while (u_env.u_sb.packet_state[id] == DED_STATE_QUEUED) @(posedge clk);
+    if (u_env.u_sb.packet_fate[id] == DED_FATE_DELIVER) begin
+      u_env.u_sb.packet_fate[id] = DED_FATE_MAY_LOSE;
+      u_env.u_sb.expect_pkt_in[u_env.u_sb.packet_source[id]]--;
+      u_env.u_sb.may_lose_in[u_env.u_sb.packet_source[id]]++;
+    end
+  endtask
+
+  task automatic ded_check_discarded(input int id);
+    if (u_env.u_sb.packet_state[id] == DED_STATE_DELIVERED)
+      u_env.fail($sformatf("packet %0d with an uncorrectable cell was delivered", id));
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Counter and interrupt checks
+  // ----------------------------------------------------------------------------
+  task automatic ded_expect_counter(input int node, input logic [11:0] address, input string name,
+                                    input int low, input int high);
+    int value;
+    u_env.read_counter(node, address, value);
+    $display("ded: node %0d %0s %0d", node, name, value);
+    if (value < low || value > high)
+      u_env.fail($sformatf("node %0d %0s %0d, expected %0d to %0d", node, name, value, low, high));
+  endtask
+
+  task automatic ded_expect_ecc(input int node, input int source, input logic uncorr,
+                                input logic repair);
+    for (int index = 0; index < `GSF_ECC_COUNT; index++) begin
+      ded_expect_counter(node, DED_ECC_UNCORR_CNT + 12'(4 * index), $sformatf(
+                         "ECC_UNCORR source %0d", index), (uncorr && index == source) ? 1 : 0,
+                         (uncorr && index == source) ? 1000 : 0);
+      ded_expect_counter(node, DED_ECC_REPAIR_CNT + 12'(4 * index), $sformatf(
+                         "ECC_REPAIR source %0d", index), (repair && index == source) ? 1 : 0,
+                         (repair && index == source) ? 1000 : 0);
+    end
+  endtask
+
+  task automatic ded_expect_interrupts(input int node, input logic [31:0] expected);
+    u_env.apb_expect(node, u_env.REG_INT_STATUS, expected, 32'h0003_3F3F);
+  endtask
+
+  task automatic ded_expect_discards(input int node, input int crc_bad, input int incomplete);
+    ded_expect_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_CRC_BAD), "CRC_BAD", crc_bad,
+                       crc_bad);
+    ded_expect_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_INCOMPLETE), "INCOMPLETE",
+                       incomplete, incomplete);
+    ded_expect_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_HEADLESS), "HEADLESS", 0, 0);
+    ded_expect_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_LOST), "LOST", 0, 0);
+  endtask
+
+  // Traffic of every class between every pair once the error is dealt with
+  task automatic ded_traffic_again();
+    for (int index = 0; index < packet_count(6); index++) begin
+      for (int node = 0; node < NODES; node++) begin
+        for (int class_index = 0; class_index < CLASSES; class_index++)
+        u_env.send(node, random_range(0, NODES - 1), class_index, random_range(64, 3000));
+      end
+    end
+    u_env.drain(600000);
+  endtask
+
+  // Model, fabric, counters and idle slots. The interrupt and ECC counters of
+  // node 0 are checked by the caller.
+  task automatic ded_end_checks(input logic lossless);
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    for (int node = 0; node < NODES; node++) begin
+      u_env.check_node_counters(node, lossless);
+      u_env.check_idle_space(node);
+      u_env.check_losses(node);
+      if (node != 0) u_env.check_clean_interrupts(node);
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Free-list pointers
+  // ----------------------------------------------------------------------------
+  // One copy of a queued entry in each free FIFO, ingress and egress, gets two
+  // flipped bits some way ahead of the read pointer. Each is repaired from the
+  // other copy when read, and no slot or packet is lost.
+  task automatic test_ded_free_pointer();
+    int ingress_address;
+    int egress_address;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    random_traffic(packet_count(10), 64, 1518, 1'b1);
+    u_env.drain(200000);
+
+    @(negedge clk);
+    ingress_address = (int'(`GSF_DED_TOP.u_voq_mgr.u_free.rd_ptr_reg) + 16) % u_env.IBUF_CELLS;
+    egress_address = (int'(`GSF_DED_TOP.u_reasm.u_free.rd_ptr_reg) + 16) % u_env.IBUF_CELLS;
+    `GSF_DED_TOP.u_voq_mgr.u_free.u_ram.u_core.u_copy0.u_model.flip_bit(ingress_address, 0);
+    `GSF_DED_TOP.u_voq_mgr.u_free.u_ram.u_core.u_copy0.u_model.flip_bit(ingress_address, 3);
+    `GSF_DED_TOP.u_reasm.u_free.u_free_ram.u_core.u_copy0.u_model.flip_bit(egress_address, 1);
+    `GSF_DED_TOP.u_reasm.u_free.u_free_ram.u_core.u_copy0.u_model.flip_bit(egress_address, 5);
+    $display("ded: free FIFO entries %0d (ingress) and %0d (egress) of node 0 hit",
+             ingress_address, egress_address);
+
+    random_traffic(packet_count(20), 64, 3000, 1'b1);
+    u_env.drain(400000);
+    ded_traffic_again();
+    ded_end_checks(1'b1);
+    ded_expect_ecc(0, `GSF_ECC_VOQ, 1'b0, 1'b1);
+    ded_expect_counter(0, DED_ECC_REPAIR_CNT + 12'(4 * `GSF_ECC_REASM), "ECC_REPAIR egress", 1,
+                       1000);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_REPAIR);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // VOQ link pointer
+  // ----------------------------------------------------------------------------
+  // One copy of the next pointer of a queued cell is hit right after the
+  // segmenter writes it. The dequeue reads the good copy and the pointer is
+  // repaired.
+  task automatic test_ded_voq_link();
+    int address;
+    int writes;
+    int dest;
+    dest = NODES > 1 ? 1 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.send(0, dest, 1, 4000);
+
+    writes = 0;
+    address = -1;
+    while (address < 0) begin
+      @(negedge clk);
+      if (`GSF_DED_TOP.u_voq_mgr.u_link.u_nxt.u_core.u_copy0.u_model.en &&
+          `GSF_DED_TOP.u_voq_mgr.u_link.u_nxt.u_core.u_copy0.u_model.we) begin
+        writes++;
+        if (writes == 10)
+          address = int'(`GSF_DED_TOP.u_voq_mgr.u_link.u_nxt.u_core.u_copy0.u_model.addr);
+      end
+    end
+    @(negedge clk);
+    `GSF_DED_TOP.u_voq_mgr.u_link.u_nxt.u_core.u_copy0.u_model.flip_bit(address, 2);
+    `GSF_DED_TOP.u_voq_mgr.u_link.u_nxt.u_core.u_copy0.u_model.flip_bit(address, 7);
+    $display("ded: next pointer of slot %0d of node 0 hit", address);
+
+    u_env.drain(200000);
+    ded_traffic_again();
+    ded_end_checks(1'b1);
+    ded_expect_ecc(0, `GSF_ECC_VOQ, 1'b0, 1'b1);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_REPAIR);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Resequencing window entry
+  // ----------------------------------------------------------------------------
+  // A 9,216-byte packet into node 0 over skewed links stores cells out of order.
+  // A stored entry of a middle cell gets two flipped bits after its write. The
+  // entry is released as a lost marker, the packet is discarded as incomplete,
+  // LOST is not counted, and the slot stays in the window until reset.
+  task automatic test_ded_window();
+    int source;
+    int id;
+    int bank;
+    int address;
+    logic hit;
+    source = NODES > 1 ? 1 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    set_skew(0, 64 / (LINKS - 1) + 1);
+    u_env.link_delay[16*u_env.fabric_port(0, LINKS-1)+:16] = 16'd64;
+    u_env.permit_loss("window RAM entry hit");
+    u_env.send(source, 0, 2, 9216);
+    id = u_env.u_sb.packets - 1;
+
+    bank = -1;
+    while (bank < 0) begin
+      @(negedge clk);
+      if (`GSF_DED_TOP.u_reseq.u_rel.win_we &&
+          `GSF_DED_TOP.u_reseq.u_rel.win_ent[`GSF_SLOT_W+:2] == DED_POS_MIDDLE) begin
+        bank = int'(`GSF_DED_TOP.u_reseq.u_rel.win_index[1:0]);
+        address = int'({`GSF_DED_TOP.u_reseq.u_rel.win_flow,
+                        `GSF_DED_TOP.u_reseq.u_rel.win_index[5:2]});
+      end
+    end
+
+    // The bank model takes the write at the edge after the request
+    hit = 1'b0;
+    while (!hit) begin
+      @(negedge clk);
+      case (bank)
+        0: hit = `GSF_DED_TOP.u_reseq.u_rel.g_bank[0].u_window_ram.u_core.u_copy0.u_model.we;
+        1: hit = `GSF_DED_TOP.u_reseq.u_rel.g_bank[1].u_window_ram.u_core.u_copy0.u_model.we;
+        2: hit = `GSF_DED_TOP.u_reseq.u_rel.g_bank[2].u_window_ram.u_core.u_copy0.u_model.we;
+        default:
+        hit = `GSF_DED_TOP.u_reseq.u_rel.g_bank[3].u_window_ram.u_core.u_copy0.u_model.we;
+      endcase
+    end
+    @(negedge clk);
+    case (bank)
+      0: begin
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[0].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 1);
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[0].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 4);
+      end
+      1: begin
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[1].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 1);
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[1].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 4);
+      end
+      2: begin
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[2].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 1);
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[2].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 4);
+      end
+      default: begin
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[3].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 1);
+        `GSF_DED_TOP.u_reseq.u_rel.g_bank[3].u_window_ram.u_core.u_copy0.u_model.flip_bit(address, 4);
+      end
+    endcase
+    $display("ded: window bank %0d entry %0d of node 0 hit", bank, address);
+    ded_expect_discard(id);
+    u_env.window_leak[0] = 1;
+
+    u_env.drain(200000);
+    ded_check_discarded(id);
+    ded_traffic_again();
+    ded_end_checks(1'b0);
+    ded_check_discarded(id);
+    ded_expect_discards(0, 0, 1);
+    for (int node = 1; node < NODES; node++) ded_expect_discards(node, 0, 0);
+    ded_expect_ecc(0, `GSF_ECC_RESEQ, 1'b1, 1'b0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Stored payload
+  // ----------------------------------------------------------------------------
+  // A payload half of the fifth cell of a packet gets two flipped bits in the
+  // ingress buffer of node 0. The transmitter sends the cell with a zero
+  // payload, and the egress discards the packet by its CRC-32.
+  task automatic test_ded_payload();
+    int dest;
+    int id;
+    int writes;
+    int address;
+    dest = NODES > 1 ? 1 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.send(0, dest, 3 % CLASSES, 2000);
+    id = u_env.u_sb.packets - 1;
+
+    writes = 0;
+    address = -1;
+    while (address < 0) begin
+      @(negedge clk);
+      if (`GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.en &&
+          `GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.we &&
+          int'(`GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.addr) >=
+          `GSF_CTRL_SLOTS) begin
+        writes++;
+        if (writes == 5)
+          address = int'(`GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.addr);
+      end
+    end
+    @(negedge clk);
+    `GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.flip_bit(address, 9);
+    `GSF_DED_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.flip_bit(address, 100);
+    $display("ded: payload half of slot %0d of node 0 hit", address);
+    ded_expect_discard(id);
+
+    u_env.drain(200000);
+    ded_check_discarded(id);
+    ded_traffic_again();
+    ded_end_checks(1'b0);
+    ded_check_discarded(id);
+    ded_expect_discards(dest, 1, 0);
+    for (int node = 0; node < NODES; node++) if (node != dest) ded_expect_discards(node, 0, 0);
+    ded_expect_ecc(0, `GSF_ECC_IBUF, 1'b1, 1'b0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Peer controller entry RAM
+  // ----------------------------------------------------------------------------
+  // A credit entry waiting in the peer controller of node 0 gets two flipped
+  // bits. It goes out empty, refresh repairs the relation, and every packet
+  // is delivered.
+  task automatic test_ded_peer_ctl();
+    int address;
+    int writes;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    random_traffic(packet_count(10), 64, 3000, 1'b1);
+
+    writes = 0;
+    address = -1;
+    while (address < 0) begin
+      @(negedge clk);
+      if (`GSF_DED_TOP.u_peer_ctl.u_batch.u_tx.u_entry_ram.u_core.u_copy0.u_model.wr_en) begin
+        writes++;
+        if (writes == 3)
+          address = int'(
+              `GSF_DED_TOP.u_peer_ctl.u_batch.u_tx.u_entry_ram.u_core.u_copy0.u_model.wr_addr);
+      end
+    end
+    @(negedge clk);
+    `GSF_DED_TOP.u_peer_ctl.u_batch.u_tx.u_entry_ram.u_core.u_copy0.u_model.flip_bit(address, 6);
+    `GSF_DED_TOP.u_peer_ctl.u_batch.u_tx.u_entry_ram.u_core.u_copy0.u_model.flip_bit(address, 20);
+    $display("ded: peer controller entry %0d of node 0 hit", address);
+
+    u_env.drain(400000);
+    ded_traffic_again();
+    ded_end_checks(1'b1);
+    ded_expect_ecc(0, `GSF_ECC_GRANT, 1'b1, 1'b0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
+  endtask
+
+`undef GSF_DED_TOP

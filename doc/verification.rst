@@ -38,6 +38,75 @@ design.
   reset of the node the first release of each flow sets the expected
   sequence, because a reset egress takes A from the source's state entries.
   The checker also keeps the histogram of resequencing latency per cell.
+* The slot accounting checker (``gsf_top_slots_chk``) is bound to the top
+  level of every node in every system build. It keeps the place of every
+  slot of both cell buffers and moves a slot only on the event that takes
+  it from one place to the next, so its cost per cycle follows the events
+  and not the buffer size. The places are given in the table below. A move
+  that finds its slot anywhere but in the expected place stops the run, and
+  so does a free count or control pool count of the RTL that differs from
+  the checker's count of that place. The checker also sums the cells
+  reserved and not yet accounted over every update of the grant RAM, and
+  it stops the run when that sum exceeds the free data slots plus the
+  cells that have taken a slot but can't yet be accounted (in a receiver,
+  in the resequencer, or freed by reassembly and not yet pushed).
+
+The places of the slot accounting checker are given in this table, with the
+events that move a slot in and out of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 33 33
+
+   * - Buffer
+     - Place
+     - Entered on
+     - Left on
+   * - Ingress
+     - Free list
+     - Initialization, push into the free FIFO
+     - Pop by the segmenter
+   * - Ingress
+     - Segmenter or VOQ
+     - Pop by the segmenter
+     - Descriptor to the spray unit, or push by a chain walker (drop, flush)
+   * - Ingress
+     - Link
+     - Descriptor to the spray unit
+     - Release by a link transmitter
+   * - Ingress
+     - Control pool and control cell
+     - Initialization, control release
+     - Take by the peer controller
+   * - Egress
+     - Free list
+     - Initialization, push into the free FIFO
+     - Take by a link receiver (prefetched slots count as free)
+   * - Egress
+     - Receiver
+     - Data slot take
+     - Hand-off to the resequencer, or return by the receiver
+   * - Egress
+     - Window
+     - Hand-off to the resequencer
+     - Release to reassembly, or drop by the resequencer
+   * - Egress
+     - Reassembly or output
+     - Release to reassembly
+     - Push of the output or discard return
+   * - Egress
+     - Control pool, receiver control and peer controller
+     - Initialization, return by the receiver or the peer controller
+     - Control slot take, control hand-off
+
+At the end of every system test, ``check_idle_space`` in the testbench
+environment asks the checker of each node for its idle report. Once the
+node is idle every data slot must be in the free list, every control slot
+in the control pool, and the reserved total plus ``EBUF_UNRESERVED`` must
+equal the data slots of the egress. The one exception is a window entry
+lost to a double-bit error (section 3.2), whose slot stays in the window
+until reset. The test gives the number of such slots, and the free counts
+expected from the registers drop by the same number.
 
 The system testbench fails a test at the first lost marker that appears
 before an error that can strand a cell was injected. Such errors are a lane
@@ -68,6 +137,9 @@ values. The checks that run on each simulator are given in this table.
      - Yes
      - No
    * - Lost markers against injected errors, during the run
+     - Yes
+     - No
+   * - Slot places and reservations, during the run and at idle
      - Yes
      - No
    * - Per-flow order, contents and framing of every output packet
@@ -558,6 +630,64 @@ Each test prints one line ``TARGET <name> measured=<x> target=<y> PASS`` or
        ``s_data`` handshake) to its release on ``m_rel``, with 64 cycles of
        skew between links, at most 96 at the 99.9th percentile
      - ``sys_loop_latency``
+
+3.2 Double-bit RAM errors
+-------------------------
+
+Each of these tests runs four nodes of the small build and puts one
+double-bit error into a RAM of node 0 through the ``flip_bit`` task of the
+RAM model. The error is placed in a word that the design has just written,
+or in a free FIFO entry that is queued and not yet read, so it is always
+read back. The reference model is told the outcome that the Interface
+Specification (section 11.1) gives for that RAM. After the error, every
+node sends packets of every class to random destinations, and the test
+ends with the usual checks of the model, the counters and the slot
+accounting checker at idle. ``INT_STATUS`` and the ``ECC_UNCORR`` and
+``ECC_REPAIR`` counters of every RAM source of node 0 are then read
+against the expected outcome, and every other node must show no error
+interrupt. The tests are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Test
+     - Word hit
+     - Expected outcome
+   * - ``top_ded_free_pointer``
+     - One copy of a queued entry of the ingress free FIFO and one of the
+       egress free FIFO, 16 entries ahead of the read pointer
+     - Both repaired from the other copy, ``ECC_REPAIR`` counted for the
+       VOQ and reassembly sources and its interrupt set, no
+       ``ECC_UNCORR``, every packet delivered
+   * - ``top_ded_voq_link``
+     - One copy of the tenth next pointer written into the ingress link RAM
+       for a 4,000-byte packet
+     - Repaired, ``ECC_REPAIR`` counted for the VOQ source and its interrupt
+       set, every packet delivered
+   * - ``top_ded_window``
+     - A window entry of a middle cell stored out of order, for a
+       9,216-byte packet into node 0 with 64 cycles of skew between links
+     - The entry is released as a lost marker and the packet is discarded
+       as ``INCOMPLETE``. ``LOST`` is not counted, ``ECC_UNCORR`` is counted
+       for the resequencer and its interrupt set. The slot stays in the
+       window, so the idle free counts of node 0 are one short.
+   * - ``top_ded_payload``
+     - The first payload half of the fifth cell of a 2,000-byte packet in
+       the ingress buffer
+     - The cell is sent with a zero payload and the packet is discarded at
+       its egress as ``CRC_BAD``, ``ECC_UNCORR`` is counted for the ingress
+       buffer and its interrupt set
+   * - ``top_ded_peer_ctl``
+     - The third credit entry written into the entry RAM of the peer
+       controller under random traffic
+     - The entry goes out empty and refresh repairs the relation.
+       ``ECC_UNCORR`` is counted for the grant RAM source and its interrupt
+       set, and every packet is delivered.
+
+A double-bit error in both copies of a mirrored word is not injected at
+system level. The specification lets the slots behind such a word leak
+until reset.
 
 4 Model and proof runs
 ======================

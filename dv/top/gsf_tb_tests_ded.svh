@@ -47,17 +47,22 @@
       u_env.fail($sformatf("node %0d %0s %0d, expected %0d to %0d", node, name, value, low, high));
   endtask
 
-  task automatic ded_expect_ecc(input int node, input int source, input logic uncorr,
-                                input logic repair);
+  // Sources given by bit must count at least once, the others never
+  task automatic ded_expect_ecc(input int node, input logic [`GSF_ECC_COUNT-1:0] uncorr,
+                                input logic [`GSF_ECC_COUNT-1:0] repair);
     for (int index = 0; index < `GSF_ECC_COUNT; index++) begin
       ded_expect_counter(node, DED_ECC_UNCORR_CNT + 12'(4 * index), $sformatf(
-                         "ECC_UNCORR source %0d", index), (uncorr && index == source) ? 1 : 0,
-                         (uncorr && index == source) ? 1000 : 0);
+                         "ECC_UNCORR source %0d", index), uncorr[index] ? 1 : 0,
+                         uncorr[index] ? 1000 : 0);
       ded_expect_counter(node, DED_ECC_REPAIR_CNT + 12'(4 * index), $sformatf(
-                         "ECC_REPAIR source %0d", index), (repair && index == source) ? 1 : 0,
-                         (repair && index == source) ? 1000 : 0);
+                         "ECC_REPAIR source %0d", index), repair[index] ? 1 : 0,
+                         repair[index] ? 1000 : 0);
     end
   endtask
+
+  function automatic logic [`GSF_ECC_COUNT-1:0] ded_source(input int source);
+    return {{(`GSF_ECC_COUNT - 1) {1'b0}}, 1'b1} << source;
+  endfunction
 
   task automatic ded_expect_interrupts(input int node, input logic [31:0] expected);
     u_env.apb_expect(node, u_env.REG_INT_STATUS, expected, 32'h0003_3F3F);
@@ -124,9 +129,7 @@
     u_env.drain(400000);
     ded_traffic_again();
     ded_end_checks(1'b1);
-    ded_expect_ecc(0, `GSF_ECC_VOQ, 1'b0, 1'b1);
-    ded_expect_counter(0, DED_ECC_REPAIR_CNT + 12'(4 * `GSF_ECC_REASM), "ECC_REPAIR egress", 1,
-                       1000);
+    ded_expect_ecc(0, '0, ded_source(`GSF_ECC_VOQ) | ded_source(`GSF_ECC_REASM));
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_REPAIR);
   endtask
 
@@ -164,7 +167,7 @@
     u_env.drain(200000);
     ded_traffic_again();
     ded_end_checks(1'b1);
-    ded_expect_ecc(0, `GSF_ECC_VOQ, 1'b0, 1'b1);
+    ded_expect_ecc(0, '0, ded_source(`GSF_ECC_VOQ));
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_REPAIR);
   endtask
 
@@ -243,7 +246,7 @@
     ded_check_discarded(id);
     ded_expect_discards(0, 0, 1);
     for (int node = 1; node < NODES; node++) ded_expect_discards(node, 0, 0);
-    ded_expect_ecc(0, `GSF_ECC_RESEQ, 1'b1, 1'b0);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_RESEQ), '0);
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
   endtask
 
@@ -290,7 +293,7 @@
     ded_check_discarded(id);
     ded_expect_discards(dest, 1, 0);
     for (int node = 0; node < NODES; node++) if (node != dest) ded_expect_discards(node, 0, 0);
-    ded_expect_ecc(0, `GSF_ECC_IBUF, 1'b1, 1'b0);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_IBUF), '0);
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
   endtask
 
@@ -326,7 +329,7 @@
     u_env.drain(400000);
     ded_traffic_again();
     ded_end_checks(1'b1);
-    ded_expect_ecc(0, `GSF_ECC_GRANT, 1'b1, 1'b0);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_GRANT), '0);
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
   endtask
 

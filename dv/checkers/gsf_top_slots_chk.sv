@@ -13,19 +13,19 @@ module gsf_top_slots_chk #(
     input logic rst_n,
 
     // Ingress free FIFO and control pool
-    input logic                                  ifree_init_done,
-    input logic                                  ifree_pop,
-    input logic [        $clog2(IBUF_CELLS)-1:0] ifree_pop_slot,
-    input logic                                  ifree_push,
-    input logic [         $clog2(LINKS+2)-1:0] ifree_push_source,
-    input logic [        $clog2(IBUF_CELLS)-1:0] ifree_push_slot,
-    input logic                                  icpool_take,
-    input logic [$clog2(`GSF_CTRL_SLOTS)-1:0]    icpool_pick,
-    input logic [          `GSF_CTRL_SLOTS-1:0]  icpool_free,
-    input logic [                   LINKS-1:0]   irel_valid,
-    input logic [                   LINKS-1:0]   irel_ctrl,
-    input logic [       LINKS*`GSF_SLOT_W-1:0]   irel_slot,
-    input logic [             `GSF_SLOT_W:0]     ibuf_free,
+    input logic                               ifree_init_done,
+    input logic                               ifree_pop,
+    input logic [     $clog2(IBUF_CELLS)-1:0] ifree_pop_slot,
+    input logic                               ifree_push,
+    input logic [        $clog2(LINKS+2)-1:0] ifree_push_source,
+    input logic [     $clog2(IBUF_CELLS)-1:0] ifree_push_slot,
+    input logic                               icpool_take,
+    input logic [$clog2(`GSF_CTRL_SLOTS)-1:0] icpool_pick,
+    input logic [        `GSF_CTRL_SLOTS-1:0] icpool_free,
+    input logic [                  LINKS-1:0] irel_valid,
+    input logic [                  LINKS-1:0] irel_ctrl,
+    input logic [      LINKS*`GSF_SLOT_W-1:0] irel_slot,
+    input logic [              `GSF_SLOT_W:0] ibuf_free,
 
     // Scheduler to spray
     input logic                    sched_valid,
@@ -33,41 +33,41 @@ module gsf_top_slots_chk #(
     input logic [`GSF_IDESC_W-1:0] sched_desc,
 
     // Egress free FIFO and control pool
-    input logic                              efree_init_done,
-    input logic [               LINKS-1:0]   dslot_valid,
-    input logic [               LINKS-1:0]   dslot_pop,
-    input logic [   LINKS*`GSF_SLOT_W-1:0]   dslot,
-    input logic [               LINKS-1:0]   cslot_valid,
-    input logic [               LINKS-1:0]   cslot_pop,
-    input logic [   LINKS*`GSF_SLOT_W-1:0]   cslot,
-    input logic                              efree_push,
-    input logic [     $clog2(LINKS+4)-1:0]   efree_push_source,
-    input logic [         `GSF_SLOT_W-1:0]   efree_push_slot,
-    input logic [             LINKS+3:0]     efree_ctrl_return,
-    input logic [ (LINKS+4)*`GSF_SLOT_W-1:0] efree_source_slot,
-    input logic [      `GSF_CTRL_SLOTS-1:0]  ecpool_free,
-    input logic [             `GSF_SLOT_W:0] ebuf_free,
-    input logic [                     1:0]   out_free_queued,
-    input logic [                     1:0]   disc_free_queued,
+    input logic                             efree_init_done,
+    input logic [                LINKS-1:0] dslot_valid,
+    input logic [                LINKS-1:0] dslot_pop,
+    input logic [    LINKS*`GSF_SLOT_W-1:0] dslot,
+    input logic [                LINKS-1:0] cslot_valid,
+    input logic [                LINKS-1:0] cslot_pop,
+    input logic [    LINKS*`GSF_SLOT_W-1:0] cslot,
+    input logic                             efree_push,
+    input logic [      $clog2(LINKS+4)-1:0] efree_push_source,
+    input logic [          `GSF_SLOT_W-1:0] efree_push_slot,
+    input logic [                LINKS+3:0] efree_ctrl_return,
+    input logic [(LINKS+4)*`GSF_SLOT_W-1:0] efree_source_slot,
+    input logic [      `GSF_CTRL_SLOTS-1:0] ecpool_free,
+    input logic [            `GSF_SLOT_W:0] ebuf_free,
+    input logic [                      1:0] out_free_queued,
+    input logic [                      1:0] disc_free_queued,
 
     // Receiver hand-offs and release
-    input logic [               LINKS-1:0] rx_data_valid,
-    input logic [               LINKS-1:0] rx_data_ready,
-    input logic [LINKS*`GSF_EDESC_W-1:0]   rx_data_desc,
-    input logic [               LINKS-1:0] rx_ctrl_valid,
-    input logic [               LINKS-1:0] rx_ctrl_ready,
-    input logic [LINKS*`GSF_ECDESC_W-1:0]  rx_ctrl_desc,
-    input logic                            rel_valid,
-    input logic                            rel_ready,
-    input logic [      `GSF_RDESC_W-1:0]   rel_desc,
+    input logic [              LINKS-1:0] rx_data_valid,
+    input logic [              LINKS-1:0] rx_data_ready,
+    input logic [ LINKS*`GSF_EDESC_W-1:0] rx_data_desc,
+    input logic [              LINKS-1:0] rx_ctrl_valid,
+    input logic [              LINKS-1:0] rx_ctrl_ready,
+    input logic [LINKS*`GSF_ECDESC_W-1:0] rx_ctrl_desc,
+    input logic                           rel_valid,
+    input logic                           rel_ready,
+    input logic [       `GSF_RDESC_W-1:0] rel_desc,
 
     // Grant RAM update stage
-    input logic                      esched_init_done,
-    input logic                      grant_update,
-    input logic [`GSF_COUNT_W-1:0]   grant_held,
-    input logic [`GSF_COUNT_W-1:0]   grant_reserved_after,
-    input logic [`GSF_COUNT_W-1:0]   grant_accounted_after,
-    input logic [             `GSF_SLOT_W:0] ebuf_unreserved
+    input logic                    esched_init_done,
+    input logic                    grant_update,
+    input logic [`GSF_COUNT_W-1:0] grant_held,
+    input logic [`GSF_COUNT_W-1:0] grant_reserved_after,
+    input logic [`GSF_COUNT_W-1:0] grant_accounted_after,
+    input logic [   `GSF_SLOT_W:0] ebuf_unreserved
 );
 
   localparam int CTRL = `GSF_CTRL_SLOTS;
@@ -100,14 +100,14 @@ module gsf_top_slots_chk #(
   localparam int I_PLACES = 5;
   localparam int E_PLACES = 7;
 
-  ingress_place_t ingress_place [IBUF_CELLS];
-  egress_place_t  egress_place  [EBUF_CELLS];
+  ingress_place_t ingress_place  [IBUF_CELLS];
+  egress_place_t  egress_place   [EBUF_CELLS];
 
   // Read by the testbench
   logic           ingress_active;
   logic           egress_active;
-  int             ingress_count [I_PLACES];
-  int             egress_count  [E_PLACES];
+  int             ingress_count  [  I_PLACES];
+  int             egress_count   [  E_PLACES];
   int             reserved_total;
   int             faults;
 
@@ -155,8 +155,17 @@ module gsf_top_slots_chk #(
       return;
     end
     if (ingress_place[slot] != from) begin
-      fault($sformatf("ingress %0s of slot %0d found it in %0s, expected %0s", step, slot,
-                      ingress_name(ingress_place[slot]), ingress_name(from)));
+      fault($sformatf(
+            "ingress %0s of slot %0d found it in %0s, expected %0s",
+            step,
+            slot,
+            ingress_name(
+                ingress_place[slot]
+            ),
+            ingress_name(
+                from
+            )
+            ));
       return;
     end
     ingress_place[slot] = to;
@@ -171,8 +180,17 @@ module gsf_top_slots_chk #(
       return;
     end
     if (egress_place[slot] != from) begin
-      fault($sformatf("egress %0s of slot %0d found it in %0s, expected %0s", step, slot,
-                      egress_name(egress_place[slot]), egress_name(from)));
+      fault($sformatf(
+            "egress %0s of slot %0d found it in %0s, expected %0s",
+            step,
+            slot,
+            egress_name(
+                egress_place[slot]
+            ),
+            egress_name(
+                from
+            )
+            ));
       return;
     end
     egress_place[slot] = to;
@@ -186,8 +204,14 @@ module gsf_top_slots_chk #(
       egress_move(slot, E_CTRL_RECEIVER, E_CTRL_FREE, "receiver return");
     else if (source == LINKS + 1) egress_move(slot, E_CTRL_PEER, E_CTRL_FREE, "peer return");
     else
-      fault($sformatf("egress control slot %0d returned by source %0d from %0s", slot, source,
-                      egress_name(egress_place[slot])));
+      fault($sformatf(
+            "egress control slot %0d returned by source %0d from %0s",
+            slot,
+            source,
+            egress_name(
+                egress_place[slot]
+            )
+            ));
   endfunction
 
   function automatic int popcount(input logic [CTRL-1:0] bits);
@@ -212,7 +236,7 @@ module gsf_top_slots_chk #(
     end else if (!ingress_active) begin
       if (ifree_init_done) begin
         for (int slot = 0; slot < IBUF_CELLS; slot++)
-          ingress_place[slot] = (slot < CTRL) ? I_CTRL_FREE : I_FREE;
+        ingress_place[slot] = (slot < CTRL) ? I_CTRL_FREE : I_FREE;
         for (int place = 0; place < I_PLACES; place++) ingress_count[place] = 0;
         ingress_count[I_FREE] = IDATA;
         ingress_count[I_CTRL_FREE] = CTRL;
@@ -222,11 +246,17 @@ module gsf_top_slots_chk #(
 
       // Counts before this edge's moves
       if (int'(ibuf_free) != ingress_count[I_FREE])
-        fault($sformatf("ingress free count %0d, %0d slots in the free list", ibuf_free,
-                        ingress_count[I_FREE]));
+        fault($sformatf(
+              "ingress free count %0d, %0d slots in the free list", ibuf_free, ingress_count[I_FREE]
+              ));
       if (popcount(icpool_free) != ingress_count[I_CTRL_FREE])
-        fault($sformatf("ingress control pool holds %0d, %0d slots counted free",
-                        popcount(icpool_free), ingress_count[I_CTRL_FREE]));
+        fault($sformatf(
+              "ingress control pool holds %0d, %0d slots counted free",
+              popcount(
+                  icpool_free
+              ),
+              ingress_count[I_CTRL_FREE]
+              ));
 
       // Returns to the free list and the control pool
       if (ifree_push) begin
@@ -261,7 +291,7 @@ module gsf_top_slots_chk #(
     end else if (!egress_active) begin
       if (efree_init_done) begin
         for (int slot = 0; slot < EBUF_CELLS; slot++)
-          egress_place[slot] = (slot < CTRL) ? E_CTRL_FREE : E_FREE;
+        egress_place[slot] = (slot < CTRL) ? E_CTRL_FREE : E_FREE;
         for (int place = 0; place < E_PLACES; place++) egress_count[place] = 0;
         egress_count[E_FREE] = EDATA;
         egress_count[E_CTRL_FREE] = CTRL;
@@ -271,12 +301,19 @@ module gsf_top_slots_chk #(
 
       // Counts before this edge's moves
       if (int'(ebuf_free) != egress_count[E_FREE])
-        fault($sformatf("egress free count %0d, %0d slots in the free list", ebuf_free,
-                        egress_count[E_FREE]));
+        fault($sformatf(
+              "egress free count %0d, %0d slots in the free list", ebuf_free, egress_count[E_FREE]
+              ));
       if (popcount(ecpool_free) + $countones(cslot_valid) != egress_count[E_CTRL_FREE])
-        fault($sformatf("egress control pool holds %0d, %0d slots counted free",
-                        popcount(ecpool_free) + $countones(cslot_valid),
-                        egress_count[E_CTRL_FREE]));
+        fault($sformatf(
+              "egress control pool holds %0d, %0d slots counted free",
+              popcount(
+                  ecpool_free
+              ) + $countones(
+                  cslot_valid
+              ),
+              egress_count[E_CTRL_FREE]
+              ));
 
       // Returns
       if (efree_push) begin
@@ -325,7 +362,11 @@ module gsf_top_slots_chk #(
           egress_count[E_WINDOW] + int'(out_free_queued) + int'(disc_free_queued))
         fault($sformatf(
               "%0d cells reserved against %0d free slots, %0d in receivers and %0d in windows",
-              reserved_total, ebuf_free, egress_count[E_RECEIVER], egress_count[E_WINDOW]));
+              reserved_total,
+              ebuf_free,
+              egress_count[E_RECEIVER],
+              egress_count[E_WINDOW]
+              ));
       if (grant_update) begin
         held_step = held_after(grant_reserved_after, grant_accounted_after) - int'(grant_held);
         reserved_total += held_step;
@@ -345,28 +386,60 @@ module gsf_top_slots_chk #(
     if (!ingress_active || !egress_active) return "slot accounting not started";
     for (int place = 0; place < I_PLACES; place++) begin
       if (place != I_FREE && place != I_CTRL_FREE && ingress_count[place] != 0)
-        report = {report, $sformatf(" ingress %0s holds %0d;", ingress_name(
-                  ingress_place_t'(place)), ingress_count[place])};
+        report = {
+          report,
+          $sformatf(
+              " ingress %0s holds %0d;", ingress_name(ingress_place_t'(place)), ingress_count[place]
+          )
+        };
     end
     for (int place = 0; place < E_PLACES; place++) begin
       if (place != E_FREE && place != E_CTRL_FREE && place != E_WINDOW && egress_count[place] != 0)
-        report = {report, $sformatf(" egress %0s holds %0d;", egress_name(
-                  egress_place_t'(place)), egress_count[place])};
+        report = {
+          report,
+          $sformatf(
+              " egress %0s holds %0d;", egress_name(egress_place_t'(place)), egress_count[place]
+          )
+        };
     end
     if (egress_count[E_WINDOW] != window_leak)
-      report = {report, $sformatf(" egress window holds %0d, %0d stranded;",
-                                  egress_count[E_WINDOW], window_leak)};
+      report = {
+        report,
+        $sformatf(" egress window holds %0d, %0d stranded;", egress_count[E_WINDOW], window_leak)
+      };
     if (ingress_count[I_FREE] != IDATA || ingress_count[I_CTRL_FREE] != CTRL)
-      report = {report, $sformatf(" ingress free %0d and control %0d of %0d and %0d;",
-                                  ingress_count[I_FREE], ingress_count[I_CTRL_FREE], IDATA, CTRL)};
+      report = {
+        report,
+        $sformatf(
+            " ingress free %0d and control %0d of %0d and %0d;",
+            ingress_count[I_FREE],
+            ingress_count[I_CTRL_FREE],
+            IDATA,
+            CTRL
+        )
+      };
     if (egress_count[E_FREE] != EDATA - window_leak || egress_count[E_CTRL_FREE] != CTRL)
-      report = {report, $sformatf(" egress free %0d and control %0d of %0d and %0d;",
-                                  egress_count[E_FREE], egress_count[E_CTRL_FREE],
-                                  EDATA - window_leak, CTRL)};
+      report = {
+        report,
+        $sformatf(
+            " egress free %0d and control %0d of %0d and %0d;",
+            egress_count[E_FREE],
+            egress_count[E_CTRL_FREE],
+            EDATA - window_leak,
+            CTRL
+        )
+      };
     if (reserved_total + int'(ebuf_unreserved) != EDATA - window_leak)
-      report = {report, $sformatf(" %0d reserved and %0d unreserved make %0d of %0d;",
-                                  reserved_total, ebuf_unreserved,
-                                  reserved_total + int'(ebuf_unreserved), EDATA - window_leak)};
+      report = {
+        report,
+        $sformatf(
+            " %0d reserved and %0d unreserved make %0d of %0d;",
+            reserved_total,
+            ebuf_unreserved,
+            reserved_total + int'(ebuf_unreserved),
+            EDATA - window_leak
+        )
+      };
     if (report != "") faults++;
     return report;
   endfunction

@@ -67,6 +67,9 @@ module gsf_top_slots_chk #(
     input logic [`GSF_COUNT_W-1:0] grant_held,
     input logic [`GSF_COUNT_W-1:0] grant_reserved_after,
     input logic [`GSF_COUNT_W-1:0] grant_accounted_after,
+    input logic                    accounting_event,
+    input logic                    grant_accounting,
+    input logic [`GSF_COUNT_W-1:0] grant_accounting_cells,
     input logic [   `GSF_SLOT_W:0] ebuf_unreserved
 );
 
@@ -100,22 +103,24 @@ module gsf_top_slots_chk #(
   localparam int I_PLACES = 5;
   localparam int E_PLACES = 7;
 
-  ingress_place_t ingress_place  [IBUF_CELLS];
-  egress_place_t  egress_place   [EBUF_CELLS];
+  ingress_place_t ingress_place     [IBUF_CELLS];
+  egress_place_t  egress_place      [EBUF_CELLS];
 
   // Read by the testbench
   logic           ingress_active;
   logic           egress_active;
-  int             ingress_count  [  I_PLACES];
-  int             egress_count   [  E_PLACES];
+  int             ingress_count     [  I_PLACES];
+  int             egress_count      [  E_PLACES];
   int             reserved_total;
+  int             accounting_queued;
   int             faults;
 
   initial begin
-    ingress_active = 1'b0;
-    egress_active  = 1'b0;
-    reserved_total = 0;
-    faults         = 0;
+    ingress_active    = 1'b0;
+    egress_active     = 1'b0;
+    reserved_total    = 0;
+    accounting_queued = 0;
+    faults            = 0;
   end
 
   function automatic string ingress_name(input ingress_place_t place);
@@ -355,14 +360,21 @@ module gsf_top_slots_chk #(
     end
 
     // Cells reserved and not yet accounted, summed over the grant RAM updates
+    // An accounted cell leaves the total only when its event reaches the
+    // update stage, which can be after its slot has gone on to reassembly.
+    // Events still queued are therefore taken off the total before the
+    // comparison with the free slots.
     if (!rst_n || !esched_init_done) begin
       reserved_total = 0;
+      accounting_queued = 0;
     end else begin
-      if (egress_active && reserved_total > int'(ebuf_free) + egress_count[E_RECEIVER] +
-          egress_count[E_WINDOW] + int'(out_free_queued) + int'(disc_free_queued))
+      if (egress_active && reserved_total - accounting_queued > int'(ebuf_free) +
+          egress_count[E_RECEIVER] + egress_count[E_WINDOW] + int'(out_free_queued) +
+          int'(disc_free_queued))
         fault($sformatf(
-              "%0d cells reserved against %0d free slots, %0d in receivers and %0d in windows",
+              "%0d cells reserved (%0d of them accounted, queued) against %0d free slots, %0d in receivers and %0d in windows",
               reserved_total,
+              accounting_queued,
               ebuf_free,
               egress_count[E_RECEIVER],
               egress_count[E_WINDOW]
@@ -371,6 +383,8 @@ module gsf_top_slots_chk #(
         held_step = held_after(grant_reserved_after, grant_accounted_after) - int'(grant_held);
         reserved_total += held_step;
       end
+      if (accounting_event) accounting_queued++;
+      if (grant_accounting) accounting_queued -= int'(grant_accounting_cells);
       if (reserved_total < 0) fault($sformatf("reserved total %0d below zero", reserved_total));
     end
   end

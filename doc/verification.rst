@@ -46,10 +46,11 @@ design.
   that finds its slot anywhere but in the expected place stops the run, and
   so does a free count or control pool count of the RTL that differs from
   the checker's count of that place. The checker also sums the cells
-  reserved and not yet accounted over every update of the grant RAM, and
-  it stops the run when that sum exceeds the free data slots plus the
-  cells that have taken a slot but can't yet be accounted (in a receiver,
-  in the resequencer, or freed by reassembly and not yet pushed).
+  reserved and not yet accounted over every update of the grant RAM. Less
+  the accounting events still queued in front of the grant RAM, that sum
+  must never exceed the free data slots plus the cells that hold a slot
+  and can't yet be accounted (in a receiver, in the resequencer, or freed
+  by reassembly and not yet pushed), or the checker stops the run.
 
 The places of the slot accounting checker are given in this table, with the
 events that move a slot in and out of each.

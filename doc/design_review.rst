@@ -143,9 +143,14 @@ The findings of the review of the plan are given in this table.
        in separate macros and repaired from the other copy.
      - voq_mgr (double-bit errors in one copy of an ingress free FIFO
        entry and of a VOQ state word, repairs counted), common_ram_1p_vl,
-       common_ram_2p_vl (mirror repair), top_ded_free_pointer
-     - Unit tests pass. top_ded_free_pointer (egress free FIFO entry,
-       counter, interrupt, no leak) not yet written.
+       common_ram_2p_vl (mirror repair), top_ded_free_pointer (one copy of
+       a queued ingress and egress free FIFO entry), top_ded_voq_link (one
+       copy of a next pointer in the ingress link RAM), with the slot
+       accounting checker in every system test
+     - Unit tests pass. top_ded_free_pointer and top_ded_voq_link pass:
+       each word is repaired, ``ECC_REPAIR`` is counted and its interrupt
+       set, every packet is delivered, and traffic of every class
+       afterwards ends with every slot back in its free list.
    * - R10
      - D removes link 2, but no control cell carries the new mask to S,
        which later spends old balance on plane 2, and those cells are lost.
@@ -269,4 +274,8 @@ The findings of the review of the plan are given in this table.
        contribution. The link accepts it and the egress discards the packet
        by its CRC-32.
      - link_rf, top_ded_payload
-     - Unit test passes. top_ded_payload not yet written.
+     - Unit test passes. top_ded_payload passes: the packet whose payload
+       half was hit is discarded as ``CRC_BAD`` at its egress and no other
+       packet is lost, ``ECC_UNCORR`` is counted for the ingress buffer,
+       and no link goes down. Traffic of every class afterwards ends with
+       every slot back in its free list.

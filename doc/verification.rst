@@ -772,9 +772,9 @@ review are given in this table with the tests that cover them.
      - ``sys_loop_replay_backpressure``, ``link_backpressure``
      -
    * - A double-bit SRAM error hits a free-list pointer
-     - ``voq_mgr`` (ingress free FIFO, one copy), ``common_ram_1p_vl``
-     - System test ``top_ded_free_pointer`` (egress free FIFO, interrupt,
-       no leak) not yet written
+     - ``top_ded_free_pointer``, ``voq_mgr`` (ingress free FIFO, one copy),
+       ``common_ram_1p_vl``
+     -
    * - R-a, splice into a freed and reused slot
      - ``credit_tbl_cursor``
      -
@@ -793,8 +793,8 @@ review are given in this table with the tests that cover them.
      - ``sys_quad_flush_grant``, ``credit_tbl_flush``, ``egr_sched_return``
      -
    * - R-f, double-bit error in a stored payload half
-     - ``link_rf``
-     - ``top_ded_payload`` not yet written
+     - ``link_rf``, ``top_ded_payload``
+     -
 
 6 Model counterexamples
 =======================

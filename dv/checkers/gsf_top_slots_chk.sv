@@ -13,18 +13,18 @@ module gsf_top_slots_chk #(
     input logic rst_n,
 
     // Ingress free FIFO and control pool
-    input logic                               ifree_init_done,
-    input logic                               ifree_pop,
-    input logic [     $clog2(IBUF_CELLS)-1:0] ifree_pop_slot,
-    input logic                               ifree_push,
-    input logic [        $clog2(LINKS+2)-1:0] ifree_push_source,
-    input logic [     $clog2(IBUF_CELLS)-1:0] ifree_push_slot,
-    input logic                               icpool_take,
-    input logic [$clog2(`GSF_CTRL_SLOTS)-1:0] icpool_pick,
-    input logic [        `GSF_CTRL_SLOTS-1:0] icpool_free,
-    input logic [                  LINKS-1:0] irel_valid,
-    input logic [                  LINKS-1:0] irel_ctrl,
-    input logic [      LINKS*`GSF_SLOT_W-1:0] irel_slot,
+    input logic                               ingress_init_done,
+    input logic                               ingress_pop,
+    input logic [     $clog2(IBUF_CELLS)-1:0] ingress_pop_slot,
+    input logic                               ingress_push,
+    input logic [        $clog2(LINKS+2)-1:0] ingress_push_source,
+    input logic [     $clog2(IBUF_CELLS)-1:0] ingress_push_slot,
+    input logic                               ingress_ctrl_take,
+    input logic [$clog2(`GSF_CTRL_SLOTS)-1:0] ingress_ctrl_pick,
+    input logic [        `GSF_CTRL_SLOTS-1:0] ingress_ctrl_free,
+    input logic [                  LINKS-1:0] release_valid,
+    input logic [                  LINKS-1:0] release_ctrl,
+    input logic [      LINKS*`GSF_SLOT_W-1:0] release_slot,
     input logic [              `GSF_SLOT_W:0] ibuf_free,
 
     // Scheduler to spray
@@ -33,19 +33,19 @@ module gsf_top_slots_chk #(
     input logic [`GSF_IDESC_W-1:0] sched_desc,
 
     // Egress free FIFO and control pool
-    input logic                             efree_init_done,
+    input logic                             egress_init_done,
     input logic [                LINKS-1:0] dslot_valid,
     input logic [                LINKS-1:0] dslot_pop,
     input logic [    LINKS*`GSF_SLOT_W-1:0] dslot,
     input logic [                LINKS-1:0] cslot_valid,
     input logic [                LINKS-1:0] cslot_pop,
     input logic [    LINKS*`GSF_SLOT_W-1:0] cslot,
-    input logic                             efree_push,
-    input logic [      $clog2(LINKS+4)-1:0] efree_push_source,
-    input logic [          `GSF_SLOT_W-1:0] efree_push_slot,
-    input logic [                LINKS+3:0] efree_ctrl_return,
-    input logic [(LINKS+4)*`GSF_SLOT_W-1:0] efree_source_slot,
-    input logic [      `GSF_CTRL_SLOTS-1:0] ecpool_free,
+    input logic                             egress_push,
+    input logic [      $clog2(LINKS+4)-1:0] egress_push_source,
+    input logic [          `GSF_SLOT_W-1:0] egress_push_slot,
+    input logic [                LINKS+3:0] egress_ctrl_return,
+    input logic [(LINKS+4)*`GSF_SLOT_W-1:0] egress_source_slot,
+    input logic [      `GSF_CTRL_SLOTS-1:0] egress_ctrl_free,
     input logic [            `GSF_SLOT_W:0] ebuf_free,
     input logic [                      1:0] out_free_queued,
     input logic [                      1:0] disc_free_queued,
@@ -219,13 +219,6 @@ module gsf_top_slots_chk #(
             ));
   endfunction
 
-  function automatic int popcount(input logic [CTRL-1:0] bits);
-    int total;
-    total = 0;
-    for (int index = 0; index < CTRL; index++) total += int'(bits[index]);
-    return total;
-  endfunction
-
   function automatic int held_after(input logic [CW-1:0] reserved, input logic [CW-1:0] accounted);
     logic [CW-1:0] diff;
     diff = reserved - accounted;
@@ -239,7 +232,7 @@ module gsf_top_slots_chk #(
     if (!rst_n) begin
       ingress_active <= 1'b0;
     end else if (!ingress_active) begin
-      if (ifree_init_done) begin
+      if (ingress_init_done) begin
         for (int slot = 0; slot < IBUF_CELLS; slot++)
         ingress_place[slot] = (slot < CTRL) ? I_CTRL_FREE : I_FREE;
         for (int place = 0; place < I_PLACES; place++) ingress_count[place] = 0;
@@ -254,29 +247,31 @@ module gsf_top_slots_chk #(
         fault($sformatf(
               "ingress free count %0d, %0d slots in the free list", ibuf_free, ingress_count[I_FREE]
               ));
-      if (popcount(icpool_free) != ingress_count[I_CTRL_FREE])
+      if ($countones(ingress_ctrl_free) != ingress_count[I_CTRL_FREE])
         fault($sformatf(
               "ingress control pool holds %0d, %0d slots counted free",
-              popcount(
-                  icpool_free
+              $countones(
+                  ingress_ctrl_free
               ),
               ingress_count[I_CTRL_FREE]
               ));
 
       // Returns to the free list and the control pool
-      if (ifree_push) begin
-        if (int'(ifree_push_source) < LINKS)
-          ingress_move(int'(ifree_push_slot), I_LINK, I_FREE, "link release");
-        else ingress_move(int'(ifree_push_slot), I_QUEUED, I_FREE, "chain return");
+      if (ingress_push) begin
+        if (int'(ingress_push_source) < LINKS)
+          ingress_move(int'(ingress_push_slot), I_LINK, I_FREE, "link release");
+        else ingress_move(int'(ingress_push_slot), I_QUEUED, I_FREE, "chain return");
       end
       for (int link = 0; link < LINKS; link++) begin
-        if (irel_valid[link] && irel_ctrl[link])
-          ingress_move(int'(irel_slot[link*SW+:SW]), I_CTRL_USED, I_CTRL_FREE, "control release");
+        if (release_valid[link] && release_ctrl[link])
+          ingress_move(int'(release_slot[link*SW+:SW]), I_CTRL_USED, I_CTRL_FREE,
+                       "control release");
       end
 
       // Takes
-      if (ifree_pop) ingress_move(int'(ifree_pop_slot), I_FREE, I_QUEUED, "free pop");
-      if (icpool_take) ingress_move(int'(icpool_pick), I_CTRL_FREE, I_CTRL_USED, "control take");
+      if (ingress_pop) ingress_move(int'(ingress_pop_slot), I_FREE, I_QUEUED, "free pop");
+      if (ingress_ctrl_take)
+        ingress_move(int'(ingress_ctrl_pick), I_CTRL_FREE, I_CTRL_USED, "control take");
 
       // Dequeue to the spray unit
       if (sched_valid && sched_ready && !sched_desc[`GSF_ID_CTRL])
@@ -294,7 +289,7 @@ module gsf_top_slots_chk #(
     if (!rst_n) begin
       egress_active <= 1'b0;
     end else if (!egress_active) begin
-      if (efree_init_done) begin
+      if (egress_init_done) begin
         for (int slot = 0; slot < EBUF_CELLS; slot++)
         egress_place[slot] = (slot < CTRL) ? E_CTRL_FREE : E_FREE;
         for (int place = 0; place < E_PLACES; place++) egress_count[place] = 0;
@@ -309,11 +304,11 @@ module gsf_top_slots_chk #(
         fault($sformatf(
               "egress free count %0d, %0d slots in the free list", ebuf_free, egress_count[E_FREE]
               ));
-      if (popcount(ecpool_free) + $countones(cslot_valid) != egress_count[E_CTRL_FREE])
+      if ($countones(egress_ctrl_free) + $countones(cslot_valid) != egress_count[E_CTRL_FREE])
         fault($sformatf(
               "egress control pool holds %0d, %0d slots counted free",
-              popcount(
-                  ecpool_free
+              $countones(
+                  egress_ctrl_free
               ) + $countones(
                   cslot_valid
               ),
@@ -321,18 +316,18 @@ module gsf_top_slots_chk #(
               ));
 
       // Returns
-      if (efree_push) begin
-        case (int'(efree_push_source))
-          LINKS: egress_move(int'(efree_push_slot), E_WINDOW, E_FREE, "resequencer drop");
-          LINKS + 1: egress_move(int'(efree_push_slot), E_CTRL_PEER, E_FREE, "peer return");
-          LINKS + 2: egress_move(int'(efree_push_slot), E_REASSEMBLY, E_FREE, "output");
-          LINKS + 3: egress_move(int'(efree_push_slot), E_REASSEMBLY, E_FREE, "discard");
-          default: egress_move(int'(efree_push_slot), E_RECEIVER, E_FREE, "receiver return");
+      if (egress_push) begin
+        case (int'(egress_push_source))
+          LINKS: egress_move(int'(egress_push_slot), E_WINDOW, E_FREE, "resequencer drop");
+          LINKS + 1: egress_move(int'(egress_push_slot), E_CTRL_PEER, E_FREE, "peer return");
+          LINKS + 2: egress_move(int'(egress_push_slot), E_REASSEMBLY, E_FREE, "output");
+          LINKS + 3: egress_move(int'(egress_push_slot), E_REASSEMBLY, E_FREE, "discard");
+          default: egress_move(int'(egress_push_slot), E_RECEIVER, E_FREE, "receiver return");
         endcase
       end
       for (int source = 0; source < LINKS + 4; source++) begin
-        if (efree_ctrl_return[source])
-          egress_ctrl_return(int'(efree_source_slot[source*SW+:SW]), source);
+        if (egress_ctrl_return[source])
+          egress_ctrl_return(int'(egress_source_slot[source*SW+:SW]), source);
       end
 
       // Takes by the receivers

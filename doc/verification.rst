@@ -662,7 +662,8 @@ interrupt. The tests are given in this table.
        VOQ and reassembly sources and its interrupt set, no
        ``ECC_UNCORR``, every packet delivered
    * - ``top_ded_voq_link``
-     - One copy of the tenth next pointer written into the ingress link RAM
+     - One copy of the tenth word written into the next-pointer RAM of the
+       ingress link RAM
        for a 4,000-byte packet
      - Repaired, ``ECC_REPAIR`` counted for the VOQ source and its interrupt
        set, every packet delivered

@@ -115,6 +115,7 @@
     random_traffic(packet_count(10), 64, 1518, 1'b1);
     u_env.drain(200000);
 
+    // Both buffers have the same number of cells in either build
     @(negedge clk);
     ingress_address = (int'(`GSF_DED_TOP.u_voq_mgr.u_free.rd_ptr_reg) + 16) % u_env.IBUF_CELLS;
     egress_address = (int'(`GSF_DED_TOP.u_reasm.u_free.rd_ptr_reg) + 16) % u_env.IBUF_CELLS;

@@ -663,8 +663,7 @@ interrupt. The tests are given in this table.
        ``ECC_UNCORR``, every packet delivered
    * - ``top_ded_voq_link``
      - One copy of the tenth word written into the next-pointer RAM of the
-       ingress link RAM
-       for a 4,000-byte packet
+       ingress link RAM while a 4,000-byte packet is queued
      - Repaired, ``ECC_REPAIR`` counted for the VOQ source and its interrupt
        set, every packet delivered
    * - ``top_ded_window``

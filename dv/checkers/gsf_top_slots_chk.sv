@@ -204,7 +204,7 @@ module gsf_top_slots_chk #(
   endfunction
 
   // A control slot may come back from the peer controller or from its receiver
-  function automatic void egress_ctrl_return(input int slot, input int source);
+  function automatic void return_ctrl_slot(input int slot, input int source);
     if (source < LINKS && egress_place[slot] == E_CTRL_RECEIVER)
       egress_move(slot, E_CTRL_RECEIVER, E_CTRL_FREE, "receiver return");
     else if (source == LINKS + 1) egress_move(slot, E_CTRL_PEER, E_CTRL_FREE, "peer return");
@@ -327,7 +327,7 @@ module gsf_top_slots_chk #(
       end
       for (int source = 0; source < LINKS + 4; source++) begin
         if (egress_ctrl_return[source])
-          egress_ctrl_return(int'(egress_source_slot[source*SW+:SW]), source);
+          return_ctrl_slot(int'(egress_source_slot[source*SW+:SW]), source);
       end
 
       // Takes by the receivers

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/top
 +define+GSF_TB_NODES=1
 -f rtl/gsf_small.f
 dv/checkers/gsf_credit_tbl_chk.sv
@@ -17,6 +18,7 @@ dv/checkers/gsf_seg_chk.sv
 dv/checkers/gsf_spray_chk.sv
 dv/checkers/gsf_top_order_chk.sv
 dv/checkers/gsf_top_port_chk.sv
+dv/checkers/gsf_top_slots_chk.sv
 dv/checkers/gsf_tx_sched_chk.sv
 dv/checkers/gsf_voq_mgr_chk.sv
 dv/checkers/gsf_common_binds.sv

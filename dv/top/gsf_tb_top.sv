@@ -715,6 +715,9 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_credit.svh"
 `include "dv/top/gsf_tb_tests_link.svh"
 `include "dv/top/gsf_tb_tests_review.svh"
+`ifndef GSF_TB_NO_BIND
+`include "gsf_tb_tests_ded.svh"
+`endif
 
   // ----------------------------------------------------------------------------
   // Selection
@@ -762,6 +765,13 @@ module gsf_tb_top;
       "tx_all_links_start": test_tx_all_links_start();
       "lost_control_cell": test_lost_control_cell();
       "reserve_order": test_reserve_order();
+`ifndef GSF_TB_NO_BIND
+      "ded_free_pointer": test_ded_free_pointer();
+      "ded_voq_link": test_ded_voq_link();
+      "ded_window": test_ded_window();
+      "ded_payload": test_ded_payload();
+      "ded_peer_ctl": test_ded_peer_ctl();
+`endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase
     finish_test();

@@ -105,7 +105,7 @@ environment asks the checker of each node for its idle report. Once the
 node is idle every data slot must be in the free list, every control slot
 in the control pool, and the reserved total plus ``EBUF_UNRESERVED`` must
 equal the data slots of the egress. The one exception is a window entry
-lost to a double-bit error (section 3.2), whose slot stays in the window
+lost to a double-bit error (section 3.3), whose slot stays in the window
 until reset. The test gives the number of such slots, and the free counts
 expected from the registers drop by the same number.
 

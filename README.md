@@ -92,8 +92,8 @@ These work in the RTL and are covered by the tests named in the test plan
 - Egress resequencer with 64-entry windows, a five-stage flow-state
   pipeline with forwarding, duplicate, stale and beyond-window drops, loss
   timers in RAM and a set-A operation for resync.
-- Reassembly at one released cell per cycle while the egress buffer banks
-  are free, with the CRC-32 check and discard of bad, incomplete and
+- Reassembly at up to one released cell per cycle, with the egress buffer
+  in four banks by half and slot parity, the CRC-32 check and discard of bad, incomplete and
   headless packets, and AXI4-Stream output that never drops under
   backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
@@ -101,20 +101,28 @@ These work in the RTL and are covered by the tests named in the test plan
   source round-robin, reservation order that cannot starve a large request,
   grant refresh, and the opening reservation carried into a new epoch.
 - Peer controller composing control cells of up to 13 entries per peer
-  with 64-cycle batching, epochs per relation, plane masks and their
-  acknowledgement, and the resync exchange: every trigger of the
+  with 64-cycle batching, the waiting opcodes of each peer taken in turn
+  so every message leaves within five cells to its peer, control cells
+  that carry on while `CTRL.ENABLE` is low, epochs per relation, plane
+  masks and their acknowledgement, and the resync exchange: every trigger of the
   specification, the epoch rules of the credit model, a drain of at least
   `LOSS_TIMEOUT`, loss-timer marks, set-A and the open-packet discard of a
   reset node, and dropping a reset source's cells at the header until done.
-- A queue of four control cells behind every link receiver, so a control
-  cell waiting for the peer controller never holds up the data cells behind
-  it.
+- A control cell queue behind every link receiver (three cells in the
+  small build, one in the large). A control cell that finds it full is
+  discarded and counted as `CTRL_DROP`, and the protocol's refresh repairs
+  its content, so data cells never wait behind control cells.
 - APB4 register file with one wait state on every read, saturating counters
   in SECDED RAM, interrupts and link state machines.
 - One node with its fabric looped back, four and six small-build nodes and
   three large-build nodes through fabric-element models carry traffic end
   to end in the system tests, including a reset of one node while its peers
-  carry traffic.
+  carry traffic, hitless removal and re-admission of a link by register and
+  by lane loss, and a double-bit error in each class of RAM.
+- In every Verilator system test a bound checker tracks every ingress and
+  egress slot through its places, checks reserved cells against free slots,
+  and at idle checks that every slot is free and that reserved plus
+  unreserved space equals the data slots.
 
 ## Measured results
 

@@ -10,11 +10,13 @@ dv/known_issues.list are expected to fail: they are reported but do not fail
 the run."""
 
 import argparse
+import fcntl
 import hashlib
 import heapq
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -22,16 +24,32 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
+RUNTIME = pathlib.Path(os.environ.get("VERILATOR_RUNTIME", BUILD / "runtime"))
 
-# OPT_SLOW only covers the code that runs once at start-up, so building it
-# unoptimized shortens the C++ compile without touching the simulation.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--exe", "--main", "--timing", "--assert",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl/include",
-    "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
+
+# C++ optimization
+OPT_WHOLE   = "-O1"
+OPT_UNIT    = "-O1"
+OPT_SLOW    = "-O0"
+OPT_GLOBAL  = "-O1"
+
+# Whole-design builds at once, and job tokens for each one's compile
+HEAVY_AT_ONCE = 3
+HEAVY_SHARE   = 2
+
+# Verilator inlines every task of a testbench into the coroutine of its
+# initial block, which grows to 180,000 lines in a system build and takes
+# gcc many minutes above -O0. A file that is mostly such code is moved to
+# the slow list, so it compiles at OPT_SLOW while the design stays fast.
+FUNCTION_START = re.compile(r"^\S[^;]*\)\s*\{$")
+INITIAL_BLOCK = "___eval_initial__"
+
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
 TARGET_LINE = re.compile(
@@ -99,29 +117,110 @@ def run_cost(test):
     return cost if heavy else cost // 100
 
 
-def build(key, test, jobs):
-    out = BUILD / key
-    out.mkdir(parents=True, exist_ok=True)
-    log = out / "build.log"
-    if test["sim"] == "verilator":
-        # OPT_FAST from the environment (make test OPT_FAST=-O0) trades run
-        # speed for a shorter C++ compile
-        extra = ["-MAKEFLAGS", f"OPT_FAST={os.environ['OPT_FAST']}"] \
-            if os.environ.get("OPT_FAST") else []
-        cmd = ["verilator"] + VERILATOR_FLAGS + extra + [
-            "-f", test["flist"], "--top-module", test["top"],
-            "-Mdir", str(out / "obj"), "-o", "sim", "-j", str(jobs)]
-        exe = out / "obj" / "sim"
-    else:
-        cmd = ["iverilog"] + ICARUS_FLAGS + [
-            "-f", test["flist"], "-s", test["top"], "-o", str(out / "sim.vvp")]
-        exe = out / "sim.vvp"
+def optimization(heavy):
+    """OPT_FAST in the environment (make test OPT_FAST=-O0) overrides both."""
+    return os.environ.get("OPT_FAST") or (OPT_WHOLE if heavy else OPT_UNIT)
+
+
+def initial_share(path):
+    lines = path.read_text(errors="replace").splitlines()
+    inside = False
+    count = 0
+    for line in lines:
+        if FUNCTION_START.match(line):
+            inside = INITIAL_BLOCK in line
+        count += inside
+    return count / max(1, len(lines))
+
+
+def demote_initial_blocks(obj, prefix):
+    classes = obj / f"{prefix}_classes.mk"
+    text = classes.read_text()
+    moved = []
+    for path in sorted(obj.glob(f"{prefix}___024root__*.cpp")):
+        if path.stem.endswith("__Slow") or initial_share(path) < 0.5:
+            continue
+        moved.append(path.stem)
+        text = text.replace(f"  {path.stem} \\\n", "", 1)
+        text = text.replace("VM_CLASSES_SLOW += \\\n",
+                            f"VM_CLASSES_SLOW += \\\n  {path.stem} \\\n", 1)
+    classes.write_text(text)
+    return moved
+
+
+def step(cmd, log):
     started = time.time()
     result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True)
-    log.write_text(" ".join(cmd) + "\n" + result.stdout)
-    ok = result.returncode == 0 and exe.exists()
-    return key, ok, exe, time.time() - started
+    with log.open("a") as handle:
+        handle.write(" ".join(cmd) + "\n" + result.stdout)
+    return result.returncode == 0, time.time() - started
+
+
+def verilate(key, test, threads):
+    """First half of a Verilator build, or the whole of an Icarus build."""
+    out = BUILD / key
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    log.write_text("")
+    if test["sim"] == "icarus":
+        exe = out / "sim.vvp"
+        ok, seconds = step(["iverilog"] + ICARUS_FLAGS + [
+            "-f", test["flist"], "-s", test["top"], "-o", str(exe)], log)
+        return ok and exe.exists(), seconds
+    obj = out / "obj"
+    ok, seconds = step(["verilator"] + VERILATOR_FLAGS + [
+        "-f", test["flist"], "--top-module", test["top"],
+        "-Mdir", str(obj), "-o", "sim", "-j", str(threads)], log)
+    if ok:
+        moved = demote_initial_blocks(obj, f"V{test['top']}")
+        with log.open("a") as handle:
+            handle.write(f"compiled at {OPT_SLOW}: {' '.join(moved) or 'none'}\n")
+    return ok, seconds
+
+
+def share_runtime(obj, prefix, log):
+    """Every model links the same Verilator runtime objects, so they are
+    compiled once per compile command and copied into each build."""
+    classes = (obj / f"{prefix}_classes.mk").read_text()
+    names = re.findall(r"^  (verilated\w*) \\$", classes, re.M)
+    targets = [f"{name}.o" for name in names]
+    plan = subprocess.run(["make", "-n", "-C", str(obj), "-f", f"{prefix}.mk",
+                           f"OPT_GLOBAL={OPT_GLOBAL}"] + targets,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    commands = [line for line in plan.stdout.splitlines() if line.startswith(("c++", "g++"))]
+    if plan.returncode != 0 or not commands:
+        return True
+    folder = RUNTIME / hashlib.sha1("\n".join(commands).encode()).hexdigest()[:12]
+    folder.mkdir(parents=True, exist_ok=True)
+    with (folder / "lock").open("w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not all((folder / target).exists() for target in targets):
+            ok, _ = step(["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(len(targets)),
+                          f"OPT_GLOBAL={OPT_GLOBAL}"] + targets, log)
+            if not ok:
+                return False
+            for target in targets:
+                shutil.copy(obj / target, folder / f"{target}.part")
+                os.replace(folder / f"{target}.part", folder / target)
+        # A fresh copy is newer than the generated makefile, so make keeps it
+        for target in targets:
+            shutil.copy(folder / target, obj / target)
+    return True
+
+
+def compile_model(key, test, threads, heavy):
+    out = BUILD / key
+    obj = out / "obj"
+    prefix = f"V{test['top']}"
+    log = out / "build.log"
+    started = time.time()
+    if not share_runtime(obj, prefix, log):
+        return False, time.time() - started
+    ok, _ = step(["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(threads),
+                  f"OPT_FAST={optimization(heavy)}", f"OPT_SLOW={OPT_SLOW}",
+                  f"OPT_GLOBAL={OPT_GLOBAL}"], log)
+    return ok and (obj / "sim").exists(), time.time() - started
 
 
 def run(test, exe, timeout):
@@ -227,14 +326,14 @@ def main():
         builds.setdefault(key, test)
         tests_of.setdefault(key, []).append(test)
 
-    # Verilation is mostly serial, so the heavy builds run four at a time
-    # and share the tokens for their split C++ compile
-    heavy = [key for key, test in builds.items()
-             if test["sim"] == "verilator" and file_list_facts(test["flist"])[0]]
-    per_heavy = max(1, options.jobs // 4)
+    heavy = {key for key, test in builds.items()
+             if test["sim"] == "verilator" and file_list_facts(test["flist"])[0]}
+    waiting_heavy = []
+    heavy_running = [0]
 
     scheduler = Scheduler(options.jobs)
     results = []
+    build_times = {}
     lock = threading.Lock()
 
     def start_tests(key, exe):
@@ -251,23 +350,59 @@ def main():
         with lock:
             results.append(result)
 
-    def start_build(key, test, threads):
-        try:
-            key, ok, exe, seconds = build(key, test, threads)
-        except OSError as error:
-            print(f"build {key}: {error}", flush=True)
-            ok, exe, seconds = False, None, 0.0
-        print(f"build {key:50s} {'ok' if ok else 'FAILED'} {seconds:6.1f}s", flush=True)
+    def finish_build(key, ok, phases):
+        with lock:
+            build_times[key] = (ok, phases)
+        total = sum(phases)
+        print(f"build {key:50s} {'ok' if ok else 'FAILED'} {total:6.1f}s", flush=True)
+        if key in heavy:
+            with lock:
+                heavy_running[0] -= 1
+                follower = waiting_heavy.pop(0) if waiting_heavy else None
+            if follower:
+                submit_build(*follower)
+        exe = BUILD / key / ("sim.vvp" if builds[key]["sim"] == "icarus" else "obj/sim")
         start_tests(key, exe if ok else None)
 
+    def second_half(key, test, first):
+        threads = HEAVY_SHARE if key in heavy else 1
+        try:
+            ok, seconds = compile_model(key, test, threads, key in heavy)
+        except OSError as error:
+            print(f"build {key}: {error}", flush=True)
+            ok, seconds = False, 0.0
+        finish_build(key, ok, (first, seconds))
+
+    def first_half(key, test, priority):
+        try:
+            ok, seconds = verilate(key, test, 1)
+        except OSError as error:
+            print(f"build {key}: {error}", flush=True)
+            ok, seconds = False, 0.0
+        if ok and test["sim"] == "verilator":
+            threads = HEAVY_SHARE if key in heavy else 1
+            scheduler.submit(priority, threads,
+                             lambda: second_half(key, test, seconds))
+        else:
+            finish_build(key, ok, (seconds,))
+
+    def submit_build(key, test, priority):
+        if key in heavy:
+            with lock:
+                if heavy_running[0] >= HEAVY_AT_ONCE:
+                    waiting_heavy.append((key, test, priority))
+                    return
+                heavy_running[0] += 1
+        scheduler.submit(priority, 1, lambda: first_half(key, test, priority))
+
     # Icarus builds take seconds, then the heavy builds, then the unit builds
+    order = []
     for key, test in builds.items():
-        threads = per_heavy if key in heavy else 1
         weight = sum(run_cost(item) for item in tests_of[key])
         rank = 0 if test["sim"] == "icarus" else 1 if key in heavy else 3
-        scheduler.submit((0, rank, -weight), threads,
-                         lambda key=key, test=test, threads=threads:
-                         start_build(key, test, threads))
+        order.append(((0, rank, -weight), key, test))
+    for priority, key, test in sorted(order, key=lambda item: item[0]):
+        submit_build(key, test, priority)
 
     started = time.time()
     workers = [threading.Thread(target=scheduler.worker) for _ in range(options.jobs)]
@@ -275,7 +410,8 @@ def main():
         worker.start()
     for worker in workers:
         worker.join()
-    print(f"wall time {time.time() - started:.1f}s", flush=True)
+    wall = time.time() - started
+    print(f"wall time {wall:.1f}s", flush=True)
 
     unexpected = 0
     summary = []
@@ -300,7 +436,18 @@ def main():
               for label in ("PASS", "FAIL", "XFAIL", "XPASS")}
     total = ", ".join(f"{count} {label}" for label, count in counts.items())
     print(f"tests: {len(results)} run, {total}")
-    (BUILD / "summary.txt").write_text("\n".join(summary) + f"\n{total}\n")
+
+    builds_text = [f"{'build':50s} {'frontend':>8s} {'compile':>8s} {'total':>8s}"]
+    for key, (ok, phases) in sorted(build_times.items(), key=lambda item: -sum(item[1][1])):
+        second = f"{phases[1]:7.1f}s" if len(phases) > 1 else f"{'-':>8s}"
+        builds_text.append(f"{key:50s} {phases[0]:7.1f}s {second} {sum(phases):7.1f}s"
+                           + ("" if ok else "  FAILED"))
+    opt = os.environ.get("OPT_FAST")
+    flags = f"OPT_FAST={opt}" if opt else f"OPT_FAST={OPT_WHOLE} (whole design), {OPT_UNIT} (units)"
+    (BUILD / "summary.txt").write_text(
+        "\n".join(builds_text) + "\n\n" + "\n".join(summary) + f"\n{total}\n\n"
+        f"{flags}, OPT_SLOW={OPT_SLOW}, OPT_GLOBAL={OPT_GLOBAL}, {options.jobs} jobs\n"
+        f"wall time {wall:.1f}s\n")
     return 1 if unexpected else 0
 
 

@@ -16,15 +16,23 @@ with the known issues, but it does not fail the run."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
+
+import run_tests
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+
+# Rows on a whole-design test hold one of the test runner's heavy-build places
+HEAVY_ROWS = threading.Semaphore(run_tests.HEAVY_AT_ONCE)
 
 # Unit test folder for each RTL file name prefix
 UNIT_OF = [
@@ -69,11 +77,24 @@ def prepare(row):
     return copy, None
 
 
+def whole_design(test):
+    for entry in run_tests.read_tests(f"^{re.escape(test)}$"):
+        return run_tests.file_list_facts(entry["flist"])[0]
+    return False
+
+
 def run_test(copy, test):
-    result = subprocess.run(
-        [sys.executable, str(copy / "scripts" / "run_tests.py"), "--jobs", "2",
-         "--filter", f"^{re.escape(test)}$"],
-        cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    command = [sys.executable, str(copy / "scripts" / "run_tests.py"), "--filter",
+               f"^{re.escape(test)}$"]
+    environment = dict(os.environ, VERILATOR_RUNTIME=str(run_tests.RUNTIME))
+    if whole_design(test):
+        with HEAVY_ROWS:
+            result = subprocess.run(command + ["--jobs", str(run_tests.HEAVY_SHARE)], cwd=copy,
+                                    env=environment, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True)
+    else:
+        result = subprocess.run(command + ["--jobs", "2"], cwd=copy, env=environment,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     text = result.stdout
     if "build failed" in text:
         return "no build"
@@ -104,6 +125,12 @@ def prove_script(row):
 
 
 def evaluate(row, find):
+    started = time.time()
+    row, verdict, test = judge(row, find)
+    return row, verdict, test, time.time() - started
+
+
+def judge(row, find):
     copy, problem = prepare(row)
     if problem:
         return row, problem, row[5]
@@ -136,9 +163,11 @@ def main():
     failures = 0
     survivors = 0
     equivalent = 0
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for row, verdict, test in pool.map(lambda row: evaluate(row, options.find), chosen):
-            print(f"{row[0]} {row[1]:40s} {verdict:10s} {test}", flush=True)
+        for row, verdict, test, seconds in pool.map(lambda row: evaluate(row, options.find),
+                                                    chosen):
+            print(f"{row[0]} {row[1]:40s} {verdict:10s} {seconds:6.1f}s {test}", flush=True)
             if verdict == "killed" and row[5] == "-":
                 row[5] = test
             if verdict == "survivor":
@@ -152,6 +181,7 @@ def main():
     killed = len(chosen) - failures - survivors - equivalent
     print(f"mutants: {len(chosen)} in the table, {killed} killed, {equivalent} proved equivalent, "
           f"{survivors} survivors without a killing test (known issues), {failures} not killed")
+    print(f"wall time {time.time() - started:.1f}s")
     return 1 if failures else 0
 
 

@@ -50,6 +50,10 @@ HEAVY_SHARE   = 2
 FUNCTION_START = re.compile(r"^\S[^;]*\)\s*\{$")
 INITIAL_BLOCK = "___eval_initial__"
 
+# The model makefiles take their own -j, never the jobserver of a calling make
+BUILD_ENVIRONMENT = {name: value for name, value in os.environ.items()
+                     if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
 TARGET_LINE = re.compile(
@@ -99,7 +103,8 @@ def build_key(test):
 def file_list_facts(flist):
     """Whole-design builds are the heavy ones; the node count scales run time."""
     text = (ROOT / flist).read_text() if (ROOT / flist).exists() else ""
-    heavy = re.search(r"^-f\s+rtl/", text, re.M) is not None
+    heavy = re.search(r"^(-f\s+rtl/gsf_(small|large)\.f|rtl/top/gsf_top\.v)\s*$", text,
+                      re.M) is not None
     nodes = re.search(r"GSF_TB_NODES=(\d+)", text)
     return heavy, int(nodes.group(1)) if nodes else 1
 
@@ -150,7 +155,7 @@ def demote_initial_blocks(obj, prefix):
 
 def step(cmd, log):
     started = time.time()
-    result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+    result = subprocess.run(cmd, cwd=ROOT, env=BUILD_ENVIRONMENT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True)
     with log.open("a") as handle:
         handle.write(" ".join(cmd) + "\n" + result.stdout)
@@ -186,7 +191,7 @@ def share_runtime(obj, prefix, log):
     names = re.findall(r"^  (verilated\w*) \\$", classes, re.M)
     targets = [f"{name}.o" for name in names]
     plan = subprocess.run(["make", "-n", "-C", str(obj), "-f", f"{prefix}.mk",
-                           f"OPT_GLOBAL={OPT_GLOBAL}"] + targets,
+                           f"OPT_GLOBAL={OPT_GLOBAL}"] + targets, env=BUILD_ENVIRONMENT,
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     commands = [line for line in plan.stdout.splitlines() if line.startswith(("c++", "g++"))]
     if plan.returncode != 0 or not commands:

@@ -7,16 +7,30 @@ BUILDS      := small large
 BUILD_DIR   := build
 JOBS        ?= $(shell nproc)
 TEST_FILTER ?=
+CI_PARTS    := test lint elab mutants
 export TMPDIR := /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci lint test elab mutants model formal synth clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants model formal synth clean
 
 all: ci
 
-ci: lint test elab mutants
+# ----------------------------------------------------------------------------
+# CI: all four parts at once, each one's output kept together
+# ----------------------------------------------------------------------------
+ci:
+	@$(MAKE) --no-print-directory -j $(words $(CI_PARTS)) --output-sync=target $(CI_PARTS:%=ci-%)
+
+# The tests hold the longest path, so the other parts run at nice 10 and
+# take the cores that the test runner leaves idle
+$(CI_PARTS:%=ci-%): ci-%:
+	@start=$$(date +%s); \
+	$(if $(filter test,$*),,nice -n 10) $(MAKE) --no-print-directory $*; \
+	status=$$?; \
+	echo "ci: $* took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator and slang on each build, Verible on every RTL file

@@ -39,8 +39,9 @@ OPT_UNIT    = "-O1"
 OPT_SLOW    = "-O0"
 OPT_GLOBAL  = "-O1"
 
-# Whole-design builds at once, and job tokens for each one's compile
-HEAVY_AT_ONCE = 3
+# Whole-design builds at once, and job tokens for each one's C++ compile.
+# Verilation is nearly serial and takes one token.
+HEAVY_AT_ONCE = 4
 HEAVY_SHARE   = 2
 
 # Verilator inlines every task of a testbench into the coroutine of its
@@ -143,10 +144,11 @@ def demote_initial_blocks(obj, prefix):
     text = classes.read_text()
     moved = []
     for path in sorted(obj.glob(f"{prefix}___024root__*.cpp")):
-        if path.stem.endswith("__Slow") or initial_share(path) < 0.5:
+        entry = f"  {path.stem} \\\n"
+        if entry not in text or path.stem.endswith("__Slow") or initial_share(path) < 0.5:
             continue
         moved.append(path.stem)
-        text = text.replace(f"  {path.stem} \\\n", "", 1)
+        text = text.replace(entry, "", 1)
         text = text.replace("VM_CLASSES_SLOW += \\\n",
                             f"VM_CLASSES_SLOW += \\\n  {path.stem} \\\n", 1)
     classes.write_text(text)
@@ -176,7 +178,7 @@ def verilate(key, test, threads):
     obj = out / "obj"
     ok, seconds = step(["verilator"] + VERILATOR_FLAGS + [
         "-f", test["flist"], "--top-module", test["top"],
-        "-Mdir", str(obj), "-o", "sim", "-j", str(threads)], log)
+        "-Mdir", str(obj), "-o", "sim", "--verilate-jobs", str(threads)], log)
     if ok:
         moved = demote_initial_blocks(obj, f"V{test['top']}")
         with log.open("a") as handle:

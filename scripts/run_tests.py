@@ -444,11 +444,13 @@ def main():
     total = ", ".join(f"{count} {label}" for label, count in counts.items())
     print(f"tests: {len(results)} run, {total}")
 
-    builds_text = [f"{'build':50s} {'frontend':>8s} {'compile':>8s} {'total':>8s}"]
+    builds_text = [f"{'build':40s} {'file list':32s} {'frontend':>8s} {'compile':>8s} "
+                   f"{'total':>8s}"]
     for key, (ok, phases) in sorted(build_times.items(), key=lambda item: -sum(item[1][1])):
         second = f"{phases[1]:7.1f}s" if len(phases) > 1 else f"{'-':>8s}"
-        builds_text.append(f"{key:50s} {phases[0]:7.1f}s {second} {sum(phases):7.1f}s"
-                           + ("" if ok else "  FAILED"))
+        flist = pathlib.Path(builds[key]["flist"]).name
+        builds_text.append(f"{key:40s} {flist:32s} {phases[0]:7.1f}s {second} "
+                           f"{sum(phases):7.1f}s" + ("" if ok else "  FAILED"))
     opt = os.environ.get("OPT_FAST")
     flags = f"OPT_FAST={opt}" if opt else f"OPT_FAST={OPT_WHOLE} (whole design), {OPT_UNIT} (units)"
     (BUILD / "summary.txt").write_text(

@@ -349,7 +349,8 @@ def main():
                 with lock:
                     results.append((test, "FAIL (build failed)", 0.0, []))
                 continue
-            rank = 2 if file_list_facts(test["flist"])[0] else 4
+            # Icarus runs last minutes even on a unit, so they start with the system tests
+            rank = 2 if file_list_facts(test["flist"])[0] or test["sim"] == "icarus" else 4
             scheduler.submit((0, rank, -run_cost(test)), 1,
                              lambda test=test: record(run(test, exe, options.timeout)))
 

@@ -33,11 +33,14 @@ VERILATOR_FLAGS = [
     "-Irtl/include",
 ]
 
-# C++ optimization
+# C++ optimization. A whole-design build is compiled at OPT_WHOLE only when
+# its tests add up to more than LONG_RUNS of run cost, because -O1 doubles
+# its C++ compile and pays back only on long runs (the four-node build).
 OPT_WHOLE   = "-O1"
 OPT_UNIT    = "-O1"
 OPT_SLOW    = "-O0"
 OPT_GLOBAL  = "-O1"
+LONG_RUNS   = 60_000_000
 
 # Whole-design builds at once, and job tokens for each one's C++ compile.
 # Verilation is nearly serial and takes one token.
@@ -123,9 +126,13 @@ def run_cost(test):
     return cost if heavy else cost // 100
 
 
-def optimization(heavy):
-    """OPT_FAST in the environment (make test OPT_FAST=-O0) overrides both."""
-    return os.environ.get("OPT_FAST") or (OPT_WHOLE if heavy else OPT_UNIT)
+def optimization(heavy, weight):
+    """OPT_FAST in the environment (make test OPT_FAST=-O0) overrides the choice."""
+    if os.environ.get("OPT_FAST"):
+        return os.environ["OPT_FAST"]
+    if not heavy:
+        return OPT_UNIT
+    return OPT_WHOLE if weight > LONG_RUNS else OPT_SLOW
 
 
 def initial_share(path):
@@ -216,7 +223,7 @@ def share_runtime(obj, prefix, log):
     return True
 
 
-def compile_model(key, test, threads, heavy):
+def compile_model(key, test, threads, opt):
     out = BUILD / key
     obj = out / "obj"
     prefix = f"V{test['top']}"
@@ -225,7 +232,7 @@ def compile_model(key, test, threads, heavy):
     if not share_runtime(obj, prefix, log):
         return False, time.time() - started
     ok, _ = step(["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(threads),
-                  f"OPT_FAST={optimization(heavy)}", f"OPT_SLOW={OPT_SLOW}",
+                  f"OPT_FAST={opt}", f"OPT_SLOW={OPT_SLOW}",
                   f"OPT_GLOBAL={OPT_GLOBAL}"], log)
     return ok and (obj / "sim").exists(), time.time() - started
 
@@ -341,6 +348,7 @@ def main():
     scheduler = Scheduler(options.jobs)
     results = []
     build_times = {}
+    levels = {}
     lock = threading.Lock()
 
     def start_tests(key, exe):
@@ -375,7 +383,10 @@ def main():
     def second_half(key, test, first):
         threads = HEAVY_SHARE if key in heavy else 1
         try:
-            ok, seconds = compile_model(key, test, threads, key in heavy)
+            opt = optimization(key in heavy, sum(run_cost(item) for item in tests_of[key]))
+            with lock:
+                levels[key] = opt
+            ok, seconds = compile_model(key, test, threads, opt)
         except OSError as error:
             print(f"build {key}: {error}", flush=True)
             ok, seconds = False, 0.0
@@ -445,15 +456,17 @@ def main():
     total = ", ".join(f"{count} {label}" for label, count in counts.items())
     print(f"tests: {len(results)} run, {total}")
 
-    builds_text = [f"{'build':40s} {'file list':32s} {'frontend':>8s} {'compile':>8s} "
-                   f"{'total':>8s}"]
+    builds_text = [f"{'build':40s} {'file list':32s} {'-O':4s} {'frontend':>8s} "
+                   f"{'compile':>8s} {'total':>8s}"]
     for key, (ok, phases) in sorted(build_times.items(), key=lambda item: -sum(item[1][1])):
         second = f"{phases[1]:7.1f}s" if len(phases) > 1 else f"{'-':>8s}"
         flist = pathlib.Path(builds[key]["flist"]).name
-        builds_text.append(f"{key:40s} {flist:32s} {phases[0]:7.1f}s {second} "
+        builds_text.append(f"{key:40s} {flist:32s} {levels.get(key, '-'):4s} {phases[0]:7.1f}s {second} "
                            f"{sum(phases):7.1f}s" + ("" if ok else "  FAILED"))
     opt = os.environ.get("OPT_FAST")
-    flags = f"OPT_FAST={opt}" if opt else f"OPT_FAST={OPT_WHOLE} (whole design), {OPT_UNIT} (units)"
+    flags = f"OPT_FAST={opt}" if opt else (
+        f"OPT_FAST={OPT_WHOLE} (whole design, long runs), {OPT_SLOW} (whole design, "
+        f"short runs), {OPT_UNIT} (units)")
     (BUILD / "summary.txt").write_text(
         "\n".join(builds_text) + "\n\n" + "\n".join(summary) + f"\n{total}\n\n"
         f"{flags}, OPT_SLOW={OPT_SLOW}, OPT_GLOBAL={OPT_GLOBAL}, {options.jobs} jobs\n"

@@ -174,10 +174,14 @@ values. The checks that run on each simulator are given in this table.
      - No
 
 ``scripts/run_tests.py`` runs builds and tests on a pool of ``JOBS`` job
-tokens. The whole-design Verilator builds start first, four at a time with
-a quarter of the tokens each for their C++ compile, and each test starts as
-soon as its build is done, the longest first by maximum cycles and node
-count. A test that prints a ``TARGET`` line ending in ``MISS``, or one that
+tokens. Verilation takes one token, and the C++ compile of a whole-design
+build takes two, with at most four whole-design builds at once. The
+whole-design builds start first, Icarus runs start beside the system tests,
+and each test starts as soon as its build is done, the longest first by
+maximum cycles and node count. The testbench's initial-block code is
+compiled at -O0 in every build, because Verilator inlines every test task
+into one function. The four-node system build and the unit testbenches are
+compiled at -O1 and the other system builds at -O0. A test that prints a ``TARGET`` line ending in ``MISS``, or one that
 does not parse, fails.
 
 Every testbench prints one final ``TEST PASS <name>`` or ``TEST FAIL <name>``

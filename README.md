@@ -52,6 +52,15 @@ The test command, which CI calls through `.ci/run`:
 make ci        # lint, test, elab and mutants
 ```
 
+`make ci` runs `make test` at normal priority and `lint`, `elab` and
+`mutants` beside it at nice 10, and prints the wall time of each. `make test`
+verilates each testbench and then compiles it: the four-node system build
+and the unit testbenches at -O1, the other system builds at -O0, and the
+testbench's initial-block code at -O0 in every build. `make test
+OPT_FAST=<level>` sets one level for every build, and
+`make test TEST_FILTER=<regex>` runs a subset. Per-build and per-test wall
+times go to `build/test/summary.txt`.
+
 | Target | What it does |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible on every RTL file |
@@ -131,12 +140,13 @@ The requirement's target is given beside it.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 18,746, measured before the control cell queues were added (about 510 more) | `make synth BUILD=small`, `syn/report.py` |
-| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -25.314 ns, same code as the flop count | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.892 Gb/s (95.0%) | `make test`, `sys_quad_throughput` |
+| Flop bits, small build | at most 24,000 | 20,015 (commit 219769a) | `make synth BUILD=small`, `syn/report.py` |
+| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -39.859 ns (commit 219769a) | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.900 Gb/s (95.2%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.058 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.7% | `make test`, `sys_quad_isolation` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.153 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
+| CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,090 s (test 960 s, mutants 1,090 s, beside two synthesis runs) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference. It
@@ -150,21 +160,19 @@ them as XFAIL without failing.
 
 | Item | Reason |
 |------|--------|
-| `sys_quad_flush_grant` fails | Packet 4 of the flushed flow is discarded where the test expects it delivered. The flush now waits for a packet boundary and removes the packets queued while it is held (`doc/interface.rst` section 6.9), but the test marks the flow lossy only around the flush command, so either the test or the held flush is at fault. The test passed before the control cell queues changed the timing |
-| Control cell queue depth | The queue of four control cells behind each receiver was seen full at six nodes, and while it is full a waiting control cell again holds up the data cells behind it in the receiver. No bound on the depth is shown, and the fault has no directed test or receiver assertion of its own yet (a data cell dropped as `NO_SLOT` while its pool holds a slot) |
-| Timing not met | `make synth BUILD=small` gives -25.314 ns worst setup slack at the slow corner and -1.986 ns at the fast corner. The worst path is the credit table's S2 update (85 levels, from `s3_valid_reg` through forwarding and the demand arithmetic). The next are one flop of the ingress buffer arbiter (`rsp_link_reg`) driving the link transmitters, `s_axis_tready` and the ingress buffer data pins through unbuffered high-fanout nets (-14.4 ns), and the peer controller batch (-8.1 ns). Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
-| Large build timing | The large build was synthesized only before the CRC and resequencer restructuring (-35.369 ns); see `doc/synthesis.rst` |
-| Reassembly rate | 0.86 to 0.88 cells per cycle while the output streams full cells, because the CRC pass and the output share the banks round-robin (`reasm_rate` fails) |
+| Timing not met | `make synth BUILD=small` on commit 219769a gives -39.859 ns worst setup slack at the slow corner and -8.156 ns at the fast corner. The worst path runs from a link receiver's write-pending flop through the receiver's half select and the egress buffer's bank write arbitration into a bank address. It holds about 9 ns of logic, and the rest is the slew of two unbuffered nets of 229 and 237 loads (the half select of the 256-bit write data and the bank's write-data select), which the synthesis step leaves to layout. The same run on the credit table and ingress buffer changes alone (commit 910e1a4, before the four-bank egress buffer) gave -13.210 ns. This was the second attempt at the clock. Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
+| Large build timing | The large build was synthesized only before the CRC and resequencer restructuring (-35.369 ns), and not on the current code; see `doc/synthesis.rst` |
 | Resequencer backlog | With releases taken in half the cycles the run queue fills and an arrival waits 38 cycles, past the 21-cycle bound of a receiver's hand-off (`reseq_rate_half` fails) |
-| Resync request starved | With `RESYNC_TIMER` at 100 cycles and 14 peers, repeated freeze cells always win over resync-request cells (`peer_ctl_resync_triggers` fails) |
-| Control cells while disabled | The peer controller sends no control cells while `CTRL.ENABLE` is low, so a resync in progress when the enable is cleared does not complete |
+| Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
+| Control cell queue in the large build | The queue behind each receiver is sized so that every control slot in flight fits the 32-slot control pool, which leaves one cell per receiver in the large build. More control cells are then shed under bursts and repaired by the refresh, which delays credits. The shed rate of the large build has not been measured |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | 18,746 bits in total (before the control cell queues) is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
+| Flop allocation | 20,015 bits in total (`make synth BUILD=small`, commit 219769a) is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
 | Mutant M04 waived | It changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. M03, M14, M21, M24 and M25 are proved equivalent with eqy, and M09 and M29 are killed by `credit_tbl_first_pass` and `voq_mgr` |
-| Model counterexamples | C5, C6, C7, C9, C11 and C13 have unit tests in `dv/unit/peer_ctl`; C1 to C4, C8, C10 and C12 have no test of their own name yet |
-| Tests not built | Hitless link removal and re-admission at system level, system-level double-bit SRAM errors (unit tests only), and a top-level checker that counts every slot in exactly one place |
+| Slot checker | The top-level slot checker has no run against a deliberate fault of its own. It compares reserved cells with free slots after taking off the accounting events still queued in the egress scheduler |
+| Double-bit errors at system level | The `top_ded_*` tests run on the four-node small build only. A double-bit error in both copies of a mirrored word is not injected at system level (the specification lets the slots behind it leak until reset) |
+| Reservation order bound | `top_reserve_order` checks the jumbo packet against a bound that assumes the window span rule never skips the jumbo flow at its turn, which was argued and not proved |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Model run time | The egress-reset credit model run took 306 s on a loaded machine, over the five-minute limit |
-| Formal depth | The proofs are bounded at depths 17 (resequencer), 18 (egress accounting) and 77 (VOQ lists). The resequencer proof was not rerun on the five-stage pipeline beyond its order property, and the VOQ list proof was not rerun after the held flush |
-| CI time | `make test` alone took 33 minutes of wall time on 8 cores, mostly in the six whole-design Verilator builds, against the ten-minute aim |
+| Formal depth | The resequencer proofs are bounded at depth 19 and reach only the first release; their cover run does not reach a lost marker within 25 steps, so `make formal` fails on it. Egress accounting is bounded at depth 18 and was not rerun this time, and the VOQ lists at depth 77 |
+| CI time | `.ci/run` on a clean clone took 1,090 s on 8 cores (test 960 s, mutants 1,090 s, with lint and elab beside them), with two synthesis runs sharing the machine, against the ten-minute aim. Most of it is the C++ compile of the five whole-design Verilator builds and the mutant runs |
 | Not yet run | Coverage, and layout (`make pnr` does not exist yet) |

@@ -141,6 +141,9 @@ The corners are given in this table.
 
 The figures of both builds are given in this table, each with the target
 that measures it and the commit of the RTL it was measured on. Commit
+219769a holds the changes of 910e1a4 together with the egress buffer in four
+banks by half and slot parity, the control cell shed at the link receivers
+and the three-cycle peer choice of the peer controller. Commit
 910e1a4 holds the one-stage credit table update with the fanout changes of
 section 4.3 and the per-link answer registers of section 4.4, and it is
 otherwise the RTL of commit 24ffa75. Commit 6179417 holds the two-stage
@@ -154,9 +157,10 @@ by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 15 15 15 15 16
 
    * - Figure
+     - Small build (219769a)
      - Small build (910e1a4)
      - Small build (6179417)
      - Small build (80c6963)
@@ -165,42 +169,64 @@ by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
+     - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
+     - 20,015
      - 19,261
      - 19,447
      - 18,746
      - 26,429
    * - Cells
+     - 278,029
      - 265,775
      - 270,302
      - 271,159
      - 390,927
    * - SRAM macros
+     - 80
      - 72
      - 72
      - 72
      - 104
    * - Worst setup slack, slow corner (ns)
+     - -39.859 (5,844 failing endpoints)
      - -13.210 (3,479 failing endpoints)
      - -24.245 (2,502 failing endpoints)
      - -25.314 (4,229 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
+     - -0.634 (2,627 failing endpoints)
      - -0.648 (2,103 failing endpoints)
      - -0.595 (2,080 failing endpoints)
      - -0.634 (2,123 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
+     - -8.156 (1,010 failing endpoints)
      - 2.312 (none failing)
      - -1.776 (59 failing endpoints)
      - -1.986 (83 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
+     - -0.286 (3,074 failing endpoints)
      - -0.293 (2,532 failing endpoints)
      - -0.266 (2,503 failing endpoints)
      - -0.286 (2,535 failing endpoints)
      - -0.280 (3,113 failing endpoints)
+
+On commit 219769a the worst small-build path (-39.859 ns, 34 levels) starts
+at a link receiver's write-pending flop (``l_pend_reg``) and runs through the
+receiver's half select and the egress buffer's bank write arbitration into a
+bank address. About 9 ns of it is logic. The rest is the slew of two
+unbuffered nets, the half select of the receiver's 256-bit write data
+(229 loads, 11.4 ns) and a bank's write-data select (237 loads, 30.1 ns).
+The same nets put the other receivers' buffer and state flops between
+-3.3 and -37.1 ns. The four banks add the slot parity to the bank decode of
+every receiver write, and the eight extra macros come from splitting each
+half of the buffer in two. Outside the receivers and the egress buffer the
+worst paths are those of commit 910e1a4 (``s_axis_tready`` -10.990 ns from
+``u_seg.in_pkt_reg``, the ingress buffer -4.936 ns, the egress scheduler
+-3.509 ns).
 
 On commit 910e1a4 the credit table's worst path is -0.712 ns (55 levels,
 from ``s2_source_reg`` to ``s3_cur_slot_reg``). The worst small-build path

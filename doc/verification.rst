@@ -434,8 +434,14 @@ covers.
        until every peer acknowledges it
      - Section 5.6, R10
    * - ``peer_ctl_resync_triggers``
-     - Own link failure and a peer becoming present start both directions
+     - Own link failure and a peer becoming present start both directions,
+       with ``RESYNC_TIMER`` at 100 cycles and 14 peers
      - Section 7.8
+   * - ``peer_ctl_enable_low``
+     - ``CTRL.ENABLE`` cleared during a resync in both directions. The state
+       answer, the done cell after at least ``LOSS_TIMEOUT`` and later
+       entries still leave
+     - Sections 4.5, 10.3
    * - ``peer_ctl_resync_egress_reset_same_epoch``
      - Reset owner: freeze 0, the epoch after the reported one (255 wraps to
        1), set-A, no timer, cells dropped at the header until done, drain of
@@ -618,6 +624,12 @@ with the scoreboard's checks.
      - Random CRC errors, a lost NAK on one link in each direction, LCW
        corruption, link counters
      - Sections 5.2, 5.3, R8, R-b
+   * - ``sys_quad_ctrl_burst``
+     - Packets of every class into node 0 while its peers send bursts of
+       control cells (``CTRL_GAP`` 0, ``REFRESH_TIME`` and ``RESYNC_TIMER``
+       at 64). Shed control cells counted, full delivery, no ``LOST`` and
+       no ``NO_SLOT``
+     - Sections 4.5, 5.3
    * - ``sys_quad_throughput``
      - Egress payload with one of four links down at every node (target
        line), no sequence declared lost

@@ -44,8 +44,7 @@ The findings of the review of the plan are given in this table.
        accounting proof passes to depth 18, which reaches reservations but
        no grant (Garryowen-SF Formal Proofs, section 3.3). The large-build
        case of 13 flows runs as sys_tri_jumbo_fanin on three large-build
-       nodes and fails (known issue): sequences are declared lost with no
-       error injected, so packets are discarded, although no hang occurs.
+       nodes and passes, with every packet delivered.
    * - R2
      - A VOQ holds one cell. A dequeue reads its state, a splice then
        appends two cells, and the dequeue writes back its stale copy, so the
@@ -60,7 +59,7 @@ The findings of the review of the plan are given in this table.
        cycles), bound checkers gsf_voq_mgr_chk and gsf_credit_tbl_chk,
        credit pipeline model, VOQ list proof
      - Unit tests pass. Credit pipeline model passes. The VOQ list proof
-       does not elaborate on the repository RTL (Garryowen-SF Formal
+       passes to depth 77 on the repository RTL (Garryowen-SF Formal
        Proofs, section 4.3).
    * - R3
      - Request 1 (demand 10) travels on a slow link and request 2 (demand
@@ -96,8 +95,9 @@ The findings of the review of the plan are given in this table.
        budget was recomputed at 87%.
      - sys_quad_throughput (small build, one of four links down at every
        node)
-     - Run, and fails at 3.826 Gb/s (known issue). It measures the egress payload rate but does not
-       yet report control cells per data cell.
+     - System test passes at 3.900 Gb/s (95.2%) with no sequence declared
+       lost. It measures the egress payload rate but does not report
+       control cells per data cell.
    * - R6
      - D is reset, its epoch restarts at 0 and advances to 1, which S
        already uses. Stale requests and returns from S are accepted and D
@@ -252,12 +252,13 @@ The findings of the review of the plan are given in this table.
      - egr_sched_hold (six sources of 2-cell packets and one of 165
        cells), top_reserve_order (three sources of 2- to 4-cell packets and
        one of 165 cells into an egress slowed to 40% of its output rate)
-     - Unit test passes. top_reserve_order fails (known issue). The jumbo
-       packet left after 911 cells of other flows against a bound of 2,072,
-       but nine data cells of the small-packet flows were dropped as
-       ``NO_SLOT`` on link 0 of the slowed egress while ``EBUF_FREE`` read
-       870, so their sequences were declared lost and nine packets
-       discarded.
+     - Unit test passes. top_reserve_order passes. Before the link
+       receivers shed control cells that find their queue full, nine data
+       cells of the small-packet flows were dropped as ``NO_SLOT`` while
+       ``EBUF_FREE`` read 870 (the receiver head-of-line case of section 4.5
+       of the Interface Specification). With the shed rule every packet is
+       delivered and the jumbo packet leaves within its bound of 2,072
+       cells of other flows.
    * - R-d
      - A link fails while packets are half sent. Zeroing the counts at
        resync drops their reservation, so their remaining cells arrive
@@ -272,7 +273,7 @@ The findings of the review of the plan are given in this table.
        packets at 152 of 165 cells, 80 slots free, every packet finishes).
        The carried reservation is the smaller of Rf - Af and the reported
        demand not yet used, and a reset source's open packets are discarded.
-       sys_quad_reset_peer passes. sys_quad_link_death fails (known issue).
+       sys_quad_reset_peer and sys_quad_link_death pass.
    * - R-e
      - A flush returns the flushed demand, and a grant already in flight
        then reaches the flushed VOQ and is returned again, so the same cells
@@ -281,8 +282,11 @@ The findings of the review of the plan are given in this table.
      - A flush returns the flushed demand once and counts it as used at the
        source. A later grant at or below that count is ignored. On the
        return the egress advances its granted count to the same point.
-     - sys_quad_flush_grant, credit_tbl_flush, egr_sched_return
-     - Unit tests pass. System test passes.
+     - sys_quad_flush_grant, gsf_credit_flush_mid_packet, credit_tbl_flush,
+       egr_sched_return
+     - Unit tests pass. System tests pass. sys_quad_flush_grant predicts
+       each packet of the flushed flow from the held flush rule (Interface
+       Specification, section 6.9).
    * - R-f
      - A double-bit error in a stored payload half or payload CRC-16 makes
        the transmitter send a cell whose CRC-16 fails on every replay, so

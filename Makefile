@@ -13,7 +13,7 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants model formal synth clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth clean
 
 all: ci
 
@@ -71,6 +71,12 @@ elab:
 # ----------------------------------------------------------------------------
 mutants:
 	python3 scripts/run_mutants.py --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Deliberate test bugs against the slot accounting checker (outside CI)
+# ----------------------------------------------------------------------------
+planted:
+	python3 scripts/run_planted.py --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

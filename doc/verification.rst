@@ -109,6 +109,40 @@ lost to a double-bit error (section 3.3), whose slot stays in the window
 until reset. The test gives the number of such slots, and the free counts
 expected from the registers drop by the same number.
 
+``make planted`` (outside CI) shows that the checker fires. Each row of
+``dv/planted/planted.tsv`` is a deliberate test bug, not a design change.
+``scripts/run_planted.py`` applies it to a copy under ``build/planted``,
+builds the copy at -O0 and runs the row's test. A row counts as caught only
+when the test fails and its log holds the checker's name, and a build error
+is not a catch. The rows and their results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 18 32
+
+   * - Row
+     - Deliberate bug
+     - Test
+     - Result
+   * - P01
+     - Reassembly frees the neighbouring slot (slot number with bit 0
+       inverted) of every cell it outputs
+     - ``sys_quad_uniform``
+     - Caught at simulation time 109,352 (``egress output of slot 38 found it in
+       receiver``)
+   * - P02
+     - A link transmitter releases the neighbouring slot of every data cell
+       it has sent
+     - ``sys_quad_uniform``
+     - Caught at simulation time 107,832 (``ingress link release of slot 41 found it
+       in segmenter or VOQ``)
+
+Bugs that also break a unit's own rule, such as a slot released twice to
+the control pool or a slot both handed on and returned by a receiver, are
+caught first by that unit's checker (``gsf_voq_mgr_chk``,
+``gsf_link_rx_chk``), so the rows use slots that only the top-level
+accounting can place.
+
 The system testbench fails a test at the first lost marker that appears
 before an error that can strand a cell was injected. Such errors are a lane
 lost while its link is up and the reset of a node that was enabled, and a

@@ -169,7 +169,7 @@ them as XFAIL without failing.
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
 | Flop allocation | 20,015 bits in total (`make synth BUILD=small`, commit 219769a) is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
 | Mutant M04 waived | It changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. M03, M14, M21, M24 and M25 are proved equivalent with eqy, and M09 and M29 are killed by `credit_tbl_first_pass` and `voq_mgr` |
-| Slot checker | The slot checker's deliberate test bugs (`make planted`, two rows, both caught) run outside CI. It compares reserved cells with free slots after taking off the accounting events still queued in the egress scheduler, so a fault inside that queue is not seen by it |
+| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares reserved cells with free slots after taking off the accounting events still queued in the egress scheduler |
 | Double-bit errors at system level | The `top_ded_*` tests run on the four-node small build only. A double-bit error in both copies of a mirrored word is not injected at system level (the specification lets the slots behind it leak until reset) |
 | Reservation order bound | `top_reserve_order` checks the jumbo packet against a bound that assumes the window span rule never skips the jumbo flow at its turn, which was argued and not proved |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |

@@ -150,65 +150,74 @@ otherwise the RTL of commit 24ffa75. Commit 6179417 holds the two-stage
 credit table update of section 4.3 instead. Commit 80c6963 holds the CRC updates as constant masks, the
 five-stage resequencer, reassembly at one cell per cycle, the split credit
 table and the resync units, but not yet the control cell queues at the link
-receivers. The large build was last run on commit afbfed3. The small build's
+receivers. The large build was run on commits 219769a and afbfed3. The small build's
 flop bits are held against the requirement's limit of 24,000 bits as counted
 by Yosys. A flop bit is one flip-flop cell (``sg13g2_*df*``) in
 ``synth_stat.txt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 15 15 15 15 16
+   :widths: 22 13 13 13 13 13 13
 
    * - Figure
      - Small build (219769a)
+     - Large build (219769a)
      - Small build (910e1a4)
      - Small build (6179417)
      - Small build (80c6963)
      - Large build (afbfed3)
    * - Target
      - ``make synth BUILD=small``
+     - ``make synth BUILD=large``
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
      - ``make synth BUILD=small``
      - ``make synth BUILD=large``
    * - Flop bits (limit 24,000 for the small build)
      - 20,015
+     - 29,499
      - 19,261
      - 19,447
      - 18,746
      - 26,429
    * - Cells
      - 278,029
+     - 420,351
      - 265,775
      - 270,302
      - 271,159
      - 390,927
    * - SRAM macros
      - 80
+     - 113
      - 72
      - 72
      - 72
      - 104
    * - Worst setup slack, slow corner (ns)
      - -39.859 (5,844 failing endpoints)
+     - -43.325 (13,016 failing endpoints)
      - -13.210 (3,479 failing endpoints)
      - -24.245 (2,502 failing endpoints)
      - -25.314 (4,229 failing endpoints)
      - -35.369 (15,188 failing endpoints)
    * - Worst hold slack, slow corner (ns)
      - -0.634 (2,627 failing endpoints)
+     - -0.607 (2,828 failing endpoints)
      - -0.648 (2,103 failing endpoints)
      - -0.595 (2,080 failing endpoints)
      - -0.634 (2,123 failing endpoints)
      - -0.620 (2,308 failing endpoints)
    * - Worst setup slack, fast corner (ns)
      - -8.156 (1,010 failing endpoints)
+     - -11.744 (3,880 failing endpoints)
      - 2.312 (none failing)
      - -1.776 (59 failing endpoints)
      - -1.986 (83 failing endpoints)
      - -6.541 (2,906 failing endpoints)
    * - Worst hold slack, fast corner (ns)
      - -0.286 (3,074 failing endpoints)
+     - -0.271 (3,576 failing endpoints)
      - -0.293 (2,532 failing endpoints)
      - -0.266 (2,503 failing endpoints)
      - -0.286 (2,535 failing endpoints)
@@ -227,6 +236,16 @@ half of the buffer in two. Outside the receivers and the egress buffer the
 worst paths are those of commit 910e1a4 (``s_axis_tready`` -10.990 ns from
 ``u_seg.in_pkt_reg``, the ingress buffer -4.936 ns, the egress scheduler
 -3.509 ns).
+
+On commit 219769a the worst large-build path (-43.325 ns, 40 levels) runs
+from a link state flop (``u_regs.gen_link[5].u_health.state[2]``) to
+``s_axis_tready``, and the paths from that flop into the segmenter, the
+ingress buffer data pins and the VOQ manager's free prefetch fail by -41.7
+to -42.6 ns. The egress buffer write path of the small build appears here
+too (-39.775 ns from a receiver's ``r_older_reg``). As in the small build
+these paths cross unbuffered nets of hundreds of loads. The Yosys and
+``abc`` run of the large build took 53 minutes of wall time on a shared
+machine.
 
 On commit 910e1a4 the credit table's worst path is -0.712 ns (55 levels,
 from ``s2_source_reg`` to ``s3_cur_slot_reg``). The worst small-build path
@@ -261,6 +280,8 @@ minutes. On commit 910e1a4 the Yosys run took 904 s of processor time, of
 which ``abc`` took 654 s, in 14 minutes 53 seconds with less load on the
 machine. On commit afbfed3 the large build's ``abc`` pass took 2,108 s of
 processor time out of 2,748 s, in 2 hours 26 minutes of elapsed time.
+On commit 219769a the whole ``make synth BUILD=large`` took 53 minutes of
+elapsed time, beside a small-build run and a CI run.
 
 The large build was not run on commits 6179417 and 910e1a4. To see which
 logic grows with the large build, each unit was synthesized alone with the

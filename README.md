@@ -147,7 +147,7 @@ The requirement's target is given beside it.
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.153 points | `make test`, `sys_quad_isolation` |
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
-| CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,090 s (test 960 s, mutants 1,090 s, beside two synthesis runs) | `.ci/run` |
+| CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,053 s (test 912 s, mutants 1,053 s, lint 312 s, elab 258 s, run side by side) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference. It
@@ -175,5 +175,5 @@ them as XFAIL without failing.
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Model run time | The egress-reset credit model run took 306 s on a loaded machine, over the five-minute limit |
 | Formal depth | The resequencer proofs are bounded at depth 19 and reach only the first release; their cover run does not reach a lost marker within 25 steps, so `make formal` fails on it. Egress accounting is bounded at depth 18 and was not rerun this time, and the VOQ lists at depth 77 |
-| CI time | `.ci/run` on a clean clone took 1,090 s on 8 cores (test 960 s, mutants 1,090 s, with lint and elab beside them), with two synthesis runs sharing the machine, against the ten-minute aim. Most of it is the C++ compile of the five whole-design Verilator builds and the mutant runs |
+| CI time | `.ci/run` on a clean clone took 1,053 s on 8 cores with no other load (test 912 s, mutants 1,053 s, lint and elab beside them), against the ten-minute aim. Most of it is the C++ compile of the five whole-design Verilator builds and the mutant runs |
 | Not yet run | Coverage, and layout (`make pnr` does not exist yet) |

@@ -75,11 +75,14 @@ module gsf_ram_2p_core #(
     err_repair = 1'b0;
   end
 
-  // Every port read returns a word written since the proof started
+  // Every port read returns a word written since the proof started. Reach
+  // runs leave it out, so that only their goal can fail.
+`ifndef FV_REACH
   always @(posedge clk) begin
     if (rst_n && port_read_reg) begin
       assert (read_written_reg);
     end
   end
+`endif
 
 endmodule

@@ -9,6 +9,9 @@ module gsf_reseq_fv #(
     parameter CLASSES = 2,
     parameter LINKS   = 2,
     parameter SLOTS   = 16,
+    parameter LOSS_TIMEOUT = 2,
+    parameter TRAFFIC = {(NODES * CLASSES) {1'b1}},
+    parameter NEAR    = 0,
     parameter FLOW_W  = $clog2(NODES * CLASSES),
     parameter SLOTS_W = $clog2(SLOTS)
 ) (
@@ -32,6 +35,9 @@ module gsf_reseq_fv #(
     input wire [       `GSF_FSEQ_W-1:0] env_arm_offset,
     input wire                          env_nxt_valid,
     input wire [            FLOW_W-1:0] env_nxt_flow,
+    input wire                          env_seta_valid,
+    input wire [            FLOW_W-1:0] env_seta_flow,
+    input wire [       `GSF_FSEQ_W-1:0] env_seta_seq,
     input wire                          env_scrub,
     input wire [                  15:0] env_loss_timeout
 );
@@ -85,6 +91,7 @@ module gsf_reseq_fv #(
   wire                 nxt_rsp_valid;
   wire [    SEQ_W-1:0] nxt_rsp_seq;
   wire                 nxt_rsp_idle;
+  wire                 seta_valid;
   wire                 seta_ready;
   wire                 ev_duplicate;
   wire                 ev_stale;
@@ -128,10 +135,10 @@ module gsf_reseq_fv #(
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
-      .seta_valid      (1'b0),
+      .seta_valid      (seta_valid),
       .seta_ready      (seta_ready),
-      .seta_flow       ({FLOW_W{1'b0}}),
-      .seta_seq        ({SEQ_W{1'b0}}),
+      .seta_flow       (env_seta_flow),
+      .seta_seq        (env_seta_seq),
       .ev_duplicate    (ev_duplicate),
       .ev_stale        (ev_stale),
       .ev_beyond       (ev_beyond),
@@ -154,6 +161,10 @@ module gsf_reseq_fv #(
   // Sequences that left the window (leave) and that were output (release)
   reg     [    SEQ_W-1:0] left_seq_reg    [0:FLOWS-1];
   reg     [    SEQ_W-1:0] out_seq_reg     [0:FLOWS-1];
+
+  // Flows that have seen traffic, and flows whose start was moved
+  reg     [    FLOWS-1:0] touched_reg;
+  reg     [    FLOWS-1:0] moved_reg;
 
   // ----------------------------------------------------------------------------
   // Data cells offered by the links
@@ -185,21 +196,22 @@ module gsf_reseq_fv #(
       raw = env_offset[link*SEQ_W+:SEQ_W];
       offer_slot[link] = env_slot[link*SLOTS_W+:SLOTS_W];
       offer_flow[link] = {src[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
-      offer_kind[link] = env_kind[link*2+:2];
+      offer_kind[link] = NEAR ? KIND_GRANTED : env_kind[link*2+:2];
       if (offer_kind[link] == KIND_STALE) begin
         distance = {2'b11, raw[SEQ_W-3:0]};
       end else if (offer_kind[link] == KIND_BEYOND) begin
         distance = {2'b01, raw[SEQ_W-3:0]};
       end else begin
         offer_kind[link] = KIND_GRANTED;
-        distance = {{(SEQ_W - 6) {1'b0}}, raw[5:0]};
+        distance = NEAR ? {{(SEQ_W - 2) {1'b0}}, raw[1:0]} : {{(SEQ_W - 6) {1'b0}}, raw[5:0]};
       end
       offer_seq[link] = left_seq_reg[offer_flow[link]] + distance;
       offer_info[link] = {
         env_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W], env_pos[link*`GSF_POS_W+:`GSF_POS_W]
       };
       offer_foreign[link] = ({1'b0, src} >= NODES) || ({1'b0, class_id} >= CLASSES);
-      offer_valid[link] = env_valid[link] && (slot_state_reg[offer_slot[link]] == SLOT_FREE);
+      offer_valid[link] = env_valid[link] && (slot_state_reg[offer_slot[link]] == SLOT_FREE) &&
+                          ((offer_foreign[link] && !NEAR) || (!offer_foreign[link] && TRAFFIC[offer_flow[link]]));
       offer_desc[link*EDW+:EDW] = {
         offer_info[link], offer_seq[link], class_id, src, {(SW - SLOTS_W) {1'b0}}, offer_slot[link]
       };
@@ -212,8 +224,14 @@ module gsf_reseq_fv #(
   // Loss timer arming: a source's next sequence is at most 64 ahead
   wire [SEQ_W-1:0] arm_distance = env_arm_stale ? {2'b11, env_arm_offset[SEQ_W-3:0]} :
                                   (env_arm_offset[6] ? WINDOW : {{(SEQ_W - 6) {1'b0}}, env_arm_offset[5:0]});
-  assign arm_valid = env_arm_valid;
+  assign arm_valid = env_arm_valid && TRAFFIC[env_arm_flow] && !NEAR;
   assign arm_seq   = left_seq_reg[env_arm_flow] + arm_distance;
+
+  // Start sequence of a flow: any value, set before the flow's first cell
+  // or timer, so that flows can start just below the wrap point
+  assign seta_valid = env_seta_valid && !touched_reg[env_seta_flow] && TRAFFIC[env_seta_flow];
+  wire seta_taken = seta_valid && seta_ready;
+  wire arm_taken = arm_valid && arm_ready;
 
   // ----------------------------------------------------------------------------
   // Taken cell, followed to the write-back stage four cycles later
@@ -295,7 +313,21 @@ module gsf_reseq_fv #(
         left_seq_reg[index] <= {SEQ_W{1'b0}};
         out_seq_reg[index]  <= {SEQ_W{1'b0}};
       end
+      touched_reg <= {FLOWS{1'b0}};
+      moved_reg   <= {FLOWS{1'b0}};
     end else begin
+      if (take_valid && !take_foreign) begin
+        touched_reg[take_flow] <= 1'b1;
+      end
+      if (arm_taken) begin
+        touched_reg[env_arm_flow] <= 1'b1;
+      end
+      if (seta_taken) begin
+        touched_reg[env_seta_flow] <= 1'b1;
+        moved_reg[env_seta_flow]   <= (env_seta_seq != {SEQ_W{1'b0}});
+        left_seq_reg[env_seta_flow] <= env_seta_seq;
+        out_seq_reg[env_seta_flow]  <= env_seta_seq;
+      end
       if (take_valid) begin
         slot_state_reg[take_slot]   <= SLOT_SENT;
         slot_flow_reg[take_slot]    <= take_flow;
@@ -410,16 +442,54 @@ module gsf_reseq_fv #(
     assume (rst_n == started_reg);
   end
 
-  reg [15:0] timeout_last_reg;
+  // Short loss timeout, so that an expiry and the release behind it fall
+  // within the proof depth
+  always @(*) begin
+    assume (env_loss_timeout == LOSS_TIMEOUT);
+  end
+
+  // Reach goals, each run as its own task that must fail
+  reg [FLOWS-1:0] lost_seen_reg;
 
   always @(posedge clk) begin
-    timeout_last_reg <= env_loss_timeout;
+    if (!rst_n) begin
+      lost_seen_reg <= {FLOWS{1'b0}};
+    end else if (released && rel_lost) begin
+      lost_seen_reg[rel_flow] <= 1'b1;
+    end
+  end
+
+  wire [3:0] goal = {
+    freed,
+    released && !rel_lost && moved_reg[rel_flow] && (rel_expected == {SEQ_W{1'b0}}),
+    released && !rel_lost && lost_seen_reg[rel_flow],
+    released && rel_lost
+  };
+
+`ifdef FV_REACH
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!goal[`FV_REACH]);
+    end
+  end
+
+`else
+
+  // A bounded run stops at the first failing step, so the properties may be
+  // taken as given in every step before it. This keeps the deeper steps
+  // tractable for the solver.
+  wire props_ok = prop_classified && prop_accept_flow && prop_drop_cause && prop_free_dropped &&
+                  prop_window && prop_release_held && prop_release_order && prop_release_flow &&
+                  prop_lost_absent && prop_held_ahead;
+  reg  held_reg = 1'b1;
+
+  always @(posedge clk) begin
+    held_reg <= held_reg && (!rst_n || props_ok);
   end
 
   always @(*) begin
-    if (started_reg) begin
-      assume (env_loss_timeout == timeout_last_reg);
-    end
+    assume (held_reg);
   end
 
   // Property groups run as separate tasks, so each reaches its own depth
@@ -442,15 +512,7 @@ module gsf_reseq_fv #(
     end
   end
 
-  // Reach of the bounded proof
-  always @(posedge clk) begin
-    if (rst_n) begin
-      cover (released && !rel_lost);
-      cover (released && rel_lost);
-      cover (freed);
-      cover (released && !rel_lost && (slot_seq_reg[rel_slot] != 0));
-    end
-  end
+`endif
 
 `else
 

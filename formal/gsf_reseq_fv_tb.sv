@@ -34,6 +34,9 @@ module gsf_reseq_fv_tb;
   logic [             SEQ_W-1:0] env_arm_offset;
   logic                          env_nxt_valid;
   logic [            FLOW_W-1:0] env_nxt_flow;
+  logic                          env_seta_valid;
+  logic [            FLOW_W-1:0] env_seta_flow;
+  logic [             SEQ_W-1:0] env_seta_seq;
   logic                          env_scrub;
   logic [                  15:0] env_loss_timeout;
 
@@ -61,6 +64,9 @@ module gsf_reseq_fv_tb;
       .env_arm_offset  (env_arm_offset),
       .env_nxt_valid   (env_nxt_valid),
       .env_nxt_flow    (env_nxt_flow),
+      .env_seta_valid  (env_seta_valid),
+      .env_seta_flow   (env_seta_flow),
+      .env_seta_seq    (env_seta_seq),
       .env_scrub       (env_scrub),
       .env_loss_timeout(env_loss_timeout)
   );
@@ -109,6 +115,9 @@ module gsf_reseq_fv_tb;
     env_arm_offset = SEQ_W'($urandom);
     env_nxt_valid  = ($urandom % 16) == 0;
     env_nxt_flow   = FLOW_W'($urandom);
+    env_seta_valid = ($urandom % 64) == 0;
+    env_seta_flow  = FLOW_W'($urandom);
+    env_seta_seq   = SEQ_W'(2048 - 1 - ($urandom % 16));
     env_scrub      = $urandom % 2;
   endtask
 

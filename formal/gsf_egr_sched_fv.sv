@@ -341,6 +341,40 @@ module gsf_egr_sched_fv #(
     end
   end
 
+  // Reach goals, each run as its own task that must fail
+  wire [3:0] goal = {
+    granted_out && (out_count > 8),
+    lost_go,
+    granted_out,
+    ev_reserve_wait
+  };
+
+`ifdef FV_REACH
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      assert (!goal[`FV_REACH]);
+    end
+  end
+
+`else
+
+  // A bounded run stops at the first failing step, so the properties may be
+  // taken as given in every step before it. This keeps the deeper steps
+  // tractable for the solver.
+  wire props_ok = prop_reserved_fit && prop_unreserved_fit && prop_unreserved_whole &&
+                  prop_no_floor && prop_order && prop_span && prop_grant_demand &&
+                  prop_reserve_whole && prop_no_overflow;
+  reg  held_reg = 1'b1;
+
+  always @(posedge clk) begin
+    held_reg <= held_reg && (!rst_n || !init_done || props_ok);
+  end
+
+  always @(*) begin
+    assume (held_reg);
+  end
+
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       assert (prop_reserved_fit);
@@ -355,14 +389,7 @@ module gsf_egr_sched_fv #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && init_done) begin
-      cover (granted_out);
-      cover (ev_reserve_wait);
-      cover (lost_go);
-      cover (granted_out && out_count > 8);
-    end
-  end
+`endif
 
 `else
 

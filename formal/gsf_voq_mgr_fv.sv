@@ -614,6 +614,38 @@ module gsf_voq_mgr_fv #(
     assume (rst_n == started_reg);
   end
 
+  // Reach goals, each run as its own task that must fail
+  wire [2:0] goal = {
+    rel_valid[0] && rel_ready[0] && !rel_ctrl[0],
+    flush_done_valid && (flush_done_cells != 0),
+    deq_rsp_valid && follow_real_reg[3]
+  };
+
+`ifdef FV_REACH
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      assert (!goal[`FV_REACH]);
+    end
+  end
+
+`else
+
+  // A bounded run stops at the first failing step, so the properties may be
+  // taken as given in every step before it. This keeps the deeper steps
+  // tractable for the solver.
+  wire props_ok = prop_free_pop && prop_pool_pop && prop_deq_head && prop_deq_count &&
+                  prop_state_write && prop_free_count;
+  reg  held_reg = 1'b1;
+
+  always @(posedge clk) begin
+    held_reg <= held_reg && (!rst_n || !init_done || props_ok);
+  end
+
+  always @(*) begin
+    assume (held_reg);
+  end
+
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       assert (prop_free_pop);
@@ -625,13 +657,7 @@ module gsf_voq_mgr_fv #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && init_done) begin
-      cover (deq_rsp_valid && follow_real_reg[3]);
-      cover (flush_done_valid && (flush_done_cells != 0));
-      cover (rel_valid[0] && rel_ready[0] && !rel_ctrl[0]);
-    end
-  end
+`endif
 
 `else
 

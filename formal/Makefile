@@ -9,41 +9,64 @@ SBY       := sby -f
 VERILATOR := verilator --binary --timing --assert --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Irtl/include
 SIM_RUN   := +verilator+rand+reset+2 +verilator+seed+1
+TIMES     := $(BUILD)/times.txt
 export TMPDIR := /tmp
 
-# Proof tasks as <sby file>.<task>
-PROOFS := gsf_reseq.arrival gsf_reseq.order gsf_reseq.ecc gsf_reseq.cover \
-          gsf_egr_sched.bmc gsf_voq_mgr.bmc
+# ----------------------------------------------------------------------------
+# Tasks as <sby file>.<task>
+# ----------------------------------------------------------------------------
+RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order gsf_reseq.ecc \
+           gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
+           gsf_reseq.reach_free gsf_reseq.reach_ecc
+CREDIT  := gsf_credit_tbl.pdr gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
+           gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return
+EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
+           gsf_egr_sched.reach_lost gsf_egr_sched.reach_large
+VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush \
+           gsf_voq_mgr.reach_release
 
-# Runs that have ended on their time budget so far (undecided)
-EXTRA := gsf_egr_sched.pdr gsf_egr_sched.cover gsf_voq_mgr.cover
+# Longest runs first, so that make -j starts them early
+PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT)
 
 # Harnesses run in Verilator with their concurrent assertions
-SIMS := gsf_reseq_fv gsf_egr_sched_fv gsf_voq_mgr_fv
+SIMS    := gsf_reseq_fv gsf_credit_tbl_fv gsf_egr_sched_fv gsf_voq_mgr_fv
 
-.PHONY: all proofs extra sims $(PROOFS) $(EXTRA) $(SIMS)
+.PHONY: all proofs sims $(PROOFS) $(SIMS)
 
 all: proofs sims
 
 proofs: $(PROOFS)
 
-extra: $(EXTRA)
-
 sims: $(SIMS)
 
 # ----------------------------------------------------------------------------
-# Proofs: a task that fails, errors or runs out of time fails the target
+# Proofs: a task that fails, errors, runs out of time or misses its goal
+# fails the target
 # ----------------------------------------------------------------------------
-$(PROOFS) $(EXTRA):
+$(PROOFS):
 	@mkdir -p $(BUILD)
-	$(SBY) -d $(BUILD)/$(subst .,_,$@) $(basename $@).sby $(subst .,,$(suffix $@))
+	@start=$$(date +%s); \
+	$(SBY) -d $(BUILD)/$(subst .,_,$@) $(basename $@).sby $(subst .,,$(suffix $@)) \
+	  > $(BUILD)/$(subst .,_,$@).log 2>&1; \
+	status=$$?; \
+	result=$$(cut -d' ' -f1 $(BUILD)/$(subst .,_,$@)/status 2>/dev/null); \
+	step=$$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' $(BUILD)/$(subst .,_,$@).log | head -n 1); \
+	case "$@:$$status" in *.reach_*:0) result="goal reached at step $$step";; esac; \
+	line="formal: $@ $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	echo "$$line"; echo "$$line" >> $(TIMES); \
+	if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/$(subst .,_,$@).log; fi; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Verilator runs of the harnesses
 # ----------------------------------------------------------------------------
 $(SIMS):
 	@mkdir -p $(BUILD)/sim
+	@start=$$(date +%s); \
 	cd $(ROOT) && $(VERILATOR) -f formal/$@.f --top-module $@_tb \
-	  --Mdir build/formal/sim/$@ -o sim > build/formal/sim/$@.build.log 2>&1
-	cd $(ROOT) && build/formal/sim/$@/sim $(SIM_RUN) | tee build/formal/sim/$@.log | grep "^TEST" || true
-	@grep -q "^TEST PASS $@" $(BUILD)/sim/$@.log
+	  --Mdir build/formal/sim/$@ -o sim > build/formal/sim/$@.build.log 2>&1 && \
+	build/formal/sim/$@/sim $(SIM_RUN) > build/formal/sim/$@.log 2>&1; \
+	grep "^TEST" build/formal/sim/$@.log; \
+	line="formal: $@ simulation in $$(( $$(date +%s) - start )) s"; \
+	echo "$$line"; echo "$$line" >> build/formal/times.txt; \
+	grep -q "^TEST PASS $@" build/formal/sim/$@.log

@@ -1,40 +1,43 @@
 # ============================================================================
 # gsf_egr_sched.sby
-# Credit accounting proofs and cover run
+# Egress credit accounting proof and reach runs
 # ============================================================================
 
 [tasks]
-bmc
-pdr
-cover
+bmc           proof
+reach_wait    reach
+reach_grant   reach
+reach_lost    reach
+reach_large   reach
 
 [options]
-bmc: mode bmc
-bmc: depth 18
-pdr: mode prove
-cover: mode cover
-cover: depth 24
-timeout 600
+mode bmc
+proof: depth 26
+reach: depth 40
+reach: expect fail
+reach: aigsmt none
+timeout 1500
 
 [engines]
-bmc: abc bmc3
-pdr: abc pdr
-cover: smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_wait: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_grant: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_large: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 prep -top gsf_egr_sched_fv
-bmc: script bitlevel.ys
-pdr: script bitlevel.ys
+script bitlevel.ys
 
 [files]
 ../rtl/include/gsf_defs.vh
+gsf_ram_2p_core_fv.sv
 ../rtl/common/gsf_ram_2p.v
 ../rtl/common/gsf_fifo.v
 ../rtl/egress/gsf_esched_evq.v
 ../rtl/egress/gsf_esched_pick.v
 ../rtl/egress/gsf_esched_update.v
 ../rtl/egress/gsf_egr_sched.v
-gsf_ram_2p_core_fv.sv
 gsf_egr_sched_fv.sv
 bitlevel.ys

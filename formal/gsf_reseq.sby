@@ -1,43 +1,45 @@
 # ============================================================================
 # gsf_reseq.sby
-# Resequencer proofs and cover run
+# Resequencer proofs and reach runs
 # ============================================================================
 
 [tasks]
-arrival
-order
-cover
-ecc
+arrival       proof
+order         proof
+expiry        proof
+ecc           proof
+reach_lost    reach
+reach_behind  reach
+reach_wrap    reach
+reach_free    reach
+reach_ecc     reach
 
 [options]
-arrival: mode bmc
-order: mode bmc
-ecc: mode bmc
-arrival: depth 19
-order: depth 19
-cover: mode cover
-cover: depth 25
-ecc: depth 19
-arrival: timeout 600
-order: timeout 600
-ecc: timeout 600
-cover: timeout 1500
+mode bmc
+arrival: depth 25
+order: depth 25
+expiry: depth 27
+ecc: depth 25
+reach: depth 40
+reach: expect fail
+reach: aigsmt none
+timeout 1500
 
 [engines]
-arrival: abc bmc3
-order: abc bmc3
-ecc: abc bmc3
-cover: smtbmc bitwuzla
+abc bmc3
 
 [script]
 arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 order: read_slang -DFORMAL -DSYNTHESIS -DFV_GROUP_ORDER -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-cover: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+expiry: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 ecc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_1p.v gsf_ram_1p_core.v gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_ecc: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_1p.v gsf_ram_1p_core.v gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_free: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_1p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 prep -top gsf_reseq_fv
-arrival: script bitlevel.ys
-order: script bitlevel.ys
-ecc: script bitlevel.ys
+script bitlevel.ys
 
 [files]
 ../rtl/include/gsf_defs.vh

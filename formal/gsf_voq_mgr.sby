@@ -1,30 +1,37 @@
 # ============================================================================
 # gsf_voq_mgr.sby
-# VOQ list proofs and cover run
+# VOQ list proof and reach runs
 # ============================================================================
 
 [tasks]
-bmc
-cover
+bmc           proof
+reach_deq     reach
+reach_flush   reach
+reach_release reach
 
 [options]
-bmc: mode bmc
-bmc: depth 77
-cover: mode cover
-cover: depth 80
-timeout 600
+mode bmc
+proof: depth 90
+reach: depth 90
+reach: expect fail
+reach: aigsmt none
+timeout 1500
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_deq: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_flush: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_release: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 prep -top gsf_voq_mgr_fv
-bmc: script bitlevel.ys
+script bitlevel.ys
 
 [files]
 ../rtl/include/gsf_defs.vh
+gsf_ram_1p_core_fv.sv
+gsf_ram_2p_core_fv.sv
 ../rtl/common/gsf_ram_1p.v
 ../rtl/common/gsf_ram_2p.v
 ../rtl/common/gsf_ram_mirror_1p.v
@@ -35,7 +42,5 @@ bmc: script bitlevel.ys
 ../rtl/ingress/gsf_voq_walk.v
 ../rtl/ingress/gsf_voq_link.v
 ../rtl/ingress/gsf_voq_mgr.v
-gsf_ram_1p_core_fv.sv
-gsf_ram_2p_core_fv.sv
 gsf_voq_mgr_fv.sv
 bitlevel.ys

@@ -1,0 +1,46 @@
+# ============================================================================
+# gsf_credit_tbl.sby
+# Source credit balance proof and reach runs
+# ============================================================================
+
+[tasks]
+pdr           proof
+reach_bal     reach
+reach_send    reach
+reach_empty   reach
+reach_return  reach
+
+[options]
+proof: mode prove
+reach: mode bmc
+reach: depth 40
+reach: expect fail
+reach: aigsmt none
+proof: timeout 1800
+reach: timeout 1500
+
+[engines]
+proof: abc pdr
+reach: abc bmc3
+
+[script]
+pdr: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_bal: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_send: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+prep -top gsf_credit_tbl_fv
+script bitlevel.ys
+
+[files]
+../rtl/include/gsf_defs.vh
+gsf_ram_2p_core_fv.sv
+../rtl/common/gsf_ram_2p.v
+../rtl/common/gsf_ram_mirror_2p.v
+../rtl/common/gsf_fifo.v
+../rtl/ingress/gsf_credit_io.v
+../rtl/ingress/gsf_credit_src.v
+../rtl/ingress/gsf_credit_upd.v
+../rtl/ingress/gsf_credit_tbl.v
+gsf_credit_tbl_fv.sv
+bitlevel.ys

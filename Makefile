@@ -7,7 +7,7 @@ BUILDS      := small large
 BUILD_DIR   := build
 JOBS        ?= $(shell nproc)
 TEST_FILTER ?=
-CI_PARTS    := test lint elab mutants
+CI_PARTS    := test lint elab mutants formal
 export TMPDIR := /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
@@ -18,7 +18,7 @@ VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 all: ci
 
 # ----------------------------------------------------------------------------
-# CI: all four parts at once, each one's output kept together
+# CI: every part at once, each one's output kept together
 # ----------------------------------------------------------------------------
 ci:
 	@$(MAKE) --no-print-directory -j $(words $(CI_PARTS)) --output-sync=target $(CI_PARTS:%=ci-%)
@@ -85,10 +85,10 @@ model:
 	$(MAKE) -C model
 
 # ----------------------------------------------------------------------------
-# SymbiYosys proofs and their Verilator runs (outside CI)
+# SymbiYosys proofs and their Verilator runs
 # ----------------------------------------------------------------------------
 formal:
-	$(MAKE) -C formal
+	$(MAKE) --no-print-directory -C formal -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Synthesis in the OpenROAD flow and pre-layout timing (outside CI)

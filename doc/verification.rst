@@ -887,11 +887,16 @@ Formal Proofs.
    * - Credit pipeline model
      - No lost update in the credit RAM pipeline with any operation mix
      - Section 7.9, R2, S17, C12
-   * - Resequencer proof (``arrival``, ``order``, ``ecc``, ``cover``)
-     - Arrival classification, slot handling, release order, loss, with
-       error-free and SECDED RAM cores
+   * - Resequencer proof (``arrival``, ``order``, ``expiry``, ``ecc``,
+       reach runs)
+     - Arrival classification, slot handling, release order, loss expiry
+       and sequence wraparound, with error-free and SECDED RAM cores
      - Sections 8.2, 8.3
-   * - Credit accounting proof (``bmc``, ``pdr``, ``cover``)
+   * - Credit table proof (``pdr``, reach runs)
+     - Balance never negative, cells sent only from a positive balance,
+       dequeue answers (unbounded)
+     - Sections 7.5, 7.9
+   * - Egress credit accounting proof (``bmc``, reach runs)
      - Unreserved space, reservation, span and grant rules of the egress
        scheduler
      - Sections 7.2 to 7.4, R1, R8
@@ -900,7 +905,7 @@ Formal Proofs.
        (unbounded), every output masked by the qualifier the peer
        controller reads it with, four peers and two classes
      - Mutants M21 and M24
-   * - VOQ list proof (``bmc``, ``cover``)
+   * - VOQ list proof (``bmc``, reach runs)
      - Free FIFO and control pool pops, dequeue head and count, and every
        VOQ state write against a shadow model that gives each slot one
        owner

@@ -5,33 +5,55 @@ Garryowen-SF Formal Proofs
 1 Proof structure
 =================
 
-Three units are checked in SymbiYosys at small sizes: the egress resequencer
-(``gsf_reseq``), the egress credit scheduler (``gsf_egr_sched``) and the VOQ
-manager (``gsf_voq_mgr``). Each unit sits in a harness ``formal/gsf_*_fv.sv``
-that drives it from free inputs. The harness shapes those inputs so that they
-obey the rules of the specification, keeps a shadow model of what the unit
-should hold, and states the properties as single Boolean expressions
-(``prop_*`` wires). Under ``FORMAL`` the expressions are immediate assertions
-for Yosys. Otherwise the same expressions are concurrent assertions, and a
-random testbench ``formal/gsf_*_fv_tb.sv`` runs the harness in Verilator with
-the unit's own bound checker.
+Four units are checked in SymbiYosys at small sizes: the egress resequencer
+(``gsf_reseq``), the source credit table (``gsf_credit_tbl``), the egress
+credit scheduler (``gsf_egr_sched``) and the VOQ manager (``gsf_voq_mgr``).
+Each unit sits in a harness ``formal/gsf_*_fv.sv`` that drives it from free
+inputs. The harness shapes those inputs so that they obey the rules of the
+specification, keeps a shadow model of what the unit should hold, and states
+each property as a single Boolean expression (``prop_*`` wires). Under
+``FORMAL`` the expressions are immediate assertions for Yosys. Otherwise the
+same expressions are concurrent assertions, and a random testbench
+``formal/gsf_*_fv_tb.sv`` runs the harness in Verilator with the unit's own
+bound checker (section 6).
 
-The design is read with ``read_slang`` and starts from reset, so every proof
-runs through the unit's own initialization. The RAM contents start arbitrary.
-Most proofs replace the SECDED RAM cores with error-free cores
-(``formal/gsf_ram_1p_core_fv.sv`` and ``formal/gsf_ram_2p_core_fv.sv``) that
-keep the port timing, return arbitrary data outside the read cycle and for a
-read of the address written in the same cycle of a two-port RAM, and assert
-that every port read returns a word written since the proof started. The
-resequencer is also run once with the real SECDED cores and no injected
-error.
+The design is read with ``read_slang`` on the repository RTL and starts from
+reset, so every proof runs through the unit's own initialization. RAM contents
+start arbitrary. Except in the ``ecc`` task, the SECDED RAM cores are replaced
+by error-free cores (``formal/gsf_ram_1p_core_fv.sv`` and
+``formal/gsf_ram_2p_core_fv.sv``) that keep the port timing, return arbitrary
+data outside the read cycle and for a read of the address written in the same
+cycle of a two-port RAM, and assert that every port read returns a word
+written since the proof started.
 
-The bounded proofs use ``abc bmc3`` on a gate-level model
-(``formal/bitlevel.ys``), the cover runs use ``smtbmc`` with Bitwuzla, and the
-unbounded attempt uses ``abc pdr``. Every run has a budget of 10 minutes, and the resequencer cover run one of 25 minutes. A
-depth of N means that no property fails in steps 0 to N-1, where step 0 is
-the reset cycle. A run that ends on its budget is undecided and fails its
-target.
+Bounded proofs use ``abc bmc3`` and unbounded proofs ``abc pdr``, both on the
+gate-level model of ``formal/bitlevel.ys``. A depth of N means that no
+property fails in steps 0 to N-1, where step 0 is the reset cycle. Every
+harness also assumes that all of its properties held in the steps before the
+current one. A counterexample is still found at its first failing step, so
+the result is unchanged, and the solver gets the earlier steps as lemmas.
+Without it the resequencer proofs had not cleared step 20 after 25 minutes.
+Where one unit's properties are split over two tasks, both tasks run to the
+same depth, so that the first failing step of any property is covered by one
+of them. The assumption was checked once for vacuity: a false property added
+to a copy of the credit table harness (a send never leaves the balance at
+zero) failed at step 22, the step at which the reach run below first finds
+that event.
+
+The credit table is proved unbounded with ``abc pdr``. An ``abc pdr`` run of
+the egress scheduler harness was stopped unfinished after 15 minutes, so
+that unit, the resequencer and the VOQ manager have bounded proofs only.
+
+Each harness names its reach goals (``goal`` vector). A reach task asserts
+that one goal never occurs, with all properties and the RAM read check left
+out, and is expected to fail (``expect fail``). The step at which it fails is
+the first step at which the goal can occur, and it shows what a proof of that
+depth reaches. ``smtbmc`` cover runs were not used, because the resequencer
+cover run had not passed step 21 after 10 minutes.
+
+A task passes only with its expected result. A failed property, a reach goal
+not met within the depth, an error, or a run stopped by its time limit (25
+minutes, 30 for the unbounded runs) fails ``make formal``.
 
 2 Resequencer
 =============
@@ -48,11 +70,19 @@ Parameter                      Value
 ``LINKS``                      2
 Egress buffer                  16 data slots (indices 0 to 15) in the harness pool
 Window                         64 entries per flow (fixed in the RTL)
-``cfg_loss_timeout``           any constant, including values below the
-                               specified minimum of 64, so that expiries
-                               occur in short traces
+``cfg_loss_timeout``           2 cycles (``LOSS_TIMEOUT``)
 ``scrub_en``                   free
 ============================== ===========================================
+
+The loss timeout is shortened from the specified minimum of 64 cycles to 2,
+so that an expiry and the release behind it fall within the proof depth. A
+timer is armed by the first out-of-order arrival of its flow or through the
+arm port, as in the RTL.
+
+A flow can be given any start sequence through the ``seta`` port before its
+first cell or timer. Flows that start just below 2,047 reach sequence
+wraparound within the depth, so the wrap is covered by the start value
+rather than by 2,048 cells.
 
 A data cell takes a slot that the harness holds free and carries a flow
 sequence placed from the oldest sequence of its flow that has not left the
@@ -63,6 +93,12 @@ build are offered as well. A duplicate arises when a granted sequence is
 offered again. Loss timers are armed with a sequence at most 64 ahead, as a
 source's next sequence is never further, or with a stale one. Next-sequence
 queries, release backpressure and free-slot backpressure are free.
+
+The ``expiry`` task runs the same properties with a narrower environment, so
+that it reaches the depth of a loss expiry and its release. There only flow 0
+carries traffic, over one link, with granted cells 0 to 3 ahead and no
+foreign, stale or beyond-window cells and no arm requests. Its start sequence
+is still free.
 
 2.2 Properties
 --------------
@@ -75,7 +111,7 @@ the window. The properties are given in this table.
 Property                Meaning
 ======================= =====================================================
 ``prop_classified``     A taken cell is accepted (``acct_valid``) or dropped
-                        (one drop event) exactly once, two cycles after it
+                        (one drop event) exactly once, four cycles after it
                         was taken, and nothing else raises those outputs
 ``prop_accept_flow``    An accepted cell is counted for its own flow
 ``prop_drop_cause``     Stale, beyond-window and foreign cells are dropped
@@ -95,38 +131,89 @@ Property                Meaning
 RAM read check          Every port read returns a written word
 ======================= =====================================================
 
+Together these give per-flow order with nothing lost or duplicated except the
+sequences declared lost, which appear as lost markers in the release stream.
+
 2.3 Results
 -----------
 
-The runs gave the results in this table. Times are wall-clock on a shared
-8-core machine.
+The proof tasks gave the results in this table. Wall times are those of
+``make formal`` in section 5.
 
-=============== ======================= ============= ====== ======== ========
-Task            Properties              RAM core      Engine Depth    Result
-=============== ======================= ============= ====== ======== ========
-``arrival``     classified, accept,     error-free    bmc3   19       pass, 57 s
-                drop, free, window
-``order``       release held, order,    error-free    bmc3   19       pass, 45 s
-                flow, lost, ahead
-``ecc``         all                     SECDED        bmc3   19       pass, 105 s
-``cover``       four cover points       error-free    smtbmc 25       three reached, 509 s
-=============== ======================= ============= ====== ======== ========
+=========== ====================================== ========== ==================== ====== ===== ====== =========
+Task        Properties                             RAM core   Traffic              Engine Depth Result Wall time
+=========== ====================================== ========== ==================== ====== ===== ====== =========
+``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   25    pass   659 s
+``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   25    pass   669 s
+``expiry``  all                                    error-free flow 0, one link     bmc3   27    pass   406 s
+``ecc``     all                                    SECDED     all flows, two links bmc3   25    pass   233 s
+=========== ====================================== ========== ==================== ====== ===== ====== =========
 
-The cover run reaches the first drop at step 15, the first release at step
-18 and the first release of a sequence other than zero at step 20. The lost
-marker is not reached within 25 steps, so the ``cover`` task fails. The
-bounded proofs therefore cover initialization, arrivals of every class,
-stores and drops, and the first release at the last step. Runs at depth 22
-with a 25-minute budget cleared steps 0 to 19 of ``arrival`` and ``order``
-and then ended on the budget. The proofs do not reach a release run of
-stored cells, a second release or a loss timeout.
-Those are covered only by the Verilator run in section 5.
+The reach runs gave the first step of each goal in this table.
+
+================ ================================================== ========= ==== =========
+Task             Goal                                               Traffic   Step Wall time
+================ ================================================== ========= ==== =========
+``reach_free``   A dropped cell's slot is freed                     all flows 15   137 s
+``reach_ecc``    The same with SECDED RAM cores                     all flows 15   181 s
+``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   245 s
+``reach_lost``   A lost marker released after a loss expiry         all flows 25   150 s
+``reach_behind`` A held cell released behind its flow's lost marker flow 0    26   162 s
+================ ================================================== ========= ==== =========
+
+The ``arrival`` and ``order`` proofs therefore cover initialization,
+arrivals of every class, stores, drops, in-order releases and the release of
+sequence 0 after wraparound. They end one step before the first lost marker
+can be released. The ``expiry`` proof runs to the release of a held cell
+behind a lost marker (step 26), so the declared loss and the release that
+follows it are checked against every property, in its narrower
+environment.
 
 3 Credit accounting
 ===================
 
-3.1 Sizes and environment
--------------------------
+3.1 Source credit table
+-----------------------
+
+The credit table runs with ``NODES`` = 4 and ``CLASSES`` = 2 (8 VOQs). The
+aging and refresh times are free constants.
+
+The VOQ manager side of the harness queues packets of 1 to 165 cells on any
+VOQ, flushes any VOQ, and answers cursor reads in order after one cycle or
+more with any cell count and next slot. Packet and flush events are held back
+while the table's event queue has fewer than two free places, which the VOQ
+manager's own rate ensures in the design. The transmit scheduler side keeps
+the balance bitmap by the scheduler's rules (set by ``bal``, cleared by
+``bal_clr`` or by a dequeue answer without ``cdq_rsp_more``). It picks a VOQ
+that is in the bitmap, holds a cell and belongs to no frozen destination,
+and never picks a VOQ picked in the two cycles before. A pick finds a cell
+(``cdq_real``) unless a flush of its VOQ came after it. The egress side
+offers grants at or below the demand last requested for the VOQ, lagging it
+by up to 255 cells, so late and repeated grants occur, and it offers FREEZE,
+DONE and other entries for any peer and class, including peers outside the
+build. ``ce_in`` is held until taken, and ``ce_out`` backpressure is free.
+
+The harness copies the granted and used counts of every count word that the
+table writes. Balance is granted less used in 15-bit modular order. The
+properties are given in this table.
+
+======================= =====================================================
+Property                Meaning
+======================= =====================================================
+``prop_balance_sign``   Every written balance is zero or positive
+``prop_send_balance``   A dequeue that sends a cell finds a positive balance
+                        in the last word written for its VOQ, adds exactly
+                        one to used and leaves granted alone
+``prop_send_none``      A dequeue that finds its cells flushed changes
+                        neither count
+``prop_more``           ``cdq_rsp_more`` is set exactly when balance remains
+``prop_bal_set``        ``bal`` is raised only with a positive balance
+``prop_answered``       Every pick is answered three cycles later
+RAM read check          Every port read returns a written word
+======================= =====================================================
+
+3.2 Egress credit scheduler
+---------------------------
 
 The egress scheduler runs with ``NODES`` = 4, ``CLASSES`` = 2 and
 ``EBUF_CELLS`` = 48, which gives 16 data slots and the 32-slot control pool.
@@ -140,9 +227,6 @@ while a data slot is free. A declared loss leaves the window in the same
 cycle, as the resequencer signals it. A cell leaves the window only after it
 was accounted, and ``space_cells`` frees only slots of cells that left.
 Returns, FREEZE, STATE and DONE entries are not sent.
-
-3.2 Properties
---------------
 
 The harness keeps its own counts of grants seen, demand sent, arrivals,
 losses, departures and occupied slots, and a copy of the demand, reserved,
@@ -176,25 +260,33 @@ RAM read check             Every port read returns a written word
 3.3 Results
 -----------
 
-The runs gave the results in this table.
+The credit accounting tasks gave the results in this table.
 
-=========== ====== ========= =========================================
-Task        Engine Depth     Result
-=========== ====== ========= =========================================
-``bmc``     bmc3   18        pass, 101 s
-``pdr``     pdr    unbounded undecided, stopped at 10 minutes
-``cover``   smtbmc 24        undecided, two of four reached
-=========== ====== ========= =========================================
+====================== ================ ====== ========= ====== =========
+Task                   Unit             Engine Depth     Result Wall time
+====================== ================ ====== ========= ====== =========
+``gsf_credit_tbl.pdr`` credit table     pdr    unbounded pass   82 s
+``gsf_egr_sched.bmc``  egress scheduler bmc3   26        pass   148 s
+====================== ================ ====== ========= ====== =========
 
-Depth 19 did not finish within 10 minutes. The cover run reached the first
-reservation wait at step 16 and the first grant entry at step 21, and it
-reached neither a declared loss nor a grant of more than 8 cells within its
-budget. The bounded proof therefore covers initialization, requests and
-reservations (including a reservation that waits for space), but no grant
-entry leaves the unit within its depth. The properties on grants
-(``prop_span``, ``prop_grant_demand``) and on arrivals and losses hold there
-without being exercised. The unbounded proof stopped at frame 12 of the
-property-directed search.
+The reach runs gave the first step of each goal in this table.
+
+=============================== ================================== ==== =========
+Task                            Goal                               Step Wall time
+=============================== ================================== ==== =========
+``gsf_credit_tbl.reach_return`` A return entry sent                15   56 s
+``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           19   94 s
+``gsf_credit_tbl.reach_send``   A cell sent against balance        22   141 s
+``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   133 s
+``gsf_egr_sched.reach_wait``    A reservation waits for space      16   79 s
+``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      21   128 s
+``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 21   237 s
+``gsf_egr_sched.reach_lost``    A declared loss accounted          22   165 s
+=============================== ================================== ==== =========
+
+The egress scheduler proof at depth 26 therefore covers reservations that
+wait for space, grant entries of one credit and of more, and declared
+losses.
 
 4 VOQ lists
 ===========
@@ -204,12 +296,12 @@ property-directed search.
 
 The VOQ manager can't be built with 16 data slots as the RTL stands, for two
 reasons. The VOQ count field is ``$clog2(IBUF_CELLS) + 1`` bits and must be
-wider than the 8-bit packet cell count, which needs ``IBUF_CELLS`` above
-128. The free FIFO pointers wrap at the next power of two, so a depth that
-is not a power of two (48) reads words beyond the RAM. The harness therefore
-uses ``IBUF_CELLS`` = 64 (32 data slots and the 32-slot control pool),
-``NODES`` = 4, ``CLASSES`` = 2 and ``LINKS`` = 2. Initialization walks all 64
-words, so traffic starts at step 66.
+wider than the 8-bit packet cell count. The free FIFO pointers wrap at the
+next power of two, so a depth that is not a power of two (48) reads words
+beyond the RAM. The harness therefore uses ``IBUF_CELLS`` = 64 (32 data
+slots and the 32-slot control pool), ``NODES`` = 4, ``CLASSES`` = 2 and
+``LINKS`` = 2. Initialization walks all 64 words, so traffic starts at step
+66.
 
 The segmenter side of the harness builds packets of one or two cells from
 the free FIFO, writes their link entries and splices them onto a free choice
@@ -243,54 +335,63 @@ RAM read check         Every port read returns a written word
 4.3 Results
 -----------
 
-The VOQ tasks gave the results in this table. The ``bmc`` run of depth 77
-is on the repository RTL with the held flush. The other two rows are from an
-earlier copy of ``gsf_voq_mgr.v`` and were not rerun.
+The VOQ tasks gave the results in this table.
 
-=========== ====== ======== =========================================
-Task        Engine Depth    Result
-=========== ====== ======== =========================================
-``bmc``     bmc3   77       pass, 418 s
-``bmc``     bmc3   78       no failure, step 78 stopped at 10 minutes
-``cover``   smtbmc 80       undecided, stopped at step 70
-=========== ====== ======== =========================================
+================= ======================= ====== ===== ======= =========
+Task              Goal                    Engine Depth Result  Wall time
+================= ======================= ====== ===== ======= =========
+``bmc``           all properties          bmc3   90    pass    453 s
+``reach_release`` sent data slot released bmc3   90    step 72 253 s
+``reach_flush``   flush done with cells   bmc3   90    step 74 267 s
+``reach_deq``     dequeue of a cell       bmc3   90    step 75 229 s
+================= ======================= ====== ===== ======= =========
 
-Traffic starts at step 66, so depth 77 leaves 11 steps for the segmenter,
-splices and dequeues. The cover run found no dequeue within its budget, so
-what depth 77 reaches is not shown.
+Traffic starts at step 66, so depth 90 leaves 24 steps for the segmenter,
+splices, dequeues, flushes and releases.
 
-With ``IBUF_CELLS`` = 48 the same copy fails ``prop_free_pop`` at step 55 and
-in simulation, because the free FIFO hands out slot 49. That is the pointer
-wrap above, not a fault of the 64-entry or shipped sizes.
+5 Running
+=========
 
-5 Verilator runs
+``make formal`` runs every task of sections 2 to 4 and the four Verilator
+runs of section 6 in parallel (``make -j`` with one job per core) and is part
+of ``make ci``. A single task runs as ``make -C formal gsf_reseq.order``.
+Outputs go to ``build/formal``, and every task appends its result and wall
+time to ``build/formal/times.txt``.
+
+``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of wall time.
+That run shared the 8-core machine with other builds (load average about
+25), and its per-task times are the ones given in the tables above. The
+longest task is ``gsf_reseq.order`` (669 s). Each task's wall time counts the
+Yosys elaboration, which takes one to three minutes of it. CI runs the tasks
+with one job per core beside its other parts, and that CI wall time was not
+measured.
+
+Two harnesses read signals inside their unit, all at RAM write ports or
+queue counters: the credit table harness (``wr_req``, ``wr_addr``,
+``wr_cnt``, ``u_src.evq_count_reg``), the egress scheduler harness
+(``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``, ``unreserved_floor``,
+``unreserved_sum``, ``queue_overflow``) and the VOQ harness (``st_wr_req``,
+``st_wr_addr``, ``st_wr_word``). The resequencer harness uses its ports only.
+
+6 Verilator runs
 ================
 
-Each harness also runs in Verilator with the runner's flags and seed, from
-random initial state and random RAM contents, for 200,000 cycles with the
-properties as concurrent assertions and the unit's bound checker. The
-testbench fails when an assertion fires, when the watchdog expires, or when
-too little traffic was seen. The runs gave the results in this table.
+Each harness also runs in Verilator from random initial state and random RAM
+contents, for 200,000 cycles on a fixed seed, with the properties as
+concurrent assertions and the unit's bound checker. The testbench fails when
+an assertion fires, when the watchdog expires, or when too little traffic was
+seen. The runs gave the results in this table.
 
-======================= ============================================== ======
-Harness                 Traffic seen                                   Result
-======================= ============================================== ======
-``gsf_reseq_fv``        13,301 releases, 120,109 lost markers,         pass
-                        4,494 drops
-``gsf_egr_sched_fv``    2,541 grant entries, 1,730 reservation waits   pass
-``gsf_voq_mgr_fv``      34,029 dequeues, 1,620 flushes                 pass
-======================= ============================================== ======
+===================== ===================================================== ====== =========
+Harness               Traffic seen                                          Result Wall time
+===================== ===================================================== ====== =========
+``gsf_reseq_fv``      12,662 releases, 113,418 lost markers, 4,228 drops    pass   163 s
+``gsf_credit_tbl_fv`` 33,083 cells sent, 81 balances emptied, 2,672 returns pass   98 s
+``gsf_egr_sched_fv``  2,541 grant entries, 1,730 reservation waits          pass   94 s
+``gsf_voq_mgr_fv``    33,930 dequeues, 1,432 flushes                        pass   73 s
+===================== ===================================================== ====== =========
 
-The VOQ run used the modified copy of section 4.3.
-With the repository RTL the VOQ harness does not build in Verilator either,
-for the reason in section 4.1, so ``make -C formal`` fails on it.
-
-Both the ``order`` proof and the Verilator run were also made against a copy
-of the resequencer with one fault (a cell one ahead of the next expected
-sequence taken as in order). The proof failed at step 15 in 4 seconds, and
-``prop_release_held`` fired in simulation at 295 ns.
-
-6 Mutant equivalence
+7 Mutant equivalence
 ====================
 
 Mutants M21 and M24 change the reset value of ``done_peer_reg`` and the
@@ -312,33 +413,30 @@ M24     proved equivalent (31 partitions) 162 s
 
 The same run on M06, which changes the query condition of the same file,
 fails (the wrapper output is not equivalent, 112 s), so the wrapper does
-observe a real fault of this file.
-
-7 Running
-=========
-
-``make -C formal`` runs the bounded proofs, the resequencer cover run and the
-three Verilator runs. ``make -C formal extra`` runs the ``abc pdr`` attempt and
-the two cover runs that have so far ended on their budget. A single task runs as ``make -C formal gsf_reseq.order``. Outputs go
-to ``build/formal``. The Verilator runs can also be registered with the test
-runner by these lines.
-
-::
-
-    gsf_reseq_fv verilator gsf_reseq_fv_tb formal/gsf_reseq_fv.f
-    gsf_egr_sched_fv verilator gsf_egr_sched_fv_tb formal/gsf_egr_sched_fv.f
-    gsf_voq_mgr_fv verilator gsf_voq_mgr_fv_tb formal/gsf_voq_mgr_fv.f
+observe a real fault of this file. These runs are not part of ``make
+formal``.
 
 8 What the proofs leave out
 ===========================
 
 The proofs leave out the following:
 
-* behavior past the stated depths, which includes release runs of stored
-  cells and every loss timeout in the resequencer
-* SECDED errors, and the scrub and write-back paths with errors present
+* the resequencer with every flow and both links active beyond step 24.
+  With that traffic the first lost marker is released at step 25, so the
+  loss expiry and the release behind it are proved only in the narrower
+  environment of the ``expiry`` task
+* loss timeouts other than 2 cycles
+* a change of a flow's next expected sequence after its first cell (the
+  resync case of ``seta``)
+* SECDED errors, and the scrub and write-back paths with errors present (the
+  ``ecc`` task runs the real cores without injected errors)
 * a second reset
-* resync (FREEZE, STATE, DONE), returns and aging in the credit scheduler
-* the request cursor, indirect access and admission thresholds of the VOQ
-  manager, and packets of more than two cells
-* the VOQ lists at 16 data slots, and any VOQ result on the repository RTL
+* resync (FREEZE, STATE, DONE), returns and aging in the egress credit
+  scheduler, which is proved to depth 26 only
+* in the credit table, the contents of requests and returns and the demand
+  computed by the request cursor, because cursor answers are free, and the
+  epochs of credit entries
+* the VOQ lists at 16 data slots, the request cursor, indirect access and
+  admission thresholds of the VOQ manager, packets of more than two cells,
+  and any step past 89 (24 steps of traffic)
+* the interaction of the units, which the system tests cover

@@ -29,6 +29,10 @@ NO_EGRESS   := -e 's/^  EGRRESET  : 1;/  EGRRESET  : 0;/'
 # five minutes, so there source 0 offers one packet like source 1.
 ONE_PACKET  := -e 's/^  OFFER0    : 2;/  OFFER0    : 1;/'
 
+# The egress reset run with its liveness check took just over five minutes
+# with two entries per control channel, so there a channel holds one.
+ONE_ENTRY   := -e 's/^  CHANNEL   : 2;/  CHANNEL   : 1;/'
+
 # The liveness check of the link failure and source reset runs does not
 # finish in five minutes, so those runs drop it and keep the invariants and
 # stuck-state detection.
@@ -38,7 +42,7 @@ flush_CONST  := $(NO_FAULT)
 link_CONST   := $(NO_FLUSH) $(NO_SOURCE) $(NO_EGRESS) $(NO_LIVENESS)
 source_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_EGRESS) $(NO_LIVENESS) \
                 $(ONE_PACKET)
-egress_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_SOURCE) $(ONE_PACKET)
+egress_CONST := $(NO_FLUSH) $(NO_LINK) $(NO_SOURCE) $(ONE_PACKET) $(ONE_ENTRY)
 
 RUMUR_FLAGS := --threads $(THREADS) --deadlock-detection stuck \
                --counterexample-trace full

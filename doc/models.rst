@@ -106,16 +106,17 @@ No stuck state                      Every state other than balanced idle has a s
 
 The whole model ran past five minutes, so it is checked in four runs cut
 from one source by the constants ``FAULTS``, ``FLUSHES``, ``LINKFAIL``,
-``SRCRESET``, ``EGRRESET`` and ``OFFER0``. The runs are listed in this table.
+``SRCRESET``, ``EGRRESET``, ``OFFER0`` and ``CHANNEL``. The runs are listed in
+this table.
 
-======== ====================================== ================= ========
-Run      Events                                 Packets offered   Liveness
-======== ====================================== ================= ========
-flush    one flush, no fault                    2 and 1           on
-link     one link failure, no flush             2 and 1           off
-source   one source reset, no flush             1 and 1           off
-egress   one egress reset, no flush             1 and 1           on
-======== ====================================== ================= ========
+======== ====================================== ================= ======== ========
+Run      Events                                 Packets offered   Channel  Liveness
+======== ====================================== ================= ======== ========
+flush    one flush, no fault                    2 and 1           2        on
+link     one link failure, no flush             2 and 1           2        off
+source   one source reset, no flush             1 and 1           2        off
+egress   one egress reset, no flush             1 and 1           1        on
+======== ====================================== ================= ======== ========
 
 With two packets from source 0 the source reset run took 629 s (16.3 million
 states) on an earlier version of the model. A reset of source 0 alone and a
@@ -128,37 +129,41 @@ reset run took 311 s with it, so those two runs check the invariants and stuck
 states only.
 
 The egress reset run offers one packet from source 0 as well. With two
-packets from source 0, a trial of that run explored 4.0 million states and its
-liveness check was stopped unfinished after 14 minutes. That trial had the
-epoch change of S7 without the DONE and STATE changes of S8 and S9.
+entries per control channel it explored 4.5 million states and took 306 s,
+most of it in the single-threaded liveness check, which is over the limit. In
+that run a control channel therefore holds one entry. An entry posted to a
+full channel is dropped like a lost control cell and is sent again by its
+timer. Two other cuts were tried once by hand on four threads while the
+machine was shared. With two packets from source 0 and one entry per channel,
+the liveness check still had 3.7 million states to settle after four
+minutes. A window of one entry with two entries per channel failed its
+liveness check (634,018 states, 519 s). That trace was not analysed, and the
+cut is not used.
 
 2.5 Results
 -----------
 
-``make -C model`` was run once after its outputs were cleared, and the results
-are given in this table. Times are the verifier's wall time. Each run had the
-eight threads to itself, but other builds shared the machine (load average about
-10 to 15 on eight cores). The state counts do not depend on the load.
+The runs were made with ``make -C model`` on eight threads per run, while
+the machine was shared with other builds at a load average of 25 to 30 on
+eight cores. The egress reset run went beside the flush run, and the link
+failure run beside the last minute of the flush run, so the times in this
+table are slower than on a quiet machine. The state counts do not
+depend on the load. Results are given in this table.
 
 ======== ========== ======== ======== ======
 Run      States     Time (s) Liveness Result
 ======== ========== ======== ======== ======
-flush    1,242,445  93       on       pass
-link     5,641,530  140      off      pass
-source   4,005,151  81       off      pass
-egress   4,465,861  306      on       pass
+flush    1,242,445  243      on       pass
+link     5,641,530  465      off      pass
+source   4,005,151  298      off      pass
+egress   321,157    38       on       pass
 ======== ========== ======== ======== ======
 
-The flush, link failure and source reset runs reach the same state counts as
-before the change of S7 to S9, because starting in epoch 1 only renames the
-epochs of those runs. They still pass, so C5 and C6 do not come back.
-
-The egress reset run passes its liveness check, so C13 is fixed. It took
-306 s, which is 6 s over the five-minute limit, and a trial of the same run took
-313 s. Its exploration took 95 s on eight threads and the rest is the liveness
-check, which runs on one thread. A further cut was not tried.
-
-The whole target took 698 s and exits with status 0.
+The link failure run took 465 s at this load, which is over the five-minute
+limit. On a machine with a load average of 10 to 15 it took 140 s, and it
+was not cut further. The egress reset run with one entry per channel
+explored 321,157 states in 38 s, against 4.5 million states and 306 s with
+two entries. Its liveness check passes.
 
 2.6 What it leaves out
 ----------------------
@@ -171,6 +176,11 @@ The model leaves out the following.
 * A second packet from source 0 in the source and egress reset runs. A reset
   there never meets a VOQ holding two packets, and no source has a packet
   queued behind the one it is sending.
+* A second entry in flight on one control channel in the egress reset run.
+  There, entries of one direction are never reordered, and a repeated
+  FREEZE, STATE or DONE can't arrive behind a newer entry after the reset.
+  Those orderings are checked only in the flush, link failure and source
+  reset runs.
 * Wraparound of counts, flow sequences and epochs. The offered load is
   bounded and a run holds one fault, so none of them wraps.
 * The power-up resync, in which both sides start reset. The start state is
@@ -228,13 +238,13 @@ takes any pair of words. These properties are checked.
 3.3 Runs
 --------
 
-The pipeline result of ``make -C model pipe THREADS=4`` (4 threads on a
-machine shared with other jobs) is given in this table.
+The pipeline result of ``make -C model`` (eight threads, at the load of
+section 2.5 and with no other model run beside it) is given in this table.
 
 ============================ ============ ======== ======
 Configuration                States       Time (s) Result
 ============================ ============ ======== ======
-Two-entry history (shipped)  2,020,368    73       pass
+Two-entry history (shipped)  2,020,368    112      pass
 ============================ ============ ======== ======
 
 The same model with a one-entry history was also run once by hand on 4

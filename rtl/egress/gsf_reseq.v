@@ -112,8 +112,6 @@ module gsf_reseq #(
   // Release run {lossy, length, first sequence, flow}. An expiry can span
   // up to 1,023 sequences.
   localparam LEN_W = 10;
-  localparam RUN_DEPTH = 8;
-  localparam RUN_CW = $clog2(RUN_DEPTH + 1);
   localparam FREE_DEPTH = 6;
   localparam FREE_CW = $clog2(FREE_DEPTH + 1);
   localparam CLAIM_W = 6;
@@ -125,7 +123,6 @@ module gsf_reseq #(
   localparam integer NODE_LIMIT = NODES;
   localparam integer CLASS_LIMIT = CLASSES;
   localparam [LEN_W-1:0] LEN_ONE = 1;
-  localparam [CLAIM_W-1:0] RUN_LIMIT = RUN_DEPTH;
   localparam [CLAIM_W-1:0] FREE_LIMIT = FREE_DEPTH;
 
   // Bit i set while bits 0 to i are all set (prefix AND, log depth)
@@ -262,7 +259,6 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Queues behind the pipeline
   // ----------------------------------------------------------------------------
-  wire [ RUN_CW-1:0] run_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire               drop_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -420,26 +416,27 @@ module gsf_reseq #(
   wire in_foreign = ({1'b0, in_src} >= NODE_LIMIT[`GSF_NODE_W:0]) ||
                     ({1'b0, in_class} >= CLASS_LIMIT[`GSF_CLASS_W:0]);
 
-  // Operations that may push a run or a dropped slot hold a place for it
-  // from issue until the push
-  wire s1_makes_run = s1_valid_reg && ((s1_op_reg == OP_ARRIVE) || (s1_op_reg == OP_EXPIRE));
-  wire s2_makes_run = s2_valid_reg && ((s2_op_reg == OP_ARRIVE) || (s2_op_reg == OP_EXPIRE));
-  wire s3_makes_run = s3_valid_reg && (s3_release_reg || s3_store_reg || s3_dup_reg ||
-                                       s3_stale_reg || s3_beyond_reg || s3_expire_reg);
-  wire s4_makes_run = s4_valid_reg && s4_run_reg;
+  // Arrivals that may drop a cell hold a place for its slot from issue until
+  // the push
   wire s1_arrive = s1_valid_reg && (s1_op_reg == OP_ARRIVE);
   wire s2_arrive = s2_valid_reg && (s2_op_reg == OP_ARRIVE);
   wire s3_arrive = s3_valid_reg && (s3_release_reg || s3_store_reg || s3_dup_reg ||
                                     s3_stale_reg || s3_beyond_reg);
   wire s4_drops = s4_valid_reg && s4_drop_reg;
-  wire [CLAIM_W-1:0] run_claim = {{(CLAIM_W - RUN_CW) {1'b0}}, run_count} +
-      {{(CLAIM_W - 1) {1'b0}}, s1_makes_run} + {{(CLAIM_W - 1) {1'b0}}, s2_makes_run} +
-      {{(CLAIM_W - 1) {1'b0}}, s3_makes_run} + {{(CLAIM_W - 1) {1'b0}}, s4_makes_run};
   wire [CLAIM_W-1:0] drop_claim = {{(CLAIM_W - FREE_CW) {1'b0}}, drop_count} +
       {{(CLAIM_W - 1) {1'b0}}, s1_arrive} + {{(CLAIM_W - 1) {1'b0}}, s2_arrive} +
       {{(CLAIM_W - 1) {1'b0}}, s3_arrive} + {{(CLAIM_W - 1) {1'b0}}, s4_drops};
-  wire run_room = run_claim < RUN_LIMIT;
   wire drop_room = drop_claim < FREE_LIMIT;
+
+  // A new next sequence must not join a release still owed to the flow, so
+  // the set waits until no run of the flow is queued or on its way
+  wire rel_queued;
+  wire s2_run_seta = s2_valid_reg && ((s2_op_reg == OP_ARRIVE) || (s2_op_reg == OP_EXPIRE)) &&
+                     (s2_flow_reg == seta_flow);
+  wire s3_run_seta = s3_valid_reg && (s3_release_reg || s3_expire_reg) &&
+                     (s3_flow_reg == seta_flow);
+  wire s4_run_seta = s4_valid_reg && s4_run_reg && (s4_flow_reg == seta_flow);
+  wire seta_owed = rel_queued || s2_run_seta || s3_run_seta || s4_run_seta;
 
   // A write-back owns the single port, so nothing issues in that cycle
   wire issue_open = init_done_reg && !s4_write;
@@ -448,10 +445,11 @@ module gsf_reseq #(
   wire arm_clash = s1_valid_reg && (arm_flow == s1_flow_reg);
   wire next_clash = s1_valid_reg && (nxt_req_flow == s1_flow_reg);
 
-  assign issue_arrive = issue_open && (|in_req) && run_room && drop_room;
+  assign issue_arrive = issue_open && (|in_req) && drop_room;
   assign issue_expire = issue_open && !issue_arrive && tm_expired && !expire_clash &&
-                        !lossy_busy_reg && run_room;
-  assign issue_seta = issue_open && !issue_arrive && !issue_expire && seta_valid && !seta_clash;
+                        !lossy_busy_reg;
+  assign issue_seta = issue_open && !issue_arrive && !issue_expire && seta_valid && !seta_clash &&
+                      !seta_owed;
   assign issue_arm = issue_open && !issue_arrive && !issue_expire && !issue_seta && arm_valid &&
                      !arm_clash;
   assign issue_next = issue_open && !issue_arrive && !issue_expire && !issue_seta && !issue_arm &&
@@ -756,22 +754,23 @@ module gsf_reseq #(
   wire rel_lossy_done;
   wire rel_corr;
   wire rel_uncorr;
+  wire rel_repair;
 
   gsf_reseq_rel #(
-      .NODES    (NODES),
-      .CLASSES  (CLASSES),
-      .FLOW_W   (FLOW_W),
-      .LEN_W    (LEN_W),
-      .RUN_DEPTH(RUN_DEPTH)
+      .NODES  (NODES),
+      .CLASSES(CLASSES),
+      .FLOW_W (FLOW_W),
+      .LEN_W  (LEN_W)
   ) u_rel (
       .clk          (clk),
       .rst_n        (rst_n),
       .scrub_en     (scrub_en),
       .run_push     (s4_valid_reg && s4_run_reg),
       .run_push_data({s4_lossy_reg, s4_len_reg, s4_first_reg, s4_flow_reg}),
-      .run_count    (run_count),
       .mask_load    (s2_valid_reg && s2_expire_op && s2_reach),
       .mask_data    ({s2_map, 1'b0}),
+      .probe_flow   (seta_flow),
+      .probe_queued (rel_queued),
       .win_we       (s4_valid_reg && s4_win_we_reg),
       .win_flow     (s4_flow_reg),
       .win_index    (s4_win_index_reg),
@@ -785,7 +784,8 @@ module gsf_reseq #(
       .declared     (rel_declared),
       .lossy_done   (rel_lossy_done),
       .ecc_corr     (rel_corr),
-      .ecc_uncorr   (rel_uncorr)
+      .ecc_uncorr   (rel_uncorr),
+      .ecc_repair   (rel_repair)
   );
 
   always @(posedge clk) begin
@@ -808,6 +808,6 @@ module gsf_reseq #(
 
   assign ecc_corr   = fs_err_corr || tm_err_corr || rel_corr;
   assign ecc_uncorr = fs_err_uncorr || tm_err_uncorr || rel_uncorr;
-  assign ecc_repair = 1'b0;
+  assign ecc_repair = rel_repair;
 
 endmodule

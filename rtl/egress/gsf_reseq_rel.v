@@ -5,22 +5,24 @@
 `include "gsf_defs.vh"
 
 module gsf_reseq_rel #(
-    parameter NODES     = 16,
-    parameter CLASSES   = 4,
-    parameter FLOW_W    = $clog2(NODES * CLASSES),
-    parameter LEN_W     = 10,
-    parameter RUN_DEPTH = 4
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter FLOW_W  = $clog2(NODES * CLASSES),
+    parameter LEN_W   = 10
 ) (
     input wire clk,
     input wire rst_n,
     input wire scrub_en,
 
     // Runs from the update stage {lossy, length, first sequence, flow}
-    input  wire                              run_push,
-    input  wire [FLOW_W+`GSF_FSEQ_W+LEN_W:0] run_push_data,
-    output wire [   $clog2(RUN_DEPTH+1)-1:0] run_count,
-    input  wire                              mask_load,
-    input  wire [           `GSF_WINDOW-1:0] mask_data,
+    input wire                              run_push,
+    input wire [FLOW_W+`GSF_FSEQ_W+LEN_W:0] run_push_data,
+    input wire                              mask_load,
+    input wire [           `GSF_WINDOW-1:0] mask_data,
+
+    // Release still owed to a flow
+    input  wire [FLOW_W-1:0] probe_flow,
+    output wire              probe_queued,
 
     // Window writes from the update stage
     input wire                                          win_we,
@@ -42,9 +44,11 @@ module gsf_reseq_rel #(
 
     // Errors
     output wire ecc_corr,
-    output wire ecc_uncorr
+    output wire ecc_uncorr,
+    output wire ecc_repair
 );
 
+  localparam FLOWS = NODES * CLASSES;
   localparam NODE_IW = $clog2(NODES);
   localparam CLASS_IW = $clog2(CLASSES);
   localparam SEQ_W = `GSF_FSEQ_W;
@@ -56,52 +60,253 @@ module gsf_reseq_rel #(
   localparam BANKS = 4;
   localparam BANK_W = 2;
   localparam ROW_W = WIN_W - BANK_W;
-  localparam BANK_DEPTH = (NODES * CLASSES) << ROW_W;
+  localparam BANK_DEPTH = FLOWS << ROW_W;
   localparam ENT_W = SW + `GSF_POS_W + `GSF_BCNT_W;
 
+  // Ready queue entry {start, flow} and staged run {end, start, flow}
   localparam RUN_W = FLOW_W + SEQ_W + LEN_W + 1;
+  localparam READY_W = FLOW_W + SEQ_W;
+  localparam STAGED_W = FLOW_W + 2 * SEQ_W;
+  localparam STAGE_DEPTH = 2;
+  localparam STAGE_CW = $clog2(STAGE_DEPTH + 1);
   localparam OUT_DEPTH = 4;
   localparam OUT_CW = $clog2(OUT_DEPTH + 1);
 
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [LEN_W-1:0] LEN_ONE = 1;
+  localparam [2:0] STAGE_LIMIT = STAGE_DEPTH;
 
   // ----------------------------------------------------------------------------
-  // Run queue
+  // Run fields
   // ----------------------------------------------------------------------------
-  wire             run_pop;
-  wire [RUN_W-1:0] run_head;
-  wire             run_empty;
+  wire [FLOW_W-1:0] push_flow = run_push_data[FLOW_W-1:0];
+  wire [ SEQ_W-1:0] push_first = run_push_data[FLOW_W+:SEQ_W];
+  wire [ LEN_W-1:0] push_len = run_push_data[FLOW_W+SEQ_W+:LEN_W];
+  wire              push_lossy = run_push_data[RUN_W-1];
+  wire [ SEQ_W-1:0] push_end = push_first + {{(SEQ_W - LEN_W) {1'b0}}, push_len};
+
+  // ----------------------------------------------------------------------------
+  // Queued flags
+  // ----------------------------------------------------------------------------
+  // A flow sits in the ready queue at most once. A run for a queued flow
+  // only moves the flow's end, so the queue never needs more than one entry
+  // per flow and an arrival never waits for room in it.
+  reg  [ FLOWS-1:0] queued_reg;
+  reg               pick_valid_reg;
+  wire [FLOW_W-1:0] pick_flow;
+  wire              push_queued = queued_reg[push_flow];
+  wire              enqueue = run_push && !push_queued;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_reg <= {FLOWS{1'b0}};
+    end else begin
+      if (enqueue) begin
+        queued_reg[push_flow] <= 1'b1;
+      end
+      if (pick_valid_reg) begin
+        queued_reg[pick_flow] <= 1'b0;
+      end
+    end
+  end
+
+  assign probe_queued = queued_reg[probe_flow];
+
+  // ----------------------------------------------------------------------------
+  // Ready queue and run ends
+  // ----------------------------------------------------------------------------
+  reg  [ FLOW_W-1:0] ready_wr_reg;
+  reg  [ FLOW_W-1:0] ready_rd_reg;
+  reg  [   FLOW_W:0] ready_count_reg;
+  wire               ready_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             run_full;
-  wire             out_full;
+  wire               ready_rvalid;
+  wire               ready_rd_corr;
+  wire               ready_rd_uncorr;
+  wire               end_rvalid;
+  wire               end_rd_corr;
+  wire               end_rd_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [READY_W-1:0] ready_rdata;
+  wire [  SEQ_W-1:0] end_rdata;
+  wire               ready_err_corr;
+  wire               ready_err_uncorr;
+  wire               ready_err_repair;
+  wire               end_err_corr;
+  wire               end_err_uncorr;
+  wire               end_err_repair;
+
+  gsf_ram_mirror_2p #(
+      .DEPTH (FLOWS),
+      .DATA_W(READY_W)
+  ) u_ready_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (ready_pop),
+      .rd_addr      (ready_rd_reg),
+      .rvalid       (ready_rvalid),
+      .rdata        (ready_rdata),
+      .rd_err_corr  (ready_rd_corr),
+      .rd_err_uncorr(ready_rd_uncorr),
+      .wr_req       (enqueue),
+      .wr_addr      (ready_wr_reg),
+      .wr_data      ({push_first, push_flow}),
+      .scrub_en     (scrub_en),
+      .err_corr     (ready_err_corr),
+      .err_uncorr   (ready_err_uncorr),
+      .err_repair   (ready_err_repair)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_wr_reg    <= {FLOW_W{1'b0}};
+      ready_rd_reg    <= {FLOW_W{1'b0}};
+      ready_count_reg <= {(FLOW_W + 1) {1'b0}};
+    end else begin
+      if (enqueue) begin
+        ready_wr_reg <= ready_wr_reg + 1'b1;
+      end
+      if (ready_pop) begin
+        ready_rd_reg <= ready_rd_reg + 1'b1;
+      end
+      if (enqueue && !ready_pop) begin
+        ready_count_reg <= ready_count_reg + 1'b1;
+      end else if (ready_pop && !enqueue) begin
+        ready_count_reg <= ready_count_reg - 1'b1;
+      end
+    end
+  end
+
+  // Every run writes its flow's end, whether it queued the flow or not
+  gsf_ram_mirror_2p #(
+      .DEPTH (FLOWS),
+      .DATA_W(SEQ_W)
+  ) u_end_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (pick_valid_reg),
+      .rd_addr      (pick_flow),
+      .rvalid       (end_rvalid),
+      .rdata        (end_rdata),
+      .rd_err_corr  (end_rd_corr),
+      .rd_err_uncorr(end_rd_uncorr),
+      .wr_req       (run_push),
+      .wr_addr      (push_flow),
+      .wr_data      (push_end),
+      .scrub_en     (scrub_en),
+      .err_corr     (end_err_corr),
+      .err_uncorr   (end_err_uncorr),
+      .err_repair   (end_err_repair)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Pick and load
+  // ----------------------------------------------------------------------------
+  // The queue word is registered before it addresses the end RAM. The pick
+  // clears the flow's flag and reads its end. A run pushed for the flow in
+  // that cycle meets the read, so its end is forwarded. Later runs queue the
+  // flow again with their own start.
+  reg              load_valid_reg;
+  reg [FLOW_W-1:0] load_flow_reg;
+  reg [ SEQ_W-1:0] load_start_reg;
+  reg              load_hit_reg;
+  reg [ SEQ_W-1:0] load_hit_end_reg;
+  reg              fetch_valid_reg;
+  reg [FLOW_W-1:0] pick_flow_reg;
+  reg [ SEQ_W-1:0] pick_start_reg;
+
+  assign pick_flow = pick_flow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_reg <= 1'b0;
+      pick_valid_reg  <= 1'b0;
+      load_valid_reg  <= 1'b0;
+    end else begin
+      fetch_valid_reg <= ready_pop;
+      pick_valid_reg  <= fetch_valid_reg;
+      load_valid_reg  <= pick_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_valid_reg) begin
+      pick_flow_reg  <= ready_rdata[FLOW_W-1:0];
+      pick_start_reg <= ready_rdata[FLOW_W+:SEQ_W];
+    end
+    if (pick_valid_reg) begin
+      load_flow_reg    <= pick_flow_reg;
+      load_start_reg   <= pick_start_reg;
+      load_hit_reg     <= run_push && (push_flow == pick_flow_reg);
+      load_hit_end_reg <= push_end;
+    end
+  end
+
+  wire [   SEQ_W-1:0] load_end = load_hit_reg ? load_hit_end_reg : end_rdata;
+  wire [STAGED_W-1:0] load_run = {load_end, load_start_reg, load_flow_reg};
+
+  // ----------------------------------------------------------------------------
+  // Staged runs
+  // ----------------------------------------------------------------------------
+  reg                 run_valid_reg;
+  reg  [  FLOW_W-1:0] run_flow_reg;
+  reg  [   SEQ_W-1:0] run_seq_reg;
+  reg  [   SEQ_W-1:0] run_end_reg;
+  wire                run_last;
+  wire                stage_empty;
+  wire [STAGED_W-1:0] stage_head;
+  wire [STAGE_CW-1:0] stage_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                stage_full;
+  wire                out_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire                run_take = (!run_valid_reg || run_last) && (!stage_empty || load_valid_reg);
+  wire                stage_pop = run_take && !stage_empty;
+  wire                stage_push = load_valid_reg && !(run_take && stage_empty);
+
   gsf_fifo #(
-      .WIDTH(RUN_W),
-      .DEPTH(RUN_DEPTH)
-  ) u_run_fifo (
+      .WIDTH(STAGED_W),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (run_push),
-      .push_data(run_push_data),
-      .full     (run_full),
-      .pop      (run_pop),
-      .pop_data (run_head),
-      .empty    (run_empty),
-      .count    (run_count)
+      .push     (stage_push),
+      .push_data(load_run),
+      .full     (stage_full),
+      .pop      (stage_pop),
+      .pop_data (stage_head),
+      .empty    (stage_empty),
+      .count    (stage_count)
   );
+
+  // Runs between the ready queue and the stage FIFO are counted so that the
+  // RAM reads, which can't wait, always find a place
+  wire [2:0] stage_claim = {2'b00, fetch_valid_reg} + {2'b00, pick_valid_reg} +
+      {2'b00, load_valid_reg} + {{(3 - STAGE_CW) {1'b0}}, stage_count} - {2'b00, run_take};
+  assign ready_pop = (ready_count_reg != {(FLOW_W + 1) {1'b0}}) && (stage_claim < STAGE_LIMIT);
+
+  wire [STAGED_W-1:0] take_run = stage_empty ? load_run : stage_head;
+
+  // ----------------------------------------------------------------------------
+  // Lossy run
+  // ----------------------------------------------------------------------------
+  // One expiry is in progress at a time, so one set of registers describes
+  // the stretch of its flow in which missing sequences are declared lost
+  reg lossy_valid_reg;
+  reg [FLOW_W-1:0] lossy_flow_reg;
+  reg [SEQ_W-1:0] lossy_first_reg;
+  reg [LEN_W-1:0] lossy_len_reg;
+  reg [`GSF_WINDOW-1:0] run_mask_reg;
+
+  wire [SEQ_W-1:0] lossy_offset = run_seq_reg - lossy_first_reg;
+  wire lossy_here = lossy_valid_reg && (run_flow_reg == lossy_flow_reg) &&
+                    (lossy_offset < {{(SEQ_W - LEN_W) {1'b0}}, lossy_len_reg});
+  wire lossy_end = (lossy_offset[LEN_W-1:0] == lossy_len_reg - LEN_ONE);
 
   // ----------------------------------------------------------------------------
   // Steps
   // ----------------------------------------------------------------------------
-  reg run_valid_reg;
-  reg [FLOW_W-1:0] run_flow_reg;
-  reg [SEQ_W-1:0] run_seq_reg;
-  reg [LEN_W-1:0] run_left_reg;
-  reg run_lossy_reg;
-  reg [`GSF_WINDOW-1:0] run_mask_reg;
-
   reg e1_valid_reg;
   reg e1_lost_reg;
   reg [FLOW_W-1:0] e1_flow_reg;
@@ -109,7 +314,7 @@ module gsf_reseq_rel #(
 
   wire [BANK_W-1:0] win_bank = win_index[BANK_W-1:0];
   wire [OUT_CW-1:0] out_count;
-  wire step_lost = run_lossy_reg && !run_mask_reg[0];
+  wire step_lost = lossy_here && !run_mask_reg[0];
   wire [BANK_W-1:0] step_bank = run_seq_reg[BANK_W-1:0];
   wire step_bank_busy = win_we && (win_bank == step_bank);
   wire [OUT_CW:0] out_claim = {1'b0, out_count} + {{OUT_CW{1'b0}}, e1_valid_reg};
@@ -120,13 +325,12 @@ module gsf_reseq_rel #(
   // writing a bank go before a release read of that bank.
   wire step = run_valid_reg && out_room && (step_lost ? !hold_lost : !step_bank_busy);
   wire step_read = step && !step_lost;
-  wire run_last = step && (run_left_reg == LEN_ONE);
-  assign run_pop = (!run_valid_reg || run_last) && !run_empty;
+  assign run_last = step && (run_seq_reg + SEQ_ONE == run_end_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       run_valid_reg <= 1'b0;
-    end else if (run_pop) begin
+    end else if (run_take) begin
       run_valid_reg <= 1'b1;
     end else if (run_last) begin
       run_valid_reg <= 1'b0;
@@ -134,23 +338,39 @@ module gsf_reseq_rel #(
   end
 
   always @(posedge clk) begin
-    if (run_pop) begin
-      run_flow_reg  <= run_head[FLOW_W-1:0];
-      run_seq_reg   <= run_head[FLOW_W+:SEQ_W];
-      run_left_reg  <= run_head[FLOW_W+SEQ_W+:LEN_W];
-      run_lossy_reg <= run_head[RUN_W-1];
+    if (run_take) begin
+      run_flow_reg <= take_run[FLOW_W-1:0];
+      run_seq_reg  <= take_run[FLOW_W+:SEQ_W];
+      run_end_reg  <= take_run[FLOW_W+SEQ_W+:SEQ_W];
     end else if (step) begin
-      run_seq_reg  <= run_seq_reg + SEQ_ONE;
-      run_left_reg <= run_left_reg - LEN_ONE;
-    end
-    if (mask_load) begin
-      run_mask_reg <= mask_data;
-    end else if (step && run_lossy_reg) begin
-      run_mask_reg <= run_mask_reg >> 1;
+      run_seq_reg <= run_seq_reg + SEQ_ONE;
     end
   end
 
-  assign lossy_done = run_last && run_lossy_reg;
+  assign lossy_done = step && lossy_here && lossy_end;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lossy_valid_reg <= 1'b0;
+    end else if (run_push && push_lossy) begin
+      lossy_valid_reg <= 1'b1;
+    end else if (lossy_done) begin
+      lossy_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_push && push_lossy) begin
+      lossy_flow_reg  <= push_flow;
+      lossy_first_reg <= push_first;
+      lossy_len_reg   <= push_len;
+    end
+    if (mask_load) begin
+      run_mask_reg <= mask_data;
+    end else if (step && lossy_here) begin
+      run_mask_reg <= run_mask_reg >> 1;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Window banks
@@ -255,7 +475,8 @@ module gsf_reseq_rel #(
   assign leave_valid = e1_valid_reg;
   assign leave_flow  = e1_flow_reg;
   assign declared    = e1_valid_reg && e1_lost_reg;
-  assign ecc_corr    = |bank_err_corr;
-  assign ecc_uncorr  = |bank_err_uncorr;
+  assign ecc_corr    = (|bank_err_corr) || ready_err_corr || end_err_corr;
+  assign ecc_uncorr  = (|bank_err_uncorr) || ready_err_uncorr || end_err_uncorr;
+  assign ecc_repair  = ready_err_repair || end_err_repair;
 
 endmodule

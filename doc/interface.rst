@@ -1530,7 +1530,12 @@ given in this table.
 A stored or released cell is counted in the flow's Af at the egress
 scheduler. After A's cell is released, the present entries that follow are
 released in sequence order, one per cycle, and A moves past each. Arrivals
-and a release run proceed together. Cells from several links can reach the
+and a release run proceed together. A cell is taken from its receiver
+within the hand-off bound of section 5.3 whatever the release side is doing,
+because the releases owed to a flow are merged into one queue entry per
+flow and never wait for room. Release backpressure, loss expiries and
+requests from the peer controller therefore never hold up an arrival past
+that bound. Cells from several links can reach the
 resequencer in one cycle, and the order in which it takes them is free.
 Order within a flow comes only from the flow sequences.
 
@@ -2392,7 +2397,8 @@ the other copy, and read zero for sources without mirrored words.
      - Egress cell buffer (no repair)
    * - 5
      - ``RESEQ``
-     - Window RAM, flow state RAM, loss timer FIFO
+     - Window RAM, flow state RAM, loss timer FIFO, release queue and run
+       end RAMs
    * - 6
      - ``REASM``
      - Egress link RAM, egress free FIFO, reassembly RAM

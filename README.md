@@ -144,14 +144,14 @@ The requirement's target is given beside it.
 | Flop bits, small build | at most 24,000 | 20,015 (commit 219769a) | `make synth BUILD=small`, `syn/report.py` |
 | Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -39.859 ns (commit 219769a) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.900 Gb/s (95.2%) | `make test`, `sys_quad_throughput` |
-| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
+| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 75 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.153 points | `make test`, `sys_quad_isolation` |
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
 | CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,053 s (test 912 s, mutants 1,053 s, lint 312 s, elab 258 s, run side by side) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference. It
-is 131 cycles at the 99.9th percentile, and it is not the quantity of the
+is 150 cycles at the 99.9th percentile, and it is not the quantity of the
 requirement.
 
 ## Known issues

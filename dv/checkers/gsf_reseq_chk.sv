@@ -120,6 +120,67 @@ module gsf_reseq_chk #(
   else $error("gsf_reseq_chk: next response not four cycles after its request");
 
   // ----------------------------------------------------------------------------
+  // Hand-off bound
+  // ----------------------------------------------------------------------------
+  // A receiver shows a descriptor 2 to 11 cycles after its cell ends and must
+  // hand it over before the second cell behind it ends, 32 cycles later
+  localparam CELL_CYCLES = 16;
+  localparam SHOW_LATEST = 11;
+  localparam HANDOFF_WAIT = 2 * CELL_CYCLES - SHOW_LATEST;
+  localparam HELD_CELLS = 3;
+
+  // The bound only holds while the links deliver at their cell rate. Each
+  // link earns one descriptor per cell time and can bank up to the three
+  // cells its receiver holds. A testbench that offers faster overdrives the
+  // links, and the bound is not checked again until reset. Waits start to
+  // count when initialization ends.
+  logic [3:0] cell_phase;
+  logic [1:0] banked_cells[LINKS];
+  logic [LINKS-1:0] valid_last;
+  logic [LINKS-1:0] taken_last;
+  logic overdriven;
+  logic [5:0] wait_cycles[LINKS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_phase <= '0;
+      valid_last <= '0;
+      taken_last <= '0;
+      overdriven <= 1'b0;
+      for (int link = 0; link < LINKS; link++) banked_cells[link] <= 2'(HELD_CELLS);
+    end else begin
+      cell_phase <= cell_phase + 1'b1;
+      valid_last <= s_data_valid;
+      taken_last <= s_data_valid & s_data_ready;
+      for (int link = 0; link < LINKS; link++) begin
+        automatic logic earn = (cell_phase == '0) && (banked_cells[link] != 2'(HELD_CELLS));
+        automatic logic shown = s_data_valid[link] && (!valid_last[link] || taken_last[link]);
+        if (shown && (banked_cells[link] == '0) && !earn) overdriven <= 1'b1;
+        if (earn && !shown) banked_cells[link] <= banked_cells[link] + 1'b1;
+        else if (shown && !earn && (banked_cells[link] != '0))
+          banked_cells[link] <= banked_cells[link] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int link = 0; link < LINKS; link++) begin
+      if (!rst_n || !init_done || !s_data_valid[link] || s_data_ready[link]) begin
+        wait_cycles[link] <= '0;
+      end else if (wait_cycles[link] != '1) begin
+        wait_cycles[link] <= wait_cycles[link] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_handoff
+    handoff_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !init_done || overdriven)
+        s_data_valid[link] && !s_data_ready[link] |-> wait_cycles[link] < HANDOFF_WAIT)
+    else $error("gsf_reseq_chk: link %0d descriptor waited past the hand-off bound", link);
+  end
+
+  // ----------------------------------------------------------------------------
   // Resync of the next expected sequence
   // ----------------------------------------------------------------------------
   // Checked on the flow word the update stage works on, so a cell stored or

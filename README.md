@@ -144,14 +144,14 @@ The requirement's target is given beside it.
 | Flop bits, small build | at most 24,000 | 20,015 (commit 219769a) | `make synth BUILD=small`, `syn/report.py` |
 | Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -39.859 ns (commit 219769a) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.900 Gb/s (95.2%) | `make test`, `sys_quad_throughput` |
-| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 72 cycles | `make test`, `sys_loop_latency` |
+| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 75 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.153 points | `make test`, `sys_quad_isolation` |
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
 | CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,053 s (test 912 s, mutants 1,053 s, lint 312 s, elab 258 s, run side by side) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference. It
-is 131 cycles at the 99.9th percentile, and it is not the quantity of the
+is 150 cycles at the 99.9th percentile, and it is not the quantity of the
 requirement.
 
 ## Known issues
@@ -163,7 +163,8 @@ them as XFAIL without failing.
 |------|--------|
 | Timing not met | `make synth BUILD=small` on commit 219769a gives -39.859 ns worst setup slack at the slow corner and -8.156 ns at the fast corner. The worst path runs from a link receiver's write-pending flop through the receiver's half select and the egress buffer's bank write arbitration into a bank address. It holds about 9 ns of logic, and the rest is the slew of two unbuffered nets of 229 and 237 loads (the half select of the 256-bit write data and the bank's write-data select), which the synthesis step leaves to layout. The same run on the credit table and ingress buffer changes alone (commit 910e1a4, before the four-bank egress buffer) gave -13.210 ns. This was the second attempt at the clock. Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
 | Large build timing | `make synth BUILD=large` on commit 219769a gives -43.325 ns worst setup slack at the slow corner and -11.744 ns at the fast corner, with 29,499 flop bits. The worst path runs from a link state flop to `s_axis_tready` through unbuffered nets of hundreds of loads, as in the small build; see `doc/synthesis.rst` |
-| Resequencer backlog | With releases taken in half the cycles the run queue fills and an arrival waits 38 cycles, past the 21-cycle bound of a receiver's hand-off (`reseq_rate_half` fails). A probe with a run queue of 16 instead of 8 still saw a 34-cycle wait, so the depth of the run queue alone is not the cause |
+| Resequencer hand-off margin | Release no longer holds up arrivals, but the wait is still set by the flow state RAM's shared port, round-robin over the links and flow clashes. `reseq_rate_half` measures 18 cycles and `reseq_rate` 14 against the 21-cycle bound, and no worst case has been derived |
+| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue or run-end word loses the flow it names, so that flow stops releasing or releases from a wrong end until reset. The specification allows only lost cells and leaked slots. No test injects it |
 | Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
 | Control cell queue in the large build | The queue behind each receiver is sized so that every control slot in flight fits the 32-slot control pool, which leaves one cell per receiver in the large build. More control cells are then shed under bursts and repaired by the refresh, which delays credits. The shed rate of the large build has not been measured |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |

@@ -717,6 +717,7 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_review.svh"
 `ifndef GSF_TB_NO_BIND
 `include "gsf_tb_tests_ded.svh"
+`include "gsf_tb_tests_sched.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -771,6 +772,11 @@ module gsf_tb_top;
       "ded_window": test_ded_window();
       "ded_payload": test_ded_payload();
       "ded_peer_ctl": test_ded_peer_ctl();
+      "tx_sched": test_tx_sched();
+      "egress_sched": test_egress_sched();
+      "grant_aging": test_grant_aging();
+      "output_bursts": test_output_bursts();
+      "ctrl_shed": test_ctrl_shed();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -856,6 +856,97 @@ A double-bit error in both copies of a mirrored word is not injected at
 system level. The specification lets the slots behind such a word leak
 until reset.
 
+3.4 Schedulers, shaper and credit flow
+--------------------------------------
+
+These tests drive the transmit scheduler, the egress credit scheduler,
+aging and the control cell queues through the ports of four nodes of the
+small build or three of the large build, and every packet is still checked
+by the reference model. Shares and rates are counted in cells at the
+egress output, from packets whose cell count is fixed, and compared with
+figures computed from the register values. A tolerance is given in cells
+for each count. A count then may miss its share of the total by its own
+tolerance plus its share of every other tolerance. In the tolerances, P is
+the cell count of one packet, s is the expected share of the class, r is
+the cell rate, and L is 2 x ``CTRL_GAP`` + 3 x ``LOSS_TIMEOUT``, the
+longest time from a demand to its cells at the output that the
+specification bounds (a request and a grant each wait for batching, and a
+request, a grant and the cells each cross the fabric within the loss
+timeout). The tests are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Stimulus and check
+     - Tolerance or bound
+   * - ``sys_quad_tx_sched``
+     - Node 1 keeps up to 12 packets of 500 bytes (P = 9) open in each of
+       classes 0 to 3 toward node 0, with ``QUANTUM0`` at 8, 16, 24 and 32
+       cells. The uplinks of node 1 are stalled in 60% of cycles, so its
+       dequeue is the bottleneck, and the shaper of node 0 is off. First
+       every class is in DWRR (``STRICT_LEVEL`` 4) and the shares must be
+       8:16:24:32. Then ``STRICT_LEVEL`` is 3 and class 3 gets one packet
+       every 600 cycles. Class 3 must be delivered as offered and classes
+       0 to 2 must share the rest 8:16:24. Each window is 80,000 cycles
+       after 20,000 cycles of warm-up, and the VOQs in DWRR are read eight
+       times in it and must never be empty.
+     - Per class, 2 x quantum + 3 x P + s x r x ``LOSS_TIMEOUT``, for a
+       round cut at each end of the window, the packet in progress at each
+       end and the cells in flight. Strict class 3 within 64 + 2 x P cells
+       of what was offered.
+   * - ``sys_quad_egress_sched``
+     - Nodes 1 to 3 send 444-byte packets (P = 8, one credit) to node 0.
+       With ``SHAPER_RATE`` 0x0800 (1/32 cell per cycle) and
+       ``SHAPER_BURST`` 512, the bucket fills while node 0 is idle and
+       class 0 of each source then keeps 24 packets open. The cells out in
+       the first 16,000 cycles less the rate give the burst, and the next
+       64,000 cycles give the rate. Then ``WEIGHT0`` is 1, 2, 3 and 4
+       credits, ``SHAPER_RATE`` 0x2000 and ``SHAPER_BURST`` 64, every
+       class of every source keeps 8 packets open, and the shares over
+       120,000 cycles must be 1:2:3:4.
+     - Burst between 512 - 8 - r x L and 512 + 1 cells. Rate within
+       16 + r x L cells of 2,000. Weights, per class, 3 x 8 x weight
+       + 8 per source + s x r x L.
+   * - ``sys_quad_grant_aging``
+     - Node 0 shuts its shaper (``SHAPER_RATE`` 1, ``SHAPER_BURST`` 8)
+       while node 1 queues an 18-cell packet, so the demand is reserved
+       and not granted. Node 0 drops node 1 from its present peers and
+       takes it back, which starts a resync (``LOSS_TIMEOUT`` 8,192 at
+       node 0 to widen the drain). Once the state entry of class 0 has
+       crossed the fabric, node 1 flushes the VOQ while frozen. Node 0
+       opens the new epoch with the reported demand and grants it, so node
+       1 holds 18 cells of balance and no cell. ``EBUF_UNRESERVED`` of
+       node 0 must stay 18 short at half the age time, come back to 992,
+       and node 1 must count a ``RETURN``.
+     - Space back between ``AGE_TIME`` and ``AGE_TIME`` + 3 scan passes
+       (768 cycles) + ``CTRL_GAP`` + 2 x ``LOSS_TIMEOUT`` after the grant
+       crosses the fabric
+   * - ``sys_quad_output_bursts``, ``sys_tri_output_bursts``
+     - Every node sends packets of 64 to 1,518 bytes and every class to
+       node 0, up to 16 open per source, for 120,000 cycles while the
+       output of node 0 stops for 200 to 800 cycles at a time with 100 to
+       400 cycles of service between. Four nodes of the small build and
+       three of the large build.
+     - No ``NO_SLOT`` or ``WRITE_LATE``, no loss, every packet in order
+   * - ``sys_tri_ctrl_shed``
+     - Three nodes of the large build, where each link receiver queues one
+       control cell. Thirteen flows of 9,216-byte packets into node 0, two
+       each, and then 80 packets of 64 to 1,518 bytes per node to random
+       destinations and classes. Each phase prints the share of received
+       control cells that were shed (``CTRL_DROP`` against ``CTRL_RX``,
+       summed over the nodes) as a ``MEASURE ctrl_shed_pct`` line, and its
+       longest gap between two cells of one packet of a flow at the fabric
+       as a ``TARGET ctrl_stall_cycles`` line.
+     - Gap at most 2 x ``REFRESH_TIME`` + ``CTRL_GAP`` + ``LOSS_TIMEOUT``
+       + 56 cycles for each other credit in one round of the grant
+       scheduler (one per source in every class with traffic, 15 and 24
+       in the two phases). A started packet holds its whole reservation,
+       so its next credit waits only for that round at the port rate, for
+       the grant to cross the fabric, and for a lost grant to be
+       refreshed.
+
 4 Model and proof runs
 ======================
 

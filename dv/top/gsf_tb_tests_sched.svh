@@ -380,10 +380,10 @@
     $display("egress_sched: %0d cells in the first %0d cycles, %0.1f above the rate, burst %0d",
              burst_cells, SCHED_EG_BURST_T, excess, SCHED_EG_BURST);
     if (excess > real'(SCHED_EG_BURST) + 1.0 || excess < real'(SCHED_EG_BURST) - slack)
-      u_env.fail($sformatf("shaper burst: %0.1f cells above the rate, expected %0d less at most %0.1f",
+      u_env.fail($sformatf("shaper burst %0.1f above the rate, expected %0d less %0.1f at most",
                            excess, SCHED_EG_BURST, slack));
     slack = real'(2 * SCHED_CREDIT_CELLS) + rate * real'(latency);
-    $display("egress_sched: %0d cells in %0d cycles, %0.5f cells per cycle against %0.5f, tolerance %0.1f cells",
+    $display("egress_sched: %0d cells in %0d cycles, %0.5f per cycle for %0.5f, tolerance %0.1f",
              rate_cells, SCHED_EG_RATE_T, real'(rate_cells) / real'(SCHED_EG_RATE_T), rate, slack);
     if (real'(rate_cells) > rate * real'(SCHED_EG_RATE_T) + slack ||
         real'(rate_cells) < rate * real'(SCHED_EG_RATE_T) - slack)
@@ -578,7 +578,8 @@
     end
     sched_counter(SCHED_AGE_SOURCE, `GSF_EV_RETURN, returns_after);
     $display("grant_aging: node 1 RETURN %0d after aging", returns_after);
-    if (returns_after <= returns_before) u_env.fail("node 1 counted no RETURN for the aged balance");
+    if (returns_after <= returns_before)
+      u_env.fail("node 1 counted no RETURN for the aged balance");
 
     // Class 0 carries on normally
     for (int index = 0; index < 4; index++)
@@ -680,7 +681,8 @@
       for (int node = 0; node < NODES; node++) begin
         if (u_env.src_done[node]) begin
           id = int'(u_env.src_done_id[node]);
-          if (u_env.u_sb.packet_dest[id] >= 0 && u_env.u_sb.packet_fate[id] <= u_env.u_sb.FATE_MAY_REFUSE) begin
+          if (u_env.u_sb.packet_dest[id] >= 0 &&
+              u_env.u_sb.packet_fate[id] <= u_env.u_sb.FATE_MAY_REFUSE) begin
             flow = sched_flow(u_env.u_sb.packet_source[id], u_env.u_sb.packet_dest[id],
                               int'(u_env.u_sb.packet_class[id]));
             if (sched_ring_fill[flow] < SCHED_RING) begin
@@ -754,8 +756,9 @@
   // with traffic), for the grant to cross the fabric, and for a lost grant to
   // be refreshed within two periods.
   task automatic sched_shed_phase(input string name, input int round_flows,
-                                  input int refresh_time, input int loss_timeout, input int ctrl_gap,
-                                  input int received_start, input int dropped_start);
+                                  input int refresh_time, input int loss_timeout,
+                                  input int ctrl_gap, input int received_start,
+                                  input int dropped_start);
     int  received;
     int  dropped;
     int  bound;

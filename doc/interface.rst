@@ -2736,6 +2736,57 @@ the payload goes out zeroed, the CRC-16 already sent fails at the far end,
 and the marked cell is accepted on its replay. One upset therefore costs at
 most one replay and never reaches the replay limit.
 
+11.3 Double-bit errors in both copies
+-------------------------------------
+
+A mirrored word whose two copies both hold an uncorrectable error can't be
+repaired, and the word is taken as pointing nowhere. The read that finds it
+counts ``ECC_UNCORR`` for the RAM source of the word and raises the
+``ECC_UNCORR`` interrupt. ``ECC_REPAIR`` does not count it. The cells that
+the word points to are lost, and their slots, or the free slot that the
+word holds, leak until reset. No other cell is lost and no other slot
+leaks, so the node goes on carrying every other flow, and the other nodes
+report no error.
+
+The cells lost and the slots that can leak are given in this table for each
+kind of mirrored word. A free count read at idle (``IBUF_FREE`` or
+``EBUF_FREE``) is short by at most the slots given, and at idle
+``EBUF_UNRESERVED`` equals ``EBUF_FREE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Word
+     - Cells lost
+     - Slots that can leak
+   * - Ingress free FIFO entry
+     - None
+     - The one ingress slot that the entry holds
+   * - Egress free FIFO entry
+     - None
+     - The one egress slot that the entry holds
+   * - Ingress link RAM next pointer, or the link to the next packet's first
+       cell
+     - The cells behind it on the VOQ list
+     - Their ingress slots
+   * - VOQ head, tail and counts
+     - The cells queued on the VOQ
+     - Their ingress slots
+   * - Request cursor and last-packet slot
+     - The packets of the VOQ from the cursor to the tail
+     - Their ingress slots
+   * - Egress link RAM next pointer
+     - The cells behind it on its reassembly chain or on the output list
+     - Their egress slots
+   * - Reassembly head and tail
+     - The open packet of the flow
+     - Its egress slots
+
+A lost cell that had left its source with a flow sequence is declared lost
+at its egress by the loss timeout (section 8.3). It counts as ``LOST``
+there, and its packet is discarded as ``INCOMPLETE`` or ``HEADLESS``.
+
 12 Concurrency
 ==============
 

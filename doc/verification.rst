@@ -709,6 +709,31 @@ with the scoreboard's checks.
        The jumbo packet leaves within its bound and every packet is
        delivered.
      - Sections 7.3, 7.4, R-c
+   * - ``top_ras_scrub``
+     - Four nodes. With ``CTRL.SCRUB_EN`` set on idle node 0, one single-bit
+       error in one copy of a written word of each mirrored pointer RAM in
+       turn. The scrub finds it within one pass and ``ECC_CORR`` of its
+       source counts it exactly once, and two further passes count nothing.
+       Before the first error, no ECC counter moves over a settled pass.
+       Traffic of every class then passes.
+     - Sections 9.3, 9.7, 11.1
+   * - ``top_ras_interrupts``
+     - Four nodes. Every cause that the ports can provoke, with its enable
+       set and with it low: ``INIT_DONE``, ``LINK_DOWN`` by lane loss (every
+       link with the enable set, the last link with it low), ``RESYNC`` by a
+       peer leaving and rejoining the present set, ``ECC_REPAIR``,
+       ``ECC_UNCORR``, ``LOST`` by a cell dropped in the fabric and
+       ``BEYOND`` by a forged cell
+     - Sections 9.8, 11.1, 12
+   * - ``top_ras_ded_both_ifree``, ``top_ras_ded_both_efree``
+     - Four nodes. Both copies of a queued entry of the ingress (or egress)
+       free FIFO of node 0 hit, then random traffic
+     - Section 11.3, free-list corner case
+   * - ``top_ras_reserve_skip``
+     - Four nodes. As ``top_reserve_order``, with the jumbo cells held in
+       the fabric, so the window span rule skips the jumbo flow at its turn.
+       The jumbo packet leaves within its bound.
+     - Sections 7.3, 7.4, R-c
 
 3.1 Targets
 -----------
@@ -852,9 +877,88 @@ interrupt. The tests are given in this table.
        ``ECC_UNCORR`` is counted for the grant RAM source and its interrupt
        set, and every packet is delivered.
 
-A double-bit error in both copies of a mirrored word is not injected at
-system level. The specification lets the slots behind such a word leak
-until reset.
+``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
+of a queued entry of the ingress or the egress free FIFO of node 0, 16
+entries ahead of the read pointer. Every packet must be delivered,
+``ECC_UNCORR`` must count for the VOQ or reassembly source with its
+interrupt set and no ``ECC_REPAIR``, and the idle free count of that buffer
+may be one short (Interface Specification, section 11.3). Node 0 is
+checked against those counts and not by the slot checker's idle report,
+because the checker has no place for a slot that leaks there. The other
+mirrored words are not hit in both copies at system level.
+
+3.4 Scrubbing, interrupts and skipped reservations
+--------------------------------------------------
+
+The specification lets the RAM wrappers scrub in their idle port slots and
+gives no rate. ``top_ras_scrub`` takes one word per idle cycle and allows a
+pass over a RAM of D words 2D + 64 cycles on an idle node, because the
+refresh and aging scans keep some slots busy. The RAMs are the ingress and
+egress free FIFOs, the next pointers of both link RAMs, the next-packet link
+of the ingress link RAM, the VOQ head, tail and counts, the request cursor
+and the reassembly head and tail. Each error goes into the word that the
+design wrote last before the node went idle, so it lands on a valid
+codeword.
+
+``top_ras_interrupts`` checks each cause with its ``INT_ENABLE`` bit set
+(``irq`` high, a write of 0 leaves the bit, a write of 1 clears it and
+``irq`` in the next cycle) and then with the enable low (the bit sets and
+``irq`` stays low). Either way the bit must stay clear for 1,000 cycles
+after the clearing write. ``LOSS_TIMEOUT`` and ``RESYNC_TIMER`` are set to
+256 cycles on every node after bring-up, so the resyncs that lane loss
+starts end quickly. The fabric is lightly loaded, so its latency stays well
+below that. The forged cell for ``BEYOND`` is a copy of a
+data cell from node 1, 512 flow sequences ahead, which the fabric-element
+model of plane 0 delivers to node 0 after the original. The causes in this
+table can't be provoked from the ports, and the test checks only that they
+never set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cause
+     - Reason
+   * - ``NO_SLOT``
+     - A data cell always finds a slot because grants are issued only out of
+       free space, and the control pool can't run dry (section 4.5)
+   * - ``UNDERRUN``
+     - Transmitter reads have priority at the ingress buffer and meet their
+       deadline
+   * - ``WRITE_LATE``
+     - Egress buffer writes always meet the ten-cycle deadline
+   * - ``SATURATED``
+     - A counter needs 2^32 events
+   * - ``LINK_DOWN`` bits 4 and 5
+     - The small build has four links
+
+``top_ras_reserve_skip`` runs the case of ``top_reserve_order`` while the
+data hook of the fabric-element models holds every cell of the jumbo flow
+for 1,500 cycles. The granted jumbo cells then stay in flight, so the span
+of the jumbo flow is full at some of its turns. ``LOSS_TIMEOUT`` of node 0
+is raised to 4,096 cycles to stay above that fabric latency. The testbench
+estimates the span from the grant entries of node 0 and the jumbo cells
+that have left the hold in sequence, and counts a skipped turn when another
+source gets two grants while the span is full. The test fails if no turn is
+skipped. Its bound is given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Test
+     - Bound
+     - Derivation
+   * - ``top_ras_reserve_skip``
+     - 24,920 cells of other flows output by the egress between the jumbo
+       request reaching the fabric element and the jumbo packet leaving
+     - The 2,072 cells of ``top_reserve_order``, plus the output while the
+       jumbo flow is skipped. A skip needs granted jumbo cells not yet in
+       sequence at the egress. Each of the 21 jumbo grants is sent within
+       256 cycles (64 cells at 0.25 cells per cycle from one VOQ) and
+       arrives within ``LOSS_TIMEOUT`` (4,096 cycles in this test), which
+       exceeds the largest fabric latency. The output gives at most 0.25 cells per
+       cycle, two cells of a 64-byte packet in eight beats.
 
 4 Model and proof runs
 ======================

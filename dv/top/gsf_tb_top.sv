@@ -717,6 +717,7 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_review.svh"
 `ifndef GSF_TB_NO_BIND
 `include "gsf_tb_tests_ded.svh"
+`include "gsf_tb_tests_ras.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -771,6 +772,11 @@ module gsf_tb_top;
       "ded_window": test_ded_window();
       "ded_payload": test_ded_payload();
       "ded_peer_ctl": test_ded_peer_ctl();
+      "ras_scrub": test_ras_scrub();
+      "ras_interrupts": test_ras_interrupts();
+      "ras_ded_both_ifree": test_ras_ded_both(RAS_IFREE);
+      "ras_ded_both_efree": test_ras_ded_both(RAS_EFREE);
+      "ras_reserve_skip": test_ras_reserve_skip();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

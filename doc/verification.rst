@@ -717,14 +717,17 @@ with the scoreboard's checks.
        Before the first error, no ECC counter moves over a settled pass.
        Traffic of every class then passes.
      - Sections 9.3, 9.7, 11.1
-   * - ``top_ras_interrupts``
-     - Four nodes. Every cause that the ports can provoke, with its enable
-       set and with it low: ``INIT_DONE``, ``LINK_DOWN`` by lane loss (every
-       link with the enable set, the last link with it low), ``RESYNC`` by a
-       peer leaving and rejoining the present set, ``ECC_REPAIR``,
-       ``ECC_UNCORR``, ``LOST`` by a cell dropped in the fabric and
-       ``BEYOND`` by a forged cell
-     - Sections 9.8, 11.1, 12
+   * - ``top_ras_interrupts_link``
+     - Four nodes. Causes of the node and its links, with the enable set and
+       with it low: ``INIT_DONE``, ``LINK_DOWN`` by lane loss (every link
+       with the enable set, the last link with it low) and ``RESYNC`` by a
+       peer leaving and rejoining the present set
+     - Sections 5.7, 7.8, 9.8, 10.2
+   * - ``top_ras_interrupts_cell``
+     - Four nodes. Causes of RAM errors and cells, with the enable set and
+       with it low: ``ECC_REPAIR``, ``ECC_UNCORR``, ``LOST`` by a cell
+       dropped in the fabric and ``BEYOND`` by a forged cell
+     - Sections 8.1 to 8.3, 9.8, 11.1
    * - ``top_ras_ded_both_ifree``, ``top_ras_ded_both_efree``
      - Four nodes. Both copies of a queued entry of the ingress (or egress)
        free FIFO of node 0 hit, then random traffic
@@ -900,7 +903,7 @@ and the reassembly head and tail. Each error goes into the word that the
 design wrote last before the node went idle, so it lands on a valid
 codeword.
 
-``top_ras_interrupts`` checks each cause with its ``INT_ENABLE`` bit set
+``top_ras_interrupts_link`` and ``top_ras_interrupts_cell`` check each cause with its ``INT_ENABLE`` bit set
 (``irq`` high, a write of 0 leaves the bit, a write of 1 clears it and
 ``irq`` in the next cycle) and then with the enable low (the bit sets and
 ``irq`` stays low). Either way the bit must stay clear for 1,000 cycles
@@ -910,7 +913,7 @@ starts end quickly. The fabric is lightly loaded, so its latency stays well
 below that. The forged cell for ``BEYOND`` is a copy of a
 data cell from node 1, 512 flow sequences ahead, which the fabric-element
 model of plane 0 delivers to node 0 after the original. The causes in this
-table can't be provoked from the ports, and the test checks only that they
+table can't be provoked from the ports, and both tests check only that they
 never set.
 
 .. list-table::

@@ -336,6 +336,9 @@
 
   // Clears stale status and sets the enable to the cause or to nothing
   task automatic ras_irq_arm(input int node, input logic [31:0] mask, input logic enabled);
+    $display("ras: cycle %0d: node %0d cause 0x%08h with the enable %0s", u_env.cycle, node, mask,
+             enabled ? "set" : "low");
+    $fflush();
     u_env.apb_write(node, u_env.REG_INT_STATUS, mask);
     u_env.apb_write(node, u_env.REG_INT_ENABLE, enabled ? mask : 32'd0);
     ras_irq_seen[node] = 0;
@@ -549,28 +552,59 @@
     if (seen) ras_irq_finish(0, "BEYOND", RAS_INT_BEYOND, enabled);
   endtask
 
-  task automatic test_ras_interrupts();
+  // Short drains and retries keep the resyncs quick. The fabric of these
+  // tests is lightly loaded, so its latency stays well below 256 cycles.
+  task automatic ras_fast_timers();
+    for (int node = 0; node < NODES; node++) begin
+      u_env.apb_write(node, u_env.REG_LOSS_TIMEOUT, RAS_FAST_TIMER);
+      u_env.apb_write(node, RAS_REG_RESYNC_TIMER, RAS_FAST_TIMER);
+    end
+  endtask
+
+  // Causes that correct operation can't provoke must never have been set
+  task automatic ras_expect_unprovoked();
     logic [31:0] status;
     logic [31:0] never;
+    never = RAS_INT_NO_SLOT | RAS_INT_UNDERRUN | RAS_INT_WRITE_LATE | RAS_INT_SATURATED |
+        (32'h0000_003F & ~((32'(1) << LINKS) - 1));
+    u_env.apb_read(0, u_env.REG_INT_STATUS, status);
+    if ((status & never) != 0)
+      u_env.fail($sformatf("node 0 INT_STATUS 0x%08h shows a cause that was not provoked", status));
+  endtask
+
+  // Causes of the node and its links
+  task automatic test_ras_interrupts_link();
     if (NODES < 2) begin
-      u_env.fail("ras_interrupts needs two nodes or more");
+      u_env.fail("ras_interrupts_link needs two nodes or more");
       return;
     end
     ras_case_init_done();
     if (u_env.errors != 0) return;
     u_env.apb_write(0, u_env.REG_INT_STATUS, 32'hFFFF_FFFF);
-
-    // Short drains and retries keep the many resyncs quick. The fabric of this
-    // test is lightly loaded, so its latency stays well below 256 cycles.
-    for (int node = 0; node < NODES; node++) begin
-      u_env.apb_write(node, u_env.REG_LOSS_TIMEOUT, RAS_FAST_TIMER);
-      u_env.apb_write(node, RAS_REG_RESYNC_TIMER, RAS_FAST_TIMER);
-    end
+    ras_fast_timers();
 
     for (int link = 0; link < LINKS; link++) ras_case_link_down(link, 1'b1);
     ras_case_link_down(LINKS - 1, 1'b0);
     ras_case_resync(1'b1);
     ras_case_resync(1'b0);
+    ras_expect_unprovoked();
+
+    ras_traffic();
+    ded_end_checks(1'b0);
+    ras_expect_node_counter(0, `GSF_EV_LOST, "LOST", 0);
+  endtask
+
+  // Causes of RAM errors and of cells lost or out of the window
+  task automatic test_ras_interrupts_cell();
+    if (NODES < 2) begin
+      u_env.fail("ras_interrupts_cell needs two nodes or more");
+      return;
+    end
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    u_env.apb_write(0, u_env.REG_INT_STATUS, 32'hFFFF_FFFF);
+    ras_fast_timers();
+
     ras_case_repair(1'b1);
     ras_case_repair(1'b0);
     ras_case_uncorrectable(1'b1);
@@ -579,13 +613,7 @@
     ras_case_lost(1'b0);
     ras_case_beyond(1'b1);
     ras_case_beyond(1'b0);
-
-    // Causes that correct operation can't provoke must never have been set
-    never = RAS_INT_NO_SLOT | RAS_INT_UNDERRUN | RAS_INT_WRITE_LATE | RAS_INT_SATURATED |
-        (32'h0000_003F & ~((32'(1) << LINKS) - 1));
-    u_env.apb_read(0, u_env.REG_INT_STATUS, status);
-    if ((status & never) != 0)
-      u_env.fail($sformatf("node 0 INT_STATUS 0x%08h shows a cause that was not provoked", status));
+    ras_expect_unprovoked();
 
     ras_traffic();
     ded_end_checks(1'b0);

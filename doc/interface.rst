@@ -2745,8 +2745,7 @@ counts ``ECC_UNCORR`` for the RAM source of the word and raises the
 ``ECC_UNCORR`` interrupt. ``ECC_REPAIR`` does not count it. The cells that
 the word points to are lost, and their slots, or the free slot that the
 word holds, leak until reset. No other cell is lost and no other slot
-leaks, so the node goes on carrying every other flow, and the other nodes
-report no error.
+leaks, so the node goes on carrying every other flow.
 
 The cells lost and the slots that can leak are given in this table for each
 kind of mirrored word. A free count read at idle (``IBUF_FREE`` or

@@ -713,9 +713,9 @@ with the scoreboard's checks.
      - Four nodes. With ``CTRL.SCRUB_EN`` set on idle node 0, one single-bit
        error in one copy of a written word of each mirrored pointer RAM in
        turn. The scrub finds it within one pass and ``ECC_CORR`` of its
-       source counts it exactly once, and two further passes count nothing.
-       Before the first error, no ECC counter moves over a settled pass.
-       Traffic of every class then passes.
+       source counts it exactly once, and a further pass counts nothing.
+       Before the first error, every ECC counter reads zero over a settled
+       pass. Traffic of every class then passes.
      - Sections 9.3, 9.7, 11.1
    * - ``top_ras_interrupts_link``
      - Four nodes. Causes of the node and its links, with the enable set and
@@ -903,18 +903,18 @@ and the reassembly head and tail. Each error goes into the word that the
 design wrote last before the node went idle, so it lands on a valid
 codeword.
 
-``top_ras_interrupts_link`` and ``top_ras_interrupts_cell`` check each cause with its ``INT_ENABLE`` bit set
-(``irq`` high, a write of 0 leaves the bit, a write of 1 clears it and
-``irq`` in the next cycle) and then with the enable low (the bit sets and
-``irq`` stays low). Either way the bit must stay clear for 1,000 cycles
-after the clearing write. ``LOSS_TIMEOUT`` and ``RESYNC_TIMER`` are set to
-256 cycles on every node after bring-up, so the resyncs that lane loss
-starts end quickly. The fabric is lightly loaded, so its latency stays well
-below that. The forged cell for ``BEYOND`` is a copy of a
-data cell from node 1, 512 flow sequences ahead, which the fabric-element
-model of plane 0 delivers to node 0 after the original. The causes in this
-table can't be provoked from the ports, and both tests check only that they
-never set.
+``top_ras_interrupts_link`` and ``top_ras_interrupts_cell`` check each
+cause with its ``INT_ENABLE`` bit set (``irq`` high, a write of 0 leaves the
+bit, a write of 1 clears it and ``irq`` in the next cycle) and then with the
+enable low (the bit sets and ``irq`` stays low). Either way the bit must
+stay clear for 1,000 cycles after the clearing write. ``LOSS_TIMEOUT`` and
+``RESYNC_TIMER`` are set to 256 cycles on every node after bring-up, so the
+resyncs that lane loss starts end quickly. The fabric is lightly loaded, so
+its latency stays well below that. The forged cell for ``BEYOND`` is a copy
+of a data cell from node 1, 512 flow sequences ahead, which the
+fabric-element model of plane 0 delivers to node 0 after the original. The
+causes in this table can't be provoked from the ports, and both tests check
+only that they never set.
 
 .. list-table::
    :header-rows: 1
@@ -960,8 +960,47 @@ skipped. Its bound is given in this table.
        sequence at the egress. Each of the 21 jumbo grants is sent within
        256 cycles (64 cells at 0.25 cells per cycle from one VOQ) and
        arrives within ``LOSS_TIMEOUT`` (4,096 cycles in this test), which
-       exceeds the largest fabric latency. The output gives at most 0.25 cells per
-       cycle, two cells of a 64-byte packet in eight beats.
+       exceeds the largest fabric latency. The output gives at most 0.25
+       cells per cycle, two cells of a 64-byte packet in eight beats.
+
+The tests of this section were run on Verilator with
+``python3 scripts/run_tests.py --jobs 2 --filter '^top_ras_'``. Their results
+are given in this table. The three failures are listed in
+``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Test
+     - Values seen
+     - Result
+   * - ``top_ras_scrub``
+     - Each of the eight injected errors found within its pass (36 to 900
+       cycles) and counted once. With no error placed, ``ECC_UNCORR`` of the
+       egress buffer, resequencer and reassembly sources rose from 814, 2,001
+       and 212 to 1,575, 4,108 and 414 over one pass, and ``INT_STATUS`` showed
+       ``ECC_UNCORR`` and ``ECC_REPAIR``
+     - Fail
+   * - ``top_ras_interrupts_link``
+     - Every cause set, cleared and quiet as required
+     - Pass
+   * - ``top_ras_interrupts_cell``
+     - Every cause set, cleared and quiet as required. ``LOST`` 2,
+       ``INCOMPLETE`` 2, ``BEYOND`` 2 at node 0 and ``CRC_BAD`` 2 at node 1
+     - Pass
+   * - ``top_ras_ded_both_ifree``
+     - The ingress free FIFO handed out slot 162, which it did not hold
+       (``gsf_voq_mgr_chk``)
+     - Fail
+   * - ``top_ras_ded_both_efree``
+     - A receiver took slot 111 while it was in reassembly or output
+       (``gsf_top_slots_chk``)
+     - Fail
+   * - ``top_ras_reserve_skip``
+     - Two skipped turns, four grants to other sources with the jumbo span
+       full, 1,280 cells of other flows out before the jumbo packet
+     - Pass
 
 4 Model and proof runs
 ======================

@@ -21,7 +21,6 @@
 
   localparam int RAS_SOURCE_VOQ = 0;
   localparam int RAS_SOURCE_CREDIT = 1;
-  localparam int RAS_SOURCE_IBUF = 2;
   localparam int RAS_SOURCE_REASM = 6;
   localparam int RAS_SOURCES = 8;
 
@@ -334,6 +333,19 @@
     end
   end
 
+  // Waits for every packet that must arrive. The environment's drain waits a
+  // further 20,000 cycles while a packet that may be lost is still out, and a
+  // discarded packet stays out for good.
+  task automatic ras_drain(input int cycles);
+    int waited;
+    waited = 0;
+    while ((u_env.u_sb.outstanding() > 0 || u_env.queued_total() > 0) && waited < cycles) begin
+      u_env.wait_cycles(64);
+      waited += 64;
+    end
+    u_env.wait_cycles(1000);
+  endtask
+
   // Clears stale status and sets the enable to the cause or to nothing
   task automatic ras_irq_arm(input int node, input logic [31:0] mask, input logic enabled);
     $display("ras: cycle %0d: node %0d cause 0x%08h with the enable %0s", u_env.cycle, node, mask,
@@ -466,7 +478,7 @@
     u_env.send(0, 1, 0, 2000);
     u_env.send(0, 1, 1, 2000);
     ras_irq_wait(0, "ECC_REPAIR", RAS_INT_ECC_REPAIR, 20000, seen);
-    u_env.drain(100000);
+    ras_drain(100000);
     if (seen) ras_irq_finish(0, "ECC_REPAIR", RAS_INT_ECC_REPAIR, enabled);
   endtask
 
@@ -498,7 +510,7 @@
     `GSF_RAS_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model.flip_bit(address, 100);
     ded_expect_discard(id);
     ras_irq_wait(0, "ECC_UNCORR", RAS_INT_ECC_UNCORR, 20000, seen);
-    u_env.drain(100000);
+    ras_drain(100000);
     ded_check_discarded(id);
     if (seen) ras_irq_finish(0, "ECC_UNCORR", RAS_INT_ECC_UNCORR, enabled);
   endtask
@@ -526,7 +538,7 @@
     ded_expect_discard(id);
     u_env.send(1, 0, 1, 500);
     ras_irq_wait(0, "LOST", RAS_INT_LOST, 4 * RAS_FAST_TIMER + 4000, seen);
-    u_env.drain(100000);
+    ras_drain(100000);
     ded_check_discarded(id);
     if (seen) ras_irq_finish(0, "LOST", RAS_INT_LOST, enabled);
   endtask
@@ -548,7 +560,7 @@
     ras_forge_armed = 1'b0;
     if (ras_forged == forged) u_env.fail("no cell from node 1 to node 0 crossed plane 0");
     ras_irq_wait(0, "BEYOND", RAS_INT_BEYOND, 4000, seen);
-    u_env.drain(100000);
+    ras_drain(100000);
     if (seen) ras_irq_finish(0, "BEYOND", RAS_INT_BEYOND, enabled);
   endtask
 
@@ -615,7 +627,11 @@
     ras_case_beyond(1'b0);
     ras_expect_unprovoked();
 
-    ras_traffic();
+    for (int node = 0; node < NODES; node++) begin
+      for (int class_index = 0; class_index < CLASSES; class_index++)
+      u_env.send(node, random_range(0, NODES - 1), class_index, random_range(64, 1518));
+    end
+    ras_drain(200000);
     ded_end_checks(1'b0);
     ras_expect_node_counter(0, `GSF_EV_LOST, "LOST", 2);
     ras_expect_node_counter(0, `GSF_EV_INCOMPLETE, "INCOMPLETE", 2);

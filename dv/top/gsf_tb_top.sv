@@ -718,6 +718,7 @@ module gsf_tb_top;
 `ifndef GSF_TB_NO_BIND
 `include "gsf_tb_tests_ded.svh"
 `include "gsf_tb_tests_sched.svh"
+`include "gsf_tb_tests_ras.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -777,6 +778,12 @@ module gsf_tb_top;
       "grant_aging": test_grant_aging();
       "output_bursts": test_output_bursts();
       "ctrl_shed": test_ctrl_shed();
+      "ras_scrub": test_ras_scrub();
+      "ras_interrupts_link": test_ras_interrupts_link();
+      "ras_interrupts_cell": test_ras_interrupts_cell();
+      "ras_ded_both_ifree": test_ras_ded_both(RAS_IFREE);
+      "ras_ded_both_efree": test_ras_ded_both(RAS_EFREE);
+      "ras_reserve_skip": test_ras_reserve_skip();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

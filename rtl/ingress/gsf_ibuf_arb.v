@@ -41,6 +41,7 @@ module gsf_ibuf_arb #(
 
   localparam SIW = $clog2(IBUF_CELLS);
   localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+  localparam PICK_N = 1 << LINK_IW;
   localparam HALF_W = `GSF_HALF_W;
   localparam BANKS = 2;
   localparam PAD_W = `GSF_SLOT_W - SIW;
@@ -71,8 +72,12 @@ module gsf_ibuf_arb #(
   end
 
   // ----------------------------------------------------------------------------
-  // Per-link request queues, two deep, with bypass of a new request
+  // Per-link request queues, two deep
   // ----------------------------------------------------------------------------
+  // A request is arbitrated only from its queue register, one cycle after the
+  // transmitter raises it. A bypass would chain the transmitter's link state
+  // and word counter through the grant into the bank address and the
+  // segmenter's write ready.
   reg     [      LINKS-1:0] q0_valid_reg;
   reg     [      LINKS-1:0] q1_valid_reg;
   reg     [  LINKS*SIW-1:0] q0_slot_reg;
@@ -82,23 +87,13 @@ module gsf_ibuf_arb #(
   reg     [LINKS*AGE_W-1:0] q0_age_reg;
   reg     [LINKS*AGE_W-1:0] q1_age_reg;
 
-  wire    [      LINKS-1:0] head_valid = q0_valid_reg | tx_rd_valid;
-  reg     [  LINKS*SIW-1:0] head_slot;
-  reg     [      LINKS-1:0] head_half;
-  reg     [LINKS*AGE_W-1:0] head_age;
+  wire    [      LINKS-1:0] head_valid = q0_valid_reg;
+  wire    [  LINKS*SIW-1:0] head_slot = q0_slot_reg;
+  wire    [      LINKS-1:0] head_half = q0_half_reg;
+  wire    [LINKS*AGE_W-1:0] head_age = q0_age_reg;
   wire    [      LINKS-1:0] served;
 
   integer                   link;
-
-  always @(*) begin
-    for (link = 0; link < LINKS; link = link + 1) begin
-      head_slot[link*SIW+:SIW] = q0_valid_reg[link] ? q0_slot_reg[link*SIW+:SIW] :
-          tx_rd_slot[link*`GSF_SLOT_W+:SIW];
-      head_half[link] = q0_valid_reg[link] ? q0_half_reg[link] : tx_rd_half[link];
-      head_age[link*AGE_W+:AGE_W] = q0_valid_reg[link] ? q0_age_reg[link*AGE_W+:AGE_W] :
-          {AGE_W{1'b0}};
-    end
-  end
 
   // Cycles each queued request has waited, saturating
   function [AGE_W-1:0] age_step;
@@ -146,8 +141,7 @@ module gsf_ibuf_arb #(
             q1_valid_reg[link] <= 1'b1;
           end
         end else begin
-          // Head from the port: keep it only if not served at once
-          q0_valid_reg[link] <= tx_rd_valid[link] && !served[link];
+          q0_valid_reg[link] <= tx_rd_valid[link];
         end
       end
     end
@@ -197,23 +191,50 @@ module gsf_ibuf_arb #(
       wire    [    SIW-1:0] read_slot = head_slot[grant_idx[bank*LINK_IW+:LINK_IW]*SIW+:SIW];
 
       // Oldest request first, lower link on a tie. Round-robin alone can
-      // make a second read wait behind every other link twice.
-      reg     [LINK_IW-1:0] pick;
-      reg     [  AGE_W-1:0] pick_age;
-      reg                   pick_found;
-      integer               cand;
+      // make a second read wait behind every other link twice. The choice is
+      // a tree of pairs, so its depth grows with log2 of the links.
+      wire    [     PICK_N-1:0] leaf_want;
+      wire    [PICK_N*AGE_W-1:0] leaf_age;
+      reg     [     PICK_N-1:0] node_want;
+      reg     [PICK_N*AGE_W-1:0] node_age;
+      reg     [PICK_N*LINK_IW-1:0] node_idx;
+      reg     [    LINK_IW-1:0] pick;
+      reg                       pick_found;
+      reg                       take_right;
+      integer                   width;
+      integer                   cand;
+
+      genvar leaf;
+      for (leaf = 0; leaf < PICK_N; leaf = leaf + 1) begin : gen_leaf
+        if (leaf < LINKS) begin : gen_used
+          assign leaf_want[leaf] = want[leaf];
+          assign leaf_age[leaf*AGE_W+:AGE_W] = head_age[leaf*AGE_W+:AGE_W];
+        end else begin : gen_empty
+          assign leaf_want[leaf] = 1'b0;
+          assign leaf_age[leaf*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+        end
+      end
 
       always @(*) begin
-        pick       = {LINK_IW{1'b0}};
-        pick_age   = {AGE_W{1'b0}};
-        pick_found = 1'b0;
-        for (cand = 0; cand < LINKS; cand = cand + 1) begin
-          if (want[cand] && (!pick_found || (head_age[cand*AGE_W+:AGE_W] > pick_age))) begin
-            pick       = cand[LINK_IW-1:0];
-            pick_age   = head_age[cand*AGE_W+:AGE_W];
-            pick_found = 1'b1;
+        node_want = leaf_want;
+        node_age  = leaf_age;
+        for (cand = 0; cand < PICK_N; cand = cand + 1) begin
+          node_idx[cand*LINK_IW+:LINK_IW] = cand[LINK_IW-1:0];
+        end
+        take_right = 1'b0;
+        for (width = PICK_N / 2; width >= 1; width = width / 2) begin
+          for (cand = 0; cand < width; cand = cand + 1) begin
+            take_right = node_want[2*cand+1] && (!node_want[2*cand] ||
+                (node_age[(2*cand+1)*AGE_W+:AGE_W] > node_age[2*cand*AGE_W+:AGE_W]));
+            node_want[cand] = node_want[2*cand] || node_want[2*cand+1];
+            node_age[cand*AGE_W+:AGE_W] = take_right ? node_age[(2*cand+1)*AGE_W+:AGE_W] :
+                node_age[2*cand*AGE_W+:AGE_W];
+            node_idx[cand*LINK_IW+:LINK_IW] = take_right ?
+                node_idx[(2*cand+1)*LINK_IW+:LINK_IW] : node_idx[2*cand*LINK_IW+:LINK_IW];
           end
         end
+        pick       = node_idx[0+:LINK_IW];
+        pick_found = node_want[0];
       end
 
       assign grant_idx[bank*LINK_IW+:LINK_IW] = pick;

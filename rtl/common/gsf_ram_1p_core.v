@@ -177,8 +177,11 @@ module gsf_ram_1p_core #(
     end
   end
 
+  // The word is taken on every read that finds the holding register free,
+  // so its enable does not wait for the decode. It matters only once
+  // wb_pending_reg is set.
   always @(posedge clk) begin
-    if (wb_set && (!wb_pending_reg || wb_go)) begin
+    if (read_reg && (!wb_pending_reg || wb_go)) begin
       wb_addr_reg <= read_addr_reg;
       wb_data_reg <= rdata;
     end

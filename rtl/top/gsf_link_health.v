@@ -37,6 +37,7 @@ module gsf_link_health (
 
     // State
     output wire [                  2:0] state,
+    output wire                         state_up,
     output wire [`GSF_IDLE_STATE_W-1:0] train,
     output wire [                  2:0] cause,
     output wire                         enter_down
@@ -64,6 +65,7 @@ module gsf_link_health (
   // ----------------------------------------------------------------------------
   reg [2:0] state_reg;
   reg [2:0] state_next;
+  reg up_reg;
   reg [2:0] cause_reg;
   reg [2:0] fail_cause;
   reg enter_down_reg;
@@ -277,10 +279,12 @@ module gsf_link_health (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= `GSF_LINK_DISABLED;
+      up_reg         <= 1'b0;
       cause_reg      <= CAUSE_NONE;
       enter_down_reg <= 1'b0;
     end else begin
       state_reg      <= state_next;
+      up_reg         <= (state_next == `GSF_LINK_UP);
       enter_down_reg <= entering_down;
       if (entering_down) begin
         cause_reg <= fail_cause;
@@ -292,6 +296,7 @@ module gsf_link_health (
   // Outputs
   // ----------------------------------------------------------------------------
   assign state = state_reg;
+  assign state_up = up_reg;
   assign train = training ? local_reg : running ? `GSF_TRAIN_READY : `GSF_TRAIN_RESET;
   assign cause = cause_reg;
   assign enter_down = enter_down_reg;

@@ -33,6 +33,7 @@ module gsf_regs #(
 
     // Configuration
     output wire                   cfg_enable,
+    output wire                   cfg_enable_next,
     output wire [`GSF_NODE_W-1:0] cfg_node_id,
     output wire [      NODES-1:0] cfg_peer_present,
     output wire [            3:0] cfg_strict_level,
@@ -584,12 +585,14 @@ module gsf_regs #(
           .cfg_crc_threshold(crc_threshold_reg),
           .cfg_loss_timeout (loss_timeout_reg),
           .state            (link_state[l*3+:3]),
+          .state_up         (link_admit[l]),
           .train            (train_state[l*TW+:TW]),
           .cause            (link_cause[l*3+:3]),
           .enter_down       (enter_down[l])
       );
 
-      assign link_admit[l] = (link_state[l*3+:3] == `GSF_LINK_UP);
+      // The spray unit and the peer controller take the up flag from its own
+      // flop instead of decoding the state that the link pair also loads
       assign local_mask[l] = link_admit[l];
 
       assign link_status_view[l*32+:32] = {
@@ -645,11 +648,21 @@ module gsf_regs #(
   wire [INT_W-1:0] int_clear = (wr_access && (addr == A_INT_STATUS)) ? (s_apb_pwdata[INT_W-1:0] &
       lane_mask[INT_W-1:0]) : {INT_W{1'b0}};
 
+  wire [INT_W-1:0] int_status_next = ((int_status_reg & ~int_clear) | int_cause) & int_valid;
+  wire [INT_W-1:0] int_enable_next = (wr_access && (addr == A_INT_ENABLE)) ?
+      (int_enable_write[INT_W-1:0] & int_valid) : int_enable_reg;
+
+  // irq is registered from the next values of both registers, so it still
+  // follows a cause or a write in the next cycle
+  reg irq_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       int_status_reg <= {INT_W{1'b0}};
+      irq_reg        <= 1'b0;
     end else begin
-      int_status_reg <= ((int_status_reg & ~int_clear) | int_cause) & int_valid;
+      int_status_reg <= int_status_next;
+      irq_reg        <= |(int_status_next & int_enable_next);
     end
   end
 
@@ -727,18 +740,27 @@ module gsf_regs #(
   // A read takes one wait state. The word is registered in the first access
   // cycle, after the counter RAM read issued in the setup phase, and is
   // driven in the second. prdata_reg is zero in every other cycle.
+  // pready and pslverr are registered too. A write raises them from its
+  // setup phase, and a read from its first access cycle.
   reg         rd_last_reg;
   reg  [31:0] prdata_reg;
+  reg         pready_reg;
+  reg         pslverr_reg;
 
   wire        rd_first = rd_access && !rd_last_reg;
+  wire        done_next = (setup && s_apb_pwrite) || rd_first;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_last_reg <= 1'b0;
       prdata_reg  <= 32'd0;
+      pready_reg  <= 1'b0;
+      pslverr_reg <= 1'b0;
     end else begin
       rd_last_reg <= rd_first;
       prdata_reg  <= (rd_first && read_mapped) ? read_word : 32'd0;
+      pready_reg  <= done_next;
+      pslverr_reg <= done_next && !read_mapped;
     end
   end
 
@@ -756,12 +778,13 @@ module gsf_regs #(
     end
   endgenerate
 
-  assign s_apb_prdata       = rst_n ? prdata_reg : 32'd0;
-  assign s_apb_pready       = access && (s_apb_pwrite || rd_last_reg);
-  assign s_apb_pslverr      = s_apb_pready && !read_mapped;
-  assign irq                = rst_n && |(int_status_reg & int_enable_reg);
+  assign s_apb_prdata       = prdata_reg;
+  assign s_apb_pready       = pready_reg;
+  assign s_apb_pslverr      = pslverr_reg;
+  assign irq                = irq_reg;
 
   assign cfg_enable         = enable_reg;
+  assign cfg_enable_next    = (wr_access && (addr == A_CTRL)) ? ctrl_write[0] : enable_reg;
   assign cfg_node_id        = node_id_reg;
   assign cfg_peer_present   = peer_present_reg;
   assign cfg_strict_level   = strict_level_reg;

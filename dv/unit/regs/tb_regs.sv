@@ -90,6 +90,7 @@ module tb_regs #(
   logic                         irq;
   logic                         init_done = 1'b0;
   logic                         cfg_enable;
+  logic                         cfg_enable_next;
   logic [      `GSF_NODE_W-1:0] cfg_node_id;
   logic [            NODES-1:0] cfg_peer_present;
   logic [                  3:0] cfg_strict_level;
@@ -165,6 +166,7 @@ module tb_regs #(
       .irq               (irq),
       .init_done         (init_done),
       .cfg_enable        (cfg_enable),
+      .cfg_enable_next   (cfg_enable_next),
       .cfg_node_id       (cfg_node_id),
       .cfg_peer_present  (cfg_peer_present),
       .cfg_strict_level  (cfg_strict_level),
@@ -524,13 +526,22 @@ module tb_regs #(
     end
   end
 
+  // The APB outputs and irq are flops with a synchronous reset, so they are
+  // zero from the first rising edge that samples rst_n low
+  logic reset_sampled = 1'b0;
+
+  always @(posedge clk) begin
+    reset_sampled <= !rst_n;
+  end
+
   // irq follows the model
   always @(negedge clk) begin
     #1;
     if (rst_n && check_irq && (irq !== |(model_status & model_enable))) begin
       fail($sformatf("irq %b, model status %h enable %h", irq, model_status, model_enable));
     end
-    if (!rst_n && (irq !== 1'b0 || pready !== 1'b0 || prdata !== 32'd0 || pslverr !== 1'b0)) begin
+    if (!rst_n && reset_sampled &&
+        (irq !== 1'b0 || pready !== 1'b0 || prdata !== 32'd0 || pslverr !== 1'b0)) begin
       fail("outputs not zero during reset");
     end
   end

@@ -193,7 +193,10 @@ accepted beat by beat, so ``s_axis_tready`` never waits for the end of a
 dropped packet. ``s_axis_tready`` is low during reset and initialization,
 and while ``CTRL.ENABLE`` is 0 outside a packet. It can also be low for
 single cycles of internal backpressure, and the source must hold the beat
-as AXI4-Stream requires.
+as AXI4-Stream requires. ``s_axis_tready`` is driven from a register and
+takes a write to ``CTRL.ENABLE`` into account in the cycle after the access
+phase. Beats are taken into a two-beat input buffer, and the segmenter
+works on each one at least a cycle after it was accepted.
 
 2.3 Packet output
 -----------------
@@ -1631,8 +1634,9 @@ the first cycle of its access phase. A read has one wait state, in which
 second cycle of its access phase. A read returns the value that the register
 holds in the first cycle of its access phase. The port accepts an access
 from the first cycle after reset, and the setup phase of the next access can
-follow the completing cycle directly. While ``rst_n`` is low
-``s_apb_pready`` is low.
+follow the completing cycle directly. ``s_apb_pready``, ``s_apb_pslverr``
+and ``s_apb_prdata`` are driven from registers. They are low from the first
+rising edge that samples ``rst_n`` low until reset ends.
 An access to an offset that is not listed in the map completes with
 ``s_apb_pslverr`` high, a read returns zero and a write changes nothing.
 ``s_apb_pprot`` is ignored. A write changes only the byte lanes whose
@@ -2464,8 +2468,10 @@ either register in the next cycle. The causes are given in this table.
 ``rst_n`` is sampled at the rising edge of ``clk`` and must be low for at
 least one cycle. The block has one reset and one clock domain, so a reset
 always resets the whole block. Every register and every control flop takes
-its reset value, and RAM contents are not reset. While ``rst_n`` is low the
-outputs are as given in this table, and no port accepts a transfer.
+its reset value, and RAM contents are not reset. Every output is driven from
+a register, so from the first rising edge that samples ``rst_n`` low until
+reset ends the outputs are as given in this table, and no port accepts a
+transfer.
 
 .. list-table::
    :header-rows: 1
@@ -2831,7 +2837,10 @@ table.
        with a check in the same cycle is free.
    * - Ingress buffer reads by transmitters and writes
      - Transmitter reads have priority, and a write waits in its writer's
-       holding register.
+       holding register. A read request is registered and competes from the
+       cycle after it is raised, oldest first and the lower link on a tie.
+       Its answer comes at most LINKS + 1 cycles after the request, within
+       the transmitter's budget of seven cycles.
    * - Loss timer expiry and arrival of the missing cell in one cycle
      - Order free. The cell is either released normally or, when the
        sequence was declared lost first, dropped as stale.

@@ -77,7 +77,7 @@ bind gsf_seg gsf_seg_chk #(
 ) u_gsf_seg_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .cfg_enable   (cfg_enable),
+    .cfg_enable   (cfg_enable_next),
     .init_done    (init_done),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
@@ -111,7 +111,11 @@ bind gsf_seg gsf_seg_chk #(
     .drop_head    (drop_head),
     .drop_cells   (drop_cells),
     .adm_wait     (adm_wait_reg),
-    .in_pkt       (in_pkt_reg)
+    .in_pkt       (port_pkt_reg),
+    .in_valid     (in_valid_reg),
+    .skid_valid   (skid_valid_reg),
+    .core_ready   (core_ready),
+    .skid_beat    (skid_beat_reg)
 );
 
 bind gsf_ibuf_arb gsf_ibuf_arb_chk #(

@@ -43,7 +43,11 @@ module gsf_seg_chk #(
     input logic [ `GSF_SLOT_W-1:0] drop_head,
     input logic [             7:0] drop_cells,
     input logic                    adm_wait,
-    input logic                    in_pkt
+    input logic                    in_pkt,
+    input logic                    in_valid,
+    input logic                    skid_valid,
+    input logic                    core_ready,
+    input logic [  `GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat
 );
 
   // ----------------------------------------------------------------------------
@@ -66,9 +70,28 @@ module gsf_seg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_axis_tready)
   else $error("gsf_seg_chk: tready before init_done");
 
+  // cfg_enable is the next value of CTRL.ENABLE and in_pkt the packet state
+  // at the port, ahead of the input skid buffer
   no_start_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_enable && !in_pkt |-> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(cfg_enable) && !in_pkt |-> !s_axis_tready)
   else $error("gsf_seg_chk: packet started while disabled");
+
+  // ----------------------------------------------------------------------------
+  // Input skid buffer
+  // ----------------------------------------------------------------------------
+  skid_ready_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !skid_valid)
+  else $error("gsf_seg_chk: tready with the skid register full");
+
+  skid_behind_main :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> in_valid)
+  else $error("gsf_seg_chk: skid register full with the main register empty");
+
+  skid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid && !core_ready |=> skid_valid && $stable(skid_beat))
+  else $error("gsf_seg_chk: skid register changed while the main register was held");
 
   // ----------------------------------------------------------------------------
   // Outputs held until taken

@@ -14,7 +14,7 @@ module gsf_seg #(
     input wire rst_n,
 
     // Configuration
-    input wire cfg_enable,
+    input wire cfg_enable_next,
     input wire init_done,
 
     // Packet port
@@ -115,6 +115,66 @@ module gsf_seg #(
   localparam [1:0] CAUSE_RUNT = 2'd3;
 
   // ----------------------------------------------------------------------------
+  // Input skid buffer
+  // ----------------------------------------------------------------------------
+  // s_axis_tready comes from a flop. Beats enter the main register, or the
+  // skid register when the main one is held, and the segmenter works on the
+  // main register a cycle later. The enable gate is applied here, at the
+  // port, with the next value of CTRL.ENABLE, so the port sees the same
+  // cycle as without the buffer.
+  localparam BEAT_W = 64 + 8 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
+
+  reg               in_valid_reg;
+  reg  [BEAT_W-1:0] in_beat_reg;
+  reg               skid_valid_reg;
+  reg  [BEAT_W-1:0] skid_beat_reg;
+  reg               ready_reg;
+  reg               port_pkt_reg;
+
+  wire [BEAT_W-1:0] port_beat = {
+    s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tdest, s_axis_tuser
+  };
+  wire              port_fire = s_axis_tvalid && ready_reg;
+  wire              core_ready;
+  wire              main_free = !in_valid_reg || core_ready;
+  wire              skid_next = skid_valid_reg ? !main_free : (port_fire && !main_free);
+  wire              port_pkt_next = port_fire ? !s_axis_tlast : port_pkt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg   <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      ready_reg      <= 1'b0;
+      port_pkt_reg   <= 1'b0;
+    end else begin
+      if (main_free) begin
+        in_valid_reg <= skid_valid_reg || port_fire;
+      end
+      skid_valid_reg <= skid_next;
+      ready_reg      <= init_done && !skid_next && (cfg_enable_next || port_pkt_next);
+      port_pkt_reg   <= port_pkt_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (main_free) begin
+      in_beat_reg <= skid_valid_reg ? skid_beat_reg : port_beat;
+    end
+    if (!skid_valid_reg && port_fire && !main_free) begin
+      skid_beat_reg <= port_beat;
+    end
+  end
+
+  wire [              63:0] in_data;
+  wire [               7:0] in_keep;
+  wire                      in_last;
+  wire [ `GSF_NODE_W-1:0]   in_dest;
+  wire [`GSF_CLASS_W-1:0]   in_user;
+
+  assign {in_data, in_keep, in_last, in_dest, in_user} = in_beat_reg;
+  assign s_axis_tready = ready_reg;
+
+  // ----------------------------------------------------------------------------
   // Packet state
   // ----------------------------------------------------------------------------
   reg                   in_pkt_reg;
@@ -157,7 +217,13 @@ module gsf_seg #(
   reg                   lock_reg;
   reg     [        1:0] lock_src_reg;
 
-  // Link entry queue, two deep
+  // Entries waiting for their CRC-16, then the link entry queue, two deep
+  reg                   job_save_reg;
+  reg                   job_high_reg;
+  reg                   job_over_reg;
+  reg     [        1:0] job_count_reg;
+  reg     [  E_CRC-1:0] job_a_reg;
+  reg     [  E_CRC-1:0] job_b_reg;
   reg     [        1:0] lq_count_reg;
   reg     [ENTRY_W-1:0] lq0_reg;
   reg     [ENTRY_W-1:0] lq1_reg;
@@ -178,7 +244,7 @@ module gsf_seg #(
   always @(*) begin
     keep_bytes = 4'd0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      keep_bytes = keep_bytes + {3'd0, s_axis_tkeep[lane]};
+      keep_bytes = keep_bytes + {3'd0, in_keep[lane]};
     end
   end
 
@@ -193,7 +259,7 @@ module gsf_seg #(
           .DATA_W(8 * part)
       ) u_crc32 (
           .crc_in (crc_base),
-          .data   (s_axis_tdata[8*part-1:0]),
+          .data   (in_data[8*part-1:0]),
           .crc_out(crc_parts[32*part+:32])
       );
     end
@@ -211,11 +277,11 @@ module gsf_seg #(
     for (lane = 0; lane < 8; lane = lane + 1) begin
       keep_mask[8*lane+:8] = (lane < keep_bytes) ? 8'hFF : 8'h00;
     end
-    if (s_axis_tlast) begin
-      ext_data  = {32'd0, s_axis_tdata & keep_mask} | ({64'd0, crc_fcs} << (8 * keep_bytes));
+    if (in_last) begin
+      ext_data  = {32'd0, in_data & keep_mask} | ({64'd0, crc_fcs} << (8 * keep_bytes));
       ext_bytes = {2'd0, keep_bytes} + 6'd4;
     end else begin
-      ext_data  = {32'd0, s_axis_tdata};
+      ext_data  = {32'd0, in_data};
       ext_bytes = 6'd8;
     end
   end
@@ -243,37 +309,6 @@ module gsf_seg #(
   wire overflow = (fill > HALF_FILL);
 
   // ----------------------------------------------------------------------------
-  // Payload CRC-16 per cell, over both halves with unused bytes zero
-  // ----------------------------------------------------------------------------
-  wire [CRC16_W-1:0] c16a;
-  wire [CRC16_W-1:0] c16b;
-  wire [CRC16_W-1:0] c16z;
-
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_half (
-      .crc_in (high_half ? crc16_reg : `GSF_CRC16_INIT),
-      .data   (half_data),
-      .crc_out(c16a)
-  );
-
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_over (
-      .crc_in (high_half ? `GSF_CRC16_INIT : c16a),
-      .data   ({{(HALF_W - EXT_W) {1'b0}}, over_data}),
-      .crc_out(c16b)
-  );
-
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_zero (
-      .crc_in (high_half ? c16b : c16a),
-      .data   ({HALF_W{1'b0}}),
-      .crc_out(c16z)
-  );
-
-  // ----------------------------------------------------------------------------
   // Resources a beat needs
   // ----------------------------------------------------------------------------
   wire [1:0] buf_src = lock_reg ? lock_src_reg : full_valid_reg ? SRC_FULL :
@@ -287,42 +322,41 @@ module gsf_seg #(
   wire lq_pop = (lq_count_reg != 2'd0) && lnk_wr_ready;
   wire [1:0] lq_left = lq_count_reg - {1'b0, lq_pop};
 
-  wire spill = s_axis_tlast && high_half && overflow;
-  wire need_full = (pos == 3'd3) || (pos == 3'd6) || s_axis_tlast;
-  wire need_spare = s_axis_tlast && overflow;
-  wire need_zero = s_axis_tlast && (high_half ? overflow : !overflow);
-  wire [1:0] need_entries = spill ? 2'd2 : (s_axis_tlast || (pos == 3'd6)) ? 2'd1 : 2'd0;
+  wire spill = in_last && high_half && overflow;
+  wire need_full = (pos == 3'd3) || (pos == 3'd6) || in_last;
+  wire need_spare = in_last && overflow;
+  wire need_zero = in_last && (high_half ? overflow : !overflow);
+  wire [1:0] need_entries = spill ? 2'd2 : (in_last || (pos == 3'd6)) ? 2'd1 : 2'd0;
 
   wire room = (!need_full || full_free) && (!need_spare || spare_free) &&
       (!need_zero || zero_free) &&
-      ({1'b0, lq_left} + {1'b0, need_entries} <= 3'd2);
+      ({1'b0, lq_left} + {1'b0, job_count_reg} + {1'b0, need_entries} <= 3'd2);
 
   // A packet ends only into a free hand-over register, and a new one starts
   // only once the previous admission answer is in.
   wire fin_free = !fin_pending_reg && !spl_valid_reg && !drop_valid_reg;
   wire adm_settled = !adm_req_valid_reg && (!adm_wait_reg || adm_rsp_valid);
-  wire start_ok = cfg_enable && adm_settled;
-  wire room_all = room && (!s_axis_tlast || fin_free);
+  wire room_all = room && (!in_last || fin_free);
 
-  assign s_axis_tready = init_done && room_all && (in_pkt_reg || start_ok);
+  assign core_ready = room_all && (in_pkt_reg || adm_settled);
 
-  wire beat = s_axis_tvalid && s_axis_tready;
+  wire beat = in_valid_reg && core_ready;
 
   // ----------------------------------------------------------------------------
   // Drop decisions in this beat
   // ----------------------------------------------------------------------------
   wire [LEN_W-1:0] bytes_next = bytes_base + {{(LEN_W - 4) {1'b0}}, keep_bytes};
-  wire dest_bad = ({{(32 - `GSF_NODE_W) {1'b0}}, s_axis_tdest} >= NODES) ||
-      ({{(32 - `GSF_CLASS_W) {1'b0}}, s_axis_tuser} >= CLASSES);
+  wire dest_bad = ({{(32 - `GSF_NODE_W) {1'b0}}, in_dest} >= NODES) ||
+      ({{(32 - `GSF_CLASS_W) {1'b0}}, in_user} >= CLASSES);
   // An answer arriving after the last beat belongs to the finished packet
   wire refused_cur = adm_rsp_valid && !adm_rsp_accept && !fin_adm_wait_reg;
 
   wire dropping = first_beat ? dest_bad : (drop_reg || refused_cur);
   wire keep = beat && !dropping;
   wire giant_now = keep && (bytes_next > MAX_BYTES);
-  wire runt_now = keep && !giant_now && s_axis_tlast && (bytes_next < MIN_BYTES);
+  wire runt_now = keep && !giant_now && in_last && (bytes_next < MIN_BYTES);
   wire want_slot = keep && !giant_now && !runt_now &&
-      (first_beat || ((pos == 3'd6) && !s_axis_tlast) || spill);
+      (first_beat || ((pos == 3'd6) && !in_last) || spill);
   wire nobuf_now = want_slot && !free_valid;
   wire take_slot = want_slot && free_valid;
   wire store = keep && !giant_now && !runt_now && !(first_beat && !free_valid);
@@ -350,51 +384,40 @@ module gsf_seg #(
       CAUSE_NONE;
 
   // Hand-over once the answer is in and every half of the packet is written
-  wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0);
+  wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0) &&
+      (job_count_reg == 2'd0);
 
-  wire load_full = store && ((pos == 3'd3) || (pos == 3'd6) || s_axis_tlast);
-  wire load_spare = store && s_axis_tlast && overflow && (!spill || free_valid);
-  wire load_zero = store && s_axis_tlast && (high_half ? (overflow && free_valid) : !overflow);
+  wire load_full = store && ((pos == 3'd3) || (pos == 3'd6) || in_last);
+  wire load_spare = store && in_last && overflow && (!spill || free_valid);
+  wire load_zero = store && in_last && (high_half ? (overflow && free_valid) : !overflow);
 
   // ----------------------------------------------------------------------------
   // Entries pushed by this beat
   // ----------------------------------------------------------------------------
-  reg [ENTRY_W-1:0] entry_a;
-  reg [ENTRY_W-1:0] entry_b;
+  reg [E_CRC-1:0] entry_a;
+  reg [E_CRC-1:0] entry_b;
   reg [1:0] push_count;
 
   always @(*) begin
-    entry_a = {ENTRY_W{1'b0}};
-    entry_b = {ENTRY_W{1'b0}};
+    entry_a = {E_CRC{1'b0}};
+    entry_b = {E_CRC{1'b0}};
     push_count = 2'd0;
     entry_a[E_SLOT+:SIW] = cur_slot_reg;
     entry_a[E_NEXT+:SIW] = new_slot;
     entry_a[E_POS+`GSF_POS_FIRST] = first_cell;
-    if (store && !s_axis_tlast && (pos == 3'd6)) begin
+    if (store && !in_last && (pos == 3'd6)) begin
       push_count = free_valid ? 2'd1 : 2'd0;
       entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
-      entry_a[E_CRC+:CRC16_W] = c16a;
     end else if (store && spill) begin
       push_count = free_valid ? 2'd2 : 2'd0;
       entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
-      entry_a[E_CRC+:CRC16_W] = c16a;
       entry_b[E_SLOT+:SIW] = new_slot;
       entry_b[E_POS+`GSF_POS_LAST] = 1'b1;
       entry_b[E_BCNT+:BCNT_W] = fill - HALF_FILL;
-      entry_b[E_CRC+:CRC16_W] = c16z;
-    end else if (store && s_axis_tlast) begin
+    end else if (store && in_last) begin
       push_count = 2'd1;
       entry_a[E_POS+`GSF_POS_LAST] = 1'b1;
-      if (high_half) begin
-        entry_a[E_BCNT+:BCNT_W] = fill + HALF_FILL;
-        entry_a[E_CRC+:CRC16_W] = c16a;
-      end else if (overflow) begin
-        entry_a[E_BCNT+:BCNT_W] = fill;
-        entry_a[E_CRC+:CRC16_W] = c16b;
-      end else begin
-        entry_a[E_BCNT+:BCNT_W] = fill;
-        entry_a[E_CRC+:CRC16_W] = c16z;
-      end
+      entry_a[E_BCNT+:BCNT_W] = high_half ? (fill + HALF_FILL) : fill;
     end
   end
 
@@ -416,7 +439,7 @@ module gsf_seg #(
     buf_fire && (buf_src == SRC_SPARE),
     buf_fire && (buf_src == SRC_FULL)
   };
-  wire last_beat = beat && s_axis_tlast;
+  wire last_beat = beat && in_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -501,7 +524,7 @@ module gsf_seg #(
 
       // Beat position and packet boundaries
       if (beat) begin
-        in_pkt_reg   <= !s_axis_tlast;
+        in_pkt_reg   <= !in_last;
         beat_pos_reg <= (pos == 3'd6) ? 3'd0 : pos + 3'd1;
         if (first_beat) begin
           drop_reg    <= dest_bad || !free_valid || runt_now;
@@ -527,11 +550,8 @@ module gsf_seg #(
       crc32_reg <= crc_beat;
       asm_reg   <= ((pos == 3'd3) || (pos == 3'd6)) ? {{(HALF_W - EXT_W) {1'b0}}, over_data} :
           half_data;
-      if (pos == 3'd3) begin
-        crc16_reg <= c16a;
-      end
       if (first_beat) begin
-        voq_reg <= {s_axis_tdest[NODE_IW-1:0], s_axis_tuser[CLASS_IW-1:0]};
+        voq_reg <= {in_dest[NODE_IW-1:0], in_user[CLASS_IW-1:0]};
       end
     end
     if (take_slot) begin
@@ -636,33 +656,96 @@ module gsf_seg #(
   assign buf_wr_data  = buf_data;
 
   // ----------------------------------------------------------------------------
+  // Payload CRC-16 stage
+  // ----------------------------------------------------------------------------
+  // The payload CRC-16 of a cell is taken a cycle after its beat, from the
+  // half registers that the beat loaded, and its link entries are pushed
+  // then. The registers are not reloaded in that cycle, because the beat
+  // that loaded them has moved on.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_save_reg  <= 1'b0;
+      job_count_reg <= 2'd0;
+    end else begin
+      job_save_reg  <= beat && (pos == 3'd3);
+      job_count_reg <= push_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    job_high_reg <= high_half;
+    job_over_reg <= overflow;
+    job_a_reg    <= entry_a;
+    job_b_reg    <= entry_b;
+  end
+
+  // Half, overflow bytes, then the zero tail of the cell
+  wire [CRC16_W-1:0] c16a;
+  wire [CRC16_W-1:0] c16b;
+  wire [CRC16_W-1:0] c16z;
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_half (
+      .crc_in (job_high_reg ? crc16_reg : `GSF_CRC16_INIT),
+      .data   (full_data_reg),
+      .crc_out(c16a)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_over (
+      .crc_in (job_high_reg ? `GSF_CRC16_INIT : c16a),
+      .data   ({{(HALF_W - SPARE_W) {1'b0}}, spare_data_reg}),
+      .crc_out(c16b)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(HALF_W)
+  ) u_crc16_zero (
+      .crc_in (job_high_reg ? c16b : c16a),
+      .data   ({HALF_W{1'b0}}),
+      .crc_out(c16z)
+  );
+
+  always @(posedge clk) begin
+    if (job_save_reg) begin
+      crc16_reg <= c16a;
+    end
+  end
+
+  wire [CRC16_W-1:0] job_a_crc = job_high_reg ? c16a : job_over_reg ? c16b : c16z;
+  wire [ENTRY_W-1:0] push_a = {job_a_crc, job_a_reg};
+  wire [ENTRY_W-1:0] push_b = {c16z, job_b_reg};
+
+  // ----------------------------------------------------------------------------
   // Link entry queue
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
       lq_count_reg <= 2'd0;
     end else begin
-      lq_count_reg <= lq_left + push_count;
+      lq_count_reg <= lq_left + job_count_reg;
     end
   end
 
   always @(posedge clk) begin
     case ({
-      lq_left, push_count
+      lq_left, job_count_reg
     })
-      {2'd0, 2'd1} : lq0_reg <= entry_a;
+      {2'd0, 2'd1} : lq0_reg <= push_a;
       {
         2'd0, 2'd2
       } : begin
-        lq0_reg <= entry_a;
-        lq1_reg <= entry_b;
+        lq0_reg <= push_a;
+        lq1_reg <= push_b;
       end
       {2'd1, 2'd0} : lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
       {
         2'd1, 2'd1
       } : begin
         lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
-        lq1_reg <= entry_a;
+        lq1_reg <= push_a;
       end
       default: begin
       end

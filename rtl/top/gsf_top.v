@@ -65,6 +65,7 @@ module gsf_top #(
   // Configuration and status
   // ----------------------------------------------------------------------------
   wire                        cfg_enable;
+  wire                        cfg_enable_next;
   wire [`GSF_NODE_W-1:0]      cfg_node_id;
   wire [NODES-1:0]            cfg_peer_present;
   wire [3:0]                  cfg_strict_level;
@@ -385,7 +386,7 @@ module gsf_top #(
   ) u_seg (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_enable      (cfg_enable),
+      .cfg_enable_next (cfg_enable_next),
       .init_done       (init_done),
       .s_axis_tvalid   (s_axis_tvalid),
       .s_axis_tready   (s_axis_tready),
@@ -1211,6 +1212,7 @@ module gsf_top #(
       .irq                (irq),
       .init_done          (init_done),
       .cfg_enable         (cfg_enable),
+      .cfg_enable_next    (cfg_enable_next),
       .cfg_node_id        (cfg_node_id),
       .cfg_peer_present   (cfg_peer_present),
       .cfg_strict_level   (cfg_strict_level),

@@ -85,7 +85,7 @@ module tb_seg #(
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_enable     (cfg_enable),
+      .cfg_enable_next(cfg_enable),
       .init_done      (init_done),
       .s_axis_tvalid  (s_axis_tvalid),
       .s_axis_tready  (s_axis_tready),
@@ -219,6 +219,10 @@ module tb_seg #(
   int            errors;
   string         first_error;
   int            cur_pkt;
+  // Packets whose first beat was taken with a destination and class of the
+  // build, in order. The segmenter works a cycle behind the port, so an
+  // admission request can follow the first beat of the next packet.
+  int            adm_queue[$];
   int            send_pkt;
   int            send_byte;
   int            stalls;
@@ -375,6 +379,10 @@ module tb_seg #(
       int   lat;
       bit   accept;
       pkt_t p;
+      if (adm_queue.size() == 0) begin
+        fail("admission request with no packet started");
+        cur_pkt = 0;
+      end else cur_pkt = adm_queue.pop_front();
       p = pkts[cur_pkt];
       if (adm_req_voq != VOQ_W'(p.dest * CLASSES + p.cls)) fail("admission voq");
       accept = 1'b1;
@@ -390,7 +398,8 @@ module tb_seg #(
       rsp_accept.push_back(accept);
     end
     if (s_axis_tvalid && s_axis_tready) begin
-      if (send_byte == 0) cur_pkt = send_pkt;
+      if (send_byte == 0 && pkts[send_pkt].dest < NODES && pkts[send_pkt].cls < CLASSES)
+        adm_queue.push_back(send_pkt);
       send_byte += 8;
       if (s_axis_tlast) begin
         send_pkt++;
@@ -539,6 +548,10 @@ module tb_seg #(
       if (s_axis_tready) fail("tready before cfg_enable");
     end
     cfg_enable = 1'b1;
+    // The enable input stands for the next value of CTRL.ENABLE, and tready
+    // is registered from it, so it rises one cycle later
+    cycle();
+    if (!s_axis_tready) fail("tready low with cfg_enable set");
 
     // Every length residue back to back with perfect sinks, no stalls allowed
     stall_free_run = 1'b1;
@@ -606,6 +619,7 @@ module tb_seg #(
       owned[s] = 1'b0;
     end
     rsp_due.delete();
+    adm_queue.delete();
     rsp_accept.delete();
     rsp_last = 0;
     foreach (ev_count[i]) ev_count[i] = 0;

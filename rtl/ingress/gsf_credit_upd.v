@@ -118,6 +118,41 @@ module gsf_credit_upd #(
   endfunction
 
   // ----------------------------------------------------------------------------
+  // Cover candidates
+  // ----------------------------------------------------------------------------
+  // An op leaves demand, granted and the cursor's cell count in one of five
+  // ways. The demand after covering the packet at the cursor, and whether it
+  // stays within the cap above granted, is formed for each of them from the
+  // operands, in parallel with the op, which then only selects one. A
+  // serial add after the op's own compares made this the longest path of S2.
+  localparam [2:0] COVER_KEEP = 3'd0;
+  localparam [2:0] COVER_CELLS = 3'd1;
+  localparam [2:0] COVER_GRANT = 3'd2;
+  localparam [2:0] COVER_DONE = 3'd3;
+  localparam [2:0] COVER_USED = 3'd4;
+
+  wire [CW-1:0] in_demand = cnt_in[N_DEMAND+:CW];
+  wire [CW-1:0] in_granted = cnt_in[N_GRANTED+:CW];
+  wire [CW-1:0] in_used = cnt_in[N_USED+:CW];
+  wire [CW-1:0] in_cells = {{(CW - 8) {1'b0}}, cur_in[C_CELLS+:8]};
+  wire [CW-1:0] arg_cells_w = {{(CW - 8) {1'b0}}, arg_cells};
+  wire [CW-1:0] in_covered = newer(in_demand, in_used) ? in_demand - in_used : {CW{1'b0}};
+
+  wire [CW-1:0] demand_keep = in_demand + in_cells;
+  wire [CW-1:0] demand_cells = in_demand + arg_cells_w;
+  wire [CW-1:0] demand_done = in_covered + in_cells;
+  wire [CW-1:0] demand_used = in_granted + in_cells;
+  wire [CW-1:0] gap_keep = in_demand + in_cells - in_granted;
+  wire [CW-1:0] gap_cells = in_demand + arg_cells_w - in_granted;
+  wire [CW-1:0] gap_grant = in_demand + in_cells - arg_count;
+
+  wire fit_keep = (gap_keep <= DEMAND_CAP);
+  wire fit_cells = (gap_cells <= DEMAND_CAP);
+  wire fit_grant = (gap_grant <= DEMAND_CAP);
+  wire fit_done = (demand_done <= DEMAND_CAP);
+  wire fit_used = (in_cells <= DEMAND_CAP);
+
+  // ----------------------------------------------------------------------------
   // Update
   // ----------------------------------------------------------------------------
   reg at_end;
@@ -143,7 +178,9 @@ module gsf_credit_upd #(
   reg [CW-1:0] bal_before;
   reg [CW-1:0] bal_after;
   reg [CW-1:0] covered;
-  reg [CW-1:0] gap;
+  reg [2:0] cover_sel;
+  reg cover_fit;
+  reg [CW-1:0] cover_demand;
   reg [FW-1:0] fseq_out;
   reg cdq_out;
   reg bal_out;
@@ -210,6 +247,7 @@ module gsf_credit_upd #(
     cur_out_next   = {SW{1'b0}};
     may_cover      = 1'b0;
     may_read       = 1'b0;
+    cover_sel      = COVER_KEEP;
     idle_time      = now - last_use;
     aged           = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
     idle           = at_end && (covered == {CW{1'b0}});
@@ -239,6 +277,7 @@ module gsf_credit_upd #(
           next_ok   = 1'b0;
           cur_slot  = arg_slot;
           cur_cells = arg_cells;
+          cover_sel = COVER_CELLS;
         end else begin
           cur_out_push  = 1'b1;
           cur_out_write = 1'b1;
@@ -275,6 +314,7 @@ module gsf_credit_upd #(
       OP_GRANT: begin
         if (!frozen && newer(arg_count, granted)) begin
           granted   = arg_count;
+          cover_sel = COVER_GRANT;
           bal_after = balance(granted, used);
           last_use  = now;
           if ((bal_after != {CW{1'b0}}) && ((bal_before == {CW{1'b0}}) || aging)) begin
@@ -316,6 +356,7 @@ module gsf_credit_upd #(
           req_due      = 1'b0;
           thaw_out     = 1'b1;
           want_request = (covered != {CW{1'b0}});
+          cover_sel    = COVER_DONE;
         end
         may_cover = 1'b1;
         may_read  = 1'b1;
@@ -327,6 +368,7 @@ module gsf_credit_upd #(
           busy      = 1'b0;
           known     = 1'b1;
           cur_cells = arg_cells;
+          cover_sel = COVER_CELLS;
           if (!next_ok) begin
             cur_next = arg_slot;
             next_ok  = 1'b1;
@@ -347,7 +389,8 @@ module gsf_credit_upd #(
             used        = granted;
             want_return = 1'b1;
             if (newer(used, demand)) begin
-              demand = used;
+              demand    = used;
+              cover_sel = COVER_USED;
             end
           end else if (bal_before != {CW{1'b0}}) begin
             bal_out = 1'b1;
@@ -367,10 +410,31 @@ module gsf_credit_upd #(
     endcase
 
     // Cover the packet at the cursor when it fits under the cap
-    gap = demand + {{(CW - 8) {1'b0}}, cur_cells} - granted;
-    if (may_cover && !frozen && !at_end && known && (gap <= DEMAND_CAP)
+    case (cover_sel)
+      COVER_CELLS: begin
+        cover_fit    = fit_cells;
+        cover_demand = demand_cells;
+      end
+      COVER_GRANT: begin
+        cover_fit    = fit_grant;
+        cover_demand = demand_keep;
+      end
+      COVER_DONE: begin
+        cover_fit    = fit_done;
+        cover_demand = demand_done;
+      end
+      COVER_USED: begin
+        cover_fit    = fit_used;
+        cover_demand = demand_used;
+      end
+      default: begin
+        cover_fit    = fit_keep;
+        cover_demand = demand_keep;
+      end
+    endcase
+    if (may_cover && !frozen && !at_end && known && cover_fit
         && (next_ok || (cur_slot == last_first))) begin
-      demand       = demand + {{(CW - 8) {1'b0}}, cur_cells};
+      demand       = cover_demand;
       want_request = 1'b1;
       known        = 1'b0;
       busy         = 1'b0;

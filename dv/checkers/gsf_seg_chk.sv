@@ -7,47 +7,47 @@
 module gsf_seg_chk #(
     parameter VOQ_W = 6
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    cfg_enable,
-    input logic                    init_done,
-    input logic                    s_axis_tvalid,
-    input logic                    s_axis_tready,
-    input logic [            63:0] s_axis_tdata,
-    input logic [             7:0] s_axis_tkeep,
-    input logic                    s_axis_tlast,
-    input logic                    adm_req_valid,
-    input logic                    adm_req_ready,
-    input logic [       VOQ_W-1:0] adm_req_voq,
-    input logic                    free_valid,
-    input logic                    free_pop,
-    input logic                    lnk_wr_valid,
-    input logic                    lnk_wr_ready,
-    input logic [ `GSF_SLOT_W-1:0] lnk_wr_slot,
-    input logic [ `GSF_SLOT_W-1:0] lnk_wr_next,
-    input logic [ `GSF_BCNT_W-1:0] lnk_wr_bcnt,
-    input logic [`GSF_CRC16_W-1:0] lnk_wr_crc,
-    input logic                    buf_wr_valid,
-    input logic                    buf_wr_ready,
-    input logic [ `GSF_SLOT_W-1:0] buf_wr_slot,
-    input logic                    buf_wr_half,
-    input logic [ `GSF_HALF_W-1:0] buf_wr_data,
-    input logic                    spl_valid,
-    input logic                    spl_ready,
-    input logic [       VOQ_W-1:0] spl_voq,
-    input logic [ `GSF_SLOT_W-1:0] spl_head,
-    input logic [ `GSF_SLOT_W-1:0] spl_tail,
-    input logic [             7:0] spl_cells,
-    input logic                    drop_valid,
-    input logic                    drop_ready,
-    input logic [ `GSF_SLOT_W-1:0] drop_head,
-    input logic [             7:0] drop_cells,
-    input logic                    adm_wait,
-    input logic                    in_pkt,
-    input logic                    in_valid,
-    input logic                    skid_valid,
-    input logic                    core_ready,
-    input logic [  `GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 cfg_enable,
+    input logic                                 init_done,
+    input logic                                 s_axis_tvalid,
+    input logic                                 s_axis_tready,
+    input logic [                         63:0] s_axis_tdata,
+    input logic [                          7:0] s_axis_tkeep,
+    input logic                                 s_axis_tlast,
+    input logic                                 adm_req_valid,
+    input logic                                 adm_req_ready,
+    input logic [                    VOQ_W-1:0] adm_req_voq,
+    input logic                                 free_valid,
+    input logic                                 free_pop,
+    input logic                                 lnk_wr_valid,
+    input logic                                 lnk_wr_ready,
+    input logic [              `GSF_SLOT_W-1:0] lnk_wr_slot,
+    input logic [              `GSF_SLOT_W-1:0] lnk_wr_next,
+    input logic [              `GSF_BCNT_W-1:0] lnk_wr_bcnt,
+    input logic [             `GSF_CRC16_W-1:0] lnk_wr_crc,
+    input logic                                 buf_wr_valid,
+    input logic                                 buf_wr_ready,
+    input logic [              `GSF_SLOT_W-1:0] buf_wr_slot,
+    input logic                                 buf_wr_half,
+    input logic [              `GSF_HALF_W-1:0] buf_wr_data,
+    input logic                                 spl_valid,
+    input logic                                 spl_ready,
+    input logic [                    VOQ_W-1:0] spl_voq,
+    input logic [              `GSF_SLOT_W-1:0] spl_head,
+    input logic [              `GSF_SLOT_W-1:0] spl_tail,
+    input logic [                          7:0] spl_cells,
+    input logic                                 drop_valid,
+    input logic                                 drop_ready,
+    input logic [              `GSF_SLOT_W-1:0] drop_head,
+    input logic [                          7:0] drop_cells,
+    input logic                                 adm_wait,
+    input logic                                 in_pkt,
+    input logic                                 in_valid,
+    input logic                                 skid_valid,
+    input logic                                 core_ready,
+    input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat
 );
 
   // ----------------------------------------------------------------------------
@@ -73,8 +73,9 @@ module gsf_seg_chk #(
   // cfg_enable is the next value of CTRL.ENABLE and in_pkt the packet state
   // at the port, ahead of the input skid buffer
   no_start_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(cfg_enable) && !in_pkt |-> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      cfg_enable
+  ) && !in_pkt |-> !s_axis_tready)
   else $error("gsf_seg_chk: packet started while disabled");
 
   // ----------------------------------------------------------------------------
@@ -90,7 +91,9 @@ module gsf_seg_chk #(
 
   skid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_valid && !core_ready |=> skid_valid && $stable(skid_beat))
+      skid_valid && !core_ready |=> skid_valid && $stable(
+      skid_beat
+  ))
   else $error("gsf_seg_chk: skid register changed while the main register was held");
 
   // ----------------------------------------------------------------------------

@@ -187,22 +187,22 @@ module gsf_ibuf_arb #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_bank
-      wire    [  LINKS-1:0] want = head_valid & (bank[0] ? head_half : ~head_half);
-      wire    [    SIW-1:0] read_slot = head_slot[grant_idx[bank*LINK_IW+:LINK_IW]*SIW+:SIW];
+      wire    [         LINKS-1:0] want = head_valid & (bank[0] ? head_half : ~head_half);
+      wire    [           SIW-1:0] read_slot = head_slot[grant_idx[bank*LINK_IW+:LINK_IW]*SIW+:SIW];
 
       // Oldest request first, lower link on a tie. Round-robin alone can
       // make a second read wait behind every other link twice. The choice is
       // a tree of pairs, so its depth grows with log2 of the links.
-      wire    [     PICK_N-1:0] leaf_want;
-      wire    [PICK_N*AGE_W-1:0] leaf_age;
-      reg     [     PICK_N-1:0] node_want;
-      reg     [PICK_N*AGE_W-1:0] node_age;
+      wire    [        PICK_N-1:0] leaf_want;
+      wire    [  PICK_N*AGE_W-1:0] leaf_age;
+      reg     [        PICK_N-1:0] node_want;
+      reg     [  PICK_N*AGE_W-1:0] node_age;
       reg     [PICK_N*LINK_IW-1:0] node_idx;
-      reg     [    LINK_IW-1:0] pick;
-      reg                       pick_found;
-      reg                       take_right;
-      integer                   width;
-      integer                   cand;
+      reg     [       LINK_IW-1:0] pick;
+      reg                          pick_found;
+      reg                          take_right;
+      integer                      width;
+      integer                      cand;
 
       genvar leaf;
       for (leaf = 0; leaf < PICK_N; leaf = leaf + 1) begin : gen_leaf

@@ -124,21 +124,21 @@ module gsf_seg #(
   // cycle as without the buffer.
   localparam BEAT_W = 64 + 8 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
 
-  reg               in_valid_reg;
-  reg  [BEAT_W-1:0] in_beat_reg;
-  reg               skid_valid_reg;
-  reg  [BEAT_W-1:0] skid_beat_reg;
-  reg               ready_reg;
-  reg               port_pkt_reg;
+  reg in_valid_reg;
+  reg [BEAT_W-1:0] in_beat_reg;
+  reg skid_valid_reg;
+  reg [BEAT_W-1:0] skid_beat_reg;
+  reg ready_reg;
+  reg port_pkt_reg;
 
   wire [BEAT_W-1:0] port_beat = {
     s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tdest, s_axis_tuser
   };
-  wire              port_fire = s_axis_tvalid && ready_reg;
-  wire              core_ready;
-  wire              main_free = !in_valid_reg || core_ready;
-  wire              skid_next = skid_valid_reg ? !main_free : (port_fire && !main_free);
-  wire              port_pkt_next = port_fire ? !s_axis_tlast : port_pkt_reg;
+  wire port_fire = s_axis_tvalid && ready_reg;
+  wire core_ready;
+  wire main_free = !in_valid_reg || core_ready;
+  wire skid_next = skid_valid_reg ? !main_free : (port_fire && !main_free);
+  wire port_pkt_next = port_fire ? !s_axis_tlast : port_pkt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,11 +165,11 @@ module gsf_seg #(
     end
   end
 
-  wire [              63:0] in_data;
-  wire [               7:0] in_keep;
-  wire                      in_last;
-  wire [ `GSF_NODE_W-1:0]   in_dest;
-  wire [`GSF_CLASS_W-1:0]   in_user;
+  wire [            63:0] in_data;
+  wire [             7:0] in_keep;
+  wire                    in_last;
+  wire [ `GSF_NODE_W-1:0] in_dest;
+  wire [`GSF_CLASS_W-1:0] in_user;
 
   assign {in_data, in_keep, in_last, in_dest, in_user} = in_beat_reg;
   assign s_axis_tready = ready_reg;

@@ -123,6 +123,14 @@ module gsf_ibuf_arb_chk #(
           tx_rd_half[link] != last_half)
       else $error("gsf_ibuf_arb_chk: link %0d has two reads of one half outstanding", link);
 
+      // Requests are registered before arbitration, so a read raised with
+      // nothing else outstanding is never answered in the next cycle
+      read_registered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tx_rd_valid[link] && ((outstanding - {1'b0, tx_rsp_valid[link]}) == 2'd0) |=>
+          !tx_rsp_valid[link])
+      else $error("gsf_ibuf_arb_chk: link %0d read answered in the cycle after its request", link);
+
       answer_expected :
       assert property (@(posedge clk) disable iff (!rst_n)
           tx_rsp_valid[link] |-> (outstanding != 2'd0))

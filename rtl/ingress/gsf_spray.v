@@ -132,32 +132,60 @@ module gsf_spray #(
   // ----------------------------------------------------------------------------
   // Soonest start, round-robin among ties
   // ----------------------------------------------------------------------------
-  reg [        4:0] soonest;
-  reg [  LINKS-1:0] tied;
-  reg [LINK_IW-1:0] winner;
-  reg [LINK_IW-1:0] rr_ptr_reg;
+  // Each usable link is keyed by its start wait and then by its distance
+  // from the round-robin pointer, so the smallest key is the soonest link
+  // and, among ties, the first at or after the pointer. The smallest key is
+  // found by a tree of pairs, whose depth grows with log2 of the links.
+  localparam PICK_N = 1 << LINK_IW;
+  localparam KEY_W = 5 + LINK_IW;
+
+  reg     [       LINK_IW-1:0] rr_ptr_reg;
+  wire    [        PICK_N-1:0] leaf_valid;
+  wire    [  PICK_N*KEY_W-1:0] leaf_key;
+  reg     [        PICK_N-1:0] node_valid;
+  reg     [  PICK_N*KEY_W-1:0] node_key;
+  reg     [PICK_N*LINK_IW-1:0] node_idx;
+  reg     [       LINK_IW-1:0] winner;
+  reg                          take_right;
+  integer                      width;
+  integer                      cand;
+
+  genvar leaf;
+  generate
+    for (leaf = 0; leaf < PICK_N; leaf = leaf + 1) begin : gen_leaf
+      if (leaf < LINKS) begin : gen_used
+        localparam [LINK_IW:0] LEAF_ID = leaf;
+        wire [  LINK_IW:0] ahead = LEAF_ID - {1'b0, rr_ptr_reg};
+        wire [LINK_IW-1:0] wrapped = ahead[LINK_IW-1:0] + LAST_LINK[LINK_IW-1:0] + 1'b1;
+        wire [LINK_IW-1:0] distance = ahead[LINK_IW] ? wrapped : ahead[LINK_IW-1:0];
+        assign leaf_valid[leaf] = choice_links[leaf];
+        assign leaf_key[leaf*KEY_W+:KEY_W] = {tx_start_wait[leaf*5+:5], distance};
+      end else begin : gen_empty
+        assign leaf_valid[leaf] = 1'b0;
+        assign leaf_key[leaf*KEY_W+:KEY_W] = {KEY_W{1'b1}};
+      end
+    end
+  endgenerate
 
   always @(*) begin
-    soonest = 5'd31;
-    for (i = 0; i < LINKS; i = i + 1) begin
-      if (choice_links[i] && (tx_start_wait[i*5+:5] < soonest)) begin
-        soonest = tx_start_wait[i*5+:5];
+    node_valid = leaf_valid;
+    node_key   = leaf_key;
+    for (cand = 0; cand < PICK_N; cand = cand + 1) begin
+      node_idx[cand*LINK_IW+:LINK_IW] = cand[LINK_IW-1:0];
+    end
+    take_right = 1'b0;
+    for (width = PICK_N / 2; width >= 1; width = width / 2) begin
+      for (cand = 0; cand < width; cand = cand + 1) begin
+        take_right = node_valid[2*cand+1] && (!node_valid[2*cand] ||
+            (node_key[(2*cand+1)*KEY_W+:KEY_W] < node_key[2*cand*KEY_W+:KEY_W]));
+        node_valid[cand] = node_valid[2*cand] || node_valid[2*cand+1];
+        node_key[cand*KEY_W+:KEY_W] = take_right ? node_key[(2*cand+1)*KEY_W+:KEY_W] :
+            node_key[2*cand*KEY_W+:KEY_W];
+        node_idx[cand*LINK_IW+:LINK_IW] = take_right ?
+            node_idx[(2*cand+1)*LINK_IW+:LINK_IW] : node_idx[2*cand*LINK_IW+:LINK_IW];
       end
     end
-    for (i = 0; i < LINKS; i = i + 1) begin
-      tied[i] = choice_links[i] && (tx_start_wait[i*5+:5] == soonest);
-    end
-    winner = {LINK_IW{1'b0}};
-    for (i = LINKS - 1; i >= 0; i = i - 1) begin
-      if (tied[i]) begin
-        winner = i[LINK_IW-1:0];
-      end
-    end
-    for (i = LINKS - 1; i >= 0; i = i - 1) begin
-      if (tied[i] && (i[LINK_IW-1:0] >= rr_ptr_reg)) begin
-        winner = i[LINK_IW-1:0];
-      end
-    end
+    winner = node_idx[0+:LINK_IW];
   end
 
   always @(posedge clk) begin

@@ -660,8 +660,8 @@ module gsf_seg #(
   // ----------------------------------------------------------------------------
   // The payload CRC-16 of a cell is taken a cycle after its beat, from the
   // half registers that the beat loaded, and its link entries are pushed
-  // then. The registers are not reloaded in that cycle, because the beat
-  // that loaded them has moved on.
+  // then. A beat in that cycle may load the half registers again, which
+  // takes effect only at the following edge.
   always @(posedge clk) begin
     if (!rst_n) begin
       job_save_reg  <= 1'b0;

@@ -54,6 +54,12 @@ module gsf_ebuf_arb_chk #(
         else waited <= (rx_wr_valid[link] && !rx_wr_ready[link]) ? waited + 1 : 0;
       end
 
+      // Writes are granted from the requests of one cycle and made in the next
+      write_granted_ahead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rx_wr_ready[link] |-> $past(rx_wr_valid[link] && !rx_wr_ready[link]))
+      else $error("gsf_ebuf_arb_chk: write %0d made without a registered grant", link);
+
       write_deadline :
       assert property (@(posedge clk) disable iff (!rst_n) waited < WRITE_DEADLINE)
       else $error("gsf_ebuf_arb_chk: write %0d waited %0d cycles", link, waited);

@@ -130,6 +130,10 @@ module gsf_ebuf_arb #(
   wire [        BANKS-1:0] bank_err_corr;
   wire [        BANKS-1:0] bank_err_uncorr;
 
+  // A link whose write is made this cycle still shows that request, so it
+  // sits out this arbitration and asks again for its other half next cycle.
+  wire [        LINKS-1:0] wr_busy;
+
   // ----------------------------------------------------------------------------
   // Banks by half and slot parity
   // ----------------------------------------------------------------------------
@@ -142,26 +146,42 @@ module gsf_ebuf_arb #(
       wire [LINKS-1:0] wr_req;
       wire [READERS-1:0] rd_req;
       wire [LINKS-1:0] wr_grant;
-      wire [LINK_IW-1:0] wr_index;
       wire [READERS-1:0] rd_pick;
       wire [READERS-1:0] rd_grant_raw;
       wire [READER_IW-1:0] rd_index;
-      // Responses are timed by the grant, not by rvalid
       /* verilator lint_off UNUSEDSIGNAL */
+      wire [LINK_IW-1:0] wr_index;
+      // Responses are timed by the grant, not by rvalid
       wire rd_corr;
       wire rvalid;
       /* verilator lint_on UNUSEDSIGNAL */
 
       genvar index;
       for (index = 0; index < LINKS; index = index + 1) begin : g_wr_req
-        assign wr_req[index] = rx_wr_valid[index] && (wr_bank[index*BANK_IW+:BANK_IW] == bank);
+        assign wr_req[index] = rx_wr_valid[index] && !wr_busy[index] &&
+            (wr_bank[index*BANK_IW+:BANK_IW] == bank);
       end
       for (index = 0; index < READERS; index = index + 1) begin : g_rd_req
         assign rd_req[index] = rd_valid[index] && (rd_bank[index*BANK_IW+:BANK_IW] == bank);
       end
 
-      wire writing = |wr_req;
-      wire reading = !writing && (|rd_req);
+      // Writes are granted one cycle ahead and made from registers, so the
+      // 224-bit data select is steered by a flop and not by the arbiter.
+      reg              writing_reg;
+      reg  [LINKS-1:0] wr_grant_reg;
+
+      wire             write_next = |wr_req;
+      wire             reading = !writing_reg && (|rd_req);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          writing_reg  <= 1'b0;
+          wr_grant_reg <= {LINKS{1'b0}};
+        end else begin
+          writing_reg  <= write_next;
+          wr_grant_reg <= wr_grant & {LINKS{write_next}};
+        end
+      end
 
       // Waiting readers first, then the CRC pass, then the rest
       assign rd_pick = (|(rd_req & urgent)) ? (rd_req & urgent) :
@@ -176,7 +196,7 @@ module gsf_ebuf_arb #(
           .req      (wr_req),
           .grant    (wr_grant),
           .grant_idx(wr_index),
-          .accept   (writing)
+          .accept   (write_next)
       );
 
       gsf_rr_arb #(
@@ -190,9 +210,22 @@ module gsf_ebuf_arb #(
           .accept   (reading)
       );
 
+      // Write select from the registered one-hot grant
+      reg [SW-1:0] wr_slot_pick;
+      reg [HW-1:0] wr_data_pick;
+
+      integer pick;
+      always @(*) begin
+        wr_slot_pick = {SW{1'b0}};
+        wr_data_pick = {HW{1'b0}};
+        for (pick = 0; pick < LINKS; pick = pick + 1) begin
+          wr_slot_pick = wr_slot_pick | (wr_slot[pick*SW+:SW] & {SW{wr_grant_reg[pick]}});
+          wr_data_pick = wr_data_pick | (rx_wr_data[pick*HW+:HW] & {HW{wr_grant_reg[pick]}});
+        end
+      end
+
       // Bit 0 picks the bank, and the small build drops the top slot bit
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SW-1:0] wr_slot_pick = wr_slot[wr_index*SW+:SW];
       wire [SW-1:0] rd_slot_pick = rd_slot[rd_index*SW+:SW];
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -202,10 +235,10 @@ module gsf_ebuf_arb #(
       ) u_half_ram (
           .clk          (clk),
           .rst_n        (rst_n),
-          .req          (writing || reading),
-          .we           (writing),
-          .addr         (writing ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1]),
-          .wdata        (rx_wr_data[wr_index*HW+:HW]),
+          .req          (writing_reg || reading),
+          .we           (writing_reg),
+          .addr         (writing_reg ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1]),
+          .wdata        (wr_data_pick),
           .rvalid       (rvalid),
           .rdata        (bank_rdata[bank*HW+:HW]),
           .rd_err_corr  (rd_corr),
@@ -215,7 +248,7 @@ module gsf_ebuf_arb #(
           .err_uncorr   (bank_err_uncorr[bank])
       );
 
-      assign wr_grant_bank[bank*LINKS+:LINKS]     = wr_grant & {LINKS{writing}};
+      assign wr_grant_bank[bank*LINKS+:LINKS]     = wr_grant_reg;
       assign rd_grant_bank[bank*READERS+:READERS] = rd_grant_raw & {READERS{reading}};
     end
   endgenerate
@@ -236,6 +269,7 @@ module gsf_ebuf_arb #(
     end
   end
 
+  assign wr_busy      = wr_grant_any;
   assign rd_grant_any = rd_grant_or;
   assign rx_wr_ready  = wr_grant_any;
   assign crc_rd_ready = rd_grant_any[RD_CRC_R:RD_CRC_L];

@@ -199,6 +199,9 @@ module gsf_link_rx #(
   reg  [                  1:0] l_tag_reg;
   reg  [                  1:0] r_tag_reg;
   reg                          r_older_reg;
+  reg                          wr_sel_reg;
+  reg  [               SW-1:0] l_slot_reg;
+  reg  [               SW-1:0] r_slot_reg;
 
   // Link control requests
   reg                          lcw_req_reg;
@@ -358,7 +361,6 @@ module gsf_link_rx #(
   wire [2:0] l_index;
   wire [2:0] r_index;
   wire       wr_fire;
-  wire       sel_r;
   wire       l_fire;
   wire       r_fire;
   wire       l_put;
@@ -378,9 +380,8 @@ module gsf_link_rx #(
   assign r_index = word_index_reg[2:0] - 3'd1;
 
   assign wr_fire = buf_wr_valid && buf_wr_ready;
-  assign sel_r = r_pend_reg && (!l_pend_reg || r_older_reg);
-  assign l_fire = wr_fire && !sel_r;
-  assign r_fire = wr_fire && sel_r;
+  assign l_fire = wr_fire && !wr_sel_reg;
+  assign r_fire = wr_fire && wr_sel_reg;
 
   // A half still waiting for its write when the next cell needs the buffer
   // means the arbiter missed its deadline. The new cell is then dropped as
@@ -570,42 +571,57 @@ module gsf_link_rx #(
   // ----------------------------------------------------------------------------
   // Half writes, oldest first
   // ----------------------------------------------------------------------------
+  // The half to write is chosen into a register from the next pending state,
+  // so the write port leaves the receiver through one flop-steered mux.
+  reg l_pend_next;
+  reg r_pend_next;
+  reg r_older_next;
+
+  always @(*) begin
+    l_pend_next  = l_pend_reg;
+    r_pend_next  = r_pend_reg;
+    r_older_next = r_older_reg;
+    if (arm_l) begin
+      l_pend_next = 1'b1;
+    end else if (l_fire) begin
+      l_pend_next = 1'b0;
+    end
+    if (arm_r) begin
+      r_pend_next = 1'b1;
+    end else if (r_fire) begin
+      r_pend_next = 1'b0;
+    end
+    if (arm_l) begin
+      r_older_next = 1'b1;
+    end else if (arm_r) begin
+      r_older_next = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       l_pend_reg  <= 1'b0;
       r_pend_reg  <= 1'b0;
       r_older_reg <= 1'b0;
+      wr_sel_reg  <= 1'b0;
     end else begin
-      if (arm_l) begin
-        l_pend_reg <= 1'b1;
-      end else if (l_fire) begin
-        l_pend_reg <= 1'b0;
-      end
-      if (arm_r) begin
-        r_pend_reg <= 1'b1;
-      end else if (r_fire) begin
-        r_pend_reg <= 1'b0;
-      end
-      if (arm_l) begin
-        r_older_reg <= 1'b1;
-      end else if (arm_r) begin
-        r_older_reg <= 1'b0;
-      end
+      l_pend_reg  <= l_pend_next;
+      r_pend_reg  <= r_pend_next;
+      r_older_reg <= r_older_next;
+      wr_sel_reg  <= r_pend_next && (!l_pend_next || r_older_next);
     end
   end
 
   always @(posedge clk) begin
     if (arm_l) begin
-      l_tag_reg <= hdr_tag_reg;
+      l_tag_reg  <= hdr_tag_reg;
+      l_slot_reg <= hdr_slot_reg;
     end
     if (arm_r) begin
-      r_tag_reg <= hdr_tag_reg;
+      r_tag_reg  <= hdr_tag_reg;
+      r_slot_reg <= hdr_slot_reg;
     end
   end
-
-  wire [1:0] wr_tag;
-
-  assign wr_tag = sel_r ? r_tag_reg : l_tag_reg;
 
   // ----------------------------------------------------------------------------
   // Expected sequence and error episode
@@ -724,10 +740,9 @@ module gsf_link_rx #(
   assign cslot_pop = store_start && delim_ctrl;
 
   assign buf_wr_valid = l_pend_reg || r_pend_reg;
-  assign buf_wr_half = sel_r ? `GSF_HALF_R : `GSF_HALF_L;
-  assign buf_wr_data = sel_r ? rbuf_reg : lbuf_reg;
-  assign buf_wr_slot = (fin_valid_reg && (fin_tag_reg == wr_tag)) ? fin_slot_reg :
-      (held_valid_reg && (held_tag_reg == wr_tag)) ? held_slot_reg : hdr_slot_reg;
+  assign buf_wr_half = wr_sel_reg ? `GSF_HALF_R : `GSF_HALF_L;
+  assign buf_wr_data = wr_sel_reg ? rbuf_reg : lbuf_reg;
+  assign buf_wr_slot = wr_sel_reg ? r_slot_reg : l_slot_reg;
 
   assign ret_valid = fin_show && (!fin_good_reg || fin_shed_reg);
   assign ret_slot = fin_slot_reg;

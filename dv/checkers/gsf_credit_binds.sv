@@ -29,7 +29,9 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .granted_after  (new_granted),
     .reserved_after (new_reserved),
     .left_after     (new_left),
-    .grant_op       (s2_op_reg == 4'd5)
+    .grant_op        (s2_op_reg == 4'd5),
+    .block_ahead     (block_ahead),
+    .block_ahead_flow(last_flow_reg)
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(

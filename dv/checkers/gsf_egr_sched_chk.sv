@@ -30,7 +30,9 @@ module gsf_egr_sched_chk #(
     input logic [           14:0] granted_after,
     input logic [           14:0] reserved_after,
     input logic [           14:0] left_after,
-    input logic                   grant_op
+    input logic                   grant_op,
+    input logic                   block_ahead,
+    input logic [     FLOW_W-1:0] block_ahead_flow
 );
 
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -103,6 +105,13 @@ module gsf_egr_sched_chk #(
   held_reservation_first :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_charge && blocked |-> compute_flow == blocked_flow)
   else $error("gsf_egr_sched_chk: reservation passed the held request");
+
+  // A reservation blocked in S3 is not yet in blocked, and it holds back the
+  // others all the same
+  held_reservation_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_charge && block_ahead |-> compute_flow == block_ahead_flow)
+  else $error("gsf_egr_sched_chk: reservation passed a request blocked one stage ahead");
 
   grant_within_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) grant_push && grant_op |-> !newer(

@@ -49,6 +49,7 @@ rtl/egress/gsf_reasm.v
 rtl/egress/gsf_esched_evq.v
 rtl/egress/gsf_esched_pick.v
 rtl/egress/gsf_esched_update.v
+rtl/egress/gsf_esched_status.v
 rtl/egress/gsf_egr_sched.v
 rtl/egress/gsf_peer_tx.v
 rtl/egress/gsf_peer_rx.v

@@ -210,9 +210,14 @@ module gsf_egr_sched #(
   reg [EPOCH_W-1:0] s2_epoch_reg;
   reg s2_flag_reg;
   reg [WORD_W-1:0] s2_word_reg;
+
+  // Stage S3: the written word, the flow wants and the blocked reservation
   reg last_valid_reg;
   reg [FLOW_W-1:0] last_flow_reg;
   reg [WORD_W-1:0] last_word_reg;
+  reg last_grant_reg;
+  reg last_block_reg;
+  reg [7:0] last_need_reg;
 
   // Grant output FIFO
   wire out_full;
@@ -225,10 +230,13 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S0: operation choice and RAM read
   // ----------------------------------------------------------------------------
+  // A flow in S3 still shows its old wants, so it counts as in flight
   wire [FLOWS-1:0] in_flight = (s1_valid_reg ? onehot(
       s1_flow_reg
   ) : {FLOWS{1'b0}}) | (s2_valid_reg ? onehot(
       s2_flow_reg
+  ) : {FLOWS{1'b0}}) | (last_valid_reg ? onehot(
+      last_flow_reg
   ) : {FLOWS{1'b0}});
 
   wire s1_out = s1_valid_reg && ((s1_op_reg == OP_GRANT) || (s1_op_reg == OP_REFRESH));
@@ -290,7 +298,7 @@ module gsf_egr_sched #(
   // One grant op at a time, so a pick never finds its tokens taken by the
   // op ahead and the source pointer only moves for a real grant chance
   wire grant_busy = (s1_valid_reg && (s1_op_reg == OP_GRANT))
-                  || (s2_valid_reg && (s2_op_reg == OP_GRANT));
+                  || (s2_valid_reg && (s2_op_reg == OP_GRANT)) || last_grant_reg;
   wire grant_enable = slot_free && !retry_go && !reserve_pick_valid && cfg_enable && out_room
                    && tokens_ok && !grant_busy;
   wire refresh_go = slot_free && !retry_go && !reserve_pick_valid && !grant_pick_valid
@@ -479,7 +487,6 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S2: compute and write back
   // ----------------------------------------------------------------------------
-  wire               held_back = blocked_reg && (blocked_flow_reg != s2_flow_reg);
   wire [     CW-1:0] need;
   wire [     CW-1:0] new_reserved;
   wire [     CW-1:0] new_granted;
@@ -491,42 +498,44 @@ module gsf_egr_sched #(
   wire [     CW-1:0] taken_cells;
   wire               block_now;
   wire               grant_out;
+  wire [  SEQ_W-1:0] owed_cells;
   wire [     CW-1:0] after_need;
   wire               after_want_reserve;
   wire               after_want_grant;
-  wire [  SEQ_W-1:0] owed_cells;
+
+  // A reservation blocked one stage ahead already holds back the others
+  wire               block_ahead = last_valid_reg && last_block_reg;
+  wire               held_back = (blocked_reg && (blocked_flow_reg != s2_flow_reg)) ||
+                                 (block_ahead && (last_flow_reg != s2_flow_reg));
 
   gsf_esched_update #(
       .WORD_W(WORD_W)
   ) u_update (
-      .op                (s2_op_reg),
-      .word              (s2_word_reg),
-      .count             (s2_count_reg),
-      .seq               (s2_seq_reg),
-      .epoch             (s2_epoch_reg),
-      .flag              (s2_flag_reg),
-      .held_back         (held_back),
-      .unreserved        (unreserved_reg),
-      .shaper_on         (shaper_on),
-      .tokens            (tokens),
-      .class_credits     (grant_credits_left),
-      .new_word          (s2_new_word),
-      .need              (need),
-      .new_reserved      (new_reserved),
-      .new_granted       (new_granted),
-      .new_left          (new_left),
-      .new_epoch         (new_epoch),
-      .reserve_cells     (reserve_cells),
-      .release_cells     (release_cells),
-      .taken_cells       (taken_cells),
-      .shaper_cells      (shaper_cells),
-      .grant_credits     (grant_credits),
-      .block_now         (block_now),
-      .grant_out         (grant_out),
-      .owed_cells        (owed_cells),
-      .after_need        (after_need),
-      .after_want_reserve(after_want_reserve),
-      .after_want_grant  (after_want_grant)
+      .op           (s2_op_reg),
+      .word         (s2_word_reg),
+      .count        (s2_count_reg),
+      .seq          (s2_seq_reg),
+      .epoch        (s2_epoch_reg),
+      .flag         (s2_flag_reg),
+      .held_back    (held_back),
+      .unreserved   (unreserved_reg),
+      .shaper_on    (shaper_on),
+      .tokens       (tokens),
+      .class_credits(grant_credits_left),
+      .new_word     (s2_new_word),
+      .need         (need),
+      .new_reserved (new_reserved),
+      .new_granted  (new_granted),
+      .new_left     (new_left),
+      .new_epoch    (new_epoch),
+      .reserve_cells(reserve_cells),
+      .release_cells(release_cells),
+      .taken_cells  (taken_cells),
+      .shaper_cells (shaper_cells),
+      .grant_credits(grant_credits),
+      .block_now    (block_now),
+      .grant_out    (grant_out),
+      .owed_cells   (owed_cells)
   );
 
   assign mark_valid = s2_valid_reg && (s2_op_reg == OP_STATE);
@@ -557,25 +566,43 @@ module gsf_egr_sched #(
   end
 
   // ----------------------------------------------------------------------------
-  // Flow bitmaps, last write and blocked reservation
+  // Stage S3: flow wants and blocked reservation
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      want_reserve_reg <= {FLOWS{1'b0}};
-      want_grant_reg   <= {FLOWS{1'b0}};
-      last_valid_reg   <= 1'b0;
+      last_valid_reg <= 1'b0;
+      last_grant_reg <= 1'b0;
+      last_block_reg <= 1'b0;
     end else begin
-      if (s2_valid_reg) begin
-        want_reserve_reg[s2_flow_reg] <= after_want_reserve;
-        want_grant_reg[s2_flow_reg]   <= after_want_grant;
-      end
       last_valid_reg <= s2_writes;
+      last_grant_reg <= s2_valid_reg && (s2_op_reg == OP_GRANT);
+      last_block_reg <= s2_valid_reg && block_now;
     end
   end
 
   always @(posedge clk) begin
     last_flow_reg <= s2_flow_reg;
     last_word_reg <= s2_new_word;
+    last_need_reg <= need[7:0];
+  end
+
+  gsf_esched_status #(
+      .WORD_W(WORD_W)
+  ) u_status (
+      .word        (last_word_reg),
+      .need        (after_need),
+      .want_reserve(after_want_reserve),
+      .want_grant  (after_want_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      want_reserve_reg <= {FLOWS{1'b0}};
+      want_grant_reg   <= {FLOWS{1'b0}};
+    end else if (last_valid_reg) begin
+      want_reserve_reg[last_flow_reg] <= after_want_reserve;
+      want_grant_reg[last_flow_reg]   <= after_want_grant;
+    end
   end
 
   // The blocked flow alone may reserve until its whole request fits
@@ -586,12 +613,12 @@ module gsf_egr_sched #(
       blocked_reg      <= 1'b0;
       blocked_flow_reg <= {FLOW_W{1'b0}};
       blocked_need_reg <= 8'd0;
-    end else if (s2_valid_reg) begin
-      if (block_now) begin
+    end else if (last_valid_reg) begin
+      if (last_block_reg) begin
         blocked_reg      <= 1'b1;
-        blocked_flow_reg <= s2_flow_reg;
-        blocked_need_reg <= need[7:0];
-      end else if (blocked_reg && (blocked_flow_reg == s2_flow_reg)) begin
+        blocked_flow_reg <= last_flow_reg;
+        blocked_need_reg <= last_need_reg;
+      end else if (blocked_reg && (blocked_flow_reg == last_flow_reg)) begin
         if (!after_want_reserve) begin
           blocked_reg <= 1'b0;
         end else begin
@@ -602,7 +629,7 @@ module gsf_egr_sched #(
   end
 
   always @(*) begin
-    block_start = s2_valid_reg && block_now && !blocked_reg;
+    block_start = block_ahead && !blocked_reg;
   end
 
   // ----------------------------------------------------------------------------

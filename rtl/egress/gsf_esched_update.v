@@ -37,10 +37,7 @@ module gsf_esched_update #(
     output reg  [             7:0] grant_credits,
     output reg                     block_now,
     output reg                     grant_out,
-    output wire [ `GSF_FSEQ_W-1:0] owed_cells,
-    output wire [`GSF_COUNT_W-1:0] after_need,
-    output wire                    after_want_reserve,
-    output wire                    after_want_grant
+    output wire [ `GSF_FSEQ_W-1:0] owed_cells
 );
 
   localparam CW = `GSF_COUNT_W;
@@ -300,16 +297,5 @@ module gsf_esched_update #(
       new_demand
     };
   end
-
-  // Flow status after the op
-  assign after_need = minimum(ahead(new_demand, new_reserved), DEMAND_CAP);
-  wire [CW-1:0] after_end = newer(new_reserved, new_demand) ? new_demand : new_reserved;
-  wire [CW-1:0] after_avail = ahead(after_end, new_granted);
-  wire [CW-1:0] after_span = new_granted - new_left;
-  wire [CW-1:0] after_room = after_span[CW-1] ? WINDOW
-                           : (after_span >= WINDOW) ? {CW{1'b0}} : (WINDOW - after_span);
-  assign after_want_reserve = !new_frozen && (after_need != {CW{1'b0}});
-  assign after_want_grant = !new_frozen && (after_avail != {CW{1'b0}})
-                        && ((after_room >= CREDIT) || (after_room >= after_avail));
 
 endmodule

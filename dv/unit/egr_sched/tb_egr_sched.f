@@ -21,6 +21,7 @@ rtl/common/gsf_crc32.v
 rtl/egress/gsf_esched_evq.v
 rtl/egress/gsf_esched_pick.v
 rtl/egress/gsf_esched_update.v
+rtl/egress/gsf_esched_status.v
 rtl/egress/gsf_egr_sched.v
 rtl/egress/gsf_peer_tx.v
 rtl/egress/gsf_peer_source.v

@@ -50,7 +50,10 @@ module gsf_reasm_chk #(
     input logic                         splice_push,
     input logic                         splice_full,
     input logic                         disc_push,
-    input logic                         disc_full
+    input logic                         disc_full,
+    input logic                         beat_valid,
+    input logic                         beat_ready,
+    input logic                         skid_full
 );
 
   localparam integer DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -191,6 +194,33 @@ module gsf_reasm_chk #(
   packet_counted :
   assert property (@(posedge clk) disable iff (!rst_n) ev_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast))
   else $error("gsf_reasm_chk: PKT_OUT not at the last beat");
+
+  // ----------------------------------------------------------------------------
+  // Output skid buffer
+  // ----------------------------------------------------------------------------
+  int skid_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_held <= 0;
+    end else begin
+      skid_held <= skid_held + int'(beat_valid && beat_ready) - int'(m_axis_tvalid && m_axis_tready);
+    end
+  end
+
+  // Every beat taken from the cell logic is held until the port takes it
+  skid_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_held == int'(m_axis_tvalid) + int'(skid_full) && skid_held <= 2)
+  else $error("gsf_reasm_chk: output holds %0d beats, flags show otherwise", skid_held);
+
+  skid_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready == !skid_full)
+  else $error("gsf_reasm_chk: beat ready not from the skid flag");
+
+  skid_full_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_full |-> m_axis_tvalid)
+  else $error("gsf_reasm_chk: skid entry held while the output is empty");
 
   // ----------------------------------------------------------------------------
   // Slots

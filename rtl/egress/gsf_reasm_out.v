@@ -351,7 +351,8 @@ module gsf_reasm_out #(
   wire q0_empty_cell = queue_valid_reg[0] && (q0_bytes == {BW{1'b0}});
   wire       beat_valid = queue_valid_reg[0] && !q0_empty_cell && halves_ready &&
                           (!beat_last || !out_free_full);
-  wire beat_go = beat_valid && m_axis_tready;
+  wire beat_ready;
+  wire beat_go = beat_valid && beat_ready;
   wire left_done = beat_go && need_left && ((beat_reg == SHARED_BEAT) || beat_last);
   wire right_done = beat_go && beat_last && (q0_bytes > HALF_BYTES);
   assign queue_pop = (beat_go && beat_last) || (q0_empty_cell && !out_free_full);
@@ -372,13 +373,35 @@ module gsf_reasm_out #(
   wire [ NODE_IW-1:0] q0_node = q0_flow[FLOW_W-1:CLASS_IW];
   wire [CLASS_IW-1:0] q0_class = q0_flow[CLASS_IW-1:0];
 
-  assign m_axis_tvalid = beat_valid;
-  assign m_axis_tdata  = beat_data;
-  assign m_axis_tkeep  = beat_keep;
-  assign m_axis_tlast  = beat_last && queue_info_reg[BW];
-  assign m_axis_tid    = {{(`GSF_NODE_W - NODE_IW) {1'b0}}, q0_node};
-  assign m_axis_tuser  = {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, q0_class};
-  assign ev_pkt_out    = beat_go && m_axis_tlast;
+  // ----------------------------------------------------------------------------
+  // Output register
+  // ----------------------------------------------------------------------------
+  localparam BEAT_W = 64 + 8 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
+
+  wire [BEAT_W-1:0] beat_word = {
+    beat_data,
+    beat_keep,
+    beat_last && queue_info_reg[BW],
+    {{(`GSF_NODE_W - NODE_IW) {1'b0}}, q0_node},
+    {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, q0_class}
+  };
+  wire [BEAT_W-1:0] axis_word;
+
+  gsf_reasm_skid #(
+      .WIDTH(BEAT_W)
+  ) u_out_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_valid),
+      .s_ready(beat_ready),
+      .s_data (beat_word),
+      .m_valid(m_axis_tvalid),
+      .m_ready(m_axis_tready),
+      .m_data (axis_word)
+  );
+
+  assign {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser} = axis_word;
+  assign ev_pkt_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -218,6 +218,10 @@ module gsf_egr_sched #(
   reg last_grant_reg;
   reg last_block_reg;
   reg [7:0] last_need_reg;
+  reg [7:0] last_reserve_reg;
+  reg [CW-1:0] last_taken_reg;
+  reg [CW-1:0] last_release_reg;
+  reg [CW-1:0] last_shaper_reg;
 
   // Grant output FIFO
   wire out_full;
@@ -487,24 +491,24 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S2: compute and write back
   // ----------------------------------------------------------------------------
-  wire [     CW-1:0] need;
-  wire [     CW-1:0] new_reserved;
-  wire [     CW-1:0] new_granted;
-  wire [     CW-1:0] new_left;
+  wire [CW-1:0] need;
+  wire [CW-1:0] new_reserved;
+  wire [CW-1:0] new_granted;
+  wire [CW-1:0] new_left;
   wire [EPOCH_W-1:0] new_epoch;
-  wire [     CW-1:0] reserve_cells;
-  wire [     CW-1:0] release_cells;
-  wire [     CW-1:0] shaper_cells;
-  wire [     CW-1:0] taken_cells;
-  wire               block_now;
-  wire               grant_out;
-  wire [  SEQ_W-1:0] owed_cells;
-  wire [     CW-1:0] after_need;
-  wire               after_want_reserve;
-  wire               after_want_grant;
+  wire [CW-1:0] reserve_cells;
+  wire [CW-1:0] release_cells;
+  wire [CW-1:0] shaper_cells;
+  wire [CW-1:0] taken_cells;
+  wire block_now;
+  wire grant_out;
+  wire [SEQ_W-1:0] owed_cells;
+  wire [CW-1:0] after_need;
+  wire after_want_reserve;
+  wire after_want_grant;
 
   // A reservation blocked one stage ahead already holds back the others
-  wire               block_ahead = last_valid_reg && last_block_reg;
+  wire block_ahead = last_valid_reg && last_block_reg;
   wire               held_back = (blocked_reg && (blocked_flow_reg != s2_flow_reg)) ||
                                  (block_ahead && (last_flow_reg != s2_flow_reg));
 
@@ -518,7 +522,7 @@ module gsf_egr_sched #(
       .epoch        (s2_epoch_reg),
       .flag         (s2_flag_reg),
       .held_back    (held_back),
-      .unreserved   (unreserved_reg),
+      .unreserved   (unreserved_left[UNRES_W-1:0]),
       .shaper_on    (shaper_on),
       .tokens       (tokens),
       .class_credits(grant_credits_left),
@@ -635,16 +639,35 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Free space, shaper and refresh
   // ----------------------------------------------------------------------------
+  // The space counts of an op are applied in S3. Until then the op behind
+  // it sees unreserved space less the cells that S3 takes, so a reservation
+  // never counts the same space twice.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_reserve_reg <= 8'd0;
+      last_taken_reg   <= {CW{1'b0}};
+      last_release_reg <= {CW{1'b0}};
+      last_shaper_reg  <= {CW{1'b0}};
+    end else begin
+      last_reserve_reg <= s2_valid_reg ? reserve_cells[7:0] : 8'd0;
+      last_taken_reg   <= s2_valid_reg ? taken_cells : {CW{1'b0}};
+      last_release_reg <= s2_valid_reg ? release_cells : {CW{1'b0}};
+      last_shaper_reg  <= s2_valid_reg ? shaper_cells : {CW{1'b0}};
+    end
+  end
+
   // A cell that arrives past its flow's reservation takes its slot from
   // unreserved space, which stops at zero.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
-                            + {{(CW - 1) {1'b0}}, space_cells}
-                            + {1'b0, (s2_valid_reg ? release_cells : {CW{1'b0}})};
-  wire [CW:0] unreserved_down = {1'b0, (s2_valid_reg ? reserve_cells : {CW{1'b0}})}
-                              + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})};
+                            + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
+  wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg};
   wire unreserved_floor = (unreserved_up < unreserved_down);
   wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
                                                 : (unreserved_up - unreserved_down);
+  wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
+  wire unreserved_short = (unreserved_held < unreserved_down);
+  wire [CW:0] unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
+                                                 : (unreserved_held - unreserved_down);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -654,10 +677,10 @@ module gsf_egr_sched #(
     end
   end
 
-  assign unreserved = unreserved_reg;
+  assign unreserved = unreserved_left[UNRES_W-1:0];
 
   wire [BUCKET_W-1:0] bucket_cap = {cfg_shaper_burst, {FRAC_W{1'b0}}};
-  wire [CW-1:0] shaper_taken = s2_valid_reg ? shaper_cells : {CW{1'b0}};
+  wire [CW-1:0] shaper_taken = last_shaper_reg;
   wire [BUCKET_W:0] bucket_fill = {1'b0, bucket_reg} + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
                                 - {2'b00, shaper_taken, {FRAC_W{1'b0}}};
 
@@ -753,7 +776,8 @@ module gsf_egr_sched #(
   // Kept for the bound checker
   wire ram_read_error = ram_rvalid && ram_rd_uncorr;
   wire queue_overflow = acct_overflow || leave_overflow;
-  wire unreserved_wrap = (unreserved_up < {1'b0, reserve_cells}) || (|unreserved_sum[CW:UNRES_W]);
+  wire unreserved_wrap = (unreserved_up < {{(CW - 7) {1'b0}}, last_reserve_reg}) ||
+      (|unreserved_sum[CW:UNRES_W]);
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_checked = &{
@@ -766,7 +790,8 @@ module gsf_egr_sched #(
   // Reservation visits are charged per pick, so their credit count is not used
   wire unused_credits = &{1'b0, reserve_credits};
   wire unused_ok = &{
-    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits
+    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits,
+    unreserved_left[CW:UNRES_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

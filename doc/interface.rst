@@ -242,6 +242,8 @@ bytes, each one whole and without interleaving. The last beat of a packet of
 L bytes has ``m_axis_tkeep`` = 2^(L mod 8) - 1, or 0xFF when L is a multiple
 of 8. The output holds its beat while ``m_axis_tready`` is low and never
 drops a packet for backpressure. ``m_axis_tvalid`` can be low between beats.
+Every output is driven from a flop, and ``m_axis_tready`` reaches only a
+two-beat output buffer before its first flop.
 Packets of one flow leave in the order in which the source accepted them,
 less those dropped or discarded. The order between flows is free.
 
@@ -1292,6 +1294,9 @@ reserve is picked by class, round-robin over the classes with up to
 the sources within the class. A class with no flow to reserve at its turn
 is skipped. When the picked request does not fit, every other
 reservation is held until it fits, and ``RESERVE_WAIT`` is counted once.
+Space freed by an update of the grant RAM is counted one cycle after the
+space that update takes, so a reservation decided in the cycle after it
+sees the smaller value and can wait one cycle longer.
 Grants from existing reservations continue meanwhile. Because every packet
 that starts has room to finish, reassembly can't fill the buffer with
 packets that never complete.
@@ -2810,7 +2815,10 @@ table.
    * - Egress buffer writes and reads on one bank
      - The buffer has four banks, the L and R halves of the even slots and
        of the odd slots. On each bank receiver writes go first,
-       round-robin among links. Reads take the cycles left over. An output
+       round-robin among links. A write is granted from the requests of one
+       cycle and made in the next, so a link writes at most one half in two
+       cycles. Its wait still counts against the ten-cycle deadline. Reads
+       take the cycles left over. An output
        or peer controller read that has waited six cycles goes first, then
        the CRC pass, then the other reads round-robin. A read answer comes
        exactly one cycle after its request is taken. Several writes late in

@@ -506,11 +506,12 @@ module gsf_egr_sched #(
   wire [CW-1:0] after_need;
   wire after_want_reserve;
   wire after_want_grant;
+  wire [CW:0] unreserved_left;
 
   // A reservation blocked one stage ahead already holds back the others
   wire block_ahead = last_valid_reg && last_block_reg;
-  wire               held_back = (blocked_reg && (blocked_flow_reg != s2_flow_reg)) ||
-                                 (block_ahead && (last_flow_reg != s2_flow_reg));
+  wire held_back = (blocked_reg && (blocked_flow_reg != s2_flow_reg)) ||
+      (block_ahead && (last_flow_reg != s2_flow_reg));
 
   gsf_esched_update #(
       .WORD_W(WORD_W)
@@ -666,8 +667,9 @@ module gsf_egr_sched #(
                                                 : (unreserved_up - unreserved_down);
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
-  wire [CW:0] unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
-                                                 : (unreserved_held - unreserved_down);
+
+  assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
+                                            : (unreserved_held - unreserved_down);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -75,6 +75,7 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .ev_lcw_err  (ev_lcw_err),
     .l_pend      (l_pend_reg),
     .r_pend      (r_pend_reg),
+    .r_older     (r_older_reg),
     .overrun     (overrun),
     .cell_start  (start),
     .start_ctrl  (delim_ctrl),

@@ -39,6 +39,7 @@ module gsf_link_rx_chk (
     input logic                      ev_lcw_err,
     input logic                      l_pend,
     input logic                      r_pend,
+    input logic                      r_older,
     input logic                      overrun,
     input logic                      cell_start,
     input logic                      start_ctrl,
@@ -195,6 +196,12 @@ module gsf_link_rx_chk (
   write_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) l_age <= WRITE_DEADLINE && r_age <= WRITE_DEADLINE)
   else $error("gsf_link_rx_chk: half write waited more than %0d cycles", WRITE_DEADLINE);
+
+  // The half on the write port is chosen a cycle ahead, oldest first
+  write_half_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid |-> buf_wr_half == (r_pend && (!l_pend || r_older)))
+  else $error("gsf_link_rx_chk: write port shows the younger half");
 
   no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !overrun)

@@ -45,11 +45,13 @@ rtl/egress/gsf_reseq.v
 rtl/egress/gsf_reasm_crc.v
 rtl/egress/gsf_reasm_upd.v
 rtl/egress/gsf_reasm_free.v
+rtl/egress/gsf_reasm_skid.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
 rtl/egress/gsf_esched_evq.v
 rtl/egress/gsf_esched_pick.v
 rtl/egress/gsf_esched_update.v
+rtl/egress/gsf_esched_status.v
 rtl/egress/gsf_egr_sched.v
 rtl/egress/gsf_peer_tx.v
 rtl/egress/gsf_peer_rx.v

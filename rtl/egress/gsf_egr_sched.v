@@ -210,9 +210,18 @@ module gsf_egr_sched #(
   reg [EPOCH_W-1:0] s2_epoch_reg;
   reg s2_flag_reg;
   reg [WORD_W-1:0] s2_word_reg;
+
+  // Stage S3: the written word, the flow wants and the blocked reservation
   reg last_valid_reg;
   reg [FLOW_W-1:0] last_flow_reg;
   reg [WORD_W-1:0] last_word_reg;
+  reg last_grant_reg;
+  reg last_block_reg;
+  reg [7:0] last_need_reg;
+  reg [7:0] last_reserve_reg;
+  reg [CW-1:0] last_taken_reg;
+  reg [CW-1:0] last_release_reg;
+  reg [CW-1:0] last_shaper_reg;
 
   // Grant output FIFO
   wire out_full;
@@ -225,10 +234,13 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S0: operation choice and RAM read
   // ----------------------------------------------------------------------------
+  // A flow in S3 still shows its old wants, so it counts as in flight
   wire [FLOWS-1:0] in_flight = (s1_valid_reg ? onehot(
       s1_flow_reg
   ) : {FLOWS{1'b0}}) | (s2_valid_reg ? onehot(
       s2_flow_reg
+  ) : {FLOWS{1'b0}}) | (last_valid_reg ? onehot(
+      last_flow_reg
   ) : {FLOWS{1'b0}});
 
   wire s1_out = s1_valid_reg && ((s1_op_reg == OP_GRANT) || (s1_op_reg == OP_REFRESH));
@@ -290,7 +302,7 @@ module gsf_egr_sched #(
   // One grant op at a time, so a pick never finds its tokens taken by the
   // op ahead and the source pointer only moves for a real grant chance
   wire grant_busy = (s1_valid_reg && (s1_op_reg == OP_GRANT))
-                  || (s2_valid_reg && (s2_op_reg == OP_GRANT));
+                  || (s2_valid_reg && (s2_op_reg == OP_GRANT)) || last_grant_reg;
   wire grant_enable = slot_free && !retry_go && !reserve_pick_valid && cfg_enable && out_room
                    && tokens_ok && !grant_busy;
   wire refresh_go = slot_free && !retry_go && !reserve_pick_valid && !grant_pick_valid
@@ -479,54 +491,56 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S2: compute and write back
   // ----------------------------------------------------------------------------
-  wire               held_back = blocked_reg && (blocked_flow_reg != s2_flow_reg);
-  wire [     CW-1:0] need;
-  wire [     CW-1:0] new_reserved;
-  wire [     CW-1:0] new_granted;
-  wire [     CW-1:0] new_left;
+  wire [CW-1:0] need;
+  wire [CW-1:0] new_reserved;
+  wire [CW-1:0] new_granted;
+  wire [CW-1:0] new_left;
   wire [EPOCH_W-1:0] new_epoch;
-  wire [     CW-1:0] reserve_cells;
-  wire [     CW-1:0] release_cells;
-  wire [     CW-1:0] shaper_cells;
-  wire [     CW-1:0] taken_cells;
-  wire               block_now;
-  wire               grant_out;
-  wire [     CW-1:0] after_need;
-  wire               after_want_reserve;
-  wire               after_want_grant;
-  wire [  SEQ_W-1:0] owed_cells;
+  wire [CW-1:0] reserve_cells;
+  wire [CW-1:0] release_cells;
+  wire [CW-1:0] shaper_cells;
+  wire [CW-1:0] taken_cells;
+  wire block_now;
+  wire grant_out;
+  wire [SEQ_W-1:0] owed_cells;
+  wire [CW-1:0] after_need;
+  wire after_want_reserve;
+  wire after_want_grant;
+  wire [CW:0] unreserved_left;
+
+  // A reservation blocked one stage ahead already holds back the others
+  wire block_ahead = last_valid_reg && last_block_reg;
+  wire held_back = (blocked_reg && (blocked_flow_reg != s2_flow_reg)) ||
+      (block_ahead && (last_flow_reg != s2_flow_reg));
 
   gsf_esched_update #(
       .WORD_W(WORD_W)
   ) u_update (
-      .op                (s2_op_reg),
-      .word              (s2_word_reg),
-      .count             (s2_count_reg),
-      .seq               (s2_seq_reg),
-      .epoch             (s2_epoch_reg),
-      .flag              (s2_flag_reg),
-      .held_back         (held_back),
-      .unreserved        (unreserved_reg),
-      .shaper_on         (shaper_on),
-      .tokens            (tokens),
-      .class_credits     (grant_credits_left),
-      .new_word          (s2_new_word),
-      .need              (need),
-      .new_reserved      (new_reserved),
-      .new_granted       (new_granted),
-      .new_left          (new_left),
-      .new_epoch         (new_epoch),
-      .reserve_cells     (reserve_cells),
-      .release_cells     (release_cells),
-      .taken_cells       (taken_cells),
-      .shaper_cells      (shaper_cells),
-      .grant_credits     (grant_credits),
-      .block_now         (block_now),
-      .grant_out         (grant_out),
-      .owed_cells        (owed_cells),
-      .after_need        (after_need),
-      .after_want_reserve(after_want_reserve),
-      .after_want_grant  (after_want_grant)
+      .op           (s2_op_reg),
+      .word         (s2_word_reg),
+      .count        (s2_count_reg),
+      .seq          (s2_seq_reg),
+      .epoch        (s2_epoch_reg),
+      .flag         (s2_flag_reg),
+      .held_back    (held_back),
+      .unreserved   (unreserved_left[UNRES_W-1:0]),
+      .shaper_on    (shaper_on),
+      .tokens       (tokens),
+      .class_credits(grant_credits_left),
+      .new_word     (s2_new_word),
+      .need         (need),
+      .new_reserved (new_reserved),
+      .new_granted  (new_granted),
+      .new_left     (new_left),
+      .new_epoch    (new_epoch),
+      .reserve_cells(reserve_cells),
+      .release_cells(release_cells),
+      .taken_cells  (taken_cells),
+      .shaper_cells (shaper_cells),
+      .grant_credits(grant_credits),
+      .block_now    (block_now),
+      .grant_out    (grant_out),
+      .owed_cells   (owed_cells)
   );
 
   assign mark_valid = s2_valid_reg && (s2_op_reg == OP_STATE);
@@ -557,25 +571,43 @@ module gsf_egr_sched #(
   end
 
   // ----------------------------------------------------------------------------
-  // Flow bitmaps, last write and blocked reservation
+  // Stage S3: flow wants and blocked reservation
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      want_reserve_reg <= {FLOWS{1'b0}};
-      want_grant_reg   <= {FLOWS{1'b0}};
-      last_valid_reg   <= 1'b0;
+      last_valid_reg <= 1'b0;
+      last_grant_reg <= 1'b0;
+      last_block_reg <= 1'b0;
     end else begin
-      if (s2_valid_reg) begin
-        want_reserve_reg[s2_flow_reg] <= after_want_reserve;
-        want_grant_reg[s2_flow_reg]   <= after_want_grant;
-      end
       last_valid_reg <= s2_writes;
+      last_grant_reg <= s2_valid_reg && (s2_op_reg == OP_GRANT);
+      last_block_reg <= s2_valid_reg && block_now;
     end
   end
 
   always @(posedge clk) begin
     last_flow_reg <= s2_flow_reg;
     last_word_reg <= s2_new_word;
+    last_need_reg <= need[7:0];
+  end
+
+  gsf_esched_status #(
+      .WORD_W(WORD_W)
+  ) u_status (
+      .word        (last_word_reg),
+      .need        (after_need),
+      .want_reserve(after_want_reserve),
+      .want_grant  (after_want_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      want_reserve_reg <= {FLOWS{1'b0}};
+      want_grant_reg   <= {FLOWS{1'b0}};
+    end else if (last_valid_reg) begin
+      want_reserve_reg[last_flow_reg] <= after_want_reserve;
+      want_grant_reg[last_flow_reg]   <= after_want_grant;
+    end
   end
 
   // The blocked flow alone may reserve until its whole request fits
@@ -586,12 +618,12 @@ module gsf_egr_sched #(
       blocked_reg      <= 1'b0;
       blocked_flow_reg <= {FLOW_W{1'b0}};
       blocked_need_reg <= 8'd0;
-    end else if (s2_valid_reg) begin
-      if (block_now) begin
+    end else if (last_valid_reg) begin
+      if (last_block_reg) begin
         blocked_reg      <= 1'b1;
-        blocked_flow_reg <= s2_flow_reg;
-        blocked_need_reg <= need[7:0];
-      end else if (blocked_reg && (blocked_flow_reg == s2_flow_reg)) begin
+        blocked_flow_reg <= last_flow_reg;
+        blocked_need_reg <= last_need_reg;
+      end else if (blocked_reg && (blocked_flow_reg == last_flow_reg)) begin
         if (!after_want_reserve) begin
           blocked_reg <= 1'b0;
         end else begin
@@ -602,22 +634,42 @@ module gsf_egr_sched #(
   end
 
   always @(*) begin
-    block_start = s2_valid_reg && block_now && !blocked_reg;
+    block_start = block_ahead && !blocked_reg;
   end
 
   // ----------------------------------------------------------------------------
   // Free space, shaper and refresh
   // ----------------------------------------------------------------------------
+  // The space counts of an op are applied in S3. Until then the op behind
+  // it sees unreserved space less the cells that S3 takes, so a reservation
+  // never counts the same space twice.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_reserve_reg <= 8'd0;
+      last_taken_reg   <= {CW{1'b0}};
+      last_release_reg <= {CW{1'b0}};
+      last_shaper_reg  <= {CW{1'b0}};
+    end else begin
+      last_reserve_reg <= s2_valid_reg ? reserve_cells[7:0] : 8'd0;
+      last_taken_reg   <= s2_valid_reg ? taken_cells : {CW{1'b0}};
+      last_release_reg <= s2_valid_reg ? release_cells : {CW{1'b0}};
+      last_shaper_reg  <= s2_valid_reg ? shaper_cells : {CW{1'b0}};
+    end
+  end
+
   // A cell that arrives past its flow's reservation takes its slot from
   // unreserved space, which stops at zero.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
-                            + {{(CW - 1) {1'b0}}, space_cells}
-                            + {1'b0, (s2_valid_reg ? release_cells : {CW{1'b0}})};
-  wire [CW:0] unreserved_down = {1'b0, (s2_valid_reg ? reserve_cells : {CW{1'b0}})}
-                              + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})};
+                            + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
+  wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg};
   wire unreserved_floor = (unreserved_up < unreserved_down);
   wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
                                                 : (unreserved_up - unreserved_down);
+  wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
+  wire unreserved_short = (unreserved_held < unreserved_down);
+
+  assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
+                                            : (unreserved_held - unreserved_down);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -627,10 +679,10 @@ module gsf_egr_sched #(
     end
   end
 
-  assign unreserved = unreserved_reg;
+  assign unreserved = unreserved_left[UNRES_W-1:0];
 
   wire [BUCKET_W-1:0] bucket_cap = {cfg_shaper_burst, {FRAC_W{1'b0}}};
-  wire [CW-1:0] shaper_taken = s2_valid_reg ? shaper_cells : {CW{1'b0}};
+  wire [CW-1:0] shaper_taken = last_shaper_reg;
   wire [BUCKET_W:0] bucket_fill = {1'b0, bucket_reg} + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
                                 - {2'b00, shaper_taken, {FRAC_W{1'b0}}};
 
@@ -726,7 +778,8 @@ module gsf_egr_sched #(
   // Kept for the bound checker
   wire ram_read_error = ram_rvalid && ram_rd_uncorr;
   wire queue_overflow = acct_overflow || leave_overflow;
-  wire unreserved_wrap = (unreserved_up < {1'b0, reserve_cells}) || (|unreserved_sum[CW:UNRES_W]);
+  wire unreserved_wrap = (unreserved_up < {{(CW - 7) {1'b0}}, last_reserve_reg}) ||
+      (|unreserved_sum[CW:UNRES_W]);
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_checked = &{
@@ -739,7 +792,8 @@ module gsf_egr_sched #(
   // Reservation visits are charged per pick, so their credit count is not used
   wire unused_credits = &{1'b0, reserve_credits};
   wire unused_ok = &{
-    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits
+    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits,
+    unreserved_left[CW:UNRES_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -491,26 +491,43 @@ module gsf_reasm_out #(
     end
   end
 
+  // Request flags are reset to keep the half pick known behind an empty
+  // entry in a netlist that starts from unknown state
   always @(posedge clk) begin
-    queue_lreq_reg <= lreq_marked;
-    queue_rreq_reg <= rreq_marked;
+    if (!rst_n) begin
+      queue_lreq_reg <= 2'b00;
+      queue_rreq_reg <= 2'b00;
+    end else begin
+      queue_lreq_reg <= lreq_marked;
+      queue_rreq_reg <= rreq_marked;
+      if (queue_pop) begin
+        queue_lreq_reg[0] <= lreq_marked[1];
+        queue_rreq_reg[0] <= rreq_marked[1];
+      end
+      if (queue_push) begin
+        if (push_to_second) begin
+          queue_lreq_reg[1] <= push_lreq;
+          queue_rreq_reg[1] <= push_rreq;
+        end else begin
+          queue_lreq_reg[0] <= push_lreq;
+          queue_rreq_reg[0] <= push_rreq;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (queue_pop) begin
       queue_slot_reg[SW-1:0]     <= queue_slot_reg[2*SW-1:SW];
       queue_info_reg[INFO_W-1:0] <= queue_info_reg[2*INFO_W-1:INFO_W];
-      queue_lreq_reg[0]          <= lreq_marked[1];
-      queue_rreq_reg[0]          <= rreq_marked[1];
     end
     if (queue_push) begin
       if (push_to_second) begin
         queue_slot_reg[2*SW-1:SW]         <= queue_push_slot;
         queue_info_reg[2*INFO_W-1:INFO_W] <= queue_push_info;
-        queue_lreq_reg[1]                 <= push_lreq;
-        queue_rreq_reg[1]                 <= push_rreq;
       end else begin
         queue_slot_reg[SW-1:0]     <= queue_push_slot;
         queue_info_reg[INFO_W-1:0] <= queue_push_info;
-        queue_lreq_reg[0]          <= push_lreq;
-        queue_rreq_reg[0]          <= push_rreq;
       end
     end
   end

@@ -46,10 +46,16 @@ module gsf_reasm_skid #(
   // ----------------------------------------------------------------------------
   // Data
   // ----------------------------------------------------------------------------
+  // The output word is reset because it carries m_axis_tlast
   always @(posedge clk) begin
-    if (out_open && (skid_valid_reg || take)) begin
+    if (!rst_n) begin
+      out_data_reg <= {WIDTH{1'b0}};
+    end else if (out_open && (skid_valid_reg || take)) begin
       out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
     end
+  end
+
+  always @(posedge clk) begin
     if (!out_open && take) begin
       skid_data_reg <= s_data;
     end

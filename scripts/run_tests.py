@@ -59,6 +59,10 @@ BUILD_ENVIRONMENT = {name: value for name, value in os.environ.items()
                      if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
+
+# Line, branch and cover point counts, one data file per test for make coverage
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DIR = BUILD / "coverage"
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
 TARGET_LINE = re.compile(
     r"^TARGET (\S+) measured=(-?[0-9.]+) target=(-?[0-9.]+) (PASS|MISS)$")
@@ -171,7 +175,7 @@ def step(cmd, log):
     return result.returncode == 0, time.time() - started
 
 
-def verilate(key, test, threads):
+def verilate(key, test, threads, coverage):
     """First half of a Verilator build, or the whole of an Icarus build."""
     out = BUILD / key
     out.mkdir(parents=True, exist_ok=True)
@@ -183,7 +187,8 @@ def verilate(key, test, threads):
             "-f", test["flist"], "-s", test["top"], "-o", str(exe)], log)
         return ok and exe.exists(), seconds
     obj = out / "obj"
-    ok, seconds = step(["verilator"] + VERILATOR_FLAGS + [
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    ok, seconds = step(["verilator"] + flags + [
         "-f", test["flist"], "--top-module", test["top"],
         "-Mdir", str(obj), "-o", "sim", "--verilate-jobs", str(threads)], log)
     if ok:
@@ -237,12 +242,17 @@ def compile_model(key, test, threads, opt):
     return ok and (obj / "sim").exists(), time.time() - started
 
 
-def run(test, exe, timeout):
+def run(test, exe, timeout, coverage):
     out = BUILD / "logs"
     out.mkdir(parents=True, exist_ok=True)
     log = out / f"{test['name']}.log"
+    data = COVERAGE_DIR / f"{test['name']}.dat"
+    data.unlink(missing_ok=True)
     if test["sim"] == "verilator":
         cmd = [str(exe)] + VERILATOR_RUN + test["args"]
+        if coverage:
+            COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+            cmd.append(f"+verilator+coverage+file+{data}")
     else:
         cmd = ["vvp", "-n", str(exe)] + test["args"]
     started = time.time()
@@ -326,6 +336,8 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument Verilator builds and keep each test's coverage data")
     options = parser.parse_args()
 
     tests = read_tests(options.filter)
@@ -360,7 +372,7 @@ def main():
             # Icarus runs last minutes even on a unit, so they start with the system tests
             rank = 2 if file_list_facts(test["flist"])[0] or test["sim"] == "icarus" else 4
             scheduler.submit((0, rank, -run_cost(test)), 1,
-                             lambda test=test: record(run(test, exe, options.timeout)))
+                             lambda test=test: record(run(test, exe, options.timeout, options.coverage)))
 
     def record(result):
         with lock:
@@ -394,7 +406,7 @@ def main():
 
     def first_half(key, test, priority):
         try:
-            ok, seconds = verilate(key, test, 1)
+            ok, seconds = verilate(key, test, 1, options.coverage)
         except OSError as error:
             print(f"build {key}: {error}", flush=True)
             ok, seconds = False, 0.0

@@ -7,18 +7,19 @@ BUILDS      := small large
 BUILD_DIR   := build
 JOBS        ?= $(shell nproc)
 TEST_FILTER ?=
-CI_PARTS    := test lint elab mutants
+COVERAGE    ?= 1
+CI_PARTS    := test lint elab mutants coverage formal
 export TMPDIR := /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test coverage elab mutants planted model formal synth clean
 
 all: ci
 
 # ----------------------------------------------------------------------------
-# CI: all four parts at once, each one's output kept together
+# CI: every part at once, each one's output kept together
 # ----------------------------------------------------------------------------
 ci:
 	@$(MAKE) --no-print-directory -j $(words $(CI_PARTS)) --output-sync=target $(CI_PARTS:%=ci-%)
@@ -31,6 +32,9 @@ $(CI_PARTS:%=ci-%): ci-%:
 	status=$$?; \
 	echo "ci: $* took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# Coverage reads the data that the test run leaves behind
+ci-coverage: ci-test
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator and slang on each build, Verible on every RTL file
@@ -49,7 +53,14 @@ lint:
 # Simulation tests
 # ----------------------------------------------------------------------------
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
+	  $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover point coverage of the last make test
+# ----------------------------------------------------------------------------
+coverage:
+	python3 scripts/coverage.py
 
 # ----------------------------------------------------------------------------
 # Elaboration checks in Yosys: latches, loops, undriven and multiple drivers

@@ -92,5 +92,11 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .advert_due     (u_batch.advert_due_reg),
     .tx_start       (tx_start),
     .tx_peer        (tx_peer),
-    .tx_opcode      (tx_opcode)
+    .tx_opcode      (tx_opcode),
+    .idle_present   (u_owner.idle_vec & cfg_peer_present),
+    .trigger_link   (resync_all),
+    .trigger_enable (enable_rise),
+    .trigger_present(present_rise),
+    .trigger_request(request_take && src_idle && cfg_peer_present[src]),
+    .trigger_epoch  (wrong_forward && src_idle)
 );

@@ -38,7 +38,8 @@ bind gsf_reseq gsf_reseq_chk #(
     .release_declared(rel_declared),
     .timer_count     (tm_count_reg),
     .timer_head      (tm_head_valid_reg),
-    .timer_fetch     (tm_fetch_reg)
+    .timer_fetch     (tm_fetch_reg),
+    .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg))
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(
@@ -105,5 +106,11 @@ bind gsf_reasm gsf_reasm_chk #(
     .splice_push  (u_upd.splice_go_reg),
     .splice_full  (u_upd.splice_full),
     .disc_push    (u_upd.disc_go_reg),
-    .disc_full    (u_upd.disc_full)
+    .disc_full    (u_upd.disc_full),
+    .row_valid    (u_upd.p2_valid_reg),
+    .row_lost     (u_upd.op_lost),
+    .row_drop     (u_upd.op_drop),
+    .row_first    (u_upd.op_first),
+    .row_state    (u_upd.old_state),
+    .row_merge    (u_upd.merge)
 );

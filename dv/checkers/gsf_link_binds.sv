@@ -37,7 +37,10 @@ bind gsf_link_tx gsf_link_tx_chk u_gsf_link_tx_chk (
     .next_seq       (next_seq),
     .ack_seq        (ack_seq),
     .rel_seq        (rel_seq),
-    .releasing_all  (state_reg != 2'd1)
+    .releasing_all  (state_reg != 2'd1),
+    .replay_active  (replay_active),
+    .launch_replay  (launch_replay),
+    .credit_ok      (credit_ok)
 );
 
 bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (

@@ -38,7 +38,10 @@ module gsf_link_tx_chk (
     input logic [ `GSF_LSEQ_W-1:0] next_seq,
     input logic [ `GSF_LSEQ_W-1:0] ack_seq,
     input logic [ `GSF_LSEQ_W-1:0] rel_seq,
-    input logic                    releasing_all
+    input logic                    releasing_all,
+    input logic                    replay_active,
+    input logic                    launch_replay,
+    input logic                    credit_ok
 );
 
   localparam integer READ_DEADLINE = `GSF_TX_READ_DEADLINE;
@@ -163,5 +166,15 @@ module gsf_link_tx_chk (
   ack_inside_list :
   assert property (@(posedge clk) disable iff (!rst_n) !releasing_all |-> acked <= listed && unacked <= listed)
   else $error("gsf_link_tx_chk: acknowledged sequence outside the replay list");
+
+  // ----------------------------------------------------------------------------
+  // Replay under backpressure
+  // ----------------------------------------------------------------------------
+  replay_while_pcs_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_active && !pcs_tx_ready);
+
+  // A replayed cell needs no new credit, so it starts while new cells wait
+  replay_while_credit_held :
+  cover property (@(posedge clk) disable iff (!rst_n) launch_replay && !credit_ok);
 
 endmodule

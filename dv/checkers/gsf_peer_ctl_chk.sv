@@ -65,7 +65,13 @@ module gsf_peer_ctl_chk #(
     input logic [       NODES-1:0] advert_due,
     input logic                    tx_start,
     input logic [      PEER_W-1:0] tx_peer,
-    input logic [             2:0] tx_opcode
+    input logic [             2:0] tx_opcode,
+    input logic [       NODES-1:0] idle_present,
+    input logic                    trigger_link,
+    input logic                    trigger_enable,
+    input logic [       NODES-1:0] trigger_present,
+    input logic                    trigger_request,
+    input logic                    trigger_epoch
 );
 
   // ----------------------------------------------------------------------------
@@ -253,5 +259,23 @@ module gsf_peer_ctl_chk #(
   one_link_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_ctrl_ready & s_ctrl_valid))
   else $error("gsf_peer_ctl_chk: two control descriptors taken at once");
+
+  // ----------------------------------------------------------------------------
+  // Resync triggers that reach an idle relation
+  // ----------------------------------------------------------------------------
+  resync_on_link_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) trigger_link && (idle_present != '0));
+
+  resync_on_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) trigger_enable && (idle_present != '0));
+
+  resync_on_peer_present :
+  cover property (@(posedge clk) disable iff (!rst_n) (trigger_present & idle_present) != '0);
+
+  resync_on_request :
+  cover property (@(posedge clk) disable iff (!rst_n) trigger_request);
+
+  resync_on_wrong_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) trigger_epoch);
 
 endmodule

@@ -50,7 +50,13 @@ module gsf_reasm_chk #(
     input logic                         splice_push,
     input logic                         splice_full,
     input logic                         disc_push,
-    input logic                         disc_full
+    input logic                         disc_full,
+    input logic                         row_valid,
+    input logic                         row_lost,
+    input logic                         row_drop,
+    input logic                         row_first,
+    input logic [                  1:0] row_state,
+    input logic                         row_merge
 );
 
   localparam integer DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -254,5 +260,54 @@ module gsf_reasm_chk #(
   queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid != 2'b10)
   else $error("gsf_reasm_chk: output cell queue has a hole");
+
+  // ----------------------------------------------------------------------------
+  // Reassembly table rows
+  // ----------------------------------------------------------------------------
+  // Flow states as held in the reassembly RAM word: a tainted packet is open
+  localparam logic [1:0] FLOW_IDLE = 2'd0;
+  localparam logic [1:0] FLOW_DISCARD = 2'd2;
+
+  logic row_cell;
+  logic row_marker;
+  logic flow_open;
+  logic flow_idle;
+  logic flow_discard;
+
+  assign row_cell     = row_valid && !row_lost && !row_drop;
+  assign row_marker   = row_valid && row_lost;
+  assign flow_open    = row_state[0];
+  assign flow_idle    = (row_state == FLOW_IDLE);
+  assign flow_discard = (row_state == FLOW_DISCARD);
+
+  reasm_first_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_idle);
+
+  reasm_first_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_open && !row_merge);
+
+  reasm_other_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_open);
+
+  reasm_other_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_idle);
+
+  reasm_other_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_discard);
+
+  reasm_first_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_discard);
+
+  reasm_lost_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_open);
+
+  reasm_lost_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_idle);
+
+  reasm_lost_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_discard);
+
+  reasm_broken_first_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_merge);
 
 endmodule

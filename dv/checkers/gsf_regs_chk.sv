@@ -204,4 +204,33 @@ module gsf_regs_chk #(
     end
   endgenerate
 
+  // ----------------------------------------------------------------------------
+  // Link states
+  // ----------------------------------------------------------------------------
+  logic [4:0] state_seen;
+
+  always_comb begin
+    state_seen = '0;
+    for (int link = 0; link < LINKS; link++) begin
+      for (int code = 0; code < 5; code++) begin
+        if (link_state[3*link+:3] == code[2:0]) state_seen[code] = 1'b1;
+      end
+    end
+  end
+
+  link_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) state_seen[`GSF_LINK_DISABLED]);
+
+  link_training :
+  cover property (@(posedge clk) disable iff (!rst_n) state_seen[`GSF_LINK_TRAINING]);
+
+  link_up :
+  cover property (@(posedge clk) disable iff (!rst_n) state_seen[`GSF_LINK_UP]);
+
+  link_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) state_seen[`GSF_LINK_DRAINING]);
+
+  link_down :
+  cover property (@(posedge clk) disable iff (!rst_n) state_seen[`GSF_LINK_DOWN]);
+
 endmodule

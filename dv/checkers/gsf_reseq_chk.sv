@@ -39,7 +39,8 @@ module gsf_reseq_chk #(
     input logic                    release_declared,
     input logic [        FLOW_W:0] timer_count,
     input logic                    timer_head,
-    input logic                    timer_fetch
+    input logic                    timer_fetch,
+    input logic                    store_wrapped
 );
 
   // ----------------------------------------------------------------------------
@@ -163,5 +164,12 @@ module gsf_reseq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       timer_count + (timer_head ? 1 : 0) + (timer_fetch ? 1 : 0) <= FLOWS)
   else $error("gsf_reseq_chk: more loss timers than flows");
+
+  // ----------------------------------------------------------------------------
+  // Sequence wrap under skew
+  // ----------------------------------------------------------------------------
+  // A cell stored ahead of A whose sequence has already passed 2,047 to 0
+  seq_wrap_stored_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) store_wrapped);
 
 endmodule

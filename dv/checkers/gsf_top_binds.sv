@@ -1,6 +1,6 @@
 // ============================================================================
 // gsf_top_binds.sv
-// Checker binds for the top-level ports and flow order
+// Checker binds for the top level, flow order and cover points
 // ============================================================================
 
 bind gsf_top gsf_top_port_chk #(
@@ -109,4 +109,16 @@ bind gsf_top gsf_top_slots_chk #(
     .grant_accounting      (u_egr_sched.s2_valid_reg && (u_egr_sched.s2_op_reg == 4'd0)),
     .grant_accounting_cells(u_egr_sched.s2_count_reg),
     .ebuf_unreserved       (ebuf_unreserved)
+);
+
+bind gsf_top gsf_top_cover_chk #(
+    .LINKS(LINKS)
+) u_gsf_top_cover_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ev_node   (ev_node),
+    .ev_link   (ev_link),
+    .ecc_corr  (ecc_corr),
+    .ecc_uncorr(ecc_uncorr),
+    .ecc_repair(ecc_repair)
 );

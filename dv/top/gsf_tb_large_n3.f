@@ -20,6 +20,7 @@ dv/checkers/gsf_spray_chk.sv
 dv/checkers/gsf_top_order_chk.sv
 dv/checkers/gsf_top_port_chk.sv
 dv/checkers/gsf_top_slots_chk.sv
+dv/checkers/gsf_top_cover_chk.sv
 dv/checkers/gsf_tx_sched_chk.sv
 dv/checkers/gsf_voq_mgr_chk.sv
 dv/checkers/gsf_common_binds.sv

@@ -717,6 +717,7 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_review.svh"
 `ifndef GSF_TB_NO_BIND
 `include "gsf_tb_tests_ded.svh"
+`include "gsf_tb_tests_cov.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -771,6 +772,7 @@ module gsf_tb_top;
       "ded_window": test_ded_window();
       "ded_payload": test_ded_payload();
       "ded_peer_ctl": test_ded_peer_ctl();
+      "sec_every_ram": test_sec_every_ram();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -61,7 +61,7 @@ BUILD_ENVIRONMENT = {name: value for name, value in os.environ.items()
 VERILATOR_RUN = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
 # Line, branch and cover point counts, one data file per test for make coverage
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
 COVERAGE_DIR = BUILD / "coverage"
 ICARUS_FLAGS = ["-g2012", "-Irtl/include"]
 TARGET_LINE = re.compile(

@@ -98,5 +98,7 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .trigger_enable (enable_rise),
     .trigger_present(present_rise),
     .trigger_request(request_take && src_idle && cfg_peer_present[src]),
-    .trigger_epoch  (wrong_forward && src_idle)
+    .trigger_epoch  (wrong_forward && src_idle),
+    .ev_ctrl_drop   (ev_ctrl_drop),
+    .ev_stale_epoch (ev_stale_epoch)
 );

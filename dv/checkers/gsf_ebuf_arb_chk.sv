@@ -113,4 +113,10 @@ module gsf_ebuf_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !ev_write_late)
   else $error("gsf_ebuf_arb_chk: a receiver write missed its deadline");
 
+  // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_write_late :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_write_late);
+
 endmodule

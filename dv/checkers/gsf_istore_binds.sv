@@ -111,7 +111,12 @@ bind gsf_seg gsf_seg_chk #(
     .drop_head    (drop_head),
     .drop_cells   (drop_cells),
     .adm_wait     (adm_wait_reg),
-    .in_pkt       (in_pkt_reg)
+    .in_pkt       (in_pkt_reg),
+    .ev_drop_runt   (ev_drop_runt),
+    .ev_drop_giant  (ev_drop_giant),
+    .ev_drop_refused(ev_drop_refused),
+    .ev_drop_nobuf  (ev_drop_nobuf),
+    .ev_drop_dest   (ev_drop_dest)
 );
 
 bind gsf_ibuf_arb gsf_ibuf_arb_chk #(

@@ -200,4 +200,19 @@ module gsf_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !overrun)
   else $error("gsf_link_rx_chk: half buffer needed again before its write");
 
+  // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_link_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_crc_err);
+
+  drop_link_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_seq_err);
+
+  drop_lcw_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_lcw_err);
+
+  drop_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_no_slot);
+
 endmodule

@@ -168,6 +168,12 @@ module gsf_link_tx_chk (
   else $error("gsf_link_tx_chk: acknowledged sequence outside the replay list");
 
   // ----------------------------------------------------------------------------
+  // Cells freed by a link failure
+  // ----------------------------------------------------------------------------
+  drop_cell_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_cell_lost);
+
+  // ----------------------------------------------------------------------------
   // Replay under backpressure
   // ----------------------------------------------------------------------------
   replay_while_pcs_stalled :

@@ -71,7 +71,9 @@ module gsf_peer_ctl_chk #(
     input logic                    trigger_enable,
     input logic [       NODES-1:0] trigger_present,
     input logic                    trigger_request,
-    input logic                    trigger_epoch
+    input logic                    trigger_epoch,
+    input logic                    ev_ctrl_drop,
+    input logic                    ev_stale_epoch
 );
 
   // ----------------------------------------------------------------------------
@@ -259,6 +261,15 @@ module gsf_peer_ctl_chk #(
   one_link_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_ctrl_ready & s_ctrl_valid))
   else $error("gsf_peer_ctl_chk: two control descriptors taken at once");
+
+  // ----------------------------------------------------------------------------
+  // Dropped control cells and entries
+  // ----------------------------------------------------------------------------
+  drop_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_ctrl_drop);
+
+  drop_stale_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stale_epoch);
 
   // ----------------------------------------------------------------------------
   // Resync triggers that reach an idle relation

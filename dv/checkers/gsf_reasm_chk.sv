@@ -262,6 +262,18 @@ module gsf_reasm_chk #(
   else $error("gsf_reasm_chk: output cell queue has a hole");
 
   // ----------------------------------------------------------------------------
+  // Discards
+  // ----------------------------------------------------------------------------
+  drop_crc_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_crc_bad);
+
+  drop_incomplete :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_incomplete);
+
+  drop_headless :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_headless);
+
+  // ----------------------------------------------------------------------------
   // Reassembly table rows
   // ----------------------------------------------------------------------------
   // Flow states as held in the reassembly RAM word: a tainted packet is open

@@ -166,6 +166,21 @@ module gsf_reseq_chk #(
   else $error("gsf_reseq_chk: more loss timers than flows");
 
   // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_duplicate);
+
+  drop_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stale);
+
+  drop_beyond :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_beyond);
+
+  drop_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_lost);
+
+  // ----------------------------------------------------------------------------
   // Sequence wrap under skew
   // ----------------------------------------------------------------------------
   // A cell stored ahead of A whose sequence has already passed 2,047 to 0

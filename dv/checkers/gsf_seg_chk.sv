@@ -43,7 +43,12 @@ module gsf_seg_chk #(
     input logic [ `GSF_SLOT_W-1:0] drop_head,
     input logic [             7:0] drop_cells,
     input logic                    adm_wait,
-    input logic                    in_pkt
+    input logic                    in_pkt,
+    input logic                    ev_drop_runt,
+    input logic                    ev_drop_giant,
+    input logic                    ev_drop_refused,
+    input logic                    ev_drop_nobuf,
+    input logic                    ev_drop_dest
 );
 
   // ----------------------------------------------------------------------------
@@ -141,5 +146,23 @@ module gsf_seg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> (drop_cells >= 1) && (drop_cells <= `GSF_PKT_MAX_CELLS))
   else $error("gsf_seg_chk: drop cell count out of range");
+
+  // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_runt :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_runt);
+
+  drop_giant :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_giant);
+
+  drop_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_refused);
+
+  drop_nobuf :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_nobuf);
+
+  drop_dest :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_dest);
 
 endmodule

@@ -111,13 +111,9 @@ bind gsf_top gsf_top_slots_chk #(
     .ebuf_unreserved       (ebuf_unreserved)
 );
 
-bind gsf_top gsf_top_cover_chk #(
-    .LINKS(LINKS)
-) u_gsf_top_cover_chk (
+bind gsf_top gsf_top_cover_chk u_gsf_top_cover_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .ev_node   (ev_node),
-    .ev_link   (ev_link),
     .ecc_corr  (ecc_corr),
     .ecc_uncorr(ecc_uncorr),
     .ecc_repair(ecc_repair)

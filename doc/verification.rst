@@ -206,6 +206,9 @@ values. The checks that run on each simulator are given in this table.
    * - Resequencing latency (needs the flow-order checker)
      - Yes
      - No
+   * - Line, branch and cover point coverage (section 7)
+     - Yes
+     - No
 
 ``scripts/run_tests.py`` runs builds and tests on a pool of ``JOBS`` job
 tokens. Verilation takes one token, and the C++ compile of a whole-design
@@ -856,6 +859,20 @@ A double-bit error in both copies of a mirrored word is not injected at
 system level. The specification lets the slots behind such a word leak
 until reset.
 
+3.4 Single-bit RAM errors
+-------------------------
+
+``top_sec_every_ram`` runs four nodes of the small build. Once every link
+is up and the nodes are idle, it flips one bit of every word in one RAM of
+each ECC source of node 0 (the ingress free FIFO, the credit count RAM,
+bank 0 of the ingress buffer, the replay RAM, bank 0 of the egress buffer,
+the flow state RAM, the reassembly state RAM and the grant RAM) and two
+bits of every word in copy 0 of the credit cursor RAM. Random traffic
+between every pair follows. Every packet must be delivered, ``ECC_CORR``
+must count for every source, ``ECC_REPAIR`` only for the credit table, and
+``ECC_UNCORR`` for none. ``INT_STATUS`` of node 0 must hold only the
+``ECC_REPAIR`` cause.
+
 4 Model and proof runs
 ======================
 
@@ -1116,3 +1133,139 @@ values that each printed are given in this table.
      - 19 return entries blanked, 2 cells unreserved with 992 free slots,
        22 return entries sent by node 1 in all
      - Pass
+
+7 Coverage
+==========
+
+Every Verilator build of ``make test`` is instrumented with
+``--coverage-line`` and ``--coverage-user``, and every test writes its own
+data file under ``build/test/coverage``. ``make coverage`` merges the files
+of each build with ``verilator_coverage`` and reads the merged file back, so
+no test is built or run a second time. In ``make ci`` it runs once
+``make test`` has finished. ``make test COVERAGE=0`` builds without
+instrumentation. The control file ``dv/coverage/scope.vlt`` turns line and
+branch counters off in every file under ``dv/``, so testbench and checker
+code is neither counted nor slowed down, while the cover properties of the
+checkers are kept.
+
+The rules of the measurement are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Rule
+   * - Build of a test
+     - A test counts for the large build when the name of its file list
+       contains ``_large``, and for the small build otherwise. Unit
+       testbenches without a large variant use the small build's sizes.
+   * - Files counted
+     - The RTL files named by ``rtl/gsf_small.f`` or ``rtl/gsf_large.f``.
+       The SRAM macro wrappers are elaborated only for synthesis
+       (``GSF_SRAM_MACROS``), so they hold no points and are listed apart.
+   * - Line
+     - A source line of a procedural block or function, including the
+       lines of each ``case`` item. It is covered when a test ran the
+       statement block that holds it. Continuous assignments carry no line
+       point in Verilator 5.052.
+   * - Branch
+     - Each arm of an ``if`` with its implied ``else``, and each arm of a
+       conditional operator, in procedural code and in continuous
+       assignments, merged over every instance of the module. Verilator
+       5.052 gives ``case`` items line points only.
+   * - Goal
+     - 90% of lines and 90% of branches in each build.
+   * - Exclusions
+     - Each row of ``dv/coverage/exclusions.tsv`` names a line range, the
+       text of its first line and the reason. A row whose first line no
+       longer matches stops the target, and so does an excluded line that
+       a test reached.
+   * - Cover points
+     - Every labelled ``cover property`` under ``dv/checkers`` must be hit
+       by at least one Verilator test of either build.
+   * - Missing data
+     - A registered Verilator test without a data file, or with one older
+       than the newest RTL file, fails the target. Icarus runs carry no
+       coverage.
+
+``build/coverage/report.txt`` lists lines and branches per RTL file and
+build, the cover points with the number of tests that hit each and the
+first of them, and every failure. The merged data of each build is kept as
+``build/coverage/<build>.dat`` and as an lcov file,
+``build/coverage/<build>.info``.
+
+7.1 Cover points
+----------------
+
+The cover points of the test plan are given in this table. Each is a
+separate labelled cover property in the checker that sees its event, so
+unit tests and system tests both count. The SECDED outcomes are taken from
+the error vectors of the top level, because a RAM source there gathers
+the RAMs of one unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Group
+     - Cover points
+     - Checker
+   * - Ingress drops
+     - ``drop_runt``, ``drop_giant``, ``drop_refused``, ``drop_nobuf``,
+       ``drop_dest``
+     - ``gsf_seg_chk``
+   * - Link drops
+     - ``drop_link_crc``, ``drop_link_seq``, ``drop_lcw_crc``,
+       ``drop_no_slot``
+     - ``gsf_link_rx_chk``
+   * - Cells freed by a link failure
+     - ``drop_cell_lost``
+     - ``gsf_link_tx_chk``
+   * - Egress buffer write past its deadline
+     - ``drop_write_late``
+     - ``gsf_ebuf_arb_chk``
+   * - Resequencer drops
+     - ``drop_duplicate``, ``drop_stale``, ``drop_beyond``, ``drop_lost``
+     - ``gsf_reseq_chk``
+   * - Reassembly discards
+     - ``drop_crc_bad``, ``drop_incomplete``, ``drop_headless``
+     - ``gsf_reasm_chk``
+   * - Control cells and entries dropped
+     - ``drop_ctrl``, ``drop_stale_epoch``
+     - ``gsf_peer_ctl_chk``
+   * - SECDED outcomes per RAM source
+     - ``ecc_corr_<source>`` and ``ecc_uncorr_<source>`` for the eight
+       sources (``voq``, ``credit``, ``ibuf``, ``replay``, ``ebuf``,
+       ``reseq``, ``reasm``, ``grant``), and ``ecc_repair_<source>`` for
+       the three sources with mirrored words (``voq``, ``credit``,
+       ``reasm``)
+     - ``gsf_top_cover_chk`` (system builds only)
+   * - Resync triggers
+     - ``resync_on_link_failure``, ``resync_on_enable``,
+       ``resync_on_peer_present``, ``resync_on_request``,
+       ``resync_on_wrong_epoch``, each only when it reaches an idle
+       relation of a present peer
+     - ``gsf_peer_ctl_chk``
+   * - Reassembly rows
+     - One per row of the reassembly table of the Interface Specification
+       (section 8.4): ``reasm_first_no_packet``,
+       ``reasm_first_packet_open``, ``reasm_other_packet_open``,
+       ``reasm_other_no_packet``, ``reasm_other_discarding``,
+       ``reasm_first_discarding``, ``reasm_lost_packet_open``,
+       ``reasm_lost_no_packet``, ``reasm_lost_discarding``,
+       ``reasm_broken_first_packet_open``
+     - ``gsf_reasm_chk``
+   * - Link states
+     - ``link_disabled``, ``link_training``, ``link_up``,
+       ``link_draining``, ``link_down``
+     - ``gsf_regs_chk``
+   * - Replay during backpressure
+     - ``replay_while_pcs_stalled`` (replay in progress with
+       ``pcs_tx_ready`` low), ``replay_while_credit_held`` (a replayed cell
+       starts while the link credit holds new cells back)
+     - ``gsf_link_tx_chk``
+   * - Sequence wrap under skew
+     - ``seq_wrap_stored_ahead``, a cell stored ahead of A whose flow
+       sequence has passed 2,047 to 0 while A has not
+     - ``gsf_reseq_chk``

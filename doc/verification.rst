@@ -867,8 +867,10 @@ is up and the nodes are idle, it flips one bit of every word in one RAM of
 each ECC source of node 0 (the ingress free FIFO, the credit count RAM,
 bank 0 of the ingress buffer, the replay RAM, bank 0 of the egress buffer,
 the flow state RAM, the reassembly state RAM and the grant RAM) and two
-bits of every word in copy 0 of the credit cursor RAM. Random traffic
-between every pair follows. Every packet must be delivered, ``ECC_CORR``
+bits of every word in copy 0 of the credit cursor RAM. ``CTRL.SCRUB_EN``
+is then set on node 0, because the cell buffers and the replay RAM are
+written before they are read and only a scrub read finds their flipped
+words. Random traffic between every pair follows. Every packet must be delivered, ``ECC_CORR``
 must count for every source, ``ECC_REPAIR`` only for the credit table, and
 ``ECC_UNCORR`` for none. ``INT_STATUS`` of node 0 must hold only the
 ``ECC_REPAIR`` cause.

@@ -192,7 +192,7 @@ def main():
                           f"{counts[2]:6d}/{counts[3]:<6d}{percent(*counts[2:]):6.1f}%")
         unseen = sorted(files - set(lines) - set(branches))
         if unseen:
-            report.append("  not elaborated or without points: " + ", ".join(unseen))
+            report.append("  without counted points: " + ", ".join(unseen))
         line_pct, branch_pct = percent(*total[:2]), percent(*total[2:])
         report.append(f"  {'total':44s} {total[0]:6d}/{total[1]:<6d}{line_pct:6.1f}% "
                       f"{total[2]:6d}/{total[3]:<6d}{branch_pct:6.1f}%")

@@ -38,6 +38,11 @@
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_egr_sched.u_grant_ram.u_core.u_copy0.u_model, 8, -1)
     $display("sec: one RAM per ECC source of node 0 hit in every word");
 
+    // The cell buffers and the replay RAM are written before they are read,
+    // so only a scrub read finds their flipped words. Scrubbing is turned on
+    // with the enable bit kept set, which starts no resync.
+    u_env.apb_write(0, u_env.REG_CTRL, 32'h3);
+
     random_traffic(packet_count(12), 64, 3000, 1'b1);
     u_env.drain(400000);
     ded_traffic_again();

@@ -875,6 +875,12 @@ must count for every source, ``ECC_REPAIR`` only for the credit table, and
 ``ECC_UNCORR`` for none. ``INT_STATUS`` of node 0 must hold only the
 ``ECC_REPAIR`` cause.
 
+The test fails at present and is listed in ``dv/known_issues.list``. Every
+source counts ``ECC_CORR``, but the scrub reads of words never written
+since power-up in the egress buffer, the window RAM and the reassembly RAMs
+count ``ECC_UNCORR`` (and ``ECC_REPAIR`` for reassembly) and set their
+interrupt causes.
+
 4 Model and proof runs
 ======================
 
@@ -1271,3 +1277,362 @@ the RAMs of one unit.
      - ``seq_wrap_stored_ahead``, a cell stored ahead of A whose flow
        sequence has passed 2,047 to 0 while A has not
      - ``gsf_reseq_chk``
+
+7.2 Results
+-----------
+
+A complete instrumented ``make test`` has not yet been run. On the shared
+machine each whole-design build took about 40 minutes to verilate and
+compile, so only the four-node small build and the three-node large build
+were built with coverage, and their tests were run from those builds by
+the run step of ``scripts/run_tests.py --coverage``. The one-node small and
+large builds and the six-node build were not built, so none of their tests
+ran. Every unit test ran except ``voq_mgr`` and ``voq_mgr_large``, whose
+builds did not finish in time, and the testbench self-tests did not run.
+121 of the 141 Verilator tests of the small build and
+19 of the 24 of the large build have data. The figures
+below were computed from that data by the code of ``make coverage`` on
+commit a744b67, whose RTL is that of the main branch. They are partial, and ``make coverage`` itself fails on
+the missing data. The totals are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Build
+     - Tests with data
+     - Lines
+     - Branches
+   * - Small
+     - 121 of 141
+     - 1,966 of 1,973 (99.6%)
+     - 1,508 of 1,538 (98.0%)
+   * - Large
+     - 19 of 24
+     - 1,899 of 1,973 (96.2%)
+     - 1,421 of 1,538 (92.4%)
+
+The lines and branches of each RTL file are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - File under ``rtl/``
+     - Lines, small
+     - Branches, small
+     - Lines, large
+     - Branches, large
+   * - ``common/gsf_fifo.v``
+     - 4/4 (100.0%)
+     - 14/14 (100.0%)
+     - 4/4 (100.0%)
+     - 14/14 (100.0%)
+   * - ``common/gsf_ram_1p_core.v``
+     - 12/12 (100.0%)
+     - 22/22 (100.0%)
+     - 12/12 (100.0%)
+     - 21/22 (95.5%)
+   * - ``common/gsf_ram_2p_core.v``
+     - 12/12 (100.0%)
+     - 22/22 (100.0%)
+     - 12/12 (100.0%)
+     - 19/22 (86.4%)
+   * - ``common/gsf_rr_arb.v``
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+   * - ``common/gsf_sram_1p_model.v``
+     - 16/16 (100.0%)
+     - 8/8 (100.0%)
+     - 16/16 (100.0%)
+     - 7/8 (87.5%)
+   * - ``common/gsf_sram_2p_model.v``
+     - 17/17 (100.0%)
+     - 10/10 (100.0%)
+     - 17/17 (100.0%)
+     - 9/10 (90.0%)
+   * - ``egress/gsf_ebuf_arb.v``
+     - 19/19 (100.0%)
+     - 9/10 (90.0%)
+     - 19/19 (100.0%)
+     - 8/10 (80.0%)
+   * - ``egress/gsf_egr_sched.v``
+     - 118/118 (100.0%)
+     - 47/48 (97.9%)
+     - 115/118 (97.5%)
+     - 46/48 (95.8%)
+   * - ``egress/gsf_esched_evq.v``
+     - 6/6 (100.0%)
+     - 12/12 (100.0%)
+     - 6/6 (100.0%)
+     - 12/12 (100.0%)
+   * - ``egress/gsf_esched_pick.v``
+     - 23/23 (100.0%)
+     - 19/20 (95.0%)
+     - 23/23 (100.0%)
+     - 18/20 (90.0%)
+   * - ``egress/gsf_esched_update.v``
+     - 72/72 (100.0%)
+     - 44/48 (91.7%)
+     - 72/72 (100.0%)
+     - 39/48 (81.2%)
+   * - ``egress/gsf_peer_batch.v``
+     - 74/74 (100.0%)
+     - 44/44 (100.0%)
+     - 74/74 (100.0%)
+     - 43/44 (97.7%)
+   * - ``egress/gsf_peer_ctl.v``
+     - 18/18 (100.0%)
+     - 16/16 (100.0%)
+     - 18/18 (100.0%)
+     - 16/16 (100.0%)
+   * - ``egress/gsf_peer_done.v``
+     - 21/22 (95.5%)
+     - 27/28 (96.4%)
+     - 21/22 (95.5%)
+     - 24/28 (85.7%)
+   * - ``egress/gsf_peer_mark.v``
+     - 26/27 (96.3%)
+     - 41/42 (97.6%)
+     - 20/27 (74.1%)
+     - 32/42 (76.2%)
+   * - ``egress/gsf_peer_owner.v``
+     - 23/23 (100.0%)
+     - 44/44 (100.0%)
+     - 20/23 (87.0%)
+     - 37/44 (84.1%)
+   * - ``egress/gsf_peer_route.v``
+     - 26/26 (100.0%)
+     - 12/12 (100.0%)
+     - 26/26 (100.0%)
+     - 12/12 (100.0%)
+   * - ``egress/gsf_peer_rx.v``
+     - 10/11 (90.9%)
+     - 30/32 (93.8%)
+     - 10/11 (90.9%)
+     - 27/32 (84.4%)
+   * - ``egress/gsf_peer_source.v``
+     - 11/11 (100.0%)
+     - 28/28 (100.0%)
+     - 11/11 (100.0%)
+     - 25/28 (89.3%)
+   * - ``egress/gsf_peer_tx.v``
+     - 41/42 (97.6%)
+     - 39/40 (97.5%)
+     - 39/42 (92.9%)
+     - 39/40 (97.5%)
+   * - ``egress/gsf_reasm.v``
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+   * - ``egress/gsf_reasm_crc.v``
+     - 14/14 (100.0%)
+     - 18/18 (100.0%)
+     - 14/14 (100.0%)
+     - 18/18 (100.0%)
+   * - ``egress/gsf_reasm_free.v``
+     - 46/46 (100.0%)
+     - 38/38 (100.0%)
+     - 46/46 (100.0%)
+     - 38/38 (100.0%)
+   * - ``egress/gsf_reasm_out.v``
+     - 56/56 (100.0%)
+     - 66/66 (100.0%)
+     - 54/56 (96.4%)
+     - 64/66 (97.0%)
+   * - ``egress/gsf_reasm_upd.v``
+     - 80/80 (100.0%)
+     - 40/40 (100.0%)
+     - 59/80 (73.8%)
+     - 28/40 (70.0%)
+   * - ``egress/gsf_reseq.v``
+     - 80/80 (100.0%)
+     - 60/60 (100.0%)
+     - 76/80 (95.0%)
+     - 60/60 (100.0%)
+   * - ``egress/gsf_reseq_rel.v``
+     - 15/15 (100.0%)
+     - 10/10 (100.0%)
+     - 13/15 (86.7%)
+     - 10/10 (100.0%)
+   * - ``ingress/gsf_credit_io.v``
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+   * - ``ingress/gsf_credit_src.v``
+     - 28/28 (100.0%)
+     - 28/28 (100.0%)
+     - 28/28 (100.0%)
+     - 27/28 (96.4%)
+   * - ``ingress/gsf_credit_tbl.v``
+     - 115/115 (100.0%)
+     - 28/28 (100.0%)
+     - 115/115 (100.0%)
+     - 28/28 (100.0%)
+   * - ``ingress/gsf_credit_upd.v``
+     - 113/113 (100.0%)
+     - 48/52 (92.3%)
+     - 109/113 (96.5%)
+     - 40/52 (76.9%)
+   * - ``ingress/gsf_ibuf_arb.v``
+     - 52/52 (100.0%)
+     - 49/50 (98.0%)
+     - 52/52 (100.0%)
+     - 49/50 (98.0%)
+   * - ``ingress/gsf_seg.v``
+     - 87/87 (100.0%)
+     - 120/122 (98.4%)
+     - 87/87 (100.0%)
+     - 119/122 (97.5%)
+   * - ``ingress/gsf_spray.v``
+     - 44/44 (100.0%)
+     - 18/18 (100.0%)
+     - 44/44 (100.0%)
+     - 18/18 (100.0%)
+   * - ``ingress/gsf_tx_sched.v``
+     - 84/84 (100.0%)
+     - 63/64 (98.4%)
+     - 84/84 (100.0%)
+     - 63/64 (98.4%)
+   * - ``ingress/gsf_voq_free.v``
+     - 13/13 (100.0%)
+     - 30/30 (100.0%)
+     - 13/13 (100.0%)
+     - 29/30 (96.7%)
+   * - ``ingress/gsf_voq_link.v``
+     - 18/18 (100.0%)
+     - 22/22 (100.0%)
+     - 18/18 (100.0%)
+     - 21/22 (95.5%)
+   * - ``ingress/gsf_voq_mgr.v``
+     - 72/72 (100.0%)
+     - 29/32 (90.6%)
+     - 66/72 (91.7%)
+     - 23/32 (71.9%)
+   * - ``ingress/gsf_voq_walk.v``
+     - 15/17 (88.2%)
+     - 16/18 (88.9%)
+     - 4/17 (23.5%)
+     - 9/18 (50.0%)
+   * - ``link/gsf_link_rx.v``
+     - 87/87 (100.0%)
+     - 82/84 (97.6%)
+     - 87/87 (100.0%)
+     - 82/84 (97.6%)
+   * - ``link/gsf_link_tx.v``
+     - 37/38 (97.4%)
+     - 39/40 (97.5%)
+     - 35/38 (92.1%)
+     - 35/40 (87.5%)
+   * - ``link/gsf_link_tx_fetch.v``
+     - 27/27 (100.0%)
+     - 26/26 (100.0%)
+     - 27/27 (100.0%)
+     - 24/26 (92.3%)
+   * - ``link/gsf_link_tx_frame.v``
+     - 36/36 (100.0%)
+     - 8/8 (100.0%)
+     - 36/36 (100.0%)
+     - 7/8 (87.5%)
+   * - ``link/gsf_link_tx_list.v``
+     - 35/35 (100.0%)
+     - 39/40 (97.5%)
+     - 35/35 (100.0%)
+     - 39/40 (97.5%)
+   * - ``link/gsf_replay_ram.v``
+     - 5/5 (100.0%)
+     - 12/12 (100.0%)
+     - 5/5 (100.0%)
+     - 12/12 (100.0%)
+   * - ``top/gsf_link_health.v``
+     - 70/70 (100.0%)
+     - 35/36 (97.2%)
+     - 70/70 (100.0%)
+     - 35/36 (97.2%)
+   * - ``top/gsf_regs.v``
+     - 152/152 (100.0%)
+     - 46/46 (100.0%)
+     - 151/152 (99.3%)
+     - 45/46 (97.8%)
+   * - ``top/gsf_regs_counters.v``
+     - 18/18 (100.0%)
+     - 36/36 (100.0%)
+     - 18/18 (100.0%)
+     - 36/36 (100.0%)
+   * - ``top/gsf_top.v``
+     - 5/5 (100.0%)
+     - 2/2 (100.0%)
+     - 5/5 (100.0%)
+     - 2/2 (100.0%)
+
+``gsf_crc8.v``, ``gsf_crc16.v``, ``gsf_crc32.v``, ``gsf_secded_enc.v`` and
+``gsf_secded_dec.v`` hold only continuous assignments and excluded constant
+functions, and the SRAM macro wrappers are not elaborated in simulation, so
+these files carry no counted points. No excluded line was reached.
+
+7.3 Cover point results
+-----------------------
+
+57 of the 62 cover points were hit by the tests that ran. These were not
+hit: ``drop_write_late``, ``replay_while_credit_held``,
+``ecc_uncorr_credit``, ``ecc_uncorr_replay``, ``ecc_uncorr_voq``. No test
+injects a double-bit error into the RAMs of the credit table, the replay
+RAM, or a VOQ RAM word that is not mirrored, so those ``ecc_uncorr`` points
+can't be hit by the present tests. ``drop_write_late`` was not hit by
+``ebuf_arb`` or any system test that ran. ``replay_while_credit_held`` was
+not hit by ``link_credit``, ``link_backpressure`` or the system tests that
+ran, and ``sys_loop_replay_backpressure`` did not run. Whether either can
+be reached has not been examined.
+
+7.4 Cost of instrumentation
+---------------------------
+
+Four unit testbenches were built and run one at a time with and without
+coverage (``scripts/run_tests.py --jobs 1``, with and without
+``--coverage``) on the shared machine, which was heavily loaded by other
+jobs. The times are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build or test
+     - Build, plain
+     - Build, coverage
+     - Run, plain
+     - Run, coverage
+   * - ``tb_link`` (``link_basic``)
+     - 358.4 s
+     - 420.7 s
+     - 1.3 s
+     - 2.1 s
+   * - ``tb_reasm`` (``reasm``)
+     - 309.6 s
+     - 360.4 s
+     - 31.5 s
+     - 35.2 s
+   * - ``tb_peer_ctl`` (``peer_ctl_compose``)
+     - 321.4 s
+     - 323.4 s
+     - 1.2 s
+     - 1.2 s
+   * - ``tb_reseq`` (``reseq``)
+     - 196.3 s
+     - 211.6 s
+     - 4.2 s
+     - 3.5 s
+   * - Total
+     - 1,185.7 s
+     - 1,316.1 s
+     - 38.2 s
+     - 42.0 s
+
+Instrumentation added 11% to the build time and 10% to the run time of
+these four. The longest run, ``reasm``, took 12% longer. A whole-design
+build was not measured without coverage under the same load, so the cost
+for the system builds is not known. The four-node build with coverage took
+2,495 s to verilate and compile on that machine.

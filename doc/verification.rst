@@ -206,6 +206,9 @@ values. The checks that run on each simulator are given in this table.
    * - Resequencing latency (needs the flow-order checker)
      - Yes
      - No
+   * - Line, branch and cover point coverage (section 7)
+     - Yes
+     - No
 
 ``scripts/run_tests.py`` runs builds and tests on a pool of ``JOBS`` job
 tokens. Verilation takes one token, and the C++ compile of a whole-design
@@ -1093,6 +1096,28 @@ timeout). The tests are given in this table.
        the grant to cross the fabric, and for a lost grant to be
        refreshed.
 
+3.4 Single-bit RAM errors
+-------------------------
+
+``top_sec_every_ram`` runs four nodes of the small build. Once every link
+is up and the nodes are idle, it flips one bit of every word in one RAM of
+each ECC source of node 0 (the ingress free FIFO, the credit count RAM,
+bank 0 of the ingress buffer, the replay RAM, bank 0 of the egress buffer,
+the flow state RAM, the reassembly state RAM and the grant RAM) and two
+bits of every word in copy 0 of the credit cursor RAM. ``CTRL.SCRUB_EN``
+is then set on node 0, because the cell buffers and the replay RAM are
+written before they are read and only a scrub read finds their flipped
+words. Random traffic between every pair follows. Every packet must be delivered, ``ECC_CORR``
+must count for every source, ``ECC_REPAIR`` only for the credit table, and
+``ECC_UNCORR`` for none. ``INT_STATUS`` of node 0 must hold only the
+``ECC_REPAIR`` cause.
+
+The test fails at present and is listed in ``dv/known_issues.list``. Every
+source counts ``ECC_CORR``, but the scrub reads of words never written
+since power-up in the egress buffer, the window RAM and the reassembly RAMs
+count ``ECC_UNCORR`` (and ``ECC_REPAIR`` for reassembly) and set their
+interrupt causes.
+
 4 Model and proof runs
 ======================
 
@@ -1358,3 +1383,498 @@ values that each printed are given in this table.
      - 19 return entries blanked, 2 cells unreserved with 992 free slots,
        22 return entries sent by node 1 in all
      - Pass
+
+7 Coverage
+==========
+
+Every Verilator build of ``make test`` is instrumented with
+``--coverage-line`` and ``--coverage-user``, and every test writes its own
+data file under ``build/test/coverage``. ``make coverage`` merges the files
+of each build with ``verilator_coverage`` and reads the merged file back, so
+no test is built or run a second time. In ``make ci`` it runs once
+``make test`` has finished. ``make test COVERAGE=0`` builds without
+instrumentation. The control file ``dv/coverage/scope.vlt`` turns line and
+branch counters off in every file under ``dv/``, so testbench and checker
+code is neither counted nor slowed down, while the cover properties of the
+checkers are kept.
+
+The rules of the measurement are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Rule
+   * - Build of a test
+     - A test counts for the large build when the name of its file list
+       contains ``_large``, and for the small build otherwise. Unit
+       testbenches without a large variant use the small build's sizes.
+   * - Files counted
+     - The RTL files named by ``rtl/gsf_small.f`` or ``rtl/gsf_large.f``.
+       The SRAM macro wrappers are elaborated only for synthesis
+       (``GSF_SRAM_MACROS``), so they hold no points and are listed apart.
+   * - Line
+     - A source line of a procedural block or function, including the
+       lines of each ``case`` item. It is covered when a test ran the
+       statement block that holds it. Continuous assignments carry no line
+       point in Verilator 5.052.
+   * - Branch
+     - Each arm of an ``if`` with its implied ``else``, and each arm of a
+       conditional operator, in procedural code and in continuous
+       assignments, merged over every instance of the module. Verilator
+       5.052 gives ``case`` items line points only.
+   * - Goal
+     - 90% of lines and 90% of branches in each build.
+   * - Exclusions
+     - Each row of ``dv/coverage/exclusions.tsv`` names a line range, the
+       text of its first line and the reason. A row whose first line no
+       longer matches stops the target, and so does an excluded line that
+       a test reached.
+   * - Cover points
+     - Every labelled ``cover property`` under ``dv/checkers`` must be hit
+       by at least one Verilator test of either build.
+   * - Missing data
+     - A registered Verilator test without a data file, or with one older
+       than the newest RTL file, fails the target. Icarus runs carry no
+       coverage.
+
+``build/coverage/report.txt`` lists lines and branches per RTL file and
+build, the cover points with the number of tests that hit each and the
+first of them, and every failure. The merged data of each build is kept as
+``build/coverage/<build>.dat`` and as an lcov file,
+``build/coverage/<build>.info``.
+
+7.1 Cover points
+----------------
+
+The cover points of the test plan are given in this table. Each is a
+separate labelled cover property in the checker that sees its event, so
+unit tests and system tests both count. The SECDED outcomes are taken from
+the error vectors of the top level, because a RAM source there gathers
+the RAMs of one unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Group
+     - Cover points
+     - Checker
+   * - Ingress drops
+     - ``drop_runt``, ``drop_giant``, ``drop_refused``, ``drop_nobuf``,
+       ``drop_dest``
+     - ``gsf_seg_chk``
+   * - Link drops
+     - ``drop_link_crc``, ``drop_link_seq``, ``drop_lcw_crc``,
+       ``drop_no_slot``
+     - ``gsf_link_rx_chk``
+   * - Cells freed by a link failure
+     - ``drop_cell_lost``
+     - ``gsf_link_tx_chk``
+   * - Egress buffer write past its deadline
+     - ``drop_write_late``
+     - ``gsf_ebuf_arb_chk``
+   * - Resequencer drops
+     - ``drop_duplicate``, ``drop_stale``, ``drop_beyond``, ``drop_lost``
+     - ``gsf_reseq_chk``
+   * - Reassembly discards
+     - ``drop_crc_bad``, ``drop_incomplete``, ``drop_headless``
+     - ``gsf_reasm_chk``
+   * - Control cells and entries dropped
+     - ``drop_ctrl``, ``drop_stale_epoch``
+     - ``gsf_peer_ctl_chk``
+   * - SECDED outcomes per RAM source
+     - ``ecc_corr_<source>`` and ``ecc_uncorr_<source>`` for the eight
+       sources (``voq``, ``credit``, ``ibuf``, ``replay``, ``ebuf``,
+       ``reseq``, ``reasm``, ``grant``), and ``ecc_repair_<source>`` for
+       the three sources with mirrored words (``voq``, ``credit``,
+       ``reasm``)
+     - ``gsf_top_cover_chk`` (system builds only)
+   * - Resync triggers
+     - ``resync_on_link_failure``, ``resync_on_enable``,
+       ``resync_on_peer_present``, ``resync_on_request``,
+       ``resync_on_wrong_epoch``, each only when it reaches an idle
+       relation of a present peer
+     - ``gsf_peer_ctl_chk``
+   * - Reassembly rows
+     - One per row of the reassembly table of the Interface Specification
+       (section 8.4): ``reasm_first_no_packet``,
+       ``reasm_first_packet_open``, ``reasm_other_packet_open``,
+       ``reasm_other_no_packet``, ``reasm_other_discarding``,
+       ``reasm_first_discarding``, ``reasm_lost_packet_open``,
+       ``reasm_lost_no_packet``, ``reasm_lost_discarding``,
+       ``reasm_broken_first_packet_open``
+     - ``gsf_reasm_chk``
+   * - Link states
+     - ``link_disabled``, ``link_training``, ``link_up``,
+       ``link_draining``, ``link_down``
+     - ``gsf_regs_chk``
+   * - Replay during backpressure
+     - ``replay_while_pcs_stalled`` (replay in progress with
+       ``pcs_tx_ready`` low), ``replay_while_credit_held`` (a replayed cell
+       starts while the link credit holds new cells back)
+     - ``gsf_link_tx_chk``
+   * - Sequence wrap under skew
+     - ``seq_wrap_stored_ahead``, a cell stored ahead of A whose flow
+       sequence has passed 2,047 to 0 while A has not
+     - ``gsf_reseq_chk``
+
+7.2 Results
+-----------
+
+A complete instrumented ``make test`` has not yet been run. On the shared
+machine each whole-design build took about 40 minutes to verilate and
+compile, so only the four-node small build and the three-node large build
+were built with coverage, and their tests were run from those builds by
+the run step of ``scripts/run_tests.py --coverage``. The one-node small and
+large builds and the six-node build were not built, so none of their tests
+ran. Every unit test ran except ``voq_mgr`` and ``voq_mgr_large``, whose
+builds did not finish in time, and the testbench self-tests did not run.
+121 of the 141 Verilator tests of the small build and
+19 of the 24 of the large build have data. The figures
+below were computed from that data by the code of ``make coverage`` on
+commit a744b67, whose RTL is that of the main branch. They are partial, and ``make coverage`` itself fails on
+the missing data. The totals are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Build
+     - Tests with data
+     - Lines
+     - Branches
+   * - Small
+     - 121 of 141
+     - 1,966 of 1,973 (99.6%)
+     - 1,508 of 1,538 (98.0%)
+   * - Large
+     - 19 of 24
+     - 1,899 of 1,973 (96.2%)
+     - 1,421 of 1,538 (92.4%)
+
+The lines and branches of each RTL file are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - File under ``rtl/``
+     - Lines, small
+     - Branches, small
+     - Lines, large
+     - Branches, large
+   * - ``common/gsf_fifo.v``
+     - 4/4 (100.0%)
+     - 14/14 (100.0%)
+     - 4/4 (100.0%)
+     - 14/14 (100.0%)
+   * - ``common/gsf_ram_1p_core.v``
+     - 12/12 (100.0%)
+     - 22/22 (100.0%)
+     - 12/12 (100.0%)
+     - 21/22 (95.5%)
+   * - ``common/gsf_ram_2p_core.v``
+     - 12/12 (100.0%)
+     - 22/22 (100.0%)
+     - 12/12 (100.0%)
+     - 19/22 (86.4%)
+   * - ``common/gsf_rr_arb.v``
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
+   * - ``common/gsf_sram_1p_model.v``
+     - 16/16 (100.0%)
+     - 8/8 (100.0%)
+     - 16/16 (100.0%)
+     - 7/8 (87.5%)
+   * - ``common/gsf_sram_2p_model.v``
+     - 17/17 (100.0%)
+     - 10/10 (100.0%)
+     - 17/17 (100.0%)
+     - 9/10 (90.0%)
+   * - ``egress/gsf_ebuf_arb.v``
+     - 19/19 (100.0%)
+     - 9/10 (90.0%)
+     - 19/19 (100.0%)
+     - 8/10 (80.0%)
+   * - ``egress/gsf_egr_sched.v``
+     - 118/118 (100.0%)
+     - 47/48 (97.9%)
+     - 115/118 (97.5%)
+     - 46/48 (95.8%)
+   * - ``egress/gsf_esched_evq.v``
+     - 6/6 (100.0%)
+     - 12/12 (100.0%)
+     - 6/6 (100.0%)
+     - 12/12 (100.0%)
+   * - ``egress/gsf_esched_pick.v``
+     - 23/23 (100.0%)
+     - 19/20 (95.0%)
+     - 23/23 (100.0%)
+     - 18/20 (90.0%)
+   * - ``egress/gsf_esched_update.v``
+     - 72/72 (100.0%)
+     - 44/48 (91.7%)
+     - 72/72 (100.0%)
+     - 39/48 (81.2%)
+   * - ``egress/gsf_peer_batch.v``
+     - 74/74 (100.0%)
+     - 44/44 (100.0%)
+     - 74/74 (100.0%)
+     - 43/44 (97.7%)
+   * - ``egress/gsf_peer_ctl.v``
+     - 18/18 (100.0%)
+     - 16/16 (100.0%)
+     - 18/18 (100.0%)
+     - 16/16 (100.0%)
+   * - ``egress/gsf_peer_done.v``
+     - 21/22 (95.5%)
+     - 27/28 (96.4%)
+     - 21/22 (95.5%)
+     - 24/28 (85.7%)
+   * - ``egress/gsf_peer_mark.v``
+     - 26/27 (96.3%)
+     - 41/42 (97.6%)
+     - 20/27 (74.1%)
+     - 32/42 (76.2%)
+   * - ``egress/gsf_peer_owner.v``
+     - 23/23 (100.0%)
+     - 44/44 (100.0%)
+     - 20/23 (87.0%)
+     - 37/44 (84.1%)
+   * - ``egress/gsf_peer_route.v``
+     - 26/26 (100.0%)
+     - 12/12 (100.0%)
+     - 26/26 (100.0%)
+     - 12/12 (100.0%)
+   * - ``egress/gsf_peer_rx.v``
+     - 10/11 (90.9%)
+     - 30/32 (93.8%)
+     - 10/11 (90.9%)
+     - 27/32 (84.4%)
+   * - ``egress/gsf_peer_source.v``
+     - 11/11 (100.0%)
+     - 28/28 (100.0%)
+     - 11/11 (100.0%)
+     - 25/28 (89.3%)
+   * - ``egress/gsf_peer_tx.v``
+     - 41/42 (97.6%)
+     - 39/40 (97.5%)
+     - 39/42 (92.9%)
+     - 39/40 (97.5%)
+   * - ``egress/gsf_reasm.v``
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+   * - ``egress/gsf_reasm_crc.v``
+     - 14/14 (100.0%)
+     - 18/18 (100.0%)
+     - 14/14 (100.0%)
+     - 18/18 (100.0%)
+   * - ``egress/gsf_reasm_free.v``
+     - 46/46 (100.0%)
+     - 38/38 (100.0%)
+     - 46/46 (100.0%)
+     - 38/38 (100.0%)
+   * - ``egress/gsf_reasm_out.v``
+     - 56/56 (100.0%)
+     - 66/66 (100.0%)
+     - 54/56 (96.4%)
+     - 64/66 (97.0%)
+   * - ``egress/gsf_reasm_upd.v``
+     - 80/80 (100.0%)
+     - 40/40 (100.0%)
+     - 59/80 (73.8%)
+     - 28/40 (70.0%)
+   * - ``egress/gsf_reseq.v``
+     - 80/80 (100.0%)
+     - 60/60 (100.0%)
+     - 76/80 (95.0%)
+     - 60/60 (100.0%)
+   * - ``egress/gsf_reseq_rel.v``
+     - 15/15 (100.0%)
+     - 10/10 (100.0%)
+     - 13/15 (86.7%)
+     - 10/10 (100.0%)
+   * - ``ingress/gsf_credit_io.v``
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+   * - ``ingress/gsf_credit_src.v``
+     - 28/28 (100.0%)
+     - 28/28 (100.0%)
+     - 28/28 (100.0%)
+     - 27/28 (96.4%)
+   * - ``ingress/gsf_credit_tbl.v``
+     - 115/115 (100.0%)
+     - 28/28 (100.0%)
+     - 115/115 (100.0%)
+     - 28/28 (100.0%)
+   * - ``ingress/gsf_credit_upd.v``
+     - 113/113 (100.0%)
+     - 48/52 (92.3%)
+     - 109/113 (96.5%)
+     - 40/52 (76.9%)
+   * - ``ingress/gsf_ibuf_arb.v``
+     - 52/52 (100.0%)
+     - 49/50 (98.0%)
+     - 52/52 (100.0%)
+     - 49/50 (98.0%)
+   * - ``ingress/gsf_seg.v``
+     - 87/87 (100.0%)
+     - 120/122 (98.4%)
+     - 87/87 (100.0%)
+     - 119/122 (97.5%)
+   * - ``ingress/gsf_spray.v``
+     - 44/44 (100.0%)
+     - 18/18 (100.0%)
+     - 44/44 (100.0%)
+     - 18/18 (100.0%)
+   * - ``ingress/gsf_tx_sched.v``
+     - 84/84 (100.0%)
+     - 63/64 (98.4%)
+     - 84/84 (100.0%)
+     - 63/64 (98.4%)
+   * - ``ingress/gsf_voq_free.v``
+     - 13/13 (100.0%)
+     - 30/30 (100.0%)
+     - 13/13 (100.0%)
+     - 29/30 (96.7%)
+   * - ``ingress/gsf_voq_link.v``
+     - 18/18 (100.0%)
+     - 22/22 (100.0%)
+     - 18/18 (100.0%)
+     - 21/22 (95.5%)
+   * - ``ingress/gsf_voq_mgr.v``
+     - 72/72 (100.0%)
+     - 29/32 (90.6%)
+     - 66/72 (91.7%)
+     - 23/32 (71.9%)
+   * - ``ingress/gsf_voq_walk.v``
+     - 15/17 (88.2%)
+     - 16/18 (88.9%)
+     - 4/17 (23.5%)
+     - 9/18 (50.0%)
+   * - ``link/gsf_link_rx.v``
+     - 87/87 (100.0%)
+     - 82/84 (97.6%)
+     - 87/87 (100.0%)
+     - 82/84 (97.6%)
+   * - ``link/gsf_link_tx.v``
+     - 37/38 (97.4%)
+     - 39/40 (97.5%)
+     - 35/38 (92.1%)
+     - 35/40 (87.5%)
+   * - ``link/gsf_link_tx_fetch.v``
+     - 27/27 (100.0%)
+     - 26/26 (100.0%)
+     - 27/27 (100.0%)
+     - 24/26 (92.3%)
+   * - ``link/gsf_link_tx_frame.v``
+     - 36/36 (100.0%)
+     - 8/8 (100.0%)
+     - 36/36 (100.0%)
+     - 7/8 (87.5%)
+   * - ``link/gsf_link_tx_list.v``
+     - 35/35 (100.0%)
+     - 39/40 (97.5%)
+     - 35/35 (100.0%)
+     - 39/40 (97.5%)
+   * - ``link/gsf_replay_ram.v``
+     - 5/5 (100.0%)
+     - 12/12 (100.0%)
+     - 5/5 (100.0%)
+     - 12/12 (100.0%)
+   * - ``top/gsf_link_health.v``
+     - 70/70 (100.0%)
+     - 35/36 (97.2%)
+     - 70/70 (100.0%)
+     - 35/36 (97.2%)
+   * - ``top/gsf_regs.v``
+     - 152/152 (100.0%)
+     - 46/46 (100.0%)
+     - 151/152 (99.3%)
+     - 45/46 (97.8%)
+   * - ``top/gsf_regs_counters.v``
+     - 18/18 (100.0%)
+     - 36/36 (100.0%)
+     - 18/18 (100.0%)
+     - 36/36 (100.0%)
+   * - ``top/gsf_top.v``
+     - 5/5 (100.0%)
+     - 2/2 (100.0%)
+     - 5/5 (100.0%)
+     - 2/2 (100.0%)
+
+``gsf_crc8.v``, ``gsf_crc16.v``, ``gsf_crc32.v``, ``gsf_secded_enc.v`` and
+``gsf_secded_dec.v`` hold only continuous assignments and excluded constant
+functions, and the SRAM macro wrappers are not elaborated in simulation, so
+these files carry no counted points. No excluded line was reached.
+
+7.3 Cover point results
+-----------------------
+
+57 of the 62 cover points were hit by the tests that ran. These were not
+hit: ``drop_write_late``, ``replay_while_credit_held``,
+``ecc_uncorr_credit``, ``ecc_uncorr_replay``, ``ecc_uncorr_voq``. No test
+injects a double-bit error into the RAMs of the credit table, the replay
+RAM, or a VOQ RAM word that is not mirrored, so those ``ecc_uncorr`` points
+can't be hit by the present tests. ``drop_write_late`` was not hit by
+``ebuf_arb`` or any system test that ran. ``replay_while_credit_held`` was
+not hit by ``link_credit``, ``link_backpressure`` or the system tests that
+ran, and ``sys_loop_replay_backpressure`` did not run. Whether either can
+be reached has not been examined.
+
+7.4 Cost of instrumentation
+---------------------------
+
+Four unit testbenches were built and run one at a time with and without
+coverage (``scripts/run_tests.py --jobs 1``, with and without
+``--coverage``) on the shared machine, which was heavily loaded by other
+jobs. The times are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build or test
+     - Build, plain
+     - Build, coverage
+     - Run, plain
+     - Run, coverage
+   * - ``tb_link`` (``link_basic``)
+     - 358.4 s
+     - 420.7 s
+     - 1.3 s
+     - 2.1 s
+   * - ``tb_reasm`` (``reasm``)
+     - 309.6 s
+     - 360.4 s
+     - 31.5 s
+     - 35.2 s
+   * - ``tb_peer_ctl`` (``peer_ctl_compose``)
+     - 321.4 s
+     - 323.4 s
+     - 1.2 s
+     - 1.2 s
+   * - ``tb_reseq`` (``reseq``)
+     - 196.3 s
+     - 211.6 s
+     - 4.2 s
+     - 3.5 s
+   * - Total
+     - 1,185.7 s
+     - 1,316.1 s
+     - 38.2 s
+     - 42.0 s
+
+Instrumentation added 11% to the build time and 10% to the run time of
+these four. The longest run, ``reasm``, took 12% longer. A whole-design
+build was not measured without coverage under the same load, so the cost
+for the system builds is not known. The four-node build with coverage took
+2,495 s to verilate and compile on that machine.

@@ -38,7 +38,8 @@ bind gsf_reseq gsf_reseq_chk #(
     .release_declared(rel_declared),
     .timer_count     (tm_count_reg),
     .timer_head      (tm_head_valid_reg),
-    .timer_fetch     (tm_fetch_reg)
+    .timer_fetch     (tm_fetch_reg),
+    .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg))
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(
@@ -108,5 +109,11 @@ bind gsf_reasm gsf_reasm_chk #(
     .disc_full    (u_upd.disc_full),
     .beat_valid   (u_out.beat_valid),
     .beat_ready   (u_out.beat_ready),
-    .skid_full    (u_out.u_out_skid.skid_valid_reg)
+    .skid_full    (u_out.u_out_skid.skid_valid_reg),
+    .row_valid    (u_upd.p2_valid_reg),
+    .row_lost     (u_upd.op_lost),
+    .row_drop     (u_upd.op_drop),
+    .row_first    (u_upd.op_first),
+    .row_state    (u_upd.old_state),
+    .row_merge    (u_upd.merge)
 );

@@ -115,7 +115,12 @@ bind gsf_seg gsf_seg_chk #(
     .in_valid     (in_valid_reg),
     .skid_valid   (skid_valid_reg),
     .core_ready   (core_ready),
-    .skid_beat    (skid_beat_reg)
+    .skid_beat    (skid_beat_reg),
+    .ev_drop_runt (ev_drop_runt),
+    .ev_drop_giant(ev_drop_giant),
+    .ev_drop_refused(ev_drop_refused),
+    .ev_drop_nobuf(ev_drop_nobuf),
+    .ev_drop_dest (ev_drop_dest)
 );
 
 bind gsf_ibuf_arb gsf_ibuf_arb_chk #(

@@ -47,7 +47,12 @@ module gsf_seg_chk #(
     input logic                                 in_valid,
     input logic                                 skid_valid,
     input logic                                 core_ready,
-    input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat
+    input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat,
+    input logic                                 ev_drop_runt,
+    input logic                                 ev_drop_giant,
+    input logic                                 ev_drop_refused,
+    input logic                                 ev_drop_nobuf,
+    input logic                                 ev_drop_dest
 );
 
   // ----------------------------------------------------------------------------
@@ -167,5 +172,23 @@ module gsf_seg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid |-> (drop_cells >= 1) && (drop_cells <= `GSF_PKT_MAX_CELLS))
   else $error("gsf_seg_chk: drop cell count out of range");
+
+  // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_runt :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_runt);
+
+  drop_giant :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_giant);
+
+  drop_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_refused);
+
+  drop_nobuf :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_nobuf);
+
+  drop_dest :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_drop_dest);
 
 endmodule

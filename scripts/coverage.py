@@ -7,7 +7,9 @@
 with verilator_coverage, one merged file per build, and reads it back.
 Lines and branches are counted on the build's RTL files only, less the rows
 of dv/coverage/exclusions.tsv. Every cover property under dv/checkers must
-be hit by at least one test."""
+be hit by at least one test. A build goal or a cover point named in
+dv/known_issues.list (as coverage:<build> or cover:<label>) is reported as a
+known miss and does not fail the target."""
 
 import argparse
 import collections
@@ -175,7 +177,9 @@ def main():
         return 1
 
     exclusions = read_exclusions()
+    known = run_tests.read_known()
     failures = []
+    known_misses = []
     report = []
     for build in BUILDS:
         members = [test for test in tests if build_of(test) == build]
@@ -197,10 +201,16 @@ def main():
         report.append(f"  {'total':44s} {total[0]:6d}/{total[1]:<6d}{line_pct:6.1f}% "
                       f"{total[2]:6d}/{total[3]:<6d}{branch_pct:6.1f}%")
         report.append("")
+        goal_misses = []
         if line_pct < LINE_GOAL:
-            failures.append(f"{build} build: lines {line_pct:.1f}% below {LINE_GOAL:.0f}%")
+            goal_misses.append(f"{build} build: lines {line_pct:.1f}% below {LINE_GOAL:.0f}%")
         if branch_pct < BRANCH_GOAL:
-            failures.append(f"{build} build: branches {branch_pct:.1f}% below {BRANCH_GOAL:.0f}%")
+            goal_misses.append(f"{build} build: branches {branch_pct:.1f}% below "
+                               f"{BRANCH_GOAL:.0f}%")
+        if f"coverage:{build}" in known:
+            known_misses += goal_misses
+        else:
+            failures += goal_misses
         for path, number in sorted(reached):
             failures.append(f"{build} build: excluded line {path}:{number} was reached by a test")
 
@@ -214,12 +224,17 @@ def main():
         report.append(f"  {'HIT ' if names else 'MISS'} {key[1]:40s} {len(names):4d} tests  "
                       f"{first:32s} {key[0]}")
         if not names:
-            failures.append(f"cover point {key[1]} ({key[0]}) not hit")
+            miss = f"cover point {key[1]} ({key[0]}) not hit"
+            if f"cover:{key[1]}" in known:
+                known_misses.append(miss)
+            else:
+                failures.append(miss)
     for key in sorted(set(hits) - set(declared)):
         if key[0].startswith("dv/checkers/"):
             failures.append(f"cover point {key[1]} ({key[0]}) not found in the checker source")
     report.append("")
 
+    report += [f"KNOWN {line}  [known issue]" for line in known_misses]
     report += [f"FAIL {line}" for line in failures] or ["coverage: PASS"]
     (OUT / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))

@@ -1005,7 +1005,7 @@ are given in this table. The three failures are listed in
        full, 1,280 cells of other flows out before the jumbo packet
      - Pass
 
-3.4 Schedulers, shaper and credit flow
+3.5 Schedulers, shaper and credit flow
 --------------------------------------
 
 These tests drive the transmit scheduler, the egress credit scheduler,
@@ -1096,7 +1096,7 @@ timeout). The tests are given in this table.
        the grant to cross the fabric, and for a lost grant to be
        refreshed.
 
-3.4 Single-bit RAM errors
+3.6 Single-bit RAM errors
 -------------------------
 
 ``top_sec_every_ram`` runs four nodes of the small build. Once every link

@@ -13,7 +13,7 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth pnr clean
 
 all: ci
 
@@ -91,19 +91,41 @@ formal:
 	$(MAKE) -C formal
 
 # ----------------------------------------------------------------------------
-# Synthesis in the OpenROAD flow and pre-layout timing (outside CI)
+# Synthesis in the OpenROAD flow and placement-stage timing (outside CI)
 # ----------------------------------------------------------------------------
 BUILD     ?= small
 SYNTH_DIR := $(BUILD_DIR)/synth/$(BUILD)
 FLOW      := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk GSF_BUILD=$(BUILD) \
-             WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=3
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
 
 synth:
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "synth: BUILD must be one of $(BUILDS)"; exit 1; }
-	$(FLOW) synth
-	GSF_PRE_LAYOUT=1 $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) synth
+	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) 3_4_place_resized
+	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=3_9_gsf_sta
 	python3 syn/report.py $(SYNTH_DIR) $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Layout unit by unit (outside CI)
+# ----------------------------------------------------------------------------
+PNR_DIR   := $(BUILD_DIR)/pnr
+PNR_SMALL := replay_ram spray tx_sched link_tx link_rx seg credit_tbl reseq \
+             egr_sched regs peer_ctl reasm voq_mgr ibuf_arb ebuf_arb
+PNR_LARGE := tx_sched regs egr_sched peer_ctl
+PNR_RUNS  ?= $(PNR_SMALL:%=small/%) $(PNR_LARGE:%=large/%)
+
+# A unit that fails is recorded and the others still run
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  unit="GSF_BUILD=$${run%/*} GSF_UNIT=$${run#*/} WORK_HOME=$(CURDIR)/$(PNR_DIR)/$$run"; \
+	  $(FLOW) $$unit finish && \
+	  $(FLOW) $$unit run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=6_9_gsf_sta \
+	    || status=1; \
+	done; \
+	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -5,18 +5,59 @@
 
 GSF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GSF_BUILD ?= small
-
-# ----------------------------------------------------------------------------
-# Design
-# ----------------------------------------------------------------------------
-export PLATFORM        = ihp-sg13g2
-export DESIGN_NAME     = gsf_top_$(GSF_BUILD)
-export DESIGN_NICKNAME = gsf_$(GSF_BUILD)
+GSF_UNIT  ?=
 
 # File lists are read recursively, dropping options and include folders
 gsf_file_list = $(foreach item,$(filter-out -f +incdir+%,$(shell cat $(GSF_ROOT)/$(1))),$(if $(filter %.f,$(item)),$(call gsf_file_list,$(item)),$(GSF_ROOT)/$(item)))
 
-export VERILOG_FILES        = $(call gsf_file_list,rtl/gsf_$(GSF_BUILD).f)
+# ----------------------------------------------------------------------------
+# Build parameters
+# ----------------------------------------------------------------------------
+GSF_NODES_small      = 16
+GSF_NODES_large      = 64
+GSF_CLASSES_small    = 4
+GSF_CLASSES_large    = 8
+GSF_LINKS_small      = 4
+GSF_LINKS_large      = 6
+GSF_IBUF_CELLS_small = 1024
+GSF_IBUF_CELLS_large = 2048
+GSF_EBUF_CELLS_small = 1024
+GSF_EBUF_CELLS_large = 2048
+
+# Parameters each unit top takes from its build
+GSF_UNIT_PARAMS_seg        = NODES CLASSES IBUF_CELLS
+GSF_UNIT_PARAMS_voq_mgr    = NODES CLASSES LINKS IBUF_CELLS
+GSF_UNIT_PARAMS_credit_tbl = NODES CLASSES
+GSF_UNIT_PARAMS_tx_sched   = NODES CLASSES
+GSF_UNIT_PARAMS_spray      = NODES LINKS
+GSF_UNIT_PARAMS_ibuf_arb   = LINKS IBUF_CELLS
+GSF_UNIT_PARAMS_replay_ram = LINKS
+GSF_UNIT_PARAMS_link_tx    =
+GSF_UNIT_PARAMS_link_rx    = NODES
+GSF_UNIT_PARAMS_ebuf_arb   = LINKS EBUF_CELLS
+GSF_UNIT_PARAMS_reseq      = NODES CLASSES LINKS
+GSF_UNIT_PARAMS_reasm      = NODES CLASSES LINKS EBUF_CELLS
+GSF_UNIT_PARAMS_egr_sched  = NODES CLASSES EBUF_CELLS
+GSF_UNIT_PARAMS_peer_ctl   = NODES CLASSES LINKS
+GSF_UNIT_PARAMS_regs       = NODES CLASSES LINKS IBUF_CELLS EBUF_CELLS
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM = ihp-sg13g2
+
+ifeq ($(GSF_UNIT),)
+export DESIGN_NAME     = gsf_top_$(GSF_BUILD)
+export DESIGN_NICKNAME = gsf_$(GSF_BUILD)
+export VERILOG_FILES   = $(call gsf_file_list,rtl/gsf_$(GSF_BUILD).f)
+else
+export DESIGN_NAME        = gsf_$(GSF_UNIT)
+export DESIGN_NICKNAME    = gsf_$(GSF_UNIT)_$(GSF_BUILD)
+export VERILOG_FILES      = $(call gsf_file_list,rtl/gsf_units.f)
+export VERILOG_TOP_PARAMS = $(foreach name,$(GSF_UNIT_PARAMS_$(GSF_UNIT)),$(name) $(GSF_$(name)_$(GSF_BUILD)))
+export GSF_UNIT
+endif
+
 export VERILOG_INCLUDE_DIRS = $(GSF_ROOT)/rtl/include $(GSF_ROOT)/rtl/common
 export VERILOG_DEFINES      = -DGSF_SRAM_MACROS
 export SDC_FILE             = $(GSF_ROOT)/syn/gsf.sdc
@@ -72,8 +113,37 @@ export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(GSF_SRAM_MACROS),$(GSF_SRAM_DIR)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(GSF_SRAM_MACROS),$(GSF_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # ----------------------------------------------------------------------------
-# Layout
+# Floorplan and power grid
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
+
+# A unit whose macros set its shape gets its own utilization (percent) and
+# aspect ratio (height over width), so the widest macro fits in the core
+#                                   utilization  aspect
+GSF_FLOORPLAN_small_replay_ram    = 25           0.5
+
+ifneq ($(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)),)
+export CORE_UTILIZATION  = $(word 1,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))
+export CORE_ASPECT_RATIO = $(word 2,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))
+endif
+
+export MACRO_PLACE_HALO  = 20 20
+export PDN_TCL           = $(GSF_ROOT)/syn/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN = 0.2
+
+# The whole design is placed only to be timed, and at over 250,000 cells
+# the floorplan's setup repair and the timing- and routability-driven
+# passes of global placement take hours on a shared machine. They are left
+# out, so synthesis buffers are removed and repair_design alone buffers
+# and sizes the placed netlist.
+ifeq ($(GSF_UNIT),)
+export REMOVE_ABC_BUFFERS     = 1
+export GPL_TIMING_DRIVEN      = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif

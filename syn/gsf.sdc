@@ -7,8 +7,17 @@
 # Clock
 # ----------------------------------------------------------------------------
 set clk_period 15.625
-set io_max     [expr {0.25 * $clk_period}]
-set io_min     [expr {0.05 * $clk_period}]
+
+# A unit laid out alone splits each cycle that crosses a unit boundary
+# evenly between the driving and the receiving unit. Input and output
+# delays of 50% each make the two halves add up to exactly one period.
+if {[info exists ::env(GSF_UNIT)] && $::env(GSF_UNIT) ne ""} {
+  set io_share 0.50
+} else {
+  set io_share 0.25
+}
+set io_max [expr {$io_share * $clk_period}]
+set io_min [expr {0.05 * $clk_period}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -30,15 +39,3 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs
 set_load         0.006 [all_outputs]
-
-# ----------------------------------------------------------------------------
-# Pre-layout exception
-# ----------------------------------------------------------------------------
-# Timing the synthesized netlist, the reset is cut and only data paths are
-# checked. rst_n reaches every control flop unbuffered until the layout flow
-# buffers it, so its slew before placement says nothing about the design.
-# GSF_PRE_LAYOUT is set only by the pre-layout timing run, and layout times
-# rst_n like any other input.
-if {[info exists ::env(GSF_PRE_LAYOUT)]} {
-  set_false_path -from [get_ports rst_n]
-}

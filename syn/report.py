@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # report.py
-# Synthesis and pre-layout timing summary
+# Synthesis, placement-stage timing and cells per unit
 # ============================================================================
 
 import re
@@ -18,6 +18,8 @@ COUNT_LINE = re.compile(r"^\s*(\d+)\s+(-|[0-9.]+(?:[eE][-+]?\d+)?)?\s+(\S.*?)\s*
 RULE_LINE = re.compile(r"^\s*[|+]")
 TIMING_LINE = re.compile(
     r"^(\w+)\s+(setup|hold)\s+worst\s+(\S+)\s+tns\s+(\S+)\s+failing\s+(\d+)$")
+UNIT_LINE = re.compile(r"^(\S+)\s+(\d+)\s+([0-9.]+)$")
+PATH_LINE = re.compile(r"^(\S+)\s+(-?[0-9.]+)\s+(\d+)\s+(\d+)\s+(\S+) -> (\S+)$")
 
 
 class ReportError(Exception):
@@ -96,6 +98,38 @@ def slacks(path):
 
 
 # ----------------------------------------------------------------------------
+# Tables written by sta.tcl
+# ----------------------------------------------------------------------------
+def table(path, pattern):
+    lines = read(path)
+    if len(lines) < 2 or lines[-1].strip() != "end":
+        raise ReportError(f"{path}: incomplete")
+    rows = []
+    for number, line in enumerate(lines[1:-1], 2):
+        match = pattern.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+        rows.append(match.groups())
+    if not rows:
+        raise ReportError(f"{path}: no rows")
+    return rows
+
+
+def units(path):
+    found = {name: (int(cells), float(area))
+             for name, cells, area in table(path, UNIT_LINE)}
+    for total in ("standard", "macros"):
+        if total not in found:
+            raise ReportError(f"{path}: no {total} line")
+    return found
+
+
+def worst_paths(path):
+    return [(unit, float(slack), int(failing), int(levels), start, end)
+            for unit, slack, failing, levels, start, end in table(path, PATH_LINE)]
+
+
+# ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 def main():
@@ -108,22 +142,42 @@ def main():
     try:
         cells, flops, macros = cell_stats(reports / "synth_stat.txt", top)
         timing = slacks(reports / "gsf_timing.txt")
-        if not read(reports / "gsf_worst_paths.txt"):
-            raise ReportError(f"{reports / 'gsf_worst_paths.txt'}: empty")
+        placed = units(reports / "gsf_units.txt")
+        paths = worst_paths(reports / "gsf_worst_paths.txt")
     except ReportError as error:
         sys.exit(f"report.py: {error}")
 
+    standard_cells, standard_area = placed.pop("standard")
+    macro_count, macro_area = placed.pop("macros")
+    if macro_count != macros:
+        sys.exit(f"report.py: {macro_count} macros placed, {macros} synthesized")
+
     lines = [
         f"{top}",
-        f"  flop bits    {flops:8d}",
-        f"  cells        {cells:8d}",
-        f"  SRAM macros  {macros:8d}",
+        f"  flop bits (Yosys)        {flops:10d}",
+        f"  cells (Yosys)            {cells:10d}",
+        f"  cells after placement    {standard_cells:10d}",
+        f"  standard-cell area       {standard_area:12.1f} um2",
+        f"  SRAM macros              {macro_count:10d}",
+        f"  SRAM macro area          {macro_area:12.1f} um2",
+        "",
+        "  placement-stage timing",
     ]
     for corner in CORNERS:
         for check in CHECKS:
             worst, tns, failing = timing[(corner, check)]
             lines.append(f"  {corner:4s} {check:5s}   worst {worst:9.3f} ns"
                          f"   tns {tns:11.3f} ns   failing endpoints {failing:6d}")
+
+    lines += ["", f"  {'unit':14s} {'cells':>8s} {'area (um2)':>12s}"]
+    for name, (count, area) in sorted(placed.items(), key=lambda item: -item[1][1]):
+        lines.append(f"  {name:14s} {count:8d} {area:12.1f}")
+
+    lines += ["", f"  {'unit':14s} {'slack (ns)':>10s} {'failing':>8s} {'levels':>6s}"
+                  "  worst setup path, slow corner"]
+    for name, slack, failing, levels, start, end in paths:
+        lines.append(f"  {name:14s} {slack:10.3f} {failing:8d} {levels:6d}  {start} -> {end}")
+
     text = "\n".join(lines) + "\n"
     print(text, end="")
     (folder / "summary.txt").write_text(text)

@@ -1,32 +1,39 @@
 # ============================================================================
 # sta.tcl
-# Pre-layout timing of the synthesized netlist
+# Timing per corner and cells per unit
 # ============================================================================
 
-source $::env(SCRIPTS_DIR)/util.tcl
-source $::env(SCRIPTS_DIR)/read_liberty.tcl
+source $::env(SCRIPTS_DIR)/load.tcl
 
-read_db  $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(SDC_FILE)
+# A unit is timed after routing with the flow's extracted parasitics. The
+# whole design is timed after placement and repair_design.
+set layout [expr {[info exists ::env(GSF_UNIT)] && $::env(GSF_UNIT) ne ""}]
+if {$layout} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  load_design 3_4_place_resized.odb 2_floorplan.sdc
+  estimate_parasitics -placement
+}
 
 set reports $::env(REPORTS_DIR)
 set corners $::env(CORNERS)
-set worst_per_unit 10
 
 # ----------------------------------------------------------------------------
-# Path helpers
+# Name helpers
 # ----------------------------------------------------------------------------
+# Unit of a hierarchical name, for example u_top.g_link[2].u_link_rx.state_reg
+# gives u_link_rx. Copies of a unit are counted together.
 proc unit_of {name} {
-  if {[regexp {^u_top\.(g_link\[[0-9]+\]\.[^.]+|[^.]+)\.} $name -> unit]} {
+  set name [string map {\\ {}} $name]
+  if {[regexp {^u_top\.(?:[a-z_]+\[[0-9]+\]\.)?(u_[a-z0-9_]+)\.} $name -> unit]} {
     return $unit
   }
   if {[regexp {^u_top\.} $name]} {
     return top
   }
-  if {[string first / $name] >= 0} {
-    return unnamed
-  }
-  return ports
+  return ""
 }
 
 # Cells between start and end, the launching register not counted
@@ -45,13 +52,16 @@ proc logic_levels {path_end} {
   return $levels
 }
 
-# Flop and macro pins are named after the register bit, for example
-# u_top.u_reseq.head_reg[3]$_DFF_P_/D
-proc register_of {name} {
-  regsub {/[^/]*$} $name {} name
-  regsub {\$.*$} $name {} name
-  regsub {\[[0-9]+\]$} $name {} name
-  return $name
+proc endpoint_unit {path_end} {
+  set pin [get_property $path_end endpoint]
+  if {[get_property $pin is_port]} {
+    return ports
+  }
+  set unit [unit_of [regsub {/[^/]*$} [get_full_name $pin] {}]]
+  if {$unit eq ""} {
+    return unnamed
+  }
+  return $unit
 }
 
 # ----------------------------------------------------------------------------
@@ -64,48 +74,12 @@ foreach corner $corners {
     set ends [find_timing_paths -path_delay $delay -corner $corner \
       -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
     puts $summary [format "%-5s %-5s worst %.3f tns %.3f failing %d" $corner $check \
-      [sta::worst_slack -$delay -corner $corner] [sta::total_negative_slack -$delay -corner $corner] \
-      [llength $ends]]
+      [sta::worst_slack -$delay -corner $corner] \
+      [sta::total_negative_slack -$delay -corner $corner] [llength $ends]]
   }
 }
 puts $summary "end"
 close $summary
-
-# ----------------------------------------------------------------------------
-# Worst setup paths per unit, slow corner
-# ----------------------------------------------------------------------------
-# One line per failing register, worst bit first, up to ten per unit
-set ends [find_timing_paths -path_delay max -corner slow \
-  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack]
-array set listed {}
-array set count {}
-set lines {}
-foreach end $ends {
-  set to   [get_full_name [get_property $end endpoint]]
-  set from [get_full_name [get_property $end startpoint]]
-  set unit [unit_of $to]
-  set register [register_of $to]
-  if {[info exists listed($register)]} {
-    continue
-  }
-  set listed($register) 1
-  if {![info exists count($unit)]} {
-    set count($unit) 0
-  }
-  if {$count($unit) >= $worst_per_unit} {
-    continue
-  }
-  incr count($unit)
-  lappend lines [list $unit [get_property $end slack] [logic_levels $end] $from $to]
-}
-
-set paths [open $reports/gsf_worst_paths.txt w]
-puts $paths [format "%-22s %9s %6s  %s" unit slack levels "start -> end"]
-foreach line [lsort -index 0 $lines] {
-  lassign $line unit slack levels from to
-  puts $paths [format "%-22s %9.3f %6d  %s -> %s" $unit $slack $levels $from $to]
-}
-close $paths
 
 # ----------------------------------------------------------------------------
 # Full reports of the worst paths
@@ -116,3 +90,162 @@ foreach corner $corners {
   report_checks -path_delay min -corner $corner -group_path_count 5 \
     -fields {fanout slew capacitance} -digits 3 > $reports/gsf_hold_$corner.rpt
 }
+
+if {$layout} {
+  exit
+}
+
+# ----------------------------------------------------------------------------
+# Worst setup path per unit, slow corner
+# ----------------------------------------------------------------------------
+set ends [find_timing_paths -path_delay max -corner slow \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+array set worst {}
+array set failing {}
+foreach end $ends {
+  set unit [endpoint_unit $end]
+  if {![info exists failing($unit)]} {
+    set failing($unit) 0
+  }
+  if {[get_property $end slack] < 0.0} {
+    incr failing($unit)
+  }
+  if {![info exists worst($unit)] ||
+      [get_property $end slack] < [get_property $worst($unit) slack]} {
+    set worst($unit) $end
+  }
+}
+
+set paths [open $reports/gsf_worst_paths.txt w]
+puts $paths [format "%-14s %9s %8s %6s  %s" unit slack failing levels "start -> end"]
+foreach unit [lsort [array names worst]] {
+  set end $worst($unit)
+  puts $paths [format "%-14s %9.3f %8d %6d  %s -> %s" $unit [get_property $end slack] \
+    $failing($unit) [logic_levels $end] \
+    [get_full_name [get_property $end startpoint]] \
+    [get_full_name [get_property $end endpoint]]]
+}
+puts $paths "end"
+close $paths
+
+# ----------------------------------------------------------------------------
+# Cells per unit
+# ----------------------------------------------------------------------------
+# Flops and macros keep their hierarchical names through synthesis, but
+# mapped logic and the buffers of repair_design do not. Such a cell is
+# charged to the unit of the nearest named cell that it drives, or failing
+# that, of the nearest named cell that drives it.
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set owner [dict create]
+set queue {}
+foreach inst [$block getInsts] {
+  set unit [unit_of [$inst getName]]
+  if {$unit ne ""} {
+    dict set owner [$inst getId] $unit
+    lappend queue $inst
+  }
+}
+
+proc claim {inst unit} {
+  upvar owner owner next next
+  set id [$inst getId]
+  if {![dict exists $owner $id] && ![[$inst getMaster] isBlock]} {
+    dict set owner $id $unit
+    lappend next $inst
+  }
+}
+
+# Backward from named cells through their input nets
+set front $queue
+while {[llength $front]} {
+  set next {}
+  foreach inst $front {
+    set unit [dict get $owner [$inst getId]]
+    foreach iterm [$inst getITerms] {
+      if {![$iterm isInputSignal]} {
+        continue
+      }
+      set net [$iterm getNet]
+      if {$net eq "NULL"} {
+        continue
+      }
+      foreach driver [$net getITerms] {
+        if {[$driver isOutputSignal]} {
+          claim [$driver getInst] $unit
+        }
+      }
+    }
+  }
+  set front $next
+}
+
+# Forward for logic that drives only ports
+set front {}
+foreach inst [$block getInsts] {
+  if {[dict exists $owner [$inst getId]]} {
+    lappend front $inst
+  }
+}
+while {[llength $front]} {
+  set next {}
+  foreach inst $front {
+    set unit [dict get $owner [$inst getId]]
+    foreach iterm [$inst getITerms] {
+      if {![$iterm isOutputSignal]} {
+        continue
+      }
+      set net [$iterm getNet]
+      if {$net eq "NULL"} {
+        continue
+      }
+      foreach load [$net getITerms] {
+        if {[$load isInputSignal]} {
+          claim [$load getInst] $unit
+        }
+      }
+    }
+  }
+  set front $next
+}
+
+array set cells {}
+array set area {}
+set macro_count 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set size [expr {double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+  if {[$master isBlock]} {
+    incr macro_count
+    set macro_area [expr {$macro_area + $size}]
+    continue
+  }
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  set unit top
+  if {[dict exists $owner [$inst getId]]} {
+    set unit [dict get $owner [$inst getId]]
+  }
+  if {![info exists cells($unit)]} {
+    set cells($unit) 0
+    set area($unit) 0.0
+  }
+  incr cells($unit)
+  set area($unit) [expr {$area($unit) + $size}]
+}
+
+set units [open $reports/gsf_units.txt w]
+puts $units [format "%-14s %8s %14s" unit cells "area (um2)"]
+set total_cells 0
+set total_area 0.0
+foreach unit [lsort [array names cells]] {
+  puts $units [format "%-14s %8d %14.1f" $unit $cells($unit) $area($unit)]
+  incr total_cells $cells($unit)
+  set total_area [expr {$total_area + $area($unit)}]
+}
+puts $units [format "%-14s %8d %14.1f" "standard" $total_cells $total_area]
+puts $units [format "%-14s %8d %14.1f" "macros" $macro_count $macro_area]
+puts $units "end"
+close $units

@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py
+# Layout figures per unit
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+TIMING_LINE = re.compile(
+    r"^(\w+)\s+(setup|hold)\s+worst\s+(\S+)\s+tns\s+(\S+)\s+failing\s+(\d+)$")
+
+# Flow metrics read per unit: log file, key, kind
+METRICS = {
+    "cells":  ("6_report.json",  "finish__design__instance__count__stdcell", int),
+    "area":   ("6_report.json",  "finish__design__instance__area__stdcell", float),
+    "macros": ("6_report.json",  "finish__design__instance__count__macros", int),
+    "wire":   ("5_2_route.json", "detailedroute__route__wirelength", int),
+    "drc":    ("5_2_route.json", "detailedroute__route__drc_errors", int),
+    "open":   ("5_2_route.json", "detailedroute__route__net__unrouted", int),
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text()
+
+
+# ----------------------------------------------------------------------------
+# Flow metrics
+# ----------------------------------------------------------------------------
+def metrics(logs):
+    files = {}
+    found = {}
+    for name, (file, key, kind) in METRICS.items():
+        if file not in files:
+            try:
+                files[file] = json.loads(read(logs / file))
+            except json.JSONDecodeError as error:
+                raise ReportError(f"{logs / file}: cannot parse ({error})")
+        if key not in files[file]:
+            raise ReportError(f"{logs / file}: no {key}")
+        try:
+            found[name] = kind(files[file][key])
+        except (TypeError, ValueError):
+            raise ReportError(f"{logs / file}: cannot parse {key}")
+    return found
+
+
+# ----------------------------------------------------------------------------
+# Slack per corner, written by sta.tcl
+# ----------------------------------------------------------------------------
+def slacks(path):
+    lines = read(path).splitlines()
+    if len(lines) < 2 or lines[-1].strip() != "end":
+        raise ReportError(f"{path}: incomplete")
+    found = {}
+    for number, line in enumerate(lines[1:-1], 2):
+        match = TIMING_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+        try:
+            found[(match.group(1), match.group(2))] = float(match.group(3))
+        except ValueError:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in found:
+                raise ReportError(f"{path}: no {check} line for the {corner} corner")
+    return found
+
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py <pnr folder> <build>/<unit> ...")
+    folder = Path(sys.argv[1])
+
+    heading = (f"{'build':6s} {'unit':11s} {'cells':>7s} {'area (um2)':>11s} "
+               f"{'macros':>6s} {'wire (um)':>10s} {'drc':>5s} {'unrouted':>8s}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            heading += f" {corner + ' ' + check:>10s}"
+    lines = [heading]
+    failed = []
+    for run in sys.argv[2:]:
+        build, _, unit = run.partition("/")
+        base = Path("ihp-sg13g2") / f"gsf_{unit}_{build}" / "base"
+        try:
+            figures = metrics(folder / run / "logs" / base)
+            timing = slacks(folder / run / "reports" / base / "gsf_timing.txt")
+        except ReportError as error:
+            lines.append(f"{build:6s} {unit:11s} missing: {error}")
+            failed.append(run)
+            continue
+        line = (f"{build:6s} {unit:11s} {figures['cells']:7d} {figures['area']:11.1f} "
+                f"{figures['macros']:6d} {figures['wire']:10d} {figures['drc']:5d} "
+                f"{figures['open']:8d}")
+        for corner in CORNERS:
+            for check in CHECKS:
+                line += f" {timing[(corner, check)]:10.3f}"
+        lines.append(line)
+        if (figures["drc"] or figures["open"]
+                or min(timing.values()) < 0.0):
+            failed.append(run)
+
+    text = "\n".join(lines) + "\n"
+    print(text, end="")
+    (folder / "summary.txt").write_text(text)
+    if failed:
+        sys.exit(f"pnr_report.py: not clean: {' '.join(failed)}")
+
+
+if __name__ == "__main__":
+    main()

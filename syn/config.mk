@@ -123,6 +123,8 @@ export PLACE_DENSITY     = 0.60
 # aspect ratio (height over width), so the widest macro fits in the core
 #                                   utilization  aspect
 GSF_FLOORPLAN_small_replay_ram    = 25           0.5
+GSF_FLOORPLAN_small_credit_tbl    = 35           1
+GSF_FLOORPLAN_small_reseq         = 35           1
 
 ifneq ($(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)),)
 export CORE_UTILIZATION  = $(word 1,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))
@@ -138,12 +140,14 @@ export PDN_TCL           = $(GSF_ROOT)/syn/pdn.tcl
 export HOLD_SLACK_MARGIN = 0.2
 
 # The whole design is placed only to be timed, and at over 250,000 cells
-# the floorplan's setup repair and the timing- and routability-driven
-# passes of global placement take hours on a shared machine. They are left
-# out, so synthesis buffers are removed and repair_design alone buffers
-# and sizes the placed netlist.
+# the floorplan's setup repair, the timing- and routability-driven passes
+# of global placement and the flow's per-step timing reports take hours on
+# a shared machine. They are left out, so synthesis buffers are removed and
+# repair_design alone buffers and sizes the placed netlist. sta.tcl writes
+# the timing reports.
 ifeq ($(GSF_UNIT),)
 export REMOVE_ABC_BUFFERS     = 1
 export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_REPORT_METRICS    = 1
 endif

@@ -156,7 +156,9 @@ proc claim {inst unit} {
   }
 }
 
-# Backward from named cells through their input nets
+# Backward from named cells through their input nets. A net is walked
+# once only, or the clock and reset nets would be scanned once per flop.
+set walked [dict create]
 set front $queue
 while {[llength $front]} {
   set next {}
@@ -167,9 +169,10 @@ while {[llength $front]} {
         continue
       }
       set net [$iterm getNet]
-      if {$net eq "NULL"} {
+      if {$net eq "NULL" || [dict exists $walked [$net getId]]} {
         continue
       }
+      dict set walked [$net getId] 1
       foreach driver [$net getITerms] {
         if {[$driver isOutputSignal]} {
           claim [$driver getInst] $unit

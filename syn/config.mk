@@ -119,9 +119,11 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 
-# A unit whose macros set its shape gets its own utilization (percent) and
-# aspect ratio (height over width), so the widest macro fits in the core
+# A unit whose macros or ports set its size gets its own utilization
+# (percent) and aspect ratio (height over width), so the widest macro fits
+# in the core and the port pins fit on its edge
 #                                   utilization  aspect
+GSF_FLOORPLAN_small_spray         = 20           1
 GSF_FLOORPLAN_small_replay_ram    = 25           0.5
 GSF_FLOORPLAN_small_credit_tbl    = 35           1
 GSF_FLOORPLAN_small_reseq         = 35           1

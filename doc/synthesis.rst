@@ -5,9 +5,9 @@ Garryowen-SF Synthesis and Layout
 Both builds are synthesized in the stock OpenROAD flow for IHP SG13G2 with
 the PDK's SRAM macros, placed, buffered by the flow's ``repair_design`` and
 timed at the slow and fast corners at the 64 MHz core clock. The full design
-is too large to route in the time a release allows, so layout to routed
-silicon is done unit by unit from the same flow settings
-(``syn/config.mk``) and constraints (``syn/gsf.sdc``).
+has far more than 40,000 cells, so it is laid out and routed unit by unit
+from the same flow settings (``syn/config.mk``) and constraints
+(``syn/gsf.sdc``).
 
 1 Synthesis and placement-stage timing
 ======================================

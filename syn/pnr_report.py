@@ -21,8 +21,8 @@ METRICS = {
     "macros": ("6_report.json",  "finish__design__instance__count__macros", int),
     "wire":   ("5_2_route.json", "detailedroute__route__wirelength", int),
     "drc":    ("5_2_route.json", "detailedroute__route__drc_errors", int),
-    "open":   ("5_2_route.json", "detailedroute__route__net__unrouted", int),
 }
+UNROUTED_LINE = re.compile(r"^unrouted\s+(\d+)$")
 
 
 class ReportError(Exception):
@@ -79,6 +79,16 @@ def slacks(path):
     return found
 
 
+def unrouted(path):
+    lines = read(path).splitlines()
+    if len(lines) != 3 or lines[-1].strip() != "end":
+        raise ReportError(f"{path}: incomplete")
+    match = UNROUTED_LINE.match(lines[1].strip())
+    if not match:
+        raise ReportError(f"{path}:2: cannot parse '{lines[1].strip()}'")
+    return int(match.group(1))
+
+
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
@@ -100,6 +110,7 @@ def main():
         try:
             figures = metrics(folder / run / "logs" / base)
             timing = slacks(folder / run / "reports" / base / "gsf_timing.txt")
+            figures["open"] = unrouted(folder / run / "reports" / base / "gsf_route.txt")
         except ReportError as error:
             lines.append(f"{build:6s} {unit:11s} missing: {error}")
             failed.append(run)

@@ -5,6 +5,14 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
+set reports $::env(REPORTS_DIR)
+set corners $::env(CORNERS)
+
+# Reports of an earlier run must not stand in for a step that fails
+foreach name {gsf_timing.txt gsf_worst_paths.txt gsf_units.txt gsf_route.txt} {
+  file delete $reports/$name
+}
+
 # A unit is timed after routing with the flow's extracted parasitics. The
 # whole design is timed after placement and repair_design.
 set layout [expr {[info exists ::env(GSF_UNIT)] && $::env(GSF_UNIT) ne ""}]
@@ -16,9 +24,6 @@ if {$layout} {
   load_design 3_4_place_resized.odb 2_floorplan.sdc
   estimate_parasitics -placement
 }
-
-set reports $::env(REPORTS_DIR)
-set corners $::env(CORNERS)
 
 # ----------------------------------------------------------------------------
 # Name helpers
@@ -91,7 +96,25 @@ foreach corner $corners {
     -fields {fanout slew capacitance} -digits 3 > $reports/gsf_hold_$corner.rpt
 }
 
+# Signal nets with two or more pins and no routed wire
 if {$layout} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  set route [open $reports/gsf_route.txt w]
+  puts $route "design $::env(DESIGN_NAME)"
+  puts $route "unrouted $unrouted"
+  puts $route "end"
+  close $route
   exit
 }
 

@@ -135,8 +135,8 @@ The settings of ``syn/config.mk`` are given in this table.
      - Every macro in the wrappers' table (``gsf_sram_macros.vh``), at the
        slow, typical and fast corners
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``
-     - 40% and 1, except for units whose macros set the core's shape
-       (section 6)
+     - 40% and 1, except for units whose macros or ports set the core's
+       size (``GSF_FLOORPLAN_<build>_<unit>``)
    * - ``PLACE_DENSITY``
      - 0.60
    * - ``MACRO_PLACE_HALO``
@@ -151,13 +151,12 @@ The settings of ``syn/config.mk`` are given in this table.
    * - ``TMPDIR``
      - ``/tmp``, because ``abc`` hangs on a long temporary path
 
-The whole design is placed only to be timed. At over 250,000 cells the
+The whole design is placed only to be timed. To shorten its run, the
 floorplan's setup repair, the timing- and routability-driven passes of
-global placement and the flow's timing reports after each step would take
-hours on a shared machine, so they are left out for it. Synthesis buffers
-are then removed, ``repair_design`` alone buffers and sizes the placed
-netlist, and ``syn/sta.tcl`` writes the only timing reports. A unit runs
-the flow's defaults.
+global placement and the flow's timing reports after each step are left
+out for it. Synthesis buffers are then removed, ``repair_design`` alone
+buffers and sizes the placed netlist, and ``syn/sta.tcl`` writes the only
+timing reports. A unit runs the flow's defaults.
 
 The macros' ``A_DLY`` and ``B_DLY`` inputs are tied to 1 in
 ``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. The flow refuses an
@@ -206,18 +205,19 @@ and ran the later steps. The figures are given in this table.
 
 The floorplan, macro placement and power grid steps completed. On the
 shared machine the floorplan step took about 15 minutes and macro placement
-(``rtl_macro_placer``) 31 minutes. Global placement of the 161,176
-standard cells then ran at about 13 iterations a minute, and it had not
-finished the initial placement without pins when these figures were
-recorded. ``make synth BUILD=small`` has therefore not yet run to the end
-with the placement steps, and the placement-stage slack of the whole
-design has not been measured. The synthesis-only timing of the earlier
-flow is not repeated here, because it ignored buffering and wires.
+(``rtl_macro_placer``) 31 minutes. The initial global placement of the
+161,176 standard cells without pins then reached iteration 100 (overflow
+0.83) in about 8 minutes, and the run was stopped there to give the machine
+to the unit layouts. ``make synth BUILD=small`` has therefore not yet run
+to the end with the placement steps, and the placement-stage slack of the
+whole design has not been measured.
 
-The cells and standard-cell area per unit after the floorplan step, charged
-to units as described in section 1, are given in this table. The figures
-after ``repair_design`` are written to ``gsf_units.txt`` by a completed
-run.
+The cells and standard-cell area per unit after the floorplan step are
+given in this table. They were taken by running the cells-per-unit part of
+``syn/sta.tcl`` on the floorplan database (``2_1_floorplan.odb``) of this
+``make synth BUILD=small`` run, outside the target, and are charged to
+units as described in section 1. A completed run writes the same figures
+after ``repair_design`` to ``gsf_units.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +295,7 @@ run.
      - ``top``
      - 120
      - 1,696
-   * - Replay arbiter
+   * - Handed-back descriptor arbiter
      - ``u_back_arb``
      - 30
      - 352
@@ -307,8 +307,8 @@ run.
 4.2 Large build
 ---------------
 
-The large build's synthesis step of ``make synth BUILD=large`` was run on
-commit 6076ba3. Its figures are given in this table. Its floorplan,
+The synthesis step of ``make synth BUILD=large`` was run on commit
+6076ba3. Its figures are given in this table. Its floorplan,
 placement and ``repair_design`` steps have not been run, so no
 placement-stage timing or cells per unit are given for it.
 
@@ -336,16 +336,16 @@ machine, of which ``abc`` took 2,353 s.
 ====================
 
 The small build maps to 278,029 cells for 20,015 flop bits on commit
-6076ba3, and the large build to 420,351 on commit 219769a. The cell types
+6076ba3, and the large build to 420,351 on the same commit. The cell types
 of the small build's ``synth_stat.txt`` show where they go:
 
 * Buffers. 151,372 cells (54%) are buffers and delay cells
   (``sg13g2_buf_1`` 135,348, ``sg13g2_buf_2`` 14,189 and
   ``sg13g2_dlygate4sd1_1`` 1,834), inserted by the ``buffer`` step of the
   flow's ``abc`` speed script on the flattened netlist. The floorplan step
-  removes 116,773 of them and ``repair_design`` buffers the placed netlist
-  again (section 4). A unit synthesized alone has 6% (``replay_ram``) to
-  29% (``ebuf_arb``) buffers.
+  removes 116,773 of them, leaving 161,176 standard cells, and
+  ``repair_design`` then buffers the placed netlist again. A unit
+  synthesized alone has 6% (``replay_ram``) to 29% (``ebuf_arb``) buffers.
 * CRC and SECDED logic. 25,470 cells are XOR and XNOR gates. Synthesized
   alone, the egress buffer arbiter has 5,062 of them in the SECDED
   encoders and decoders of its 16 macros, the segmenter 3,761 in its
@@ -356,17 +356,19 @@ of the small build's ``synth_stat.txt`` show where they go:
   about 6,300. The egress buffer arbiter (2,316), the resequencer (1,595)
   and the ingress buffer arbiter (1,072) hold most of the rest.
 * Logic per peer. The peer controller, the egress scheduler and the
-  registers hold state and logic per peer or per flow, which is why they
-  grow most in the large build.
+  registers hold state and logic per peer or per flow, so they grow with
+  the number of nodes and classes of the large build.
 
 The flow's area-oriented mapping (``ABC_AREA=1``, script
 ``abc_area.script``) was tried on four units at the small build's
-parameters. Each was synthesized in the flow alone and its synthesized
-netlist timed without wires, with the unit port budget of section 2. The
-results are given in this table. The area script maps the same logic onto
-more and smaller cells, so it gave more cells and more area in every unit,
-and it changed the worst slack by less than 1.1 ns either way. It was
-therefore not adopted.
+parameters. Each was synthesized in the flow alone, and its synthesized
+netlist (``1_synth.odb``) was timed without wires, with the unit port
+budget of section 2, by a short OpenROAD script run through the flow's
+``make run``. That script is not kept in the repository. The results are
+given in this table. The area script replaced most multiplexer cells by
+simple gates (in ``seg`` 378 of them became 45), so it gave more cells and
+more area in every unit, and it changed the worst slack by less than
+1.1 ns either way. It was therefore not adopted.
 
 .. list-table::
    :header-rows: 1
@@ -408,10 +410,10 @@ therefore not adopted.
      - -3.642
      - -3.717
 
-Cells and areas in this table are standard cells only. These runs were
-made with ``make synth`` in ``$FLOW_HOME`` on the unit configuration of
-``syn/config.mk`` (``GSF_UNIT``), with ``ABC_AREA=1`` for the area
-columns, on commit 6076ba3.
+Cells and areas in this table are standard cells only. The units were
+synthesized with ``make synth`` in ``$FLOW_HOME`` on the unit
+configuration of ``syn/config.mk`` (``GSF_UNIT``), with ``ABC_AREA=1`` for
+the area columns, on commit 6076ba3.
 
 6 Layout unit by unit
 =====================

@@ -141,12 +141,11 @@ export PDN_TCL           = $(GSF_ROOT)/syn/pdn.tcl
 # ----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN = 0.2
 
-# The whole design is placed only to be timed, and at over 250,000 cells
-# the floorplan's setup repair, the timing- and routability-driven passes
-# of global placement and the flow's per-step timing reports take hours on
-# a shared machine. They are left out, so synthesis buffers are removed and
-# repair_design alone buffers and sizes the placed netlist. sta.tcl writes
-# the timing reports.
+# The whole design is placed only to be timed. The floorplan's setup
+# repair, the timing- and routability-driven passes of global placement and
+# the flow's per-step timing reports are left out to shorten its run, so
+# synthesis buffers are removed and repair_design alone buffers and sizes
+# the placed netlist. sta.tcl writes the timing reports.
 ifeq ($(GSF_UNIT),)
 export REMOVE_ABC_BUFFERS     = 1
 export GPL_TIMING_DRIVEN      = 0

@@ -452,12 +452,13 @@ parameters too. The parameters are given in this table.
 
 The units were laid out from the RTL of commit 6076ba3. The layout figures
 are given in this table, each measured with ``make pnr`` and the
-``PNR_RUNS`` named in the first column. Slack is the worst over both
-corners where the flow reported it only that way.
+``PNR_RUNS`` named in the first column. Each run was stopped before the end
+of the flow, and the table gives the flow's figures from its last completed
+step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 32
+   :widths: 20 14 14 18 34
 
    * - ``PNR_RUNS``
      - Cells
@@ -468,41 +469,55 @@ corners where the flow reported it only that way.
      - 2,481
      - 31,995
      - -1.620, 0.229
-     - Stopped in detailed routing, see below
-   * - ``small/spray``
+     - After global routing. Stopped in detailed routing with 913
+       violations
+   * - ``small/spray``, 40%
      - 1,851
-     - not reached
+     - not recorded
      - -2.626, 0.202
-     - Global routing failed with congestion (``GRT-0116``)
+     - After clock tree synthesis. Global routing failed with congestion
+       (``GRT-0116``)
+   * - ``small/spray``, 20%
+     - 1,766
+     - 22,629
+     - -2.701, 0.219
+     - After clock tree synthesis. Stopped in global routing
    * - ``small/tx_sched``
-     - TXSCHED
-     - TXSCHED
-     - TXSCHED
-     - TXSCHED
+     - 4,332
+     - 64,843
+     - -3.285, 0.201
+     - After clock tree synthesis. Stopped in global routing
 
-Cells, area and slack are the flow's figures after global routing for the
-replay RAM and after clock tree synthesis for the spray unit, the worst of
-both corners. No unit has yet been laid out clean.
-
-The spray unit (1,058 cells after synthesis) was placed at 40%
-utilization in a core of 198 um by 198 um. The first global route had no
-overflow, but after the setup repair of the global routing step added 47
-buffers, the incremental global route ended with congestion. Its worst
-setup path ends at the port ``s_data_ready``. The unit has 376 port bits on
-that small edge, so ``syn/config.mk`` now gives it 20% utilization. That
-second attempt has not been run.
+Slack is the worst over both corners, as the flow reports it after each
+step. No unit has yet been laid out clean, so ``syn/pnr_report.py`` and the
+routed-unit mode of ``syn/sta.tcl`` have not yet run on a finished unit.
+The runs of the other units and of the large build's units have not been
+made.
 
 The replay RAM (``replay_ram``) was the first unit run, to prove the
 settings. Its macro, macro halo, power grid, placement, clock tree and
-global route completed. After global routing the worst setup slack was
--1.620 ns with 62 failing endpoints, and the worst hold slack 0.229 ns. The
-failing paths run from the read request inputs (``rp_req``) through the
+global route completed. After global routing 62 endpoints failed setup.
+The failing paths run from the read request inputs (``rp_req``) through the
 round-robin grant to the grant outputs (``rp_gnt``), and from the macro's
-read data to the ``rp_rdata`` outputs, which the unit port budget of
-section 2 cannot meet. Detailed routing was stopped after two iterations,
-with 913 violations left (mostly Metal2 shorts and spacing at the macro's
-pin edge), to free the machine for the whole-design run. It has not been
-run to the end.
+read data to the ``rp_rdata`` outputs. Detailed routing was stopped after
+two iterations, with 913 violations left (mostly Metal2 shorts and spacing),
+to free the machine for the whole-design run.
+
+The spray unit (1,058 cells after synthesis) was first placed at 40%
+utilization in a core of 198 um by 198 um. The first global route had no
+overflow, but after the setup repair of the global routing step added 47
+buffers, the incremental global route ended with congestion. The unit has
+376 port bits on that small edge, so ``syn/config.mk`` now gives it 20%
+utilization (a core of 281 um by 281 um). The second attempt was stopped in
+global routing before it finished.
+
+In all three units the worst setup path runs from an input port to an
+output port without a register: ``rp_req`` to ``rp_gnt`` in the replay RAM,
+``s_ctrl_desc`` to ``s_back_ready`` in the spray unit and ``dest_blocked``
+to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
+port budget of section 2 with any amount of repair. In the full design
+each of them extends a path of the neighbouring units, so the boundary
+needs a register on one side before these units can be laid out clean.
 
 7 Limits
 ========

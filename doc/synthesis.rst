@@ -522,13 +522,16 @@ needs a register on one side before these units can be laid out clean.
 7 Limits
 ========
 
-The placement-stage figures of section 4 are estimates. Net parasitics come
-from placement, not from routing, the clock is ideal, and no hold buffers
-are inserted before clock tree synthesis. The whole design was not routed.
+The placement-stage timing of ``make synth`` is an estimate. Net
+parasitics come from placement, not from routing, the clock is ideal, and
+no hold buffers are inserted before clock tree synthesis. The whole design
+is not routed.
 
 The power grid step of the small build reported 62 places (``PDN-0110``)
 where no via fits between the Metal1 rails and a TopMetal1 stripe, at three
-stripe positions next to macros. The rails at those places are fed from the
-neighbouring stripes. ``check_power_grid`` found every shape of ``VDD``
-connected on the replay RAM, including the macro's ``VDD!`` and
-``VDDARRAY!`` pins, but it has not been run on the whole design.
+stripe positions (x = 1,396.9 um, 4,459.1 um and 4,944.3 um). Whether the
+rails there are fed from the neighbouring stripes has not been checked.
+``check_power_grid`` found every shape of ``VDD`` connected on the replay
+RAM after its power grid step, including the macro's ``VDD!`` and
+``VDDARRAY!`` pins. It has not been run on ``VSS`` with placed cells, nor
+on the whole design.

@@ -478,10 +478,11 @@ step.
      - After clock tree synthesis. Global routing failed with congestion
        (``GRT-0116``)
    * - ``small/spray``, 20%
-     - 1,766
-     - 22,629
-     - -2.701, 0.219
-     - After clock tree synthesis. Stopped in global routing
+     - 1,778
+     - 22,894
+     - -2.814, 0.248
+     - After global routing, with no overflow, 76,664 um of global route and
+       3 failing setup endpoints. Stopped in detailed routing
    * - ``small/tx_sched``
      - 4,332
      - 64,843
@@ -508,8 +509,9 @@ utilization in a core of 198 um by 198 um. The first global route had no
 overflow, but after the setup repair of the global routing step added 47
 buffers, the incremental global route ended with congestion. The unit has
 376 port bits on that small edge, so ``syn/config.mk`` now gives it 20%
-utilization (a core of 281 um by 281 um). The second attempt was stopped in
-global routing before it finished.
+utilization (a core of 281 um by 281 um). The second attempt routed
+globally without overflow, also after the setup repair, and was stopped in
+detailed routing before it finished.
 
 In all three units the worst setup path runs from an input port to an
 output port without a register: ``rp_req`` to ``rp_gnt`` in the replay RAM,

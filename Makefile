@@ -13,7 +13,7 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test elab mutants planted model formal synth gate clean
 
 all: ci
 
@@ -104,6 +104,12 @@ synth:
 	$(FLOW) synth
 	GSF_PRE_LAYOUT=1 $(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
 	python3 syn/report.py $(SYNTH_DIR) $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the small build's synthesized netlist (outside CI)
+# ----------------------------------------------------------------------------
+gate:
+	python3 scripts/run_gate.py
 
 clean:
 	rm -rf $(BUILD_DIR)

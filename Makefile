@@ -14,7 +14,7 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include
 VERIBLE_FILES  := $(wildcard rtl/*/*.v rtl/include/*.vh)
 
-.PHONY: all ci $(CI_PARTS:%=ci-%) lint test coverage elab mutants planted model formal synth pnr clean
+.PHONY: all ci $(CI_PARTS:%=ci-%) lint test coverage elab mutants planted model formal synth pnr gate clean
 
 all: ci
 
@@ -137,6 +137,12 @@ pnr:
 	done; \
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the small build's synthesized netlist (outside CI)
+# ----------------------------------------------------------------------------
+gate:
+	python3 scripts/run_gate.py
 
 clean:
 	rm -rf $(BUILD_DIR)

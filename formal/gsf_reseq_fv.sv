@@ -101,10 +101,13 @@ module gsf_reseq_fv #(
   wire                 ecc_uncorr;
   wire                 ecc_repair;
 
+  // The window banks are left unwritten at initialization, so that the
+  // RAM read check catches a release of an entry no arrival wrote
   gsf_reseq #(
-      .NODES  (NODES),
-      .CLASSES(CLASSES),
-      .LINKS  (LINKS)
+      .NODES       (NODES),
+      .CLASSES     (CLASSES),
+      .LINKS       (LINKS),
+      .WINDOW_CLEAR(0)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),

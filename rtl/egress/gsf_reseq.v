@@ -5,10 +5,11 @@
 `include "gsf_defs.vh"
 
 module gsf_reseq #(
-    parameter NODES   = 16,
-    parameter CLASSES = 4,
-    parameter LINKS   = 4,
-    parameter FLOW_W  = $clog2(NODES * CLASSES)
+    parameter NODES        = 16,
+    parameter CLASSES      = 4,
+    parameter LINKS        = 4,
+    parameter FLOW_W       = $clog2(NODES * CLASSES),
+    parameter WINDOW_CLEAR = 1
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -119,7 +120,6 @@ module gsf_reseq #(
   localparam [SEQ_W-1:0] WINDOW = `GSF_WINDOW;
   localparam [SEQ_W-1:0] SEQ_HALF = 1 << (SEQ_W - 1);
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
-  localparam integer LAST_FLOW = FLOWS - 1;
   localparam integer NODE_LIMIT = NODES;
   localparam integer CLASS_LIMIT = CLASSES;
   localparam [LEN_W-1:0] LEN_ONE = 1;
@@ -162,20 +162,13 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Initialization
   // ----------------------------------------------------------------------------
-  reg [FLOW_W:0] init_index_reg;
-  reg            init_done_reg;
+  // The window banks take longest to clear, so their walk in u_rel paces the
+  // flow state and loss timer RAMs here as well
+  wire              rel_init_done;
+  wire [FLOW_W-1:0] init_flow;
+  wire              scrub_on = scrub_en && rel_init_done;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_index_reg <= {(FLOW_W + 1) {1'b0}};
-      init_done_reg  <= 1'b0;
-    end else if (!init_done_reg) begin
-      init_index_reg <= init_index_reg + 1'b1;
-      init_done_reg  <= (init_index_reg == LAST_FLOW[FLOW_W:0]);
-    end
-  end
-
-  assign init_done = init_done_reg;
+  assign init_done = rel_init_done;
 
   // ----------------------------------------------------------------------------
   // Free-running time
@@ -310,15 +303,15 @@ module gsf_reseq #(
   ) u_timer_ram (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req          (tm_push || tm_fetch),
-      .we           (tm_push),
-      .addr         (tm_push ? tm_wr_reg : tm_rd_reg),
-      .wdata        ({s4_flow_reg, now_reg}),
+      .req          (!rel_init_done || tm_push || tm_fetch),
+      .we           (!rel_init_done || tm_push),
+      .addr         (!rel_init_done ? init_flow : tm_push ? tm_wr_reg : tm_rd_reg),
+      .wdata        (!rel_init_done ? {TM_W{1'b0}} : {s4_flow_reg, now_reg}),
       .rvalid       (tm_rvalid),
       .rdata        (tm_rdata),
       .rd_err_corr  (tm_rd_corr),
       .rd_err_uncorr(tm_rd_uncorr),
-      .scrub_en     (scrub_en),
+      .scrub_en     (scrub_on),
       .err_corr     (tm_err_corr),
       .err_uncorr   (tm_err_uncorr)
   );
@@ -439,7 +432,7 @@ module gsf_reseq #(
   wire seta_owed = rel_queued || s2_run_seta || s3_run_seta || s4_run_seta;
 
   // A write-back owns the single port, so nothing issues in that cycle
-  wire issue_open = init_done_reg && !s4_write;
+  wire issue_open = rel_init_done && !s4_write;
   wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
   wire seta_clash = s1_valid_reg && (seta_flow == s1_flow_reg);
   wire arm_clash = s1_valid_reg && (arm_flow == s1_flow_reg);
@@ -493,11 +486,10 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // Flow state RAM
   // ----------------------------------------------------------------------------
-  wire fs_req = !init_done_reg || issue || s4_write;
-  wire fs_we = !init_done_reg || s4_write;
-  wire [FLOW_W-1:0] fs_addr = !init_done_reg ? init_index_reg[FLOW_W-1:0] :
-                              s4_write ? s4_flow_reg : s0_flow;
-  wire [FS_W-1:0] fs_wdata = !init_done_reg ? {FS_W{1'b0}} : s4_word_reg;
+  wire fs_req = !rel_init_done || issue || s4_write;
+  wire fs_we = !rel_init_done || s4_write;
+  wire [FLOW_W-1:0] fs_addr = !rel_init_done ? init_flow : s4_write ? s4_flow_reg : s0_flow;
+  wire [FS_W-1:0] fs_wdata = !rel_init_done ? {FS_W{1'b0}} : s4_word_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire fs_rvalid;
   wire fs_rd_corr;
@@ -521,7 +513,7 @@ module gsf_reseq #(
       .rdata        (fs_rdata),
       .rd_err_corr  (fs_rd_corr),
       .rd_err_uncorr(fs_rd_uncorr),
-      .scrub_en     (scrub_en),
+      .scrub_en     (scrub_on),
       .err_corr     (fs_err_corr),
       .err_uncorr   (fs_err_uncorr)
   );
@@ -757,14 +749,17 @@ module gsf_reseq #(
   wire rel_repair;
 
   gsf_reseq_rel #(
-      .NODES  (NODES),
-      .CLASSES(CLASSES),
-      .FLOW_W (FLOW_W),
-      .LEN_W  (LEN_W)
+      .NODES       (NODES),
+      .CLASSES     (CLASSES),
+      .FLOW_W      (FLOW_W),
+      .LEN_W       (LEN_W),
+      .WINDOW_CLEAR(WINDOW_CLEAR)
   ) u_rel (
       .clk          (clk),
       .rst_n        (rst_n),
       .scrub_en     (scrub_en),
+      .init_done    (rel_init_done),
+      .init_flow    (init_flow),
       .run_push     (s4_valid_reg && s4_run_reg),
       .run_push_data({s4_lossy_reg, s4_len_reg, s4_first_reg, s4_flow_reg}),
       .mask_load    (s2_valid_reg && s2_expire_op && s2_reach),

@@ -5,14 +5,17 @@
 `include "gsf_defs.vh"
 
 module gsf_reseq_rel #(
-    parameter NODES   = 16,
-    parameter CLASSES = 4,
-    parameter FLOW_W  = $clog2(NODES * CLASSES),
-    parameter LEN_W   = 10
+    parameter NODES        = 16,
+    parameter CLASSES      = 4,
+    parameter FLOW_W       = $clog2(NODES * CLASSES),
+    parameter LEN_W        = 10,
+    parameter WINDOW_CLEAR = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire scrub_en,
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              scrub_en,
+    output wire              init_done,
+    output wire [FLOW_W-1:0] init_flow,
 
     // Runs from the update stage {lossy, length, first sequence, flow}
     input wire                              run_push,
@@ -55,10 +58,11 @@ module gsf_reseq_rel #(
   localparam SW = `GSF_SLOT_W;
   localparam RDW = `GSF_RDESC_W;
 
-  // Four banks picked by the low sequence bits
+  // Banks picked by the low sequence bits. The large build takes eight so
+  // that clearing them fits the initialization time.
   localparam WIN_W = 6;
-  localparam BANKS = 4;
-  localparam BANK_W = 2;
+  localparam BANK_W = (FLOWS > 64) ? 3 : 2;
+  localparam BANKS = 1 << BANK_W;
   localparam ROW_W = WIN_W - BANK_W;
   localparam BANK_DEPTH = FLOWS << ROW_W;
   localparam ENT_W = SW + `GSF_POS_W + `GSF_BCNT_W;
@@ -75,6 +79,32 @@ module gsf_reseq_rel #(
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [LEN_W-1:0] LEN_ONE = 1;
   localparam [2:0] STAGE_LIMIT = STAGE_DEPTH;
+  localparam INIT_W = FLOW_W + ROW_W;
+  localparam [INIT_W-1:0] INIT_LAST = (WINDOW_CLEAR != 0) ? BANK_DEPTH - 1 : FLOWS - 1;
+
+  // ----------------------------------------------------------------------------
+  // Initialization
+  // ----------------------------------------------------------------------------
+  // Every word of every RAM here is written with consistent ECC. The
+  // flow-indexed RAMs take each word again on every pass of the low bits,
+  // which does no harm.
+  reg  [INIT_W-1:0] init_index_reg;
+  reg               init_done_reg;
+  wire              init_busy = !init_done_reg;
+  wire              scrub_on = scrub_en && init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_index_reg <= {INIT_W{1'b0}};
+      init_done_reg  <= 1'b0;
+    end else if (init_busy) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      init_done_reg  <= (init_index_reg == INIT_LAST);
+    end
+  end
+
+  assign init_done = init_done_reg;
+  assign init_flow = init_index_reg[FLOW_W-1:0];
 
   // ----------------------------------------------------------------------------
   // Run fields
@@ -148,10 +178,10 @@ module gsf_reseq_rel #(
       .rdata        (ready_rdata),
       .rd_err_corr  (ready_rd_corr),
       .rd_err_uncorr(ready_rd_uncorr),
-      .wr_req       (enqueue),
-      .wr_addr      (ready_wr_reg),
-      .wr_data      ({push_first, push_flow}),
-      .scrub_en     (scrub_en),
+      .wr_req       (init_busy || enqueue),
+      .wr_addr      (init_busy ? init_flow : ready_wr_reg),
+      .wr_data      (init_busy ? {READY_W{1'b0}} : {push_first, push_flow}),
+      .scrub_en     (scrub_on),
       .err_corr     (ready_err_corr),
       .err_uncorr   (ready_err_uncorr),
       .err_repair   (ready_err_repair)
@@ -190,10 +220,10 @@ module gsf_reseq_rel #(
       .rdata        (end_rdata),
       .rd_err_corr  (end_rd_corr),
       .rd_err_uncorr(end_rd_uncorr),
-      .wr_req       (run_push),
-      .wr_addr      (push_flow),
-      .wr_data      (push_end),
-      .scrub_en     (scrub_en),
+      .wr_req       (init_busy || run_push),
+      .wr_addr      (init_busy ? init_flow : push_flow),
+      .wr_data      (init_busy ? {SEQ_W{1'b0}} : push_end),
+      .scrub_en     (scrub_on),
       .err_corr     (end_err_corr),
       .err_uncorr   (end_err_uncorr),
       .err_repair   (end_err_repair)
@@ -389,6 +419,7 @@ module gsf_reseq_rel #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire write_here = win_we && (win_bank == bank);
       wire read_here = step_read && (step_bank == bank);
+      wire clear_here = init_busy && (WINDOW_CLEAR != 0);
       wire [FLOW_W+ROW_W-1:0] write_addr = {win_flow, win_index[WIN_W-1:BANK_W]};
       wire [FLOW_W+ROW_W-1:0] read_addr = {run_flow_reg, run_seq_reg[WIN_W-1:BANK_W]};
       /* verilator lint_off UNUSEDSIGNAL */
@@ -401,15 +432,15 @@ module gsf_reseq_rel #(
       ) u_window_ram (
           .clk          (clk),
           .rst_n        (rst_n),
-          .req          (write_here || read_here),
-          .we           (write_here),
-          .addr         (write_here ? write_addr : read_addr),
-          .wdata        (win_ent),
+          .req          (clear_here || write_here || read_here),
+          .we           (clear_here || write_here),
+          .addr         (clear_here ? init_index_reg : write_here ? write_addr : read_addr),
+          .wdata        (clear_here ? {ENT_W{1'b0}} : win_ent),
           .rvalid       (bank_rvalid[bank]),
           .rdata        (bank_rdata[bank*ENT_W+:ENT_W]),
           .rd_err_corr  (rd_corr),
           .rd_err_uncorr(bank_rd_uncorr[bank]),
-          .scrub_en     (scrub_en),
+          .scrub_en     (scrub_on),
           .err_corr     (bank_err_corr[bank]),
           .err_uncorr   (bank_err_uncorr[bank])
       );

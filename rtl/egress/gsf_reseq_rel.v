@@ -152,11 +152,11 @@ module gsf_reseq_rel #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire               ready_rvalid;
   wire               ready_rd_corr;
-  wire               ready_rd_uncorr;
   wire               end_rvalid;
   wire               end_rd_corr;
-  wire               end_rd_uncorr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire               ready_rd_uncorr;
+  wire               end_rd_uncorr;
   wire [READY_W-1:0] ready_rdata;
   wire [  SEQ_W-1:0] end_rdata;
   wire               ready_err_corr;
@@ -236,6 +236,10 @@ module gsf_reseq_rel #(
   // clears the flow's flag and reads its end. A run pushed for the flow in
   // that cycle meets the read, so its end is forwarded. Later runs queue the
   // flow again with their own start.
+  //
+  // A queue word or end that fails in both copies is dropped rather than
+  // used, because a wrong flow or end would release cells of another flow or
+  // window entries already freed.
   reg              load_valid_reg;
   reg [FLOW_W-1:0] load_flow_reg;
   reg [ SEQ_W-1:0] load_start_reg;
@@ -254,7 +258,7 @@ module gsf_reseq_rel #(
       load_valid_reg  <= 1'b0;
     end else begin
       fetch_valid_reg <= ready_pop;
-      pick_valid_reg  <= fetch_valid_reg;
+      pick_valid_reg  <= fetch_valid_reg && !ready_rd_uncorr;
       load_valid_reg  <= pick_valid_reg;
     end
   end
@@ -273,6 +277,7 @@ module gsf_reseq_rel #(
   end
 
   wire [   SEQ_W-1:0] load_end = load_hit_reg ? load_hit_end_reg : end_rdata;
+  wire                load_keep = load_valid_reg && !end_rd_uncorr;
   wire [STAGED_W-1:0] load_run = {load_end, load_start_reg, load_flow_reg};
 
   // ----------------------------------------------------------------------------
@@ -291,9 +296,9 @@ module gsf_reseq_rel #(
   wire                out_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire                run_take = (!run_valid_reg || run_last) && (!stage_empty || load_valid_reg);
+  wire                run_take = (!run_valid_reg || run_last) && (!stage_empty || load_keep);
   wire                stage_pop = run_take && !stage_empty;
-  wire                stage_push = load_valid_reg && !(run_take && stage_empty);
+  wire                stage_push = load_keep && !(run_take && stage_empty);
 
   gsf_fifo #(
       .WIDTH(STAGED_W),

@@ -4,9 +4,10 @@
 // ============================================================================
 
 bind gsf_reseq gsf_reseq_chk #(
-    .FLOWS (NODES * CLASSES),
-    .LINKS (LINKS),
-    .FLOW_W(FLOW_W)
+    .FLOWS       (NODES * CLASSES),
+    .LINKS       (LINKS),
+    .FLOW_W      (FLOW_W),
+    .WINDOW_CLEAR(WINDOW_CLEAR)
 ) u_gsf_reseq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -38,7 +39,10 @@ bind gsf_reseq gsf_reseq_chk #(
     .release_declared(rel_declared),
     .timer_count     (tm_count_reg),
     .timer_head      (tm_head_valid_reg),
-    .timer_fetch     (tm_fetch_reg)
+    .timer_fetch     (tm_fetch_reg),
+    .ecc_corr        (ecc_corr),
+    .ecc_uncorr      (ecc_uncorr),
+    .ecc_repair      (ecc_repair)
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(

@@ -5,9 +5,10 @@
 `include "gsf_defs.vh"
 
 module gsf_reseq_chk #(
-    parameter FLOWS  = 64,
-    parameter LINKS  = 4,
-    parameter FLOW_W = 6
+    parameter FLOWS        = 64,
+    parameter LINKS        = 4,
+    parameter FLOW_W       = 6,
+    parameter WINDOW_CLEAR = 1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -39,7 +40,10 @@ module gsf_reseq_chk #(
     input logic                    release_declared,
     input logic [        FLOW_W:0] timer_count,
     input logic                    timer_head,
-    input logic                    timer_fetch
+    input logic                    timer_fetch,
+    input logic                    ecc_corr,
+    input logic                    ecc_uncorr,
+    input logic                    ecc_repair
 );
 
   // ----------------------------------------------------------------------------
@@ -112,6 +116,21 @@ module gsf_reseq_chk #(
   init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
   else $error("gsf_reseq_chk: init_done fell");
+
+  // ----------------------------------------------------------------------------
+  // RAM errors
+  // ----------------------------------------------------------------------------
+  // Initialization writes every word, so any SECDED report means a read of
+  // a word never written. Tests that flip RAM bits pass +ecc_inject, and a
+  // harness with WINDOW_CLEAR at 0 leaves the window banks unwritten.
+  bit ecc_quiet;
+
+  initial ecc_quiet = (WINDOW_CLEAR != 0) && !$test$plusargs("ecc_inject");
+
+  ecc_silent :
+  assert property (@(posedge clk) disable iff (!rst_n || !ecc_quiet)
+      !(ecc_corr || ecc_uncorr || ecc_repair))
+  else $error("gsf_reseq_chk: SECDED error reported without injection");
 
   next_latency :
   assert property (@(posedge clk) disable iff (!rst_n) nxt_rsp_valid == $past(

@@ -2666,6 +2666,24 @@ and interrupts are ``INT_STATUS`` causes.
        and at most the slots it points to leak until reset
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
+   * - SECDED double-bit error in both copies of a resequencer ready-queue
+       word
+     - Entry dropped. The flow it named is not known and stays marked as
+       queued, so it releases nothing more until reset. Its cells stay in
+       the window and their slots leak, its span at the egress scheduler
+       only grows, and a resync that sets its next sequence waits for the
+       owed release and does not complete.
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in both copies of a resequencer run end
+     - Run dropped. The flow's next run queues it again from its own start,
+       so the cells of the dropped run are never released and their slots
+       leak until reset. A packet cut by the run is discarded at
+       reassembly, and a packet wholly inside it is lost without a count.
+       ``LOST`` is not counted, and the flow's span at the egress scheduler
+       stays raised by the length of the run.
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
    * - SECDED double-bit error in a window RAM entry
      - Released as a lost marker in its place, so the packet is
        discarded. The slot leaks until reset. The cell was already counted
@@ -2721,9 +2739,10 @@ and interrupts are ``INT_STATUS`` causes.
 
 The mirrored words are the free FIFO entries of both buffers, the next
 pointers of both link RAMs, the VOQ head, tail and counts, the request
-cursor and last-packet slot of the credit table, and the reassembly head and
-tail. The running CRC-32 of a packet is not mirrored, so an error in it
-discards the packet as ``CRC_BAD``.
+cursor and last-packet slot of the credit table, the reassembly head and
+tail, and the resequencer's ready queue and run ends. The running CRC-32 of
+a packet is not mirrored, so an error in it discards the packet as
+``CRC_BAD``.
 
 11.2 Payload errors at the transmitter
 --------------------------------------

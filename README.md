@@ -164,7 +164,7 @@ them as XFAIL without failing.
 | Timing not met | `make synth BUILD=small` on commit 219769a gives -39.859 ns worst setup slack at the slow corner and -8.156 ns at the fast corner. The worst path runs from a link receiver's write-pending flop through the receiver's half select and the egress buffer's bank write arbitration into a bank address. It holds about 9 ns of logic, and the rest is the slew of two unbuffered nets of 229 and 237 loads (the half select of the 256-bit write data and the bank's write-data select), which the synthesis step leaves to layout. The same run on the credit table and ingress buffer changes alone (commit 910e1a4, before the four-bank egress buffer) gave -13.210 ns. This was the second attempt at the clock. Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
 | Large build timing | `make synth BUILD=large` on commit 219769a gives -43.325 ns worst setup slack at the slow corner and -11.744 ns at the fast corner, with 29,499 flop bits. The worst path runs from a link state flop to `s_axis_tready` through unbuffered nets of hundreds of loads, as in the small build; see `doc/synthesis.rst` |
 | Resequencer hand-off margin | Release no longer holds up arrivals, but the wait is still set by the flow state RAM's shared port, round-robin over the links and flow clashes. `reseq_rate_half` measures 18 cycles and `reseq_rate` 14 against the 21-cycle bound, and no worst case has been derived |
-| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue or run-end word loses the flow it names, so that flow stops releasing or releases from a wrong end until reset. The specification allows only lost cells and leaked slots. No test injects it |
+| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run, whose cells are never released and whose slots leak. Both go beyond the lost cells and leaked slots allowed for the other mirrored words (section 11.1 of the interface specification gives the outcomes). No test injects either |
 | Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
 | Control cell queue in the large build | The queue behind each receiver is sized so that every control slot in flight fits the 32-slot control pool, which leaves one cell per receiver in the large build. More control cells are then shed under bursts and repaired by the refresh, which delays credits. The shed rate of the large build has not been measured |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |

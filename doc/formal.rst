@@ -74,6 +74,14 @@ Window                         64 entries per flow (fixed in the RTL)
 ``scrub_en``                   free
 ============================== ===========================================
 
+The harness sets the resequencer's ``WINDOW_CLEAR`` parameter to 0, so
+initialization writes only the 8 words of each flow-indexed RAM and leaves
+the window banks unwritten. In the shipped builds the clear walks every
+bank word and only makes its ECC consistent. Leaving it out keeps
+initialization at 8 cycles within the proof depth, and the RAM read check
+then also shows that a release never reads a window entry that no arrival
+wrote.
+
 The loss timeout is shortened from the specified minimum of 64 cycles to 2,
 so that an expiry and the release behind it fall within the proof depth. A
 timer is armed by the first out-of-order arrival of its flow or through the
@@ -430,6 +438,8 @@ The proofs leave out the following:
   resync case of ``seta``)
 * SECDED errors, and the scrub and write-back paths with errors present (the
   ``ecc`` task runs the real cores without injected errors)
+* the clearing of the window banks at initialization (``WINDOW_CLEAR`` = 0,
+  section 2.1)
 * a second reset
 * resync (FREEZE, STATE, DONE), returns and aging in the egress credit
   scheduler, which is proved to depth 26 only

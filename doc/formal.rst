@@ -145,16 +145,17 @@ sequences declared lost, which appear as lost markers in the release stream.
 2.3 Results
 -----------
 
-The proof tasks gave the results in this table. Wall times are those of
-``make formal`` in section 5.
+The proof tasks gave the results in this table. The resequencer's wall
+times in this section come from its own tasks run alone with
+``make -C formal -j 3``, on a machine shared with other builds.
 
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 Task        Properties                             RAM core   Traffic              Engine Depth Result Wall time
 =========== ====================================== ========== ==================== ====== ===== ====== =========
-``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   25    pass   659 s
-``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   25    pass   669 s
-``expiry``  all                                    error-free flow 0, one link     bmc3   27    pass   406 s
-``ecc``     all                                    SECDED     all flows, two links bmc3   25    pass   233 s
+``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   27    pass   1432 s
+``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   27    pass   1289 s
+``expiry``  all                                    error-free flow 0, one link     bmc3   29    pass   424 s
+``ecc``     all                                    SECDED     all flows, two links bmc3   25    pass   165 s
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 
 The reach runs gave the first step of each goal in this table.
@@ -162,18 +163,18 @@ The reach runs gave the first step of each goal in this table.
 ================ ================================================== ========= ==== =========
 Task             Goal                                               Traffic   Step Wall time
 ================ ================================================== ========= ==== =========
-``reach_free``   A dropped cell's slot is freed                     all flows 15   137 s
-``reach_ecc``    The same with SECDED RAM cores                     all flows 15   181 s
-``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   245 s
-``reach_lost``   A lost marker released after a loss expiry         all flows 25   150 s
-``reach_behind`` A held cell released behind its flow's lost marker flow 0    26   162 s
+``reach_free``   A dropped cell's slot is freed                     all flows 15   94 s
+``reach_ecc``    The same with SECDED RAM cores                     all flows 15   127 s
+``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 24   110 s
+``reach_lost``   A lost marker released after a loss expiry         all flows 27   198 s
+``reach_behind`` A held cell released behind its flow's lost marker flow 0    28   88 s
 ================ ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs therefore cover initialization,
 arrivals of every class, stores, drops, in-order releases and the release of
 sequence 0 after wraparound. They end one step before the first lost marker
 can be released. The ``expiry`` proof runs to the release of a held cell
-behind a lost marker (step 26), so the declared loss and the release that
+behind a lost marker (step 28), so the declared loss and the release that
 follows it are checked against every property, in its narrower
 environment.
 
@@ -368,8 +369,9 @@ time to ``build/formal/times.txt``.
 
 ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of wall time.
 That run shared the 8-core machine with other builds (load average about
-25), and its per-task times are the ones given in the tables above. The
-longest task is ``gsf_reseq.order`` (669 s). Each task's wall time counts the
+25), and its per-task times are the ones given in the tables above,
+except for the resequencer (section 2.3). The longest task of that run was
+``gsf_reseq.order`` (669 s, at depth 25). Each task's wall time counts the
 Yosys elaboration, which takes one to three minutes of it. CI runs the tasks
 with one job per core beside its other parts, and that CI wall time was not
 measured.
@@ -393,7 +395,7 @@ seen. The runs gave the results in this table.
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
-``gsf_reseq_fv``      12,662 releases, 113,418 lost markers, 4,228 drops    pass   163 s
+``gsf_reseq_fv``      11,467 releases, 102,529 lost markers, 3,908 drops    pass   166 s
 ``gsf_credit_tbl_fv`` 33,083 cells sent, 81 balances emptied, 2,672 returns pass   98 s
 ``gsf_egr_sched_fv``  2,541 grant entries, 1,730 reservation waits          pass   94 s
 ``gsf_voq_mgr_fv``    33,930 dequeues, 1,432 flushes                        pass   73 s
@@ -429,8 +431,8 @@ formal``.
 
 The proofs leave out the following:
 
-* the resequencer with every flow and both links active beyond step 24.
-  With that traffic the first lost marker is released at step 25, so the
+* the resequencer with every flow and both links active beyond step 26.
+  With that traffic the first lost marker is released at step 27, so the
   loss expiry and the release behind it are proved only in the narrower
   environment of the ``expiry`` task
 * loss timeouts other than 2 cycles

@@ -16,9 +16,9 @@ reach_ecc     reach
 
 [options]
 mode bmc
-arrival: depth 25
-order: depth 25
-expiry: depth 27
+arrival: depth 27
+order: depth 27
+expiry: depth 29
 ecc: depth 25
 reach: depth 40
 reach: expect fail

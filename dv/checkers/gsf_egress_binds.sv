@@ -4,9 +4,10 @@
 // ============================================================================
 
 bind gsf_reseq gsf_reseq_chk #(
-    .FLOWS (NODES * CLASSES),
-    .LINKS (LINKS),
-    .FLOW_W(FLOW_W)
+    .FLOWS       (NODES * CLASSES),
+    .LINKS       (LINKS),
+    .FLOW_W      (FLOW_W),
+    .WINDOW_CLEAR(WINDOW_CLEAR)
 ) u_gsf_reseq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -39,7 +40,10 @@ bind gsf_reseq gsf_reseq_chk #(
     .timer_count     (tm_count_reg),
     .timer_head      (tm_head_valid_reg),
     .timer_fetch     (tm_fetch_reg),
-    .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg))
+    .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg)),
+    .ecc_corr        (ecc_corr),
+    .ecc_uncorr      (ecc_uncorr),
+    .ecc_repair      (ecc_repair)
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(

@@ -23,7 +23,9 @@ ecc: depth 25
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
-timeout 1500
+# The depth-27 proofs take about 1,400 s on a loaded machine, so the wall
+# budget leaves room for CI running its other targets beside them
+timeout 3000
 
 [engines]
 abc bmc3

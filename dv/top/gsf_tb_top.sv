@@ -786,6 +786,9 @@ module gsf_tb_top;
       "ras_ded_both_efree": test_ras_ded_both(RAS_EFREE);
       "ras_reserve_skip": test_ras_reserve_skip();
       "sec_every_ram": test_sec_every_ram();
+      "ded_voq_state": test_ded_voq_state();
+      "ded_credit_counts": test_ded_credit_counts();
+      "ded_replay_entry": test_ded_replay_entry();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -58,6 +58,7 @@ module tb_link;
   bit            reserved_bits;
   integer        drain_cycle;
   bit            slot_starve;
+  bit            credit_replay;
 
   reg     [15:0] cfg_ack_timer;
   reg     [15:0] cfg_replay_timeout;
@@ -85,6 +86,7 @@ module tb_link;
     reserved_bits      = 0;
     drain_cycle        = 1 << 30;
     slot_starve        = 0;
+    credit_replay      = 0;
     cfg_ack_timer      = 16'd100;
     cfg_replay_timeout = 16'd400;
     case (test_name)
@@ -117,6 +119,15 @@ module tb_link;
         lcw_error_rate  = 20;
       end
       "credit":   credit_cells = 3;
+      // NAKs while the credit is used up, so replays start with no new
+      // cell allowed
+      "credit_replay": begin
+        credit_cells       = 3;
+        data_error_rate    = 40;
+        new_only           = 1;
+        cfg_replay_timeout = 16'd0;
+        credit_replay      = 1;
+      end
       "rf": begin
         uncorr_rate        = 12;
         cfg_replay_timeout = 16'd0;
@@ -522,6 +533,7 @@ module tb_link;
   integer          n_bad_wire      [PORTS];
   integer          n_new           [PORTS];
   integer          n_resent        [PORTS];
+  integer          n_resent_held   [PORTS];
   integer          n_back          [PORTS];
   integer          n_ret           [PORTS];
   integer          n_shed          [PORTS];
@@ -664,6 +676,7 @@ module tb_link;
       n_bad_wire[k]     = 0;
       n_new[k]          = 0;
       n_resent[k]       = 0;
+      n_resent_held[k]  = 0;
       n_back[k]         = 0;
       n_ret[k]          = 0;
       n_shed[k]         = 0;
@@ -838,6 +851,7 @@ module tb_link;
     end else begin
       back = 6'(tb_next[k] - seq);
       n_resent[k] = n_resent[k] + 1;
+      if (tb_next[k] == tb_limit[k]) n_resent_held[k] = n_resent_held[k] + 1;
       if (back > 32 || back == 0 || q_launch[k] - back < q_release[k]) begin
         fail($sformatf("link %0d: resent cell %0d outside the replay list", k, seq));
         return;
@@ -1491,6 +1505,12 @@ module tb_link;
     end
     for (int k = 0; k < PORTS; k++) begin
       if (!slot_starve && n_no_slot[k] != 0) fail($sformatf("rx %0d: %0d cells found no slot", k, n_no_slot[k]));
+    end
+    if (credit_replay) begin
+      integer held;
+      held = 0;
+      for (int k = 0; k < PORTS; k++) held += n_resent_held[k];
+      if (held == 0) fail("no cell resent while the credit was used up");
     end
     if (slot_starve && (n_no_slot[0] + n_no_slot[1] + n_no_slot[LINKS] + n_no_slot[LINKS+1]) == 0)
       fail("no slot shortage seen");

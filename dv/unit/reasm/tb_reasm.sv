@@ -6,10 +6,17 @@
 
 module tb_reasm;
 
+`ifdef GSF_TB_LARGE
+  localparam NODES = 64;
+  localparam CLASSES = 8;
+  localparam LINKS = 6;
+  localparam EBUF_CELLS = 2048;
+`else
   localparam NODES = 16;
   localparam CLASSES = 4;
   localparam LINKS = 4;
   localparam EBUF_CELLS = 1024;
+`endif
   localparam FLOWS = NODES * CLASSES;
   localparam FLOW_W = $clog2(FLOWS);
   localparam CLASS_IW = $clog2(CLASSES);

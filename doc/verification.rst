@@ -383,6 +383,10 @@ covers.
    * - ``link_credit``
      - Link credit limit honoured, no cell beyond it
      - Section 5.4
+   * - ``link_credit_replay``
+     - NAKs while the link credit is used up. At least one cell must be
+       resent while no new cell is allowed.
+     - Sections 5.2, 5.4, replay corner case
    * - ``link_rf``
      - Uncorrectable payload halves sent zeroed, link stays up
      - Section 11.2, R-f
@@ -417,7 +421,8 @@ covers.
        cells with arrivals, loss timeout, reset and a cell in the first
        cycle after it
      - Sections 8.2, 8.3, wraparound corner case
-   * - ``reasm``
+   * - ``reasm``, ``reasm_large_table``, ``reasm_large_broken``,
+       ``reasm_large_uncorr``, ``reasm_large_drop``
      - Reassembly and output against an independent CRC-32: every size,
        faults per packet, interleaved flows, backpressure, reset in
        mid-traffic
@@ -619,14 +624,15 @@ with the scoreboard's checks.
    * - ``sys_quad_jumbo_incast``
      - Eight flows of 9,216-byte packets into one egress, all complete
      - Section 7.3, R1
-   * - ``sys_quad_reset_peer``, ``sys_hex_reset_peer``
+   * - ``sys_quad_reset_peer``, ``sys_hex_reset_peer``,
+       ``sys_tri_reset_peer``
      - Reset of one node in mid-traffic, resync with every peer, traffic
        resumes
      - Sections 7.8, 10.4, R6, R7, R-d
    * - ``sys_quad_link_death``
      - A link dies under traffic, resync, the link returns
      - Section 5.7, R-d, link-death corner case
-   * - ``sys_quad_flush_grant``
+   * - ``sys_quad_flush_grant``, ``sys_tri_flush_grant``
      - Flush of a VOQ inside a 9,216-byte packet while the destination's
        shaper holds its grants back, small packets queued while the flush
        is held, the outcome of every packet of the flow predicted by the
@@ -882,6 +888,24 @@ interrupt. The tests are given in this table.
      - The entry goes out empty and refresh repairs the relation.
        ``ECC_UNCORR`` is counted for the grant RAM source and its interrupt
        set, and every packet is delivered.
+   * - ``top_ded_voq_state``
+     - Two check bits of every word of the VOQ threshold RAM, the part of
+       the VOQ state RAM that is not mirrored, at idle
+     - Each word is used as read, which is the word written because only
+       check bits differ. ``ECC_UNCORR`` is counted for the VOQ source and
+       its interrupt set, and every packet is delivered.
+   * - ``top_ded_credit_counts``
+     - Two check bits of every word of the credit count RAM, the part of
+       the credit RAM that is not mirrored, at idle
+     - As for ``top_ded_voq_state``, with ``ECC_UNCORR`` counted for the
+       credit source
+   * - ``top_ded_replay_entry``
+     - Two data bits of the third replay RAM entry written after start-up,
+       for a 2,000-byte packet from node 0
+     - With no link error the entry is read only to release it. Its ingress
+       slot leaks, ``CELL_LOST`` is not counted, and the packet is
+       delivered. ``ECC_UNCORR`` is counted for the replay source and its
+       interrupt set.
 
 ``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
 of a queued entry of the ingress or the egress free FIFO of node 0, 16
@@ -892,6 +916,9 @@ may be one short (Interface Specification, section 11.3). Node 0 is
 checked against those counts and not by the slot checker's idle report,
 because the checker has no place for a slot that leaks there. The other
 mirrored words are not hit in both copies at system level.
+``top_ded_replay_entry`` checks node 0 in the same way, and it also
+requires the checker's idle report to name exactly one ingress slot held on
+a link and one missing from the free list.
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------
@@ -1816,19 +1843,80 @@ The lines and branches of each RTL file are given in this table.
 functions, and the SRAM macro wrappers are not elaborated in simulation, so
 these files carry no counted points. No excluded line was reached.
 
+The large build was run again on its own, after the tests below were added.
+``scripts/run_tests.py --coverage --jobs 2`` ran every unit test whose file
+list is a large one and every ``sys_large_*`` and ``sys_tri_*`` test and
+``top_tx_all_links_start_large``, except that ``sys_tri_reset_peer``,
+``sys_tri_flush_grant`` and ``sys_tri_link_death`` were run on the same
+instrumented build with the runner's own command line. All 33 tests pass.
+Their data were merged by the ``measure`` step of ``make coverage`` with the
+exclusions as committed. The small build was not run again, so its figures
+above stand. The large-build results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Scope
+     - Lines
+     - Branches
+   * - Large build, all files
+     - 2,019 of 2,041 (98.9%)
+     - 1,559 of 1,616 (96.5%)
+   * - ``ingress/gsf_voq_walk.v``
+     - 17/17 (100.0%)
+     - 18/18 (100.0%)
+   * - ``egress/gsf_reasm_upd.v``
+     - 80/80 (100.0%)
+     - 40/40 (100.0%)
+   * - ``egress/gsf_peer_mark.v``
+     - 26/26 (100.0%)
+     - 37/42 (88.1%)
+
+``gsf_voq_walk.v`` is reached in full by ``voq_mgr_large``, which had no
+data in the partial run. Without the ``reasm_large_*`` unit tests
+``gsf_reasm_upd.v`` falls to 59 of 80 lines, and without
+``sys_tri_reset_peer`` and ``sys_tri_link_death`` ``gsf_peer_mark.v`` falls
+to 20 of 26 lines. The default arm of the mark sequencer's state case is
+excluded because the state register never holds codes 6 and 7. The
+branches of ``gsf_peer_mark.v`` still missed in the large build are an
+uncorrectable mark read, a state job that finds cells still owed, and one
+outcome each of the request and check answers. They are reachable, and no
+test injects an uncorrectable mark read in either build.
+
 7.3 Cover point results
 -----------------------
 
-57 of the 62 cover points were hit by the tests that ran. These were not
-hit: ``drop_write_late``, ``replay_while_credit_held``,
-``ecc_uncorr_credit``, ``ecc_uncorr_replay``, ``ecc_uncorr_voq``. No test
-injects a double-bit error into the RAMs of the credit table, the replay
-RAM, or a VOQ RAM word that is not mirrored, so those ``ecc_uncorr`` points
-can't be hit by the present tests. ``drop_write_late`` was not hit by
-``ebuf_arb`` or any system test that ran. ``replay_while_credit_held`` was
-not hit by ``link_credit``, ``link_backpressure`` or the system tests that
-ran, and ``sys_loop_replay_backpressure`` did not run. Whether either can
-be reached has not been examined.
+57 of the 62 cover points were hit by the tests of the partial run. The
+five that were not are now reached by the tests in this table, as read from
+each test's own coverage data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Test that hits it
+   * - ``ecc_uncorr_voq``
+     - ``top_ded_voq_state``
+   * - ``ecc_uncorr_credit``
+     - ``top_ded_credit_counts``
+   * - ``ecc_uncorr_replay``
+     - ``top_ded_replay_entry``
+   * - ``replay_while_credit_held``
+     - ``link_credit_replay``. ``sys_loop_replay_backpressure`` passes but
+       does not hit it.
+   * - ``drop_write_late``
+     - None. It is listed in ``dv/known_issues.list``.
+
+``drop_write_late`` can't be hit. Writes go ahead of every read in their
+bank of the egress buffer, and the round-robin write arbiter of each bank
+grants one write per cycle. A receiver that holds its request is therefore
+granted within LINKS cycles (six at most) against a deadline of ten. It
+could be held longer only by moving its request to another bank while it
+waits, which the ``write_stable`` assertion forbids, and ``no_late_write``
+in the same checker fails in any cycle that hits the point. No test was
+added for it.
 
 7.4 Cost of instrumentation
 ---------------------------

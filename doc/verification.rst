@@ -629,7 +629,7 @@ with the scoreboard's checks.
      - Reset of one node in mid-traffic, resync with every peer, traffic
        resumes
      - Sections 7.8, 10.4, R6, R7, R-d
-   * - ``sys_quad_link_death``
+   * - ``sys_quad_link_death``, ``sys_tri_link_death``
      - A link dies under traffic, resync, the link returns
      - Section 5.7, R-d, link-death corner case
    * - ``sys_quad_flush_grant``, ``sys_tri_flush_grant``

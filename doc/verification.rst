@@ -324,6 +324,10 @@ covers.
    * - ``tx_sched_dwrr``, ``tx_sched_large_dwrr``
      - DWRR shares by quantum, forfeited quantum
      - Section 6.6
+   * - ``tx_sched_dwrr_one``, ``tx_sched_large_dwrr_one``
+     - DWRR shares by quantum with one destination per class, where the
+       class in turn often finds its only VOQ still in the dequeue pipeline
+     - Section 6.6
    * - ``tx_sched_fair``, ``tx_sched_large_fair``
      - Round-robin over destinations within a class
      - Section 6.6

@@ -361,7 +361,6 @@ module tb_tx_sched;
   endtask
 
   task automatic run_dwrr();
-    int sum = 0;
     cfg_strict_level = CLASSES;
     for (int c = 0; c < CLASSES; c++) cfg_quantum[c*8+:8] = 2 + 3 * c;
     ready_percent = 35;
@@ -369,6 +368,28 @@ module tb_tx_sched;
     run(200);
     reset_counts();
     run(12000);
+    check_quantum_shares();
+  endtask
+
+  // One destination per class, so the class in turn often finds its only VOQ
+  // masked by a pick still in flight
+  task automatic run_dwrr_one();
+    cfg_strict_level = CLASSES;
+    for (int c = 0; c < CLASSES; c++) cfg_quantum[c*8+:8] = 4 * (c + 1);
+    ready_percent = 35;
+    for (int c = 0; c < CLASSES; c++) backlog(5 * CLASSES + c);
+    run(200);
+    reset_counts();
+    run(12000);
+    check_quantum_shares();
+  endtask
+
+  task automatic check_quantum_shares();
+    int sum = 0;
+    if (total_picks == 0) begin
+      fail("no pick");
+      return;
+    end
     for (int c = 0; c < CLASSES; c++) sum += quantum_of(c);
     for (int c = 0; c < CLASSES; c++) begin
       int expect_permille = 1000 * quantum_of(c) / sum;
@@ -468,6 +489,7 @@ module tb_tx_sched;
       "rate_one":   run_rate_one();
       "strict":     run_strict();
       "dwrr":       run_dwrr();
+      "dwrr_one":   run_dwrr_one();
       "fair":       run_fair();
       "random":     run_random();
       default:      fail("unknown scenario");

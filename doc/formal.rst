@@ -251,8 +251,11 @@ Property                   Meaning
                            free data slots, so unreserved space is never
                            overstated
 ``prop_unreserved_whole``  Unreserved space plus the sum taken with the RAM's
-                           own accounted count never falls below the free
-                           data slots, so no slot is lost from the count
+                           own accounted count, plus the space freed in the
+                           cycle and the reservations released by the op in
+                           S3 (both reach unreserved space one cycle later),
+                           never falls below the free data slots, so no slot
+                           is lost from the count
 ``prop_no_floor``          The unreserved update never clamps at zero or
                            overflows, so the space never goes negative
 ``prop_order``             Demand, reserved, granted and accounted stay in
@@ -380,7 +383,8 @@ Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,
 ``wr_cnt``, ``u_src.evq_count_reg``), the egress scheduler harness
 (``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``, ``unreserved_floor``,
-``unreserved_sum``, ``queue_overflow``) and the VOQ harness (``st_wr_req``,
+``unreserved_sum``, ``space_cells``, ``last_release_reg``,
+``queue_overflow``) and the VOQ harness (``st_wr_req``,
 ``st_wr_addr``, ``st_wr_word``). The resequencer harness uses its ports only.
 
 6 Verilator runs

@@ -22,11 +22,11 @@ timeout 1500
 abc bmc3
 
 [script]
-bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reach_wait: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reach_grant: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reach_large: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_wait: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_grant: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+reach_large: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 prep -top gsf_egr_sched_fv
 script bitlevel.ys
 
@@ -38,6 +38,7 @@ gsf_ram_2p_core_fv.sv
 ../rtl/egress/gsf_esched_evq.v
 ../rtl/egress/gsf_esched_pick.v
 ../rtl/egress/gsf_esched_update.v
+../rtl/egress/gsf_esched_status.v
 ../rtl/egress/gsf_egr_sched.v
 gsf_egr_sched_fv.sv
 bitlevel.ys

@@ -10,6 +10,7 @@ rtl/common/gsf_fifo.v
 rtl/egress/gsf_esched_evq.v
 rtl/egress/gsf_esched_pick.v
 rtl/egress/gsf_esched_update.v
+rtl/egress/gsf_esched_status.v
 rtl/egress/gsf_egr_sched.v
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ram_chk.sv

@@ -287,11 +287,16 @@ module gsf_egr_sched_fv #(
   wire [SUM_W-1:0] free_slots = DATA_CELLS - occupied_reg;
   wire [SUM_W-1:0] unreserved_wide = {{(SUM_W - `GSF_SLOT_W - 1) {1'b0}}, unreserved};
 
+  // Space freed this cycle and reservations released by the op in S3 reach
+  // unreserved space one cycle later
+  wire [SUM_W-1:0] pending_wide = {{(SUM_W - 2) {1'b0}}, u_dut.space_cells}
+                                + {{(SUM_W - CW) {1'b0}}, u_dut.last_release_reg};
+
   // Reserved and not accounted fits the free data slots, with unreserved
   // space on top, and no slot is lost from the count
   wire prop_reserved_fit = held_seen <= free_slots;
   wire prop_unreserved_fit = (unreserved_wide + held_seen) <= free_slots;
-  wire prop_unreserved_whole = (unreserved_wide + held_ram) >= free_slots;
+  wire prop_unreserved_whole = (unreserved_wide + pending_wide + held_ram) >= free_slots;
 
   // Unreserved space never goes below zero
   wire prop_no_floor = !u_dut.unreserved_floor &&

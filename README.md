@@ -49,28 +49,35 @@ Verilog-2005; checkers and testbenches are SystemVerilog.
 The test command, which CI calls through `.ci/run`:
 
 ```
-make ci        # lint, test, elab and mutants
+make ci        # lint, test, elab, mutants, coverage and formal
 ```
 
-`make ci` runs `make test` at normal priority and `lint`, `elab` and
-`mutants` beside it at nice 10, and prints the wall time of each. `make test`
-verilates each testbench and then compiles it: the four-node system build
-and the unit testbenches at -O1, the other system builds at -O0, and the
-testbench's initial-block code at -O0 in every build. `make test
-OPT_FAST=<level>` sets one level for every build, and
-`make test TEST_FILTER=<regex>` runs a subset. Per-build and per-test wall
-times go to `build/test/summary.txt`.
+`make ci` runs every part at once and prints the wall time of each. `make
+test` runs at normal priority and the other parts at nice 10, and
+`coverage` starts when `test` has finished because it reads the coverage
+data that the test run leaves. `make test` verilates each testbench with
+line, branch and cover point coverage and then compiles it: the four-node
+system build and the unit testbenches at -O1, the other system builds at
+-O0, and the testbench's initial-block code at -O0 in every build. `make
+test COVERAGE=0` builds without coverage, `make test OPT_FAST=<level>` sets
+one level for every build, and `make test TEST_FILTER=<regex>` runs a
+subset. Per-build and per-test wall times go to `build/test/summary.txt`.
+
+The targets are given in this table.
 
 | Target | What it does |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible on every RTL file |
 | `make test` | Every unit and system test (Verilator, and Icarus where listed) |
+| `make coverage` | Line and branch coverage of the RTL per build from the last `make test`, less the reasoned rows of `dv/coverage/exclusions.tsv`, and every cover point of the bound checkers |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` with a killing test, applied to a copy and run |
+| `make formal` | SymbiYosys proofs and reach runs of the resequencer, VOQ lists, credit table and egress scheduler, and the Verilator runs of their harnesses |
 | `make planted` | Deliberate test bugs of `dv/planted/planted.tsv` against the slot accounting checker (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
-| `make formal` | SymbiYosys proofs (outside CI) |
-| `make synth BUILD=small` or `BUILD=large` | Synthesis step of the OpenROAD flow for IHP SG13G2 with the SRAM macros, pre-layout timing at the slow and fast corners, and a summary of flop bits, cells, macros and slack (outside CI) |
+| `make synth BUILD=small` or `BUILD=large` | Synthesis in the OpenROAD flow for IHP SG13G2 with the SRAM macros, placement up to `repair_design`, timing with placement parasitics at the slow and fast corners, and a summary per unit (outside CI) |
+| `make pnr` | Layout of each unit through the stock flow, from the same configuration and constraints, with a per-unit summary (outside CI) |
+| `make gate` | The small build's synthesized netlist in Icarus from unknown state: a reset check of every control output and interface valid, and the looped one-packet system test (outside CI) |
 
 ## Features
 
@@ -90,9 +97,10 @@ These work in the RTL and are covered by the tests named in the test plan
   cells beyond granted), cumulative counts, refresh of requests and
   returns, aging, and the source side of resync (state entries with the
   demand not yet used and the inside-a-packet bit).
-- Transmit scheduler with strict priority, DWRR and destination round-robin
-  over a log-depth search; soonest-start spray with per-destination plane
-  masks.
+- Transmit scheduler with strict priority, DWRR by quantum (a class whose
+  only VOQ is still in the dequeue pipeline keeps its turn) and destination
+  round-robin over a log-depth search; soonest-start spray with
+  per-destination plane masks.
 - Link transmitter and receiver: training, framing, CRC-16, go-back-N with
   ACK, NAK, replay timeout and credit limit, zero-payload resend of a cell
   whose buffer read was uncorrectable. Reserved bits of idle words and link
@@ -101,11 +109,14 @@ These work in the RTL and are covered by the tests named in the test plan
   at elaboration, with no bit-serial chain.
 - Egress resequencer with 64-entry windows, a five-stage flow-state
   pipeline with forwarding, duplicate, stale and beyond-window drops, loss
-  timers in RAM and a set-A operation for resync.
+  timers in RAM and a set-A operation for resync. Released runs wait in a
+  ready queue in mirrored RAM that holds each flow at most once, so an
+  arrival never waits on the release side, and every resequencer RAM is
+  written during initialization.
 - Reassembly at up to one released cell per cycle, with the egress buffer
   in four banks by half and slot parity, the CRC-32 check and discard of bad, incomplete and
-  headless packets, and AXI4-Stream output that never drops under
-  backpressure.
+  headless packets, and AXI4-Stream output from a two-entry skid buffer
+  that never drops under backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
   free-space accounting, the window span rule, port shaper, class weights,
   source round-robin, reservation order that cannot starve a large request,
@@ -123,7 +134,9 @@ These work in the RTL and are covered by the tests named in the test plan
   discarded and counted as `CTRL_DROP`, and the protocol's refresh repairs
   its content, so data cells never wait behind control cells.
 - APB4 register file with one wait state on every read, saturating counters
-  in SECDED RAM, interrupts and link state machines.
+  in SECDED RAM, interrupts and link state machines. Every output port of
+  the block (`s_axis_tready`, `m_axis_*`, the APB read data and response,
+  `irq`, `pcs_tx_*`) is driven from a flop.
 - One node with its fabric looped back, four and six small-build nodes and
   three large-build nodes through fabric-element models carry traffic end
   to end in the system tests, including a reset of one node while its peers

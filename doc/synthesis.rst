@@ -332,6 +332,48 @@ placement-stage timing or cells per unit are given for it.
 Its synthesis step took 1 hour 48 minutes of elapsed time on a shared
 machine, of which ``abc`` took 2,353 s.
 
+4.3 Synthesized netlist after the timing changes
+------------------------------------------------
+
+The RTL changes for the 64 MHz clock (registered unit boundaries, output
+ports from flops, the split segmenter CRC, the egress buffer write grant and
+the third egress scheduler stage) were synthesized on commit be7d4cb with the
+``make synth`` target of that commit, which timed the synthesized netlist
+before placement, with no buffering and the reset cut. That is the method
+of the earlier tables of the project, not the placement-stage timing of
+section 1, so the slack below is pessimistic by the slew of unbuffered
+nets. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (small build, commit be7d4cb, pre-placement timing)
+     - Value
+   * - Flop bits, as counted by Yosys (limit 24,000)
+     - 20,675
+   * - Cells, as mapped by Yosys
+     - 288,947
+   * - SRAM macros
+     - 84
+   * - Worst setup slack, slow corner
+     - -9.249 ns (1,501 failing endpoints)
+   * - Worst setup slack, fast corner
+     - 4.664 ns
+   * - Worst hold slack, slow and fast corners (before clock tree synthesis)
+     - -0.615 ns and -0.278 ns
+
+On commit 6076ba3 the same method gave -39.859 ns at the slow corner and
+-8.156 ns at the fast corner. The worst remaining paths start at the
+segmenter's input skid buffer (``spare_valid_reg``) and run through the
+segmenter's slot and chain update (52 levels) and into the ingress buffer's
+write data, and from the reassembly CRC pass's half pointer into an egress
+buffer bank address (9 levels and a net of hundreds of loads). The register
+read path from the counter RAM into ``s_apb_prdata`` has 73 levels
+(-1.801 ns). The resequencer changes that came after this commit
+(initialization of its RAMs, eight window banks in the large build) were
+not synthesized.
+
 5 Where the cells go
 ====================
 
@@ -521,7 +563,48 @@ port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
 
-7 Limits
+7 Gate-level runs
+=================
+
+``make gate`` runs the small build's synthesized netlist (``1_2_yosys.v``
+of ``make synth BUILD=small``, or another given with ``--netlist`` to
+``scripts/run_gate.py``) in Icarus with the PDK's standard-cell models and
+the functional models of the SRAM macros. No flop or RAM word has an
+initial value, so the netlist starts from unknown state. Two runs are made:
+
+* A reset check (``dv/gate/gsf_tb_gate_reset.sv``) holds every input at a
+  known idle value, asserts reset for 16 cycles and watches for 3,000
+  cycles after it. From the third reset cycle on, ``s_axis_tready``,
+  ``m_axis_tvalid``, ``m_axis_tlast``, ``s_apb_pready``,
+  ``s_apb_pslverr``, ``irq``, every ``pcs_tx_ctl`` bit and every unit
+  interface net of the netlist whose name holds ``valid`` must be known.
+  The runner lists those nets from the netlist.
+* The looped one-packet system test (``+test=one_packet``) on the
+  testbench of the Icarus system tests, without the bound checkers.
+
+On the netlist of commit 6076ba3 the reset check found ``m_axis_tlast`` and
+the reassembly output's read request valid unknown after reset, because
+the output's half-request flags were not reset and an unknown flag reached
+the request through the mapped logic. The one-packet test then failed with
+unknown register reads. Both were fixed in the RTL (the flags and the
+output word are reset). The results on the netlist of commit be7d4cb are
+given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run (``make gate``, netlist of commit be7d4cb)
+     - Result
+   * - Reset check
+     - Pass: 126 valid nets and 10 port bits known for 3,014 cycles
+   * - Looped one-packet test
+     - Pass
+
+The netlist of the final commit was not simulated, because the small
+build's synthesis takes close to an hour on the shared machine.
+
+8 Limits
 ========
 
 The placement-stage timing of ``make synth`` is an estimate. Net

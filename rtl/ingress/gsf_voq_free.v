@@ -116,6 +116,7 @@ module gsf_voq_free #(
   wire [SLOT_IW-1:0] ram_wdata = init_active ? init_word : push_slot;
   wire ram_rvalid;
   wire [SLOT_IW-1:0] ram_rdata;
+  wire ram_rd_uncorr;
 
   /* verilator lint_off PINCONNECTEMPTY */
   gsf_ram_mirror_1p #(
@@ -131,7 +132,7 @@ module gsf_voq_free #(
       .rvalid       (ram_rvalid),
       .rdata        (ram_rdata),
       .rd_err_corr  (),
-      .rd_err_uncorr(),
+      .rd_err_uncorr(ram_rd_uncorr),
       .scrub_en     (scrub_en && init_done),
       .err_corr     (err_corr),
       .err_uncorr   (err_uncorr),
@@ -164,13 +165,19 @@ module gsf_voq_free #(
   // ----------------------------------------------------------------------------
   // Prefetch
   // ----------------------------------------------------------------------------
+  // An entry that is uncorrectable in both copies names no known slot, so it
+  // is dropped here and the next refill takes the following entry. The slot it
+  // held leaks until reset, and the RAM's own error pulse counts it.
+  wire entry_read = inflight_reg && ram_rvalid;
+  wire entry_lost = entry_read && ram_rd_uncorr;
+
   gsf_fifo #(
       .WIDTH(SLOT_IW),
       .DEPTH(PF_DEPTH)
   ) u_prefetch (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (inflight_reg && ram_rvalid),
+      .push     (entry_read && !entry_lost),
       .push_data(ram_rdata),
       .full     (unused_pf_full),
       .pop      (free_pop && free_valid),

@@ -1275,6 +1275,9 @@ gives its change on each event.
      - - n
    * - Cell in receipt, or dropped by a link receiver or the resequencer
      - None
+   * - Egress free FIFO entry dropped as uncorrectable in both copies
+       (section 11.3)
+     - - 1, taken from later increases while the counter is at zero
 
 A duplicate, stale or beyond-window cell is never counted in Af, and its
 slot goes back to the free FIFO without changing the counter. A cell

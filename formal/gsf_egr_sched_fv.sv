@@ -104,6 +104,7 @@ module gsf_egr_sched_fv #(
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
       .space_cells     (space_cells),
+      .space_lost      (1'b0),
       .unreserved      (unreserved),
       .ev_grant        (ev_grant),
       .ev_reserve_wait (ev_reserve_wait),

@@ -37,8 +37,9 @@ module gsf_egr_sched #(
     input wire              leave_valid,
     input wire [FLOW_W-1:0] leave_flow,
 
-    // Data slots freed by output or discard
+    // Data slots freed by output or discard, and a free entry lost to ECC
     input wire [1:0] space_cells,
+    input wire       space_lost,
 
     // Cells granted and not accounted, answered for every state entry
     output wire                   mark_valid,
@@ -66,6 +67,7 @@ module gsf_egr_sched #(
   localparam EPOCH_W = `GSF_EPOCH_W;
   localparam UNRES_W = `GSF_SLOT_W + 1;
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam LOST_W = 3;
   localparam integer LAST_FLOW = FLOWS - 1;
 
   // Grant RAM word: six counts, epoch, sequence base, frozen, no state
@@ -184,6 +186,7 @@ module gsf_egr_sched #(
   reg [FLOWS-1:0] want_reserve_reg;
   reg [FLOWS-1:0] want_grant_reg;
   reg [UNRES_W-1:0] unreserved_reg;
+  reg [LOST_W-1:0] lost_owed_reg;
   reg [BUCKET_W-1:0] bucket_reg;
   reg blocked_reg;
   reg [FLOW_W-1:0] blocked_flow_reg;
@@ -610,20 +613,31 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // A cell that arrives past its flow's reservation takes its slot from
   // unreserved space, which stops at zero.
+  // A free entry lost to ECC must leave unreserved space even when it is at
+  // zero, or a later reservation could count a slot that no longer exists.
+  // The part that finds no room is owed and taken on following cycles.
+  wire [LOST_W:0] lost_cells = {1'b0, lost_owed_reg} + {{LOST_W{1'b0}}, space_lost};
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells}
                             + {1'b0, (s2_valid_reg ? release_cells : {CW{1'b0}})};
   wire [CW:0] unreserved_down = {1'b0, (s2_valid_reg ? reserve_cells : {CW{1'b0}})}
-                              + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})};
+                              + {1'b0, (s2_valid_reg ? taken_cells : {CW{1'b0}})}
+                              + {{(CW - LOST_W) {1'b0}}, lost_cells};
   wire unreserved_floor = (unreserved_up < unreserved_down);
   wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
                                                 : (unreserved_up - unreserved_down);
+  wire [CW:0] shortfall = unreserved_down - unreserved_up;
+  wire lost_short = shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells};
+  wire [LOST_W:0] lost_left = !unreserved_floor ? {(LOST_W + 1) {1'b0}} :
+                              lost_short ? shortfall[LOST_W:0] : lost_cells;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       unreserved_reg <= DATA_CELLS[UNRES_W-1:0];
+      lost_owed_reg  <= {LOST_W{1'b0}};
     end else begin
       unreserved_reg <= unreserved_sum[UNRES_W-1:0];
+      lost_owed_reg  <= lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
     end
   end
 

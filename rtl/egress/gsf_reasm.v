@@ -73,6 +73,7 @@ module gsf_reasm #(
 
     // Free space accounting, to the egress scheduler
     output wire [          1:0] space_cells,
+    output wire                 space_lost,
     output wire [`GSF_SLOT_W:0] free_count,
 
     // Status and events
@@ -309,6 +310,7 @@ module gsf_reasm #(
       .disc_free_ready(disc_free_ready),
       .disc_free_slot (disc_free_slot),
       .free_count     (free_count),
+      .free_lost      (space_lost),
       .ecc_corr       (free_corr),
       .ecc_uncorr     (free_uncorr),
       .ecc_repair     (free_repair)

@@ -38,8 +38,9 @@ module gsf_reasm_free #(
     output wire                         disc_free_ready,
     input  wire [      `GSF_SLOT_W-1:0] disc_free_slot,
 
-    // Free data slots
+    // Free data slots, and an entry dropped as unreadable
     output wire [`GSF_SLOT_W:0] free_count,
+    output wire                 free_lost,
 
     // Errors
     output wire ecc_corr,
@@ -59,7 +60,7 @@ module gsf_reasm_free #(
   // Slots 0 to 31 form the control pool, the rest are data slots
   localparam [SW-1:0] CTRL_END = CTRL;
   localparam integer DATA_COUNT = DATA_SLOTS;
-  localparam integer DATA_LAST = DATA_SLOTS - 1;
+  localparam integer LAST_INDEX = EBUF_CELLS - 1;
 
   // ----------------------------------------------------------------------------
   // Return sources {discard, output, peer controller, resequencer, receivers}
@@ -161,8 +162,8 @@ module gsf_reasm_free #(
   wire [SW-1:0] ram_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_rd_corr;
-  wire ram_rd_uncorr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire ram_rd_uncorr;
 
   gsf_ram_mirror_1p #(
       .DEPTH (EBUF_CELLS),
@@ -187,6 +188,9 @@ module gsf_reasm_free #(
   // ----------------------------------------------------------------------------
   // Pointers and initial fill
   // ----------------------------------------------------------------------------
+  // Every entry is written, not only the data slots, so the scrub never reads
+  // a word without valid check bits. The entries past the data slots are
+  // overwritten by pushes before any fetch reaches them.
   always @(posedge clk) begin
     if (!rst_n) begin
       init_done_reg  <= 1'b0;
@@ -198,7 +202,7 @@ module gsf_reasm_free #(
       turn_reg       <= 1'b0;
     end else if (!init_done_reg) begin
       init_index_reg <= init_index_reg + 1'b1;
-      if (init_index_reg == DATA_LAST[ADDR_W-1:0]) begin
+      if (init_index_reg == LAST_INDEX[ADDR_W-1:0]) begin
         init_done_reg <= 1'b1;
         wr_ptr_reg    <= DATA_SLOTS[ADDR_W-1:0];
         count_reg     <= DATA_COUNT[ADDR_W:0];
@@ -225,6 +229,12 @@ module gsf_reasm_free #(
   // ----------------------------------------------------------------------------
   // Data slot prefetch
   // ----------------------------------------------------------------------------
+  // An entry that is uncorrectable in both copies names no known slot. It is
+  // dropped, the link waits for the next fetch, and the slot it held leaks
+  // until reset. The free count loses it with fetch_reg, and free_lost takes
+  // it out of the scheduler's unreserved space.
+  wire entry_lost = ram_rvalid && ram_rd_uncorr;
+
   always @(posedge clk) begin
     if (fetch_go) begin
       fetch_link_reg <= fetch_link;
@@ -234,7 +244,7 @@ module gsf_reasm_free #(
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_dslot
-      wire fill = ram_rvalid && (fetch_link_reg == link);
+      wire fill = ram_rvalid && !entry_lost && (fetch_link_reg == link);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -333,6 +343,7 @@ module gsf_reasm_free #(
   end
 
   assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
+  assign free_lost  = entry_lost;
   assign init_done  = init_done_reg;
 
 endmodule

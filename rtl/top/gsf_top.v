@@ -341,6 +341,7 @@ module gsf_top #(
   wire                        peer_ecc_uncorr;
   wire                        peer_ecc_repair;
   wire [1:0]                  space_cells;
+  wire                        space_lost;
   wire [SW:0]                 ibuf_free;
   wire [SW:0]                 ebuf_free;
   wire [SW:0]                 ebuf_unreserved;
@@ -960,6 +961,7 @@ module gsf_top #(
       .pc_free_ready  (pc_free_ready),
       .pc_free_slot   (pc_free_slot),
       .space_cells    (space_cells),
+      .space_lost     (space_lost),
       .free_count     (ebuf_free),
       .ev_pkt_out     (ev_node[`GSF_EV_PKT_OUT]),
       .ev_crc_bad     (ev_node[`GSF_EV_CRC_BAD]),
@@ -996,6 +998,7 @@ module gsf_top #(
       .leave_valid      (leave_valid),
       .leave_flow       (leave_flow),
       .space_cells      (space_cells),
+      .space_lost       (space_lost),
       .mark_valid       (mark_valid),
       .mark_flow        (mark_flow),
       .mark_cells       (mark_cells),

@@ -75,6 +75,7 @@ module tb_egr_sched;
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
       .space_cells     (space_cells),
+      .space_lost      (1'b0),
       .mark_valid      (mark_valid),
       .mark_flow       (mark_flow),
       .mark_cells      (mark_cells),

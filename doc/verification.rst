@@ -83,6 +83,10 @@ events that move a slot in and out of each.
      - Free list
      - Initialization, push into the free FIFO
      - Take by a link receiver (prefetched slots count as free)
+   * - Ingress and egress
+     - Leaked
+     - Free FIFO entry dropped by the RTL as uncorrectable in both copies
+     - Reset
    * - Egress
      - Receiver
      - Data slot take
@@ -886,9 +890,11 @@ entries ahead of the read pointer. Every packet must be delivered,
 ``ECC_UNCORR`` must count for the VOQ or reassembly source with its
 interrupt set and no ``ECC_REPAIR``, and the idle free count of that buffer
 may be one short (Interface Specification, section 11.3). Node 0 is
-checked against those counts and not by the slot checker's idle report,
-because the checker has no place for a slot that leaks there. The other
-mirrored words are not hit in both copies at system level.
+checked against those counts and not by the slot checker's idle report.
+The slot checker keeps each free FIFO's contents in order, so when the RTL
+drops an entry it moves the slot that entry held to the leaked place, and it
+stops the run if any other read returns a slot that is not the next one in
+order. The other mirrored words are not hit in both copies at system level.
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------

@@ -26,6 +26,10 @@ module gsf_top_slots_chk #(
     input logic [                  LINKS-1:0] release_ctrl,
     input logic [      LINKS*`GSF_SLOT_W-1:0] release_slot,
     input logic [              `GSF_SLOT_W:0] ibuf_free,
+    input logic                               ingress_fetch,
+    input logic                               ingress_read,
+    input logic                               ingress_lost,
+    input logic [     $clog2(IBUF_CELLS)-1:0] ingress_read_slot,
 
     // Scheduler to spray
     input logic                    sched_valid,
@@ -49,6 +53,10 @@ module gsf_top_slots_chk #(
     input logic [            `GSF_SLOT_W:0] ebuf_free,
     input logic [                      1:0] out_free_queued,
     input logic [                      1:0] disc_free_queued,
+    input logic                             egress_fetch,
+    input logic                             egress_read,
+    input logic                             egress_lost,
+    input logic [          `GSF_SLOT_W-1:0] egress_read_slot,
 
     // Receiver hand-offs and release
     input logic [              LINKS-1:0] rx_data_valid,
@@ -87,7 +95,8 @@ module gsf_top_slots_chk #(
     I_QUEUED,
     I_LINK,
     I_CTRL_FREE,
-    I_CTRL_USED
+    I_CTRL_USED,
+    I_LEAKED
   } ingress_place_t;
 
   typedef enum logic [2:0] {
@@ -97,11 +106,12 @@ module gsf_top_slots_chk #(
     E_REASSEMBLY,
     E_CTRL_FREE,
     E_CTRL_RECEIVER,
-    E_CTRL_PEER
+    E_CTRL_PEER,
+    E_LEAKED
   } egress_place_t;
 
-  localparam int I_PLACES = 5;
-  localparam int E_PLACES = 7;
+  localparam int I_PLACES = 6;
+  localparam int E_PLACES = 8;
 
   ingress_place_t ingress_place     [IBUF_CELLS];
   egress_place_t  egress_place      [EBUF_CELLS];
@@ -114,6 +124,12 @@ module gsf_top_slots_chk #(
   int             reserved_total;
   int             accounting_queued;
   int             faults;
+
+  // Free FIFO contents in order, so a dropped entry names the slot it held
+  int             ingress_order     [         $];
+  int             egress_order      [         $];
+  int             ingress_fetched;
+  int             egress_fetched;
 
   initial begin
     ingress_active    = 1'b0;
@@ -129,6 +145,7 @@ module gsf_top_slots_chk #(
       I_QUEUED:    return "segmenter or VOQ";
       I_LINK:      return "link";
       I_CTRL_FREE: return "control pool";
+      I_LEAKED:    return "leaked";
       default:     return "control cell";
     endcase
   endfunction
@@ -141,6 +158,7 @@ module gsf_top_slots_chk #(
       E_REASSEMBLY:    return "reassembly or output";
       E_CTRL_FREE:     return "control pool";
       E_CTRL_RECEIVER: return "receiver control";
+      E_LEAKED:        return "leaked";
       default:         return "peer controller";
     endcase
   endfunction
@@ -238,6 +256,9 @@ module gsf_top_slots_chk #(
         for (int place = 0; place < I_PLACES; place++) ingress_count[place] = 0;
         ingress_count[I_FREE] = IDATA;
         ingress_count[I_CTRL_FREE] = CTRL;
+        ingress_order.delete();
+        for (int slot = CTRL; slot < IBUF_CELLS; slot++) ingress_order.push_back(slot);
+        if (ingress_fetch) ingress_fetched = ingress_order.pop_front();
         ingress_active <= 1'b1;
       end
     end else begin
@@ -256,8 +277,23 @@ module gsf_top_slots_chk #(
               ingress_count[I_CTRL_FREE]
               ));
 
+      // Free FIFO reads. An entry that the RTL drops as unreadable in both
+      // copies leaks the slot it held, which is the only leak allowed here.
+      if (ingress_read) begin
+        if (ingress_lost) ingress_move(ingress_fetched, I_FREE, I_LEAKED, "unreadable free entry");
+        else if (int'(ingress_read_slot) != ingress_fetched)
+          fault($sformatf(
+                "ingress free FIFO read slot %0d, expected %0d", ingress_read_slot, ingress_fetched
+                ));
+      end
+      if (ingress_fetch) begin
+        if (ingress_order.size() == 0) fault("ingress free FIFO read while empty");
+        else ingress_fetched = ingress_order.pop_front();
+      end
+
       // Returns to the free list and the control pool
       if (ingress_push) begin
+        ingress_order.push_back(int'(ingress_push_slot));
         if (int'(ingress_push_source) < LINKS)
           ingress_move(int'(ingress_push_slot), I_LINK, I_FREE, "link release");
         else ingress_move(int'(ingress_push_slot), I_QUEUED, I_FREE, "chain return");
@@ -295,6 +331,9 @@ module gsf_top_slots_chk #(
         for (int place = 0; place < E_PLACES; place++) egress_count[place] = 0;
         egress_count[E_FREE] = EDATA;
         egress_count[E_CTRL_FREE] = CTRL;
+        egress_order.delete();
+        for (int slot = CTRL; slot < EBUF_CELLS; slot++) egress_order.push_back(slot);
+        if (egress_fetch) egress_fetched = egress_order.pop_front();
         egress_active <= 1'b1;
       end
     end else begin
@@ -315,8 +354,21 @@ module gsf_top_slots_chk #(
               egress_count[E_CTRL_FREE]
               ));
 
+      // Free FIFO reads, with the same allowance as the ingress side
+      if (egress_read) begin
+        if (egress_lost) egress_move(egress_fetched, E_FREE, E_LEAKED, "unreadable free entry");
+        else if (int'(egress_read_slot) != egress_fetched)
+          fault($sformatf(
+                "egress free FIFO read slot %0d, expected %0d", egress_read_slot, egress_fetched));
+      end
+      if (egress_fetch) begin
+        if (egress_order.size() == 0) fault("egress free FIFO read while empty");
+        else egress_fetched = egress_order.pop_front();
+      end
+
       // Returns
       if (egress_push) begin
+        egress_order.push_back(int'(egress_push_slot));
         case (int'(egress_push_source))
           LINKS: egress_move(int'(egress_push_slot), E_WINDOW, E_FREE, "resequencer drop");
           LINKS + 1: egress_move(int'(egress_push_slot), E_CTRL_PEER, E_FREE, "peer return");
@@ -388,13 +440,18 @@ module gsf_top_slots_chk #(
   // Idle check, called by the testbench
   // ----------------------------------------------------------------------------
   // A window entry lost to a double-bit error strands its slot in the window
-  // until reset, so the caller gives the number of such slots.
+  // until reset, so the caller gives the number of such slots. Slots of
+  // unreadable free entries were tracked when the RTL dropped them.
   function automatic string idle_report(input int window_leak);
     string report;
+    int ingress_data;
+    int egress_data;
     report = "";
+    ingress_data = IDATA - ingress_count[I_LEAKED];
+    egress_data = EDATA - window_leak - egress_count[E_LEAKED];
     if (!ingress_active || !egress_active) return "slot accounting not started";
     for (int place = 0; place < I_PLACES; place++) begin
-      if (place != I_FREE && place != I_CTRL_FREE && ingress_count[place] != 0)
+      if (place != I_FREE && place != I_CTRL_FREE && place != I_LEAKED && ingress_count[place] != 0)
         report = {
           report,
           $sformatf(
@@ -403,7 +460,8 @@ module gsf_top_slots_chk #(
         };
     end
     for (int place = 0; place < E_PLACES; place++) begin
-      if (place != E_FREE && place != E_CTRL_FREE && place != E_WINDOW && egress_count[place] != 0)
+      if (place != E_FREE && place != E_CTRL_FREE && place != E_WINDOW && place != E_LEAKED &&
+          egress_count[place] != 0)
         report = {
           report,
           $sformatf(
@@ -416,29 +474,29 @@ module gsf_top_slots_chk #(
         report,
         $sformatf(" egress window holds %0d, %0d stranded;", egress_count[E_WINDOW], window_leak)
       };
-    if (ingress_count[I_FREE] != IDATA || ingress_count[I_CTRL_FREE] != CTRL)
+    if (ingress_count[I_FREE] != ingress_data || ingress_count[I_CTRL_FREE] != CTRL)
       report = {
         report,
         $sformatf(
             " ingress free %0d and control %0d of %0d and %0d;",
             ingress_count[I_FREE],
             ingress_count[I_CTRL_FREE],
-            IDATA,
+            ingress_data,
             CTRL
         )
       };
-    if (egress_count[E_FREE] != EDATA - window_leak || egress_count[E_CTRL_FREE] != CTRL)
+    if (egress_count[E_FREE] != egress_data || egress_count[E_CTRL_FREE] != CTRL)
       report = {
         report,
         $sformatf(
             " egress free %0d and control %0d of %0d and %0d;",
             egress_count[E_FREE],
             egress_count[E_CTRL_FREE],
-            EDATA - window_leak,
+            egress_data,
             CTRL
         )
       };
-    if (reserved_total + int'(ebuf_unreserved) != EDATA - window_leak)
+    if (reserved_total + int'(ebuf_unreserved) != egress_data)
       report = {
         report,
         $sformatf(
@@ -446,7 +504,7 @@ module gsf_top_slots_chk #(
             reserved_total,
             ebuf_unreserved,
             reserved_total + int'(ebuf_unreserved),
-            EDATA - window_leak
+            egress_data
         )
       };
     if (report != "") faults++;

@@ -98,18 +98,26 @@ module gsf_reasm #(
   // ----------------------------------------------------------------------------
   // Initialization
   // ----------------------------------------------------------------------------
-  reg  [FLOW_W:0] init_index_reg;
-  reg             state_init_done_reg;
-  wire            free_init_done;
-  localparam integer LAST_FLOW = FLOWS - 1;
+  // One walk over the slots writes the link RAM, and its first FLOWS steps
+  // also write the reassembly RAM. The scrub waits for it, because the link
+  // RAM starts from random contents.
+  localparam ADDR_W = $clog2(EBUF_CELLS);
+  localparam integer LAST_SLOT = EBUF_CELLS - 1;
+  localparam [ADDR_W:0] FLOW_COUNT = FLOWS;
+
+  reg  [ADDR_W-1:0] init_index_reg;
+  reg               state_init_done_reg;
+  wire              free_init_done;
+  wire              state_init = !state_init_done_reg && ({1'b0, init_index_reg} < FLOW_COUNT);
+  wire              init_scrub_en = scrub_en && state_init_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_index_reg      <= {(FLOW_W + 1) {1'b0}};
+      init_index_reg      <= {ADDR_W{1'b0}};
       state_init_done_reg <= 1'b0;
     end else if (!state_init_done_reg) begin
       init_index_reg      <= init_index_reg + 1'b1;
-      state_init_done_reg <= (init_index_reg == LAST_FLOW[FLOW_W:0]);
+      state_init_done_reg <= (init_index_reg == LAST_SLOT[ADDR_W-1:0]);
     end
   end
 
@@ -179,8 +187,8 @@ module gsf_reasm #(
   ) u_upd (
       .clk            (clk),
       .rst_n          (rst_n),
-      .scrub_en       (scrub_en),
-      .init_valid     (!state_init_done_reg),
+      .scrub_en       (init_scrub_en),
+      .init_valid     (state_init),
       .init_flow      (init_index_reg[FLOW_W-1:0]),
       .s_op_valid     (op_valid),
       .s_op_data      (op_data),
@@ -234,7 +242,9 @@ module gsf_reasm #(
   ) u_out (
       .clk              (clk),
       .rst_n            (rst_n),
-      .scrub_en         (scrub_en),
+      .scrub_en         (init_scrub_en),
+      .init_valid       (!state_init_done_reg),
+      .init_slot        ({{(SW - ADDR_W) {1'b0}}, init_index_reg}),
       .chain_valid      (chain_valid),
       .chain_slot       (chain_slot),
       .chain_next       (chain_next),

@@ -13,6 +13,10 @@ module gsf_reasm_out #(
     input wire rst_n,
     input wire scrub_en,
 
+    // Link RAM initialization, one slot a cycle
+    input wire                   init_valid,
+    input wire [`GSF_SLOT_W-1:0] init_slot,
+
     // Chain write from the update stage, always taken
     input wire                   chain_valid,
     input wire [`GSF_SLOT_W-1:0] chain_slot,
@@ -112,11 +116,12 @@ module gsf_reasm_out #(
 
   // The small build addresses with the low slot bits only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SW-1:0] link_wr_slot = chain_valid ? chain_slot : list_tail_reg;
+  wire [SW-1:0] link_wr_slot = init_valid ? init_slot : chain_valid ? chain_slot : list_tail_reg;
   wire [SW-1:0] link_rd_slot = walk_read ? list_head_reg : disc_slot_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire link_wr_req = chain_valid || splice_write;
-  wire [LINK_W-1:0] link_wr_data = chain_valid ? {chain_flow, chain_eop, chain_obytes, chain_next} :
+  wire link_wr_req = init_valid || chain_valid || splice_write;
+  wire [LINK_W-1:0] link_wr_data = init_valid ? {LINK_W{1'b0}} :
+                                   chain_valid ? {chain_flow, chain_eop, chain_obytes, chain_next} :
                                                  {list_tail_info_reg, s_splice_head};
   wire link_rd_req = walk_read || disc_read;
   /* verilator lint_off UNUSEDSIGNAL */

@@ -245,6 +245,8 @@ bytes, each one whole and without interleaving. The last beat of a packet of
 L bytes has ``m_axis_tkeep`` = 2^(L mod 8) - 1, or 0xFF when L is a multiple
 of 8. The output holds its beat while ``m_axis_tready`` is low and never
 drops a packet for backpressure. ``m_axis_tvalid`` can be low between beats.
+Every output is driven from a flop, and ``m_axis_tready`` reaches only a
+two-beat output buffer before its first flop.
 Packets of one flow leave in the order in which the source accepted them,
 less those dropped or discarded. The order between flows is free.
 
@@ -1298,6 +1300,9 @@ reserve is picked by class, round-robin over the classes with up to
 the sources within the class. A class with no flow to reserve at its turn
 is skipped. When the picked request does not fit, every other
 reservation is held until it fits, and ``RESERVE_WAIT`` is counted once.
+Space freed by an update of the grant RAM is counted one cycle after the
+space that update takes, so a reservation decided in the cycle after it
+sees the smaller value and can wait one cycle longer.
 Grants from existing reservations continue meanwhile. Because every packet
 that starts has room to finish, reassembly can't fill the buffer with
 packets that never complete.
@@ -2675,6 +2680,24 @@ and interrupts are ``INT_STATUS`` causes.
        and at most the slots it points to leak until reset
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
+   * - SECDED double-bit error in both copies of a resequencer ready-queue
+       word
+     - Entry dropped. The flow it named is not known and stays marked as
+       queued, so it releases nothing more until reset. Its cells stay in
+       the window and their slots leak, its span at the egress scheduler
+       only grows, and a resync that sets its next sequence waits for the
+       owed release and does not complete.
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
+   * - SECDED double-bit error in both copies of a resequencer run end
+     - Run dropped. The flow's next run queues it again from its own start,
+       so the cells of the dropped run are never released and their slots
+       leak until reset. A packet cut by the run is discarded at
+       reassembly, and a packet wholly inside it is lost without a count.
+       ``LOST`` is not counted, and the flow's span at the egress scheduler
+       stays raised by the length of the run.
+     - ``ECC_UNCORR``
+     - ``ECC_UNCORR``
    * - SECDED double-bit error in a window RAM entry
      - Released as a lost marker in its place, so the packet is
        discarded. The slot leaks until reset. The cell was already counted
@@ -2730,9 +2753,10 @@ and interrupts are ``INT_STATUS`` causes.
 
 The mirrored words are the free FIFO entries of both buffers, the next
 pointers of both link RAMs, the VOQ head, tail and counts, the request
-cursor and last-packet slot of the credit table, and the reassembly head and
-tail. The running CRC-32 of a packet is not mirrored, so an error in it
-discards the packet as ``CRC_BAD``.
+cursor and last-packet slot of the credit table, the reassembly head and
+tail, and the resequencer's ready queue and run ends. The running CRC-32 of
+a packet is not mirrored, so an error in it discards the packet as
+``CRC_BAD``.
 
 11.2 Payload errors at the transmitter
 --------------------------------------
@@ -2875,7 +2899,10 @@ table.
    * - Egress buffer writes and reads on one bank
      - The buffer has four banks, the L and R halves of the even slots and
        of the odd slots. On each bank receiver writes go first,
-       round-robin among links. Reads take the cycles left over. An output
+       round-robin among links. A write is granted from the requests of one
+       cycle and made in the next, so a link writes at most one half in two
+       cycles. Its wait still counts against the ten-cycle deadline. Reads
+       take the cycles left over. An output
        or peer controller read that has waited six cycles goes first, then
        the CRC pass, then the other reads round-robin. A read answer comes
        exactly one cycle after its request is taken. Several writes late in

@@ -29,7 +29,9 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .granted_after  (new_granted),
     .reserved_after (new_reserved),
     .left_after     (new_left),
-    .grant_op       (s2_op_reg == 4'd5)
+    .grant_op        (s2_op_reg == 4'd5),
+    .block_ahead     (block_ahead),
+    .block_ahead_flow(last_flow_reg)
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(
@@ -92,5 +94,13 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .advert_due     (u_batch.advert_due_reg),
     .tx_start       (tx_start),
     .tx_peer        (tx_peer),
-    .tx_opcode      (tx_opcode)
+    .tx_opcode      (tx_opcode),
+    .idle_present   (u_owner.idle_vec & cfg_peer_present),
+    .trigger_link   (resync_all),
+    .trigger_enable (enable_rise),
+    .trigger_present(present_rise),
+    .trigger_request(request_take && src_idle && cfg_peer_present[src]),
+    .trigger_epoch  (wrong_forward && src_idle),
+    .ev_ctrl_drop   (ev_ctrl_drop),
+    .ev_stale_epoch (ev_stale_epoch)
 );

@@ -39,6 +39,7 @@ module gsf_link_rx_chk (
     input logic                      ev_lcw_err,
     input logic                      l_pend,
     input logic                      r_pend,
+    input logic                      r_older,
     input logic                      overrun,
     input logic                      cell_start,
     input logic                      start_ctrl,
@@ -196,8 +197,29 @@ module gsf_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) l_age <= WRITE_DEADLINE && r_age <= WRITE_DEADLINE)
   else $error("gsf_link_rx_chk: half write waited more than %0d cycles", WRITE_DEADLINE);
 
+  // The half on the write port is chosen a cycle ahead, oldest first
+  write_half_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_valid |-> buf_wr_half == (r_pend && (!l_pend || r_older)))
+  else $error("gsf_link_rx_chk: write port shows the younger half");
+
   no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !overrun)
   else $error("gsf_link_rx_chk: half buffer needed again before its write");
+
+  // ----------------------------------------------------------------------------
+  // Drop causes
+  // ----------------------------------------------------------------------------
+  drop_link_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_crc_err);
+
+  drop_link_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_seq_err);
+
+  drop_lcw_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_lcw_err);
+
+  drop_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_no_slot);
 
 endmodule

@@ -50,7 +50,16 @@ module gsf_reasm_chk #(
     input logic                         splice_push,
     input logic                         splice_full,
     input logic                         disc_push,
-    input logic                         disc_full
+    input logic                         disc_full,
+    input logic                         beat_valid,
+    input logic                         beat_ready,
+    input logic                         skid_full,
+    input logic                         row_valid,
+    input logic                         row_lost,
+    input logic                         row_drop,
+    input logic                         row_first,
+    input logic [                  1:0] row_state,
+    input logic                         row_merge
 );
 
   localparam integer DATA_SLOTS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -193,6 +202,33 @@ module gsf_reasm_chk #(
   else $error("gsf_reasm_chk: PKT_OUT not at the last beat");
 
   // ----------------------------------------------------------------------------
+  // Output skid buffer
+  // ----------------------------------------------------------------------------
+  int skid_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_held <= 0;
+    end else begin
+      skid_held <= skid_held + int'(beat_valid && beat_ready) - int'(m_axis_tvalid && m_axis_tready);
+    end
+  end
+
+  // Every beat taken from the cell logic is held until the port takes it
+  skid_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_held == int'(m_axis_tvalid) + int'(skid_full) && skid_held <= 2)
+  else $error("gsf_reasm_chk: output holds %0d beats, flags show otherwise", skid_held);
+
+  skid_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready == !skid_full)
+  else $error("gsf_reasm_chk: beat ready not from the skid flag");
+
+  skid_full_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_full |-> m_axis_tvalid)
+  else $error("gsf_reasm_chk: skid entry held while the output is empty");
+
+  // ----------------------------------------------------------------------------
   // Slots
   // ----------------------------------------------------------------------------
   free_bounded :
@@ -254,5 +290,66 @@ module gsf_reasm_chk #(
   queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid != 2'b10)
   else $error("gsf_reasm_chk: output cell queue has a hole");
+
+  // ----------------------------------------------------------------------------
+  // Discards
+  // ----------------------------------------------------------------------------
+  drop_crc_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_crc_bad);
+
+  drop_incomplete :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_incomplete);
+
+  drop_headless :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_headless);
+
+  // ----------------------------------------------------------------------------
+  // Reassembly table rows
+  // ----------------------------------------------------------------------------
+  // Flow states as held in the reassembly RAM word: a tainted packet is open
+  localparam logic [1:0] FLOW_IDLE = 2'd0;
+  localparam logic [1:0] FLOW_DISCARD = 2'd2;
+
+  logic row_cell;
+  logic row_marker;
+  logic flow_open;
+  logic flow_idle;
+  logic flow_discard;
+
+  assign row_cell     = row_valid && !row_lost && !row_drop;
+  assign row_marker   = row_valid && row_lost;
+  assign flow_open    = row_state[0];
+  assign flow_idle    = (row_state == FLOW_IDLE);
+  assign flow_discard = (row_state == FLOW_DISCARD);
+
+  reasm_first_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_idle);
+
+  reasm_first_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_open && !row_merge);
+
+  reasm_other_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_open);
+
+  reasm_other_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_idle);
+
+  reasm_other_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && !row_first && flow_discard);
+
+  reasm_first_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_cell && row_first && flow_discard);
+
+  reasm_lost_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_open);
+
+  reasm_lost_no_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_idle);
+
+  reasm_lost_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_marker && flow_discard);
+
+  reasm_broken_first_packet_open :
+  cover property (@(posedge clk) disable iff (!rst_n) row_merge);
 
 endmodule

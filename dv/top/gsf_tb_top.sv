@@ -719,6 +719,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_ded.svh"
 `include "gsf_tb_tests_sched.svh"
 `include "gsf_tb_tests_ras.svh"
+`include "gsf_tb_tests_cov.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -784,6 +785,7 @@ module gsf_tb_top;
       "ras_ded_both_ifree": test_ras_ded_both(RAS_IFREE);
       "ras_ded_both_efree": test_ras_ded_both(RAS_EFREE);
       "ras_reserve_skip": test_ras_reserve_skip();
+      "sec_every_ram": test_sec_every_ram();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

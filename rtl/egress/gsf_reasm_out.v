@@ -356,7 +356,8 @@ module gsf_reasm_out #(
   wire q0_empty_cell = queue_valid_reg[0] && (q0_bytes == {BW{1'b0}});
   wire       beat_valid = queue_valid_reg[0] && !q0_empty_cell && halves_ready &&
                           (!beat_last || !out_free_full);
-  wire beat_go = beat_valid && m_axis_tready;
+  wire beat_ready;
+  wire beat_go = beat_valid && beat_ready;
   wire left_done = beat_go && need_left && ((beat_reg == SHARED_BEAT) || beat_last);
   wire right_done = beat_go && beat_last && (q0_bytes > HALF_BYTES);
   assign queue_pop = (beat_go && beat_last) || (q0_empty_cell && !out_free_full);
@@ -377,13 +378,35 @@ module gsf_reasm_out #(
   wire [ NODE_IW-1:0] q0_node = q0_flow[FLOW_W-1:CLASS_IW];
   wire [CLASS_IW-1:0] q0_class = q0_flow[CLASS_IW-1:0];
 
-  assign m_axis_tvalid = beat_valid;
-  assign m_axis_tdata  = beat_data;
-  assign m_axis_tkeep  = beat_keep;
-  assign m_axis_tlast  = beat_last && queue_info_reg[BW];
-  assign m_axis_tid    = {{(`GSF_NODE_W - NODE_IW) {1'b0}}, q0_node};
-  assign m_axis_tuser  = {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, q0_class};
-  assign ev_pkt_out    = beat_go && m_axis_tlast;
+  // ----------------------------------------------------------------------------
+  // Output register
+  // ----------------------------------------------------------------------------
+  localparam BEAT_W = 64 + 8 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
+
+  wire [BEAT_W-1:0] beat_word = {
+    beat_data,
+    beat_keep,
+    beat_last && queue_info_reg[BW],
+    {{(`GSF_NODE_W - NODE_IW) {1'b0}}, q0_node},
+    {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, q0_class}
+  };
+  wire [BEAT_W-1:0] axis_word;
+
+  gsf_reasm_skid #(
+      .WIDTH(BEAT_W)
+  ) u_out_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_valid),
+      .s_ready(beat_ready),
+      .s_data (beat_word),
+      .m_valid(m_axis_tvalid),
+      .m_ready(m_axis_tready),
+      .m_data (axis_word)
+  );
+
+  assign {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser} = axis_word;
+  assign ev_pkt_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -473,26 +496,43 @@ module gsf_reasm_out #(
     end
   end
 
+  // Request flags are reset to keep the half pick known behind an empty
+  // entry in a netlist that starts from unknown state
   always @(posedge clk) begin
-    queue_lreq_reg <= lreq_marked;
-    queue_rreq_reg <= rreq_marked;
+    if (!rst_n) begin
+      queue_lreq_reg <= 2'b00;
+      queue_rreq_reg <= 2'b00;
+    end else begin
+      queue_lreq_reg <= lreq_marked;
+      queue_rreq_reg <= rreq_marked;
+      if (queue_pop) begin
+        queue_lreq_reg[0] <= lreq_marked[1];
+        queue_rreq_reg[0] <= rreq_marked[1];
+      end
+      if (queue_push) begin
+        if (push_to_second) begin
+          queue_lreq_reg[1] <= push_lreq;
+          queue_rreq_reg[1] <= push_rreq;
+        end else begin
+          queue_lreq_reg[0] <= push_lreq;
+          queue_rreq_reg[0] <= push_rreq;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (queue_pop) begin
       queue_slot_reg[SW-1:0]     <= queue_slot_reg[2*SW-1:SW];
       queue_info_reg[INFO_W-1:0] <= queue_info_reg[2*INFO_W-1:INFO_W];
-      queue_lreq_reg[0]          <= lreq_marked[1];
-      queue_rreq_reg[0]          <= rreq_marked[1];
     end
     if (queue_push) begin
       if (push_to_second) begin
         queue_slot_reg[2*SW-1:SW]         <= queue_push_slot;
         queue_info_reg[2*INFO_W-1:INFO_W] <= queue_push_info;
-        queue_lreq_reg[1]                 <= push_lreq;
-        queue_rreq_reg[1]                 <= push_rreq;
       end else begin
         queue_slot_reg[SW-1:0]     <= queue_push_slot;
         queue_info_reg[INFO_W-1:0] <= queue_push_info;
-        queue_lreq_reg[0]          <= push_lreq;
-        queue_rreq_reg[0]          <= push_rreq;
       end
     end
   end

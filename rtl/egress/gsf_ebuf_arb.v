@@ -47,6 +47,7 @@ module gsf_ebuf_arb #(
 
     // Status and events
     output wire ev_write_late,
+    output wire init_done,
     output wire ecc_corr,
     output wire ecc_uncorr
 );
@@ -137,6 +138,30 @@ module gsf_ebuf_arb #(
   // ----------------------------------------------------------------------------
   // Banks by half and slot parity
   // ----------------------------------------------------------------------------
+  // Every row of the four banks is written once after reset, so the scrub
+  // never reads a word that has no valid check bits. No request is taken
+  // until the walk ends.
+  localparam ROW_W = ADDR_W - 1;
+  localparam integer LAST_ROW = BANK_CELLS - 1;
+
+  reg  [ROW_W-1:0] init_row_reg;
+  reg              init_done_reg;
+  wire             init_write = !init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_row_reg  <= {ROW_W{1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (init_write) begin
+      init_row_reg <= init_row_reg + 1'b1;
+      if (init_row_reg == LAST_ROW[ROW_W-1:0]) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
   // Odd and even slots sit in separate banks, so the output and the peer
   // controller mostly find a bank that the CRC pass is not reading, and the
   // CRC pass can take a cell in every cycle.
@@ -170,8 +195,8 @@ module gsf_ebuf_arb #(
       reg              writing_reg;
       reg  [LINKS-1:0] wr_grant_reg;
 
-      wire             write_next = |wr_req;
-      wire             reading = !writing_reg && (|rd_req);
+      wire             write_next = init_done_reg && (|wr_req);
+      wire             reading = init_done_reg && !writing_reg && (|rd_req);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -229,21 +254,24 @@ module gsf_ebuf_arb #(
       wire [SW-1:0] rd_slot_pick = rd_slot[rd_index*SW+:SW];
       /* verilator lint_on UNUSEDSIGNAL */
 
+      wire [ROW_W-1:0] bank_addr = init_write ? init_row_reg :
+          writing_reg ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1];
+
       gsf_ram_1p #(
           .DEPTH (BANK_CELLS),
           .DATA_W(HW)
       ) u_half_ram (
           .clk          (clk),
           .rst_n        (rst_n),
-          .req          (writing_reg || reading),
-          .we           (writing_reg),
-          .addr         (writing_reg ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1]),
-          .wdata        (wr_data_pick),
+          .req          (init_write || writing_reg || reading),
+          .we           (init_write || writing_reg),
+          .addr         (bank_addr),
+          .wdata        (init_write ? {HW{1'b0}} : wr_data_pick),
           .rvalid       (rvalid),
           .rdata        (bank_rdata[bank*HW+:HW]),
           .rd_err_corr  (rd_corr),
           .rd_err_uncorr(bank_uncorr[bank]),
-          .scrub_en     (scrub_en),
+          .scrub_en     (scrub_en && init_done_reg),
           .err_corr     (bank_err_corr[bank]),
           .err_uncorr   (bank_err_uncorr[bank])
       );

@@ -89,6 +89,7 @@ module gsf_top #(
   wire                        reasm_init_done;
   wire                        esched_init_done;
   wire                        peer_init_done;
+  wire                        ebuf_init_done;
   wire                        init_done;
 
   wire [`GSF_EV_COUNT-1:0]    ev_node;
@@ -98,7 +99,7 @@ module gsf_top #(
   wire [`GSF_ECC_COUNT-1:0]   ecc_repair;
 
   assign init_done = voq_init_done & credit_init_done & reseq_init_done
-                   & reasm_init_done & esched_init_done & peer_init_done;
+                   & reasm_init_done & esched_init_done & peer_init_done & ebuf_init_done;
 
   // ----------------------------------------------------------------------------
   // Interconnect
@@ -856,6 +857,7 @@ module gsf_top #(
       .pc_rsp_uncorr  (pc_rsp_uncorr),
       .pc_rsp_data    (pc_rsp_data),
       .ev_write_late  (ev_node[`GSF_EV_WRITE_LATE]),
+      .init_done      (ebuf_init_done),
       .ecc_corr       (ecc_corr[`GSF_ECC_EBUF]),
       .ecc_uncorr     (ecc_uncorr[`GSF_ECC_EBUF])
   );

@@ -31,6 +31,7 @@ module tb_ebuf_arb;
   logic [ READERS-1:0] rsp_uncorr;
   logic [      HW-1:0] rsp_data      [READERS];
   logic                ev_write_late;
+  logic                init_done;
   logic                ecc_corr;
   logic                ecc_uncorr;
 
@@ -67,6 +68,7 @@ module tb_ebuf_arb;
       .pc_rsp_uncorr (rsp_uncorr[3]),
       .pc_rsp_data   (rsp_data[3]),
       .ev_write_late (ev_write_late),
+      .init_done     (init_done),
       .ecc_corr      (ecc_corr),
       .ecc_uncorr    (ecc_uncorr)
   );
@@ -125,8 +127,18 @@ module tb_ebuf_arb;
     rd_half[reader]  <= half[0];
   endtask
 
+  // Initialization clears both halves of every slot
+  task automatic clear_model();
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < EBUF_CELLS; slot++) begin
+        memory[half][slot]  = '0;
+        written[half][slot] = 1'b1;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && init_done) begin
       cycle <= cycle + 1;
 
       // Responses come exactly one cycle after the grant
@@ -212,9 +224,7 @@ module tb_ebuf_arb;
       expect_rsp[reader] = 1'b0;
       rd_slot[reader]    = '0;
     end
-    for (int half = 0; half < 2; half++) begin
-      for (int slot = 0; slot < EBUF_CELLS; slot++) written[half][slot] = 1'b0;
-    end
+    clear_model();
     rst_n       = 1'b0;
     rx_wr_valid = '0;
     rx_wr_slot  = '0;
@@ -231,8 +241,9 @@ module tb_ebuf_arb;
     mode = 0;
     repeat (30000) @(posedge clk);
 
-    // Reset in mid-traffic; the banks keep their contents
+    // Reset in mid-traffic, after which initialization clears the banks
     @(negedge clk);
+    clear_model();
     rst_n       = 1'b0;
     rx_wr_valid = '0;
     rd_valid    = '0;

@@ -2513,7 +2513,10 @@ slots 0 to 31 of each buffer as the control pool, empties every VOQ and sets
 its drop threshold to the ingress buffer size, clears every credit word
 (cursor at end, counts and next flow sequence zero), sets every epoch to none
 and marks every owned relation as reset, empties every window with A at
-zero, and clears reassembly and grant state. It ends within 2,048 cycles in
+zero, and clears reassembly and grant state. Every word of both cell
+buffers, both link RAMs, the replay RAM and both free FIFOs is written as
+well, so a scrub read never finds a word without valid check bits. It ends
+within 2,048 cycles in
 the small build and 4,096 in the large, and then sets ``STATUS.INIT_DONE``
 and the ``INIT_DONE`` interrupt cause.
 

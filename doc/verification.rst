@@ -974,8 +974,7 @@ skipped. Its bound is given in this table.
 
 The tests of this section were run on Verilator with
 ``python3 scripts/run_tests.py --jobs 2 --filter '^top_ras_'``. Their results
-are given in this table. The three failures are listed in
-``dv/known_issues.list``.
+are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -985,12 +984,10 @@ are given in this table. The three failures are listed in
      - Values seen
      - Result
    * - ``top_ras_scrub``
-     - Each of the eight injected errors found within its pass (36 to 900
-       cycles) and counted once. With no error placed, ``ECC_UNCORR`` of the
-       egress buffer, resequencer and reassembly sources rose from 814, 2,001
-       and 212 to 1,575, 4,108 and 414 over one pass, and ``INT_STATUS`` showed
-       ``ECC_UNCORR`` and ``ECC_REPAIR``
-     - Fail
+     - Every ECC counter reads zero over a settled pass with no error
+       placed. Each of the eight injected errors found within its pass (36
+       to 900 cycles) and counted once
+     - Pass
    * - ``top_ras_interrupts_link``
      - Every cause set, cleared and quiet as required
      - Pass
@@ -999,13 +996,13 @@ are given in this table. The three failures are listed in
        ``INCOMPLETE`` 2, ``BEYOND`` 2 at node 0 and ``CRC_BAD`` 2 at node 1
      - Pass
    * - ``top_ras_ded_both_ifree``
-     - The ingress free FIFO handed out slot 162, which it did not hold
-       (``gsf_voq_mgr_chk``)
-     - Fail
+     - Entry 96 dropped and its slot leaked. At idle ``IBUF_FREE`` 991,
+       ``EBUF_FREE`` and ``EBUF_UNRESERVED`` 992
+     - Pass
    * - ``top_ras_ded_both_efree``
-     - A receiver took slot 111 while it was in reassembly or output
-       (``gsf_top_slots_chk``)
-     - Fail
+     - Entry 45 dropped and its slot leaked. At idle ``IBUF_FREE`` 992,
+       ``EBUF_FREE`` and ``EBUF_UNRESERVED`` 991
+     - Pass
    * - ``top_ras_reserve_skip``
      - Two skipped turns, four grants to other sources with the jumbo span
        full, 1,280 cells of other flows out before the jumbo packet

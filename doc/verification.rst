@@ -83,6 +83,10 @@ events that move a slot in and out of each.
      - Free list
      - Initialization, push into the free FIFO
      - Take by a link receiver (prefetched slots count as free)
+   * - Ingress and egress
+     - Leaked
+     - Free FIFO entry dropped by the RTL as uncorrectable in both copies
+     - Reset
    * - Egress
      - Receiver
      - Data slot take
@@ -917,9 +921,11 @@ entries ahead of the read pointer. Every packet must be delivered,
 ``ECC_UNCORR`` must count for the VOQ or reassembly source with its
 interrupt set and no ``ECC_REPAIR``, and the idle free count of that buffer
 may be one short (Interface Specification, section 11.3). Node 0 is
-checked against those counts and not by the slot checker's idle report,
-because the checker has no place for a slot that leaks there. The other
-mirrored words are not hit in both copies at system level.
+checked against those counts and not by the slot checker's idle report.
+The slot checker keeps each free FIFO's contents in order, so when the RTL
+drops an entry it moves the slot that entry held to the leaked place, and it
+stops the run if any other read returns a slot that is not the next one in
+order. The other mirrored words are not hit in both copies at system level.
 ``top_ded_replay_entry`` checks node 0 in the same way, and it also
 requires the checker's idle report to name exactly one ingress slot held on
 a link and one missing from the free list.
@@ -999,8 +1005,7 @@ skipped. Its bound is given in this table.
 
 The tests of this section were run on Verilator with
 ``python3 scripts/run_tests.py --jobs 2 --filter '^top_ras_'``. Their results
-are given in this table. The three failures are listed in
-``dv/known_issues.list``.
+are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -1010,12 +1015,10 @@ are given in this table. The three failures are listed in
      - Values seen
      - Result
    * - ``top_ras_scrub``
-     - Each of the eight injected errors found within its pass (36 to 900
-       cycles) and counted once. With no error placed, ``ECC_UNCORR`` of the
-       egress buffer, resequencer and reassembly sources rose from 814, 2,001
-       and 212 to 1,575, 4,108 and 414 over one pass, and ``INT_STATUS`` showed
-       ``ECC_UNCORR`` and ``ECC_REPAIR``
-     - Fail
+     - Every ECC counter reads zero over a settled pass with no error
+       placed. Each of the eight injected errors found within its pass (36
+       to 900 cycles) and counted once
+     - Pass
    * - ``top_ras_interrupts_link``
      - Every cause set, cleared and quiet as required
      - Pass
@@ -1024,13 +1027,13 @@ are given in this table. The three failures are listed in
        ``INCOMPLETE`` 2, ``BEYOND`` 2 at node 0 and ``CRC_BAD`` 2 at node 1
      - Pass
    * - ``top_ras_ded_both_ifree``
-     - The ingress free FIFO handed out slot 162, which it did not hold
-       (``gsf_voq_mgr_chk``)
-     - Fail
+     - Entry 96 dropped and its slot leaked. At idle ``IBUF_FREE`` 991,
+       ``EBUF_FREE`` and ``EBUF_UNRESERVED`` 992
+     - Pass
    * - ``top_ras_ded_both_efree``
-     - A receiver took slot 111 while it was in reassembly or output
-       (``gsf_top_slots_chk``)
-     - Fail
+     - Entry 45 dropped and its slot leaked. At idle ``IBUF_FREE`` 992,
+       ``EBUF_FREE`` and ``EBUF_UNRESERVED`` 991
+     - Pass
    * - ``top_ras_reserve_skip``
      - Two skipped turns, four grants to other sources with the jumbo span
        full, 1,280 cells of other flows out before the jumbo packet

@@ -89,6 +89,7 @@ module gsf_top #(
   wire                        reasm_init_done;
   wire                        esched_init_done;
   wire                        peer_init_done;
+  wire                        ebuf_init_done;
   wire                        init_done;
 
   wire [`GSF_EV_COUNT-1:0]    ev_node;
@@ -98,7 +99,7 @@ module gsf_top #(
   wire [`GSF_ECC_COUNT-1:0]   ecc_repair;
 
   assign init_done = voq_init_done & credit_init_done & reseq_init_done
-                   & reasm_init_done & esched_init_done & peer_init_done;
+                   & reasm_init_done & esched_init_done & peer_init_done & ebuf_init_done;
 
   // ----------------------------------------------------------------------------
   // Interconnect
@@ -341,6 +342,7 @@ module gsf_top #(
   wire                        peer_ecc_uncorr;
   wire                        peer_ecc_repair;
   wire [1:0]                  space_cells;
+  wire                        space_lost;
   wire [SW:0]                 ibuf_free;
   wire [SW:0]                 ebuf_free;
   wire [SW:0]                 ebuf_unreserved;
@@ -855,6 +857,7 @@ module gsf_top #(
       .pc_rsp_uncorr  (pc_rsp_uncorr),
       .pc_rsp_data    (pc_rsp_data),
       .ev_write_late  (ev_node[`GSF_EV_WRITE_LATE]),
+      .init_done      (ebuf_init_done),
       .ecc_corr       (ecc_corr[`GSF_ECC_EBUF]),
       .ecc_uncorr     (ecc_uncorr[`GSF_ECC_EBUF])
   );
@@ -960,6 +963,7 @@ module gsf_top #(
       .pc_free_ready  (pc_free_ready),
       .pc_free_slot   (pc_free_slot),
       .space_cells    (space_cells),
+      .space_lost     (space_lost),
       .free_count     (ebuf_free),
       .ev_pkt_out     (ev_node[`GSF_EV_PKT_OUT]),
       .ev_crc_bad     (ev_node[`GSF_EV_CRC_BAD]),
@@ -996,6 +1000,7 @@ module gsf_top #(
       .leave_valid      (leave_valid),
       .leave_flow       (leave_flow),
       .space_cells      (space_cells),
+      .space_lost       (space_lost),
       .mark_valid       (mark_valid),
       .mark_flow        (mark_flow),
       .mark_cells       (mark_cells),

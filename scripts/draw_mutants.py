@@ -97,7 +97,7 @@ def main():
         drawn += shuf(by_kind[kind], options.count // 2, f"{options.seed}-{kind}")
 
     rows = existing[:]
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for location in drawn:
         _, kind, old, new = index[location]
         rows.append([f"M{next_id:02d}", location, kind, old.strip(), new.strip(), "-"])

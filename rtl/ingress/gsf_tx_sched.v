@@ -238,19 +238,6 @@ module gsf_tx_sched #(
     end
   end
 
-  // Classes with an eligible VOQ, picks in flight included
-  reg     [CLASSES-1:0] holding;
-  integer               h;
-
-  always @(*) begin
-    holding = {CLASSES{1'b0}};
-    for (h = 0; h < VOQS; h = h + 1) begin
-      if (cells_reg[h] && bal_reg[h] && !dest_blocked[h/CLASSES]) begin
-        holding[h%CLASSES] = 1'b1;
-      end
-    end
-  end
-
   reg     [CLASSES*DEF_W-1:0] deficit_reg;
   reg     [     CLASS_IW-1:0] turn_reg;
   reg     [CLASSES*DEF_W-1:0] deficit_next;
@@ -292,11 +279,6 @@ module gsf_tx_sched #(
       if (weighted[turn_reg] && (deficit_reg[turn_reg*DEF_W+:DEF_W] != {DEF_W{1'b0}})) begin
         chosen_class = turn_reg;
         deficit_next[turn_reg*DEF_W+:DEF_W] = deficit_reg[turn_reg*DEF_W+:DEF_W] - 1'b1;
-      end else if (holding[turn_reg] && (deficit_reg[turn_reg*DEF_W+:DEF_W] != {DEF_W{1'b0}})) begin
-        // The class still has cells and balance but its VOQ is masked while
-        // its last picks are in flight. Wait for it rather than end the visit,
-        // or a class with one destination loses its quantum at every pick.
-        chosen_valid = 1'b0;
       end else begin
         // Next class after the turn, wrapping back to the turn itself
         for (j = CLASSES - 1; j >= 0; j = j - 1) begin

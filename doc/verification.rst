@@ -1557,19 +1557,13 @@ the RAMs of one unit.
 7.2 Results
 -----------
 
-A complete instrumented ``make test`` has not yet been run. On the shared
-machine each whole-design build took about 40 minutes to verilate and
-compile, so only the four-node small build and the three-node large build
-were built with coverage, and their tests were run from those builds by
-the run step of ``scripts/run_tests.py --coverage``. The one-node small and
-large builds and the six-node build were not built, so none of their tests
-ran. Every unit test ran except ``voq_mgr`` and ``voq_mgr_large``, whose
-builds did not finish in time, and the testbench self-tests did not run.
-121 of the 141 Verilator tests of the small build and
-19 of the 24 of the large build have data. The figures
-below were computed from that data by the code of ``make coverage`` on
-commit a744b67, whose RTL is that of the main branch. They are partial, and ``make coverage`` itself fails on
-the missing data. The totals are given in this table.
+The figures of this section come from the coverage data of the
+``.ci/run`` of commit d9e25fd, in which every test ran with coverage.
+That run stopped before ``make coverage`` because one test failed
+(``top_tx_all_links_start_large``, fixed on the next commit by taking back
+a transmit scheduler change), so ``scripts/coverage.py`` was run by hand on
+its data. The totals are given in this table, and the lines and branches
+of every RTL file are written to ``build/coverage/report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1580,323 +1574,26 @@ the missing data. The totals are given in this table.
      - Lines
      - Branches
    * - Small
-     - 121 of 141
-     - 1,966 of 1,973 (99.6%)
-     - 1,508 of 1,538 (98.0%)
+     - 156
+     - 2,054 of 2,058 (99.8%)
+     - 1,611 of 1,634 (98.6%)
    * - Large
-     - 19 of 24
-     - 1,899 of 1,973 (96.2%)
-     - 1,421 of 1,538 (92.4%)
+     - 34
+     - 2,038 of 2,058 (99.0%)
+     - 1,575 of 1,634 (96.4%)
 
-The lines and branches of each RTL file are given in this table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - File under ``rtl/``
-     - Lines, small
-     - Branches, small
-     - Lines, large
-     - Branches, large
-   * - ``common/gsf_fifo.v``
-     - 4/4 (100.0%)
-     - 14/14 (100.0%)
-     - 4/4 (100.0%)
-     - 14/14 (100.0%)
-   * - ``common/gsf_ram_1p_core.v``
-     - 12/12 (100.0%)
-     - 22/22 (100.0%)
-     - 12/12 (100.0%)
-     - 21/22 (95.5%)
-   * - ``common/gsf_ram_2p_core.v``
-     - 12/12 (100.0%)
-     - 22/22 (100.0%)
-     - 12/12 (100.0%)
-     - 19/22 (86.4%)
-   * - ``common/gsf_rr_arb.v``
-     - 8/8 (100.0%)
-     - 8/8 (100.0%)
-     - 8/8 (100.0%)
-     - 8/8 (100.0%)
-   * - ``common/gsf_sram_1p_model.v``
-     - 16/16 (100.0%)
-     - 8/8 (100.0%)
-     - 16/16 (100.0%)
-     - 7/8 (87.5%)
-   * - ``common/gsf_sram_2p_model.v``
-     - 17/17 (100.0%)
-     - 10/10 (100.0%)
-     - 17/17 (100.0%)
-     - 9/10 (90.0%)
-   * - ``egress/gsf_ebuf_arb.v``
-     - 19/19 (100.0%)
-     - 9/10 (90.0%)
-     - 19/19 (100.0%)
-     - 8/10 (80.0%)
-   * - ``egress/gsf_egr_sched.v``
-     - 118/118 (100.0%)
-     - 47/48 (97.9%)
-     - 115/118 (97.5%)
-     - 46/48 (95.8%)
-   * - ``egress/gsf_esched_evq.v``
-     - 6/6 (100.0%)
-     - 12/12 (100.0%)
-     - 6/6 (100.0%)
-     - 12/12 (100.0%)
-   * - ``egress/gsf_esched_pick.v``
-     - 23/23 (100.0%)
-     - 19/20 (95.0%)
-     - 23/23 (100.0%)
-     - 18/20 (90.0%)
-   * - ``egress/gsf_esched_update.v``
-     - 72/72 (100.0%)
-     - 44/48 (91.7%)
-     - 72/72 (100.0%)
-     - 39/48 (81.2%)
-   * - ``egress/gsf_peer_batch.v``
-     - 74/74 (100.0%)
-     - 44/44 (100.0%)
-     - 74/74 (100.0%)
-     - 43/44 (97.7%)
-   * - ``egress/gsf_peer_ctl.v``
-     - 18/18 (100.0%)
-     - 16/16 (100.0%)
-     - 18/18 (100.0%)
-     - 16/16 (100.0%)
-   * - ``egress/gsf_peer_done.v``
-     - 21/22 (95.5%)
-     - 27/28 (96.4%)
-     - 21/22 (95.5%)
-     - 24/28 (85.7%)
-   * - ``egress/gsf_peer_mark.v``
-     - 26/27 (96.3%)
-     - 41/42 (97.6%)
-     - 20/27 (74.1%)
-     - 32/42 (76.2%)
-   * - ``egress/gsf_peer_owner.v``
-     - 23/23 (100.0%)
-     - 44/44 (100.0%)
-     - 20/23 (87.0%)
-     - 37/44 (84.1%)
-   * - ``egress/gsf_peer_route.v``
-     - 26/26 (100.0%)
-     - 12/12 (100.0%)
-     - 26/26 (100.0%)
-     - 12/12 (100.0%)
-   * - ``egress/gsf_peer_rx.v``
-     - 10/11 (90.9%)
-     - 30/32 (93.8%)
-     - 10/11 (90.9%)
-     - 27/32 (84.4%)
-   * - ``egress/gsf_peer_source.v``
-     - 11/11 (100.0%)
-     - 28/28 (100.0%)
-     - 11/11 (100.0%)
-     - 25/28 (89.3%)
-   * - ``egress/gsf_peer_tx.v``
-     - 41/42 (97.6%)
-     - 39/40 (97.5%)
-     - 39/42 (92.9%)
-     - 39/40 (97.5%)
-   * - ``egress/gsf_reasm.v``
-     - 4/4 (100.0%)
-     - 2/2 (100.0%)
-     - 4/4 (100.0%)
-     - 2/2 (100.0%)
-   * - ``egress/gsf_reasm_crc.v``
-     - 14/14 (100.0%)
-     - 18/18 (100.0%)
-     - 14/14 (100.0%)
-     - 18/18 (100.0%)
-   * - ``egress/gsf_reasm_free.v``
-     - 46/46 (100.0%)
-     - 38/38 (100.0%)
-     - 46/46 (100.0%)
-     - 38/38 (100.0%)
-   * - ``egress/gsf_reasm_out.v``
-     - 56/56 (100.0%)
-     - 66/66 (100.0%)
-     - 54/56 (96.4%)
-     - 64/66 (97.0%)
-   * - ``egress/gsf_reasm_upd.v``
-     - 80/80 (100.0%)
-     - 40/40 (100.0%)
-     - 59/80 (73.8%)
-     - 28/40 (70.0%)
-   * - ``egress/gsf_reseq.v``
-     - 80/80 (100.0%)
-     - 60/60 (100.0%)
-     - 76/80 (95.0%)
-     - 60/60 (100.0%)
-   * - ``egress/gsf_reseq_rel.v``
-     - 15/15 (100.0%)
-     - 10/10 (100.0%)
-     - 13/15 (86.7%)
-     - 10/10 (100.0%)
-   * - ``ingress/gsf_credit_io.v``
-     - 1/1 (100.0%)
-     - 2/2 (100.0%)
-     - 1/1 (100.0%)
-     - 2/2 (100.0%)
-   * - ``ingress/gsf_credit_src.v``
-     - 28/28 (100.0%)
-     - 28/28 (100.0%)
-     - 28/28 (100.0%)
-     - 27/28 (96.4%)
-   * - ``ingress/gsf_credit_tbl.v``
-     - 115/115 (100.0%)
-     - 28/28 (100.0%)
-     - 115/115 (100.0%)
-     - 28/28 (100.0%)
-   * - ``ingress/gsf_credit_upd.v``
-     - 113/113 (100.0%)
-     - 48/52 (92.3%)
-     - 109/113 (96.5%)
-     - 40/52 (76.9%)
-   * - ``ingress/gsf_ibuf_arb.v``
-     - 52/52 (100.0%)
-     - 49/50 (98.0%)
-     - 52/52 (100.0%)
-     - 49/50 (98.0%)
-   * - ``ingress/gsf_seg.v``
-     - 87/87 (100.0%)
-     - 120/122 (98.4%)
-     - 87/87 (100.0%)
-     - 119/122 (97.5%)
-   * - ``ingress/gsf_spray.v``
-     - 44/44 (100.0%)
-     - 18/18 (100.0%)
-     - 44/44 (100.0%)
-     - 18/18 (100.0%)
-   * - ``ingress/gsf_tx_sched.v``
-     - 84/84 (100.0%)
-     - 63/64 (98.4%)
-     - 84/84 (100.0%)
-     - 63/64 (98.4%)
-   * - ``ingress/gsf_voq_free.v``
-     - 13/13 (100.0%)
-     - 30/30 (100.0%)
-     - 13/13 (100.0%)
-     - 29/30 (96.7%)
-   * - ``ingress/gsf_voq_link.v``
-     - 18/18 (100.0%)
-     - 22/22 (100.0%)
-     - 18/18 (100.0%)
-     - 21/22 (95.5%)
-   * - ``ingress/gsf_voq_mgr.v``
-     - 72/72 (100.0%)
-     - 29/32 (90.6%)
-     - 66/72 (91.7%)
-     - 23/32 (71.9%)
-   * - ``ingress/gsf_voq_walk.v``
-     - 15/17 (88.2%)
-     - 16/18 (88.9%)
-     - 4/17 (23.5%)
-     - 9/18 (50.0%)
-   * - ``link/gsf_link_rx.v``
-     - 87/87 (100.0%)
-     - 82/84 (97.6%)
-     - 87/87 (100.0%)
-     - 82/84 (97.6%)
-   * - ``link/gsf_link_tx.v``
-     - 37/38 (97.4%)
-     - 39/40 (97.5%)
-     - 35/38 (92.1%)
-     - 35/40 (87.5%)
-   * - ``link/gsf_link_tx_fetch.v``
-     - 27/27 (100.0%)
-     - 26/26 (100.0%)
-     - 27/27 (100.0%)
-     - 24/26 (92.3%)
-   * - ``link/gsf_link_tx_frame.v``
-     - 36/36 (100.0%)
-     - 8/8 (100.0%)
-     - 36/36 (100.0%)
-     - 7/8 (87.5%)
-   * - ``link/gsf_link_tx_list.v``
-     - 35/35 (100.0%)
-     - 39/40 (97.5%)
-     - 35/35 (100.0%)
-     - 39/40 (97.5%)
-   * - ``link/gsf_replay_ram.v``
-     - 5/5 (100.0%)
-     - 12/12 (100.0%)
-     - 5/5 (100.0%)
-     - 12/12 (100.0%)
-   * - ``top/gsf_link_health.v``
-     - 70/70 (100.0%)
-     - 35/36 (97.2%)
-     - 70/70 (100.0%)
-     - 35/36 (97.2%)
-   * - ``top/gsf_regs.v``
-     - 152/152 (100.0%)
-     - 46/46 (100.0%)
-     - 151/152 (99.3%)
-     - 45/46 (97.8%)
-   * - ``top/gsf_regs_counters.v``
-     - 18/18 (100.0%)
-     - 36/36 (100.0%)
-     - 18/18 (100.0%)
-     - 36/36 (100.0%)
-   * - ``top/gsf_top.v``
-     - 5/5 (100.0%)
-     - 2/2 (100.0%)
-     - 5/5 (100.0%)
-     - 2/2 (100.0%)
-
-``gsf_crc8.v``, ``gsf_crc16.v``, ``gsf_crc32.v``, ``gsf_secded_enc.v`` and
-``gsf_secded_dec.v`` hold only continuous assignments and excluded constant
-functions, and the SRAM macro wrappers are not elaborated in simulation, so
-these files carry no counted points. No excluded line was reached.
-
-The large build was run again on its own, after the tests below were added.
-``scripts/run_tests.py --coverage --jobs 2`` ran every unit test whose file
-list is a large one and every ``sys_large_*`` and ``sys_tri_*`` test and
-``top_tx_all_links_start_large``, except that ``sys_tri_reset_peer``,
-``sys_tri_flush_grant`` and ``sys_tri_link_death`` were run on the same
-instrumented build with the runner's own command line. All 33 tests pass.
-Their data were merged by the ``measure`` step of ``make coverage`` with the
-exclusions as committed. The small build was not run again, so its figures
-above stand. The large-build results are given in this table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Scope
-     - Lines
-     - Branches
-   * - Large build, all files
-     - 2,019 of 2,041 (98.9%)
-     - 1,559 of 1,616 (96.5%)
-   * - ``ingress/gsf_voq_walk.v``
-     - 17/17 (100.0%)
-     - 18/18 (100.0%)
-   * - ``egress/gsf_reasm_upd.v``
-     - 80/80 (100.0%)
-     - 40/40 (100.0%)
-   * - ``egress/gsf_peer_mark.v``
-     - 26/26 (100.0%)
-     - 37/42 (88.1%)
-
-``gsf_voq_walk.v`` is reached in full by ``voq_mgr_large``, which had no
-data in the partial run. Without the ``reasm_large_*`` unit tests
-``gsf_reasm_upd.v`` falls to 59 of 80 lines, and without
-``sys_tri_reset_peer`` and ``sys_tri_link_death`` ``gsf_peer_mark.v`` falls
-to 20 of 26 lines. The default arm of the mark sequencer's state case is
-excluded because the state register never holds codes 6 and 7. The
-branches of ``gsf_peer_mark.v`` still missed in the large build are an
-uncorrectable mark read, a state job that finds cells still owed, and one
-outcome each of the request and check answers. They are reachable, and no
-test injects an uncorrectable mark read in either build.
+No excluded line was reached by a test.
 
 7.3 Cover point results
 -----------------------
 
-57 of the 62 cover points were hit by the tests of the partial run. The
-five that were not are now reached by the tests in this table, as read from
-each test's own coverage data file.
+In the same run every cover point was hit except two, which are listed in
+``dv/known_issues.list``. ``ecc_uncorr_ebuf`` is not hit because no test
+injects a double-bit error in the egress buffer. It was hit before only by
+scrub reads of words that were never written, and initialization now writes
+every bank row. ``drop_write_late`` can't be hit, as given below. The
+points that the first partial run missed are hit by the tests in this
+table, as read from each test's own coverage data file.
 
 .. list-table::
    :header-rows: 1
@@ -1913,8 +1610,6 @@ each test's own coverage data file.
    * - ``replay_while_credit_held``
      - ``link_credit_replay``. ``sys_loop_replay_backpressure`` passes but
        does not hit it.
-   * - ``drop_write_late``
-     - None. It is listed in ``dv/known_issues.list``.
 
 ``drop_write_late`` can't be hit. Writes go ahead of every read in their
 bank of the egress buffer, and the round-robin write arbiter of each bank

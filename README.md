@@ -97,10 +97,9 @@ These work in the RTL and are covered by the tests named in the test plan
   cells beyond granted), cumulative counts, refresh of requests and
   returns, aging, and the source side of resync (state entries with the
   demand not yet used and the inside-a-packet bit).
-- Transmit scheduler with strict priority, DWRR by quantum (a class whose
-  only VOQ is still in the dequeue pipeline keeps its turn) and destination
-  round-robin over a log-depth search; soonest-start spray with
-  per-destination plane masks.
+- Transmit scheduler with strict priority, DWRR and destination round-robin
+  over a log-depth search; soonest-start spray with per-destination plane
+  masks.
 - Link transmitter and receiver: training, framing, CRC-16, go-back-N with
   ACK, NAK, replay timeout and credit limit, zero-payload resend of a cell
   whose buffer read was uncorrectable. Reserved bits of idle words and link
@@ -150,44 +149,59 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it.
+The requirement's target is given beside it. The simulation figures come
+from the `.ci/run` of commit d9e25fd, the last commit that changed RTL
+other than the transmit scheduler's DWRR turn, which was taken back after
+it.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 20,015 (commit 219769a) | `make synth BUILD=small`, `syn/report.py` |
-| Worst setup slack at 64 MHz, slow corner, before layout, small build | 0 ns or more | -39.859 ns (commit 219769a) | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.900 Gb/s (95.2%) | `make test`, `sys_quad_throughput` |
+| Flop bits, small build | at most 24,000 | 20,675 (commit be7d4cb) | `make synth BUILD=small`, `syn/report.py` |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -9.249 ns on the synthesized netlist before placement (commit be7d4cb, the target's method at that commit); the placement-stage figure has not been measured | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.904 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 75 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.153 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.8% | `make test`, `sys_quad_isolation` |
-| CI wall time on 8 cores, clean clone | about ten minutes (aim) | 1,053 s (test 912 s, mutants 1,053 s, lint 312 s, elab 258 s, run side by side) | `.ci/run` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.200 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.7% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,054 of 2,058), 98.6% of branches (1,611 of 1,634), commit d9e25fd | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 99.0% of lines (2,038 of 2,058), 96.4% of branches (1,575 of 1,634), commit d9e25fd | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,860 s for the parts of `.ci/run` on commit d9e25fd (test 1,336 s, mutants 1,461 s, formal 1,832 s, lint 450 s, elab 369 s, side by side). That run failed on one test, fixed on the next commit, so `make coverage` ran by hand on its data | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
-input beat to last output beat, with skew minus without) for reference. It
-is 150 cycles at the 99.9th percentile, and it is not the quantity of the
-requirement.
+input beat to last output beat, with skew minus without) for reference,
+which is not the quantity of the requirement. `sys_tri_ctrl_shed` measured
+no control cell shed by the large build's one-cell control queues under the
+three-node jumbo fan-in or uniform traffic, and its longest gap inside a
+started packet stayed below the refresh-derived bound it prints.
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.list`, so `make test` reports
-them as XFAIL without failing.
+them as XFAIL without failing, and `make coverage` reports the coverage
+goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | `make synth BUILD=small` on commit 219769a gives -39.859 ns worst setup slack at the slow corner and -8.156 ns at the fast corner. The worst path runs from a link receiver's write-pending flop through the receiver's half select and the egress buffer's bank write arbitration into a bank address. It holds about 9 ns of logic, and the rest is the slew of two unbuffered nets of 229 and 237 loads (the half select of the 256-bit write data and the bank's write-data select), which the synthesis step leaves to layout. The same run on the credit table and ingress buffer changes alone (commit 910e1a4, before the four-bank egress buffer) gave -13.210 ns. This was the second attempt at the clock. Hold fails before layout (-0.634 ns) on flop-to-macro paths, which clock tree synthesis and hold repair address |
-| Large build timing | `make synth BUILD=large` on commit 219769a gives -43.325 ns worst setup slack at the slow corner and -11.744 ns at the fast corner, with 29,499 flop bits. The worst path runs from a link state flop to `s_axis_tready` through unbuffered nets of hundreds of loads, as in the small build; see `doc/synthesis.rst` |
-| Resequencer hand-off margin | Release no longer holds up arrivals, but the wait is still set by the flow state RAM's shared port, round-robin over the links and flow clashes. `reseq_rate_half` measures 18 cycles and `reseq_rate` 14 against the 21-cycle bound, and no worst case has been derived |
-| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run, whose cells are never released and whose slots leak. Both go beyond the lost cells and leaked slots allowed for the other mirrored words (section 11.1 of the interface specification gives the outcomes). No test injects either |
+| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). Two paths still cross two unit boundaries in one cycle: a transmitter's start wait through the spray unit into the scheduler's and peer controller's ready signals, and a scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready. Registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25 |
+| Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
+| Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
+| Layout | `make pnr` lays out each unit from the same configuration and constraints, but no unit has yet been routed clean: the replay RAM stopped in detailed routing with 913 violations after two iterations, the spray unit failed global routing at 40% utilization and was stopped at 20%, and the transmit scheduler was stopped in global routing. Three unit boundaries (replay RAM `rp_req` to `rp_gnt`, spray `s_ctrl_desc` to `s_back_ready`, transmit scheduler `dest_blocked` to `deq_voq`) have a combinational input-to-output path that cannot meet a split port budget, and the replay RAM sends macro read data out unregistered. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
+| Output held in bursts (`sys_quad_output_bursts`) | With the output of node 0 held in bursts while every node sends to it, a granted cell can find no data slot (NO_SLOT) and its packet is lost. The drop depends on timing, and the test passed on commit d9e25fd. Each link receiver holds one free slot taken in advance, and unreserved space counts those slots as free, so with little space free the slots can all sit in other receivers. The fix is a shared set of staged slots that any starting receiver takes; keeping LINKS-1 slots out of every reservation passes this test but breaks the reservation rule and `gsf_credit_flush_unreserved_return`. The three-node large-build form of the test passes |
+| Reservation skip (`top_ras_reserve_skip`) | On the three-stage egress scheduler the stimulus no longer makes the window span rule skip the jumbo flow at its turn, so the bound of `top_reserve_order` with skips is not exercised. The test passed on the two-stage scheduler (1,280 cells of other flows against a 24,920-cell bound) |
+| DWRR shares (`sys_quad_tx_sched`, `tx_sched_dwrr_one`, `tx_sched_large_dwrr_one`) | A class whose only VOQ is still in the three-cycle dequeue pipeline counts as having no eligible VOQ, so its DWRR visit ends and the rest of its quantum is lost. Quanta of 8, 16, 24 and 32 cells then give about 23, 26, 26 and 25% of the cells. Keeping the turn while that VOQ holds cells and balance gave 10.1, 20.0, 29.9 and 40.0%, but `top_tx_all_links_start_large` then failed with links of node 0 left without a cell start for 200 cycles, so the change was taken back |
+| Egress buffer double-bit cover point | No test injects a double-bit error in the egress buffer (`cover:ecc_uncorr_ebuf`). It was hit before only by scrub reads of never-written words, which initialization now writes |
+| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one. No test reaches it |
+| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run, whose cells are never released and whose slots leak. Both go beyond the lost cells and leaked slots allowed for the other mirrored words (section 11.1 of the interface specification). No test injects either |
+| Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the flow state RAM's shared port, round-robin over the links and flow clashes: `reseq_rate_half` measures 18 cycles and `reseq_rate` 14 against the 21-cycle bound, and no worst case has been derived |
 | Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
-| Control cell queue in the large build | The queue behind each receiver is sized so that every control slot in flight fits the 32-slot control pool, which leaves one cell per receiver in the large build. More control cells are then shed under bursts and repaired by the refresh, which delays credits. The shed rate of the large build has not been measured |
+| Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | 20,015 bits in total (`make synth BUILD=small`, commit 219769a) is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
-| Mutant M04 waived | It changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. M03, M14, M21, M24 and M25 are proved equivalent with eqy, and M09 and M29 are killed by `credit_tbl_first_pass` and `voq_mgr` |
-| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares reserved cells with free slots after taking off the accounting events still queued in the egress scheduler |
-| Double-bit errors at system level | The `top_ded_*` tests run on the four-node small build only. A double-bit error in both copies of a mirrored word is not injected at system level (the specification lets the slots behind it leak until reset) |
-| Reservation order bound | `top_reserve_order` checks the jumbo packet against a bound that assumes the window span rule never skips the jumbo flow at its turn, which was argued and not proved |
+| Flop allocation | The small build is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
+| Mutant M04 waived, M32 survivor | M32 (the credit table's cover step, `next_ok` set instead of cleared) survived every credit table unit test and has no killing test or equivalence proof yet. M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. Row M02 left the table because its line is gone (the reassembly initialization was rewritten), and rows M31 and M32 were drawn |
+| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it did not flag the drop of `sys_quad_output_bursts` |
+| Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
+| Formal | The resequencer proofs are bounded (depth 27, expiry 29, errors 25), and with every flow and both links active they reach only step 24, so the loss expiry and the release behind it are proved in the narrowed `expiry` task only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The VOQ lists are proved at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 26 with no returns, resync or aging in its traffic |
+| Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
+| Credit table dequeue check | The bound checker asserts a balance on every dequeue, and a pick that meets a flush still in the table's pipeline fired it in a formal harness. Whether that race occurs in the full design has not been checked |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
-| Model run time | The egress-reset credit model run took 306 s on a loaded machine, over the five-minute limit |
-| Formal depth | The resequencer proofs are bounded at depth 19 and reach only the first release; their cover run does not reach a lost marker within 25 steps, so `make formal` fails on it. Egress accounting is bounded at depth 18 and was not rerun this time, and the VOQ lists at depth 77 |
-| CI time | `.ci/run` on a clean clone took 1,053 s on 8 cores with no other load (test 912 s, mutants 1,053 s, lint and elab beside them), against the ten-minute aim. Most of it is the C++ compile of the five whole-design Verilator builds and the mutant runs |
-| Not yet run | Coverage, and layout (`make pnr` does not exist yet) |
+| CI time | The parts of `.ci/run` on commit d9e25fd took about 1,860 s on 8 cores against the half-hour aim. The longest are the formal proofs (the two depth-27 resequencer proofs take about 1,800 s each beside the other parts) and the coverage-instrumented test builds, and `make coverage` follows the test run |

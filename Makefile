@@ -104,10 +104,11 @@ formal:
 # ----------------------------------------------------------------------------
 # Synthesis in the OpenROAD flow and placement-stage timing (outside CI)
 # ----------------------------------------------------------------------------
-BUILD     ?= small
-SYNTH_DIR := $(BUILD_DIR)/synth/$(BUILD)
-FLOW      := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
+BUILD      ?= small
+FLOW_CORES ?= 3
+SYNTH_DIR  := $(BUILD_DIR)/synth/$(BUILD)
+FLOW       := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_CORES)
 
 synth:
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "synth: BUILD must be one of $(BUILDS)"; exit 1; }

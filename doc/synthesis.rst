@@ -461,7 +461,7 @@ the area columns, on commit 6076ba3.
 =====================
 
 ``make pnr`` runs the whole flow (``make finish`` in ``$FLOW_HOME``) on each
-unit in turn, with three cores, then times the routed unit with
+unit in turn, with three cores (``FLOW_CORES``), then times the routed unit with
 ``syn/sta.tcl`` on the flow's extracted parasitics and prints one line per
 unit with ``syn/pnr_report.py``. Outputs are under
 ``build/pnr/<build>/<unit>``, and ``make pnr PNR_RUNS="small/spray"``

@@ -239,7 +239,19 @@ def compile_model(key, test, threads, opt):
     ok, _ = step(["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(threads),
                   f"OPT_FAST={opt}", f"OPT_SLOW={OPT_SLOW}",
                   f"OPT_GLOBAL={OPT_GLOBAL}"], log)
-    return ok and (obj / "sim").exists(), time.time() - started
+    ok = ok and (obj / "sim").exists()
+    if ok:
+        prune_objects(obj)
+    return ok, time.time() - started
+
+
+def prune_objects(obj):
+    """Verilator writes every source again on each run, so make recompiles
+    them all anyway. Only the model is kept, which cuts a whole test run's
+    disk use from about 7 GB to a fraction of it."""
+    for path in obj.iterdir():
+        if path.name != "sim" and path.is_file():
+            path.unlink()
 
 
 def run(test, exe, timeout, coverage):

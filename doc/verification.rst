@@ -914,6 +914,17 @@ interrupt. The tests are given in this table.
        slot leaks, ``CELL_LOST`` is not counted, and the packet is
        delivered. ``ECC_UNCORR`` is counted for the replay source and its
        interrupt set.
+   * - ``top_ded_ebuf``
+     - Two data bits of one payload half of a middle cell of the first of
+       three 2,000-byte packets of one flow into node 0, in the egress
+       buffer after the receiver wrote the cell and before its release,
+       with 64 cycles of skew between links
+     - The reassembly read finds the error and the first packet is
+       discarded as ``CRC_BAD``. ``ECC_UNCORR`` counts exactly once for the
+       egress buffer source and its interrupt is set, and ``irq`` rises with
+       that enable set and falls when the cause is cleared. No other node
+       event counts at node 0, the two packets behind it in the flow are
+       delivered, and every slot is free at idle.
 
 ``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
 of a queued entry of the ingress or the egress free FIFO of node 0, 16
@@ -1587,13 +1598,13 @@ No excluded line was reached by a test.
 7.3 Cover point results
 -----------------------
 
-In the same run every cover point was hit except two, which are listed in
-``dv/known_issues.list``. ``ecc_uncorr_ebuf`` is not hit because no test
-injects a double-bit error in the egress buffer. It was hit before only by
-scrub reads of words that were never written, and initialization now writes
-every bank row. ``drop_write_late`` can't be hit, as given below. The
-points that the first partial run missed are hit by the tests in this
-table, as read from each test's own coverage data file.
+In the same run every cover point was hit except two. ``ecc_uncorr_ebuf``
+was not hit because no test then injected a double-bit error in the egress
+buffer, and initialization writes every bank row, so scrub reads find none.
+``top_ded_ebuf`` now hits it. ``drop_write_late`` can't be hit, as given
+below, and is listed in ``dv/known_issues.list``. The points that the first
+partial run missed are hit by the tests in this table, as read from each
+test's own coverage data file.
 
 .. list-table::
    :header-rows: 1
@@ -1607,6 +1618,8 @@ table, as read from each test's own coverage data file.
      - ``top_ded_credit_counts``
    * - ``ecc_uncorr_replay``
      - ``top_ded_replay_entry``
+   * - ``ecc_uncorr_ebuf``
+     - ``top_ded_ebuf``
    * - ``replay_while_credit_held``
      - ``link_credit_replay``. ``sys_loop_replay_backpressure`` passes but
        does not hit it.

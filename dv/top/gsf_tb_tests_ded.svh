@@ -334,4 +334,184 @@
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
   endtask
 
+  // ----------------------------------------------------------------------------
+  // Egress buffer payload half
+  // ----------------------------------------------------------------------------
+`define GSF_DED_EBUF(bank) `GSF_DED_TOP.u_ebuf_arb.g_bank[bank].u_half_ram.u_core.u_copy0.u_model
+
+  localparam int DED_EBUF_BANKS = 4;
+  localparam int DED_EBUF_WORDS = 2048;
+  localparam int DED_EBUF_WINDOW = 40;
+  localparam int DED_EBUF_FIRST_SEQ = 4;
+  localparam int DED_EBUF_LAST_SEQ = 30;
+  localparam int DED_EBUF_LENGTH = 2000;
+
+  // Cycle of the last write into each word of the egress buffer banks of node 0
+  longint ded_ebuf_written[DED_EBUF_BANKS][DED_EBUF_WORDS];
+
+  initial begin
+    for (int bank = 0; bank < DED_EBUF_BANKS; bank++)
+    for (int address = 0; address < DED_EBUF_WORDS; address++)
+    ded_ebuf_written[bank][address] = -1;
+  end
+
+  task automatic ded_ebuf_note(input int bank, input logic enable, input logic write,
+                               input int address);
+    if (enable && write && address >= 0 && address < DED_EBUF_WORDS)
+      ded_ebuf_written[bank][address] = u_env.cycle;
+  endtask
+
+  always @(negedge clk) begin
+    ded_ebuf_note(0, `GSF_DED_EBUF(0).en, `GSF_DED_EBUF(0).we, int'(`GSF_DED_EBUF(0).addr));
+    ded_ebuf_note(1, `GSF_DED_EBUF(1).en, `GSF_DED_EBUF(1).we, int'(`GSF_DED_EBUF(1).addr));
+    ded_ebuf_note(2, `GSF_DED_EBUF(2).en, `GSF_DED_EBUF(2).we, int'(`GSF_DED_EBUF(2).addr));
+    ded_ebuf_note(3, `GSF_DED_EBUF(3).en, `GSF_DED_EBUF(3).we, int'(`GSF_DED_EBUF(3).addr));
+  end
+
+  task automatic ded_ebuf_flip(input int bank, input int address);
+    case (bank)
+      0: begin
+        `GSF_DED_EBUF(0).flip_bit(address, 9);
+        `GSF_DED_EBUF(0).flip_bit(address, 100);
+      end
+      1: begin
+        `GSF_DED_EBUF(1).flip_bit(address, 9);
+        `GSF_DED_EBUF(1).flip_bit(address, 100);
+      end
+      2: begin
+        `GSF_DED_EBUF(2).flip_bit(address, 9);
+        `GSF_DED_EBUF(2).flip_bit(address, 100);
+      end
+      default: begin
+        `GSF_DED_EBUF(3).flip_bit(address, 9);
+        `GSF_DED_EBUF(3).flip_bit(address, 100);
+      end
+    endcase
+  endtask
+
+  // Slot of a middle cell of the first packet of the flow handed to the
+  // resequencer of node 0 in this cycle, or -1
+  task automatic ded_ebuf_handoff(input int source, input int class_index, output int slot,
+                                  output int flow_sequence);
+    logic [`GSF_EDESC_W-1:0] desc;
+    slot = -1;
+    flow_sequence = -1;
+    for (int link = 0; link < LINKS; link++) begin
+      desc = `GSF_DED_TOP.rx_data_desc[link*`GSF_EDESC_W+:`GSF_EDESC_W];
+      if (`GSF_DED_TOP.rx_data_valid[link] && `GSF_DED_TOP.rx_data_ready[link] &&
+          desc[`GSF_ED_SRC] == u_env.id_of(source) && int'(desc[`GSF_ED_CLASS]) == class_index &&
+          int'(desc[`GSF_ED_FSEQ]) >= DED_EBUF_FIRST_SEQ &&
+          int'(desc[`GSF_ED_FSEQ]) <= DED_EBUF_LAST_SEQ) begin
+        slot = int'(desc[`GSF_ED_SLOT]);
+        flow_sequence = int'(desc[`GSF_ED_FSEQ]);
+      end
+    end
+  endtask
+
+  // Three packets of one flow go into node 0 over skewed links. A payload half
+  // of a middle cell of the first gets two flipped bits in the egress buffer
+  // after the receiver wrote it and before its release. The reassembly read
+  // finds the error, so the first packet is discarded as CRC_BAD and counts
+  // once in ECC_UNCORR, and the two packets behind it are delivered.
+  task automatic test_ded_ebuf();
+    int     source;
+    int     class_index;
+    int     ids      [3];
+    int     flow_sequence;
+    int     slot;
+    int     address;
+    int     bank;
+    int     halves;
+    int     waited;
+    longint placed;
+    logic   released;
+    source = NODES > 1 ? 1 : 0;
+    class_index = 1 % CLASSES;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    set_skew(0, 64 / (LINKS - 1) + 1);
+    u_env.apb_write(0, u_env.REG_INT_ENABLE, 32'(1) << DED_INT_ECC_UNCORR);
+    u_env.wait_cycles(2);
+    if (u_env.irq[0] !== 1'b0) u_env.fail("irq of node 0 high before the error");
+
+    for (int index = 0; index < 3; index++) begin
+      ids[index] = u_env.u_sb.packets;
+      u_env.send(source, 0, class_index, DED_EBUF_LENGTH);
+    end
+
+    // Both halves of the slot are written shortly before the hand-off. A cell
+    // whose word address also holds a recent write of the neighbouring slot is
+    // passed over, because the two banks of its halves can't then be told apart.
+    bank = -1;
+    waited = 0;
+    while (bank < 0 && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+      ded_ebuf_handoff(source, class_index, slot, flow_sequence);
+      if (slot < 0) continue;
+      address = slot / 2;
+      halves = 0;
+      for (int index = 0; index < DED_EBUF_BANKS; index++) begin
+        if (ded_ebuf_written[index][address] >= u_env.cycle - DED_EBUF_WINDOW) begin
+          halves++;
+          if (bank < 0) bank = index;
+        end
+      end
+      if (halves != 2) begin
+        $display("ded: cell %0d in slot %0d passed over, %0d banks written at word %0d",
+                 flow_sequence, slot, halves, address);
+        bank = -1;
+      end
+    end
+    if (bank < 0) begin
+      u_env.fail("no middle cell of the first packet found with its two halves");
+      return;
+    end
+    ded_ebuf_flip(bank, address);
+    placed = u_env.cycle;
+    $display("ded: cycle %0d: egress buffer bank %0d word %0d (slot %0d, flow sequence %0d) of node 0 hit",
+             placed, bank, address, slot, flow_sequence);
+    ded_expect_discard(ids[0]);
+
+    // The release must come after the error was placed, or the test proves nothing
+    released = 1'b0;
+    waited = 0;
+    while (!released && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      released = `GSF_DED_TOP.rel_desc_valid && `GSF_DED_TOP.rel_desc_ready &&
+          !`GSF_DED_TOP.rel_desc[`GSF_RD_LOST] && int'(`GSF_DED_TOP.rel_desc[`GSF_RD_SLOT]) == slot;
+    end
+    if (!released) u_env.fail($sformatf("slot %0d not released after the error was placed", slot));
+    else $display("ded: slot %0d released %0d cycles after the error", slot, u_env.cycle - placed);
+
+    u_env.drain(200000);
+    ded_check_discarded(ids[0]);
+    for (int index = 1; index < 3; index++) begin
+      if (u_env.u_sb.packet_state[ids[index]] != DED_STATE_DELIVERED)
+        u_env.fail($sformatf("packet %0d behind the discarded one not delivered", ids[index]));
+    end
+    if (u_env.irq[0] !== 1'b1) u_env.fail("irq of node 0 low after the uncorrectable read");
+
+    ded_traffic_again();
+    ded_end_checks(1'b0);
+    ded_check_discarded(ids[0]);
+    ded_expect_discards(0, 1, 0);
+    for (int node = 1; node < NODES; node++) ded_expect_discards(node, 0, 0);
+    for (int event_index = `GSF_EV_DUPLICATE; event_index <= `GSF_EV_BEYOND; event_index++)
+    ded_expect_counter(0, u_env.REG_NODE_CNT + 12'(4 * event_index), $sformatf(
+                       "node event %0d", event_index), 0, 0);
+    ded_expect_counter(0, DED_ECC_UNCORR_CNT + 12'(4 * `GSF_ECC_EBUF), "ECC_UNCORR source EBUF",
+                       1, 1);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_EBUF), '0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
+
+    // Clearing the cause drops the level
+    u_env.apb_write(0, u_env.REG_INT_STATUS, 32'(1) << DED_INT_ECC_UNCORR);
+    u_env.wait_cycles(3);
+    if (u_env.irq[0] !== 1'b0) u_env.fail("irq of node 0 still high after the cause was cleared");
+  endtask
+
+`undef GSF_DED_EBUF
+
 `undef GSF_DED_TOP

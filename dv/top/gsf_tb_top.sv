@@ -789,6 +789,7 @@ module gsf_tb_top;
       "ded_voq_state": test_ded_voq_state();
       "ded_credit_counts": test_ded_credit_counts();
       "ded_replay_entry": test_ded_replay_entry();
+      "ded_ebuf": test_ded_ebuf();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -720,6 +720,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_sched.svh"
 `include "gsf_tb_tests_ras.svh"
 `include "gsf_tb_tests_cov.svh"
+`include "gsf_tb_tests_demand.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -790,6 +791,7 @@ module gsf_tb_top;
       "ded_credit_counts": test_ded_credit_counts();
       "ded_replay_entry": test_ded_replay_entry();
       "ded_ebuf": test_ded_ebuf();
+      "demand_cap": test_demand_cap();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -138,8 +138,10 @@ module gsf_tb_fe #(
 
   task automatic enqueue(input logic [511:0] frame, input int source, input int target);
     if (target < 0 || !link_up[target]) begin
-      $display("fe: plane %0d: %0t: cell from port %0d to node %0d dropped (delimiter 0x%02h)",
-               PLANE, $time, source, frame[`GSF_HDR_DEST], frame[`GSF_HDR_DELIM]);
+      $display("fe: plane %0d: cycle %0d: cell from port %0d to node %0d dropped, %0s (delimiter 0x%02h, class or opcode %0d)",
+               PLANE, now, source, frame[`GSF_HDR_DEST],
+               target < 0 ? "no port for that node" : "its link is not up", frame[`GSF_HDR_DELIM],
+               frame[`GSF_HDR_CLASS]);
       dropped[source] = dropped[source] + 32'd1;
     end else if (fill[target] == QUEUE) begin
       overflow <= 1'b1;

@@ -176,6 +176,18 @@ within 16 cycles. A packet accepted within these margins of the boundary is
 reported as undecidable and fails the test, so a flush test keeps that
 interval free of packets of the flushed flow.
 
+A fabric-element model drops a cell for a node whose link on its plane is
+not up, as a fabric element loses the cells it holds for a node that can't
+be reached (Interface Specification, section 10.4), and it prints the
+cycle, the cause, the delimiter and the class or opcode field of the cell.
+Every four-node run drops one control cell this way at cycle 1,100.
+``bring_up_all`` enables the nodes one after the other, and node 0 sends its
+first freeze to node 3 (identifier 2) on plane 0 before the link of node 3
+on that plane is up. The cell is framed correctly and the link layer of the
+fabric element accepts it. The owner repeats a freeze every
+``RESYNC_TIMER`` cycles until it is answered (section 7.8), and the
+bring-up of every test waits until all resyncs have completed.
+
 Icarus runs (test names ending in ``_iv``) compile with ``GSF_TB_NO_BIND``
 and without the bound checkers, because Icarus has no ``bind`` and no
 concurrent assertions. They check that the testbench and design stay in the
@@ -941,6 +953,20 @@ order. The other mirrored words are not hit in both copies at system level.
 requires the checker's idle report to name exactly one ingress slot held on
 a link and one missing from the free list.
 
+``top_ded_ebuf`` finds its word at the ports of the four egress buffer
+banks, because both halves of a cell are written shortly before its
+receiver hands it to the resequencer. At the hand-off of a middle cell of
+the first packet it hits one of the two banks written at that slot's word
+in the 40 cycles before. A cell whose word also holds a recent write of the
+neighbouring slot is passed over, since the banks of its own two halves
+can't then be told apart, and the test fails if the cell is released
+before the error is placed. It was run on Verilator with
+``python3 scripts/run_tests.py --jobs 2 --coverage --filter
+'^(top_ded_ebuf|top_demand_cap|sys_quad_uniform)$'`` and passed. Bank 0 word 18 (slot 36, flow sequence 5)
+was hit at cycle 6,953 and released 74 cycles later. Node 0 counted
+``CRC_BAD`` 1 and ``ECC_UNCORR`` 1 for the egress buffer and nothing else,
+and the test's coverage data holds one hit of ``ecc_uncorr_ebuf``.
+
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------
 
@@ -1140,6 +1166,30 @@ timeout). The tests are given in this table.
        so its next credit waits only for that round at the port rate, for
        the grant to cross the fabric, and for a lost grant to be
        refreshed.
+   * - ``top_demand_cap``
+     - Node 1 queues packets of 2 to 165 cells for node 0 in class 0,
+       sized around the headroom left under the demand cap, while node 0
+       keeps its shaper shut (``SHAPER_RATE`` 1, ``SHAPER_BURST`` 8) and
+       opens it for 20 to 2,000 cycles at a time. The fabric-element models
+       read every request and grant entry of the flow. After 40 steps the
+       shaper opens and every packet must be delivered.
+     - None. Every request ends on a queued packet and lies at most 192
+       cells beyond the newest grant seen. Once the flow has been quiet
+       for 1,000 cycles, the newest request is exactly the end of the last
+       packet within 192 cells of the newest grant (Interface
+       Specification, section 6.5).
+
+``top_demand_cap`` was run on Verilator with the command given in section
+3.3 and passed. It queued 49 packets (2,895 cells) and checked 100 request
+entries. Of its 40 quiet checks, 9 found a packet waiting beyond the cap and
+31 found every packet covered. It is the killing test of mutant M32, which
+sets the credit table's ``next_ok`` term where the cover step clears it.
+``python3 scripts/run_mutants.py --only '^M32$' --jobs 1`` killed the mutant
+in 603 s. From cycle 34,457 node 1 sent requests that end on no queued
+packet (895, 930 and 965 cells, and on in steps of 35), up to 1,105 cells
+with 932 cells queued and 888 granted. The demand cap and packet boundaries
+of requests are therefore seen at the ports, through the request entries
+that cross the fabric.
 
 3.6 Single-bit RAM errors
 -------------------------

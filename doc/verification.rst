@@ -962,10 +962,11 @@ neighbouring slot is passed over, since the banks of its own two halves
 can't then be told apart, and the test fails if the cell is released
 before the error is placed. It was run on Verilator with
 ``python3 scripts/run_tests.py --jobs 2 --coverage --filter
-'^(top_ded_ebuf|top_demand_cap|sys_quad_uniform)$'`` and passed. Bank 0 word 18 (slot 36, flow sequence 5)
-was hit at cycle 6,953 and released 74 cycles later. Node 0 counted
-``CRC_BAD`` 1 and ``ECC_UNCORR`` 1 for the egress buffer and nothing else,
-and the test's coverage data holds one hit of ``ecc_uncorr_ebuf``.
+'^(top_ded_ebuf|top_demand_cap|sys_quad_uniform)$'`` and passed. Bank 0
+word 18 (slot 36, flow sequence 5) was hit at cycle 6,953 and released 74
+cycles later. Node 0 counted ``CRC_BAD`` 1 and ``ECC_UNCORR`` 1 for the
+egress buffer and nothing else, and the test's coverage data holds one hit
+of ``ecc_uncorr_ebuf``.
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------

@@ -4,6 +4,8 @@
 // ============================================================================
 
 bind gsf_egr_sched gsf_egr_sched_chk #(
+    .NODES     (NODES),
+    .CLASSES   (CLASSES),
     .EBUF_CELLS(EBUF_CELLS),
     .FLOW_W    (FLOW_W)
 ) u_gsf_egr_sched_chk (
@@ -31,7 +33,15 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .left_after     (new_left),
     .grant_op        (s2_op_reg == 4'd5),
     .block_ahead     (block_ahead),
-    .block_ahead_flow(last_flow_reg)
+    .block_ahead_flow(last_flow_reg),
+    .write_valid     (ram_wr_req),
+    .write_flow      (ram_wr_addr),
+    .write_demand    (ram_wr_data[14:0]),
+    .write_reserved  (ram_wr_data[29:15]),
+    .write_granted   (ram_wr_data[44:30]),
+    .write_left      (ram_wr_data[74:60]),
+    .write_frozen    (ram_wr_data[WORD_W-2]),
+    .small_bucket    (shaper_on && (cfg_shaper_burst < 16'd8))
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(

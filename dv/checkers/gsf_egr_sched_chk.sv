@@ -5,6 +5,8 @@
 `include "gsf_defs.vh"
 
 module gsf_egr_sched_chk #(
+    parameter NODES      = 16,
+    parameter CLASSES    = 4,
     parameter EBUF_CELLS = 1024,
     parameter FLOW_W     = 6
 ) (
@@ -32,10 +34,21 @@ module gsf_egr_sched_chk #(
     input logic [           14:0] left_after,
     input logic                   grant_op,
     input logic                   block_ahead,
-    input logic [     FLOW_W-1:0] block_ahead_flow
+    input logic [     FLOW_W-1:0] block_ahead_flow,
+    input logic                   write_valid,
+    input logic [     FLOW_W-1:0] write_flow,
+    input logic [           14:0] write_demand,
+    input logic [           14:0] write_reserved,
+    input logic [           14:0] write_granted,
+    input logic [           14:0] write_left,
+    input logic                   write_frozen,
+    input logic                   small_bucket
 );
 
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam integer FLOWS = NODES * CLASSES;
+  localparam integer CLASS_IW = (CLASSES > 1) ? $clog2(CLASSES) : 1;
+  localparam integer NODE_IW = (NODES > 1) ? $clog2(NODES) : 1;
 
   function automatic logic newer(input logic [14:0] a, input logic [14:0] b);
     logic [14:0] diff;
@@ -123,5 +136,122 @@ module gsf_egr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_push && grant_op |-> 15'(granted_after - left_after) <= `GSF_WINDOW)
   else $error("gsf_egr_sched_chk: grant span beyond the window");
+
+  // ----------------------------------------------------------------------------
+  // Turn order within a class
+  // ----------------------------------------------------------------------------
+  // Counts as last written to the grant RAM, per flow
+  logic [14:0] demand_seen  [FLOWS];
+  logic [14:0] reserved_seen[FLOWS];
+  logic [14:0] granted_seen [FLOWS];
+  logic [14:0] left_seen    [FLOWS];
+  logic        frozen_seen  [FLOWS];
+
+  // Sources of the same class served once while the flow waited
+  logic [NODES-1:0] grant_passed  [FLOWS];
+  logic [NODES-1:0] reserve_passed[FLOWS];
+
+  function automatic logic can_grant(input logic [14:0] reserved, input logic [14:0] granted,
+                                     input logic [14:0] left, input logic frozen);
+    logic [14:0] avail;
+    logic [14:0] span;
+    logic [14:0] first;
+    avail = newer(reserved, granted) ? 15'(reserved - granted) : 15'd0;
+    span  = 15'(granted - left);
+    first = (avail < 15'(`GSF_CREDIT_CELLS)) ? avail : 15'(`GSF_CREDIT_CELLS);
+    return !frozen && (avail != 15'd0) && (span[14] || (16'(span) + 16'(first) <= 16'(`GSF_WINDOW)));
+  endfunction
+
+  function automatic logic needs_reserve(input logic [14:0] demand, input logic [14:0] reserved,
+                                         input logic frozen);
+    return !frozen && newer(demand, reserved);
+  endfunction
+
+  wire               grant_event = grant_push && grant_op;
+  wire [NODE_IW-1:0] event_source = compute_flow[FLOW_W-1:CLASS_IW];
+  wire [CLASS_IW-1:0] event_class = compute_flow[CLASS_IW-1:0];
+
+  logic grant_turn_ok;
+  logic reserve_turn_ok;
+  logic grant_skip;
+
+  always_comb begin
+    logic [FLOW_W-1:0] other;
+    grant_turn_ok   = 1'b1;
+    reserve_turn_ok = 1'b1;
+    grant_skip      = 1'b0;
+    for (int source = 0; source < NODES; source++) begin
+      other = FLOW_W'(source * CLASSES + int'(event_class));
+      if (source != int'(event_source)) begin
+        if (grant_event && grant_passed[other][event_source] && !small_bucket &&
+            can_grant(reserved_seen[other], granted_seen[other], left_seen[other],
+                      frozen_seen[other]))
+          grant_turn_ok = 1'b0;
+        if (grant_event && !frozen_seen[other] && newer(reserved_seen[other], granted_seen[other]) &&
+            !can_grant(reserved_seen[other], granted_seen[other], left_seen[other], 1'b0))
+          grant_skip = 1'b1;
+        if (reserve_charge && reserve_passed[other][event_source] &&
+            needs_reserve(demand_seen[other], reserved_seen[other], frozen_seen[other]))
+          reserve_turn_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        grant_passed[flow]   <= '0;
+        reserve_passed[flow] <= '0;
+      end
+    end else begin
+      for (int source = 0; source < NODES; source++) begin
+        int other;
+        other = source * CLASSES + int'(event_class);
+        if (source != int'(event_source)) begin
+          if (grant_event && can_grant(reserved_seen[other], granted_seen[other], left_seen[other],
+                                       frozen_seen[other]))
+            grant_passed[other][event_source] <= 1'b1;
+          if (reserve_charge && needs_reserve(demand_seen[other], reserved_seen[other],
+                                              frozen_seen[other]))
+            reserve_passed[other][event_source] <= 1'b1;
+        end
+      end
+      if (write_valid) begin
+        if (write_granted != granted_seen[write_flow] ||
+            !can_grant(write_reserved, write_granted, write_left, write_frozen))
+          grant_passed[write_flow] <= '0;
+        if (write_reserved != reserved_seen[write_flow] ||
+            !needs_reserve(write_demand, write_reserved, write_frozen))
+          reserve_passed[write_flow] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      demand_seen[write_flow]   <= write_demand;
+      reserved_seen[write_flow] <= write_reserved;
+      granted_seen[write_flow]  <= write_granted;
+      left_seen[write_flow]     <= write_left;
+      frozen_seen[write_flow]   <= write_frozen;
+    end
+  end
+
+  // A source passes a flow of its class at most once while that flow can be
+  // granted, and the window span rule is the only reason to skip its turn.
+  // A bucket below one credit is left out, because it passes only short
+  // last grants.
+  grant_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) grant_turn_ok)
+  else $error("gsf_egr_sched_chk: source %0d granted twice ahead of a flow that could be granted",
+              event_source);
+
+  reserve_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) reserve_turn_ok)
+  else $error("gsf_egr_sched_chk: source %0d reserved twice ahead of a waiting flow",
+              event_source);
+
+  grant_span_skip :
+  cover property (@(posedge clk) disable iff (!rst_n || !init_done) grant_skip);
 
 endmodule

@@ -219,6 +219,7 @@ module gsf_egr_sched #(
   reg [FLOW_W-1:0] last_flow_reg;
   reg [WORD_W-1:0] last_word_reg;
   reg last_grant_reg;
+  reg last_reserve_op_reg;
   reg last_block_reg;
   reg [7:0] last_need_reg;
   reg [7:0] last_reserve_reg;
@@ -301,7 +302,12 @@ module gsf_egr_sched #(
   wire slot_free = init_done_reg && !events_pending && !ce_in_valid;
   wire retry_go = slot_free && blocked_reg && cfg_enable && !in_flight[blocked_flow_reg]
                && ({4'd0, blocked_need_reg} <= unreserved_reg);
-  wire reserve_enable = slot_free && !blocked_reg && cfg_enable;
+  // One reservation op at a time, so a pick sees the wants and any block
+  // left by the op ahead. A flow busy with another op stays a candidate,
+  // because skipping it would let a source of its class reserve twice first.
+  wire reserve_busy = (s1_valid_reg && (s1_op_reg == OP_RESERVE))
+                   || (s2_valid_reg && (s2_op_reg == OP_RESERVE)) || last_reserve_op_reg;
+  wire reserve_enable = slot_free && !blocked_reg && cfg_enable && !reserve_busy;
   // One grant op at a time, so a pick never finds its tokens taken by the
   // op ahead and the source pointer only moves for a real grant chance
   wire grant_busy = (s1_valid_reg && (s1_op_reg == OP_GRANT))
@@ -319,7 +325,7 @@ module gsf_egr_sched #(
   ) u_reserve_pick (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cand        (want_reserve_reg & ~in_flight),
+      .cand        (want_reserve_reg),
       .weight      (cfg_class_weight),
       .enable      (reserve_enable),
       .pick_valid  (reserve_pick_valid),
@@ -580,10 +586,12 @@ module gsf_egr_sched #(
     if (!rst_n) begin
       last_valid_reg <= 1'b0;
       last_grant_reg <= 1'b0;
+      last_reserve_op_reg <= 1'b0;
       last_block_reg <= 1'b0;
     end else begin
       last_valid_reg <= s2_writes;
       last_grant_reg <= s2_valid_reg && (s2_op_reg == OP_GRANT);
+      last_reserve_op_reg <= s2_valid_reg && (s2_op_reg == OP_RESERVE);
       last_block_reg <= s2_valid_reg && block_now;
     end
   end

@@ -21,7 +21,8 @@ RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order gsf_reseq.ecc \
 CREDIT  := gsf_credit_tbl.pdr gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return
 EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
-           gsf_egr_sched.reach_lost gsf_egr_sched.reach_large
+           gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_esched_pick.pdr \
+           gsf_esched_pick.reach_skip
 VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush \
            gsf_voq_mgr.reach_release
 

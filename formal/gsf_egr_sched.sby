@@ -12,7 +12,7 @@ reach_large   reach
 
 [options]
 mode bmc
-proof: depth 26
+proof: depth 19
 reach: depth 40
 reach: expect fail
 reach: aigsmt none

@@ -43,6 +43,7 @@ module gsf_egr_sched_fv #(
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam [CW-1:0] DEMAND_CAP = `GSF_DEMAND_CAP;
   localparam [CW-1:0] WINDOW = `GSF_WINDOW;
+  localparam [CW-1:0] CREDIT = `GSF_CREDIT_CELLS;
   localparam [CW-1:0] HALF = 1 << (CW - 1);
 
   // Accounting choices: nothing, an arrival, or a declared loss
@@ -55,6 +56,7 @@ module gsf_egr_sched_fv #(
   localparam W_RESERVED = W_DEMAND + CW;
   localparam W_GRANTED = W_RESERVED + CW;
   localparam W_ACCOUNTED = W_GRANTED + CW;
+  localparam W_LEFT = W_ACCOUNTED + CW;
 
   // ----------------------------------------------------------------------------
   // Device under test
@@ -132,6 +134,7 @@ module gsf_egr_sched_fv #(
   reg [CW-1:0] ram_reserved_reg[0:FLOWS-1];
   reg [CW-1:0] ram_granted_reg[0:FLOWS-1];
   reg [CW-1:0] ram_accounted_reg[0:FLOWS-1];
+  reg [CW-1:0] ram_left_reg[0:FLOWS-1];
 
   wire ram_write = u_dut.ram_wr_req;
   wire [FLOW_W-1:0] ram_write_flow = u_dut.ram_wr_addr;
@@ -139,6 +142,7 @@ module gsf_egr_sched_fv #(
   wire [CW-1:0] write_reserved = u_dut.ram_wr_data[W_RESERVED+:CW];
   wire [CW-1:0] write_granted = u_dut.ram_wr_data[W_GRANTED+:CW];
   wire [CW-1:0] write_accounted = u_dut.ram_wr_data[W_ACCOUNTED+:CW];
+  wire [CW-1:0] write_left = u_dut.ram_wr_data[W_LEFT+:CW];
 
   // ----------------------------------------------------------------------------
   // Environment
@@ -247,6 +251,109 @@ module gsf_egr_sched_fv #(
       ram_reserved_reg[ram_write_flow]  <= write_reserved;
       ram_granted_reg[ram_write_flow]   <= write_granted;
       ram_accounted_reg[ram_write_flow] <= write_accounted;
+      ram_left_reg[ram_write_flow]      <= write_left;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Turn order
+  // ----------------------------------------------------------------------------
+  // A flow can be granted while it holds reserved cells and its smallest
+  // grant (one credit, or the rest of the reservation) fits the window span.
+  function automatic can_grant;
+    input [CW-1:0] reserved;
+    input [CW-1:0] granted;
+    input [CW-1:0] left;
+    reg [CW-1:0] avail;
+    reg [CW-1:0] span;
+    reg [CW-1:0] first;
+    begin
+      avail     = not_older(granted, reserved) ? {CW{1'b0}} : (reserved - granted);
+      span      = granted - left;
+      first     = (avail < CREDIT) ? avail : CREDIT;
+      can_grant = (avail != {CW{1'b0}}) &&
+                  (span[CW-1] || ({1'b0, span} + {1'b0, first} <= {1'b0, WINDOW}));
+    end
+  endfunction
+
+  function automatic needs_reserve;
+    input [CW-1:0] demand;
+    input [CW-1:0] reserved;
+    begin
+      needs_reserve = !not_older(reserved, demand);
+    end
+  endfunction
+
+  wire write_live = ram_write && init_done;
+  wire write_grant = write_live && (write_granted != ram_granted_reg[ram_write_flow]);
+  wire write_reserve = write_live && (write_reserved != ram_reserved_reg[ram_write_flow]);
+  wire [NODE_IW-1:0] write_source = ram_write_flow[FLOW_W-1:CLASS_IW];
+  wire [CLASS_IW-1:0] write_class = ram_write_flow[CLASS_IW-1:0];
+
+  // Per flow, the sources of its class served once since it was last served
+  // while it waited: granted while it could be granted, and reserved while
+  // it needed a reservation
+  reg [NODES-1:0] grant_passed_reg[0:FLOWS-1];
+  reg [NODES-1:0] reserve_passed_reg[0:FLOWS-1];
+
+  // With a bucket below one credit only a short last grant can pass, so a
+  // flow with a whole credit left gets no cells at its turn
+  wire small_bucket = (env_shaper_rate != 16'd0) && (env_shaper_burst < 16'd8);
+
+  integer source;
+  reg [FLOW_W-1:0] other;
+  reg prop_grant_turn;
+  reg prop_reserve_turn;
+
+  always @(*) begin
+    prop_grant_turn   = 1'b1;
+    prop_reserve_turn = 1'b1;
+    for (source = 0; source < NODES; source = source + 1) begin
+      other = {source[NODE_IW-1:0], write_class};
+      if (source[NODE_IW-1:0] != write_source) begin
+        if (write_grant && can_grant(
+                ram_reserved_reg[other], ram_granted_reg[other], ram_left_reg[other]
+            ) && grant_passed_reg[other][write_source] && !small_bucket) begin
+          prop_grant_turn = 1'b0;
+        end
+        if (write_reserve && needs_reserve(
+                ram_demand_reg[other], ram_reserved_reg[other]
+            ) && reserve_passed_reg[other][write_source]) begin
+          prop_reserve_turn = 1'b0;
+        end
+      end
+    end
+  end
+
+  integer flow;
+  always @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+        grant_passed_reg[flow]   <= {NODES{1'b0}};
+        reserve_passed_reg[flow] <= {NODES{1'b0}};
+      end
+    end else if (ram_write) begin
+      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+        if (flow[FLOW_W-1:0] == ram_write_flow) begin
+          if (write_granted != ram_granted_reg[flow] ||
+              !can_grant(write_reserved, write_granted, write_left)) begin
+            grant_passed_reg[flow] <= {NODES{1'b0}};
+          end
+          if (write_reserved != ram_reserved_reg[flow] ||
+              !needs_reserve(write_demand, write_reserved)) begin
+            reserve_passed_reg[flow] <= {NODES{1'b0}};
+          end
+        end else if (flow[CLASS_IW-1:0] == write_class) begin
+          if (write_grant && can_grant(
+                  ram_reserved_reg[flow], ram_granted_reg[flow], ram_left_reg[flow]
+              )) begin
+            grant_passed_reg[flow][write_source] <= 1'b1;
+          end
+          if (write_reserve && needs_reserve(ram_demand_reg[flow], ram_reserved_reg[flow])) begin
+            reserve_passed_reg[flow][write_source] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -370,7 +477,8 @@ module gsf_egr_sched_fv #(
   // tractable for the solver.
   wire props_ok = prop_reserved_fit && prop_unreserved_fit && prop_unreserved_whole &&
                   prop_no_floor && prop_order && prop_span && prop_grant_demand &&
-                  prop_reserve_whole && prop_no_overflow;
+                  prop_reserve_whole && prop_no_overflow && prop_grant_turn &&
+                  prop_reserve_turn;
   reg  held_reg = 1'b1;
 
   always @(posedge clk) begin
@@ -381,7 +489,10 @@ module gsf_egr_sched_fv #(
     assume (held_reg);
   end
 
-  always @(posedge clk) begin
+  // The assertions are not clocked. A clocked assertion is checked one step
+  // late, where the assumption above already covers its step and hides
+  // every failure.
+  always @(*) begin
     if (rst_n && init_done) begin
       assert (prop_reserved_fit);
       assert (prop_unreserved_fit);
@@ -392,6 +503,8 @@ module gsf_egr_sched_fv #(
       assert (prop_grant_demand);
       assert (prop_reserve_whole);
       assert (prop_no_overflow);
+      assert (prop_grant_turn);
+      assert (prop_reserve_turn);
     end
   end
 
@@ -437,6 +550,14 @@ module gsf_egr_sched_fv #(
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_no_overflow)
   else $error("gsf_egr_sched_fv: accounting pulse lost");
+
+  grant_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_grant_turn)
+  else $error("gsf_egr_sched_fv: a source granted twice ahead of a flow that could be granted");
+
+  reserve_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_reserve_turn)
+  else $error("gsf_egr_sched_fv: a source reserved twice ahead of a waiting flow");
 
 `endif
 

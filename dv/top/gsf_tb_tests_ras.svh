@@ -715,7 +715,8 @@
   // class 0) for 1,500 cycles, so its granted cells stay in flight and its
   // span is full at some of its turns while the other sources are granted.
   // The loss timeout of node 0 is raised to 4,096 cycles to stay above that
-  // fabric latency.
+  // fabric latency. The output stall and the shaper of node 0 are taken off
+  // at the first jumbo grant, after the reservation wait of ORDER_BOUND.
   //
   // The bound adds to ORDER_BOUND the output of other flows while the jumbo
   // flow is skipped. A skip needs cells of the jumbo flow granted and not yet
@@ -829,6 +830,7 @@
     logic [31:0] unreserved;
     logic        stop;
     logic        stressed;
+    logic        released;
     if (NODES < 4) begin
       u_env.fail("ras_reserve_skip needs four nodes");
       return;
@@ -845,6 +847,7 @@
     start_cells = 0;
     stop = 1'b0;
     stressed = 1'b0;
+    released = 1'b0;
     skip_watch = 1'b1;
 
     fork
@@ -877,7 +880,20 @@
           u_env.send(SKIP_SOURCE, 0, 0, 9216);
           while (skip_base_seq < 0 && !awaited_out) @(posedge clk);
           start_cells = egress_cells;
-          while (!awaited_out && egress_cells - start_cells <= SKIP_BOUND) @(posedge clk);
+
+          // Full output rate and no shaper once the jumbo flow is granted.
+          // Its grants then fill the span well inside the fabric hold, and
+          // the other sources find space to reserve and are granted while it
+          // is full. At the shaper's port rate the jumbo flow took longer to
+          // fill its span than the hold lasts, so it was never skipped.
+          while (!awaited_out && egress_cells - start_cells <= SKIP_BOUND) begin
+            if (skip_jumbo_grants > 0 && !released) begin
+              released = 1'b1;
+              u_env.sink_stall[15:0] = 16'd0;
+              u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'd0);
+            end
+            @(posedge clk);
+          end
         end
         stop = 1'b1;
       end

@@ -41,7 +41,7 @@ The findings of the review of the plan are given in this table.
        packets into one egress, small build), egr_sched_hold,
        egr_sched_random, credit accounting proof (make formal)
      - Unit tests pass. System test passes. The credit
-       accounting proof passes to depth 18, which reaches reservations but
+       accounting proof passes to depth 19, which reaches reservations but
        no grant (Garryowen-SF Formal Proofs, section 3.3). The large-build
        case of 13 flows runs as sys_tri_jumbo_fanin on three large-build
        nodes and passes, with every packet delivered.

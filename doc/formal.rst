@@ -40,9 +40,23 @@ to a copy of the credit table harness (a send never leaves the balance at
 zero) failed at step 22, the step at which the reach run below first finds
 that event.
 
+The assumption is sound only where each property is asserted in the step
+it describes. Yosys checks an assertion made in a clocked block one step
+late, and by then the assumption already covers the failing step, so the
+failure is hidden. The egress scheduler harness therefore makes its
+assertions outside any clocked block. The hiding was shown on that harness
+with a false property (no request entry is ever taken) added to the
+assumption and to the assertions: asserted in the clocked block, it passed a
+bounded run to depth 14, and asserted outside it, it failed at step 9. The
+resequencer, credit table and VOQ harnesses still assert in clocked blocks,
+so their proof results (sections 2.3, 3.3 and 4.3) are not shown to check
+any property under that assumption. The RAM read check is not under it.
+
 The credit table is proved unbounded with ``abc pdr``. An ``abc pdr`` run of
 the egress scheduler harness was stopped unfinished after 15 minutes, so
 that unit, the resequencer and the VOQ manager have bounded proofs only.
+The picker of the egress scheduler is proved unbounded in a harness of its
+own (section 3.4).
 
 Each harness names its reach goals (``goal`` vector). A reach task asserts
 that one goal never occurs, with all properties and the RAM read check left
@@ -266,6 +280,12 @@ Property                   Meaning
 ``prop_reserve_whole``     The reserved count moves only to the demand, so a
                            reservation is whole
 ``prop_no_overflow``       No accounting pulse is lost in the event queues
+``prop_grant_turn``        No source is granted twice ahead of another flow
+                           of its class while that flow can be granted
+                           (section 3.4)
+``prop_reserve_turn``      No source reserves twice ahead of another flow of
+                           its class while that flow needs a reservation
+                           (section 3.4)
 RAM read check             Every port read returns a written word
 ========================== ==================================================
 
@@ -278,7 +298,7 @@ The credit accounting tasks gave the results in this table.
 Task                   Unit             Engine Depth     Result Wall time
 ====================== ================ ====== ========= ====== =========
 ``gsf_credit_tbl.pdr`` credit table     pdr    unbounded pass   82 s
-``gsf_egr_sched.bmc``  egress scheduler bmc3   26        pass   148 s
+``gsf_egr_sched.bmc``  egress scheduler bmc3   19        pass   295 s
 ====================== ================ ====== ========= ====== =========
 
 The reach runs gave the first step of each goal in this table.
@@ -290,15 +310,90 @@ Task                            Goal                               Step Wall tim
 ``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           19   94 s
 ``gsf_credit_tbl.reach_send``   A cell sent against balance        22   141 s
 ``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   133 s
-``gsf_egr_sched.reach_wait``    A reservation waits for space      16   79 s
-``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      21   128 s
-``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 21   237 s
-``gsf_egr_sched.reach_lost``    A declared loss accounted          22   165 s
+``gsf_egr_sched.reach_wait``    A reservation waits for space      18   37 s
+``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   99 s
+``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   115 s
+``gsf_egr_sched.reach_lost``    A declared loss accounted          24   282 s
 =============================== ================================== ==== =========
 
-The egress scheduler proof at depth 26 therefore covers reservations that
-wait for space, grant entries of one credit and of more, and declared
-losses.
+The egress scheduler tasks of this table and the one above were run one at
+a time with ``make -C formal`` on a shared machine. The proof at depth 19
+therefore covers initialization, requests and reservations, including one
+that waits for space (step 18), and ends before the first grant entry
+leaves the unit (step 23). The solver time nearly doubles with each step
+past 16 (206 s in all to the end of step 18), so a deeper run does not fit
+the time of ``make formal``. A run to depth 26 with the assertions in a
+clocked block passed in 148 s, but none of its properties could fail there
+(section 1).
+
+3.4 Turn order
+--------------
+
+While a flow waits, each other source of its class can be served at most
+once per turn of the flow, by reservation or by grant, and a flow whose
+window span can't take its smallest grant (one credit, or the rest of its
+reservation) is skipped at its grant turn (Interface Specification, sections
+7.3 and 7.4). The bound that ``top_reserve_order`` and
+``top_ras_reserve_skip`` check for a jumbo flow rests on these two rules.
+They are checked in three places:
+
+* ``prop_grant_turn`` and ``prop_reserve_turn`` of the egress scheduler
+  harness, proved with the other properties (section 3.3) and run in its
+  Verilator run (section 6). A flow can be granted, or needs a reservation,
+  by the counts last written to the grant RAM for it.
+* The same rules as the concurrent assertions ``grant_turn`` and
+  ``reserve_turn`` of the bound checker ``gsf_egr_sched_chk``, so they run in
+  every unit and system test. Its cover point ``grant_span_skip`` is hit
+  when a source is granted while another flow of its class holds reserved
+  cells that its span rule stops.
+* An unbounded proof of the picker (``gsf_esched_pick``) that serves both
+  reservations and grants, in its own harness ``formal/gsf_esched_pick_fv.sv``
+  with 4 sources, 2 classes, free candidates, enable and charges, and class
+  weights that are free constants. ``prop_turn`` says that no source is
+  picked twice ahead of a flow of its class that stayed a candidate, and
+  ``prop_pick_cand`` that every pick is a candidate.
+
+The scheduler links the picker to the rules. A flow is a grant candidate
+exactly when the span rule admits its smallest grant in the word last
+written for it, from the second cycle after that write. One grant op and one
+reservation op are in flight at a time, so every pick sees the candidates
+that the op ahead left. A flow that the span rule stops leaves the grant
+candidates, and a source can then pass it any number of times until cells
+leave its window. ``gsf_esched_pick.reach_skip`` finds the picker's side of
+that case: a source picked a second time ahead of a flow that left the
+candidates in between.
+
+A bucket below one credit (``SHAPER_BURST`` below 8 with the shaper on) is
+left out of ``prop_grant_turn`` and ``grant_turn``. The shaper then allows a
+grant with a full bucket, but the grant is limited to the tokens held and
+rounded down to whole credits, so a flow with more cells left than the
+bucket holds gets no cells at its turn (section 8).
+
+The reservation picker used to leave out every flow with an op in the
+pipeline and started a reservation in any free slot. With that picker
+``reserve_turn`` fired in ``top_ras_reserve_skip``, at node 0 in cycle
+247,288, where a source reserved twice ahead of a waiting flow. The picker
+now takes every flow that wants a reservation and starts one reservation op
+at a time.
+
+The turn tasks gave the results in this table.
+
+============================== ================================= ====== ========= ====== =========
+Task                           Goal                              Engine Depth     Result Wall time
+============================== ================================= ====== ========= ====== =========
+``gsf_esched_pick.pdr``        ``prop_turn``, ``prop_pick_cand`` pdr    unbounded pass   3 s
+``gsf_esched_pick.reach_skip`` Second pass after a skip          bmc3   20        step 4 2 s
+============================== ================================= ====== ========= ====== =========
+
+With the picker's pointer update changed so that it stays on the picked
+source, ``gsf_esched_pick.pdr`` fails at step 4 and the egress scheduler
+harness fires ``reserve_turn`` in its Verilator run, so both checks see that
+fault. The scheduler harness never reaches the span skip, because a skip
+needs more than 56 cells granted and not yet out of the window, and its 16
+data slots hold at most 32 (16 reserved and not accounted, 16 in windows).
+The skip is reached in simulation, where ``top_ras_reserve_skip`` counts 35
+skipped turns of its jumbo flow with ``grant_turn`` and ``reserve_turn``
+quiet (Garryowen-SF Verification Plan, section 3.4).
 
 4 VOQ lists
 ===========
@@ -394,14 +489,16 @@ Each harness also runs in Verilator from random initial state and random RAM
 contents, for 200,000 cycles on a fixed seed, with the properties as
 concurrent assertions and the unit's bound checker. The testbench fails when
 an assertion fires, when the watchdog expires, or when too little traffic was
-seen. The runs gave the results in this table.
+seen. The picker harness of section 3.4 has no run of its own, because its
+rule runs as ``grant_turn`` and ``reserve_turn`` of the bound checker. The
+runs gave the results in this table.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,467 releases, 102,529 lost markers, 3,908 drops    pass   166 s
 ``gsf_credit_tbl_fv`` 33,083 cells sent, 81 balances emptied, 2,672 returns pass   98 s
-``gsf_egr_sched_fv``  2,541 grant entries, 1,730 reservation waits          pass   94 s
+``gsf_egr_sched_fv``  2,447 grant entries, 1,631 reservation waits          pass   55 s
 ``gsf_voq_mgr_fv``    33,930 dequeues, 1,432 flushes                        pass   73 s
 ===================== ===================================================== ====== =========
 
@@ -448,7 +545,16 @@ The proofs leave out the following:
   section 2.1)
 * a second reset
 * resync (FREEZE, STATE, DONE), returns and aging in the egress credit
-  scheduler, which is proved to depth 26 only
+  scheduler, which is proved to depth 19 only
+* in the egress credit scheduler, any grant entry at ``ce_out`` (the first
+  can leave at step 23, past the depth of 19) and the window span rule,
+  which 16 data slots never bring into play. The turn rules rest there on
+  the picker proof and on the Verilator assertions (section 3.4)
+* a shaper bucket below 8 cells, in which a flow with more cells left than
+  the bucket holds is never granted. The turn properties leave that setting
+  out, and no test uses it
+* every property under the assumption of the resequencer, credit table and
+  VOQ harnesses, which assert in clocked blocks (section 1)
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries

@@ -750,9 +750,10 @@ with the scoreboard's checks.
        free FIFO of node 0 hit, then random traffic
      - Section 11.3, free-list corner case
    * - ``top_ras_reserve_skip``
-     - Four nodes. As ``top_reserve_order``, with the jumbo cells held in
-       the fabric, so the window span rule skips the jumbo flow at its turn.
-       The jumbo packet leaves within its bound.
+     - Four nodes. As ``top_reserve_order`` until the first jumbo grant,
+       then with the output of node 0 at full rate and its shaper off, and
+       the jumbo cells held in the fabric, so the window span rule skips the
+       jumbo flow at its turn. The jumbo packet leaves within its bound.
      - Sections 7.3, 7.4, R-c
 
 3.1 Targets
@@ -977,8 +978,11 @@ only that they never set.
 
 ``top_ras_reserve_skip`` runs the case of ``top_reserve_order`` while the
 data hook of the fabric-element models holds every cell of the jumbo flow
-for 1,500 cycles. The granted jumbo cells then stay in flight, so the span
-of the jumbo flow is full at some of its turns. ``LOSS_TIMEOUT`` of node 0
+for 1,500 cycles. When the first grant entry of the jumbo flow is seen, the
+stall is taken off the output of node 0 and its shaper is turned off
+(``SHAPER_RATE`` 0). The jumbo flow then fills its span within the hold, so
+the span is full at some of its turns, and the other sources find space to
+reserve and are granted meanwhile. ``LOSS_TIMEOUT`` of node 0
 is raised to 4,096 cycles to stay above that fabric latency. The testbench
 estimates the span from the grant entries of node 0 and the jumbo cells
 that have left the hold in sequence, and counts a skipped turn when another
@@ -1004,8 +1008,10 @@ skipped. Its bound is given in this table.
        cells per cycle, two cells of a 64-byte packet in eight beats.
 
 The tests of this section were run on Verilator with
-``python3 scripts/run_tests.py --jobs 2 --filter '^top_ras_'``. Their results
-are given in this table.
+``python3 scripts/run_tests.py --jobs 2 --filter '^top_ras_'``, and
+``top_ras_reserve_skip`` again alone with ``--filter '^top_ras_reserve_skip$'``
+after its stimulus and the reservation picker changed. Their results are
+given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -1035,8 +1041,9 @@ are given in this table.
        ``EBUF_FREE`` and ``EBUF_UNRESERVED`` 991
      - Pass
    * - ``top_ras_reserve_skip``
-     - Two skipped turns, four grants to other sources with the jumbo span
-       full, 1,280 cells of other flows out before the jumbo packet
+     - 35 skipped turns, 47 grants to other sources with the jumbo span
+       full, 1,622 cells of other flows out before the jumbo packet (bound
+       24,920)
      - Pass
 
 3.5 Schedulers, shaper and credit flow
@@ -1250,7 +1257,8 @@ review are given in this table with the tests that cover them.
        ``top_lost_control_cell``, in part ``sys_quad_crc_errors``
      -
    * - R-c, jumbo request starved by small ones
-     - ``egr_sched_hold``, ``top_reserve_order``
+     - ``egr_sched_hold``, ``top_reserve_order``, ``top_ras_reserve_skip``,
+       ``gsf_esched_pick.pdr``
      -
    * - R-d, link failure with packets half sent
      - ``sys_quad_link_death``, ``sys_quad_reset_peer``,

@@ -884,8 +884,8 @@
           // Full output rate and no shaper once the jumbo flow is granted.
           // Its grants then fill the span well inside the fabric hold, and
           // the other sources find space to reserve and are granted while it
-          // is full. At the shaper's port rate the jumbo flow took longer to
-          // fill its span than the hold lasts, so it was never skipped.
+          // is full. With the shaper left at the port rate they got one
+          // grant in all while the span was full, and no turn was skipped.
           while (!awaited_out && egress_cells - start_cells <= SKIP_BOUND) begin
             if (skip_jumbo_grants > 0 && !released) begin
               released = 1'b1;

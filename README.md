@@ -187,7 +187,7 @@ goals and cover points listed there as known misses.
 | Layout | `make pnr` lays out each unit from the same configuration and constraints, but no unit has yet been routed clean: the replay RAM stopped in detailed routing with 913 violations after two iterations, the spray unit failed global routing at 40% utilization and was stopped at 20%, and the transmit scheduler was stopped in global routing. Three unit boundaries (replay RAM `rp_req` to `rp_gnt`, spray `s_ctrl_desc` to `s_back_ready`, transmit scheduler `dest_blocked` to `deq_voq`) have a combinational input-to-output path that cannot meet a split port budget, and the replay RAM sends macro read data out unregistered. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
 | Output held in bursts (`sys_quad_output_bursts`) | With the output of node 0 held in bursts while every node sends to it, a granted cell can find no data slot (NO_SLOT) and its packet is lost. The drop depends on timing, and the test passed on commit d9e25fd. Each link receiver holds one free slot taken in advance, and unreserved space counts those slots as free, so with little space free the slots can all sit in other receivers. The fix is a shared set of staged slots that any starting receiver takes; keeping LINKS-1 slots out of every reservation passes this test but breaks the reservation rule and `gsf_credit_flush_unreserved_return`. The three-node large-build form of the test passes |
-| Reservation skip (`top_ras_reserve_skip`) | On the three-stage egress scheduler the stimulus no longer makes the window span rule skip the jumbo flow at its turn, so the bound of `top_reserve_order` with skips is not exercised. The test passed on the two-stage scheduler (1,280 cells of other flows against a 24,920-cell bound) |
+| Shaper bucket below one credit | With the shaper on and `SHAPER_BURST` below 8, a grant is limited to the tokens held and rounded down to whole credits, so a flow with more cells left than the bucket holds is never granted. No test uses that setting, and the turn order checks leave it out |
 | DWRR shares (`sys_quad_tx_sched`, `tx_sched_dwrr_one`, `tx_sched_large_dwrr_one`) | A class whose only VOQ is still in the three-cycle dequeue pipeline counts as having no eligible VOQ, so its DWRR visit ends and the rest of its quantum is lost. Quanta of 8, 16, 24 and 32 cells then give about 23, 26, 26 and 25% of the cells. Keeping the turn while that VOQ holds cells and balance gave 10.1, 20.0, 29.9 and 40.0%, but `top_tx_all_links_start_large` then failed with links of node 0 left without a cell start for 200 cycles, so the change was taken back |
 | Egress buffer double-bit cover point | No test injects a double-bit error in the egress buffer (`cover:ecc_uncorr_ebuf`). It was hit before only by scrub reads of never-written words, which initialization now writes |
 | Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one. No test reaches it |
@@ -200,7 +200,7 @@ goals and cover points listed there as known misses.
 | Mutant M04 waived, M32 survivor | M32 (the credit table's cover step, `next_ok` set instead of cleared) survived every credit table unit test and has no killing test or equivalence proof yet. M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. Row M02 left the table because its line is gone (the reassembly initialization was rewritten), and rows M31 and M32 were drawn |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it did not flag the drop of `sys_quad_output_bursts` |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | The resequencer proofs are bounded (depth 27, expiry 29, errors 25), and with every flow and both links active they reach only step 24, so the loss expiry and the release behind it are proved in the narrowed `expiry` task only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The VOQ lists are proved at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 26 with no returns, resync or aging in its traffic |
+| Formal | The resequencer proofs are bounded (depth 27, expiry 29, errors 25), and with every flow and both links active they reach only step 24, so the loss expiry and the release behind it are proved in the narrowed `expiry` task only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The VOQ lists are proved at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its turn order rests on an unbounded proof of its picker. The resequencer, credit table and VOQ harnesses assert in clocked blocks, whose failures their held-property assumption hides, so their proofs are not shown to check their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue, and a pick that meets a flush still in the table's pipeline fired it in a formal harness. Whether that race occurs in the full design has not been checked |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |

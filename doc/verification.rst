@@ -982,8 +982,8 @@ for 1,500 cycles. When the first grant entry of the jumbo flow is seen, the
 stall is taken off the output of node 0 and its shaper is turned off
 (``SHAPER_RATE`` 0). The jumbo flow then fills its span within the hold, so
 the span is full at some of its turns, and the other sources find space to
-reserve and are granted meanwhile. ``LOSS_TIMEOUT`` of node 0
-is raised to 4,096 cycles to stay above that fabric latency. The testbench
+reserve and are granted meanwhile. ``LOSS_TIMEOUT`` of node 0 is raised to
+4,096 cycles to stay above that fabric latency. The testbench
 estimates the span from the grant entries of node 0 and the jumbo cells
 that have left the hold in sequence, and counts a skipped turn when another
 source gets two grants while the span is full. The test fails if no turn is

@@ -152,7 +152,11 @@ Each figure names the make target and the test or report that measured it.
 The requirement's target is given beside it. The simulation figures come
 from the `.ci/run` of commit d9e25fd, the last commit that changed RTL
 other than the transmit scheduler's DWRR turn, which was taken back after
-it.
+it. The egress scheduler's reservation picker changed later (one reservation
+op at a time). On that change `sys_quad_throughput` gave 3.905 Gb/s and
+`sys_quad_isolation` 0.129 points and 99.911%, with twelve other four-node
+system tests passing (`python3 scripts/run_tests.py --jobs 1 --filter`
+on those tests).
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|

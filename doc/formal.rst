@@ -391,9 +391,11 @@ harness fires ``reserve_turn`` in its Verilator run, so both checks see that
 fault. The scheduler harness never reaches the span skip, because a skip
 needs more than 56 cells granted and not yet out of the window, and its 16
 data slots hold at most 32 (16 reserved and not accounted, 16 in windows).
-The skip is reached in simulation, where ``top_ras_reserve_skip`` counts 35
-skipped turns of its jumbo flow with ``grant_turn`` and ``reserve_turn``
-quiet (Garryowen-SF Verification Plan, section 3.4).
+The skip is reached in simulation. In a coverage run of
+``top_ras_reserve_skip`` (``python3 scripts/run_tests.py --jobs 1 --coverage
+--filter '^top_ras_reserve_skip$'``) the test counted 35 skipped turns of its
+jumbo flow and ``grant_span_skip`` was hit 94 times, with ``grant_turn`` and
+``reserve_turn`` quiet (Garryowen-SF Verification Plan, section 3.4).
 
 4 VOQ lists
 ===========

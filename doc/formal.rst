@@ -371,10 +371,10 @@ bucket holds gets no cells at its turn (section 8).
 
 The reservation picker used to leave out every flow with an op in the
 pipeline and started a reservation in any free slot. With that picker
-``reserve_turn`` fired in ``top_ras_reserve_skip``, at node 0 in cycle
-15,455 of the run, where a source reserved twice ahead of a waiting flow. The picker
-now takes every flow that wants a reservation and starts one reservation op
-at a time.
+``reserve_turn`` fired in ``top_ras_reserve_skip``, at node 0 in cycle 15,455
+of the run, where a source reserved twice ahead of a waiting flow. The
+picker now takes every flow that wants a reservation and starts one
+reservation op at a time.
 
 The turn tasks gave the results in this table.
 

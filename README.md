@@ -155,8 +155,8 @@ other than the transmit scheduler's DWRR turn, which was taken back after
 it. The egress scheduler's reservation picker changed later (one reservation
 op at a time). On that change `sys_quad_throughput` gave 3.905 Gb/s and
 `sys_quad_isolation` 0.129 points and 99.911%, with twelve other four-node
-system tests passing (`python3 scripts/run_tests.py --jobs 1 --filter`
-on those tests).
+system tests and the large build's `sys_tri_jumbo_fanin` passing (`python3
+scripts/run_tests.py --jobs 1 --filter` on those tests).
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|

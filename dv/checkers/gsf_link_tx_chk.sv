@@ -87,10 +87,14 @@ module gsf_link_tx_chk (
       rp_req && !rp_gnt |=> rp_req && $stable(rp_we) && $stable(rp_addr))
   else $error("gsf_link_tx_chk: replay RAM request withdrawn before grant");
 
+  replay_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_gnt |-> rp_req)
+  else $error("gsf_link_tx_chk: replay RAM grant without a request");
+
   replay_read_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> rp_rvalid == $past(rp_req && rp_gnt && !rp_we))
-  else $error("gsf_link_tx_chk: replay RAM data not one cycle after a granted read");
+      $past(rst_n) && $past(rst_n, 2) |-> rp_rvalid == $past(rp_req && rp_gnt && !rp_we, 2))
+  else $error("gsf_link_tx_chk: replay RAM data not two cycles after a granted read");
 
   accept_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready |-> link_state == `GSF_LINK_UP)

@@ -245,7 +245,8 @@ module gsf_link_tx_list (
   // Replay RAM port
   // ----------------------------------------------------------------------------
   // Entry writes go first, so a fetch or release of a cell never reads its
-  // entry before it is written.
+  // entry before it is written. A read stays in flight from its grant to its
+  // data, two cycles later, and the next operation is granted after that.
   wire             need_fetch;
   wire [SEQ_W-1:0] rel_target;
   wire             need_release;
@@ -261,7 +262,11 @@ module gsf_link_tx_list (
       op_reg        <= OP_NONE;
       flight_op_reg <= OP_NONE;
     end else begin
-      flight_op_reg <= (rp_gnt && (op_reg != OP_WRITE)) ? op_reg : OP_NONE;
+      if (rp_gnt && (op_reg != OP_WRITE)) begin
+        flight_op_reg <= op_reg;
+      end else if (rp_rvalid) begin
+        flight_op_reg <= OP_NONE;
+      end
       if (op_reg != OP_NONE) begin
         if (rp_gnt) begin
           op_reg <= OP_NONE;

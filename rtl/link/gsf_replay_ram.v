@@ -51,11 +51,17 @@ module gsf_replay_ram #(
   end
 
   // ----------------------------------------------------------------------------
-  // Round-robin grant
+  // Registered round-robin grant
   // ----------------------------------------------------------------------------
+  // A requester holds its request, direction, address and write data until
+  // the cycle of its grant. The link granted last is masked out of the next
+  // choice, because its request is still raised while it sees the grant.
   wire [ LINKS-1:0] grant;
   wire [LINK_W-1:0] grant_idx;
-  wire [ LINKS-1:0] req_open = rp_req & {LINKS{!init_busy_reg}};
+  reg  [ LINKS-1:0] grant_reg;
+  reg  [LINK_W-1:0] grant_idx_reg;
+  reg               granted_reg;
+  wire [ LINKS-1:0] req_open = rp_req & ~grant_reg & {LINKS{!init_busy_reg}};
   wire              granted = |req_open;
 
   gsf_rr_arb #(
@@ -69,19 +75,32 @@ module gsf_replay_ram #(
       .accept   (granted)
   );
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_reg     <= {LINKS{1'b0}};
+      grant_idx_reg <= {LINK_W{1'b0}};
+      granted_reg   <= 1'b0;
+    end else begin
+      grant_reg     <= grant;
+      grant_idx_reg <= grant_idx;
+      granted_reg   <= granted;
+    end
+  end
+
   // ----------------------------------------------------------------------------
   // RAM access
   // ----------------------------------------------------------------------------
-  wire [        4:0] link_addr = rp_addr[grant_idx*5+:5];
-  wire [ ADDR_W-1:0] port_addr = {grant_idx, link_addr};
-  wire               port_we = rp_we[grant_idx];
-  wire [ENTRY_W-1:0] port_wdata = rp_wdata[grant_idx*ENTRY_W+:ENTRY_W];
+  wire [        4:0] link_addr = rp_addr[grant_idx_reg*5+:5];
+  wire [ ADDR_W-1:0] port_addr = {grant_idx_reg, link_addr};
+  wire               port_we = rp_we[grant_idx_reg];
+  wire [ENTRY_W-1:0] port_wdata = rp_wdata[grant_idx_reg*ENTRY_W+:ENTRY_W];
 
-  wire               ram_req = init_busy_reg || granted;
+  wire               ram_req = init_busy_reg || granted_reg;
   wire               ram_we = init_busy_reg || port_we;
   wire [ ADDR_W-1:0] ram_addr = init_busy_reg ? init_addr_reg : port_addr;
   wire [ENTRY_W-1:0] ram_wdata = init_busy_reg ? {ENTRY_W{1'b0}} : port_wdata;
   wire               ram_rvalid;
+  wire [ENTRY_W-1:0] ram_rdata;
   wire               rd_err_corr;
   wire               rd_err_uncorr;
 
@@ -96,7 +115,7 @@ module gsf_replay_ram #(
       .addr         (ram_addr),
       .wdata        (ram_wdata),
       .rvalid       (ram_rvalid),
-      .rdata        (rp_rdata),
+      .rdata        (ram_rdata),
       .rd_err_corr  (rd_err_corr),
       .rd_err_uncorr(rd_err_uncorr),
       .scrub_en     (scrub_en && !init_busy_reg),
@@ -105,21 +124,35 @@ module gsf_replay_ram #(
   );
 
   // ----------------------------------------------------------------------------
-  // Read return
+  // Registered read return
   // ----------------------------------------------------------------------------
-  reg [LINKS-1:0] read_grant_reg;
+  reg [  LINKS-1:0] read_link_reg;
+  reg [  LINKS-1:0] rvalid_reg;
+  reg [ENTRY_W-1:0] rdata_reg;
+  reg               runcorr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_grant_reg <= {LINKS{1'b0}};
+      read_link_reg <= {LINKS{1'b0}};
+      rvalid_reg    <= {LINKS{1'b0}};
+      runcorr_reg   <= 1'b0;
     end else begin
-      read_grant_reg <= port_we ? {LINKS{1'b0}} : grant;
+      read_link_reg <= (granted_reg && !port_we) ? grant_reg : {LINKS{1'b0}};
+      rvalid_reg    <= read_link_reg & {LINKS{ram_rvalid}};
+      runcorr_reg   <= rd_err_uncorr;
     end
   end
 
-  assign rp_gnt     = grant;
-  assign rp_rvalid  = read_grant_reg & {LINKS{ram_rvalid}};
-  assign rp_runcorr = rd_err_uncorr;
+  always @(posedge clk) begin
+    if (ram_rvalid) begin
+      rdata_reg <= ram_rdata;
+    end
+  end
+
+  assign rp_gnt     = grant_reg;
+  assign rp_rvalid  = rvalid_reg;
+  assign rp_rdata   = rdata_reg;
+  assign rp_runcorr = runcorr_reg;
 
   // Corrected reads are already counted through err_corr, which also
   // covers the scrub

@@ -53,6 +53,30 @@ module gsf_spray #(
   assign m_tx_desc  = out_desc_reg;
 
   // ----------------------------------------------------------------------------
+  // Input skid registers
+  // ----------------------------------------------------------------------------
+  // Every ready comes from a flop. A source is taken straight into the choice
+  // while its skid register is empty, and a descriptor that is not placed in
+  // the cycle it is taken waits in the skid register instead.
+  reg           ctrl_skid_valid_reg;
+  reg  [DW-1:0] ctrl_skid_desc_reg;
+  reg           back_skid_valid_reg;
+  reg  [DW-1:0] back_skid_desc_reg;
+  reg           data_skid_valid_reg;
+  reg  [DW-1:0] data_skid_desc_reg;
+
+  wire          ctrl_valid = ctrl_skid_valid_reg || s_ctrl_valid;
+  wire [DW-1:0] ctrl_desc = ctrl_skid_valid_reg ? ctrl_skid_desc_reg : s_ctrl_desc;
+  wire          back_valid = back_skid_valid_reg || s_back_valid;
+  wire [DW-1:0] back_desc = back_skid_valid_reg ? back_skid_desc_reg : s_back_desc;
+  wire          data_valid = data_skid_valid_reg || s_data_valid;
+  wire [DW-1:0] data_desc = data_skid_valid_reg ? data_skid_desc_reg : s_data_desc;
+
+  assign s_ctrl_ready = !ctrl_skid_valid_reg;
+  assign s_back_ready = !back_skid_valid_reg;
+  assign s_data_ready = !data_skid_valid_reg;
+
+  // ----------------------------------------------------------------------------
   // Usable links per source
   // ----------------------------------------------------------------------------
   reg [LINKS-1:0] soon;
@@ -89,20 +113,20 @@ module gsf_spray #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [LINKS-1:0] orphan_links = free_links & plane_mask(peer_mask, out_desc_reg);
-  wire [LINKS-1:0] ctrl_links = free_links & plane_mask(peer_mask, s_ctrl_desc);
-  wire [LINKS-1:0] back_links = free_links & plane_mask(peer_mask, s_back_desc);
-  wire [LINKS-1:0] data_links = free_links & plane_mask(peer_mask, s_data_desc);
+  wire [LINKS-1:0] ctrl_links = free_links & plane_mask(peer_mask, ctrl_desc);
+  wire [LINKS-1:0] back_links = free_links & plane_mask(peer_mask, back_desc);
+  wire [LINKS-1:0] data_links = free_links & plane_mask(peer_mask, data_desc);
 
   // ----------------------------------------------------------------------------
   // Source choice
   // ----------------------------------------------------------------------------
-  // The register takes a new descriptor when it is empty or hands its own
-  // over this cycle. Order: withdrawn, control, handed back, data.
+  // The output register takes a new descriptor when it is empty or hands its
+  // own over this cycle. Order: withdrawn, control, handed back, data.
   wire reg_free = !out_valid_reg || handed;
   wire take_orphan = out_valid_reg && out_orphan_reg && (orphan_links != {LINKS{1'b0}});
-  wire take_ctrl = reg_free && s_ctrl_valid && (ctrl_links != {LINKS{1'b0}});
-  wire take_back = reg_free && !take_ctrl && s_back_valid && (back_links != {LINKS{1'b0}});
-  wire take_data = reg_free && !take_ctrl && !take_back && s_data_valid
+  wire take_ctrl = reg_free && ctrl_valid && (ctrl_links != {LINKS{1'b0}});
+  wire take_back = reg_free && !take_ctrl && back_valid && (back_links != {LINKS{1'b0}});
+  wire take_data = reg_free && !take_ctrl && !take_back && data_valid
       && (data_links != {LINKS{1'b0}});
   wire load = take_orphan || take_ctrl || take_back || take_data;
 
@@ -115,19 +139,39 @@ module gsf_spray #(
       choice_desc  = out_desc_reg;
     end else if (take_ctrl) begin
       choice_links = ctrl_links;
-      choice_desc  = s_ctrl_desc;
+      choice_desc  = ctrl_desc;
     end else if (take_back) begin
       choice_links = back_links;
-      choice_desc  = s_back_desc;
+      choice_desc  = back_desc;
     end else begin
       choice_links = data_links;
-      choice_desc  = s_data_desc;
+      choice_desc  = data_desc;
     end
   end
 
-  assign s_ctrl_ready = take_ctrl;
-  assign s_back_ready = take_back;
-  assign s_data_ready = take_data;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_skid_valid_reg <= 1'b0;
+      back_skid_valid_reg <= 1'b0;
+      data_skid_valid_reg <= 1'b0;
+    end else begin
+      ctrl_skid_valid_reg <= ctrl_valid && !take_ctrl;
+      back_skid_valid_reg <= back_valid && !take_back;
+      data_skid_valid_reg <= data_valid && !take_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!ctrl_skid_valid_reg) begin
+      ctrl_skid_desc_reg <= s_ctrl_desc;
+    end
+    if (!back_skid_valid_reg) begin
+      back_skid_desc_reg <= s_back_desc;
+    end
+    if (!data_skid_valid_reg) begin
+      data_skid_desc_reg <= s_data_desc;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Soonest start, round-robin among ties

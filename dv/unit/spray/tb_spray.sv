@@ -144,6 +144,10 @@ module tb_spray;
   bit [DW-1:0] orphan_desc;
   bit          last_unreachable[NODES];
 
+  // Input skid registers, by source: control, handed back, data
+  bit          skid_valid[3];
+  bit [DW-1:0] skid_desc [3];
+
   function automatic bit [LINKS-1:0] usable(input bit [DW-1:0] d, input bit [LINKS-1:0] handing);
     bit [LINKS-1:0] u;
     int dest = d[`GSF_ID_DEST];
@@ -183,6 +187,11 @@ module tb_spray;
     bit [LINKS-1:0] u_data;
     int src = -1;
     bit [DW-1:0] d;
+    bit in_valid[3];
+    bit [DW-1:0] in_desc[3];
+    bit cand_valid[3];
+    bit [DW-1:0] cand_desc[3];
+    bit withdrawing;
 
     // The offer made by the last choice
     if (expect_offer) begin
@@ -216,36 +225,46 @@ module tb_spray;
       end
     end
 
+    // Readies come from the skid registers, and a source is taken when ready
+    in_valid = '{s_ctrl_valid, s_back_valid, s_data_valid};
+    in_desc  = '{s_ctrl_desc, s_back_desc, s_data_desc};
+    if (s_ctrl_ready != !skid_valid[0]) fail("s_ctrl_ready differs from the skid state");
+    if (s_back_ready != !skid_valid[1]) fail("s_back_ready differs from the skid state");
+    if (s_data_ready != !skid_valid[2]) fail("s_data_ready differs from the skid state");
+    for (int x = 0; x < 3; x++) begin
+      cand_valid[x] = skid_valid[x] || in_valid[x];
+      cand_desc[x]  = skid_valid[x] ? skid_desc[x] : in_desc[x];
+    end
+    if (in_valid[0] && !skid_valid[0]) void'(ctrl_q.pop_front());
+    if (in_valid[1] && !skid_valid[1]) void'(back_q.pop_front());
+    if (in_valid[2] && !skid_valid[2]) void'(data_q.pop_front());
+
     // Withdrawal from a link that left admission
-    if (!orphan && (handing != 0) && !handed && ((handing & ~link_admit) != 0)) begin
+    withdrawing = !orphan && (handing != 0) && !handed && ((handing & ~link_admit) != 0);
+    if (withdrawing) begin
       orphan = 1'b1;
       orphan_desc = m_tx_desc;
       withdrawals++;
-      return;
     end
 
     // Expected choice this cycle
     reg_free = (handing == 0 && !orphan) || handed;
     u_orphan = usable(orphan_desc, handing);
-    u_ctrl   = usable(s_ctrl_desc, handing);
-    u_back   = usable(s_back_desc, handing);
-    u_data   = usable(s_data_desc, handing);
-    if (orphan) begin
+    u_ctrl   = usable(cand_desc[0], handing);
+    u_back   = usable(cand_desc[1], handing);
+    u_data   = usable(cand_desc[2], handing);
+    if (withdrawing) begin
+      src = -1;
+    end else if (orphan) begin
       if (u_orphan != 0) src = 3;
     end else if (reg_free) begin
-      if (s_ctrl_valid && u_ctrl != 0) src = 0;
-      else if (s_back_valid && u_back != 0) src = 1;
-      else if (s_data_valid && u_data != 0) src = 2;
+      if (cand_valid[0] && u_ctrl != 0) src = 0;
+      else if (cand_valid[1] && u_back != 0) src = 1;
+      else if (cand_valid[2] && u_data != 0) src = 2;
     end
-    if (s_ctrl_ready != (src == 0))
-      fail($sformatf("s_ctrl_ready %0d, expected source %0d", s_ctrl_ready, src));
-    if (s_back_ready != (src == 1))
-      fail($sformatf("s_back_ready %0d, expected source %0d", s_back_ready, src));
-    if (s_data_ready != (src == 2))
-      fail($sformatf("s_data_ready %0d, expected source %0d", s_data_ready, src));
     if (src >= 0) begin
       bit [LINKS-1:0] u = src == 0 ? u_ctrl : src == 1 ? u_back : src == 2 ? u_data : u_orphan;
-      d = src == 0 ? s_ctrl_desc : src == 1 ? s_back_desc : src == 2 ? s_data_desc : orphan_desc;
+      d = src == 3 ? orphan_desc : cand_desc[src];
       expect_link = choose(u);
       if (tx_start_wait[expect_link*5+:5] > HORIZON) fail("choice beyond the horizon");
       rr_ptr = (expect_link + 1) % LINKS;
@@ -253,9 +272,12 @@ module tb_spray;
       expect_offer = 1'b1;
       if (src != 3) offered.push_back(d);
       orphan = 1'b0;
-      if (src == 0) void'(ctrl_q.pop_front());
-      if (src == 1) void'(back_q.pop_front());
-      if (src == 2) void'(data_q.pop_front());
+    end
+
+    // A source taken but not placed waits in its skid register
+    for (int x = 0; x < 3; x++) begin
+      skid_valid[x] = cand_valid[x] && (src != x);
+      if (skid_valid[x]) skid_desc[x] = cand_desc[x];
     end
   endtask
 
@@ -288,8 +310,8 @@ module tb_spray;
 
   task automatic drain(input int limit);
     int n = 0;
-    while ((data_q.size() > 0 || ctrl_q.size() > 0 || back_q.size() > 0 || offered.size() > 0)
-           && n < limit) begin
+    while ((data_q.size() > 0 || ctrl_q.size() > 0 || back_q.size() > 0 || offered.size() > 0 ||
+            skid_valid[0] || skid_valid[1] || skid_valid[2]) && n < limit) begin
       drive();
       n++;
     end
@@ -427,6 +449,7 @@ module tb_spray;
       ctrl_zero_mask[i] = 0;
     end
     for (int n = 0; n < NODES; n++) last_unreachable[n] = 1'b0;
+    for (int x = 0; x < 3; x++) skid_valid[x] = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     case (scenario)

@@ -247,6 +247,18 @@ module gsf_link_tx #(
     end
   end
 
+  // The hand-back starts the cycle after the link stops taking new cells, so
+  // m_back_valid comes from flops and not from link_state
+  reg back_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_open_reg <= 1'b0;
+    end else begin
+      back_open_reg <= !(state_run && new_ok);
+    end
+  end
+
   // ----------------------------------------------------------------------------
   // Cell in transmission
   // ----------------------------------------------------------------------------
@@ -458,7 +470,7 @@ module gsf_link_tx #(
   // Outputs
   // ----------------------------------------------------------------------------
   assign s_desc_ready = (state_reg == ST_RUN) && (link_state == `GSF_LINK_UP) && !wait_valid_reg;
-  assign m_back_valid = wait_valid_reg && ((state_reg != ST_RUN) || !new_ok);
+  assign m_back_valid = wait_valid_reg && back_open_reg;
   assign m_back_desc = wait_desc_reg;
 
   assign buf_rd_valid = rd_issue;

@@ -1200,6 +1200,14 @@ that stops qualifying before taking it is placed again. Control cells are
 handed out ahead of data cells. A model need not predict which link a cell
 takes, only that the rules of sections 5 and 8 hold.
 
+The spray unit places at most one descriptor per cycle. It has three
+sources: control cells, descriptors handed back by links that left up, and
+data cells. Each source has a one-entry holding register in front of the
+choice, so a descriptor that finds no qualifying link is taken and held
+there, and the next descriptor of that source waits until it is placed. A
+link that leaves up offers its waiting descriptor back from the following
+cycle.
+
 6.9 Flush
 ---------
 
@@ -2930,6 +2938,15 @@ table.
        cycle after it is raised, oldest first and the lower link on a tie.
        Its answer comes at most LINKS + 1 cycles after the request, within
        the transmitter's budget of seven cycles.
+   * - Replay RAM accesses by several transmitters
+     - The transmitters share one single-port replay RAM. One request is
+       granted per cycle, round-robin, from the requests of the cycle
+       before, and a link granted in one cycle is passed over in the next.
+       The access is made in the grant cycle and read data comes back two
+       cycles after it. A transmitter has at most one access outstanding,
+       so it is granted at most LINKS cycles after its request and has its
+       read data at most LINKS + 2 cycles after it. Each transmitter writes
+       a cell's entry before it reads it for a replay or a release.
    * - Loss timer expiry and arrival of the missing cell in one cycle
      - Order free. The cell is either released normally or, when the
        sequence was declared lost first, dropped as stale.

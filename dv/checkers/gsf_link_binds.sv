@@ -86,3 +86,15 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .fin_valid   (fin_valid_reg),
     .fin_shed    (fin_shed_reg)
 );
+
+bind gsf_replay_ram gsf_replay_ram_chk #(
+    .LINKS(LINKS)
+) u_gsf_replay_ram_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_busy(init_busy_reg),
+    .rp_req   (rp_req),
+    .rp_we    (rp_we),
+    .rp_gnt   (rp_gnt),
+    .rp_rvalid(rp_rvalid)
+);

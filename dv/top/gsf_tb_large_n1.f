@@ -10,6 +10,7 @@ dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ibuf_arb_chk.sv
 dv/checkers/gsf_link_rx_chk.sv
 dv/checkers/gsf_link_tx_chk.sv
+dv/checkers/gsf_replay_ram_chk.sv
 dv/checkers/gsf_peer_ctl_chk.sv
 dv/checkers/gsf_ram_chk.sv
 dv/checkers/gsf_reasm_chk.sv

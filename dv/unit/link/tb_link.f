@@ -25,6 +25,7 @@ dv/checkers/gsf_ram_chk.sv
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_common_binds.sv
 dv/checkers/gsf_link_tx_chk.sv
+dv/checkers/gsf_replay_ram_chk.sv
 dv/checkers/gsf_link_rx_chk.sv
 dv/checkers/gsf_link_binds.sv
 dv/unit/link/tb_link.sv

@@ -53,9 +53,10 @@ module gsf_replay_ram #(
   // ----------------------------------------------------------------------------
   // Registered round-robin grant
   // ----------------------------------------------------------------------------
-  // A requester holds its request, direction, address and write data until
-  // the cycle of its grant. The link granted last is masked out of the next
-  // choice, because its request is still raised while it sees the grant.
+  // A requester holds its request, direction and address up to the cycle of
+  // its grant, and the write data of that cycle is written. The link granted
+  // last is masked out of the next choice, because its request is still
+  // raised while it sees the grant.
   wire [ LINKS-1:0] grant;
   wire [LINK_W-1:0] grant_idx;
   reg  [ LINKS-1:0] grant_reg;

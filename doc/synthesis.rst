@@ -532,10 +532,8 @@ step.
      - After clock tree synthesis. Stopped in global routing
 
 Slack is the worst over both corners, as the flow reports it after each
-step. No unit has yet been laid out clean, so ``syn/pnr_report.py`` and the
-routed-unit mode of ``syn/sta.tcl`` have not yet run on a finished unit.
-The runs of the other units and of the large build's units have not been
-made.
+step. None of these runs reached the end of the flow. The runs of the
+other units and of the large build's units have not been made.
 
 The replay RAM (``replay_ram``) was the first unit run, to prove the
 settings. Its macro, macro halo, power grid, placement, clock tree and
@@ -562,6 +560,51 @@ to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
 port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
+
+The replay RAM and the spray unit now have registered boundaries. The
+replay RAM registers its round-robin grant and the read data it returns.
+The spray unit takes each of its three sources through a one-entry skid
+register, so every ready it drives comes from a flop, and the link
+transmitter drives its hand-back valid from a flop. The spray unit's skid
+registers add 171 flop bits. Both units were laid out again from the RTL of
+commit 3299fe3, with their floorplan lines of ``syn/config.mk`` unchanged,
+as two runs side by side of one core each (``make pnr
+PNR_RUNS="small/replay_ram" FLOW_CORES=1`` and the same for
+``small/spray``). Their figures are given in this table. Those of a
+finished unit are the lines of ``syn/pnr_report.py``, with slack as the
+worst of both corners, and those of an unfinished unit come from the flow's
+last completed step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 34
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Worst setup, hold (ns)
+     - Outcome
+   * - ``small/replay_ram``
+     - 2,475
+     - 34,348
+     - 3.237, 0.208
+     - Not finished. Slack is from global routing, which had no overflow
+       and no failing endpoint. Detailed routing ended with no DRC
+       violation, the antenna check then found 5 violations, and after
+       diodes were added and the nets routed again it found 3. The run was
+       stopped in the following detailed route
+   * - ``small/spray``
+     - 2,190
+     - 35,067
+     - 1.547, 0.192
+     - Clean. Every net routed, no DRC violation, 72,104 um of wire.
+       Setup slack 1.547 ns slow and 5.188 ns fast, hold slack 0.620 ns
+       slow and 0.192 ns fast
+
+The worst setup path of the replay RAM now runs from the write data inputs
+(``rp_wdata``) into the macro, and that of the spray unit from a descriptor
+input (``s_ctrl_desc``) to the output register (``m_tx_desc``). Neither unit
+has a path from an input to an output without a register.
 
 7 Gate-level runs
 =================

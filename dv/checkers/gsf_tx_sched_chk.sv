@@ -85,13 +85,18 @@ module gsf_tx_sched_chk #(
   // ----------------------------------------------------------------------------
   // Picks
   // ----------------------------------------------------------------------------
+  // Enable and blocking reach the pick through the scheduler's own registers
+  logic [NODES-1:0] blocked_before;
+
+  always @(posedge clk) blocked_before <= dest_blocked;
+
   pick_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> cfg_enable)
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> $past(cfg_enable))
   else $error("gsf_tx_sched_chk: pick while disabled");
 
   pick_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid |-> cells_bits[deq_voq] && bal_bits[deq_voq] && !dest_blocked[deq_dest])
+      deq_valid |-> cells_bits[deq_voq] && bal_bits[deq_voq] && !blocked_before[deq_dest])
   else $error("gsf_tx_sched_chk: pick of a VOQ without cells, balance or reachable destination");
 
   repick_1 :

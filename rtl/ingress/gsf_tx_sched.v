@@ -45,10 +45,29 @@ module gsf_tx_sched #(
   localparam VOQS = NODES * CLASSES;
   localparam CLASS_IW = CLASSES > 1 ? $clog2(CLASSES) : 1;
   localparam NODE_IW = NODES > 1 ? $clog2(NODES) : 1;
-  localparam DEF_W = 9;
   localparam OUT_DEPTH = 4;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer LAST_NODE = NODES - 1;
+
+  // ----------------------------------------------------------------------------
+  // Configuration
+  // ----------------------------------------------------------------------------
+  // Registered here, so that no input reaches deq_voq in the cycle it changes
+  reg                  enable_reg;
+  reg [`GSF_CLASS_W:0] strict_level_reg;
+  reg [ CLASSES*8-1:0] quantum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg       <= 1'b0;
+      strict_level_reg <= {(`GSF_CLASS_W + 1) {1'b0}};
+      quantum_reg      <= {(CLASSES * 8) {1'b0}};
+    end else begin
+      enable_reg       <= cfg_enable;
+      strict_level_reg <= cfg_strict_level;
+      quantum_reg      <= cfg_quantum;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Eligibility bitmaps
@@ -148,18 +167,36 @@ module gsf_tx_sched #(
     end
   endfunction
 
-  reg     [VOQS-1:0] eligible;
-  integer            v;
+  // Eligible VOQs, and those of them with no pick in flight
+  reg     [   VOQS-1:0] eligible;
+  reg     [   VOQS-1:0] pickable;
+  reg     [CLASSES-1:0] class_eligible;
+  integer               v;
 
   always @(*) begin
+    class_eligible = {CLASSES{1'b0}};
     for (v = 0; v < VOQS; v = v + 1) begin
       eligible[v] = cells_next[v] && bal_next[v] && !dest_blocked[v/CLASSES];
+      if (eligible[v]) begin
+        class_eligible[v%CLASSES] = 1'b1;
+      end
     end
+    pickable = eligible;
     if (pick1_valid_reg) begin
-      eligible[pick1_voq_reg] = 1'b0;
+      pickable[pick1_voq_reg] = 1'b0;
     end
     if (pick2_valid_reg) begin
-      eligible[pick2_voq_reg] = 1'b0;
+      pickable[pick2_voq_reg] = 1'b0;
+    end
+  end
+
+  reg [CLASSES-1:0] class_eligible_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_eligible_reg <= {CLASSES{1'b0}};
+    end else begin
+      class_eligible_reg <= class_eligible;
     end
   end
 
@@ -191,7 +228,7 @@ module gsf_tx_sched #(
     for (c = 0; c < CLASSES; c = c + 1) begin
       class_vec = {NODE_SPAN{1'b0}};
       for (d = 0; d < NODES; d = d + 1) begin
-        class_vec[d] = eligible[d*CLASSES+c];
+        class_vec[d] = pickable[d*CLASSES+c];
       end
       at_ptr = {NODE_SPAN{1'b1}} << rr_ptr_reg[c*NODE_IW+:NODE_IW];
       cand_bit = {{(NODE_SPAN - 1) {1'b0}}, 1'b1} << cand_dest_reg[c*NODE_IW+:NODE_IW];
@@ -215,103 +252,144 @@ module gsf_tx_sched #(
   // ----------------------------------------------------------------------------
   // Pick stage: strict priority, then DWRR over classes
   // ----------------------------------------------------------------------------
-  reg     [OUT_CNT_W-1:0] alloc_reg;
-  wire                    room = (alloc_reg < OUT_DEPTH);
+  localparam QUANTUM_W = 8;
 
-  reg     [  CLASSES-1:0] live;
-  reg     [    VOQ_W-1:0] cand_voq;
-  reg     [  NODE_IW-1:0] cand_node;
-  integer                 k;
+  // First set bit after start, wrapping round to start itself
+  function [CLASS_IW:0] first_after;
+    input [CLASSES-1:0] bits;
+    input [CLASS_IW-1:0] start;
+    reg     [CLASS_IW-1:0] index;
+    integer                step;
+    begin
+      first_after = {1'b0, start};
+      for (step = CLASSES; step > 0; step = step - 1) begin
+        index = start + step[CLASS_IW-1:0];
+        if (bits[index]) begin
+          first_after = {1'b1, index};
+        end
+      end
+    end
+  endfunction
+
+  reg     [        OUT_CNT_W-1:0] alloc_reg;
+  wire                            room = (alloc_reg < OUT_DEPTH);
+
+  reg     [          CLASSES-1:0] live;
+  reg     [          CLASSES-1:0] weighted;
+  reg     [CLASSES*QUANTUM_W-1:0] quantum;
+  reg     [          CLASSES-1:0] may_borrow;
+  reg     [CLASSES*QUANTUM_W-1:0] borrowed_reg;
+  integer                         k;
 
   always @(*) begin
-    live      = {CLASSES{1'b0}};
-    cand_voq  = {VOQ_W{1'b0}};
-    cand_node = {NODE_IW{1'b0}};
+    live = cand_valid_reg & {CLASSES{enable_reg && room}};
     for (k = 0; k < CLASSES; k = k + 1) begin
-      cand_node = cand_dest_reg[k*NODE_IW+:NODE_IW];
-      cand_voq = {cand_node, k[CLASS_IW-1:0]};
-      live[k] = cand_valid_reg[k] && !dest_blocked[cand_node]
-          && !(bal_clr_valid && (bal_clr_voq == cand_voq));
-    end
-    if (!cfg_enable || !room) begin
-      live = {CLASSES{1'b0}};
+      weighted[k] = (k < strict_level_reg);
+      quantum[k*QUANTUM_W+:QUANTUM_W] = (quantum_reg[k*8+:8] == 8'd0) ? 8'd1 : quantum_reg[k*8+:8];
+      may_borrow[k] = borrowed_reg[k*QUANTUM_W+:QUANTUM_W] < quantum[k*QUANTUM_W+:QUANTUM_W] - 1'b1;
     end
   end
 
-  reg     [CLASSES*DEF_W-1:0] deficit_reg;
-  reg     [     CLASS_IW-1:0] turn_reg;
-  reg     [CLASSES*DEF_W-1:0] deficit_next;
-  reg     [     CLASS_IW-1:0] turn_next;
-  reg                         chosen_valid;
-  reg     [     CLASS_IW-1:0] chosen_class;
-  reg                         strict_found;
-  reg     [      CLASSES-1:0] weighted;
-  reg     [     CLASS_IW-1:0] next_class;
-  reg     [        DEF_W-1:0] quantum;
-  integer                     j;
+  reg     [         CLASS_IW-1:0] turn_reg;
+  reg     [        QUANTUM_W-1:0] turn_left_reg;
+  reg     [         CLASS_IW-1:0] turn_next;
+  reg     [        QUANTUM_W-1:0] turn_left_next;
+  reg     [CLASSES*QUANTUM_W-1:0] borrowed_next;
+  reg                             chosen_valid;
+  reg     [         CLASS_IW-1:0] chosen_class;
+  reg                             strict_found;
+  reg                             visit_on;
+  reg                             visit_valid;
+  reg                             visit_start;
+  reg     [         CLASS_IW-1:0] visit_class;
+  reg     [        QUANTUM_W-1:0] visit_left;
+  reg     [           CLASS_IW:0] next_hit;
+  reg     [        QUANTUM_W-1:0] next_quantum;
+  reg     [        QUANTUM_W-1:0] next_borrowed;
+  reg     [          CLASSES-1:0] lend_mask;
+  reg     [           CLASS_IW:0] lend_hit;
+  integer                         j;
 
   always @(*) begin
-    deficit_next = deficit_reg;
-    turn_next    = turn_reg;
-    chosen_valid = 1'b0;
-    chosen_class = {CLASS_IW{1'b0}};
-    strict_found = 1'b0;
-    weighted     = {CLASSES{1'b0}};
-    next_class   = turn_reg;
-    quantum      = {DEF_W{1'b0}};
+    chosen_valid   = 1'b0;
+    chosen_class   = {CLASS_IW{1'b0}};
+    strict_found   = 1'b0;
+    turn_next      = turn_reg;
+    turn_left_next = {QUANTUM_W{1'b0}};
+    borrowed_next  = borrowed_reg;
 
     // Strict classes, highest first
     for (j = 0; j < CLASSES; j = j + 1) begin
-      if (j >= cfg_strict_level) begin
-        if (live[j]) begin
-          strict_found = 1'b1;
-          chosen_class = j[CLASS_IW-1:0];
-        end
-      end else begin
-        weighted[j] = live[j];
+      if ((j >= strict_level_reg) && live[j]) begin
+        strict_found = 1'b1;
+        chosen_class = j[CLASS_IW-1:0];
       end
     end
 
+    // Visit in progress, or a new one for the next eligible class in turn.
+    // The visit stays while its class has an eligible VOQ, even one that
+    // can't be picked until its earlier picks are back.
+    visit_on = class_eligible_reg[turn_reg] && weighted[turn_reg]
+        && (turn_left_reg != {QUANTUM_W{1'b0}});
+    next_hit = first_after(class_eligible_reg & weighted, turn_reg);
+    next_quantum = quantum[next_hit[CLASS_IW-1:0]*QUANTUM_W+:QUANTUM_W];
+    next_borrowed = borrowed_reg[next_hit[CLASS_IW-1:0]*QUANTUM_W+:QUANTUM_W];
+    visit_valid = visit_on || next_hit[CLASS_IW];
+    visit_start = !visit_on && next_hit[CLASS_IW];
+    visit_class = visit_on ? turn_reg : next_hit[CLASS_IW-1:0];
+    visit_left = turn_left_reg;
+    if (visit_start) begin
+      visit_left = (next_quantum > next_borrowed) ? next_quantum - next_borrowed :
+          {{(QUANTUM_W - 1) {1'b0}}, 1'b1};
+    end
+
+    if (visit_valid) begin
+      turn_next      = visit_class;
+      turn_left_next = visit_left;
+    end
+    if (visit_start) begin
+      borrowed_next[visit_class*QUANTUM_W+:QUANTUM_W] = {QUANTUM_W{1'b0}};
+    end
+
+    // A cycle the visited class can't use is lent to the next class that
+    // can, which pays it back out of its own next visit. The search starts
+    // at the turn register rather than the visited class, to keep it off the
+    // visit search. No class between the two is eligible, so the order is
+    // the same.
+    lend_mask = live & weighted & may_borrow;
+    lend_mask[visit_class] = 1'b0;
+    lend_hit = first_after(lend_mask, turn_reg);
+
     if (strict_found) begin
       chosen_valid = 1'b1;
-    end else if (weighted != {CLASSES{1'b0}}) begin
+    end else if (visit_valid && live[visit_class]) begin
+      chosen_valid   = 1'b1;
+      chosen_class   = visit_class;
+      turn_left_next = visit_left - 1'b1;
+    end else if (lend_hit[CLASS_IW]) begin
       chosen_valid = 1'b1;
-      if (weighted[turn_reg] && (deficit_reg[turn_reg*DEF_W+:DEF_W] != {DEF_W{1'b0}})) begin
-        chosen_class = turn_reg;
-        deficit_next[turn_reg*DEF_W+:DEF_W] = deficit_reg[turn_reg*DEF_W+:DEF_W] - 1'b1;
-      end else begin
-        // Next class after the turn, wrapping back to the turn itself
-        for (j = CLASSES - 1; j >= 0; j = j - 1) begin
-          if (weighted[j]) begin
-            next_class = j[CLASS_IW-1:0];
-          end
-        end
-        for (j = CLASSES - 1; j >= 0; j = j - 1) begin
-          if (weighted[j] && (j[CLASS_IW-1:0] > turn_reg)) begin
-            next_class = j[CLASS_IW-1:0];
-          end
-        end
-        if (!weighted[turn_reg]) begin
-          deficit_next[turn_reg*DEF_W+:DEF_W] = {DEF_W{1'b0}};
-        end
-        quantum = {1'b0, cfg_quantum[next_class*8+:8]};
-        if (quantum == {DEF_W{1'b0}}) begin
-          quantum = {{(DEF_W - 1) {1'b0}}, 1'b1};
-        end
-        chosen_class = next_class;
-        turn_next    = next_class;
-        deficit_next[next_class*DEF_W+:DEF_W] = quantum - 1'b1;
+      chosen_class = lend_hit[CLASS_IW-1:0];
+      borrowed_next[chosen_class*QUANTUM_W+:QUANTUM_W] =
+          borrowed_reg[chosen_class*QUANTUM_W+:QUANTUM_W] + 1'b1;
+    end
+
+    // A class with no eligible VOQ owes nothing
+    for (j = 0; j < CLASSES; j = j + 1) begin
+      if (!class_eligible_reg[j]) begin
+        borrowed_next[j*QUANTUM_W+:QUANTUM_W] = {QUANTUM_W{1'b0}};
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      deficit_reg <= {(CLASSES * DEF_W) {1'b0}};
-      turn_reg    <= {CLASS_IW{1'b0}};
+      turn_reg      <= {CLASS_IW{1'b0}};
+      turn_left_reg <= {QUANTUM_W{1'b0}};
+      borrowed_reg  <= {(CLASSES * QUANTUM_W) {1'b0}};
     end else begin
-      deficit_reg <= deficit_next;
-      turn_reg    <= turn_next;
+      turn_reg      <= turn_next;
+      turn_left_reg <= turn_left_next;
+      borrowed_reg  <= borrowed_next;
     end
   end
 

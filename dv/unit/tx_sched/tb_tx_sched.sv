@@ -122,6 +122,7 @@ module tb_tx_sched;
   // Counts change when the pick is made; the pulses that report them follow
   // at the fixed latencies, and ne never overtakes an earlier deq_cnt.
   int cells[VOQS];
+  bit [NODES-1:0] blocked_before;
   int balance[VOQS];
   int fseq[VOQS];
   int deq_cnt_last[VOQS];
@@ -151,7 +152,7 @@ module tb_tx_sched;
     int due;
     if (cells[v] <= 0) fail($sformatf("pick of VOQ %0d with no cells", v));
     if (balance[v] <= 0) fail($sformatf("pick of VOQ %0d with no balance", v));
-    if (dest_blocked[v/CLASSES]) fail("pick of a blocked destination");
+    if (blocked_before[v/CLASSES]) fail("pick of a blocked destination");
     if (!infinite) begin
       cells[v]--;
       balance[v]--;
@@ -228,6 +229,7 @@ module tb_tx_sched;
             m_desc_ready
         );
       if (deq_valid) on_pick(deq_voq);
+      blocked_before <= dest_blocked;
       if (m_desc_valid && m_desc_ready) begin
         if (expect_q.size() == 0) fail("descriptor with no pick");
         else if (m_desc != expect_q[0])

@@ -386,6 +386,23 @@ module tb_tx_sched;
     check_quantum_shares();
   endtask
 
+  // The same with every descriptor taken at once: the cycles the class in
+  // turn can't use go to the other classes, so one VOQ per class still
+  // gives the total rate
+  task automatic run_dwrr_lend();
+    cfg_strict_level = CLASSES;
+    for (int c = 0; c < CLASSES; c++) cfg_quantum[c*8+:8] = 4 * (c + 1);
+    ready_percent = 100;
+    for (int c = 0; c < CLASSES; c++) backlog(5 * CLASSES + c);
+    run(200);
+    reset_counts();
+    run(12000);
+    $display("dwrr_lend: %0d picks in 12000 cycles", total_picks);
+    if (total_picks * 1000 < 12000 * 375)
+      fail($sformatf("total rate %0d picks in 12000 cycles", total_picks));
+    check_quantum_shares();
+  endtask
+
   task automatic check_quantum_shares();
     int sum = 0;
     if (total_picks == 0) begin
@@ -396,6 +413,8 @@ module tb_tx_sched;
     for (int c = 0; c < CLASSES; c++) begin
       int expect_permille = 1000 * quantum_of(c) / sum;
       int got_permille = 1000 * class_picks[c] / total_picks;
+      $display("class %0d: %0d picks, %0d/1000 against %0d/1000", c, class_picks[c], got_permille,
+               expect_permille);
       if (got_permille < expect_permille - 20 || got_permille > expect_permille + 20)
         fail($sformatf(
              "class %0d share %0d/1000, quantum share %0d/1000", c, got_permille, expect_permille));
@@ -492,6 +511,7 @@ module tb_tx_sched;
       "strict":     run_strict();
       "dwrr":       run_dwrr();
       "dwrr_one":   run_dwrr_one();
+      "dwrr_lend":  run_dwrr_lend();
       "fair":       run_fair();
       "random":     run_random();
       default:      fail("unknown scenario");

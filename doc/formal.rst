@@ -194,8 +194,9 @@ while the table's event queue has fewer than two free places, which the VOQ
 manager's own rate ensures in the design. The transmit scheduler side keeps
 the balance bitmap by the scheduler's rules (set by ``bal``, cleared by
 ``bal_clr`` or by a dequeue answer without ``cdq_rsp_more``). It picks a VOQ
-that is in the bitmap, holds a cell and belongs to no frozen destination,
-and never picks a VOQ picked in the two cycles before. A pick finds a cell
+that holds a cell, that was in the bitmap and had no frozen destination in
+the cycle before (the scheduler registers both), and that was not picked in
+the three cycles before. A pick finds a cell
 (``cdq_real``) unless a flush of its VOQ came after it. The egress side
 offers grants at or below the demand last requested for the VOQ, lagging it
 by up to 255 cells, so late and repeated grants occur, and it offers FREEZE,
@@ -277,7 +278,7 @@ The credit accounting tasks gave the results in this table.
 ====================== ================ ====== ========= ====== =========
 Task                   Unit             Engine Depth     Result Wall time
 ====================== ================ ====== ========= ====== =========
-``gsf_credit_tbl.pdr`` credit table     pdr    unbounded pass   82 s
+``gsf_credit_tbl.pdr`` credit table     pdr    unbounded pass   66 s
 ``gsf_egr_sched.bmc``  egress scheduler bmc3   26        pass   148 s
 ====================== ================ ====== ========= ====== =========
 
@@ -286,10 +287,10 @@ The reach runs gave the first step of each goal in this table.
 =============================== ================================== ==== =========
 Task                            Goal                               Step Wall time
 =============================== ================================== ==== =========
-``gsf_credit_tbl.reach_return`` A return entry sent                15   56 s
-``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           19   94 s
-``gsf_credit_tbl.reach_send``   A cell sent against balance        22   141 s
-``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   133 s
+``gsf_credit_tbl.reach_return`` A return entry sent                15   54 s
+``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           19   97 s
+``gsf_credit_tbl.reach_send``   A cell sent against balance        23   126 s
+``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 23   111 s
 ``gsf_egr_sched.reach_wait``    A reservation waits for space      16   79 s
 ``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      21   128 s
 ``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 21   237 s
@@ -373,7 +374,10 @@ time to ``build/formal/times.txt``.
 In the ``.ci/run`` of commit d9e25fd, ``make formal`` passed every task in 1,832 s of wall time beside the other CI parts, the longest being ``gsf_reseq.arrival`` (1,832 s) and ``gsf_reseq.order`` (1,724 s) at depth 27. An earlier ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of wall time.
 That run shared the 8-core machine with other builds (load average about
 25), and its per-task times are the ones given in the tables above,
-except for the resequencer (section 2.3). The longest task of that run was
+except for the resequencer (section 2.3) and the credit table. The credit
+table rows and its Verilator run come from single runs (``make -C formal
+gsf_credit_tbl.pdr`` and so on) on the same loaded machine, made after its
+harness took the transmit scheduler's registered pick rule. The longest task of that run was
 ``gsf_reseq.order`` (669 s, at depth 25). Each task's wall time counts the
 Yosys elaboration, which takes one to three minutes of it. CI runs the tasks
 with one job per core beside its other parts, and that CI wall time was not
@@ -400,7 +404,7 @@ seen. The runs gave the results in this table.
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,467 releases, 102,529 lost markers, 3,908 drops    pass   166 s
-``gsf_credit_tbl_fv`` 33,083 cells sent, 81 balances emptied, 2,672 returns pass   98 s
+``gsf_credit_tbl_fv`` 31,255 cells sent, 79 balances emptied, 2,476 returns pass   108 s
 ``gsf_egr_sched_fv``  2,541 grant entries, 1,730 reservation waits          pass   94 s
 ``gsf_voq_mgr_fv``    33,930 dequeues, 1,432 flushes                        pass   73 s
 ===================== ===================================================== ====== =========

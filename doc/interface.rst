@@ -1166,6 +1166,25 @@ and unused quantum is not carried over. Within a class the destination is
 chosen round-robin per cell, starting after the last destination served in
 that class.
 
+A VOQ stays eligible while a pick of it is outstanding, but it is not picked
+again until that pick is answered (section 12). A visited class whose
+eligible VOQs all have a pick outstanding therefore keeps its visit and the
+rest of its quantum, and the cycle is lent to the first class after it in
+round-robin order that has a VOQ ready to pick and has borrowed fewer than
+its quantum minus one cells. Each borrowed cell is taken off the borrower's
+next visit, which sends its quantum less the cells borrowed, and at least one
+cell. A class with no eligible VOQ owes nothing. Every class in DWRR thus
+sends its quantum per round while it stays eligible, and one VOQ per class is
+enough for the total dequeue rate. In the same way, a cycle in which every
+eligible VOQ of the strict classes has a pick outstanding goes to the class
+below that the rules above select.
+
+The scheduler registers the destination states and its configuration before
+they reach a pick. A destination that becomes frozen or unreachable in cycle
+t can still be picked in cycle t, and not after it. A write to
+``CTRL.ENABLE``, ``STRICT_LEVEL`` or ``QUANTUMn`` reaches the picks one cycle
+after the other units see it.
+
 A dequeue removes the head cell of the VOQ, adds one to Uv, takes the VOQ's
 next flow sequence and hands the cell descriptor to the spray unit. The
 dequeue sustains 0.375 cells per cycle in total and 0.25 cells per cycle
@@ -2852,7 +2871,8 @@ table.
    * - APB write of 1 to an ``INT_STATUS`` bit in the cycle its cause occurs
      - The bit stays set.
    * - APB write to a configuration register during traffic
-     - The new value is used from the next cycle. A timer interval already
+     - The new value is used from the next cycle, and by the transmit
+       scheduler one cycle later (section 6.6). A timer interval already
        running finishes with the old value. ``NODE_ID`` ignores writes while
        ``CTRL.ENABLE`` is set.
    * - Splice and dequeue on one VOQ in the same or consecutive cycles

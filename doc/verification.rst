@@ -335,6 +335,11 @@ covers.
      - DWRR shares by quantum with one destination per class, where the
        class in turn often finds its only VOQ still in the dequeue pipeline
      - Section 6.6
+   * - ``tx_sched_dwrr_lend``, ``tx_sched_large_dwrr_lend``
+     - The same with every descriptor taken at once. The cycles lent by the
+       class in turn keep the total rate at 0.375 cells per cycle or more,
+       and the shares stay by quantum
+     - Section 6.6
    * - ``tx_sched_fair``, ``tx_sched_large_fair``
      - Round-robin over destinations within a class
      - Section 6.6

@@ -185,13 +185,15 @@ module gsf_credit_tbl_fv #(
   // ----------------------------------------------------------------------------
   // The balance bitmap follows the transmit scheduler's rules: set by bal,
   // cleared by bal_clr or by a dequeue answer with no balance left. A VOQ
-  // picked in the last two cycles or frozen is not picked. Queued cells are
-  // counted from the packet events, so a pick finds a cell unless a flush
-  // came after it.
+  // picked in the last three cycles is not picked. The scheduler registers
+  // the bitmap and the frozen destinations, so a pick sees both as they were
+  // in the cycle before. Queued cells are counted from the packet events, so a
+  // pick finds a cell unless a flush came after it.
   localparam QW = 10;
 
   reg [   VOQS-1:0] bal_map_reg;
   reg [   VOQS-1:0] bal_map_next;
+  reg [  NODES-1:0] frozen_before_reg;
   reg [     QW-1:0] queued_reg     [0:VOQS-1];
   reg               pick1_valid_reg;
   reg [  VOQ_W-1:0] pick1_voq_reg;
@@ -200,6 +202,7 @@ module gsf_credit_tbl_fv #(
   reg [  VOQ_W-1:0] pick2_voq_reg;
   reg               pick2_real_reg;
   reg               pick3_valid_reg;
+  reg [  VOQ_W-1:0] pick3_voq_reg;
   reg               pick3_real_reg;
 
   always @(*) begin
@@ -221,10 +224,11 @@ module gsf_credit_tbl_fv #(
 
   wire [NODE_IW-1:0] pick_dest = pick_voq[VOQ_W-1:CLASS_IW];
 
-  assign cdq_valid = init_done && env_pick && bal_map_next[pick_voq] && !dest_frozen[pick_dest] &&
+  assign cdq_valid = init_done && env_pick && bal_map_reg[pick_voq] && !frozen_before_reg[pick_dest] &&
                      (queued_reg[pick_voq] != {QW{1'b0}}) &&
                      !(pick1_valid_reg && (pick1_voq_reg == pick_voq)) &&
-                     !(pick2_valid_reg && (pick2_voq_reg == pick_voq));
+                     !(pick2_valid_reg && (pick2_voq_reg == pick_voq)) &&
+                     !(pick3_valid_reg && (pick3_voq_reg == pick_voq));
 
   wire flush_hits_pick = flush_valid && (env_flush_voq == pick_voq);
   wire flush_hits_pick1 = flush_valid && (env_flush_voq == pick1_voq_reg);
@@ -232,8 +236,9 @@ module gsf_credit_tbl_fv #(
   integer index;
   always @(posedge clk) begin
     if (!rst_n) begin
-      bal_map_reg     <= {VOQS{1'b0}};
-      pick1_valid_reg <= 1'b0;
+      bal_map_reg       <= {VOQS{1'b0}};
+      frozen_before_reg <= {NODES{1'b0}};
+      pick1_valid_reg   <= 1'b0;
       pick1_real_reg  <= 1'b0;
       pick2_valid_reg <= 1'b0;
       pick2_real_reg  <= 1'b0;
@@ -243,8 +248,9 @@ module gsf_credit_tbl_fv #(
         queued_reg[index] <= {QW{1'b0}};
       end
     end else begin
-      bal_map_reg     <= bal_map_next;
-      pick1_valid_reg <= cdq_valid;
+      bal_map_reg       <= bal_map_next;
+      frozen_before_reg <= dest_frozen;
+      pick1_valid_reg   <= cdq_valid;
       pick1_real_reg  <= cdq_valid && !flush_hits_pick;
       pick2_valid_reg <= pick1_valid_reg;
       pick2_real_reg  <= pick1_real_reg && !flush_hits_pick1;
@@ -267,6 +273,7 @@ module gsf_credit_tbl_fv #(
   always @(posedge clk) begin
     pick1_voq_reg <= pick_voq;
     pick2_voq_reg <= pick1_voq_reg;
+    pick3_voq_reg <= pick2_voq_reg;
   end
 
   assign deq_real = pick2_real_reg;

@@ -563,6 +563,40 @@ port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
 
+The transmit scheduler has since been given a registered boundary. Its
+enable, strict level and quanta are registered at its inputs, and the
+destination state reaches a pick only through the registered candidates, so
+no input reaches an output in the same cycle (a Yosys cone search from the
+outputs, stopped at flops, finds no input port). It was laid out again from
+the RTL of commit 3e2eb36 with ``make pnr PNR_RUNS="small/tx_sched
+large/tx_sched" FLOW_CORES=2``. The figures are given in this table, from
+the flow's metrics after its last completed step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 34
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Worst setup, hold (ns)
+     - Outcome
+   * - ``small/tx_sched``
+     - 4,592
+     - 68,935
+     - 1.046, 0.211
+     - After global routing. Stopped in the second iteration of detailed
+       routing with about 1,700 violations
+   * - ``large/tx_sched``
+     - not run
+     - not run
+     - not run
+     - Queued behind the small run and not started
+
+The worst setup path of the small run now starts at the strict level
+register and ends at ``deq_voq``, inside the output budget. After placement
+the worst setup slack was 2.293 ns and after clock tree synthesis 1.631 ns.
+
 7 Gate-level runs
 =================
 

@@ -89,6 +89,7 @@ bind gsf_reasm gsf_reasm_chk #(
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
     .m_axis_tuser (m_axis_tuser),
+    .dslot_req    (dslot_req),
     .dslot_valid  (dslot_valid),
     .dslot_pop    (dslot_pop),
     .cslot_valid  (cslot_valid),

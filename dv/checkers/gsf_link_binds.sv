@@ -50,6 +50,7 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .lcw_rx_valid(lcw_rx_valid),
     .lcw_tx_req  (lcw_tx_req),
     .lcw_tx_done (lcw_tx_done),
+    .dslot_req   (dslot_req),
     .dslot_valid (dslot_valid),
     .dslot_pop   (dslot_pop),
     .dslot       (dslot),

@@ -11,6 +11,7 @@ module gsf_link_rx_chk (
     input logic                      lcw_rx_valid,
     input logic                      lcw_tx_req,
     input logic                      lcw_tx_done,
+    input logic                      dslot_req,
     input logic                      dslot_valid,
     input logic                      dslot_pop,
     input logic [  `GSF_SLOT_W-1:0]  dslot,
@@ -102,6 +103,14 @@ module gsf_link_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dslot_pop |-> dslot_valid)
   else $error("gsf_link_rx_chk: data slot popped while none is offered");
 
+  data_slot_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop |-> dslot_req)
+  else $error("gsf_link_rx_chk: data slot popped without a request");
+
+  data_request_start :
+  assert property (@(posedge clk) disable iff (!rst_n) dslot_req |-> cell_start && !start_ctrl)
+  else $error("gsf_link_rx_chk: data slot requested outside a data cell start");
+
   ctrl_slot_present :
   assert property (@(posedge clk) disable iff (!rst_n) cslot_pop |-> cslot_valid)
   else $error("gsf_link_rx_chk: control slot popped while none is offered");
@@ -119,7 +128,8 @@ module gsf_link_rx_chk (
   localparam integer ORDER_DEPTH = 8;
   localparam integer ORDER_W = 3;
 
-  // A data cell is refused only when its pool is empty. A full hand-off
+  // A data cell is refused only when the shared stage has no slot left for
+  // it after the lower links' starts. A full hand-off
   // would mean that the resequencer missed its bound, because a control cell
   // never waits in it.
   data_no_slot_pool_empty :

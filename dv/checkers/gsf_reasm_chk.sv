@@ -29,6 +29,7 @@ module gsf_reasm_chk #(
     input logic                         m_axis_tlast,
     input logic [      `GSF_NODE_W-1:0] m_axis_tid,
     input logic [     `GSF_CLASS_W-1:0] m_axis_tuser,
+    input logic [            LINKS-1:0] dslot_req,
     input logic [            LINKS-1:0] dslot_valid,
     input logic [            LINKS-1:0] dslot_pop,
     input logic [            LINKS-1:0] cslot_valid,
@@ -163,6 +164,16 @@ module gsf_reasm_chk #(
   dslot_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (dslot_pop & ~dslot_valid) == '0)
   else $error("gsf_reasm_chk: data slot popped while none offered");
+
+  // The stage drops as many slots as were taken, oldest first, so an offer
+  // must answer a request and be taken in the same cycle
+  dslot_offer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) (dslot_valid & ~dslot_req) == '0)
+  else $error("gsf_reasm_chk: data slot offered without a request");
+
+  dslot_offer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop == dslot_valid)
+  else $error("gsf_reasm_chk: offered data slot not taken");
 
   cslot_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (cslot_pop & ~cslot_valid) == '0)

@@ -52,6 +52,7 @@ module gsf_reasm #(
     output wire [`GSF_CLASS_W-1:0] m_axis_tuser,
 
     // Slots for the link receivers, data and control pools
+    input  wire [            LINKS-1:0] dslot_req,
     output wire [            LINKS-1:0] dslot_valid,
     output wire [LINKS*`GSF_SLOT_W-1:0] dslot,
     input  wire [            LINKS-1:0] dslot_pop,
@@ -298,6 +299,7 @@ module gsf_reasm #(
       .rst_n          (rst_n),
       .scrub_en       (scrub_en),
       .init_done      (free_init_done),
+      .dslot_req      (dslot_req),
       .dslot_valid    (dslot_valid),
       .dslot          (dslot),
       .dslot_pop      (dslot_pop),

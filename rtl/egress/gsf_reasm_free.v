@@ -1,6 +1,6 @@
 // ============================================================================
 // gsf_reasm_free.v
-// Egress free FIFO, control pool and slot prefetch
+// Egress free FIFO, control pool and staged slots
 // ============================================================================
 `include "gsf_defs.vh"
 
@@ -13,7 +13,8 @@ module gsf_reasm_free #(
     input  wire scrub_en,
     output wire init_done,
 
-    // Prefetched slots for the link receivers
+    // Staged data slots shared by the link receivers, control slots per link
+    input  wire [            LINKS-1:0] dslot_req,
     output wire [            LINKS-1:0] dslot_valid,
     output wire [LINKS*`GSF_SLOT_W-1:0] dslot,
     input  wire [            LINKS-1:0] dslot_pop,
@@ -56,6 +57,10 @@ module gsf_reasm_free #(
   localparam SOURCES = LINKS + 4;
   localparam SOURCE_IW = $clog2(SOURCES);
   localparam LINK_IW = LINKS > 1 ? $clog2(LINKS) : 1;
+  localparam integer STAGE = LINKS;
+  localparam STAGE_CW = $clog2(STAGE + 1);
+  localparam STAGE_IW = STAGE > 1 ? $clog2(STAGE) : 1;
+  localparam [STAGE_CW:0] STAGE_FULL = STAGE[STAGE_CW:0];
 
   // Slots 0 to 31 form the control pool, the rest are data slots
   localparam [SW-1:0] CTRL_END = CTRL;
@@ -103,16 +108,15 @@ module gsf_reasm_free #(
   reg [ADDR_W-1:0] rd_ptr_reg;
   reg [ADDR_W:0] count_reg;
   reg fetch_reg;
-  reg [LINK_IW-1:0] fetch_link_reg;
   reg turn_reg;
-  reg [LINKS-1:0] dslot_valid_reg;
-  reg [LINKS*SW-1:0] dslot_reg;
+  reg [STAGE*SW-1:0] stage_slot_reg;
+  reg [STAGE_CW-1:0] stage_count_reg;
 
   wire [SOURCES-1:0] push_req = source_valid & ~source_ctrl;
   wire [SOURCES-1:0] push_grant;
   wire [SOURCE_IW-1:0] push_index;
-  wire [LINKS-1:0] dslot_empty = ~dslot_valid_reg;
-  wire fetch_want = init_done_reg && !fetch_reg && (|dslot_empty) && (count_reg != 0);
+  wire [STAGE_CW:0] stage_booked = {1'b0, stage_count_reg} + {{STAGE_CW{1'b0}}, fetch_reg};
+  wire fetch_want = init_done_reg && (stage_booked < STAGE_FULL) && (count_reg != 0);
   wire push_want = init_done_reg && (|push_req);
 
   // Pushes and refills take turns when both wait
@@ -136,18 +140,6 @@ module gsf_reasm_free #(
   assign pc_free_ready = source_ready[LINKS+1];
   assign out_free_ready = source_ready[LINKS+2];
   assign disc_free_ready = source_ready[LINKS+3];
-
-  // Lowest link without a prefetched slot
-  reg [LINK_IW-1:0] fetch_link;
-  integer link_index;
-  always @(*) begin
-    fetch_link = {LINK_IW{1'b0}};
-    for (link_index = LINKS - 1; link_index >= 0; link_index = link_index - 1) begin
-      if (dslot_empty[link_index]) begin
-        fetch_link = link_index[LINK_IW-1:0];
-      end
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Free FIFO RAM, entries held twice
@@ -227,45 +219,72 @@ module gsf_reasm_free #(
   end
 
   // ----------------------------------------------------------------------------
-  // Data slot prefetch
+  // Staged data slots
   // ----------------------------------------------------------------------------
-  // An entry that is uncorrectable in both copies names no known slot. It is
-  // dropped, the link waits for the next fetch, and the slot it held leaks
-  // until reset. The free count loses it with fetch_reg, and free_lost takes
-  // it out of the scheduler's unreserved space.
-  wire entry_lost = ram_rvalid && ram_rd_uncorr;
+  // The staged slots are shared, so a slot is never stranded in an idle
+  // receiver while another receiver starts a granted cell. Starting
+  // receivers take the oldest staged slots in link order, one each.
+  reg [LINKS-1:0] offer;
+  reg [LINKS*STAGE_IW-1:0] offer_rank;
+  reg [STAGE_CW-1:0] ahead;
+  reg [STAGE_CW-1:0] taken;
+  integer link_index;
 
-  always @(posedge clk) begin
-    if (fetch_go) begin
-      fetch_link_reg <= fetch_link;
+  always @(*) begin
+    ahead = {STAGE_CW{1'b0}};
+    taken = {STAGE_CW{1'b0}};
+    for (link_index = 0; link_index < LINKS; link_index = link_index + 1) begin
+      offer[link_index] = dslot_req[link_index] && (ahead < stage_count_reg);
+      offer_rank[link_index*STAGE_IW+:STAGE_IW] = ahead[STAGE_IW-1:0];
+      ahead = ahead + {{(STAGE_CW - 1) {1'b0}}, dslot_req[link_index]};
+      taken = taken + {{(STAGE_CW - 1) {1'b0}}, dslot_pop[link_index]};
     end
   end
 
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_dslot
-      wire fill = ram_rvalid && !entry_lost && (fetch_link_reg == link);
+      wire [STAGE_IW-1:0] rank = offer_rank[link*STAGE_IW+:STAGE_IW];
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          dslot_valid_reg[link] <= 1'b0;
-        end else if (fill) begin
-          dslot_valid_reg[link] <= 1'b1;
-        end else if (dslot_pop[link]) begin
-          dslot_valid_reg[link] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (fill) begin
-          dslot_reg[link*SW+:SW] <= ram_rdata;
-        end
-      end
+      assign dslot[link*SW+:SW] = stage_slot_reg[rank*SW+:SW];
     end
   endgenerate
 
-  assign dslot_valid = dslot_valid_reg;
-  assign dslot       = dslot_reg;
+  assign dslot_valid = offer;
+
+  // An entry that is uncorrectable in both copies names no known slot. It is
+  // dropped and the slot it held leaks until reset. The free count loses it
+  // with fetch_reg, and free_lost takes it out of the scheduler's unreserved
+  // space.
+  wire entry_lost = ram_rvalid && ram_rd_uncorr;
+  wire fill = ram_rvalid && !entry_lost;
+
+  wire [STAGE_CW-1:0] stage_kept = stage_count_reg - taken;
+  wire [STAGE*SW-1:0] stage_shifted = stage_slot_reg >> (taken * SW);
+
+  reg [STAGE*SW-1:0] stage_slot_next;
+  integer entry;
+
+  always @(*) begin
+    stage_slot_next = stage_shifted;
+    for (entry = 0; entry < STAGE; entry = entry + 1) begin
+      if (fill && (stage_kept == entry[STAGE_CW-1:0])) begin
+        stage_slot_next[entry*SW+:SW] = ram_rdata;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_count_reg <= {STAGE_CW{1'b0}};
+    end else begin
+      stage_count_reg <= stage_kept + {{(STAGE_CW - 1) {1'b0}}, fill};
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_slot_reg <= stage_slot_next;
+  end
 
   // ----------------------------------------------------------------------------
   // Control pool
@@ -331,16 +350,10 @@ module gsf_reasm_free #(
   assign cslot_valid = cslot_valid_reg;
 
   // ----------------------------------------------------------------------------
-  // Free data slots: FIFO, prefetched and in flight
+  // Free data slots: FIFO, staged and in flight
   // ----------------------------------------------------------------------------
-  reg [ADDR_W:0] held;
-  integer held_index;
-  always @(*) begin
-    held = {{ADDR_W{1'b0}}, fetch_reg};
-    for (held_index = 0; held_index < LINKS; held_index = held_index + 1) begin
-      held = held + {{ADDR_W{1'b0}}, dslot_valid_reg[held_index]};
-    end
-  end
+  wire [ADDR_W:0] held = {{(ADDR_W + 1 - STAGE_CW) {1'b0}}, stage_count_reg}
+                       + {{ADDR_W{1'b0}}, fetch_reg};
 
   assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
   assign free_lost  = entry_lost;

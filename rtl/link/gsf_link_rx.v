@@ -45,7 +45,8 @@ module gsf_link_rx #(
     output wire [`GSF_LSEQ_W-1:0] lcw_tx_limit,
     input  wire                   lcw_tx_done,
 
-    // Egress slots, data pool and control pool
+    // Egress slots, shared data stage and control pool
+    output wire                   dslot_req,
     input  wire                   dslot_valid,
     input  wire [`GSF_SLOT_W-1:0] dslot,
     output wire                   dslot_pop,
@@ -285,6 +286,7 @@ module gsf_link_rx #(
   wire             start;
   wire             store_start;
   wire             start_dropped;
+  wire             data_start;
   reg  [      2:0] start_fate;
 
   assign start_seq = in_data_reg[`GSF_HDR_LSEQ];
@@ -304,6 +306,11 @@ module gsf_link_rx #(
 
   assign start_dropped = !delim_ctrl && ({1'b0, start_src} < NODE_LIMIT)
                        && drop_source[start_src_index];
+
+  // A data cell asks the shared stage for a slot in its start cycle, and
+  // dslot_valid answers in the same cycle.
+  assign data_start = start && !delim_ctrl && (start_step == {SEQ_W{1'b0}}) && !start_dropped
+                    && hdr_free;
 
   always @(*) begin
     if (start_step != {SEQ_W{1'b0}}) begin
@@ -736,6 +743,7 @@ module gsf_link_rx #(
   assign lcw_tx_nak = nak_pending_reg;
   assign lcw_tx_limit = expect_reg + LIMIT_AHEAD;
 
+  assign dslot_req = data_start;
   assign dslot_pop = store_start && !delim_ctrl;
   assign cslot_pop = store_start && delim_ctrl;
 

@@ -257,6 +257,7 @@ module gsf_top #(
   wire [LINKS-1:0]            lcw_tx_done;
 
   // Egress slots and buffer
+  wire [LINKS-1:0]            dslot_req;
   wire [LINKS-1:0]            dslot_valid;
   wire [LINKS*SW-1:0]         dslot;
   wire [LINKS-1:0]            dslot_pop;
@@ -791,6 +792,7 @@ module gsf_top #(
           .lcw_tx_nak       (lcw_tx_nak[link]),
           .lcw_tx_limit     (lcw_tx_limit[link*`GSF_LSEQ_W+:`GSF_LSEQ_W]),
           .lcw_tx_done      (lcw_tx_done[link]),
+          .dslot_req        (dslot_req[link]),
           .dslot_valid      (dslot_valid[link]),
           .dslot            (dslot[link*SW+:SW]),
           .dslot_pop        (dslot_pop[link]),
@@ -946,6 +948,7 @@ module gsf_top #(
       .m_axis_tlast   (m_axis_tlast),
       .m_axis_tid     (m_axis_tid),
       .m_axis_tuser   (m_axis_tuser),
+      .dslot_req      (dslot_req),
       .dslot_valid    (dslot_valid),
       .dslot          (dslot),
       .dslot_pop      (dslot_pop),

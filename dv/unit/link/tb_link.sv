@@ -253,6 +253,7 @@ module tb_link;
   wire                     lcw_tx_nak      [PORTS];
   wire [              5:0] lcw_tx_limit    [PORTS];
   wire                     lcw_tx_done     [PORTS];
+  wire                     dslot_req       [PORTS];
   reg                      dslot_valid     [PORTS];
   reg  [           SW-1:0] dslot           [PORTS];
   wire                     dslot_pop       [PORTS];
@@ -406,6 +407,7 @@ module tb_link;
             .lcw_tx_nak      (lcw_tx_nak[K]),
             .lcw_tx_limit    (lcw_tx_limit[K]),
             .lcw_tx_done     (lcw_tx_done[K]),
+            .dslot_req       (dslot_req[K]),
             .dslot_valid     (dslot_valid[K]),
             .dslot           (dslot[K]),
             .dslot_pop       (dslot_pop[K]),

@@ -64,9 +64,12 @@ module tb_reasm;
   logic                    m_axis_tlast;
   logic [ `GSF_NODE_W-1:0] m_axis_tid;
   logic [`GSF_CLASS_W-1:0] m_axis_tuser;
+  logic [       LINKS-1:0] dslot_req;
   logic [       LINKS-1:0] dslot_valid;
   logic [    LINKS*SW-1:0] dslot;
   logic [       LINKS-1:0] dslot_pop;
+  logic [       LINKS-1:0] data_ask;
+  logic                    side_ask;
   logic [       LINKS-1:0] cslot_valid;
   logic [    LINKS*SW-1:0] cslot;
   logic [       LINKS-1:0] cslot_pop;
@@ -135,6 +138,9 @@ module tb_reasm;
       .ecc_uncorr    (buf_uncorr)
   );
 
+  assign dslot_req = data_ask | {side_ask, {(LINKS - 1) {1'b0}}};
+  assign dslot_pop = dslot_req & dslot_valid;
+
   gsf_reasm #(
       .NODES     (NODES),
       .CLASSES   (CLASSES),
@@ -172,6 +178,7 @@ module tb_reasm;
       .m_axis_tlast  (m_axis_tlast),
       .m_axis_tid    (m_axis_tid),
       .m_axis_tuser  (m_axis_tuser),
+      .dslot_req     (dslot_req),
       .dslot_valid   (dslot_valid),
       .dslot         (dslot),
       .dslot_pop     (dslot_pop),
@@ -642,14 +649,14 @@ module tb_reasm;
           end
         end
       end
-      dslot_pop <= '0;
+
+      // A link asks for a slot one cycle and takes the cell at the queue head
+      // when the stage answers, which is the receiver's start cycle. Takes
+      // come first, so a new ask sees the head that it will take.
       for (int link = 0; link < LINKS; link++) begin
-        if (link_stage[link] == 0 && !dslot_pop[link] && stim.queue.size() != 0 &&
-            link == (cycle % LINKS)) begin
-          if (stim.queue[0].lost || stim.queue[0].drop) begin
-            release_queue[stim.queue[0].flow].push_back(stim.queue[0]);
-            void'(stim.queue.pop_front());
-          end else if (dslot_valid[link]) begin
+        if (data_ask[link]) begin
+          data_ask[link] <= 1'b0;
+          if (dslot_valid[link]) begin
             link_cell[link] = stim.queue.pop_front();
             link_cell[link].slot = int'(dslot[link*SW+:SW]);
             if (slot_held[link_cell[link].slot])
@@ -657,12 +664,23 @@ module tb_reasm;
             if (link_cell[link].slot < `GSF_CTRL_SLOTS) fail("data slot from the control pool");
             slot_held[link_cell[link].slot] = 1'b1;
             release_queue[link_cell[link].flow].push_back(link_cell[link]);
-            dslot_pop[link]         <= 1'b1;
             link_stage[link]        <= 1;
             rx_wr_valid[link]       <= 1'b1;
             rx_wr_slot[link*SW+:SW] <= SW'(link_cell[link].slot);
             rx_wr_half[link]        <= 1'b0;
             rx_wr_data[link*HW+:HW] <= link_cell[link].left;
+          end
+        end
+      end
+
+      for (int link = 0; link < LINKS; link++) begin
+        if (!data_ask[link] && link_stage[link] == 0 && stim.queue.size() != 0 &&
+            link == (cycle % LINKS)) begin
+          if (stim.queue[0].lost || stim.queue[0].drop) begin
+            release_queue[stim.queue[0].flow].push_back(stim.queue[0]);
+            void'(stim.queue.pop_front());
+          end else begin
+            data_ask[link] <= 1'b1;
           end
         end
       end
@@ -749,20 +767,23 @@ module tb_reasm;
           end
         end
       end
-      if (link_stage[LINKS-1] == 0 && !dslot_pop[LINKS-1] && dslot_valid[LINKS-1] &&
-          !ret_valid[LINKS-1] && !rsq_free_valid && side_on && (cycle % LINKS) != LINKS - 1 &&
-          ($urandom % 100) < 2) begin
-        dslot_pop[LINKS-1] <= 1'b1;
-        if (slot_held[dslot[(LINKS-1)*SW+:SW]]) fail("slot handed out twice");
-        slot_held[dslot[(LINKS-1)*SW+:SW]] = 1'b1;
-        if ($urandom % 2) begin
-          ret_valid[LINKS-1]         <= 1'b1;
-          ret_slot[(LINKS-1)*SW+:SW] <= dslot[(LINKS-1)*SW+:SW];
-          ret_ctrl[LINKS-1]          <= 1'b0;
-        end else begin
-          rsq_free_valid <= 1'b1;
-          rsq_free_slot  <= dslot[(LINKS-1)*SW+:SW];
+      if (side_ask) begin
+        side_ask <= 1'b0;
+        if (dslot_valid[LINKS-1]) begin
+          if (slot_held[dslot[(LINKS-1)*SW+:SW]]) fail("slot handed out twice");
+          slot_held[dslot[(LINKS-1)*SW+:SW]] = 1'b1;
+          if ($urandom % 2) begin
+            ret_valid[LINKS-1]         <= 1'b1;
+            ret_slot[(LINKS-1)*SW+:SW] <= dslot[(LINKS-1)*SW+:SW];
+            ret_ctrl[LINKS-1]          <= 1'b0;
+          end else begin
+            rsq_free_valid <= 1'b1;
+            rsq_free_slot  <= dslot[(LINKS-1)*SW+:SW];
+          end
         end
+      end else if (link_stage[LINKS-1] == 0 && !ret_valid[LINKS-1] && !rsq_free_valid &&
+                   side_on && (cycle % LINKS) != LINKS - 1 && ($urandom % 100) < 2) begin
+        side_ask <= 1'b1;
       end
       if (ret_valid[LINKS-1] && ret_ready[LINKS-1]) begin
         release_slot(int'(ret_slot[(LINKS-1)*SW+:SW]));
@@ -937,7 +958,8 @@ module tb_reasm;
     s_rel_valid    = 1'b0;
     drop_valid     = 1'b0;
     rx_wr_valid    = '0;
-    dslot_pop      = '0;
+    data_ask       = '0;
+    side_ask       = 1'b0;
     cslot_pop      = '0;
     ret_valid      = '0;
     rsq_free_valid = 1'b0;
@@ -1214,7 +1236,8 @@ module tb_reasm;
     drop_valid     = 1'b0;
     drop_flow      = '0;
     m_axis_tready  = 1'b1;
-    dslot_pop      = '0;
+    data_ask       = '0;
+    side_ask       = 1'b0;
     cslot_pop      = '0;
     ret_valid      = '0;
     ret_slot       = '0;

@@ -80,6 +80,7 @@ bind gsf_top gsf_top_slots_chk #(
     .sched_ready           (sched_desc_ready),
     .sched_desc            (sched_desc),
     .egress_init_done      (u_reasm.u_free.init_done_reg),
+    .dslot_req             (dslot_req),
     .dslot_valid           (dslot_valid),
     .dslot_pop             (dslot_pop),
     .dslot                 (dslot),

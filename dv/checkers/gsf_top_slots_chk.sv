@@ -38,6 +38,7 @@ module gsf_top_slots_chk #(
 
     // Egress free FIFO and control pool
     input logic                             egress_init_done,
+    input logic [                LINKS-1:0] dslot_req,
     input logic [                LINKS-1:0] dslot_valid,
     input logic [                LINKS-1:0] dslot_pop,
     input logic [    LINKS*`GSF_SLOT_W-1:0] dslot,
@@ -130,6 +131,9 @@ module gsf_top_slots_chk #(
   int             egress_order      [         $];
   int             ingress_fetched;
   int             egress_fetched;
+
+  // Staged egress data slots, oldest first
+  int             egress_staged     [         $];
 
   initial begin
     ingress_active    = 1'b0;
@@ -322,6 +326,7 @@ module gsf_top_slots_chk #(
     logic [`GSF_EDESC_W-1:0] data_desc;
     logic [`GSF_ECDESC_W-1:0] ctrl_desc;
     int held_step;
+    int asked;
     if (!rst_n) begin
       egress_active <= 1'b0;
     end else if (!egress_active) begin
@@ -332,6 +337,7 @@ module gsf_top_slots_chk #(
         egress_count[E_FREE] = EDATA;
         egress_count[E_CTRL_FREE] = CTRL;
         egress_order.delete();
+        egress_staged.delete();
         for (int slot = CTRL; slot < EBUF_CELLS; slot++) egress_order.push_back(slot);
         if (egress_fetch) egress_fetched = egress_order.pop_front();
         egress_active <= 1'b1;
@@ -382,13 +388,43 @@ module gsf_top_slots_chk #(
           return_ctrl_slot(int'(egress_source_slot[source*SW+:SW]), source);
       end
 
-      // Takes by the receivers
+      // Takes by the receivers. Data requests are answered in link order from
+      // the oldest staged slots, and a request is refused only when the
+      // requests ahead of it in the cycle use up the stage.
+      asked = 0;
       for (int link = 0; link < LINKS; link++) begin
+        if (dslot_req[link]) begin
+          if (dslot_valid[link] != (asked < egress_staged.size()))
+            fault($sformatf(
+                  "link %0d data slot request %0s with %0d staged and %0d asked ahead",
+                  link,
+                  dslot_valid[link] ? "answered" : "refused",
+                  egress_staged.size(),
+                  asked
+                  ));
+          else if (dslot_valid[link] && int'(dslot[link*SW+:SW]) != egress_staged[asked])
+            fault($sformatf(
+                  "link %0d offered staged slot %0d, expected %0d",
+                  link,
+                  dslot[link*SW+:SW],
+                  egress_staged[asked]
+                  ));
+          asked++;
+        end
         if (dslot_pop[link] && dslot_valid[link])
           egress_move(int'(dslot[link*SW+:SW]), E_FREE, E_RECEIVER, "data slot take");
         if (cslot_pop[link] && cslot_valid[link])
           egress_move(int'(cslot[link*SW+:SW]), E_CTRL_FREE, E_CTRL_RECEIVER, "control slot take");
       end
+      for (int link = 0; link < LINKS; link++) begin
+        if (dslot_pop[link] && dslot_valid[link] && egress_staged.size() != 0)
+          void'(egress_staged.pop_front());
+      end
+
+      // A free FIFO read joins the stage after this cycle's takes
+      if (egress_read && !egress_lost) egress_staged.push_back(int'(egress_read_slot));
+      if (egress_staged.size() > LINKS)
+        fault($sformatf("%0d egress data slots staged, above %0d", egress_staged.size(), LINKS));
 
       // Hand-offs and release
       for (int link = 0; link < LINKS; link++) begin

@@ -886,9 +886,24 @@ finds no slot in its pool, and would have been accepted, is dropped but
 counted in E as if accepted, so the link does not stall. It is counted as
 ``NO_SLOT`` and raises the ``NO_SLOT`` interrupt. A cell whose buffer write
 misses the ten-cycle deadline is handled in the same way and also counts
-``WRITE_LATE``. Under the credit rules a data cell never finds the data pool
-empty. A cell is handed to the resequencer or the peer controller only
-after both of its halves are written.
+``WRITE_LATE``. A cell is handed to the resequencer or the peer controller
+only after both of its halves are written.
+
+Data slots are taken from a stage of LINKS free slots that the egress fills
+from its free FIFO and that all receivers of the node share. A receiver
+asks the stage for a slot in the cycle of word 0 and is answered in the
+same cycle. When several receivers start data cells in one cycle, they take
+the oldest staged slots in link order, one each. No staged slot is
+therefore held by a receiver that has no cell for it. The stage takes one
+slot per cycle from the free FIFO while no slot is being returned, and at
+least one in two cycles otherwise, so it refills faster than the receivers
+can start cells (one per receiver in 16 cycles). Staged slots count as free
+data slots. Because grants never exceed the free data slots, a granted data
+cell always finds a staged slot. A data cell is dropped as ``NO_SLOT`` only
+when it was sent without a grant, when it finds the hand-off full, or when
+a free FIFO entry was lost to a double-bit error in both copies (section
+11.3) while no unreserved space was left. Control slots are taken from the
+control pool in advance, one for each receiver.
 
 A receiver holds at most three cells between slot and hand-off, so the
 resequencer must take each data cell before the third cell behind it
@@ -896,8 +911,8 @@ starts. A control cell is offered to the control cell queue of its link in
 one cycle only, and when the queue is full it is discarded as given in
 section 4.5. A control cell therefore never holds up the cells behind it.
 While the resequencer keeps its bound, a data cell is dropped as
-``NO_SLOT`` only when the data pool is empty. Cells leave the hand-off in
-the order in which they took their slots.
+``NO_SLOT`` only when the stage holds no slot for it. Cells leave the
+hand-off in the order in which they took their slots.
 
 5.4 Acknowledgement and credit
 ------------------------------
@@ -2011,8 +2026,8 @@ The fields of the control and status registers are given in this table.
    * - ``EBUF_FREE``
      - 11:0
      - RO
-     - Free egress data slots, counting the slots that receivers hold ready
-       for their next cell (992 small, 2,016 large after initialization)
+     - Free egress data slots, counting the slots staged for the link
+       receivers (992 small, 2,016 large after initialization)
    * - ``EBUF_UNRESERVED``
      - 11:0
      - RO

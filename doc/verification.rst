@@ -82,7 +82,7 @@ events that move a slot in and out of each.
    * - Egress
      - Free list
      - Initialization, push into the free FIFO
-     - Take by a link receiver (prefetched slots count as free)
+     - Take by a link receiver (staged slots count as free)
    * - Ingress and egress
      - Leaked
      - Free FIFO entry dropped by the RTL as uncorrectable in both copies
@@ -103,6 +103,12 @@ events that move a slot in and out of each.
      - Control pool, receiver control and peer controller
      - Initialization, return by the receiver or the peer controller
      - Control slot take, control hand-off
+
+The checker also follows the staged egress data slots. A free FIFO read
+joins the stage after the takes of its cycle. Data slot requests must be
+answered in link order from the oldest staged slots, and a request may be
+refused only when the requests ahead of it in the same cycle have used up
+the stage.
 
 At the end of every system test, ``check_idle_space`` in the testbench
 environment asks the checker of each node for its idle report. Once the

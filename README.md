@@ -186,7 +186,6 @@ goals and cover points listed there as known misses.
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
 | Layout | `make pnr` lays out each unit from the same configuration and constraints, but no unit has yet been routed clean: the replay RAM stopped in detailed routing with 913 violations after two iterations, the spray unit failed global routing at 40% utilization and was stopped at 20%, and the transmit scheduler was stopped in global routing. Three unit boundaries (replay RAM `rp_req` to `rp_gnt`, spray `s_ctrl_desc` to `s_back_ready`, transmit scheduler `dest_blocked` to `deq_voq`) have a combinational input-to-output path that cannot meet a split port budget, and the replay RAM sends macro read data out unregistered. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
-| Output held in bursts (`sys_quad_output_bursts`) | With the output of node 0 held in bursts while every node sends to it, a granted cell can find no data slot (NO_SLOT) and its packet is lost. The drop depends on timing, and the test passed on commit d9e25fd. Each link receiver holds one free slot taken in advance, and unreserved space counts those slots as free, so with little space free the slots can all sit in other receivers. The fix is a shared set of staged slots that any starting receiver takes; keeping LINKS-1 slots out of every reservation passes this test but breaks the reservation rule and `gsf_credit_flush_unreserved_return`. The three-node large-build form of the test passes |
 | Reservation skip (`top_ras_reserve_skip`) | On the three-stage egress scheduler the stimulus no longer makes the window span rule skip the jumbo flow at its turn, so the bound of `top_reserve_order` with skips is not exercised. The test passed on the two-stage scheduler (1,280 cells of other flows against a 24,920-cell bound) |
 | DWRR shares (`sys_quad_tx_sched`, `tx_sched_dwrr_one`, `tx_sched_large_dwrr_one`) | A class whose only VOQ is still in the three-cycle dequeue pipeline counts as having no eligible VOQ, so its DWRR visit ends and the rest of its quantum is lost. Quanta of 8, 16, 24 and 32 cells then give about 23, 26, 26 and 25% of the cells. Keeping the turn while that VOQ holds cells and balance gave 10.1, 20.0, 29.9 and 40.0%, but `top_tx_all_links_start_large` then failed with links of node 0 left without a cell start for 200 cycles, so the change was taken back |
 | Egress buffer double-bit cover point | No test injects a double-bit error in the egress buffer (`cover:ecc_uncorr_ebuf`). It was hit before only by scrub reads of never-written words, which initialization now writes |

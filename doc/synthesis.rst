@@ -570,10 +570,10 @@ registers add 171 flop bits. Both units were laid out again from the RTL of
 commit 3299fe3, with their floorplan lines of ``syn/config.mk`` unchanged,
 as two runs side by side of one core each (``make pnr
 PNR_RUNS="small/replay_ram" FLOW_CORES=1`` and the same for
-``small/spray``). Their figures are given in this table. Those of a
-finished unit are the lines of ``syn/pnr_report.py``, with slack as the
-worst of both corners, and those of an unfinished unit come from the flow's
-last completed step.
+``small/spray``). Both finished clean, and their figures are given in
+this table. They are the lines of ``syn/pnr_report.py``
+(``python3 syn/pnr_report.py build/pnr small/replay_ram small/spray``),
+with slack as the worst of both corners.
 
 .. list-table::
    :header-rows: 1
@@ -585,14 +585,13 @@ last completed step.
      - Worst setup, hold (ns)
      - Outcome
    * - ``small/replay_ram``
-     - 2,475
-     - 34,348
-     - 3.237, 0.208
-     - Not finished. Slack is from global routing, which had no overflow
-       and no failing endpoint. Detailed routing ended with no DRC
-       violation, the antenna check then found 5 violations, and after
-       diodes were added and the nets routed again it found 3. The run was
-       stopped in the following detailed route
+     - 2,491
+     - 34,436
+     - 3.336, 0.150
+     - Clean. Every net routed, no DRC violation, 248,493 um of wire.
+       Setup slack 3.336 ns slow and 5.822 ns fast, hold slack 0.299 ns
+       slow and 0.150 ns fast. Antenna repair took three rounds and 16
+       diodes
    * - ``small/spray``
      - 2,190
      - 35,067

@@ -184,7 +184,7 @@ goals and cover points listed there as known misses.
 | Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). A scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready still crosses two unit boundaries in one cycle. A transmitter's start wait through the spray unit into the scheduler's and peer controller's ready signals did too, and it now ends at the spray unit's skid registers. Registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25 |
 | Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
-| Layout | `make pnr` lays out each unit from the same configuration and constraints. The replay RAM and the spray unit are routed clean, with no DRC violation and positive setup and hold slack at both corners (`make pnr PNR_RUNS="small/replay_ram small/spray"`, RTL of commit 3299fe3, figures in the synthesis document, section 6). The transmit scheduler was stopped in global routing, and its boundary `dest_blocked` to `deq_voq` still has a combinational input-to-output path that cannot meet a split port budget. The link transmitter drives `s_desc_ready` and `start_wait` from `link_state` without a register, so a path from the link state through a transmitter into the spray unit crosses two unit boundaries. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | `make pnr` lays out each unit from the same configuration and constraints. The replay RAM and the spray unit are routed clean, with no DRC violation and positive setup and hold slack at both corners (`make pnr` runs `small/replay_ram` and `small/spray` side by side, RTL of commit 3299fe3, figures in the synthesis document, section 6). The transmit scheduler was stopped in global routing, and its boundary `dest_blocked` to `deq_voq` still has a combinational input-to-output path that cannot meet a split port budget. The link transmitter drives `s_desc_ready` and `start_wait` from `link_state` without a register, so a path from the link state through a transmitter into the spray unit crosses two unit boundaries. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
 | Output held in bursts (`sys_quad_output_bursts`) | With the output of node 0 held in bursts while every node sends to it, a granted cell can find no data slot (NO_SLOT) and its packet is lost. The drop depends on timing, and the test passed on commit d9e25fd. Each link receiver holds one free slot taken in advance, and unreserved space counts those slots as free, so with little space free the slots can all sit in other receivers. The fix is a shared set of staged slots that any starting receiver takes; keeping LINKS-1 slots out of every reservation passes this test but breaks the reservation rule and `gsf_credit_flush_unreserved_return`. The three-node large-build form of the test passes |
 | Reservation skip (`top_ras_reserve_skip`) | On the three-stage egress scheduler the stimulus no longer makes the window span rule skip the jumbo flow at its turn, so the bound of `top_reserve_order` with skips is not exercised. The test passed on the two-stage scheduler (1,280 cells of other flows against a 24,920-cell bound) |

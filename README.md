@@ -188,7 +188,7 @@ goals and cover points listed there as known misses.
 | Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). A scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready still crosses two unit boundaries in one cycle. A transmitter's start wait through the spray unit into the scheduler's and peer controller's ready signals did too, and it now ends at the spray unit's skid registers. Registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25 |
 | Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
-| Layout | `make pnr` lays out each unit from the same configuration and constraints. The spray unit is routed clean (`make pnr PNR_RUNS="small/spray"`, RTL of commit 3299fe3). The replay RAM of that commit has no failing endpoint after global routing and twice finished detailed routing with no DRC violation, but each time the antenna check found violations (5, then 3) that were repaired with diodes and routed again, and the run was stopped in its third detailed route. The transmit scheduler was stopped in global routing, and its boundary `dest_blocked` to `deq_voq` still has a combinational input-to-output path that cannot meet a split port budget. The link transmitter drives `s_desc_ready` and `start_wait` from `link_state` without a register, so a path from the link state through a transmitter into the spray unit crosses two unit boundaries. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | `make pnr` lays out each unit from the same configuration and constraints. The replay RAM and the spray unit are routed clean, with no DRC violation and positive setup and hold slack at both corners (`make pnr` runs `small/replay_ram` and `small/spray` side by side, RTL of commit 3299fe3, figures in the synthesis document, section 6). The transmit scheduler was stopped in global routing, and its boundary `dest_blocked` to `deq_voq` still has a combinational input-to-output path that cannot meet a split port budget. The link transmitter drives `s_desc_ready` and `start_wait` from `link_state` without a register, so a path from the link state through a transmitter into the spray unit crosses two unit boundaries. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
 | Shaper bucket below one credit | With the shaper on and `SHAPER_BURST` below 8, a grant is limited to the tokens held and rounded down to whole credits, so a flow with more cells left than the bucket holds is never granted. No test uses that setting, and the turn order checks leave it out |
 | DWRR shares (`sys_quad_tx_sched`, `tx_sched_dwrr_one`, `tx_sched_large_dwrr_one`) | A class whose only VOQ is still in the three-cycle dequeue pipeline counts as having no eligible VOQ, so its DWRR visit ends and the rest of its quantum is lost. Quanta of 8, 16, 24 and 32 cells then give about 23, 26, 26 and 25% of the cells. Keeping the turn while that VOQ holds cells and balance gave 10.1, 20.0, 29.9 and 40.0%, but `top_tx_all_links_start_large` then failed with links of node 0 left without a cell start for 200 cycles, so the change was taken back |

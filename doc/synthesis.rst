@@ -569,33 +569,39 @@ destination state reaches a pick only through the registered candidates, so
 no input reaches an output in the same cycle (a Yosys cone search from the
 outputs, stopped at flops, finds no input port). It was laid out again from
 the RTL of commit 3e2eb36 with ``make pnr PNR_RUNS="small/tx_sched
-large/tx_sched" FLOW_CORES=2``. The figures are given in this table, from
-the flow's metrics after its last completed step.
+large/tx_sched" FLOW_CORES=2``. The small run finished, and
+``syn/pnr_report.py`` gave the figures in this table. Slack is in ns.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 14 18 34
+   :widths: 16 10 12 12 8 10 8 8 8 8
 
    * - ``PNR_RUNS``
      - Cells
      - Area (um2)
-     - Worst setup, hold (ns)
-     - Outcome
+     - Wire (um)
+     - DRC
+     - Unrouted
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
    * - ``small/tx_sched``
      - 4,592
-     - 68,935
-     - 1.046, 0.211
-     - After global routing. Stopped in the second iteration of detailed
-       routing with about 1,700 violations
-   * - ``large/tx_sched``
-     - not run
-     - not run
-     - not run
-     - Queued behind the small run and not started
+     - 68,934.5
+     - 149,603
+     - 0
+     - 0
+     - 1.730
+     - 0.477
+     - 5.200
+     - 0.186
 
-The worst setup path of the small run now starts at the strict level
-register and ends at ``deq_voq``, inside the output budget. After placement
-the worst setup slack was 2.293 ns and after clock tree synthesis 1.631 ns.
+The small transmit scheduler is therefore clean. Its worst setup path
+starts at the strict level register and ends at ``cdq_voq`` (the pick that
+also drives ``deq_voq``), inside the
+output budget. The large run (``large/tx_sched``) was started after it and
+stopped in the flow's early steps, so it has no figures yet.
 
 7 Gate-level runs
 =================

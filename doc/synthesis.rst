@@ -599,9 +599,11 @@ large/tx_sched" FLOW_CORES=2``. The small run finished, and
 
 The small transmit scheduler is therefore clean. Its worst setup path
 starts at the strict level register and ends at ``cdq_voq`` (the pick that
-also drives ``deq_voq``), inside the
-output budget. The large run (``large/tx_sched``) was started after it and
-stopped in the flow's early steps, so it has no figures yet.
+also drives ``deq_voq``), inside the output budget. The large run (``large/tx_sched``) was started after it and
+stopped in global placement. Its last completed step was the floorplan
+with its power grid, at 21,045 cells and 257,327 um2, where the flow
+reported a worst setup slack of 1.796 ns and a worst hold slack of 0.054 ns
+before placement. The large unit has not been laid out clean.
 
 7 Gate-level runs
 =================

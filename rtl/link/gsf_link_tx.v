@@ -210,6 +210,16 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   wire flush_done;
 
+  // Event outputs
+  wire list_ev_replay;
+  wire list_ev_replay_limit;
+  wire list_ev_cell_lost;
+  reg  ev_cell_tx_reg;
+  reg  ev_replay_reg;
+  reg  ev_replay_limit_reg;
+  reg  ev_cell_lost_reg;
+  reg  ev_underrun_reg;
+
   assign flush_done = flushing && list_idle && !write_need_reg && !rd_out;
 
   always @(posedge clk) begin
@@ -371,9 +381,9 @@ module gsf_link_tx #(
       .rel_slot          (rel_slot),
       .rel_ctrl          (rel_ctrl),
       .replay_empty      (replay_empty),
-      .ev_replay         (ev_replay),
-      .ev_replay_limit   (ev_replay_limit),
-      .ev_cell_lost      (ev_cell_lost)
+      .ev_replay         (list_ev_replay),
+      .ev_replay_limit   (list_ev_replay_limit),
+      .ev_cell_lost      (list_ev_cell_lost)
   );
 
   // ----------------------------------------------------------------------------
@@ -481,7 +491,29 @@ module gsf_link_tx #(
 
   assign lcw_tx_done = lcw_go;
 
-  assign ev_cell_tx = launch_new;
-  assign ev_underrun = underrun && !cur_underrun_reg;
+  // Events leave from flops, because a replay event follows the received
+  // link control word in the same cycle and would otherwise carry that path
+  // on into the counters and link health
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_cell_tx_reg <= 1'b0;
+      ev_replay_reg <= 1'b0;
+      ev_replay_limit_reg <= 1'b0;
+      ev_cell_lost_reg <= 1'b0;
+      ev_underrun_reg <= 1'b0;
+    end else begin
+      ev_cell_tx_reg <= launch_new;
+      ev_replay_reg <= list_ev_replay;
+      ev_replay_limit_reg <= list_ev_replay_limit;
+      ev_cell_lost_reg <= list_ev_cell_lost;
+      ev_underrun_reg <= underrun && !cur_underrun_reg;
+    end
+  end
+
+  assign ev_cell_tx = ev_cell_tx_reg;
+  assign ev_replay = ev_replay_reg;
+  assign ev_replay_limit = ev_replay_limit_reg;
+  assign ev_cell_lost = ev_cell_lost_reg;
+  assign ev_underrun = ev_underrun_reg;
 
 endmodule

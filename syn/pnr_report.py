@@ -13,6 +13,7 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(
     r"^(\w+)\s+(setup|hold)\s+worst\s+(\S+)\s+tns\s+(\S+)\s+failing\s+(\d+)$")
+PATH_LINE = re.compile(r"^(\w+)\s+(setup|hold)\s+(\S+)\s+(\d+)\s+(\S+) -> (\S+)$")
 
 # Flow metrics read per unit: log file, key, kind
 METRICS = {
@@ -79,6 +80,27 @@ def slacks(path):
     return found
 
 
+def worst_paths(path):
+    lines = read(path).splitlines()
+    if len(lines) < 2 or lines[-1].strip() != "end":
+        raise ReportError(f"{path}: incomplete")
+    found = {}
+    for number, line in enumerate(lines[1:-1], 2):
+        match = PATH_LINE.match(line.strip())
+        try:
+            if not match:
+                raise ValueError
+            corner, check, slack, levels, start, end = match.groups()
+            found[(corner, check)] = (float(slack), int(levels), start, end)
+        except ValueError:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in found:
+                raise ReportError(f"{path}: no {check} path for the {corner} corner")
+    return found
+
+
 def unrouted(path):
     lines = read(path).splitlines()
     if len(lines) != 3 or lines[-1].strip() != "end":
@@ -103,6 +125,7 @@ def main():
         for check in CHECKS:
             heading += f" {corner + ' ' + check:>10s}"
     lines = [heading]
+    notes = []
     failed = []
     for run in sys.argv[2:]:
         build, _, unit = run.partition("/")
@@ -111,6 +134,7 @@ def main():
             figures = metrics(folder / run / "logs" / base)
             timing = slacks(folder / run / "reports" / base / "gsf_timing.txt")
             figures["open"] = unrouted(folder / run / "reports" / base / "gsf_route.txt")
+            paths = worst_paths(folder / run / "reports" / base / "gsf_worst_paths.txt")
         except ReportError as error:
             lines.append(f"{build:6s} {unit:11s} missing: {error}")
             failed.append(run)
@@ -122,10 +146,20 @@ def main():
             for check in CHECKS:
                 line += f" {timing[(corner, check)]:10.3f}"
         lines.append(line)
+
+        # A path with no pin name at either end runs from port to port
+        for (corner, check), (slack, levels, start, end) in sorted(paths.items()):
+            if slack < 0.0:
+                boundary = "/" not in start and "/" not in end
+                notes.append(f"{run} {corner} {check} {slack:.3f} ns, {levels} levels, "
+                             f"{start} -> {end}" + (", port to port" if boundary else ""))
+
         if (figures["drc"] or figures["open"]
                 or min(timing.values()) < 0.0):
             failed.append(run)
 
+    if notes:
+        lines += ["", "worst failing paths"] + notes
     text = "\n".join(lines) + "\n"
     print(text, end="")
     (folder / "summary.txt").write_text(text)

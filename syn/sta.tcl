@@ -115,6 +115,21 @@ if {$layout} {
   puts $route "unrouted $unrouted"
   puts $route "end"
   close $route
+
+  # Worst path per corner and check
+  set paths [open $reports/gsf_worst_paths.txt w]
+  puts $paths [format "%-5s %-5s %9s %6s  %s" corner check slack levels "start -> end"]
+  foreach corner $corners {
+    foreach {check delay} {setup max hold min} {
+      set end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+      puts $paths [format "%-5s %-5s %9.3f %6d  %s -> %s" $corner $check \
+        [get_property $end slack] [logic_levels $end] \
+        [get_full_name [get_property $end startpoint]] \
+        [get_full_name [get_property $end endpoint]]]
+    }
+  }
+  puts $paths "end"
+  close $paths
   exit
 }
 

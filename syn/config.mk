@@ -133,7 +133,9 @@ export CORE_UTILIZATION  = $(word 1,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))
 export CORE_ASPECT_RATIO = $(word 2,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))
 endif
 
-export MACRO_PLACE_HALO  = 20 20
+# A 40 um halo keeps the channel between two macros placed pin edge to pin
+# edge wide enough to route. With 20 um, reseq failed global routing there.
+export MACRO_PLACE_HALO  = 40 40
 export PDN_TCL           = $(GSF_ROOT)/syn/pdn.tcl
 
 # ----------------------------------------------------------------------------

@@ -44,8 +44,10 @@ def metrics(logs):
     found = {}
     for name, (file, key, kind) in METRICS.items():
         if file not in files:
+            # The router writes its figures again after antenna repair, so
+            # the last value of a repeated key is the final one
             try:
-                files[file] = json.loads(read(logs / file))
+                files[file] = dict(json.loads(read(logs / file), object_pairs_hook=list))
             except json.JSONDecodeError as error:
                 raise ReportError(f"{logs / file}: cannot parse ({error})")
         if key not in files[file]:

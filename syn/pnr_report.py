@@ -13,7 +13,9 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(
     r"^(\w+)\s+(setup|hold)\s+worst\s+(\S+)\s+tns\s+(\S+)\s+failing\s+(\d+)$")
-PATH_LINE = re.compile(r"^(\w+)\s+(setup|hold)\s+(\S+)\s+(\d+)\s+(\S+) -> (\S+)$")
+PATH_LINE = re.compile(
+    r"^(\w+)\s+(setup|hold)\s+(any|cell)\s+(?:none\s+-\s+-|(\S+)\s+(\d+)\s+(\S+) -> (\S+))$")
+KINDS = ("any", "cell")
 
 # Flow metrics read per unit: log file, key, kind
 METRICS = {
@@ -92,14 +94,17 @@ def worst_paths(path):
         try:
             if not match:
                 raise ValueError
-            corner, check, slack, levels, start, end = match.groups()
-            found[(corner, check)] = (float(slack), int(levels), start, end)
+            corner, check, kind, slack, levels, start, end = match.groups()
+            found[(corner, check, kind)] = None
+            if slack is not None:
+                found[(corner, check, kind)] = (float(slack), int(levels), start, end)
         except ValueError:
             raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
     for corner in CORNERS:
         for check in CHECKS:
-            if (corner, check) not in found:
-                raise ReportError(f"{path}: no {check} path for the {corner} corner")
+            for kind in KINDS:
+                if (corner, check, kind) not in found:
+                    raise ReportError(f"{path}: no {kind} {check} path for the {corner} corner")
     return found
 
 
@@ -149,12 +154,24 @@ def main():
                 line += f" {timing[(corner, check)]:10.3f}"
         lines.append(line)
 
-        # A path with no pin name at either end runs from port to port
-        for (corner, check), (slack, levels, start, end) in sorted(paths.items()):
-            if slack < 0.0:
-                boundary = "/" not in start and "/" not in end
-                notes.append(f"{run} {corner} {check} {slack:.3f} ns, {levels} levels, "
-                             f"{start} -> {end}" + (", port to port" if boundary else ""))
+        # A path with no pin name at either end runs from port to port. The
+        # worst path with a cell at one end is given beside it.
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst = paths[(corner, check, "any")]
+                if worst is None or worst[0] >= 0.0:
+                    continue
+                slack, levels, start, end = worst
+                note = f"{run} {corner} {check} {slack:.3f} ns, {levels} levels, {start} -> {end}"
+                if "/" not in start and "/" not in end:
+                    cell = paths[(corner, check, "cell")]
+                    note += ", port to port"
+                    if cell is None:
+                        note += ", no path with a cell"
+                    else:
+                        note += (f"; with a cell {cell[0]:.3f} ns, {cell[1]} levels, "
+                                 f"{cell[2]} -> {cell[3]}")
+                notes.append(note)
 
         if (figures["drc"] or figures["open"]
                 or min(timing.values()) < 0.0):

@@ -116,16 +116,32 @@ if {$layout} {
   puts $route "end"
   close $route
 
-  # Worst path per corner and check
+  # Worst path per corner and check, overall and with a cell at either end
   set paths [open $reports/gsf_worst_paths.txt w]
-  puts $paths [format "%-5s %-5s %9s %6s  %s" corner check slack levels "start -> end"]
+  puts $paths [format "%-5s %-5s %-4s %9s %6s  %s" corner check kind slack levels "start -> end"]
   foreach corner $corners {
     foreach {check delay} {setup max hold min} {
-      set end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
-      puts $paths [format "%-5s %-5s %9.3f %6d  %s -> %s" $corner $check \
-        [get_property $end slack] [logic_levels $end] \
-        [get_full_name [get_property $end startpoint]] \
-        [get_full_name [get_property $end endpoint]]]
+      set ends [find_timing_paths -path_delay $delay -corner $corner \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      set worst [lindex $ends 0]
+      set cell ""
+      foreach end $ends {
+        if {![get_property [get_property $end startpoint] is_port] ||
+            ![get_property [get_property $end endpoint] is_port]} {
+          set cell $end
+          break
+        }
+      }
+      foreach kind {any cell} end [list $worst $cell] {
+        if {$end eq ""} {
+          puts $paths [format "%-5s %-5s %-4s %9s %6s  %s" $corner $check $kind none - -]
+          continue
+        }
+        puts $paths [format "%-5s %-5s %-4s %9.3f %6d  %s -> %s" $corner $check $kind \
+          [get_property $end slack] [logic_levels $end] \
+          [get_full_name [get_property $end startpoint]] \
+          [get_full_name [get_property $end endpoint]]]
+      }
     }
   }
   puts $paths "end"

@@ -140,7 +140,7 @@ The settings of ``syn/config.mk`` are given in this table.
    * - ``PLACE_DENSITY``
      - 0.60
    * - ``MACRO_PLACE_HALO``
-     - 20 um on every side
+     - 40 um on every side
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
    * - ``HOLD_SLACK_MARGIN``
@@ -157,6 +157,12 @@ global placement and the flow's timing reports after each step are left
 out for it. Synthesis buffers are then removed, ``repair_design`` alone
 buffers and sizes the placed netlist, and ``syn/sta.tcl`` writes the only
 timing reports. A unit runs the flow's defaults.
+
+Every signal pin of an SRAM macro lies on one long edge, and the macro
+placer can set two macros with those edges facing each other. The channel
+between them is then twice the halo wide, and every net of both macros
+leaves through it. With a 20 um halo the resequencer failed global routing
+in such channels (``GRT-0116``), so the halo is 40 um.
 
 The macros' ``A_DLY`` and ``B_DLY`` inputs are tied to 1 in
 ``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. The flow refuses an
@@ -471,6 +477,13 @@ either corner. The report fails when a unit is not clean, or when one of
 its reports, report sections or metrics is missing or a line cannot be
 parsed.
 
+Below the table the report gives the worst failing path of each unit at
+each corner, with its slack, logic levels, start and end. A path from an
+input port to an output port with no register is marked as such, and the
+worst path with a register or macro at one end is given beside it. Such a
+path is a fault of the unit boundary in the RTL, because the port budget of
+section 2 leaves it no time.
+
 Every unit is laid out at the small build's parameters. One link
 transmitter and one link receiver stand for their copies. The units whose
 size grows with the large build are laid out at the large build's
@@ -492,11 +505,166 @@ parameters too. The parameters are given in this table.
      - 64 nodes, 8 classes, 6 links, 2,048-cell buffers
      - ``tx_sched``, ``regs``, ``egr_sched``, ``peer_ctl``
 
-The units were laid out from the RTL of commit 6076ba3. The layout figures
-are given in this table, each measured with ``make pnr`` and the
-``PNR_RUNS`` named in the first column. Each run was stopped before the end
-of the flow, and the table gives the flow's figures from its last completed
-step.
+6.1 Runs of commit 0fad92f
+--------------------------
+
+The units of this table were laid out from the RTL of commit 0fad92f with
+the settings of section 3, each with ``make pnr FLOW_CORES=2`` and the
+``PNR_RUNS`` of the first column, two units at a time on a shared machine.
+The figures of a finished unit are those printed by ``syn/pnr_report.py``.
+A unit that did not finish gives the flow's figures from its last completed
+step. There the flow reports setup and hold slack as the worst over both
+corners, and the corner in brackets is that of the worst path. The wire
+length of such a unit is that of the global route. The figures are given
+in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 10 10 6 12 12 28
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Wire (um)
+     - DRC
+     - Setup slow, fast (ns)
+     - Hold slow, fast (ns)
+     - Outcome
+   * - ``small/link_tx``
+     - 5,952
+     - 99,839
+     - 190,759
+     - 0
+     - -3.121, -1.427
+     - 0.497, 0.183
+     - Finished with every net routed. Fails setup at 26 endpoints, all of
+       them output ports reached from input ports
+   * - ``small/reseq``
+     - 20,030
+     - 278,616
+     - 1,532,916
+     - not finished
+     - -3.381 (slow)
+     - 0.197 (fast)
+     - After global routing, with no overflow. Stopped in the first
+       iteration of detailed routing
+   * - ``small/credit_tbl``
+     - 15,004
+     - 214,507
+     - 1,616,227
+     - not finished
+     - -1.353 (slow)
+     - 0.193 (fast)
+     - After global routing, with no overflow. Stopped in the first
+       iteration of detailed routing
+   * - ``small/reseq``, 20 um halo
+     - 19,739
+     - 274,129
+     - 2,210,071
+     - not reached
+     - -4.871 (slow)
+     - 0.200 (fast)
+     - After clock tree synthesis. Global routing failed with congestion
+       (``GRT-0116``, 1,164 overflow) between macros placed pin edge to pin
+       edge
+
+The resequencer and the credit table were stopped in detailed routing
+when the time set aside for layout ran out. Reassembly had been stopped in
+macro placement to make room for the resequencer's second run, and was not
+started again. These units were not reached: ``voq_mgr``, ``egr_sched``,
+``regs``, ``peer_ctl``, ``reasm``, ``ibuf_arb``, ``seg`` and ``ebuf_arb``
+of the small build, and ``regs``, ``egr_sched`` and ``peer_ctl`` of the
+large build. ``replay_ram``, ``spray``, ``link_rx`` and both builds
+of ``tx_sched`` are laid out after their RTL changes, apart from these
+runs.
+
+The resequencer's first run had the 20 um macro halo of the earlier
+settings. Two pairs of macros (window RAM banks 0 and 1, and the two copies
+of the end RAM) were placed with their pin edges facing each other across a
+40 um channel. Global routing ended with 1,164 overflow, in those channels
+and near other macro pins, at 9% total usage. With the 40 um halo of
+section 3 the macro placer kept the pin edges apart, and global routing of
+the same RTL finished without overflow.
+
+6.2 Failing paths
+-----------------
+
+The worst setup path of each unit that misses timing, and a failing path
+between registers or macros where there is one, are given in this table at
+the slow corner. For a finished unit the path comes from
+``syn/pnr_report.py``, and for a stopped unit from the flow's report of its
+last completed step. Levels count every cell on the path, buffers
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 8 24 24 20
+
+   * - Unit
+     - Slack (ns)
+     - Levels
+     - Start
+     - End
+     - Kind
+   * - ``link_tx``
+     - -3.121
+     - 16
+     - ``lcw_rx_ack[0]``
+     - ``ev_replay_limit``
+     - Input port to output port
+   * - ``reseq``
+     - -3.381
+     - 13
+     - ``seta_flow[0]``
+     - ``seta_ready``
+     - Input port to output port
+   * - ``reseq``
+     - -0.150
+     - 22
+     - End RAM macro (``u_rel.u_end_ram``, mirror copy), ``A_DOUT[10]``
+     - Ready RAM macro (``u_rel.u_ready_ram``, mirror copy), ``B_MEN``
+     - Macro to macro
+   * - ``credit_tbl``
+     - -1.353
+     - 7
+     - ``ce_in[43]``
+     - ``ce_in_ready``
+     - Input port to output port
+
+The worst path of every unit runs from an input port to an output port
+with no register, so it cannot meet the port budget of section 2 in any
+layout. In the full design each extends a path of the neighbouring units.
+These are faults of the unit boundaries, to be fixed in the RTL by a
+register on one side. The flow settings are not changed for them.
+
+* In ``link_tx`` the replay event of ``gsf_link_tx_list`` is decoded from
+  the link control word input (``lcw_rx_ack``) in the same cycle and
+  reaches ``ev_replay_limit`` and ``ev_replay`` through logic only. The
+  cell launch (``ev_cell_tx``) and the buffer read request
+  (``buf_rd_valid``, ``buf_rd_slot``) also depend on ``lcw_rx_ack`` and
+  ``link_state`` without a register. The worst path with a register or
+  macro at one end has 1.760 ns of slack at the slow corner.
+* In ``reseq`` the set-A request is accepted (``seta_ready``) by comparing
+  ``seta_flow`` with the flows held in the pipeline stages in the same
+  cycle.
+* In ``credit_tbl`` the ready of the control entry input
+  (``ce_in_ready``) is decoded from the entry's own type bits in ``ce_in``.
+
+One path of the resequencer also fails between registers. The end RAM's
+read data passes through its SECDED decode and the release logic of
+``gsf_reseq_rel`` into the memory enable of the ready RAM in the same
+cycle, with -0.150 ns at the slow corner after global routing. The macro's
+clock-to-output delay (5.15 ns) takes a third of the period, so this read
+needs a register stage before it steers the other RAM.
+
+6.3 Earlier runs of commit 6076ba3
+----------------------------------
+
+The replay RAM, the spray unit and the transmit scheduler have no run of
+commit 0fad92f. Their runs from the RTL of commit 6076ba3 are given in this
+table, each measured with ``make pnr`` and the ``PNR_RUNS`` named in the
+first column. Each run was stopped before the end of the flow, and the
+table gives the flow's figures from its last completed step.
 
 .. list-table::
    :header-rows: 1
@@ -532,10 +700,7 @@ step.
      - After clock tree synthesis. Stopped in global routing
 
 Slack is the worst over both corners, as the flow reports it after each
-step. No unit has yet been laid out clean, so ``syn/pnr_report.py`` and the
-routed-unit mode of ``syn/sta.tcl`` have not yet run on a finished unit.
-The runs of the other units and of the large build's units have not been
-made.
+step.
 
 The replay RAM (``replay_ram``) was the first unit run, to prove the
 settings. Its macro, macro halo, power grid, placement, clock tree and

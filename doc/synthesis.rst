@@ -543,20 +543,20 @@ in this table.
      - 20,030
      - 278,616
      - 1,532,916
-     - not finished
+     - 12,758 after iteration 0
      - -3.381 (slow)
      - 0.197 (fast)
-     - After global routing, with no overflow. Stopped in the first
-       iteration of detailed routing
+     - After global routing, with no overflow. Stopped in iteration 1 of
+       detailed routing
    * - ``small/credit_tbl``
      - 15,004
      - 214,507
      - 1,616,227
-     - not finished
+     - 10,813 after iteration 0
      - -1.353 (slow)
      - 0.193 (fast)
-     - After global routing, with no overflow. Stopped in the first
-       iteration of detailed routing
+     - After global routing, with no overflow. Stopped in iteration 1 of
+       detailed routing
    * - ``small/reseq``, 20 um halo
      - 19,739
      - 274,129
@@ -568,8 +568,10 @@ in this table.
        (``GRT-0116``, 1,164 overflow) between macros placed pin edge to pin
        edge
 
-The resequencer and the credit table were stopped in detailed routing
-when the time set aside for layout ran out. Reassembly had been stopped in
+The resequencer and the credit table were stopped in iteration 1 of
+detailed routing when the time set aside for layout ran out. The
+violation count after iteration 0 is the router's first pass and says
+little about the final count, which fell from 2,343 to 0 in ``link_tx``. Reassembly had been stopped in
 macro placement to make room for the resequencer's second run, and was not
 started again. These units were not reached: ``voq_mgr``, ``egr_sched``,
 ``regs``, ``peer_ctl``, ``reasm``, ``ibuf_arb``, ``seg`` and ``ebuf_arb``

@@ -140,7 +140,7 @@ The settings of ``syn/config.mk`` are given in this table.
    * - ``PLACE_DENSITY``
      - 0.60
    * - ``MACRO_PLACE_HALO``
-     - 20 um on every side
+     - 40 um on every side
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
    * - ``HOLD_SLACK_MARGIN``
@@ -157,6 +157,12 @@ global placement and the flow's timing reports after each step are left
 out for it. Synthesis buffers are then removed, ``repair_design`` alone
 buffers and sizes the placed netlist, and ``syn/sta.tcl`` writes the only
 timing reports. A unit runs the flow's defaults.
+
+Every signal pin of an SRAM macro lies on one long edge, and the macro
+placer can set two macros with those edges facing each other. The channel
+between them is then twice the halo wide, and every net of both macros
+leaves through it. With a 20 um halo the resequencer failed global routing
+in such channels (``GRT-0116``), so the halo is 40 um.
 
 The macros' ``A_DLY`` and ``B_DLY`` inputs are tied to 1 in
 ``gsf_sram_1p_macro`` and ``gsf_sram_2p_macro``. The flow refuses an
@@ -471,6 +477,13 @@ either corner. The report fails when a unit is not clean, or when one of
 its reports, report sections or metrics is missing or a line cannot be
 parsed.
 
+Below the table the report gives the worst failing path of each unit at
+each corner, with its slack, logic levels, start and end. A path from an
+input port to an output port with no register is marked as such, and the
+worst path with a register or macro at one end is given beside it. Such a
+path is a fault of the unit boundary in the RTL, because the port budget of
+section 2 leaves it no time.
+
 Every unit is laid out at the small build's parameters. One link
 transmitter and one link receiver stand for their copies. The units whose
 size grows with the large build are laid out at the large build's
@@ -492,74 +505,161 @@ parameters too. The parameters are given in this table.
      - 64 nodes, 8 classes, 6 links, 2,048-cell buffers
      - ``tx_sched``, ``regs``, ``egr_sched``, ``peer_ctl``
 
-The units were laid out from the RTL of commit 6076ba3. The layout figures
-are given in this table, each measured with ``make pnr`` and the
-``PNR_RUNS`` named in the first column. Each run was stopped before the end
-of the flow, and the table gives the flow's figures from its last completed
-step.
+6.1 Runs of commit 0fad92f
+--------------------------
+
+The units of this table were laid out from the RTL of commit 0fad92f with
+the settings of section 3, each with ``make pnr FLOW_CORES=2`` and the
+``PNR_RUNS`` of the first column, two units at a time on a shared machine.
+The figures of a finished unit are those printed by ``syn/pnr_report.py``.
+A unit that did not finish gives the flow's figures from its last completed
+step. There the flow reports setup and hold slack as the worst over both
+corners, and the corner in brackets is that of the worst path. The wire
+length of such a unit is that of the global route. The figures are given
+in this table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 14 18 34
+   :widths: 14 8 10 10 6 12 12 28
 
    * - ``PNR_RUNS``
      - Cells
      - Area (um2)
-     - Worst setup, hold (ns)
+     - Wire (um)
+     - DRC
+     - Setup slow, fast (ns)
+     - Hold slow, fast (ns)
      - Outcome
-   * - ``small/replay_ram``
-     - 2,481
-     - 31,995
-     - -1.620, 0.229
-     - After global routing. Stopped in detailed routing with 913
-       violations
-   * - ``small/spray``, 40%
-     - 1,851
-     - not recorded
-     - -2.626, 0.202
+   * - ``small/link_tx``
+     - 5,952
+     - 99,839
+     - 190,759
+     - 0
+     - -3.121, -1.427
+     - 0.497, 0.183
+     - Finished with every net routed. Fails setup at 26 endpoints, all of
+       them output ports reached from input ports
+   * - ``small/reseq``
+     - 20,030
+     - 278,616
+     - 1,532,916
+     - 12,758 after iteration 0
+     - -3.381 (slow)
+     - 0.197 (fast)
+     - After global routing, with no overflow. Stopped in iteration 1 of
+       detailed routing
+   * - ``small/credit_tbl``
+     - 15,004
+     - 214,507
+     - 1,616,227
+     - 10,813 after iteration 0
+     - -1.353 (slow)
+     - 0.193 (fast)
+     - After global routing, with no overflow. Stopped in iteration 1 of
+       detailed routing
+   * - ``small/reseq``, 20 um halo
+     - 19,739
+     - 274,129
+     - 2,210,071
+     - not reached
+     - -4.871 (slow)
+     - 0.200 (fast)
      - After clock tree synthesis. Global routing failed with congestion
-       (``GRT-0116``)
-   * - ``small/spray``, 20%
-     - 1,778
-     - 22,894
-     - -2.814, 0.248
-     - After global routing, with no overflow, 76,664 um of global route and
-       3 failing setup endpoints. Stopped in detailed routing
-   * - ``small/tx_sched``
-     - 4,332
-     - 64,843
-     - -3.285, 0.201
-     - After clock tree synthesis. Stopped in global routing
+       (``GRT-0116``, 1,164 overflow) between macros placed pin edge to pin
+       edge
 
-Slack is the worst over both corners, as the flow reports it after each
-step. None of these runs reached the end of the flow. The runs of the
-other units and of the large build's units have not been made.
+The resequencer and the credit table were stopped in iteration 1 of
+detailed routing when the time set aside for layout ran out. The
+violation count after iteration 0 is the router's first pass and says
+little about the final count, which fell from 2,343 to 0 in
+``link_tx``. Reassembly had been stopped in macro placement to make room for the resequencer's second run, and was not
+started again. These units were not reached: ``voq_mgr``, ``egr_sched``,
+``regs``, ``peer_ctl``, ``reasm``, ``ibuf_arb``, ``seg`` and ``ebuf_arb``
+of the small build, and ``regs``, ``egr_sched`` and ``peer_ctl`` of the
+large build. ``replay_ram``, ``spray`` and both builds of ``tx_sched`` were laid out
+after their RTL changes (section 6.3), and ``link_rx`` was not laid out.
 
-The replay RAM (``replay_ram``) was the first unit run, to prove the
-settings. Its macro, macro halo, power grid, placement, clock tree and
-global route completed. After global routing 62 endpoints failed setup.
-The failing paths run from the read request inputs (``rp_req``) through the
-round-robin grant to the grant outputs (``rp_gnt``), and from the macro's
-read data to the ``rp_rdata`` outputs. Detailed routing was stopped after
-two iterations, with 913 violations left (mostly Metal2 shorts and spacing),
-to free the machine for the whole-design run.
+The resequencer's first run had the 20 um macro halo of the earlier
+settings. Two pairs of macros (window RAM banks 0 and 1, and the two copies
+of the end RAM) were placed with their pin edges facing each other across a
+40 um channel. Global routing ended with 1,164 overflow, in those channels
+and near other macro pins, at 9% total usage. With the 40 um halo of
+section 3 the macro placer kept the pin edges apart, and global routing of
+the same RTL finished without overflow.
 
-The spray unit (1,058 cells after synthesis) was first placed at 40%
-utilization in a core of 198 um by 198 um. The first global route had no
-overflow, but after the setup repair of the global routing step added 47
-buffers, the incremental global route ended with congestion. The unit has
-376 port bits on that small edge, so ``syn/config.mk`` now gives it 20%
-utilization (a core of 281 um by 281 um). The second attempt routed
-globally without overflow, also after the setup repair, and was stopped in
-detailed routing before it finished.
+6.2 Failing paths
+-----------------
 
-In all three units the worst setup path runs from an input port to an
-output port without a register: ``rp_req`` to ``rp_gnt`` in the replay RAM,
-``s_ctrl_desc`` to ``s_back_ready`` in the spray unit and ``dest_blocked``
-to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
-port budget of section 2 with any amount of repair. In the full design
-each of them extends a path of the neighbouring units, so the boundary
-needs a register on one side before these units can be laid out clean.
+The worst setup path of each unit that misses timing, and a failing path
+between registers or macros where there is one, are given in this table at
+the slow corner. For a finished unit the path comes from
+``syn/pnr_report.py``, and for a stopped unit from the flow's report of its
+last completed step. Levels count every cell on the path, buffers
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 8 24 24 20
+
+   * - Unit
+     - Slack (ns)
+     - Levels
+     - Start
+     - End
+     - Kind
+   * - ``link_tx``
+     - -3.121
+     - 16
+     - ``lcw_rx_ack[0]``
+     - ``ev_replay_limit``
+     - Input port to output port
+   * - ``reseq``
+     - -3.381
+     - 13
+     - ``seta_flow[0]``
+     - ``seta_ready``
+     - Input port to output port
+   * - ``reseq``
+     - -0.150
+     - 22
+     - End RAM macro (``u_rel.u_end_ram``, mirror copy), ``A_DOUT[10]``
+     - Ready RAM macro (``u_rel.u_ready_ram``, mirror copy), ``B_MEN``
+     - Macro to macro
+   * - ``credit_tbl``
+     - -1.353
+     - 7
+     - ``ce_in[43]``
+     - ``ce_in_ready``
+     - Input port to output port
+
+The worst path of every unit runs from an input port to an output port
+with no register, so it cannot meet the port budget of section 2 in any
+layout. In the full design each extends a path of the neighbouring units.
+These are faults of the unit boundaries, to be fixed in the RTL by a
+register on one side. The flow settings are not changed for them.
+
+* In ``link_tx`` the replay event of ``gsf_link_tx_list`` is decoded from
+  the link control word input (``lcw_rx_ack``) in the same cycle and
+  reaches ``ev_replay_limit`` and ``ev_replay`` through logic only. The
+  cell launch (``ev_cell_tx``) and the buffer read request
+  (``buf_rd_valid``, ``buf_rd_slot``) also depend on ``lcw_rx_ack`` and
+  ``link_state`` without a register. The worst path with a register or
+  macro at one end has 1.760 ns of slack at the slow corner.
+* In ``reseq`` the set-A request is accepted (``seta_ready``) by comparing
+  ``seta_flow`` with the flows held in the pipeline stages in the same
+  cycle.
+* In ``credit_tbl`` the ready of the control entry input
+  (``ce_in_ready``) is decoded from the entry's own type bits in ``ce_in``.
+
+One path of the resequencer also fails between registers. The end RAM's
+read data passes through its SECDED decode and the release logic of
+``gsf_reseq_rel`` into the memory enable of the ready RAM in the same
+cycle, with -0.150 ns at the slow corner after global routing. The macro's
+clock-to-output delay (5.15 ns) takes a third of the period, so this read
+needs a register stage before it steers the other RAM.
+
+6.3 Units with registered boundaries
+------------------------------------
 
 The replay RAM and the spray unit now have registered boundaries. The
 replay RAM registers its round-robin grant and the read data it returns.
@@ -567,7 +667,7 @@ The spray unit takes each of its three sources through a one-entry skid
 register, so every ready it drives comes from a flop, and the link
 transmitter drives its hand-back valid from a flop. The spray unit's skid
 registers add 171 flop bits. Both units were laid out again from the RTL of
-commit 3299fe3, with their floorplan lines of ``syn/config.mk`` unchanged,
+commit 3299fe3, with their floorplan lines of ``syn/config.mk`` unchanged and the 20 um macro halo of the settings of that commit,
 as two runs side by side of one core each (``make pnr
 PNR_RUNS="small/replay_ram" FLOW_CORES=1`` and the same for
 ``small/spray``). Both finished clean, and their figures are given in
@@ -605,7 +705,7 @@ The worst setup path of the replay RAM now runs from the write data inputs
 input (``s_ctrl_desc``) to the output register (``m_tx_desc``). Neither unit
 has a path from an input to an output without a register.
 
-The transmit scheduler has since been given a registered boundary. Its
+The transmit scheduler was given a registered boundary in the same way. Its
 enable, strict level and quanta are registered at its inputs, and the
 destination state reaches a pick only through the registered candidates, so
 no input reaches an output in the same cycle (a Yosys cone search from the
@@ -646,6 +746,83 @@ stopped in global placement. Its last completed step was the floorplan
 with its power grid, at 21,045 cells and 257,327 um2, where the flow
 reported a worst setup slack of 1.796 ns and a worst hold slack of 0.054 ns
 before placement. The large unit has not been laid out clean.
+
+The link transmitter's event outputs (``ev_cell_tx``, ``ev_replay``,
+``ev_replay_limit``, ``ev_cell_lost`` and ``ev_underrun``) were registered
+after the run of section 6.1, in commit b14f492, so its worst path of that
+run no longer exists. Its buffer read request still depends on
+``lcw_rx_ack`` and ``link_state`` without a register, and the unit has not
+been laid out again.
+
+6.4 Earlier runs of commit 6076ba3
+----------------------------------
+
+The first runs of the replay RAM, the spray unit and the transmit
+scheduler, from the RTL of commit 6076ba3, are given in this table, each measured with ``make pnr`` and the ``PNR_RUNS`` named in the
+first column. Each run was stopped before the end of the flow, and the
+table gives the flow's figures from its last completed step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 34
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Worst setup, hold (ns)
+     - Outcome
+   * - ``small/replay_ram``
+     - 2,481
+     - 31,995
+     - -1.620, 0.229
+     - After global routing. Stopped in detailed routing with 913
+       violations
+   * - ``small/spray``, 40%
+     - 1,851
+     - not recorded
+     - -2.626, 0.202
+     - After clock tree synthesis. Global routing failed with congestion
+       (``GRT-0116``)
+   * - ``small/spray``, 20%
+     - 1,778
+     - 22,894
+     - -2.814, 0.248
+     - After global routing, with no overflow, 76,664 um of global route and
+       3 failing setup endpoints. Stopped in detailed routing
+   * - ``small/tx_sched``
+     - 4,332
+     - 64,843
+     - -3.285, 0.201
+     - After clock tree synthesis. Stopped in global routing
+
+Slack is the worst over both corners, as the flow reports it after each
+step.
+
+The replay RAM (``replay_ram``) was the first unit run, to prove the
+settings. Its macro, macro halo, power grid, placement, clock tree and
+global route completed. After global routing 62 endpoints failed setup.
+The failing paths run from the read request inputs (``rp_req``) through the
+round-robin grant to the grant outputs (``rp_gnt``), and from the macro's
+read data to the ``rp_rdata`` outputs. Detailed routing was stopped after
+two iterations, with 913 violations left (mostly Metal2 shorts and spacing),
+to free the machine for the whole-design run.
+
+The spray unit (1,058 cells after synthesis) was first placed at 40%
+utilization in a core of 198 um by 198 um. The first global route had no
+overflow, but after the setup repair of the global routing step added 47
+buffers, the incremental global route ended with congestion. The unit has
+376 port bits on that small edge, so ``syn/config.mk`` now gives it 20%
+utilization (a core of 281 um by 281 um). The second attempt routed
+globally without overflow, also after the setup repair, and was stopped in
+detailed routing before it finished.
+
+In all three units the worst setup path runs from an input port to an
+output port without a register: ``rp_req`` to ``rp_gnt`` in the replay RAM,
+``s_ctrl_desc`` to ``s_back_ready`` in the spray unit and ``dest_blocked``
+to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
+port budget of section 2 with any amount of repair. In the full design
+each of them extends a path of the neighbouring units, so the boundary
+needs a register on one side before these units can be laid out clean.
 
 7 Gate-level runs
 =================

@@ -13,6 +13,9 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(
     r"^(\w+)\s+(setup|hold)\s+worst\s+(\S+)\s+tns\s+(\S+)\s+failing\s+(\d+)$")
+PATH_LINE = re.compile(
+    r"^(\w+)\s+(setup|hold)\s+(any|cell)\s+(?:none\s+-\s+-|(\S+)\s+(\d+)\s+(\S+) -> (\S+))$")
+KINDS = ("any", "cell")
 
 # Flow metrics read per unit: log file, key, kind
 METRICS = {
@@ -43,8 +46,10 @@ def metrics(logs):
     found = {}
     for name, (file, key, kind) in METRICS.items():
         if file not in files:
+            # The router writes its figures again after antenna repair, so
+            # the last value of a repeated key is the final one
             try:
-                files[file] = json.loads(read(logs / file))
+                files[file] = dict(json.loads(read(logs / file), object_pairs_hook=list))
             except json.JSONDecodeError as error:
                 raise ReportError(f"{logs / file}: cannot parse ({error})")
         if key not in files[file]:
@@ -79,6 +84,30 @@ def slacks(path):
     return found
 
 
+def worst_paths(path):
+    lines = read(path).splitlines()
+    if len(lines) < 2 or lines[-1].strip() != "end":
+        raise ReportError(f"{path}: incomplete")
+    found = {}
+    for number, line in enumerate(lines[1:-1], 2):
+        match = PATH_LINE.match(line.strip())
+        try:
+            if not match:
+                raise ValueError
+            corner, check, kind, slack, levels, start, end = match.groups()
+            found[(corner, check, kind)] = None
+            if slack is not None:
+                found[(corner, check, kind)] = (float(slack), int(levels), start, end)
+        except ValueError:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            for kind in KINDS:
+                if (corner, check, kind) not in found:
+                    raise ReportError(f"{path}: no {kind} {check} path for the {corner} corner")
+    return found
+
+
 def unrouted(path):
     lines = read(path).splitlines()
     if len(lines) != 3 or lines[-1].strip() != "end":
@@ -103,6 +132,7 @@ def main():
         for check in CHECKS:
             heading += f" {corner + ' ' + check:>10s}"
     lines = [heading]
+    notes = []
     failed = []
     for run in sys.argv[2:]:
         build, _, unit = run.partition("/")
@@ -111,6 +141,7 @@ def main():
             figures = metrics(folder / run / "logs" / base)
             timing = slacks(folder / run / "reports" / base / "gsf_timing.txt")
             figures["open"] = unrouted(folder / run / "reports" / base / "gsf_route.txt")
+            paths = worst_paths(folder / run / "reports" / base / "gsf_worst_paths.txt")
         except ReportError as error:
             lines.append(f"{build:6s} {unit:11s} missing: {error}")
             failed.append(run)
@@ -122,10 +153,32 @@ def main():
             for check in CHECKS:
                 line += f" {timing[(corner, check)]:10.3f}"
         lines.append(line)
+
+        # A path with no pin name at either end runs from port to port. The
+        # worst path with a cell at one end is given beside it.
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst = paths[(corner, check, "any")]
+                if worst is None or worst[0] >= 0.0:
+                    continue
+                slack, levels, start, end = worst
+                note = f"{run} {corner} {check} {slack:.3f} ns, {levels} levels, {start} -> {end}"
+                if "/" not in start and "/" not in end:
+                    cell = paths[(corner, check, "cell")]
+                    note += ", port to port"
+                    if cell is None:
+                        note += ", no path with a cell"
+                    else:
+                        note += (f"; with a cell {cell[0]:.3f} ns, {cell[1]} levels, "
+                                 f"{cell[2]} -> {cell[3]}")
+                notes.append(note)
+
         if (figures["drc"] or figures["open"]
                 or min(timing.values()) < 0.0):
             failed.append(run)
 
+    if notes:
+        lines += ["", "worst failing paths"] + notes
     text = "\n".join(lines) + "\n"
     print(text, end="")
     (folder / "summary.txt").write_text(text)

@@ -410,7 +410,7 @@ module gsf_credit_tbl_fv #(
 
 `ifdef FV_REACH
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
       assert (!goal[`FV_REACH]);
     end
@@ -433,7 +433,10 @@ module gsf_credit_tbl_fv #(
     assume (held_reg);
   end
 
-  always @(posedge clk) begin
+  // The assertions are not clocked. A clocked assertion is checked one step
+  // late, where the assumption above already covers its step and hides
+  // every failure.
+  always @(*) begin
     if (rst_n) begin
       assert (prop_balance_sign);
       assert (prop_send_balance);

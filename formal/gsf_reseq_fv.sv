@@ -471,7 +471,7 @@ module gsf_reseq_fv #(
 
 `ifdef FV_REACH
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
       assert (!goal[`FV_REACH]);
     end
@@ -495,8 +495,11 @@ module gsf_reseq_fv #(
     assume (held_reg);
   end
 
-  // Property groups run as separate tasks, so each reaches its own depth
-  always @(posedge clk) begin
+  // The assertions are not clocked. A clocked assertion is checked one step
+  // late, where the assumption above already covers its step and hides
+  // every failure. Property groups run as separate tasks, so each
+  // reaches its own depth.
+  always @(*) begin
     if (rst_n) begin
 `ifndef FV_GROUP_ORDER
       assert (prop_classified);

@@ -623,7 +623,7 @@ module gsf_voq_mgr_fv #(
 
 `ifdef FV_REACH
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n && init_done) begin
       assert (!goal[`FV_REACH]);
     end
@@ -646,7 +646,10 @@ module gsf_voq_mgr_fv #(
     assume (held_reg);
   end
 
-  always @(posedge clk) begin
+  // The assertions are not clocked. A clocked assertion is checked one step
+  // late, where the assumption above already covers its step and hides
+  // every failure.
+  always @(*) begin
     if (rst_n && init_done) begin
       assert (prop_free_pop);
       assert (prop_pool_pop);

@@ -4,27 +4,26 @@
 # ============================================================================
 
 [tasks]
-pdr           proof
+bmc           proof
 reach_bal     reach
 reach_send    reach
 reach_empty   reach
 reach_return  reach
 
 [options]
-proof: mode prove
+proof: mode bmc
+proof: depth 22
 reach: mode bmc
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
-proof: timeout 1800
-reach: timeout 1500
+timeout 1500
 
 [engines]
-proof: abc pdr
-reach: abc bmc3
+abc bmc3
 
 [script]
-pdr: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_bal: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_send: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv

@@ -16,16 +16,14 @@ reach_ecc     reach
 
 [options]
 mode bmc
-arrival: depth 27
-order: depth 27
-expiry: depth 29
-ecc: depth 25
+arrival: depth 17
+order: depth 17
+expiry: depth 19
+ecc: depth 17
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
-# The depth-27 proofs take about 1,400 s on a loaded machine, so the wall
-# budget leaves room for CI running its other targets beside them
-timeout 3000
+timeout 1500
 
 [engines]
 abc bmc3

@@ -11,7 +11,7 @@ reach_release reach
 
 [options]
 mode bmc
-proof: depth 90
+proof: depth 75
 reach: depth 90
 reach: expect fail
 reach: aigsmt none

@@ -35,39 +35,52 @@ the result is unchanged, and the solver gets the earlier steps as lemmas.
 Without it the resequencer proofs had not cleared step 20 after 25 minutes.
 Where one unit's properties are split over two tasks, both tasks run to the
 same depth, so that the first failing step of any property is covered by one
-of them. The assumption was checked once for vacuity: a false property added
-to a copy of the credit table harness (a send never leaves the balance at
-zero) failed at step 22, the step at which the reach run below first finds
-that event.
+of them.
 
 The assumption is sound only where each property is asserted in the step
 it describes. Yosys checks an assertion made in a clocked block one step
 late, and by then the assumption already covers the failing step, so the
-failure is hidden. The egress scheduler harness therefore makes its
-assertions outside any clocked block. The hiding was shown on that harness
-with a false property (no request entry is ever taken) added to the
-assumption and to the assertions: asserted in the clocked block, it passed a
-bounded run to depth 14, and asserted outside it, it failed at step 9. The
-resequencer, credit table and VOQ harnesses still assert in clocked blocks,
-so their proof results (sections 2.3, 3.3 and 4.3) are not shown to check
-any property under that assumption. The RAM read check is not under it.
+failure is hidden. Every harness therefore makes its property assertions
+outside any clocked block. The resequencer, credit table and VOQ harnesses
+used to assert in clocked blocks. Their earlier results (resequencer to
+depths 27, 29 and 25, the credit table unbounded, the VOQ lists to depth 90)
+checked only what the assumption did not cover, which is the RAM read check,
+and none of their properties. The results in sections 2.3, 3.3 and 4.3 are
+those of the unclocked assertions.
 
-The credit table is proved unbounded with ``abc pdr``. An ``abc pdr`` run of
-the egress scheduler harness was stopped unfinished after 15 minutes, so
-that unit, the resequencer and the VOQ manager have bounded proofs only.
-The picker of the egress scheduler is proved unbounded in a harness of its
-own (section 3.4).
+The hiding and its fix were shown with a false property added to a copy of
+each harness, both to the assumption and to the assertions. The results are
+given in this table.
+
+======================== ================================ ============ ================= ===================
+Harness                  False property                   Task         Clocked assertion Unclocked assertion
+======================== ================================ ============ ================= ===================
+``gsf_egr_sched_fv``     No request entry is ever taken   bmc          pass to depth 14  fails at step 9
+``gsf_credit_tbl_fv``    No cell is sent                  bmc          pass to depth 30  fails at step 21
+``gsf_voq_mgr_fv``       No dequeue returns a cell        bmc          pass to depth 76  fails at step 74
+``gsf_reseq_fv``         No dropped cell's slot is freed  order        pass to depth 22  fails at step 14
+======================== ================================ ============ ================= ===================
+
+The last three failures fall on the steps at which the matching reach runs
+first find those events.
+
+An ``abc pdr`` run of the credit table harness was stopped undecided after
+940 s, and one of the egress scheduler harness after 15 minutes, so every
+unit has a bounded proof only. The picker of the egress scheduler is proved
+unbounded in a harness of its own (section 3.4).
 
 Each harness names its reach goals (``goal`` vector). A reach task asserts
 that one goal never occurs, with all properties and the RAM read check left
 out, and is expected to fail (``expect fail``). The step at which it fails is
 the first step at which the goal can occur, and it shows what a proof of that
-depth reaches. ``smtbmc`` cover runs were not used, because the resequencer
-cover run had not passed step 21 after 10 minutes.
+depth reaches. The egress scheduler harness still checks its goals in a
+clocked block, which holds no assumption in a reach task, so its reach steps
+are one step later than the goal. ``smtbmc`` cover runs were not used,
+because the resequencer cover run had not passed step 21 after 10 minutes.
 
 A task passes only with its expected result. A failed property, a reach goal
 not met within the depth, an error, or a run stopped by its time limit (25
-minutes, 30 for the unbounded runs) fails ``make formal``.
+minutes) fails ``make formal``.
 
 2 Resequencer
 =============
@@ -97,13 +110,13 @@ then also shows that a release never reads a window entry that no arrival
 wrote.
 
 The loss timeout is shortened from the specified minimum of 64 cycles to 2,
-so that an expiry and the release behind it fall within the proof depth. A
+so that an expiry and the release behind it fall within a bounded run. A
 timer is armed by the first out-of-order arrival of its flow or through the
 arm port, as in the RTL.
 
 A flow can be given any start sequence through the ``seta`` port before its
 first cell or timer. Flows that start just below 2,047 reach sequence
-wraparound within the depth, so the wrap is covered by the start value
+wraparound within a few cells, so the wrap is reached by the start value
 rather than by 2,048 cells.
 
 A data cell takes a slot that the harness holds free and carries a flow
@@ -116,8 +129,8 @@ offered again. Loss timers are armed with a sequence at most 64 ahead, as a
 source's next sequence is never further, or with a stale one. Next-sequence
 queries, release backpressure and free-slot backpressure are free.
 
-The ``expiry`` task runs the same properties with a narrower environment, so
-that it reaches the depth of a loss expiry and its release. There only flow 0
+The ``expiry`` task runs the same properties with a narrower environment,
+which reaches a loss expiry and its release in fewer steps. There only flow 0
 carries traffic, over one link, with granted cells 0 to 3 ahead and no
 foreign, stale or beyond-window cells and no arm requests. Its start sequence
 is still free.
@@ -159,17 +172,22 @@ sequences declared lost, which appear as lost markers in the release stream.
 2.3 Results
 -----------
 
-The proof tasks gave the results in this table. The resequencer's wall
-times in this section come from its own tasks run alone with
-``make -C formal -j 3``, on a machine shared with other builds.
+The proof tasks gave the results in this table. For ``arrival``, ``order``
+and ``expiry`` the depth is the last step that a run to the earlier depth
+(27, 27 and 29) had cleared when it was stopped after 940 to 958 s, with four
+tasks side by side on the shared machine. The wall time is the time of that
+run to the end of its last cleared step, elaboration included, and these
+lower depths were not run on their own. The next step was still open when
+each run was stopped, so a deeper proof does not fit the time of ``make
+formal``. The ``ecc`` task was run at depth 17 on its own.
 
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 Task        Properties                             RAM core   Traffic              Engine Depth Result Wall time
 =========== ====================================== ========== ==================== ====== ===== ====== =========
-``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   27    pass   1432 s
-``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   27    pass   1289 s
-``expiry``  all                                    error-free flow 0, one link     bmc3   29    pass   424 s
-``ecc``     all                                    SECDED     all flows, two links bmc3   25    pass   165 s
+``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   17    pass   469 s
+``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   17    pass   375 s
+``expiry``  all                                    error-free flow 0, one link     bmc3   19    pass   335 s
+``ecc``     all                                    SECDED     all flows, two links bmc3   17    pass   431 s
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 
 The reach runs gave the first step of each goal in this table.
@@ -177,20 +195,19 @@ The reach runs gave the first step of each goal in this table.
 ================ ================================================== ========= ==== =========
 Task             Goal                                               Traffic   Step Wall time
 ================ ================================================== ========= ==== =========
-``reach_free``   A dropped cell's slot is freed                     all flows 15   94 s
-``reach_ecc``    The same with SECDED RAM cores                     all flows 15   127 s
-``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 24   110 s
-``reach_lost``   A lost marker released after a loss expiry         all flows 27   198 s
-``reach_behind`` A held cell released behind its flow's lost marker flow 0    28   88 s
+``reach_free``   A dropped cell's slot is freed                     all flows 14   70 s
+``reach_ecc``    The same with SECDED RAM cores                     all flows 14   114 s
+``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   113 s
+``reach_lost``   A lost marker released after a loss expiry         all flows 26   171 s
+``reach_behind`` A held cell released behind its flow's lost marker flow 0    27   102 s
 ================ ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs therefore cover initialization,
-arrivals of every class, stores, drops, in-order releases and the release of
-sequence 0 after wraparound. They end one step before the first lost marker
-can be released. The ``expiry`` proof runs to the release of a held cell
-behind a lost marker (step 28), so the declared loss and the release that
-follows it are checked against every property, in its narrower
-environment.
+arrivals of every class, stores, drops and the freeing of a dropped cell's
+slot. They end before the release of sequence 0 after wraparound and before
+the first lost marker. The ``expiry`` proof also ends before its first
+release behind a lost marker, so the loss expiry and the releases that
+follow it are reached by the reach runs but checked by no proof.
 
 3 Credit accounting
 ===================
@@ -294,27 +311,52 @@ RAM read check             Every port read returns a written word
 
 The credit accounting tasks gave the results in this table.
 
-====================== ================ ====== ========= ====== =========
-Task                   Unit             Engine Depth     Result Wall time
-====================== ================ ====== ========= ====== =========
-``gsf_credit_tbl.pdr`` credit table     pdr    unbounded pass   82 s
-``gsf_egr_sched.bmc``  egress scheduler bmc3   19        pass   295 s
-====================== ================ ====== ========= ====== =========
+====================== ================ ====== ===== =================== =========
+Task                   Unit             Engine Depth Result              Wall time
+====================== ================ ====== ===== =================== =========
+``gsf_credit_tbl.bmc`` credit table     bmc3   22    fails at step 21    375 s
+``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                295 s
+====================== ================ ====== ===== =================== =========
 
 The reach runs gave the first step of each goal in this table.
 
 =============================== ================================== ==== =========
 Task                            Goal                               Step Wall time
 =============================== ================================== ==== =========
-``gsf_credit_tbl.reach_return`` A return entry sent                15   56 s
-``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           19   94 s
-``gsf_credit_tbl.reach_send``   A cell sent against balance        22   141 s
-``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   133 s
+``gsf_credit_tbl.reach_return`` A return entry sent                14   29 s
+``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           18   60 s
+``gsf_credit_tbl.reach_send``   A cell sent against balance        21   72 s
+``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 21   93 s
 ``gsf_egr_sched.reach_wait``    A reservation waits for space      18   37 s
 ``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   99 s
 ``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   115 s
 ``gsf_egr_sched.reach_lost``    A declared loss accounted          24   282 s
 =============================== ================================== ==== =========
+
+``gsf_credit_tbl.bmc`` fails ``prop_balance_sign`` at step 21, the first
+step at which a cell can be sent, and ``prop_send_balance`` and
+``prop_more`` fail in the same step. The counterexample was replayed from
+its witness file with the Yosys ``sim`` command, because ``yosys-smtbmc``
+stops on a witness mismatch for the harness memory ``asked_reg``. For the
+same reason SymbiYosys reports the task as ``ERROR`` rather than ``FAIL``.
+The count words written for VOQ 4 are given in this table.
+
+==== ========================================== ======= ====
+Step Event                                      Granted Used
+==== ========================================== ======= ====
+18   ``bal`` raised, VOQ 4 picked               12      0
+19   ``bal_clr`` raised, balance set to zero    24      24
+21   Pick of step 18 answered with a cell       24      25
+==== ========================================== ======= ====
+
+The pick finds a cell (``cdq_real``, no flush of the VOQ after it), so the
+dequeue adds one to a used count that the write of step 19 had already
+raised to the granted count, and the balance goes negative. The source of
+the write at step 19 was not traced. The earlier unbounded pass of this
+harness did not check the property (section 1). An ``abc pdr`` run was
+stopped undecided after 940 s, so the task is bounded at depth 22, the first
+depth that holds the failure. The credit table tasks were run four at a
+time with ``make -C formal``.
 
 The egress scheduler tasks of this table and the one above were run one at
 a time with ``make -C formal`` on a shared machine. The proof at depth 19
@@ -449,14 +491,17 @@ The VOQ tasks gave the results in this table.
 ================= ======================= ====== ===== ======= =========
 Task              Goal                    Engine Depth Result  Wall time
 ================= ======================= ====== ===== ======= =========
-``bmc``           all properties          bmc3   90    pass    453 s
-``reach_release`` sent data slot released bmc3   90    step 72 253 s
-``reach_flush``   flush done with cells   bmc3   90    step 74 267 s
-``reach_deq``     dequeue of a cell       bmc3   90    step 75 229 s
+``bmc``           all properties          bmc3   75    pass    457 s
+``reach_release`` sent data slot released bmc3   90    step 71 114 s
+``reach_flush``   flush done with cells   bmc3   90    step 73 65 s
+``reach_deq``     dequeue of a cell       bmc3   90    step 74 125 s
 ================= ======================= ====== ===== ======= =========
 
-Traffic starts at step 66, so depth 90 leaves 24 steps for the segmenter,
-splices, dequeues, flushes and releases.
+The depth of 75 is the last step that a run to depth 90 had cleared when it
+was stopped after 610 s, with four tasks side by side. The wall time is that
+run's time to the end of step 74, and step 75 was still open after a further
+150 s. Traffic starts at step 66, so the proof covers 9 steps of traffic,
+which take in the first release, flush and dequeue.
 
 5 Running
 =========
@@ -467,14 +512,18 @@ of ``make ci``. A single task runs as ``make -C formal gsf_reseq.order``.
 Outputs go to ``build/formal``, and every task appends its result and wall
 time to ``build/formal/times.txt``.
 
-In the ``.ci/run`` of commit d9e25fd, ``make formal`` passed every task in 1,832 s of wall time beside the other CI parts, the longest being ``gsf_reseq.arrival`` (1,832 s) and ``gsf_reseq.order`` (1,724 s) at depth 27. An earlier ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of wall time.
-That run shared the 8-core machine with other builds (load average about
-25), and its per-task times are the ones given in the tables above,
-except for the resequencer (section 2.3). The longest task of that run was
-``gsf_reseq.order`` (669 s, at depth 25). Each task's wall time counts the
-Yosys elaboration, which takes one to three minutes of it. CI runs the tasks
-with one job per core beside its other parts, and that CI wall time was not
-measured.
+In the ``.ci/run`` of commit d9e25fd, ``make formal`` passed every task in
+1,832 s of wall time beside the other CI parts, the longest being
+``gsf_reseq.arrival`` (1,832 s) and ``gsf_reseq.order`` (1,724 s) at depth
+27. An earlier ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of
+wall time, on an 8-core machine shared with other builds (load average about
+25). Both runs had the clocked assertions of section 1 in the resequencer,
+credit table and VOQ harnesses, and ``make formal`` was not run in full
+after they were moved out. The times of those three units in sections 2.3,
+3.3 and 4.3 come from the runs described there. Each task's wall time counts
+the Yosys elaboration, which takes one to three minutes of it. CI runs the
+tasks with one job per core beside its other parts, and that CI wall time
+was not measured.
 
 Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,
@@ -534,10 +583,10 @@ formal``.
 
 The proofs leave out the following:
 
-* the resequencer with every flow and both links active beyond step 26.
-  With that traffic the first lost marker is released at step 27, so the
-  loss expiry and the release behind it are proved only in the narrower
-  environment of the ``expiry`` task
+* the resequencer with every flow and both links active beyond step 16,
+  and in the ``expiry`` task beyond step 18. The release of sequence 0 after
+  the wrap, the loss expiry and every release behind a lost marker fall
+  later and are reached by the reach runs only (section 2.3)
 * loss timeouts other than 2 cycles
 * a change of a flow's next expected sequence after its first cell (the
   resync case of ``seta``)
@@ -555,12 +604,12 @@ The proofs leave out the following:
 * a shaper bucket below 8 cells, in which a flow with more cells left than
   the bucket holds is never granted. The turn properties leave that setting
   out, and no test uses it
-* every property under the assumption of the resequencer, credit table and
-  VOQ harnesses, which assert in clocked blocks (section 1)
+* the credit table beyond step 20, where ``prop_balance_sign`` fails
+  (section 3.3), and any unbounded result for that unit
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries
 * the VOQ lists at 16 data slots, the request cursor, indirect access and
   admission thresholds of the VOQ manager, packets of more than two cells,
-  and any step past 89 (24 steps of traffic)
+  and any step past 74 (9 steps of traffic)
 * the interaction of the units, which the system tests cover

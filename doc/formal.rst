@@ -175,18 +175,18 @@ sequences declared lost, which appear as lost markers in the release stream.
 The proof tasks gave the results in this table. For ``arrival``, ``order``
 and ``expiry`` the depth is the last step that a run to the earlier depth
 (27, 27 and 29) had cleared when it was stopped after 940 to 958 s, with four
-tasks side by side on the shared machine. The wall time is the time of that
-run to the end of its last cleared step, elaboration included, and these
-lower depths were not run on their own. The next step was still open when
+tasks side by side on the shared machine. The next step was still open when
 each run was stopped, so a deeper proof does not fit the time of ``make
-formal``. The ``ecc`` task was run at depth 17 on its own.
+formal``. The wall times come from ``make -C formal -j4 gsf_reseq.arrival
+gsf_reseq.order gsf_reseq.expiry gsf_voq_mgr.bmc`` at the new depths, and
+that of ``ecc`` from a run of its own beside three other tasks.
 
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 Task        Properties                             RAM core   Traffic              Engine Depth Result Wall time
 =========== ====================================== ========== ==================== ====== ===== ====== =========
-``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   17    pass   469 s
-``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   17    pass   375 s
-``expiry``  all                                    error-free flow 0, one link     bmc3   19    pass   335 s
+``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   17    pass   215 s
+``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   17    pass   187 s
+``expiry``  all                                    error-free flow 0, one link     bmc3   19    pass   169 s
 ``ecc``     all                                    SECDED     all flows, two links bmc3   17    pass   431 s
 =========== ====================================== ========== ==================== ====== ===== ====== =========
 
@@ -491,16 +491,16 @@ The VOQ tasks gave the results in this table.
 ================= ======================= ====== ===== ======= =========
 Task              Goal                    Engine Depth Result  Wall time
 ================= ======================= ====== ===== ======= =========
-``bmc``           all properties          bmc3   75    pass    457 s
+``bmc``           all properties          bmc3   75    pass    236 s
 ``reach_release`` sent data slot released bmc3   90    step 71 114 s
 ``reach_flush``   flush done with cells   bmc3   90    step 73 65 s
 ``reach_deq``     dequeue of a cell       bmc3   90    step 74 125 s
 ================= ======================= ====== ===== ======= =========
 
 The depth of 75 is the last step that a run to depth 90 had cleared when it
-was stopped after 610 s, with four tasks side by side. The wall time is that
-run's time to the end of step 74, and step 75 was still open after a further
-150 s. Traffic starts at step 66, so the proof covers 9 steps of traffic,
+was stopped after 610 s, with four tasks side by side, and step 75 was still
+open after a further 150 s. The wall time of ``bmc`` comes from the run at
+depth 75 given in section 2.3. Traffic starts at step 66, so the proof covers 9 steps of traffic,
 which take in the first release, flush and dequeue.
 
 5 Running

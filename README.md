@@ -204,7 +204,7 @@ goals and cover points listed there as known misses.
 | Mutant M04 waived, M32 survivor | M32 (the credit table's cover step, `next_ok` set instead of cleared) survived every credit table unit test and has no killing test or equivalence proof yet. M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. Row M02 left the table because its line is gone (the reassembly initialization was rewritten), and rows M31 and M32 were drawn |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it did not flag the drop of `sys_quad_output_bursts` |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | Every proof is bounded. The resequencer proofs reach depth 17 (expiry 19, errors 17), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof fails `prop_balance_sign` at step 21. A pick taken on VOQ 4 against a balance of 12 is answered with a cell after a write at step 19 set its used count to the granted count, so used ends one above granted. The source of that write was not traced. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its turn order rests on an unbounded proof of its picker. The earlier, deeper results of the resequencer, credit table and VOQ harnesses asserted in clocked blocks and checked none of their properties |
+| Formal | The unit proofs are all bounded. The resequencer proofs reach depth 17 (expiry 19, errors 17), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof fails `prop_balance_sign` at step 21. A pick taken on VOQ 4 against a balance of 12 is answered with a cell after a write at step 19 set its used count to the granted count, so used ends one above granted. The source of that write was not traced. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its turn order rests on an unbounded proof of its picker. The earlier, deeper results of the resequencer, credit table and VOQ harnesses asserted in clocked blocks and checked none of their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue, and a pick that meets a flush still in the table's pipeline fired it in a formal harness. Whether that race occurs in the full design has not been checked |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |

@@ -314,7 +314,7 @@ The credit accounting tasks gave the results in this table.
 ====================== ================ ====== ===== =================== =========
 Task                   Unit             Engine Depth Result              Wall time
 ====================== ================ ====== ===== =================== =========
-``gsf_credit_tbl.bmc`` credit table     bmc3   22    fails at step 21    375 s
+``gsf_credit_tbl.bmc`` credit table     bmc3   22    fails at step 21    105 s
 ``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                295 s
 ====================== ================ ====== ===== =================== =========
 
@@ -355,8 +355,9 @@ raised to the granted count, and the balance goes negative. The source of
 the write at step 19 was not traced. The earlier unbounded pass of this
 harness did not check the property (section 1). An ``abc pdr`` run was
 stopped undecided after 940 s, so the task is bounded at depth 22, the first
-depth that holds the failure. The credit table tasks were run four at a
-time with ``make -C formal``.
+depth that holds the failure. Its time comes from ``make -C formal
+gsf_credit_tbl.bmc`` run on its own, and the credit table reach runs were
+made four at a time.
 
 The egress scheduler tasks of this table and the one above were run one at
 a time with ``make -C formal`` on a shared machine. The proof at depth 19

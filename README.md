@@ -98,12 +98,18 @@ These work in the RTL and are covered by the tests named in the test plan
   returns, aging, and the source side of resync (state entries with the
   demand not yet used and the inside-a-packet bit).
 - Transmit scheduler with strict priority, DWRR and destination round-robin
-  over a log-depth search; soonest-start spray with per-destination plane
-  masks.
+  over a log-depth search. A DWRR visit lasts while its class has an
+  eligible VOQ, also one still in the dequeue pipeline, and a cycle the
+  class can't use is lent to another class and paid back from that class's
+  next visit. Enable, strict level, quanta and blocking are registered at
+  the unit's inputs.
+- Soonest-start spray with per-destination plane masks, each input taken
+  through a one-entry skid register so that every ready comes from a flop.
 - Link transmitter and receiver: training, framing, CRC-16, go-back-N with
   ACK, NAK, replay timeout and credit limit, zero-payload resend of a cell
   whose buffer read was uncorrectable. Reserved bits of idle words and link
-  control words are ignored.
+  control words are ignored. The shared replay RAM registers its grant and
+  the read data it returns, and the transmitter's events leave from flops.
 - CRC-8, CRC-16 and CRC-32 as XOR reductions over constant masks computed
   at elaboration, with no bit-serial chain.
 - Egress resequencer with 64-entry windows, a five-stage flow-state
@@ -112,6 +118,9 @@ These work in the RTL and are covered by the tests named in the test plan
   ready queue in mirrored RAM that holds each flow at most once, so an
   arrival never waits on the release side, and every resequencer RAM is
   written during initialization.
+- A stage of free egress data slots shared by every link receiver, so a
+  slot taken in advance never waits in an idle receiver while another
+  receiver's granted cell finds none.
 - Reassembly at up to one released cell per cycle, with the egress buffer
   in four banks by half and slot parity, the CRC-32 check and discard of bad, incomplete and
   headless packets, and AXI4-Stream output from a two-entry skid buffer
@@ -185,26 +194,28 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). A scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready still crosses two unit boundaries in one cycle. A transmitter's start wait through the spray unit into the scheduler's and peer controller's ready signals did too, and it now ends at the spray unit's skid registers. Registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25 |
+| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). These paths still cross two unit boundaries in one cycle: a scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready (registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25), the link state through a link transmitter's `s_desc_ready` and `start_wait` into the spray unit and through its buffer read request, the hand-back arbiter in `gsf_top` between the transmitters and the spray unit, and a link receiver's cell start through the shared data slot stage and back into the receiver. The last one is new with the shared stage and has not been timed. Unit layout found three more input-to-output paths: the resequencer's `seta_flow` to `seta_ready`, the credit table's `ce_in` to `ce_in_ready`, and a macro-to-macro path in the resequencer from the end RAM's read data through SECDED into the ready RAM's enable (-0.150 ns after global routing) |
 | Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
-| Layout | `make pnr` lays out each unit from the same configuration and constraints. The replay RAM and the spray unit are routed clean, with no DRC violation and positive setup and hold slack at both corners (`make pnr` runs `small/replay_ram` and `small/spray` side by side, RTL of commit 3299fe3, figures in the synthesis document, section 6). The transmit scheduler was stopped in global routing, and its boundary `dest_blocked` to `deq_voq` still has a combinational input-to-output path that cannot meet a split port budget. The link transmitter drives `s_desc_ready` and `start_wait` from `link_state` without a register, so a path from the link state through a transmitter into the spray unit crosses two unit boundaries. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | This was the second attempt at layout, and no further attempt is planned for this release. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. `link_rx`, `voq_mgr`, `egr_sched`, `regs`, `peer_ctl`, `reasm`, `ibuf_arb`, `seg` and `ebuf_arb` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
 | Shaper bucket below one credit | With the shaper on and `SHAPER_BURST` below 8, a grant is limited to the tokens held and rounded down to whole credits, so a flow with more cells left than the bucket holds is never granted. No test uses that setting, and the turn order checks leave it out |
-| DWRR shares (`sys_quad_tx_sched`, `tx_sched_dwrr_one`, `tx_sched_large_dwrr_one`) | A class whose only VOQ is still in the three-cycle dequeue pipeline counts as having no eligible VOQ, so its DWRR visit ends and the rest of its quantum is lost. Quanta of 8, 16, 24 and 32 cells then give about 23, 26, 26 and 25% of the cells. Keeping the turn while that VOQ holds cells and balance gave 10.1, 20.0, 29.9 and 40.0%, but `top_tx_all_links_start_large` then failed with links of node 0 left without a cell start for 200 cycles, so the change was taken back |
-| Egress buffer double-bit cover point | No test injects a double-bit error in the egress buffer (`cover:ecc_uncorr_ebuf`). It was hit before only by scrub reads of never-written words, which initialization now writes |
-| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one. No test reaches it |
+| Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it. The other case of the specification, an error found by the output read (the beat is sent as read and counted in `PKT_OUT`), has no test |
+| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |
 | Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run, whose cells are never released and whose slots leak. Both go beyond the lost cells and leaked slots allowed for the other mirrored words (section 11.1 of the interface specification). No test injects either |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the flow state RAM's shared port, round-robin over the links and flow clashes: `reseq_rate_half` measures 18 cycles and `reseq_rate` 14 against the 21-cycle bound, and no worst case has been derived |
+| Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
+| Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | The small build is within the 24,000 limit, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares |
-| Mutant M04 waived, M32 survivor | M32 (the credit table's cover step, `next_ok` set instead of cleared) survived every credit table unit test and has no killing test or equivalence proof yet. M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation; no test can see it, and eqy can't match the register, so it is the one waived row. Row M02 left the table because its line is gone (the reassembly initialization was rewritten), and rows M31 and M32 were drawn |
-| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it did not flag the drop of `sys_quad_output_bursts` |
+| Flop allocation | The small build was within the 24,000 limit at 20,675 flop bits on commit be7d4cb, but the resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The later changes add about 171 flop bits in the spray unit's skid registers, 69 in the replay RAM and 45 in the transmit scheduler, and the count has not been measured again |
+| Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
+| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | The unit proofs are all bounded. The resequencer proofs reach depth 17 (expiry 19, errors 17), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof fails `prop_balance_sign` at step 21. A pick taken on VOQ 4 against a balance of 12 is answered with a cell after a write at step 19 set its used count to the granted count, so used ends one above granted. The source of that write was not traced. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its turn order rests on an unbounded proof of its picker. The earlier, deeper results of the resequencer, credit table and VOQ harnesses asserted in clocked blocks and checked none of their properties |
+| Formal | The unit proofs are all bounded. The resequencer proofs reach depth 17 (expiry 19, errors 17), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22 with the scheduler's registered pick rule. With the earlier rule it failed at step 21 (balance one below zero after a write of untraced source), and whether a deeper sequence reaches the same state is open. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
-| Credit table dequeue check | The bound checker asserts a balance on every dequeue, and a pick that meets a flush still in the table's pipeline fired it in a formal harness. Whether that race occurs in the full design has not been checked |
+| Credit table dequeue check | The bound checker asserts a balance on every dequeue. The transmit scheduler no longer keeps a VOQ whose balance is cleared in a cycle out of a pick in that same cycle. A harness that allowed re-picks after three cycles fired the check, and with the scheduler's real spacing of four cycles the simulations and the bounded credit table proof pass, but that proof does not check this concurrent assertion, so it rests on simulation |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
+| Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
 | CI time | The parts of `.ci/run` on commit d9e25fd took about 1,860 s on 8 cores against the half-hour aim. The longest are the formal proofs (the two depth-27 resequencer proofs take about 1,800 s each beside the other parts) and the coverage-instrumented test builds, and `make coverage` follows the test run |

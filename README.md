@@ -158,25 +158,21 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it. The simulation figures come
-from the `.ci/run` of commit d9e25fd, the last commit that changed RTL
-other than the transmit scheduler's DWRR turn, which was taken back after
-it. The egress scheduler's reservation picker changed later (one reservation
-op at a time). On that change `sys_quad_throughput` gave 3.905 Gb/s and
-`sys_quad_isolation` 0.129 points and 99.911%, with twelve other four-node
-system tests and the large build's `sys_tri_jumbo_fanin` passing (`python3
-scripts/run_tests.py --jobs 1 --filter` on those tests).
+The requirement's target is given beside it. The simulation and coverage
+figures come from `make test` (211 tests, 210 passing, the other listed
+above as a known issue) and `make coverage` on commit b14f492, whose RTL
+and testbench are those of this release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
 | Flop bits, small build | at most 24,000 | 20,675 (commit be7d4cb) | `make synth BUILD=small`, `syn/report.py` |
 | Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -9.249 ns on the synthesized netlist before placement (commit be7d4cb, the target's method at that commit); the placement-stage figure has not been measured | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.904 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.896 Gb/s (95.1%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 75 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.200 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.7% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,054 of 2,058), 98.6% of branches (1,611 of 1,634), commit d9e25fd | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 99.0% of lines (2,038 of 2,058), 96.4% of branches (1,575 of 1,634), commit d9e25fd | `make coverage` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.233 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.95% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,069 of 2,073), 98.6% of branches (1,636 of 1,660) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,051 of 2,073), 96.4% of branches (1,601 of 1,660) | `make coverage` |
 | CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,860 s for the parts of `.ci/run` on commit d9e25fd (test 1,336 s, mutants 1,461 s, formal 1,832 s, lint 450 s, elab 369 s, side by side). That run failed on one test, fixed on the next commit, so `make coverage` ran by hand on its data | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last

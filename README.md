@@ -173,7 +173,7 @@ and testbench are those of this release.
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.95% | `make test`, `sys_quad_isolation` |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,069 of 2,073), 98.6% of branches (1,636 of 1,660) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,051 of 2,073), 96.4% of branches (1,601 of 1,660) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,860 s for the parts of `.ci/run` on commit d9e25fd (test 1,336 s, mutants 1,461 s, formal 1,832 s, lint 450 s, elab 369 s, side by side). That run failed on one test, fixed on the next commit, so `make coverage` ran by hand on its data | `.ci/run` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,870 s for `.ci/run` of commit e94f002 (mutants 1,854 s, formal 1,418 s, test 1,253 s, lint 422 s, elab 338 s, side by side, and coverage 23 s after the test), with at most 3.8 GB of disk in the clone | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -215,4 +215,4 @@ goals and cover points listed there as known misses.
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. The transmit scheduler no longer keeps a VOQ whose balance is cleared in a cycle out of a pick in that same cycle. A harness that allowed re-picks after three cycles fired the check, and with the scheduler's real spacing of four cycles the simulations and the bounded credit table proof pass, but that proof does not check this concurrent assertion, so it rests on simulation |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | The parts of `.ci/run` on commit d9e25fd took about 1,860 s on 8 cores against the half-hour aim. The longest are the formal proofs (the two depth-27 resequencer proofs take about 1,800 s each beside the other parts) and the coverage-instrumented test builds, and `make coverage` follows the test run |
+| CI time | `.ci/run` of commit e94f002 took about 1,870 s on 8 cores against the half-hour aim. The longest part is now `make mutants` (1,854 s), because the row of mutant M32 runs a four-node test (613 s) |

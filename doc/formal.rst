@@ -524,9 +524,11 @@ In the ``.ci/run`` of commit d9e25fd, ``make formal`` passed every task in
 27. An earlier ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of
 wall time, on an 8-core machine shared with other builds (load average about
 25). Both runs had the clocked assertions of section 1 in the resequencer,
-credit table and VOQ harnesses, and ``make formal`` was not run in full
-after they were moved out. The times of those three units in sections 2.3,
-3.3 and 4.3 come from the runs described there. Each task's wall time counts
+credit table and VOQ harnesses. In the ``.ci/run`` of commit e94f002, with
+every assertion unclocked and the depths of this document, ``make formal``
+passed every task in 1,418 s of wall time beside the other CI parts, the
+longest being ``gsf_reseq.ecc`` (1,418 s). The times of those three units in
+sections 2.3, 3.3 and 4.3 come from the single runs described there. Each task's wall time counts
 the Yosys elaboration, which takes one to three minutes of it. CI runs the
 tasks with one job per core beside its other parts, and that CI wall time
 was not measured.

@@ -149,6 +149,13 @@ def judge(row, find):
     return row, verdict, row[5]
 
 
+def cost_class(row):
+    test = row[5]
+    if test.startswith(("eqy:", "sh:")) or test == "-":
+        return 2
+    return 0 if whole_design(test) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--find", action="store_true",
@@ -164,9 +171,14 @@ def main():
     survivors = 0
     equivalent = 0
     started = time.time()
+    # Longest rows first (whole-design tests, then unit tests, then proofs),
+    # so that no long row starts last and sets the wall time alone
+    order = sorted(chosen, key=cost_class)
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for row, verdict, test, seconds in pool.map(lambda row: evaluate(row, options.find),
-                                                    chosen):
+        done = dict((row[0], result) for row, result in
+                    zip(order, pool.map(lambda row: evaluate(row, options.find), order)))
+        for row in chosen:
+            row, verdict, test, seconds = done[row[0]]
             print(f"{row[0]} {row[1]:40s} {verdict:10s} {seconds:6.1f}s {test}", flush=True)
             if verdict == "killed" and row[5] == "-":
                 row[5] = test

@@ -87,9 +87,10 @@ module gsf_egr_sched #(
   localparam [OP_W-1:0] OP_DONE = 4'd9;
   localparam [OP_W-1:0] OP_NONE = 4'd15;
 
-  // Shaper bucket in cells with sixteen fraction bits
+  // Shaper bucket in cells with sixteen fraction bits and a sign bit
   localparam FRAC_W = 16;
-  localparam BUCKET_W = 16 + FRAC_W;
+  localparam BUCKET_W = 17 + FRAC_W;
+  localparam [CW-1:0] CREDIT_CELLS = `GSF_CREDIT_CELLS;
 
   localparam OUT_DEPTH = 2;
   localparam OUT_W = FLOW_W + CW + EPOCH_W;
@@ -251,9 +252,14 @@ module gsf_egr_sched #(
   wire s2_out = s2_valid_reg && ((s2_op_reg == OP_GRANT) || (s2_op_reg == OP_REFRESH));
   wire out_room = ({1'b0, out_count} + {1'b0, s1_out} + {1'b0, s2_out}) < OUT_DEPTH;
 
+  // A bucket below one credit grants one credit from zero tokens up and
+  // goes negative by the excess, refilling to zero before the next grant
   wire shaper_on = (cfg_shaper_rate != 16'd0);
-  wire [15:0] tokens = bucket_reg[BUCKET_W-1:FRAC_W];
-  wire tokens_ok = !shaper_on || (tokens >= 16'd8) || (tokens >= cfg_shaper_burst);
+  wire small_bucket = (cfg_shaper_burst < 16'd8);
+  wire bucket_negative = bucket_reg[BUCKET_W-1];
+  wire [15:0] tokens = bucket_negative ? 16'd0 : bucket_reg[BUCKET_W-2:FRAC_W];
+  wire [15:0] token_limit = small_bucket ? 16'd8 : tokens;
+  wire tokens_ok = !shaper_on || (!bucket_negative && (small_bucket || (tokens >= 16'd8)));
 
   // Credit entry decode
   wire [`GSF_NODE_W-1:0] in_peer = ce_in[`GSF_CE_PEER];
@@ -534,7 +540,7 @@ module gsf_egr_sched #(
       .held_back    (held_back),
       .unreserved   (unreserved_left[UNRES_W-1:0]),
       .shaper_on    (shaper_on),
-      .tokens       (tokens),
+      .tokens       (token_limit),
       .class_credits(grant_credits_left),
       .new_word     (s2_new_word),
       .need         (need),
@@ -703,18 +709,42 @@ module gsf_egr_sched #(
 
   assign unreserved = unreserved_left[UNRES_W-1:0];
 
-  wire [BUCKET_W-1:0] bucket_cap = {cfg_shaper_burst, {FRAC_W{1'b0}}};
+  // A bucket below one credit is charged a whole credit in S1 of the grant
+  // op and gets back the part not granted in S3. Charged in S3 alone, it
+  // would sit at its cap while the op is in flight and drop the tokens that
+  // arrive. A change of SHAPER_BURST across 8 with a grant op in flight
+  // moves the bucket by one credit at most once.
+  wire [CW-1:0] shaper_lent = (small_bucket && s1_valid_reg && (s1_op_reg == OP_GRANT))
+                            ? CREDIT_CELLS : {CW{1'b0}};
+  wire [CW-1:0] shaper_back = (small_bucket && last_grant_reg) ? CREDIT_CELLS : {CW{1'b0}};
+
+  // A depth of zero is taken as one, because a bucket capped at zero drops
+  // tokens before every grant
+  wire [15:0] burst_cells = (cfg_shaper_burst == 16'd0) ? 16'd1 : cfg_shaper_burst;
+  wire [BUCKET_W-1:0] bucket_cap = {1'b0, burst_cells, {FRAC_W{1'b0}}};
+  wire [BUCKET_W-1:0] bucket_floor = {{(BUCKET_W - FRAC_W - 3) {1'b1}}, 3'b000, {FRAC_W{1'b0}}};
   wire [CW-1:0] shaper_taken = last_shaper_reg;
-  wire [BUCKET_W:0] bucket_fill = {1'b0, bucket_reg} + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
-                                - {2'b00, shaper_taken, {FRAC_W{1'b0}}};
+  wire [BUCKET_W:0] bucket_fill = {bucket_reg[BUCKET_W-1], bucket_reg}
+                                + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
+                                + {3'b000, shaper_back, {FRAC_W{1'b0}}}
+                                - {3'b000, shaper_taken, {FRAC_W{1'b0}}}
+                                - {3'b000, shaper_lent, {FRAC_W{1'b0}}};
+  wire bucket_over = !bucket_fill[BUCKET_W] && (bucket_fill[BUCKET_W-1:0] > bucket_cap);
+
+  // Nothing takes the bucket below one credit under zero. The floor bounds
+  // the grant stall after an upset of the sign bit to one credit of refill,
+  // where it would otherwise last 65,536 cells of refill.
+  wire bucket_under = bucket_fill[BUCKET_W] && !(&bucket_fill[BUCKET_W:FRAC_W+3]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bucket_reg <= {BUCKET_W{1'b0}};
     end else if (!shaper_on) begin
       bucket_reg <= bucket_cap;
-    end else if (bucket_fill > {1'b0, bucket_cap}) begin
+    end else if (bucket_over) begin
       bucket_reg <= bucket_cap;
+    end else if (bucket_under) begin
+      bucket_reg <= bucket_floor;
     end else begin
       bucket_reg <= bucket_fill[BUCKET_W-1:0];
     end
@@ -814,7 +844,7 @@ module gsf_egr_sched #(
   // Reservation visits are charged per pick, so their credit count is not used
   wire unused_credits = &{1'b0, reserve_credits};
   wire unused_ok = &{
-    1'b0, ram_rd_corr, out_full, bucket_fill[BUCKET_W], unused_checked, unused_need, unused_credits,
+    1'b0, ram_rd_corr, out_full, unused_checked, unused_need, unused_credits,
     unreserved_left[CW:UNRES_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */

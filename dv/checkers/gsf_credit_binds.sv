@@ -40,8 +40,7 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .write_reserved  (ram_wr_data[29:15]),
     .write_granted   (ram_wr_data[44:30]),
     .write_left      (ram_wr_data[74:60]),
-    .write_frozen    (ram_wr_data[WORD_W-2]),
-    .small_bucket    (shaper_on && (cfg_shaper_burst < 16'd8))
+    .write_frozen    (ram_wr_data[WORD_W-2])
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(

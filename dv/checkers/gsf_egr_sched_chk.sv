@@ -41,8 +41,7 @@ module gsf_egr_sched_chk #(
     input logic [           14:0] write_reserved,
     input logic [           14:0] write_granted,
     input logic [           14:0] write_left,
-    input logic                   write_frozen,
-    input logic                   small_bucket
+    input logic                   write_frozen
 );
 
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
@@ -183,7 +182,7 @@ module gsf_egr_sched_chk #(
     for (int source = 0; source < NODES; source++) begin
       other = FLOW_W'(source * CLASSES + int'(event_class));
       if (source != int'(event_source)) begin
-        if (grant_event && grant_passed[other][event_source] && !small_bucket &&
+        if (grant_event && grant_passed[other][event_source] &&
             can_grant(reserved_seen[other], granted_seen[other], left_seen[other],
                       frozen_seen[other]))
           grant_turn_ok = 1'b0;
@@ -239,8 +238,6 @@ module gsf_egr_sched_chk #(
 
   // A source passes a flow of its class at most once while that flow can be
   // granted, and the window span rule is the only reason to skip its turn.
-  // A bucket below one credit is left out, because it passes only short
-  // last grants.
   grant_turn :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done) grant_turn_ok)
   else $error("gsf_egr_sched_chk: source %0d granted twice ahead of a flow that could be granted",

@@ -445,6 +445,14 @@ module tb_egr_sched;
           if ((probe_cells % 8 != 0) && (probe_g != probe_end))
             fail($sformatf(
                  "flow %0d grant of %0d cells is not whole credits", probe_flow, probe_cells));
+          if ((cfg_shaper_rate != 0) && (cfg_shaper_burst < 8) && (probe_cells !=
+              ((probe_end - m_granted[probe_flow] < 8) ? probe_end - m_granted[probe_flow] : 8)))
+            fail($sformatf(
+                 "flow %0d granted %0d cells from a bucket below one credit, %0d left",
+                 probe_flow,
+                 probe_cells,
+                 probe_end - m_granted[probe_flow]
+                 ));
           if (probe_g - m_left[probe_flow] - m_span_left[probe_flow] > 64)
             fail($sformatf(
                  "flow %0d span %0d above the window",
@@ -771,6 +779,59 @@ module tb_egr_sched;
              cycles, expected);
     if (grant_cells_total > expected + 64 + 8 || grant_cells_total < expected * 97 / 100)
       fail($sformatf("shaper granted %0d cells, expected %0d", grant_cells_total, expected));
+    for (int f = 0; f < n_flows; f++) begin
+      pkt_end[f].delete();
+      enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];
+    end
+    cfg_shaper_rate = 16'd0;
+    drain(60000);
+  endtask
+
+  // Three flows always hold more cells than the bucket, and each depth is
+  // measured over its own window. The bucket stays between its depth and
+  // one credit below zero (zero from a depth of 8 up), which bounds the
+  // difference from SHAPER_RATE.
+  task automatic keep_backlog(int flows[3], int cycles);
+    repeat (cycles) begin
+      foreach (flows[i]) if (queued(flows[i]) < 200) enqueue(flows[i], 20 + $urandom_range(80));
+      run_cycles(1);
+    end
+  endtask
+
+  task automatic scenario_shaper_depth();
+    string depth_list;
+    int depths[3];
+    int flows[3];
+    int window;
+    int expected;
+    int slack;
+    depths = '{1, 4, 7};
+    if ($value$plusargs("depths=%s", depth_list))
+      void'($sscanf(depth_list, "%d,%d,%d", depths[0], depths[1], depths[2]));
+    if (!$value$plusargs("shaper_rate=%h", cfg_shaper_rate)) cfg_shaper_rate = 16'h2492;
+    flows = '{2 * CLASSES + 1, 5 * CLASSES + 1, 9 * CLASSES + 3};
+    window = 40000;
+    foreach (depths[d]) begin
+      cfg_shaper_burst = depths[d][15:0];
+      keep_backlog(flows, 2000);
+      start_measure();
+      keep_backlog(flows, window);
+      expected = window * int'(cfg_shaper_rate) / 65536;
+      slack = (depths[d] < 8) ? depths[d] + 8 + 1 : depths[d] + 1;
+      $display("INFO burst %0d granted %0d cells in %0d cycles, rate allows %0d", depths[d],
+               grant_cells_total, window, expected);
+      if (grant_cells_total < expected - slack || grant_cells_total > expected + slack)
+        fail($sformatf(
+             "burst %0d granted %0d cells, expected %0d within %0d",
+             depths[d],
+             grant_cells_total,
+             expected,
+             slack
+             ));
+      foreach (flows[i])
+        if (source_cells[flows[i]/CLASSES] == 0)
+          fail($sformatf("burst %0d left flow %0d without a grant", depths[d], flows[i]));
+    end
     for (int f = 0; f < n_flows; f++) begin
       pkt_end[f].delete();
       enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];
@@ -1128,6 +1189,7 @@ module tb_egr_sched;
       "random":  scenario_random();
       "hold":    scenario_hold();
       "shaper":  scenario_shaper();
+      "shaper_depth": scenario_shaper_depth();
       "weights": scenario_weights();
       "fair":    scenario_fair();
       "refresh": scenario_refresh();

@@ -1363,8 +1363,11 @@ credits of weight left in its current visit.
 One grant entry covers the largest k that these allow, and one grant is
 decided at a time. The shaper adds ``SHAPER_RATE`` / 65,536 cells of tokens
 per cycle up to ``SHAPER_BURST`` cells. It allows a grant while it holds at
-least 8 cells of tokens, or a full bucket when ``SHAPER_BURST`` is below 8,
-and a grant removes g cells. A ``SHAPER_RATE`` of zero turns the shaper off.
+least 8 cells of tokens, and a grant removes g cells. When ``SHAPER_BURST``
+is below 8 (zero counts as one), it allows a grant with k = 1 while its
+tokens are not below zero, and that grant can take them down to 8 cells below
+zero, so the long-term grant rate is still ``SHAPER_RATE``. A
+``SHAPER_RATE`` of zero turns the shaper off.
 The classes with a grantable flow are visited round-robin with up to
 ``WEIGHT`` credits per visit, where a short last grant counts as one credit,
 and within a class the sources are visited round-robin. Each grant entry sent,

@@ -469,6 +469,12 @@ covers.
    * - ``egr_sched_shaper``
      - Grant rate set by the shaper
      - Section 7.4
+   * - ``egr_sched_shaper_small_burst``, ``egr_sched_shaper_small_burst_port``,
+       ``egr_sched_shaper_credit_depth``
+     - Grant rate and grant size with flows longer than the bucket, at depths
+       of 1, 4 and 7 cells at half the port rate and at the port rate, and
+       of 8, 9 and 12 cells at the port rate
+     - Section 7.4
    * - ``egr_sched_weights``
      - Grant shares by class weight
      - Section 7.4

@@ -18,6 +18,7 @@ module tb_egr_sched;
   localparam DATA_CELLS = EBUF_CELLS - 32;
   localparam CW = 15;
   localparam WATCHDOG = 400000;
+  localparam SIGN_BIT = 32;
 
   reg                    clk;
   reg                    rst_n;
@@ -787,10 +788,7 @@ module tb_egr_sched;
     drain(60000);
   endtask
 
-  // Three flows always hold more cells than the bucket, and each depth is
-  // measured over its own window. The bucket stays between its depth and
-  // one credit below zero (zero from a depth of 8 up), which bounds the
-  // difference from SHAPER_RATE.
+  // Flows kept longer than the bucket
   task automatic keep_backlog(int flows[3], int cycles);
     repeat (cycles) begin
       foreach (flows[i]) if (queued(flows[i]) < 200) enqueue(flows[i], 20 + $urandom_range(80));
@@ -798,6 +796,9 @@ module tb_egr_sched;
     end
   endtask
 
+  // Each depth is measured over its own window. The bucket stays between its
+  // depth and one credit below zero (zero from a depth of 8 up), which bounds
+  // the difference from SHAPER_RATE.
   task automatic scenario_shaper_depth();
     string depth_list;
     int depths[3];
@@ -805,6 +806,9 @@ module tb_egr_sched;
     int window;
     int expected;
     int slack;
+    int upset_at;
+    int granted_before;
+    int refill;
     depths = '{1, 4, 7};
     if ($value$plusargs("depths=%s", depth_list))
       void'($sscanf(depth_list, "%d,%d,%d", depths[0], depths[1], depths[2]));
@@ -832,6 +836,25 @@ module tb_egr_sched;
         if (source_cells[flows[i]/CLASSES] == 0)
           fail($sformatf("burst %0d left flow %0d without a grant", depths[d], flows[i]));
     end
+
+    // Sign bit upset of a bucket at or above zero. The floor holds it at one
+    // credit below zero, so grants resume once the bucket has refilled from
+    // there to its grant threshold. One more credit of refill is allowed for
+    // the pipeline and the turns.
+    while (dut.bucket_reg[SIGN_BIT]) run_cycles(1);
+    dut.bucket_reg[SIGN_BIT] = 1'b1;
+    upset_at = cycle;
+    granted_before = grant_cells_total;
+    refill = ((cfg_shaper_burst < 8) ? 16 : 24) * 65536 / int'(cfg_shaper_rate);
+    while (grant_cells_total == granted_before && cycle - upset_at < 4 * refill) begin
+      keep_backlog(flows, 1);
+      if (dut.bucket_reg[SIGN_BIT] && !(&dut.bucket_reg[SIGN_BIT-1:16+3]))
+        fail("bucket below one credit under zero after an upset");
+    end
+    $display("INFO grants resumed %0d cycles after a sign bit upset", cycle - upset_at);
+    if (cycle - upset_at > refill)
+      fail($sformatf("grants resumed %0d cycles after a sign bit upset, %0d allowed",
+                     cycle - upset_at, refill));
     for (int f = 0; f < n_flows; f++) begin
       pkt_end[f].delete();
       enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];

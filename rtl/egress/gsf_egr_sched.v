@@ -731,9 +731,9 @@ module gsf_egr_sched #(
                                 - {3'b000, shaper_lent, {FRAC_W{1'b0}}};
   wire bucket_over = !bucket_fill[BUCKET_W] && (bucket_fill[BUCKET_W-1:0] > bucket_cap);
 
-  // Nothing takes the bucket below one credit under zero. The floor bounds
-  // the grant stall after an upset of the sign bit to one credit of refill,
-  // where it would otherwise last 65,536 cells of refill.
+  // Clamp at one credit below zero, which no grant goes under. After an
+  // upset of the sign bit grants then stall for one credit of refill rather
+  // than 65,536 cells.
   wire bucket_under = bucket_fill[BUCKET_W] && !(&bucket_fill[BUCKET_W:FRAC_W+3]);
 
   always @(posedge clk) begin

@@ -472,9 +472,9 @@ covers.
    * - ``egr_sched_shaper_small_burst``, ``egr_sched_shaper_small_burst_port``,
        ``egr_sched_shaper_credit_depth``
      - Grant rate and grant size with flows longer than the bucket, at depths
-       of 1, 4 and 7 cells at half the port rate and at the port rate, and
-       of 8, 9 and 12 cells at the port rate, then recovery from an upset of
-       the bucket's sign bit
+       of 1, 4, 7 and 0 cells at half the port rate, of 1, 4 and 7 cells at
+       the port rate, and of 8, 9 and 12 cells at the port rate, then
+       recovery from an upset of the bucket's sign bit
      - Section 7.4
    * - ``egr_sched_weights``
      - Grant shares by class weight

@@ -801,7 +801,8 @@ module tb_egr_sched;
   // the difference from SHAPER_RATE.
   task automatic scenario_shaper_depth();
     string depth_list;
-    int depths[3];
+    int depths[4];
+    int depth_count;
     int flows[3];
     int window;
     int expected;
@@ -809,19 +810,35 @@ module tb_egr_sched;
     int upset_at;
     int granted_before;
     int refill;
-    depths = '{1, 4, 7};
-    if ($value$plusargs("depths=%s", depth_list))
-      void'($sscanf(depth_list, "%d,%d,%d", depths[0], depths[1], depths[2]));
+    depths = '{1, 4, 7, 0};
+    depth_count = 3;
+    // The list is split by hand, because $sscanf returns no count here when
+    // the list is shorter than its format
+    if ($value$plusargs("depths=%s", depth_list)) begin
+      depth_count = 0;
+      depths[0] = 0;
+      for (int i = 0; i < depth_list.len(); i++) begin
+        if (depth_list[i] == ",") begin
+          depth_count++;
+          if (depth_count < 4) depths[depth_count] = 0;
+        end else if (depth_count < 4) begin
+          depths[depth_count] = depths[depth_count] * 10 + (depth_list[i] - "0");
+        end
+      end
+      depth_count++;
+      if (depth_count > 4) fail($sformatf("more than four depths in %s", depth_list));
+    end
     if (!$value$plusargs("shaper_rate=%h", cfg_shaper_rate)) cfg_shaper_rate = 16'h2492;
     flows = '{2 * CLASSES + 1, 5 * CLASSES + 1, 9 * CLASSES + 3};
     window = 40000;
-    foreach (depths[d]) begin
+    for (int d = 0; d < depth_count; d++) begin
       cfg_shaper_burst = depths[d][15:0];
       keep_backlog(flows, 2000);
       start_measure();
       keep_backlog(flows, window);
       expected = window * int'(cfg_shaper_rate) / 65536;
-      slack = (depths[d] < 8) ? depths[d] + 8 + 1 : depths[d] + 1;
+      // A depth of zero counts as one
+      slack = (depths[d] == 0) ? 1 + 8 + 1 : (depths[d] < 8) ? depths[d] + 8 + 1 : depths[d] + 1;
       $display("INFO burst %0d granted %0d cells in %0d cycles, rate allows %0d", depths[d],
                grant_cells_total, window, expected);
       if (grant_cells_total < expected - slack || grant_cells_total > expected + slack)

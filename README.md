@@ -196,7 +196,7 @@ goals and cover points listed there as known misses.
 | Layout | This was the second attempt at layout, and no further attempt is planned for this release. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. `link_rx`, `voq_mgr`, `egr_sched`, `regs`, `peer_ctl`, `reasm`, `ibuf_arb`, `seg` and `ebuf_arb` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. With the transmit scheduler's registered inputs and lent DWRR cycles together with the spray unit's skid registers, round 9 fails: links 0 and 5 get no cell in 200 cycles. A run with the wait raised (not committed) saw 334 cycles in that round and 11 to 82 in the others, so the links are slow to be fed, not stopped. Each of the two changes passed the test on its own, and the cause has not been found. The small-build form passes |
-| Shaper rate with a shallow bucket (`egr_sched_shaper_small_burst_port`, `egr_sched_shaper_credit_depth`) | Tokens above `SHAPER_BURST` are dropped, also while a grant op waits for its turn or is in flight. At the port rate (`SHAPER_RATE` 0x2492) the unit tests grant 5,672 cells in 40,000 cycles against 5,714 with a 1-cell bucket, and 5,128 and 5,632 cells with buckets of 8 and 9 cells. Buckets of 4, 7 and 12 cells at the port rate, and of 1, 4 and 7 cells at half the port rate, are within bounds |
+| Shaper rate with a shallow bucket (`egr_sched_shaper_small_burst_port`, `egr_sched_shaper_credit_depth`) | Tokens above `SHAPER_BURST` are dropped, also while a grant op waits for its turn or is in flight. At the port rate (`SHAPER_RATE` 0x2492) the unit tests grant 5,672 cells in 40,000 cycles against 5,714 with a 1-cell bucket, and 5,128 and 5,632 cells with buckets of 8 and 9 cells. Buckets of 4, 7 and 12 cells at the port rate, and of 0, 1, 4 and 7 cells at half the port rate, are within bounds |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it. The other case of the specification, an error found by the output read (the beat is sent as read and counted in `PKT_OUT`), has no test |
 | Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |
 | Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run, whose cells are never released and whose slots leak. Both go beyond the lost cells and leaked slots allowed for the other mirrored words (section 11.1 of the interface specification). No test injects either |

@@ -18,6 +18,7 @@ module tb_egr_sched;
   localparam DATA_CELLS = EBUF_CELLS - 32;
   localparam CW = 15;
   localparam WATCHDOG = 400000;
+  localparam SIGN_BIT = 32;
 
   reg                    clk;
   reg                    rst_n;
@@ -445,6 +446,14 @@ module tb_egr_sched;
           if ((probe_cells % 8 != 0) && (probe_g != probe_end))
             fail($sformatf(
                  "flow %0d grant of %0d cells is not whole credits", probe_flow, probe_cells));
+          if ((cfg_shaper_rate != 0) && (cfg_shaper_burst < 8) && (probe_cells !=
+              ((probe_end - m_granted[probe_flow] < 8) ? probe_end - m_granted[probe_flow] : 8)))
+            fail($sformatf(
+                 "flow %0d granted %0d cells from a bucket below one credit, %0d left",
+                 probe_flow,
+                 probe_cells,
+                 probe_end - m_granted[probe_flow]
+                 ));
           if (probe_g - m_left[probe_flow] - m_span_left[probe_flow] > 64)
             fail($sformatf(
                  "flow %0d span %0d above the window",
@@ -771,6 +780,98 @@ module tb_egr_sched;
              cycles, expected);
     if (grant_cells_total > expected + 64 + 8 || grant_cells_total < expected * 97 / 100)
       fail($sformatf("shaper granted %0d cells, expected %0d", grant_cells_total, expected));
+    for (int f = 0; f < n_flows; f++) begin
+      pkt_end[f].delete();
+      enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];
+    end
+    cfg_shaper_rate = 16'd0;
+    drain(60000);
+  endtask
+
+  // Flows kept longer than the bucket
+  task automatic keep_backlog(int flows[3], int cycles);
+    repeat (cycles) begin
+      foreach (flows[i]) if (queued(flows[i]) < 200) enqueue(flows[i], 20 + $urandom_range(80));
+      run_cycles(1);
+    end
+  endtask
+
+  // Each depth is measured over its own window. The bucket stays between its
+  // depth and one credit below zero (zero from a depth of 8 up), which bounds
+  // the difference from SHAPER_RATE.
+  task automatic scenario_shaper_depth();
+    string depth_list;
+    int depths[4];
+    int depth_count;
+    int flows[3];
+    int window;
+    int expected;
+    int slack;
+    int upset_at;
+    int granted_before;
+    int refill;
+    depths = '{1, 4, 7, 0};
+    depth_count = 3;
+    // The list is split by hand, because $sscanf returns no count here when
+    // the list is shorter than its format
+    if ($value$plusargs("depths=%s", depth_list)) begin
+      depth_count = 0;
+      depths[0] = 0;
+      for (int i = 0; i < depth_list.len(); i++) begin
+        if (depth_list[i] == ",") begin
+          depth_count++;
+          if (depth_count < 4) depths[depth_count] = 0;
+        end else if (depth_count < 4) begin
+          depths[depth_count] = depths[depth_count] * 10 + (depth_list[i] - "0");
+        end
+      end
+      depth_count++;
+      if (depth_count > 4) fail($sformatf("more than four depths in %s", depth_list));
+    end
+    if (!$value$plusargs("shaper_rate=%h", cfg_shaper_rate)) cfg_shaper_rate = 16'h2492;
+    flows = '{2 * CLASSES + 1, 5 * CLASSES + 1, 9 * CLASSES + 3};
+    window = 40000;
+    for (int d = 0; d < depth_count; d++) begin
+      cfg_shaper_burst = depths[d][15:0];
+      keep_backlog(flows, 2000);
+      start_measure();
+      keep_backlog(flows, window);
+      expected = window * int'(cfg_shaper_rate) / 65536;
+      // A depth of zero counts as one
+      slack = (depths[d] == 0) ? 1 + 8 + 1 : (depths[d] < 8) ? depths[d] + 8 + 1 : depths[d] + 1;
+      $display("INFO burst %0d granted %0d cells in %0d cycles, rate allows %0d", depths[d],
+               grant_cells_total, window, expected);
+      if (grant_cells_total < expected - slack || grant_cells_total > expected + slack)
+        fail($sformatf(
+             "burst %0d granted %0d cells, expected %0d within %0d",
+             depths[d],
+             grant_cells_total,
+             expected,
+             slack
+             ));
+      foreach (flows[i])
+        if (source_cells[flows[i]/CLASSES] == 0)
+          fail($sformatf("burst %0d left flow %0d without a grant", depths[d], flows[i]));
+    end
+
+    // Sign bit upset of a bucket at or above zero. The floor holds it at one
+    // credit below zero, so grants resume once the bucket has refilled from
+    // there to its grant threshold. One more credit of refill is allowed for
+    // the pipeline and the turns.
+    while (dut.bucket_reg[SIGN_BIT]) run_cycles(1);
+    dut.bucket_reg[SIGN_BIT] = 1'b1;
+    upset_at = cycle;
+    granted_before = grant_cells_total;
+    refill = ((cfg_shaper_burst < 8) ? 16 : 24) * 65536 / int'(cfg_shaper_rate);
+    while (grant_cells_total == granted_before && cycle - upset_at < 4 * refill) begin
+      keep_backlog(flows, 1);
+      if (dut.bucket_reg[SIGN_BIT] && !(&dut.bucket_reg[SIGN_BIT-1:16+3]))
+        fail("bucket below one credit under zero after an upset");
+    end
+    $display("INFO grants resumed %0d cycles after a sign bit upset", cycle - upset_at);
+    if (cycle - upset_at > refill)
+      fail($sformatf("grants resumed %0d cycles after a sign bit upset, %0d allowed",
+                     cycle - upset_at, refill));
     for (int f = 0; f < n_flows; f++) begin
       pkt_end[f].delete();
       enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];
@@ -1128,6 +1229,7 @@ module tb_egr_sched;
       "random":  scenario_random();
       "hold":    scenario_hold();
       "shaper":  scenario_shaper();
+      "shaper_depth": scenario_shaper_depth();
       "weights": scenario_weights();
       "fair":    scenario_fair();
       "refresh": scenario_refresh();

@@ -1148,6 +1148,14 @@ timeout). The tests are given in this table.
      - Burst between 512 - 8 - r x L and 512 + 1 cells. Rate within
        16 + r x L cells of 2,000. Weights, per class, 3 x 8 x weight
        + 8 per source + s x r x L.
+   * - ``sys_quad_shaper_small_burst``
+     - As the rate window of ``sys_quad_egress_sched``, with
+       ``SHAPER_BURST`` 4, below one credit. Class 0 of nodes 1 to 3 keeps
+       24 packets open toward node 0 with ``SHAPER_RATE`` 0x0800, and the
+       cells out in 64,000 cycles after 16,000 cycles of warm-up give the
+       rate. At least one grant entry must be sent in the window. The
+       default shaper is then restored and every packet must be delivered.
+     - Rate within 16 + r x L cells of 2,000
    * - ``sys_quad_grant_aging``
      - Node 0 shuts its shaper (``SHAPER_RATE`` 1, ``SHAPER_BURST`` 8)
        while node 1 queues an 18-cell packet, so the demand is reserved
@@ -1209,6 +1217,14 @@ packet (895, 930 and 965 cells, and on in steps of 35), up to 1,105 cells
 with 932 cells queued and 888 granted. The demand cap and packet boundaries
 of requests are therefore seen at the ports, through the request entries
 that cross the fabric.
+
+``sys_quad_shaper_small_burst`` was run on Verilator with ``python3
+scripts/run_tests.py --jobs 2 --filter
+'^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end|sys_quad_shaper_small_burst)$'``
+and fails. Node 0 sent no grant entry and output no cell in the window,
+against 2,000 cells within 116, so a bucket below one credit is never
+granted. Once the default shaper was restored, every packet was delivered
+and the end checks passed. The test is listed in ``dv/known_issues.list``.
 
 3.6 Single-bit RAM errors
 -------------------------

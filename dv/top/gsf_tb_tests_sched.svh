@@ -823,3 +823,74 @@
                      dropped);
     end_checks(1'b1);
   endtask
+
+  // ----------------------------------------------------------------------------
+  // Shaper bucket below one credit
+  // ----------------------------------------------------------------------------
+
+  // With SHAPER_BURST below 8 the shaper allows a grant on a full bucket and
+  // the grant still takes its g cells, so a backlogged egress must be granted
+  // at SHAPER_RATE over a long window. The tolerance is that of the rate
+  // window of test_egress_sched.
+  localparam int SCHED_SMALL_BURST  = 4;
+  localparam int SCHED_SMALL_RATE   = 32'h0000_0800;
+  localparam int SCHED_SMALL_WARMUP = 16000;
+  localparam int SCHED_SMALL_WINDOW = 64000;
+
+  task automatic test_shaper_small_burst();
+    int               loss_timeout;
+    int               ctrl_gap;
+    int               latency;
+    int               begin_cells;
+    int               cells;
+    int               grants_before;
+    int               grants;
+    real              rate;
+    real              slack;
+    logic [NODES-1:0] sources;
+    if (NODES < 4) begin
+      u_env.fail("shaper_small_burst needs four nodes");
+      return;
+    end
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    sched_read(SCHED_EG_DEST, SCHED_REG_LOSS_TIMEOUT, loss_timeout);
+    sched_read(SCHED_EG_DEST, SCHED_REG_CTRL_GAP, ctrl_gap);
+    latency = 2 * ctrl_gap + 3 * loss_timeout;
+    sources = '1;
+    sources[SCHED_EG_DEST] = 1'b0;
+
+    rate = real'(SCHED_SMALL_RATE) / 65536.0;
+    u_env.apb_write(SCHED_EG_DEST, SCHED_REG_SHAPER_BURST, 32'(SCHED_SMALL_BURST));
+    u_env.apb_write(SCHED_EG_DEST, SCHED_REG_SHAPER_RATE, 32'(SCHED_SMALL_RATE));
+    fork
+      sched_feed(sources, SCHED_EG_DEST, 8'h01, 24, SCHED_EG_LENGTH, -1, 0,
+                 u_env.cycle + SCHED_SMALL_WARMUP + SCHED_SMALL_WINDOW);
+      begin
+        u_env.wait_cycles(SCHED_SMALL_WARMUP);
+        begin_cells = sched_eg_cells(8'h01);
+        sched_counter(SCHED_EG_DEST, `GSF_EV_GRANT, grants_before);
+        u_env.wait_cycles(SCHED_SMALL_WINDOW);
+        cells = sched_eg_cells(8'h01) - begin_cells;
+        sched_counter(SCHED_EG_DEST, `GSF_EV_GRANT, grants);
+        grants -= grants_before;
+      end
+    join
+
+    slack = real'(2 * SCHED_CREDIT_CELLS) + rate * real'(latency);
+    $display("shaper_small_burst: burst %0d, %0d cells and %0d grant entries in %0d cycles, %0.5f per cycle for %0.5f, tolerance %0.1f",
+             SCHED_SMALL_BURST, cells, grants, SCHED_SMALL_WINDOW,
+             real'(cells) / real'(SCHED_SMALL_WINDOW), rate, slack);
+    if (grants == 0) u_env.fail("no grant entry sent with SHAPER_BURST below 8");
+    if (real'(cells) > rate * real'(SCHED_SMALL_WINDOW) + slack ||
+        real'(cells) < rate * real'(SCHED_SMALL_WINDOW) - slack)
+      u_env.fail($sformatf("shaper rate with burst %0d: %0d cells in %0d cycles, expected %0.1f within %0.1f",
+                           SCHED_SMALL_BURST, cells, SCHED_SMALL_WINDOW,
+                           rate * real'(SCHED_SMALL_WINDOW), slack));
+
+    // The default bucket lets the backlog drain either way
+    u_env.apb_write(SCHED_EG_DEST, SCHED_REG_SHAPER_BURST, 32'(SCHED_BURST_DEFAULT));
+    u_env.apb_write(SCHED_EG_DEST, SCHED_REG_SHAPER_RATE, 32'(SCHED_SHAPER_DEFAULT));
+    u_env.drain(400000);
+    end_checks(1'b1);
+  endtask

@@ -777,6 +777,7 @@ module gsf_tb_top;
       "ded_peer_ctl": test_ded_peer_ctl();
       "tx_sched": test_tx_sched();
       "egress_sched": test_egress_sched();
+      "shaper_small_burst": test_shaper_small_burst();
       "grant_aging": test_grant_aging();
       "output_bursts": test_output_bursts();
       "ctrl_shed": test_ctrl_shed();

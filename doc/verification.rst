@@ -949,6 +949,17 @@ interrupt. The tests are given in this table.
        that enable set and falls when the cause is cleared. No other node
        event counts at node 0, the two packets behind it in the flow are
        delivered, and every slot is free at idle.
+   * - ``top_ded_ebuf_output``
+     - Two check bits of one payload half of a middle cell of the first of
+       three 2,000-byte packets of one flow into node 0, after the
+       reassembly read of that half and before the output read, with
+       ``m_axis_tready`` of node 0 held low until the error is placed
+     - The output read finds the error. The beat is sent as read, which is
+       the data written, so all three packets are delivered intact and
+       counted in ``PKT_OUT``. ``ECC_UNCORR`` counts exactly once for the
+       egress buffer source, its interrupt is set and ``irq`` rises, no
+       drop, discard or loss counts at any node, and every slot is free at
+       idle
 
 ``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
 of a queued entry of the ingress or the egress free FIFO of node 0, 16
@@ -979,6 +990,30 @@ word 18 (slot 36, flow sequence 5) was hit at cycle 6,953 and released 74
 cycles later. Node 0 counted ``CRC_BAD`` 1 and ``ECC_UNCORR`` 1 for the
 egress buffer and nothing else, and the test's coverage data holds one hit
 of ``ecc_uncorr_ebuf``.
+
+``top_ded_ebuf_output`` picks its cell in the same way, waits for the
+reassembly read of the hit bank and word, and then flips two check bits of
+that word, so the read data stays the data written. The word must not be
+read again while ``m_axis_tready`` of node 0 is held low, and it must be
+read once after it is released.
+
+It was run on Verilator with ``python3 scripts/run_tests.py --jobs 2
+--filter '^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end)$'``.
+Its result is given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 58 16
+
+   * - Test
+     - Values seen
+     - Result
+   * - ``top_ded_ebuf_output``
+     - Bank 0 word 30 (slot 60, flow sequence 20) hit at cycle 7,092 after
+       its reassembly read, and read by the output 3,137 cycles later. All
+       packets delivered intact, ``ECC_UNCORR`` 1 for the egress buffer
+       and 0 for every other source
+     - Pass
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------

@@ -512,6 +512,165 @@
     if (u_env.irq[0] !== 1'b0) u_env.fail("irq of node 0 still high after the cause was cleared");
   endtask
 
+  // ----------------------------------------------------------------------------
+  // Egress buffer payload half at the output read
+  // ----------------------------------------------------------------------------
+  localparam int DED_OUT_WAIT = 20000;
+  localparam int DED_OUT_HOLD = 3000;
+
+  // Read request on one word of one bank in this cycle
+  function automatic logic ded_ebuf_reading(input int bank, input int address);
+    case (bank)
+      0: return `GSF_DED_EBUF(0).en && !`GSF_DED_EBUF(0).we && int'(`GSF_DED_EBUF(0).addr) == address;
+      1: return `GSF_DED_EBUF(1).en && !`GSF_DED_EBUF(1).we && int'(`GSF_DED_EBUF(1).addr) == address;
+      2: return `GSF_DED_EBUF(2).en && !`GSF_DED_EBUF(2).we && int'(`GSF_DED_EBUF(2).addr) == address;
+      default:
+      return `GSF_DED_EBUF(3).en && !`GSF_DED_EBUF(3).we && int'(`GSF_DED_EBUF(3).addr) == address;
+    endcase
+  endfunction
+
+  // Only check bits are flipped, so the data read back is the data written and
+  // the beat sent as read must still pass the sink's payload check
+  task automatic ded_ebuf_flip_check(input int bank, input int address);
+    int width;
+    width = $bits(`GSF_DED_EBUF(0).mem[0]);
+    case (bank)
+      0: begin
+        `GSF_DED_EBUF(0).flip_bit(address, width - 2);
+        `GSF_DED_EBUF(0).flip_bit(address, width - 3);
+      end
+      1: begin
+        `GSF_DED_EBUF(1).flip_bit(address, width - 2);
+        `GSF_DED_EBUF(1).flip_bit(address, width - 3);
+      end
+      2: begin
+        `GSF_DED_EBUF(2).flip_bit(address, width - 2);
+        `GSF_DED_EBUF(2).flip_bit(address, width - 3);
+      end
+      default: begin
+        `GSF_DED_EBUF(3).flip_bit(address, width - 2);
+        `GSF_DED_EBUF(3).flip_bit(address, width - 3);
+      end
+    endcase
+  endtask
+
+  // Reads of one word until the count is reached or the wait runs out
+  task automatic ded_ebuf_wait_reads(input int bank, input int address, input int wanted,
+                                     input int cycles, output int seen);
+    int waited;
+    seen   = 0;
+    waited = 0;
+    while (seen < wanted && waited < cycles) begin
+      @(negedge clk);
+      waited++;
+      if (ded_ebuf_reading(bank, address)) seen++;
+    end
+  endtask
+
+  // Three packets of one flow go into node 0 while its m_axis_tready is held
+  // low. A payload half of a middle cell of the first is hit after reassembly
+  // has read it for the CRC pass, so the packet completes with a good CRC-32
+  // and only the output read finds the error. The beat is sent as read, the
+  // packet counts in PKT_OUT, and ECC_UNCORR counts exactly once.
+  task automatic test_ded_ebuf_output();
+    int     source;
+    int     class_index;
+    int     ids           [3];
+    int     flow_sequence;
+    int     slot;
+    int     address;
+    int     bank;
+    int     halves;
+    int     waited;
+    int     reads;
+    longint placed;
+    source = NODES > 1 ? 1 : 0;
+    class_index = 1 % CLASSES;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    set_skew(0, 64 / (LINKS - 1) + 1);
+    u_env.apb_write(0, u_env.REG_INT_ENABLE, 32'(1) << DED_INT_ECC_UNCORR);
+    u_env.wait_cycles(2);
+    if (u_env.irq[0] !== 1'b0) u_env.fail("irq of node 0 high before the error");
+    u_env.sink_stall[15:0] = 16'd1000;
+
+    for (int index = 0; index < 3; index++) begin
+      ids[index] = u_env.u_sb.packets;
+      u_env.send(source, 0, class_index, DED_EBUF_LENGTH);
+    end
+
+    // Cell choice as in top_ded_ebuf
+    bank = -1;
+    waited = 0;
+    while (bank < 0 && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+      ded_ebuf_handoff(source, class_index, slot, flow_sequence);
+      if (slot < 0) continue;
+      address = slot / 2;
+      halves = 0;
+      for (int index = 0; index < DED_EBUF_BANKS; index++) begin
+        if (ded_ebuf_written[index][address] >= u_env.cycle - DED_EBUF_WINDOW) begin
+          halves++;
+          if (bank < 0) bank = index;
+        end
+      end
+      if (halves != 2) begin
+        $display("ded: cell %0d in slot %0d passed over, %0d banks written at word %0d",
+                 flow_sequence, slot, halves, address);
+        bank = -1;
+      end
+    end
+    if (bank < 0) begin
+      u_env.fail("no middle cell of the first packet found with its two halves");
+      return;
+    end
+
+    // CRC pass read, then the error
+    ded_ebuf_wait_reads(bank, address, 1, DED_OUT_WAIT, reads);
+    if (reads != 1) begin
+      u_env.fail($sformatf("bank %0d word %0d (slot %0d) never read by reassembly", bank, address,
+                           slot));
+      return;
+    end
+    @(negedge clk);
+    ded_ebuf_flip_check(bank, address);
+    placed = u_env.cycle;
+    $display("ded: cycle %0d: egress buffer bank %0d word %0d (slot %0d, flow sequence %0d) of node 0 hit after its CRC pass read",
+             placed, bank, address, slot, flow_sequence);
+
+    // No read of the word while the output is held
+    ded_ebuf_wait_reads(bank, address, 1, DED_OUT_HOLD, reads);
+    if (reads != 0) u_env.fail($sformatf("word read again %0d cycles after the error with m_axis_tready low",
+                                         u_env.cycle - placed));
+    if (u_env.u_sb.packet_state[ids[0]] == DED_STATE_DELIVERED)
+      u_env.fail("first packet delivered with m_axis_tready low");
+
+    // Output read
+    u_env.sink_stall[15:0] = 16'd0;
+    ded_ebuf_wait_reads(bank, address, 1, DED_OUT_WAIT, reads);
+    if (reads != 1) u_env.fail("output never read the word after m_axis_tready was released");
+    else $display("ded: output read the word %0d cycles after the error", u_env.cycle - placed);
+
+    u_env.drain(200000);
+    for (int index = 0; index < 3; index++) begin
+      if (u_env.u_sb.packet_state[ids[index]] != DED_STATE_DELIVERED)
+        u_env.fail($sformatf("packet %0d of the hit flow not delivered", ids[index]));
+    end
+    if (u_env.irq[0] !== 1'b1) u_env.fail("irq of node 0 low after the uncorrectable output read");
+
+    ded_traffic_again();
+    ded_end_checks(1'b1);
+    ded_expect_counter(0, DED_ECC_UNCORR_CNT + 12'(4 * `GSF_ECC_EBUF), "ECC_UNCORR source EBUF",
+                       1, 1);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_EBUF), '0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
+
+    u_env.apb_write(0, u_env.REG_INT_STATUS, 32'(1) << DED_INT_ECC_UNCORR);
+    u_env.wait_cycles(3);
+    if (u_env.irq[0] !== 1'b0) u_env.fail("irq of node 0 still high after the cause was cleared");
+  endtask
+
 `undef GSF_DED_EBUF
 
 `undef GSF_DED_TOP

@@ -792,6 +792,7 @@ module gsf_tb_top;
       "ded_credit_counts": test_ded_credit_counts();
       "ded_replay_entry": test_ded_replay_entry();
       "ded_ebuf": test_ded_ebuf();
+      "ded_ebuf_output": test_ded_ebuf_output();
       "demand_cap": test_demand_cap();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));

@@ -960,6 +960,24 @@ interrupt. The tests are given in this table.
        egress buffer source, its interrupt is set and ``irq`` rises, no
        drop, discard or loss counts at any node, and every slot is free at
        idle
+   * - ``top_ded_reseq_ready``
+     - Both copies of a word of the resequencer ready queue, just written
+       and then read, while four 9,216-byte packets of one flow go into
+       node 0 with 64 cycles of skew between links
+     - Only the packets of that flow already sent may lose cells. Each
+       lost cell is declared lost (``LOST`` at least 1, and the packet
+       counted as ``INCOMPLETE`` or ``HEADLESS``), and the idle
+       ``EBUF_FREE`` of node 0 is short by at most the cells of the
+       missing packets and at most 64, with ``EBUF_UNRESERVED`` equal to
+       it. Packets of every other flow sent afterwards, and four later
+       1,000-byte packets of the hit flow, are all delivered.
+       ``ECC_UNCORR`` counts for the resequencer source only, and
+       ``INT_STATUS`` holds ``ECC_UNCORR`` and, if a cell was declared
+       lost, ``LOST``
+   * - ``top_ded_reseq_run_end``
+     - Both copies of a run end word of the resequencer, just written and
+       then read, with the stimulus of ``top_ded_reseq_ready``
+     - As for ``top_ded_reseq_ready``
 
 ``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
 of a queued entry of the ingress or the egress free FIFO of node 0, 16
@@ -997,9 +1015,24 @@ that word, so the read data stays the data written. The word must not be
 read again while ``m_axis_tready`` of node 0 is held low, and it must be
 read once after it is released.
 
-It was run on Verilator with ``python3 scripts/run_tests.py --jobs 2
---filter '^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end)$'``.
-Its result is given in this table.
+The two resequencer tests find the word at the ports of copy 0 of the RAM
+model. Both copies of the word just written are hit, and the hit counts
+only when the word is read before it is written again, or the test moves on
+to the next write. A run end word is addressed by flow. The flow of a ready
+queue word is taken from its data as the field that named a flow of the
+stimulus in every write seen before the hit, and when that can't be told,
+every flow of the stimulus is allowed to lose. The outcome checked is the
+one of section 11.3 of the Interface Specification and of the row of
+section 11.1 for both copies of a mirrored word. The rows of section 11.1
+for a ready queue word and a run end give a wider loss (the flow stalled
+until reset, or a run dropped without a count), which these tests do not
+accept.
+
+These three tests were run on Verilator with ``python3
+scripts/run_tests.py --jobs 2 --filter
+'^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end)$'``.
+Their results are given in this table. The two failing tests are listed in
+``dv/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
@@ -1014,6 +1047,22 @@ Its result is given in this table.
        packets delivered intact, ``ECC_UNCORR`` 1 for the egress buffer
        and 0 for every other source
      - Pass
+   * - ``top_ded_reseq_ready``
+     - Ready queue word 8 (flow from node 1, class 0) hit and read at
+       cycle 7,955 on the first attempt. The 9,216-byte packet of that
+       flow in flight was lost with ``LOST``, ``INCOMPLETE`` and
+       ``HEADLESS`` all 0, and none of the four later packets of the flow
+       was delivered. Every packet of the other flows was delivered. At
+       idle node 1 held 165 ingress slots, and node 0 read ``EBUF_FREE``
+       920 (at least 928 allowed) and ``EBUF_UNRESERVED`` 755.
+       ``ECC_UNCORR`` 1 for the resequencer
+     - Fail
+   * - ``top_ded_reseq_run_end``
+     - Run end of the flow from node 1, class 0 hit and read at cycle
+       7,957. At cycle 7,970 the order checker stopped the run because
+       sequence 12 was released while 9 was expected, so sequences 9 to
+       11 were skipped without lost markers
+     - Fail
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------

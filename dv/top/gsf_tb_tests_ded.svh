@@ -673,4 +673,319 @@
 
 `undef GSF_DED_EBUF
 
+  // ----------------------------------------------------------------------------
+  // Resequencer ready queue and run ends
+  // ----------------------------------------------------------------------------
+`define GSF_DED_READY0 `GSF_DED_TOP.u_reseq.u_rel.u_ready_ram.u_core.u_copy0.u_model
+`define GSF_DED_READY1 `GSF_DED_TOP.u_reseq.u_rel.u_ready_ram.u_core.gen_mirror.u_copy1.u_model
+`define GSF_DED_END0 `GSF_DED_TOP.u_reseq.u_rel.u_end_ram.u_core.u_copy0.u_model
+`define GSF_DED_END1 `GSF_DED_TOP.u_reseq.u_rel.u_end_ram.u_core.gen_mirror.u_copy1.u_model
+
+  localparam int DED_RQ_READY = 0;
+  localparam int DED_RQ_END = 1;
+  localparam int DED_RQ_SKIP = 8;
+  localparam int DED_RQ_ATTEMPTS = 200;
+  localparam int DED_RQ_READ_WAIT = 2000;
+  localparam int DED_RQ_PLACE_WAIT = 30000;
+  localparam int DED_RQ_CLASSES = 2;
+  localparam int DED_RQ_LATER = 4;
+  localparam int DED_RQ_LATER_LENGTH = 1000;
+  localparam int DED_RQ_LATER_DRAIN = 40000;
+  localparam int DED_INT_LOST = 16;
+
+  function automatic string ded_rq_name(input int ram);
+    return ram == DED_RQ_READY ? "ready queue word" : "run end";
+  endfunction
+
+  // Write request of copy 0 in this cycle, both copies being written together
+  function automatic logic ded_rq_writing(input int ram, output int address);
+    if (ram == DED_RQ_READY) begin
+      address = int'(`GSF_DED_READY0.wr_addr);
+      return `GSF_DED_READY0.wr_en;
+    end
+    address = int'(`GSF_DED_END0.wr_addr);
+    return `GSF_DED_END0.wr_en;
+  endfunction
+
+  function automatic logic ded_rq_reading(input int ram, input int address);
+    if (ram == DED_RQ_READY)
+      return `GSF_DED_READY0.rd_en && int'(`GSF_DED_READY0.rd_addr) == address;
+    return `GSF_DED_END0.rd_en && int'(`GSF_DED_END0.rd_addr) == address;
+  endfunction
+
+  task automatic ded_rq_flip(input int ram, input int address);
+    if (ram == DED_RQ_READY) begin
+      `GSF_DED_READY0.flip_bit(address, 0);
+      `GSF_DED_READY0.flip_bit(address, 2);
+      `GSF_DED_READY1.flip_bit(address, 1);
+      `GSF_DED_READY1.flip_bit(address, 3);
+    end else begin
+      `GSF_DED_END0.flip_bit(address, 0);
+      `GSF_DED_END0.flip_bit(address, 2);
+      `GSF_DED_END1.flip_bit(address, 1);
+      `GSF_DED_END1.flip_bit(address, 3);
+    end
+  endtask
+
+  // A packet that may now be lost, before or after its source accepted it
+  task automatic ded_allow_loss(input int id);
+    if (u_env.u_sb.packet_fate[id] != DED_FATE_DELIVER) return;
+    u_env.u_sb.packet_fate[id] = DED_FATE_MAY_LOSE;
+    if (u_env.u_sb.packet_state[id] != DED_STATE_QUEUED) begin
+      u_env.u_sb.expect_pkt_in[u_env.u_sb.packet_source[id]]--;
+      u_env.u_sb.may_lose_in[u_env.u_sb.packet_source[id]]++;
+    end
+  endtask
+
+  // Source node of a flow index, or -1
+  function automatic int ded_rq_node(input int flow);
+    for (int node = 0; node < NODES; node++)
+      if (int'(u_env.id_of(node)) == flow / CLASSES) return node;
+    return -1;
+  endfunction
+
+  // Flows of the stimulus: classes 0 and 1 from every node but node 0
+  function automatic logic ded_rq_active(input int flow);
+    return flow >= 0 && ded_rq_node(flow) > 0 && flow % CLASSES < DED_RQ_CLASSES;
+  endfunction
+
+  // Both copies are hit just after a write. A hit counts only when the word is
+  // read before it is written again, because a fresh write re-encodes it, so
+  // the test moves on to the next write until one is read. A run end word is
+  // addressed by flow. The flow field of a ready queue word is told from the
+  // writes before the hit, as the one of its two ends that always names a
+  // flow of the stimulus, and the flow is -1 when that can't be told.
+  task automatic ded_rq_place(input int ram, output logic hit, output int address,
+                              output int flow, output int attempts);
+    int          data_width;
+    int          flow_width;
+    int          writes;
+    int          waited;
+    int          written;
+    int          low_flow;
+    int          high_flow;
+    logic        low_ok;
+    logic        high_ok;
+    logic [31:0] data;
+    data_width = $bits(`GSF_DED_TOP.u_reseq.u_rel.u_ready_ram.rdata);
+    flow_width = $clog2(u_env.BUILD_NODES * CLASSES);
+    low_ok = 1'b1;
+    high_ok = 1'b1;
+    low_flow = -1;
+    high_flow = -1;
+    hit = 1'b0;
+    writes = 0;
+    attempts = 0;
+    address = -1;
+    flow = -1;
+    waited = 0;
+    while (!hit && attempts < DED_RQ_ATTEMPTS && waited < DED_RQ_PLACE_WAIT) begin
+      do begin
+        @(negedge clk);
+        waited++;
+        if (ded_rq_writing(ram, written)) begin
+          writes++;
+          data = 32'(`GSF_DED_READY0.wr_data) & ((32'd1 << data_width) - 1);
+          low_flow = int'(data & ((32'd1 << flow_width) - 1));
+          high_flow = int'(data >> (data_width - flow_width));
+          if (ram == DED_RQ_READY) begin
+            low_ok &= ded_rq_active(low_flow);
+            high_ok &= ded_rq_active(high_flow);
+          end
+        end else begin
+          written = -1;
+        end
+      end while ((written < 0 || writes <= DED_RQ_SKIP) && waited < DED_RQ_PLACE_WAIT);
+      if (written < 0) return;
+      address = written;
+      if (ram == DED_RQ_END) flow = ded_rq_active(address) ? address : -1;
+      else if (low_ok && !high_ok) flow = low_flow;
+      else if (high_ok && !low_ok) flow = high_flow;
+      else flow = -1;
+
+      // The model takes the write at the edge after the request
+      @(negedge clk);
+      waited++;
+      ded_rq_flip(ram, address);
+      attempts++;
+      repeat (DED_RQ_READ_WAIT) begin
+        if (ded_rq_reading(ram, address)) begin
+          hit = 1'b1;
+          break;
+        end
+        if (ded_rq_writing(ram, written) && written == address) break;
+        @(negedge clk);
+        waited++;
+      end
+    end
+  endtask
+
+  // Undelivered packets of a list and their cells
+  task automatic ded_rq_missing(input int first, input int last, output int packets,
+                                output int cells);
+    packets = 0;
+    cells = 0;
+    for (int id = first; id < last; id++) begin
+      if (u_env.u_sb.packet_state[id] != DED_STATE_DELIVERED) begin
+        packets++;
+        cells += u_env.u_sb.packet_cells(u_env.u_sb.packet_length[id]);
+      end
+    end
+  endtask
+
+  // Flows of the stimulus that the hit may touch: the hit flow, or every one
+  // when the flow is not known
+  function automatic logic ded_rq_touched(input int hit_flow, input int node,
+                                          input int class_index);
+    if (hit_flow < 0) return node > 0 && class_index < DED_RQ_CLASSES;
+    return int'(u_env.id_of(node)) * CLASSES + class_index == hit_flow;
+  endfunction
+
+  // Nodes 1 to 3 each send one 9,216-byte packet in classes 0 and 1 into node
+  // 0 over skewed links, so six flows are released in runs and the ready
+  // queue holds several at once. Both copies of a ready queue word or of a run
+  // end of node 0 are hit after a write and before the read. Only the hit
+  // flow may lose cells that were sent before the error, each must be
+  // declared lost at the egress (LOST, and the packet discarded with a
+  // count), and at most the slots of one window can leak. Traffic on every
+  // other flow and later packets of the hit flow must all be delivered.
+  task automatic test_ded_reseq_queue(input int ram);
+    int          first_id;
+    int          first_last;
+    int          other_first;
+    int          other_last;
+    int          later_first;
+    int          later_last;
+    int          address;
+    int          hit_flow;
+    int          attempts;
+    int          dest;
+    int          missing;
+    int          missing_cells;
+    int          later_missing;
+    int          later_cells;
+    int          other_missing;
+    int          other_cells;
+    int          leak_bound;
+    int          lost;
+    int          incomplete;
+    int          headless;
+    logic        hit;
+    logic [31:0] interrupts;
+    if (NODES < 4) begin
+      u_env.fail("ded_reseq tests need four nodes");
+      return;
+    end
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    set_skew(0, 64 / (LINKS - 1) + 1);
+    u_env.link_delay[16*u_env.fabric_port(0, LINKS-1)+:16] = 16'd64;
+    u_env.apb_write(0, u_env.REG_INT_ENABLE, 32'(1) << DED_INT_ECC_UNCORR);
+
+    first_id = u_env.u_sb.packets;
+    for (int node = 1; node < NODES; node++)
+    for (int class_index = 0; class_index < DED_RQ_CLASSES; class_index++)
+    u_env.send(node, 0, class_index, 9216);
+    first_last = u_env.u_sb.packets;
+    u_env.permit_loss($sformatf("resequencer %0s hit", ded_rq_name(ram)));
+    ded_rq_place(ram, hit, address, hit_flow, attempts);
+    if (!hit) begin
+      u_env.fail($sformatf("no %0s of node 0 read back after %0d hits", ded_rq_name(ram), attempts));
+      return;
+    end
+    if (hit_flow >= 0)
+      $display("ded: cycle %0d: both copies of %0s %0d of node 0 hit and read (attempt %0d), flow from node %0d class %0d",
+               u_env.cycle, ded_rq_name(ram), address, attempts, ded_rq_node(hit_flow),
+               hit_flow % CLASSES);
+    else
+      $display("ded: cycle %0d: both copies of %0s %0d of node 0 hit and read (attempt %0d), flow not known, every flow of the stimulus may lose",
+               u_env.cycle, ded_rq_name(ram), address, attempts);
+    for (int id = first_id; id < first_last; id++) begin
+      if (ded_rq_touched(hit_flow, u_env.u_sb.packet_source[id], u_env.u_sb.packet_class[id]))
+        ded_allow_loss(id);
+    end
+    u_env.drain(200000);
+    ded_rq_missing(first_id, first_last, missing, missing_cells);
+    $display("ded: stimulus: %0d of %0d packets (%0d cells) not delivered", missing,
+             first_last - first_id, missing_cells);
+
+    // Every other flow
+    other_first = u_env.u_sb.packets;
+    for (int index = 0; index < packet_count(2); index++) begin
+      for (int node = 0; node < NODES; node++) begin
+        for (int class_index = 0; class_index < CLASSES; class_index++) begin
+          dest = random_range(0, NODES - 1);
+          if (dest == 0 && ded_rq_touched(hit_flow, node, class_index)) dest = 1 + node % (NODES - 1);
+          u_env.send(node, dest, class_index, random_range(64, 3000));
+        end
+      end
+    end
+    other_last = u_env.u_sb.packets;
+    u_env.drain(400000);
+    ded_rq_missing(other_first, other_last, other_missing, other_cells);
+    $display("ded: other flows: %0d of %0d packets not delivered", other_missing,
+             other_last - other_first);
+    if (other_missing != 0)
+      u_env.fail($sformatf("%0d packets of other flows not delivered", other_missing));
+
+    // Hit flow again
+    later_first = u_env.u_sb.packets;
+    for (int index = 0; index < DED_RQ_LATER; index++) begin
+      for (int node = 1; node < NODES; node++)
+      for (int class_index = 0; class_index < DED_RQ_CLASSES; class_index++)
+      if (ded_rq_touched(hit_flow, node, class_index))
+        u_env.send(node, 0, class_index, DED_RQ_LATER_LENGTH);
+    end
+    later_last = u_env.u_sb.packets;
+    u_env.drain(DED_RQ_LATER_DRAIN);
+    ded_rq_missing(later_first, later_last, later_missing, later_cells);
+    $display("ded: hit flow after the error: %0d of %0d packets not delivered", later_missing,
+             later_last - later_first);
+    if (later_missing != 0)
+      u_env.fail($sformatf("%0d of %0d packets of the hit flow sent after the error not delivered",
+                           later_missing, later_last - later_first));
+
+    // Model, fabric and the other nodes
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    for (int node = 0; node < NODES; node++) begin
+      u_env.check_node_counters(node, node != 0);
+      u_env.check_losses(node);
+      if (node != 0) begin
+        u_env.check_idle_space(node);
+        u_env.check_clean_interrupts(node);
+      end
+    end
+
+    // Losses of node 0 declared and bounded
+    leak_bound = missing_cells < `GSF_WINDOW ? missing_cells : `GSF_WINDOW;
+    ras_expect_leak(0, 0, leak_bound);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_LOST), lost);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_INCOMPLETE), incomplete);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_HEADLESS), headless);
+    $display("ded: node 0 LOST %0d, INCOMPLETE %0d, HEADLESS %0d", lost, incomplete, headless);
+    if (missing > 0 && lost == 0)
+      u_env.fail($sformatf("%0d packets of the hit flow missing and no sequence declared lost",
+                           missing));
+    if (missing > 0 && incomplete + headless == 0)
+      u_env.fail($sformatf("%0d packets of the hit flow missing and no discard counted", missing));
+    if (lost > missing_cells)
+      u_env.fail($sformatf("LOST %0d above the %0d cells of the missing packets", lost,
+                           missing_cells));
+    ded_expect_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_CRC_BAD), "CRC_BAD", 0, 0);
+    for (int event_index = `GSF_EV_DUPLICATE; event_index <= `GSF_EV_BEYOND; event_index++)
+    ded_expect_counter(0, u_env.REG_NODE_CNT + 12'(4 * event_index), $sformatf(
+                       "node event %0d", event_index), 0, 0);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_RESEQ), '0);
+    interrupts = 32'(1) << DED_INT_ECC_UNCORR;
+    if (lost > 0) interrupts |= 32'(1) << DED_INT_LOST;
+    ded_expect_interrupts(0, interrupts);
+    if (u_env.irq[0] !== 1'b1) u_env.fail("irq of node 0 low after the uncorrectable read");
+  endtask
+
+`undef GSF_DED_READY0
+`undef GSF_DED_READY1
+`undef GSF_DED_END0
+`undef GSF_DED_END1
+
 `undef GSF_DED_TOP

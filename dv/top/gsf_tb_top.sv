@@ -793,6 +793,8 @@ module gsf_tb_top;
       "ded_replay_entry": test_ded_replay_entry();
       "ded_ebuf": test_ded_ebuf();
       "ded_ebuf_output": test_ded_ebuf_output();
+      "ded_reseq_ready": test_ded_reseq_queue(DED_RQ_READY);
+      "ded_reseq_run_end": test_ded_reseq_queue(DED_RQ_END);
       "demand_cap": test_demand_cap();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));

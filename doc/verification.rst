@@ -962,9 +962,9 @@ interrupt. The tests are given in this table.
        idle
    * - ``top_ded_reseq_ready``
      - Both copies of a word of the resequencer ready queue, just written
-       and then read, while four 9,216-byte packets of one flow go into
-       node 0 with 64 cycles of skew between links
-     - Only the packets of that flow already sent may lose cells. Each
+       and then read, while nodes 1 to 3 each send one 9,216-byte packet in
+       classes 0 and 1 into node 0 with 64 cycles of skew between links
+     - Only the packets of the hit flow already sent may lose cells. Each
        lost cell is declared lost (``LOST`` at least 1, and the packet
        counted as ``INCOMPLETE`` or ``HEADLESS``), and the idle
        ``EBUF_FREE`` of node 0 is short by at most the cells of the

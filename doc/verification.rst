@@ -956,6 +956,35 @@ interrupt. The tests are given in this table.
        that enable set and falls when the cause is cleared. No other node
        event counts at node 0, the two packets behind it in the flow are
        delivered, and every slot is free at idle.
+   * - ``top_ded_ebuf_output``
+     - Two check bits of one payload half of a middle cell of the first of
+       three 2,000-byte packets of one flow into node 0, after the
+       reassembly read of that half and before the output read, with
+       ``m_axis_tready`` of node 0 held low until the error is placed
+     - The output read finds the error. The beat is sent as read, which is
+       the data written, so all three packets are delivered intact and
+       counted in ``PKT_OUT``. ``ECC_UNCORR`` counts exactly once for the
+       egress buffer source, its interrupt is set and ``irq`` rises, no
+       drop, discard or loss counts at any node, and every slot is free at
+       idle
+   * - ``top_ded_reseq_ready``
+     - Both copies of a word of the resequencer ready queue, just written
+       and then read, while nodes 1 to 3 each send one 9,216-byte packet in
+       classes 0 and 1 into node 0 with 64 cycles of skew between links
+     - Only the packets of the hit flow already sent may lose cells. Each
+       lost cell is declared lost (``LOST`` at least 1, and the packet
+       counted as ``INCOMPLETE`` or ``HEADLESS``), and the idle
+       ``EBUF_FREE`` of node 0 is short by at most the cells of the
+       missing packets and at most 64, with ``EBUF_UNRESERVED`` equal to
+       it. Packets of every other flow sent afterwards, and four later
+       1,000-byte packets of the hit flow, are all delivered.
+       ``ECC_UNCORR`` counts for the resequencer source only, and
+       ``INT_STATUS`` holds ``ECC_UNCORR`` and, if a cell was declared
+       lost, ``LOST``
+   * - ``top_ded_reseq_run_end``
+     - Both copies of a run end word of the resequencer, just written and
+       then read, with the stimulus of ``top_ded_reseq_ready``
+     - As for ``top_ded_reseq_ready``
 
 ``top_ras_ded_both_ifree`` and ``top_ras_ded_both_efree`` hit both copies
 of a queued entry of the ingress or the egress free FIFO of node 0, 16
@@ -986,6 +1015,61 @@ word 18 (slot 36, flow sequence 5) was hit at cycle 6,953 and released 74
 cycles later. Node 0 counted ``CRC_BAD`` 1 and ``ECC_UNCORR`` 1 for the
 egress buffer and nothing else, and the test's coverage data holds one hit
 of ``ecc_uncorr_ebuf``.
+
+``top_ded_ebuf_output`` picks its cell in the same way, waits for the
+reassembly read of the hit bank and word, and then flips two check bits of
+that word, so the read data stays the data written. The word must not be
+read again while ``m_axis_tready`` of node 0 is held low, and it must be
+read once after it is released.
+
+The two resequencer tests find the word at the ports of copy 0 of the RAM
+model. Both copies of the word just written are hit, and the hit counts
+only when the word is read before it is written again, or the test moves on
+to the next write. A run end word is addressed by flow. The flow of a ready
+queue word is taken from its data as the field that named a flow of the
+stimulus in every write seen before the hit, and when that can't be told,
+every flow of the stimulus is allowed to lose. The outcome checked is the
+one of section 11.3 of the Interface Specification and of the row of
+section 11.1 for both copies of a mirrored word. The rows of section 11.1
+for a ready queue word and a run end give a wider loss (the flow stalled
+until reset, or a run dropped without a count), which these tests do not
+accept.
+
+These three tests were run on Verilator with ``python3
+scripts/run_tests.py --jobs 2 --filter
+'^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end)$'``.
+Their results are given in this table. The two failing tests are listed in
+``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 58 16
+
+   * - Test
+     - Values seen
+     - Result
+   * - ``top_ded_ebuf_output``
+     - Bank 0 word 30 (slot 60, flow sequence 20) hit at cycle 7,092 after
+       its reassembly read, and read by the output 3,137 cycles later. All
+       packets delivered intact, ``ECC_UNCORR`` 1 for the egress buffer
+       and 0 for every other source
+     - Pass
+   * - ``top_ded_reseq_ready``
+     - Ready queue word 8 (flow from node 1, class 0) hit and read at
+       cycle 7,955 on the first attempt. The 9,216-byte packet of that
+       flow in flight was lost with ``LOST``, ``INCOMPLETE`` and
+       ``HEADLESS`` all 0, and none of the four later packets of the flow
+       was delivered. Every packet of the other flows was delivered. At
+       idle node 1 held 165 ingress slots, and node 0 read ``EBUF_FREE``
+       920 (at least 928 allowed) and ``EBUF_UNRESERVED`` 755.
+       ``ECC_UNCORR`` 1 for the resequencer
+     - Fail
+   * - ``top_ded_reseq_run_end``
+     - Run end of the flow from node 1, class 0 hit and read at cycle
+       7,957. At cycle 7,970 the order checker stopped the run because
+       sequence 12 was released while 9 was expected, so sequences 9 to
+       11 were skipped without lost markers
+     - Fail
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------
@@ -1155,6 +1239,14 @@ timeout). The tests are given in this table.
      - Burst between 512 - 8 - r x L and 512 + 1 cells. Rate within
        16 + r x L cells of 2,000. Weights, per class, 3 x 8 x weight
        + 8 per source + s x r x L.
+   * - ``sys_quad_shaper_small_burst``
+     - As the rate window of ``sys_quad_egress_sched``, with
+       ``SHAPER_BURST`` 4, below one credit. Class 0 of nodes 1 to 3 keeps
+       24 packets open toward node 0 with ``SHAPER_RATE`` 0x0800, and the
+       cells out in 64,000 cycles after 16,000 cycles of warm-up give the
+       rate. At least one grant entry must be sent in the window. The
+       default shaper is then restored and every packet must be delivered.
+     - Rate within 16 + r x L cells of 2,000
    * - ``sys_quad_grant_aging``
      - Node 0 shuts its shaper (``SHAPER_RATE`` 1, ``SHAPER_BURST`` 8)
        while node 1 queues an 18-cell packet, so the demand is reserved
@@ -1216,6 +1308,14 @@ packet (895, 930 and 965 cells, and on in steps of 35), up to 1,105 cells
 with 932 cells queued and 888 granted. The demand cap and packet boundaries
 of requests are therefore seen at the ports, through the request entries
 that cross the fabric.
+
+``sys_quad_shaper_small_burst`` was run on Verilator with ``python3
+scripts/run_tests.py --jobs 2 --filter
+'^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end|sys_quad_shaper_small_burst)$'``
+and fails. Node 0 sent no grant entry and output no cell in the window,
+against 2,000 cells within 116, so a bucket below one credit is never
+granted. Once the default shaper was restored, every packet was delivered
+and the end checks passed. The test is listed in ``dv/known_issues.list``.
 
 3.6 Single-bit RAM errors
 -------------------------

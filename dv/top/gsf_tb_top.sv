@@ -777,6 +777,7 @@ module gsf_tb_top;
       "ded_peer_ctl": test_ded_peer_ctl();
       "tx_sched": test_tx_sched();
       "egress_sched": test_egress_sched();
+      "shaper_small_burst": test_shaper_small_burst();
       "grant_aging": test_grant_aging();
       "output_bursts": test_output_bursts();
       "ctrl_shed": test_ctrl_shed();
@@ -791,6 +792,9 @@ module gsf_tb_top;
       "ded_credit_counts": test_ded_credit_counts();
       "ded_replay_entry": test_ded_replay_entry();
       "ded_ebuf": test_ded_ebuf();
+      "ded_ebuf_output": test_ded_ebuf_output();
+      "ded_reseq_ready": test_ded_reseq_queue(DED_RQ_READY);
+      "ded_reseq_run_end": test_ded_reseq_queue(DED_RQ_END);
       "demand_cap": test_demand_cap();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));

@@ -1333,11 +1333,8 @@ must count for every source, ``ECC_REPAIR`` only for the credit table, and
 ``ECC_UNCORR`` for none. ``INT_STATUS`` of node 0 must hold only the
 ``ECC_REPAIR`` cause.
 
-The test fails at present and is listed in ``dv/known_issues.list``. Every
-source counts ``ECC_CORR``, but the scrub reads of words never written
-since power-up in the egress buffer, the window RAM and the reassembly RAMs
-count ``ECC_UNCORR`` (and ``ECC_REPAIR`` for reassembly) and set their
-interrupt causes.
+Initialization writes every word of every RAM, so a scrub read finds only
+the flipped words. The test passes in ``make test``.
 
 4 Model and proof runs
 ======================

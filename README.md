@@ -195,7 +195,7 @@ goals and cover points listed there as known misses.
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
 | Layout | This was the second attempt at layout, and no further attempt is planned for this release. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. `link_rx`, `voq_mgr`, `egr_sched`, `regs`, `peer_ctl`, `reasm`, `ibuf_arb`, `seg` and `ebuf_arb` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (reset check and the looped one-packet test) on the netlist of commit be7d4cb. The later resequencer, free FIFO and initialization changes were not synthesized or simulated at gate level |
-| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. With the transmit scheduler's registered inputs and lent DWRR cycles together with the spray unit's skid registers, round 9 fails: links 0 and 5 get no cell in 200 cycles. A run with the wait raised (not committed) saw 334 cycles in that round and 11 to 82 in the others, so the links are slow to be fed, not stopped. Each of the two changes passed the test on its own, and the cause has not been found. The small-build form passes |
+| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason |
 | Shaper bucket below one credit | With the shaper on and `SHAPER_BURST` below 8, a grant is limited to the tokens held and rounded down to whole credits, so a flow with more cells left than the bucket holds is never granted. No test uses that setting, and the turn order checks leave it out |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it. The other case of the specification, an error found by the output read (the beat is sent as read and counted in `PKT_OUT`), has no test |
 | Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |

@@ -198,8 +198,14 @@ The findings of the review of the plan are given in this table.
        top_tx_all_links_start_small and top_tx_all_links_start_large
        (every link of the looped node let go at a cell start in one cycle,
        twelve times under traffic)
-     - Unit tests pass. Both system tests pass with no ``UNDERRUN`` count,
-       interrupt or assertion, on four and six links.
+     - Unit tests pass. The small-build system test passes with no
+       ``UNDERRUN`` count, interrupt or assertion. The large-build test is a
+       known issue, because its 200-cycle wait for every link to reach a
+       cell start can't be met when a hold starts with too little balance
+       (the hold also stops the node's own grants). A copy of it with the
+       wait raised (not committed) released all twelve rounds on six links
+       with no ``UNDERRUN`` count or assertion, in seven runs with different
+       ``+rng`` values.
    * - R14
      - One loss timer per flow in flops is 64 x 17 bits, more than the
        resequencer's flop allocation.

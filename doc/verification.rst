@@ -734,7 +734,8 @@ with the scoreboard's checks.
      - As the Verilator tests of the same scenario
    * - ``top_tx_all_links_start_small``, ``top_tx_all_links_start_large``
      - Looped node of each build. Every link is held at its next cell start
-       and all are let go in one cycle, twelve times under traffic. No
+       and all are let go in one cycle, twelve times under traffic. Every
+       link must reach its cell start within 200 cycles of the hold. No
        ``UNDERRUN`` count or interrupt, and the ``no_underrun`` assertion
        stays quiet.
      - Sections 5.2, 6.8, R13

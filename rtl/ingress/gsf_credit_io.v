@@ -9,10 +9,20 @@ module gsf_credit_io #(
     parameter CE_DEPTH    = 2,
     parameter CUR_DEPTH   = 2,
     parameter RSP_DEPTH   = 2,
-    parameter RETRY_DEPTH = 2
+    parameter RETRY_DEPTH = 2,
+    parameter CE_IN_DEPTH = 2
 ) (
     input wire clk,
     input wire rst_n,
+    input wire init_done,
+
+    // Credit entries in, and the head entry offered to S0
+    input  wire                   ce_in_valid,
+    output wire                   ce_in_ready,
+    input  wire [`GSF_CENT_W-1:0] ce_in,
+    output wire                   ce_head_valid,
+    output wire [`GSF_CENT_W-1:0] ce_head,
+    input  wire                   ce_head_pop,
 
     // Words leaving S3
     input wire [      VOQ_W-1:0] s3_voq,
@@ -59,6 +69,35 @@ module gsf_credit_io #(
   localparam RSP_W = 8 + SW;
   localparam RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam CUR_ENTRY_W = 1 + 2 * SW;
+
+  // ----------------------------------------------------------------------------
+  // Credit entries in
+  // ----------------------------------------------------------------------------
+  // Entries wait here for the S0 slot, so ce_in_ready comes from the count
+  // flops alone. Two entries keep one per cycle flowing while S0 takes one.
+  wire ce_in_full;
+  wire ce_in_empty;
+
+  assign ce_in_ready = init_done && !ce_in_full;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(`GSF_CENT_W),
+      .DEPTH(CE_IN_DEPTH)
+  ) u_ce_in_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ce_in_valid && ce_in_ready),
+      .push_data(ce_in),
+      .full     (ce_in_full),
+      .pop      (ce_head_pop),
+      .pop_data (ce_head),
+      .empty    (ce_in_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ce_head_valid = !ce_in_empty;
 
   // ----------------------------------------------------------------------------
   // Cursor responses

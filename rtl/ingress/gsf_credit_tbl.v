@@ -90,6 +90,7 @@ module gsf_credit_tbl #(
   localparam CUR_DEPTH = 2;
   localparam RSP_DEPTH = 2;
   localparam RETRY_DEPTH = 2;
+  localparam CE_IN_DEPTH = 2;
 
   // ----------------------------------------------------------------------------
   // Pipeline registers
@@ -180,16 +181,28 @@ module gsf_credit_tbl #(
   wire                 retry_valid;
   wire [    VOQ_W-1:0] retry_voq;
   wire                 retry_pop;
+  wire                 init_done_src;
+  wire                 ce_head_valid;
+  wire [       EW-1:0] ce_head;
+  wire                 ce_head_pop;
 
   gsf_credit_io #(
       .VOQ_W      (VOQ_W),
       .CE_DEPTH   (CE_DEPTH),
       .CUR_DEPTH  (CUR_DEPTH),
       .RSP_DEPTH  (RSP_DEPTH),
-      .RETRY_DEPTH(RETRY_DEPTH)
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .CE_IN_DEPTH(CE_IN_DEPTH)
   ) u_io (
       .clk          (clk),
       .rst_n        (rst_n),
+      .init_done    (init_done_src),
+      .ce_in_valid  (ce_in_valid),
+      .ce_in_ready  (ce_in_ready),
+      .ce_in        (ce_in),
+      .ce_head_valid(ce_head_valid),
+      .ce_head      (ce_head),
+      .ce_head_pop  (ce_head_pop),
       .s3_voq       (s3_voq_reg),
       .s3_cur_push  (s3_cur_push_reg),
       .s3_cur_write (s3_cur_write_reg),
@@ -237,13 +250,13 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   reg [NODES-1:0] frozen_reg;
 
-  wire [2:0] ce_type = ce_in[`GSF_CE_TYPE];
+  wire [2:0] ce_type = ce_head[`GSF_CE_TYPE];
   // The epoch field is informative and the small build uses only the low
   // peer and class bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`GSF_NODE_W-1:0] ce_peer_field = ce_in[`GSF_CE_PEER];
-  wire [`GSF_CLASS_W-1:0] ce_class_field = ce_in[`GSF_CE_CLASS];
-  wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_in[`GSF_CE_EPOCH];
+  wire [`GSF_NODE_W-1:0] ce_peer_field = ce_head[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] ce_class_field = ce_head[`GSF_CE_CLASS];
+  wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_head[`GSF_CE_EPOCH];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
   wire [CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
@@ -251,13 +264,14 @@ module gsf_credit_tbl #(
   wire ce_is_grant = (ce_type == `GSF_ET_GRANT);
   wire ce_is_done = (ce_type == `GSF_ET_DONE);
   wire ce_is_freeze = (ce_type == `GSF_ET_FREEZE);
+  wire [CW-1:0] ce_value = ce_is_grant ? ce_head[`GSF_CE_COUNT] :
+      {{(CW - FW) {1'b0}}, ce_head[`GSF_CE_SEQ]};
 
   // ----------------------------------------------------------------------------
   // Operation sources
   // ----------------------------------------------------------------------------
   wire init_active;
   wire [VOQ_W-1:0] init_index;
-  wire init_done_src;
   wire [TW-1:0] now;
   wire evq_valid;
   wire evq_is_flush;
@@ -380,11 +394,11 @@ module gsf_credit_tbl #(
       s0_voq      = fz_voq;
       s0_ce_tok   = 1'b1;
       s0_fz_issue = 1'b1;
-    end else if (ce_in_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
+    end else if (ce_head_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
       s0_valid   = 1'b1;
       s0_op      = ce_is_grant ? OP_GRANT : OP_DONE;
       s0_voq     = ce_voq;
-      s0_count   = ce_is_grant ? ce_in[`GSF_CE_COUNT] : {{(CW - FW) {1'b0}}, ce_in[`GSF_CE_SEQ]};
+      s0_count   = ce_value;
       s0_ce_tok  = ce_tok_free;
       s0_cur_tok = cur_tok_free;
       s0_ce_take = 1'b1;
@@ -422,10 +436,11 @@ module gsf_credit_tbl #(
   assign scan_issue = s0_scan;
   assign retry_pop = s0_retry;
 
-  // FREEZE never enters the pipeline itself; other entry types are dropped
-  assign fz_accept = init_done_src && ce_in_valid && ce_is_freeze && !fz_active;
-  assign ce_in_ready = s0_ce_take || fz_accept
-      || (init_done_src && ce_in_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
+  // FREEZE never enters the pipeline itself, and other entry types are
+  // dropped from the head
+  assign fz_accept = init_done_src && ce_head_valid && ce_is_freeze && !fz_active;
+  assign ce_head_pop = s0_ce_take || fz_accept
+      || (init_done_src && ce_head_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
 
   // ----------------------------------------------------------------------------
   // RAMs

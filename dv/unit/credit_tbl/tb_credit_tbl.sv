@@ -229,6 +229,7 @@ module tb_credit_tbl;
   int                bal_exp [$];  // cycle * 1024 + voq
 
   bit       [EW-1:0] ce_queue[$];
+  bit       [EW-1:0] ce_waiting[$];
 
   // ----------------------------------------------------------------------------
   // VOQ manager dequeue answers: real in S2, packet end in S3
@@ -301,18 +302,26 @@ module tb_credit_tbl;
       if (deq_is_last) last_at.push_back(cycle + 3);
     end
 
-    // Credit entry in
-    if (ce_in_valid && ce_in_ready) begin
-      v = ce_in[`GSF_CE_PEER] * CLASSES + ce_in[`GSF_CE_CLASS];
-      if (ce_in[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
-        if (!r_frozen[v] && newer(ce_in[`GSF_CE_COUNT], r_granted[v])) begin
+    // Credit entry in. An accepted entry waits in the table's input buffer,
+    // and the model applies it when the table takes it from there, which is
+    // the one internal strobe the testbench reads.
+    if (u_dut.ce_head_pop) begin
+      bit [EW-1:0] e;
+      if (ce_waiting.size() == 0) fail("entry taken that was never accepted");
+      e = ce_waiting.pop_front();
+      v = e[`GSF_CE_PEER] * CLASSES + e[`GSF_CE_CLASS];
+      if (e[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
+        if (!r_frozen[v] && newer(e[`GSF_CE_COUNT], r_granted[v])) begin
           int bal_prev = balance_of(r_granted[v], r_used[v]);
-          r_granted[v] = ce_in[`GSF_CE_COUNT];
+          r_granted[v] = e[`GSF_CE_COUNT];
           if (bal_prev == 0 && balance_of(r_granted[v], r_used[v]) != 0) begin
             bal_exp.push_back((cycle + 3) * 1024 + v);
           end
         end
       end
+    end
+    if (ce_in_valid && ce_in_ready) begin
+      ce_waiting.push_back(ce_in);
       void'(ce_queue.pop_front());
     end
 
@@ -536,7 +545,8 @@ module tb_credit_tbl;
     do begin
       step(100);
       guard++;
-    end while ((ce_queue.size() > 0 || cur_ops.size() > 0 || cdq_exp.size() > 0) && guard < 2000);
+    end while ((ce_queue.size() > 0 || ce_waiting.size() > 0 || cur_ops.size() > 0 ||
+                cdq_exp.size() > 0) && guard < 2000);
     idle(40);
   endtask
 
@@ -552,7 +562,9 @@ module tb_credit_tbl;
   // VOQ in every cycle between, for each pair of grant and dequeue. At k = 3
   // the second op reads the word in the cycle the first one writes it, and
   // the RAM model answers that read with a random word. The VOQ is then
-  // drained, so a lost grant or dequeue shows in a dequeue response.
+  // drained, so a lost grant or dequeue shows in a dequeue response. A grant
+  // enters S0 in the cycle after it is accepted, so it is offered one cycle
+  // ahead of its slot, and no dequeue is picked in that slot.
   task automatic pipe_op(input int kind, input int v);
     if (kind == 0) begin
       dequeue(v);
@@ -585,15 +597,17 @@ module tb_credit_tbl;
         if (balance_of(r_granted[v], r_used[v]) != 3) fail("pattern setup balance");
 
         // First op, dequeues of the other VOQ, second op
-        for (int c = 0; c <= gap; c++) begin
+        for (int c = -1; c <= gap; c++) begin
           @(negedge clk);
           clear_pulses();
           serve_cursor();
           ce_out_ready  = 1'b1;
           cur_req_ready = 1'b1;
-          if (c == 0) pipe_op(first, v);
-          else if (c == gap) pipe_op(second, v);
-          else dequeue(w);
+          if (first == 1 && c == -1) pipe_op(first, v);
+          if (second == 1 && c == gap - 1) pipe_op(second, v);
+          if (first == 0 && c == 0) pipe_op(first, v);
+          else if (second == 0 && c == gap) pipe_op(second, v);
+          else if (c > 0 && c < gap) dequeue(w);
           drive_ce();
         end
         settle();
@@ -696,7 +710,7 @@ module tb_credit_tbl;
     settle();
     if (last_request[41] != 150) fail("read race setup");
     grant_to(41, 150);
-    while (ce_queue.size() > 0) step(100);
+    while (ce_queue.size() > 0 || ce_waiting.size() > 0) step(100);
     step(100);
     void'(enqueue(41, 10));
     settle();
@@ -766,7 +780,7 @@ module tb_credit_tbl;
       if (ce_queue.size() < 4) egress_grant(64);
       pick_random();
       for (int v = 0; v < VOQS; v++) if (voq_cells[v].size() > 0) busy = 1'b1;
-      if (!busy && ce_queue.size() == 0 && cdq_exp.size() == 0) break;
+      if (!busy && ce_queue.size() == 0 && ce_waiting.size() == 0 && cdq_exp.size() == 0) break;
     end
     settle();
     for (int v = 0; v < VOQS; v++) begin
@@ -950,6 +964,8 @@ module tb_credit_tbl;
     drive_ce();
     dequeue(v0 + 1);
     step(100);
+    if (dest_frozen[peer]) fail("dest_frozen set before the FREEZE left the input buffer");
+    step(100);
     if (!dest_frozen[peer]) fail("dest_frozen not set");
     for (int c = 0; c < CLASSES; c++) r_frozen[v0+c] = 1'b1;
     settle();
@@ -1090,8 +1106,8 @@ module tb_credit_tbl;
     rst_n = 1'b1;
     while (!init_done) begin
       @(negedge clk);
-      if (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
-          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0))
+      if (!init_done && (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
+          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0)))
         fail("output active during initialization");
     end
     if (cycle > 5 + VOQS + 4) fail("initialization too slow");

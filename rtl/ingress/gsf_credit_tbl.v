@@ -146,6 +146,10 @@ module gsf_credit_tbl #(
   reg s3_late_reg;
   reg s3_defer_reg;
 
+  // Flush announcement
+  reg flush_note_reg;
+  reg flush_noted_reg;
+
   // Words that S3 held in the last two cycles, newest first. The older one
   // is matched a cycle ahead, while it is still the newer one.
   reg hist0_valid_reg;
@@ -378,7 +382,7 @@ module gsf_credit_tbl #(
       s0_valid = 1'b0;
     end else if (cdq_valid) begin
       s0_valid = 1'b1;
-    end else if (evq_valid && (evq_is_flush || cur_tok_free)) begin
+    end else if (evq_valid && (evq_is_flush ? flush_noted_reg : cur_tok_free)) begin
       s0_valid   = 1'b1;
       s0_op      = evq_is_flush ? OP_FLUSH : OP_PKT;
       s0_voq     = evq_voq;
@@ -739,15 +743,49 @@ module gsf_credit_tbl #(
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Flush announcement
+  // ----------------------------------------------------------------------------
+  // The scheduler picks from a registered balance bitmap, so a flush that
+  // zeroed the balance in S2 could still be followed by a pick of the VOQ,
+  // and with a packet queued after the flush that dequeue would send a cell
+  // without credit. The flush at the head of the event queue therefore
+  // clears the bit first and issues no earlier than the next cycle, so every
+  // pick that saw the bit set is ahead of it in the pipeline. The note waits
+  // for a cycle in which S3 drives neither balance output.
+  wire flush_head = evq_valid && evq_is_flush;
+  wire s3_bal_next = s2_valid_reg && (bal_out || bal_clr_out);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_note_reg  <= 1'b0;
+      flush_noted_reg <= 1'b0;
+    end else begin
+      flush_note_reg <= flush_head && !flush_noted_reg && !flush_note_reg && !s3_bal_next;
+      if (flush_note_reg) begin
+        flush_noted_reg <= 1'b1;
+      end else if (s0_evq_pop && evq_is_flush) begin
+        flush_noted_reg <= 1'b0;
+      end
+    end
+  end
+
+  // A balance that an op ahead of an announced flush raises is not
+  // reported, because the flush takes it away again
+  wire flush_wait_hit = flush_noted_reg && (evq_voq == s3_voq_reg);
+  wire flush_s1_hit = s1_valid_reg && (s1_op_reg == OP_FLUSH) && (s1_voq_reg == s3_voq_reg);
+  wire flush_s2_hit = s2_valid_reg && (s2_op_reg == OP_FLUSH) && (s2_voq_reg == s3_voq_reg);
+  wire bal_held = flush_wait_hit || flush_s1_hit || flush_s2_hit;
+
   assign dest_frozen   = frozen_reg;
   assign cdq_rsp_valid = s3_cdq_reg;
   assign cdq_rsp_voq   = s3_voq_reg;
   assign cdq_rsp_fseq  = s3_fseq_reg;
   assign cdq_rsp_more  = s3_more_reg;
-  assign bal_valid     = s3_bal_reg;
+  assign bal_valid     = s3_bal_reg && !bal_held;
   assign bal_voq       = s3_voq_reg;
-  assign bal_clr_valid = s3_bal_clr_reg;
-  assign bal_clr_voq   = s3_voq_reg;
+  assign bal_clr_valid = s3_bal_clr_reg || flush_note_reg;
+  assign bal_clr_voq   = flush_note_reg ? evq_voq : s3_voq_reg;
   assign ev_request    = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
   assign ev_return     = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
   assign ev_grant_late = s3_late_reg;

@@ -293,7 +293,8 @@ module gsf_credit_upd #(
       end
 
       // Flushed list: give back the covered cells and count them used and
-      // granted, so that late grants add nothing
+      // granted, so that late grants add nothing. The balance bit was
+      // already cleared by gsf_credit_tbl before the op issued.
       OP_FLUSH: begin
         want_return = (covered != {CW{1'b0}});
         returned    = returned + covered;
@@ -301,13 +302,12 @@ module gsf_credit_upd #(
         if (newer(demand, granted)) begin
           granted = demand;
         end
-        bal_clr_out = |bal_before;
-        in_packet   = 1'b0;
-        aging       = 1'b0;
-        at_end      = 1'b1;
-        known       = 1'b0;
-        busy        = 1'b0;
-        next_ok     = 1'b0;
+        in_packet = 1'b0;
+        aging     = 1'b0;
+        at_end    = 1'b1;
+        known     = 1'b0;
+        busy      = 1'b0;
+        next_ok   = 1'b0;
       end
 
       // Cumulative grant, kept if newer

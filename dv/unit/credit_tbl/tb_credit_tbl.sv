@@ -893,6 +893,76 @@ module tb_credit_tbl;
     if (voq_cells[v].size() != 0) fail("cells left after flush");
   endtask
 
+  // A packet queued just after a flush took effect, and one pick of the VOQ
+  // tried k cycles after flush_done while the balance bit allows it. A pick
+  // that gets through must reach the table ahead of the flush and use the
+  // balance left before it.
+  task automatic run_flush_pick();
+    for (int k = 1; k <= 7; k++) begin
+      int v = 32 + k;
+      bit picked = 1'b0;
+      void'(enqueue(v, 20));
+      step(100);
+      void'(enqueue(v, 20));
+      settle();
+      if (last_request[v] != 40) fail("demand before flush");
+      grant_to(v, 30);
+      settle();
+      for (int i = 0; i < 20; i++) begin
+        @(negedge clk);
+        clear_pulses();
+        dequeue(v);
+        idle(3);
+      end
+      settle();
+      if (!sched_bal[v] || voq_inside[v]) fail("flush setup");
+
+      // Flush of the second packet, then a new packet and the pick
+      while (voq_cells[v].size() > 0) begin
+        int s = voq_cells[v].pop_front();
+        slot_owner[s] = -1;
+        slot_first[s] = 1'b0;
+        free_slots.push_front(s);
+      end
+      voq_pkts[v].delete();
+      voq_head_sent[v] = 0;
+      @(negedge clk);
+      clear_pulses();
+      flush_done_valid = 1'b1;
+      flush_done_voq   = v;
+      flush_done_cells = 16'd20;
+      for (int c = 1; c <= 8; c++) begin
+        step(100);
+        if (c == 1) void'(enqueue(v, 5));
+        if (c == k && can_pick(v)) begin
+          dequeue(v);
+          picked = 1'b1;
+        end
+      end
+      settle();
+      if (returns_seen[v] != 1 || last_return[v] != 40)
+        fail($sformatf("k %0d: flush return %0d used %0d", k, returns_seen[v], last_return[v]));
+      if (last_return_given[v] != 20 - picked)
+        fail($sformatf("k %0d: %0d cells given up, picked %0d", k, last_return_given[v], picked));
+      if (sched_bal[v]) fail($sformatf("k %0d: balance bit left after flush", k));
+      if (trace_on) $display("%0d flush pick k %0d picked %0d", cycle, k, picked);
+      r_used[v] = 40;
+      r_granted[v] = 40;
+
+      // The new packet is requested and sent against a new grant
+      if (last_request[v] != 45) fail($sformatf("k %0d: request %0d", k, last_request[v]));
+      grant_to(v, 45);
+      settle();
+      while (voq_cells[v].size() > 0) begin
+        @(negedge clk);
+        clear_pulses();
+        dequeue(v);
+        idle(3);
+      end
+      settle();
+    end
+  endtask
+
   // With refresh off, the scan passes after reset resend nothing
   task automatic run_first_pass();
     int v = 11;
@@ -1130,6 +1200,7 @@ module tb_credit_tbl;
       "refresh_return": run_refresh_return();
       "first_pass": run_first_pass();
       "flush":   run_flush();
+      "flush_pick": run_flush_pick();
       "resync":  run_resync();
       "aging":   run_aging();
       "read_during_write": begin

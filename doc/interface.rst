@@ -1525,7 +1525,12 @@ rules of section 8.3 apply to the marks.
 Every updater of a credit RAM word enters one read-modify-write pipeline,
 with one operation selected per cycle. Stage S0 selects by fixed priority
 dequeue, packet and flush events, freeze, grant and done, retry, cursor step
-and scan, and presents the read address. S1 registers the read data. S2
+and scan, and presents the read address. Credit entries from the peer
+controller wait in a two-entry buffer whose ready depends only on its own
+fill, so an entry enters S0 no earlier than the cycle after it is accepted,
+and one entry per cycle still flows while S0 takes them. A flush event
+first clears the VOQ's balance bit at the transmit scheduler and enters S0
+no earlier than the next cycle (section 12). S1 registers the read data. S2
 takes the newest copy of the word, searching the S3 register first, then the
 two history entries, newest first, and only then the read data, and computes
 the new word. S3 writes the word. The history holds what S3 held in the last
@@ -2925,8 +2930,16 @@ table.
        request and return. At the egress the return advances Gf past it, so
        the same cells never release reserved space twice.
    * - Grant and dequeue on one VOQ
-     - In the same cycle the grant is applied first. No credit is lost and
-       no cell is sent without balance.
+     - Applied in credit pipeline order. A dequeue picked in the cycle the
+       grant entry is accepted, or in the next cycle, is applied before the
+       grant. No credit is lost and no cell is sent without balance.
+   * - Flush and a pick of one VOQ
+     - The credit table clears the VOQ's balance bit at the scheduler at
+       least one cycle before it applies the flush, and reports no balance
+       that an operation ahead of the flush raises. A pick made while the
+       bit was still set is applied before the flush and uses the balance
+       left before it. A cell of a packet queued after the flush is
+       therefore never sent without balance.
    * - Flush during a dequeue
      - A dequeue ordered before the flush in the VOQ state pipeline sends
        its cell and counts in Uv. When that cell is not the last of its

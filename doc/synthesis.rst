@@ -650,6 +650,7 @@ register on one side. The flow settings are not changed for them.
   cycle.
 * In ``credit_tbl`` the ready of the control entry input
   (``ce_in_ready``) is decoded from the entry's own type bits in ``ce_in``.
+  Section 6.3 gives the fix.
 
 One path of the resequencer also fails between registers. The end RAM's
 read data passes through its SECDED decode and the release logic of
@@ -746,6 +747,46 @@ stopped in global placement. Its last completed step was the floorplan
 with its power grid, at 21,045 cells and 257,327 um2, where the flow
 reported a worst setup slack of 1.796 ns and a worst hold slack of 0.054 ns
 before placement. The large unit has not been laid out clean.
+
+The credit table was given a registered boundary as well. Credit entries
+from the peer controller (``ce_in``) wait in a two-entry buffer, and
+``ce_in_ready`` is driven by the buffer's count flops and the
+initialization flag alone. Before, it was decoded from the entry's type
+bits and from the dequeue request (``cdq_valid``), which takes the
+pipeline slot ahead of an entry. The Yosys statistics of the flow's
+synthesis step give the unit 1,431 flops against 1,354 on commit 52a0eb8,
+so the buffer adds 77 flop bits. The unit was taken from the RTL of commit
+f734164 through the flow's floorplan step (``make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+GSF_UNIT=credit_tbl WORK_HOME=$PWD/build/pnr/small/credit_tbl floorplan``)
+and stopped in macro placement to free the machine. The floorplan netlist
+was then timed in OpenROAD, with ideal clocks and no wire parasitics. An
+unconstrained search from every input port to every output port
+(``find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs]
+-unconstrained``) found no path, where the same search on commit 52a0eb8
+found ``cdq_valid`` to ``ce_in_ready``. ``ce_in_ready`` now starts at the
+``init_done`` flop with 6.667 ns of slack at the slow corner. The worst
+setup paths of the floorplan step are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 36 36
+
+   * - Corner
+     - Slack (ns)
+     - Start
+     - End
+   * - Slow
+     - 3.235
+     - ``cfg_refresh_time[2]``
+     - ``u_src.refresh_timer_reg[10]``
+   * - Fast
+     - 5.762
+     - ``cfg_refresh_time[2]``
+     - ``u_src.refresh_timer_reg[10]``
+
+These figures come before placement and say nothing of routing. The unit
+has not been laid out again, so its setup slack after routing is not known.
 
 The link transmitter's event outputs (``ev_cell_tx``, ``ev_replay``,
 ``ev_replay_limit``, ``ev_cell_lost`` and ``ev_underrun``) were registered

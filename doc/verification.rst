@@ -328,6 +328,12 @@ covers.
        late, and a grant at or below Gv adds nothing and is answered with
        the return and the request
      - Sections 6.9, 7.5, R-e, S2, S3, C8
+   * - ``credit_tbl_flush_pick``
+     - A packet queued just after a flush, and one pick of the VOQ tried 1
+       to 7 cycles after ``flush_done`` under the scheduler's registered
+       balance bit. A pick that gets through uses the balance left before
+       the flush, and one cell less is given up
+     - Sections 7.9, 12
    * - ``credit_tbl_resync``
      - Freeze, state and done toward one peer while dequeues are in flight.
        The state entries carry the demand not yet used and the inside bit,

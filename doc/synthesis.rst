@@ -755,7 +755,8 @@ initialization flag alone. Before, it was decoded from the entry's type
 bits and from the dequeue request (``cdq_valid``), which takes the
 pipeline slot ahead of an entry. The Yosys statistics of the flow's
 synthesis step give the unit 1,431 flops against 1,354 on commit 52a0eb8,
-so the buffer adds 77 flop bits. The unit was taken from the RTL of commit
+so the buffer and the flush announcement (Garryowen-SF Interface
+Specification, section 7.9) add 77 flop bits. The unit was taken from the RTL of commit
 f734164 through the flow's floorplan step (``make -C $FLOW_HOME
 DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
 GSF_UNIT=credit_tbl WORK_HOME=$PWD/build/pnr/small/credit_tbl floorplan``)

@@ -584,6 +584,12 @@ covers.
        transfers with ``s_apb_psel`` held high
      - Section 9.1
 
+The credit table testbench applies a credit entry to its own model in the
+cycle in which the table takes the entry from its input buffer
+(``ce_head_pop``), because the pipeline order of section 7.9 is internal.
+That strobe is the only design signal the testbench reads, and every
+expected value still comes from the model.
+
 3 System tests
 ==============
 

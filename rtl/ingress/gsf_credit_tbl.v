@@ -441,8 +441,12 @@ module gsf_credit_tbl #(
   assign retry_pop = s0_retry;
 
   // FREEZE never enters the pipeline itself, and other entry types are
-  // dropped from the head
-  assign fz_accept = init_done_src && ce_head_valid && ce_is_freeze && !fz_active;
+  // dropped from the head. A FREEZE waits while a DONE is in S1 or S2,
+  // because that DONE's thaw would clear dest_frozen after the FREEZE set it.
+  wire done_ahead = (s1_valid_reg && (s1_op_reg == OP_DONE))
+      || (s2_valid_reg && (s2_op_reg == OP_DONE));
+
+  assign fz_accept = init_done_src && ce_head_valid && ce_is_freeze && !fz_active && !done_ahead;
   assign ce_head_pop = s0_ce_take || fz_accept
       || (init_done_src && ce_head_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
 

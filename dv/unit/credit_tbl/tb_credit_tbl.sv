@@ -1085,6 +1085,37 @@ module tb_credit_tbl;
     end
   endtask
 
+  // A FREEZE right behind a DONE of the same peer: the DONE's thaw reaches
+  // dest_frozen after the FREEZE was taken, and must not clear it
+  task automatic run_done_freeze();
+    int peer = 5;
+    int v0 = peer * CLASSES;
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    if (!dest_frozen[peer]) fail("first freeze not taken");
+    if (states_seen[v0] != 1) fail("first STATE missing");
+
+    // Done for every class with the next freeze right behind it
+    for (int c = 0; c < CLASSES; c++) begin
+      r_fseq[v0+c] = 10 + c;
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 10 + c));
+    end
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    if (!dest_frozen[peer]) fail("FREEZE behind a DONE cleared by the DONE's thaw");
+    for (int c = 0; c < CLASSES; c++) begin
+      if (states_seen[v0+c] != 2) fail($sformatf("second STATE missing for class %0d", c));
+      if (last_state_seq[v0+c] != 10 + c) fail("second STATE sequence");
+    end
+
+    // The second resync ends normally
+    for (int c = 0; c < CLASSES; c++) begin
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 20 + c));
+    end
+    settle();
+    if (dest_frozen[peer]) fail("peer not thawed after the second DONE");
+  endtask
+
   // A grant beyond demand leaves balance with no cell, which ages out
   task automatic run_aging();
     int v = 30;
@@ -1201,6 +1232,7 @@ module tb_credit_tbl;
       "first_pass": run_first_pass();
       "flush":   run_flush();
       "flush_pick": run_flush_pick();
+      "done_freeze": run_done_freeze();
       "resync":  run_resync();
       "aging":   run_aging();
       "read_during_write": begin

@@ -3031,6 +3031,10 @@ table.
        mask. Entries waiting for that peer go with the next cell.
    * - Grant entry while the source is frozen toward its sender
      - Ignored.
+   * - Freeze entry right behind a done entry for the same peer at the
+       credit table
+     - The freeze is taken once the done has left S2, so the done's thaw
+       never clears the destination's frozen state that the freeze set.
    * - Descriptor offered to a link that stops qualifying
      - Withdrawn and placed again on another link.
    * - Link failure with descriptors waiting

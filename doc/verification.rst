@@ -334,6 +334,10 @@ covers.
        balance bit. A pick that gets through uses the balance left before
        the flush, and one cell less is given up
      - Sections 7.9, 12
+   * - ``credit_tbl_done_freeze``
+     - A freeze entry right behind the done entries of the same peer leaves
+       the destination frozen, and a second set of done entries thaws it
+     - Sections 7.8, 12
    * - ``credit_tbl_resync``
      - Freeze, state and done toward one peer while dequeues are in flight.
        The state entries carry the demand not yet used and the inside bit,

@@ -756,17 +756,18 @@ bits and from the dequeue request (``cdq_valid``), which takes the
 pipeline slot ahead of an entry. The Yosys statistics of the flow's
 synthesis step give the unit 1,431 flops against 1,354 on commit 52a0eb8,
 so the buffer and the flush announcement (Garryowen-SF Interface
-Specification, section 7.9) add 77 flop bits. The unit was taken from the RTL of commit
-f734164 through the flow's floorplan step (``make -C $FLOW_HOME
-DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
-GSF_UNIT=credit_tbl WORK_HOME=$PWD/build/pnr/small/credit_tbl floorplan``)
-and stopped in macro placement to free the machine. The floorplan netlist
+Specification, section 7.9) add 77 flop bits. The unit was synthesized
+from the RTL of commit b3f6f5a and taken through the first floorplan step
+of the flow (``make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk
+NUM_CORES=1 GSF_BUILD=small GSF_UNIT=credit_tbl WORK_HOME=<dir>
+<dir>/results/ihp-sg13g2/gsf_credit_tbl_small/base/2_1_floorplan.odb``).
+Macro placement and the power grid were not run. The floorplan netlist
 was then timed in OpenROAD, with ideal clocks and no wire parasitics. An
 unconstrained search from every input port to every output port
 (``find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs]
 -unconstrained``) found no path, where the same search on commit 52a0eb8
 found ``cdq_valid`` to ``ce_in_ready``. ``ce_in_ready`` now starts at the
-``init_done`` flop with 6.667 ns of slack at the slow corner. The worst
+``init_done`` flop with 6.666 ns of slack at the slow corner. The worst
 setup paths of the floorplan step are given in this table.
 
 .. list-table::
@@ -778,12 +779,12 @@ setup paths of the floorplan step are given in this table.
      - Start
      - End
    * - Slow
-     - 3.235
-     - ``cfg_refresh_time[2]``
+     - 3.055
+     - ``cfg_refresh_time[1]``
      - ``u_src.refresh_timer_reg[10]``
    * - Fast
-     - 5.762
-     - ``cfg_refresh_time[2]``
+     - 5.659
+     - ``cfg_refresh_time[1]``
      - ``u_src.refresh_timer_reg[10]``
 
 These figures come before placement and say nothing of routing. The unit

@@ -328,6 +328,16 @@ covers.
        late, and a grant at or below Gv adds nothing and is answered with
        the return and the request
      - Sections 6.9, 7.5, R-e, S2, S3, C8
+   * - ``credit_tbl_flush_pick``
+     - A packet queued just after a flush, and one pick of the VOQ tried 1
+       to 7 cycles after ``flush_done`` under the scheduler's registered
+       balance bit. A pick that gets through uses the balance left before
+       the flush, and one cell less is given up
+     - Sections 7.9, 12
+   * - ``credit_tbl_done_freeze``
+     - A freeze entry right behind the done entries of the same peer leaves
+       the destination frozen, and a second set of done entries thaws it
+     - Sections 7.8, 12
    * - ``credit_tbl_resync``
      - Freeze, state and done toward one peer while dequeues are in flight.
        The state entries carry the demand not yet used and the inside bit,
@@ -584,6 +594,12 @@ covers.
      - Wait states of reads and writes of every access type, back-to-back
        transfers with ``s_apb_psel`` held high
      - Section 9.1
+
+The credit table testbench applies a credit entry to its own model in the
+cycle in which the table takes the entry from its input buffer
+(``ce_head_pop``), because the pipeline order of section 7.9 is internal.
+That strobe is the only design signal the testbench reads, and every
+expected value still comes from the model.
 
 3 System tests
 ==============

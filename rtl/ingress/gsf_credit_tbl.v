@@ -90,6 +90,7 @@ module gsf_credit_tbl #(
   localparam CUR_DEPTH = 2;
   localparam RSP_DEPTH = 2;
   localparam RETRY_DEPTH = 2;
+  localparam CE_IN_DEPTH = 2;
 
   // ----------------------------------------------------------------------------
   // Pipeline registers
@@ -145,6 +146,10 @@ module gsf_credit_tbl #(
   reg s3_late_reg;
   reg s3_defer_reg;
 
+  // Flush announcement
+  reg flush_note_reg;
+  reg flush_noted_reg;
+
   // Words that S3 held in the last two cycles, newest first. The older one
   // is matched a cycle ahead, while it is still the newer one.
   reg hist0_valid_reg;
@@ -180,16 +185,28 @@ module gsf_credit_tbl #(
   wire                 retry_valid;
   wire [    VOQ_W-1:0] retry_voq;
   wire                 retry_pop;
+  wire                 init_done_src;
+  wire                 ce_head_valid;
+  wire [       EW-1:0] ce_head;
+  wire                 ce_head_pop;
 
   gsf_credit_io #(
       .VOQ_W      (VOQ_W),
       .CE_DEPTH   (CE_DEPTH),
       .CUR_DEPTH  (CUR_DEPTH),
       .RSP_DEPTH  (RSP_DEPTH),
-      .RETRY_DEPTH(RETRY_DEPTH)
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .CE_IN_DEPTH(CE_IN_DEPTH)
   ) u_io (
       .clk          (clk),
       .rst_n        (rst_n),
+      .init_done    (init_done_src),
+      .ce_in_valid  (ce_in_valid),
+      .ce_in_ready  (ce_in_ready),
+      .ce_in        (ce_in),
+      .ce_head_valid(ce_head_valid),
+      .ce_head      (ce_head),
+      .ce_head_pop  (ce_head_pop),
       .s3_voq       (s3_voq_reg),
       .s3_cur_push  (s3_cur_push_reg),
       .s3_cur_write (s3_cur_write_reg),
@@ -237,13 +254,13 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   reg [NODES-1:0] frozen_reg;
 
-  wire [2:0] ce_type = ce_in[`GSF_CE_TYPE];
+  wire [2:0] ce_type = ce_head[`GSF_CE_TYPE];
   // The epoch field is informative and the small build uses only the low
   // peer and class bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`GSF_NODE_W-1:0] ce_peer_field = ce_in[`GSF_CE_PEER];
-  wire [`GSF_CLASS_W-1:0] ce_class_field = ce_in[`GSF_CE_CLASS];
-  wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_in[`GSF_CE_EPOCH];
+  wire [`GSF_NODE_W-1:0] ce_peer_field = ce_head[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] ce_class_field = ce_head[`GSF_CE_CLASS];
+  wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_head[`GSF_CE_EPOCH];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
   wire [CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
@@ -251,13 +268,14 @@ module gsf_credit_tbl #(
   wire ce_is_grant = (ce_type == `GSF_ET_GRANT);
   wire ce_is_done = (ce_type == `GSF_ET_DONE);
   wire ce_is_freeze = (ce_type == `GSF_ET_FREEZE);
+  wire [CW-1:0] ce_value = ce_is_grant ? ce_head[`GSF_CE_COUNT] :
+      {{(CW - FW) {1'b0}}, ce_head[`GSF_CE_SEQ]};
 
   // ----------------------------------------------------------------------------
   // Operation sources
   // ----------------------------------------------------------------------------
   wire init_active;
   wire [VOQ_W-1:0] init_index;
-  wire init_done_src;
   wire [TW-1:0] now;
   wire evq_valid;
   wire evq_is_flush;
@@ -364,7 +382,7 @@ module gsf_credit_tbl #(
       s0_valid = 1'b0;
     end else if (cdq_valid) begin
       s0_valid = 1'b1;
-    end else if (evq_valid && (evq_is_flush || cur_tok_free)) begin
+    end else if (evq_valid && (evq_is_flush ? flush_noted_reg : cur_tok_free)) begin
       s0_valid   = 1'b1;
       s0_op      = evq_is_flush ? OP_FLUSH : OP_PKT;
       s0_voq     = evq_voq;
@@ -380,11 +398,11 @@ module gsf_credit_tbl #(
       s0_voq      = fz_voq;
       s0_ce_tok   = 1'b1;
       s0_fz_issue = 1'b1;
-    end else if (ce_in_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
+    end else if (ce_head_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
       s0_valid   = 1'b1;
       s0_op      = ce_is_grant ? OP_GRANT : OP_DONE;
       s0_voq     = ce_voq;
-      s0_count   = ce_is_grant ? ce_in[`GSF_CE_COUNT] : {{(CW - FW) {1'b0}}, ce_in[`GSF_CE_SEQ]};
+      s0_count   = ce_value;
       s0_ce_tok  = ce_tok_free;
       s0_cur_tok = cur_tok_free;
       s0_ce_take = 1'b1;
@@ -422,10 +440,15 @@ module gsf_credit_tbl #(
   assign scan_issue = s0_scan;
   assign retry_pop = s0_retry;
 
-  // FREEZE never enters the pipeline itself; other entry types are dropped
-  assign fz_accept = init_done_src && ce_in_valid && ce_is_freeze && !fz_active;
-  assign ce_in_ready = s0_ce_take || fz_accept
-      || (init_done_src && ce_in_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
+  // FREEZE never enters the pipeline itself, and other entry types are
+  // dropped from the head. A FREEZE waits while a DONE is in S1 or S2,
+  // because that DONE's thaw would clear dest_frozen after the FREEZE set it.
+  wire done_ahead = (s1_valid_reg && (s1_op_reg == OP_DONE))
+      || (s2_valid_reg && (s2_op_reg == OP_DONE));
+
+  assign fz_accept = init_done_src && ce_head_valid && ce_is_freeze && !fz_active && !done_ahead;
+  assign ce_head_pop = s0_ce_take || fz_accept
+      || (init_done_src && ce_head_valid && !ce_is_grant && !ce_is_done && !ce_is_freeze);
 
   // ----------------------------------------------------------------------------
   // RAMs
@@ -724,15 +747,49 @@ module gsf_credit_tbl #(
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Flush announcement
+  // ----------------------------------------------------------------------------
+  // The scheduler picks from a registered balance bitmap, so a flush that
+  // zeroed the balance in S2 could still be followed by a pick of the VOQ,
+  // and with a packet queued after the flush that dequeue would send a cell
+  // without credit. The flush at the head of the event queue therefore
+  // clears the bit first and issues no earlier than the next cycle, so every
+  // pick that saw the bit set is ahead of it in the pipeline. The note waits
+  // for a cycle in which S3 drives neither balance output.
+  wire flush_head = evq_valid && evq_is_flush;
+  wire s3_bal_next = s2_valid_reg && (bal_out || bal_clr_out);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_note_reg  <= 1'b0;
+      flush_noted_reg <= 1'b0;
+    end else begin
+      flush_note_reg <= flush_head && !flush_noted_reg && !flush_note_reg && !s3_bal_next;
+      if (flush_note_reg) begin
+        flush_noted_reg <= 1'b1;
+      end else if (s0_evq_pop && evq_is_flush) begin
+        flush_noted_reg <= 1'b0;
+      end
+    end
+  end
+
+  // A balance that an op ahead of an announced flush raises is not
+  // reported, because the flush takes it away again
+  wire flush_wait_hit = flush_noted_reg && (evq_voq == s3_voq_reg);
+  wire flush_s1_hit = s1_valid_reg && (s1_op_reg == OP_FLUSH) && (s1_voq_reg == s3_voq_reg);
+  wire flush_s2_hit = s2_valid_reg && (s2_op_reg == OP_FLUSH) && (s2_voq_reg == s3_voq_reg);
+  wire bal_held = flush_wait_hit || flush_s1_hit || flush_s2_hit;
+
   assign dest_frozen   = frozen_reg;
   assign cdq_rsp_valid = s3_cdq_reg;
   assign cdq_rsp_voq   = s3_voq_reg;
   assign cdq_rsp_fseq  = s3_fseq_reg;
   assign cdq_rsp_more  = s3_more_reg;
-  assign bal_valid     = s3_bal_reg;
+  assign bal_valid     = s3_bal_reg && !bal_held;
   assign bal_voq       = s3_voq_reg;
-  assign bal_clr_valid = s3_bal_clr_reg;
-  assign bal_clr_voq   = s3_voq_reg;
+  assign bal_clr_valid = s3_bal_clr_reg || flush_note_reg;
+  assign bal_clr_voq   = flush_note_reg ? evq_voq : s3_voq_reg;
   assign ev_request    = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
   assign ev_return     = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
   assign ev_grant_late = s3_late_reg;

@@ -229,6 +229,7 @@ module tb_credit_tbl;
   int                bal_exp [$];  // cycle * 1024 + voq
 
   bit       [EW-1:0] ce_queue[$];
+  bit       [EW-1:0] ce_waiting[$];
 
   // ----------------------------------------------------------------------------
   // VOQ manager dequeue answers: real in S2, packet end in S3
@@ -301,18 +302,26 @@ module tb_credit_tbl;
       if (deq_is_last) last_at.push_back(cycle + 3);
     end
 
-    // Credit entry in
-    if (ce_in_valid && ce_in_ready) begin
-      v = ce_in[`GSF_CE_PEER] * CLASSES + ce_in[`GSF_CE_CLASS];
-      if (ce_in[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
-        if (!r_frozen[v] && newer(ce_in[`GSF_CE_COUNT], r_granted[v])) begin
+    // Credit entry in. An accepted entry waits in the table's input buffer,
+    // and the model applies it when the table takes it from there, which is
+    // the one internal strobe the testbench reads.
+    if (u_dut.ce_head_pop) begin
+      bit [EW-1:0] e;
+      if (ce_waiting.size() == 0) fail("entry taken that was never accepted");
+      e = ce_waiting.pop_front();
+      v = e[`GSF_CE_PEER] * CLASSES + e[`GSF_CE_CLASS];
+      if (e[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
+        if (!r_frozen[v] && newer(e[`GSF_CE_COUNT], r_granted[v])) begin
           int bal_prev = balance_of(r_granted[v], r_used[v]);
-          r_granted[v] = ce_in[`GSF_CE_COUNT];
+          r_granted[v] = e[`GSF_CE_COUNT];
           if (bal_prev == 0 && balance_of(r_granted[v], r_used[v]) != 0) begin
             bal_exp.push_back((cycle + 3) * 1024 + v);
           end
         end
       end
+    end
+    if (ce_in_valid && ce_in_ready) begin
+      ce_waiting.push_back(ce_in);
       void'(ce_queue.pop_front());
     end
 
@@ -536,7 +545,8 @@ module tb_credit_tbl;
     do begin
       step(100);
       guard++;
-    end while ((ce_queue.size() > 0 || cur_ops.size() > 0 || cdq_exp.size() > 0) && guard < 2000);
+    end while ((ce_queue.size() > 0 || ce_waiting.size() > 0 || cur_ops.size() > 0 ||
+                cdq_exp.size() > 0) && guard < 2000);
     idle(40);
   endtask
 
@@ -552,7 +562,9 @@ module tb_credit_tbl;
   // VOQ in every cycle between, for each pair of grant and dequeue. At k = 3
   // the second op reads the word in the cycle the first one writes it, and
   // the RAM model answers that read with a random word. The VOQ is then
-  // drained, so a lost grant or dequeue shows in a dequeue response.
+  // drained, so a lost grant or dequeue shows in a dequeue response. A grant
+  // enters S0 in the cycle after it is accepted, so it is offered one cycle
+  // ahead of its slot, and no dequeue is picked in that slot.
   task automatic pipe_op(input int kind, input int v);
     if (kind == 0) begin
       dequeue(v);
@@ -585,15 +597,17 @@ module tb_credit_tbl;
         if (balance_of(r_granted[v], r_used[v]) != 3) fail("pattern setup balance");
 
         // First op, dequeues of the other VOQ, second op
-        for (int c = 0; c <= gap; c++) begin
+        for (int c = -1; c <= gap; c++) begin
           @(negedge clk);
           clear_pulses();
           serve_cursor();
           ce_out_ready  = 1'b1;
           cur_req_ready = 1'b1;
-          if (c == 0) pipe_op(first, v);
-          else if (c == gap) pipe_op(second, v);
-          else dequeue(w);
+          if (first == 1 && c == -1) pipe_op(first, v);
+          if (second == 1 && c == gap - 1) pipe_op(second, v);
+          if (first == 0 && c == 0) pipe_op(first, v);
+          else if (second == 0 && c == gap) pipe_op(second, v);
+          else if (c > 0 && c < gap) dequeue(w);
           drive_ce();
         end
         settle();
@@ -696,7 +710,7 @@ module tb_credit_tbl;
     settle();
     if (last_request[41] != 150) fail("read race setup");
     grant_to(41, 150);
-    while (ce_queue.size() > 0) step(100);
+    while (ce_queue.size() > 0 || ce_waiting.size() > 0) step(100);
     step(100);
     void'(enqueue(41, 10));
     settle();
@@ -766,7 +780,7 @@ module tb_credit_tbl;
       if (ce_queue.size() < 4) egress_grant(64);
       pick_random();
       for (int v = 0; v < VOQS; v++) if (voq_cells[v].size() > 0) busy = 1'b1;
-      if (!busy && ce_queue.size() == 0 && cdq_exp.size() == 0) break;
+      if (!busy && ce_queue.size() == 0 && ce_waiting.size() == 0 && cdq_exp.size() == 0) break;
     end
     settle();
     for (int v = 0; v < VOQS; v++) begin
@@ -879,6 +893,76 @@ module tb_credit_tbl;
     if (voq_cells[v].size() != 0) fail("cells left after flush");
   endtask
 
+  // A packet queued just after a flush took effect, and one pick of the VOQ
+  // tried k cycles after flush_done while the balance bit allows it. A pick
+  // that gets through must reach the table ahead of the flush and use the
+  // balance left before it.
+  task automatic run_flush_pick();
+    for (int k = 1; k <= 7; k++) begin
+      int v = 32 + k;
+      bit picked = 1'b0;
+      void'(enqueue(v, 20));
+      step(100);
+      void'(enqueue(v, 20));
+      settle();
+      if (last_request[v] != 40) fail("demand before flush");
+      grant_to(v, 30);
+      settle();
+      for (int i = 0; i < 20; i++) begin
+        @(negedge clk);
+        clear_pulses();
+        dequeue(v);
+        idle(3);
+      end
+      settle();
+      if (!sched_bal[v] || voq_inside[v]) fail("flush setup");
+
+      // Flush of the second packet, then a new packet and the pick
+      while (voq_cells[v].size() > 0) begin
+        int s = voq_cells[v].pop_front();
+        slot_owner[s] = -1;
+        slot_first[s] = 1'b0;
+        free_slots.push_front(s);
+      end
+      voq_pkts[v].delete();
+      voq_head_sent[v] = 0;
+      @(negedge clk);
+      clear_pulses();
+      flush_done_valid = 1'b1;
+      flush_done_voq   = v;
+      flush_done_cells = 16'd20;
+      for (int c = 1; c <= 8; c++) begin
+        step(100);
+        if (c == 1) void'(enqueue(v, 5));
+        if (c == k && can_pick(v)) begin
+          dequeue(v);
+          picked = 1'b1;
+        end
+      end
+      settle();
+      if (returns_seen[v] != 1 || last_return[v] != 40)
+        fail($sformatf("k %0d: flush return %0d used %0d", k, returns_seen[v], last_return[v]));
+      if (last_return_given[v] != 20 - picked)
+        fail($sformatf("k %0d: %0d cells given up, picked %0d", k, last_return_given[v], picked));
+      if (sched_bal[v]) fail($sformatf("k %0d: balance bit left after flush", k));
+      if (trace_on) $display("%0d flush pick k %0d picked %0d", cycle, k, picked);
+      r_used[v] = 40;
+      r_granted[v] = 40;
+
+      // The new packet is requested and sent against a new grant
+      if (last_request[v] != 45) fail($sformatf("k %0d: request %0d", k, last_request[v]));
+      grant_to(v, 45);
+      settle();
+      while (voq_cells[v].size() > 0) begin
+        @(negedge clk);
+        clear_pulses();
+        dequeue(v);
+        idle(3);
+      end
+      settle();
+    end
+  endtask
+
   // With refresh off, the scan passes after reset resend nothing
   task automatic run_first_pass();
     int v = 11;
@@ -950,6 +1034,8 @@ module tb_credit_tbl;
     drive_ce();
     dequeue(v0 + 1);
     step(100);
+    if (dest_frozen[peer]) fail("dest_frozen set before the FREEZE left the input buffer");
+    step(100);
     if (!dest_frozen[peer]) fail("dest_frozen not set");
     for (int c = 0; c < CLASSES; c++) r_frozen[v0+c] = 1'b1;
     settle();
@@ -997,6 +1083,37 @@ module tb_credit_tbl;
     for (int c = 0; c < CLASSES; c++) begin
       if (voq_cells[v0+c].size() != 0) fail("cells left after resync");
     end
+  endtask
+
+  // A FREEZE right behind a DONE of the same peer: the DONE's thaw reaches
+  // dest_frozen after the FREEZE was taken, and must not clear it
+  task automatic run_done_freeze();
+    int peer = 5;
+    int v0 = peer * CLASSES;
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    if (!dest_frozen[peer]) fail("first freeze not taken");
+    if (states_seen[v0] != 1) fail("first STATE missing");
+
+    // Done for every class with the next freeze right behind it
+    for (int c = 0; c < CLASSES; c++) begin
+      r_fseq[v0+c] = 10 + c;
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 10 + c));
+    end
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    if (!dest_frozen[peer]) fail("FREEZE behind a DONE cleared by the DONE's thaw");
+    for (int c = 0; c < CLASSES; c++) begin
+      if (states_seen[v0+c] != 2) fail($sformatf("second STATE missing for class %0d", c));
+      if (last_state_seq[v0+c] != 10 + c) fail("second STATE sequence");
+    end
+
+    // The second resync ends normally
+    for (int c = 0; c < CLASSES; c++) begin
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 20 + c));
+    end
+    settle();
+    if (dest_frozen[peer]) fail("peer not thawed after the second DONE");
   endtask
 
   // A grant beyond demand leaves balance with no cell, which ages out
@@ -1090,8 +1207,8 @@ module tb_credit_tbl;
     rst_n = 1'b1;
     while (!init_done) begin
       @(negedge clk);
-      if (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
-          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0))
+      if (!init_done && (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
+          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0)))
         fail("output active during initialization");
     end
     if (cycle > 5 + VOQS + 4) fail("initialization too slow");
@@ -1114,6 +1231,8 @@ module tb_credit_tbl;
       "refresh_return": run_refresh_return();
       "first_pass": run_first_pass();
       "flush":   run_flush();
+      "flush_pick": run_flush_pick();
+      "done_freeze": run_done_freeze();
       "resync":  run_resync();
       "aging":   run_aging();
       "read_during_write": begin

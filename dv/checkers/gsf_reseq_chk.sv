@@ -10,41 +10,48 @@ module gsf_reseq_chk #(
     parameter FLOW_W       = 6,
     parameter WINDOW_CLEAR = 1
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    init_done,
-    input logic [       LINKS-1:0] s_data_valid,
-    input logic [       LINKS-1:0] s_data_ready,
-    input logic                    m_rel_valid,
-    input logic                    m_rel_ready,
-    input logic [`GSF_RDESC_W-1:0] m_rel_desc,
-    input logic                    free_valid,
-    input logic                    free_ready,
-    input logic [ `GSF_SLOT_W-1:0] free_slot,
-    input logic                    acct_valid,
-    input logic                    leave_valid,
-    input logic                    arm_valid,
-    input logic                    arm_ready,
-    input logic                    nxt_req_valid,
-    input logic                    nxt_req_ready,
-    input logic                    nxt_rsp_valid,
-    input logic                    seta_valid,
-    input logic                    seta_ready,
-    input logic                    seta_update,
-    input logic                    seta_flow_idle,
-    input logic                    ev_duplicate,
-    input logic                    ev_stale,
-    input logic                    ev_beyond,
-    input logic                    ev_lost,
-    input logic                    stage_acct,
-    input logic                    release_declared,
-    input logic [        FLOW_W:0] timer_count,
-    input logic                    timer_head,
-    input logic                    timer_fetch,
-    input logic                    store_wrapped,
-    input logic                    ecc_corr,
-    input logic                    ecc_uncorr,
-    input logic                    ecc_repair
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_done,
+    input logic [             LINKS-1:0] s_data_valid,
+    input logic [             LINKS-1:0] s_data_ready,
+    input logic [LINKS*`GSF_EDESC_W-1:0] s_data_desc,
+    input logic                          m_rel_valid,
+    input logic                          m_rel_ready,
+    input logic [      `GSF_RDESC_W-1:0] m_rel_desc,
+    input logic                          free_valid,
+    input logic                          free_ready,
+    input logic [       `GSF_SLOT_W-1:0] free_slot,
+    input logic                          acct_valid,
+    input logic                          leave_valid,
+    input logic                          arm_valid,
+    input logic                          arm_ready,
+    input logic [            FLOW_W-1:0] arm_flow,
+    input logic [       `GSF_FSEQ_W-1:0] arm_seq,
+    input logic                          nxt_req_valid,
+    input logic                          nxt_req_ready,
+    input logic [            FLOW_W-1:0] nxt_req_flow,
+    input logic                          nxt_rsp_valid,
+    input logic                          seta_valid,
+    input logic                          seta_ready,
+    input logic [            FLOW_W-1:0] seta_flow,
+    input logic [       `GSF_FSEQ_W-1:0] seta_seq,
+    input logic                          issue_conflict,
+    input logic                          seta_update,
+    input logic                          seta_flow_idle,
+    input logic                          ev_duplicate,
+    input logic                          ev_stale,
+    input logic                          ev_beyond,
+    input logic                          ev_lost,
+    input logic                          stage_acct,
+    input logic                          release_declared,
+    input logic [              FLOW_W:0] timer_count,
+    input logic                          timer_head,
+    input logic                          timer_fetch,
+    input logic                          store_wrapped,
+    input logic                          ecc_corr,
+    input logic                          ecc_uncorr,
+    input logic                          ecc_repair
 );
 
   // ----------------------------------------------------------------------------
@@ -113,6 +120,43 @@ module gsf_reseq_chk #(
       !init_done |-> (s_data_ready == '0) && !arm_ready && !nxt_req_ready && !seta_ready &&
       !m_rel_valid && !free_valid)
   else $error("gsf_reseq_chk: transfer before initialization ended");
+
+  // Readies come from turns given a cycle ahead, so a request must stay up
+  // and unchanged until it is taken
+  for (genvar link = 0; link < LINKS; link++) begin : g_held
+    data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_data_valid[link] && !s_data_ready[link] |=> s_data_valid[link] &&
+        $stable(
+        s_data_desc[link*`GSF_EDESC_W+:`GSF_EDESC_W]
+    ))
+    else $error("gsf_reseq_chk: link %0d descriptor dropped or changed before ready", link);
+  end
+
+  seta_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seta_valid && !seta_ready |=> seta_valid && $stable(
+      {seta_flow, seta_seq}
+  ))
+  else $error("gsf_reseq_chk: set request dropped or changed before ready");
+
+  arm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_valid && !arm_ready |=> arm_valid && $stable(
+      {arm_flow, arm_seq}
+  ))
+  else $error("gsf_reseq_chk: arm request dropped or changed before ready");
+
+  query_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_req_valid && !nxt_req_ready |=> nxt_req_valid && $stable(
+      nxt_req_flow
+  ))
+  else $error("gsf_reseq_chk: next-expected query dropped or changed before ready");
+
+  issue_beside_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_conflict)
+  else $error("gsf_reseq_chk: operation issued in a write-back cycle");
 
   init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)

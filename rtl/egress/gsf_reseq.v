@@ -360,6 +360,20 @@ module gsf_reseq #(
   // ----------------------------------------------------------------------------
   // An operation on the flow that S1 holds would need the S3 result before
   // its own S2, so it waits one cycle. Older operations are forwarded.
+  //
+  // The issue slot of each cycle is given one cycle ahead to one port, and
+  // that port's ready is its turn register, so no input reaches a ready.
+  // A turn goes only to a request that was already waiting and was checked
+  // against the operation issued beside it. Every port holds its request
+  // and payload until taken, so the request taken is the one checked. A
+  // loss expiry takes a slot that no port was given.
+  reg  [  LINKS-1:0] turn_link_reg;
+  reg  [LINK_IW-1:0] turn_index_reg;
+  reg                turn_seta_reg;
+  reg                turn_arm_reg;
+  reg                turn_next_reg;
+  reg                lossy_busy_reg;
+
   wire [  LINKS-1:0] link_clash;
   wire [  LINKS-1:0] in_req;
   wire [  LINKS-1:0] in_grant;
@@ -369,7 +383,8 @@ module gsf_reseq #(
   wire               issue_seta;
   wire               issue_arm;
   wire               issue_next;
-  reg                lossy_busy_reg;
+  wire               issue;
+  reg  [ FLOW_W-1:0] s0_flow;
 
   genvar link;
   generate
@@ -380,24 +395,12 @@ module gsf_reseq #(
       wire [`GSF_CLASS_W-1:0] class_id = desc[`GSF_ED_CLASS];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [FLOW_W-1:0] flow = {src[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
-      assign link_clash[link] = s1_valid_reg && (flow == s1_flow_reg);
+      assign link_clash[link] = issue && (flow == s0_flow);
     end
   endgenerate
 
-  assign in_req = s_data_valid & ~link_clash;
-
-  gsf_rr_arb #(
-      .N(LINKS)
-  ) u_in_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (in_req),
-      .grant    (in_grant),
-      .grant_idx(in_index),
-      .accept   (issue_arrive)
-  );
-
-  wire [EDW-1:0] in_desc = s_data_desc[in_index*EDW+:EDW];
+  // Operation taken in this cycle
+  wire [EDW-1:0] in_desc = s_data_desc[turn_index_reg*EDW+:EDW];
   // Wire fields are wider than the flow index in the small build
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GSF_NODE_W-1:0] in_src = in_desc[`GSF_ED_SRC];
@@ -409,6 +412,23 @@ module gsf_reseq #(
   wire in_foreign = ({1'b0, in_src} >= NODE_LIMIT[`GSF_NODE_W:0]) ||
                     ({1'b0, in_class} >= CLASS_LIMIT[`GSF_CLASS_W:0]);
 
+  wire port_turn = (|turn_link_reg) || turn_seta_reg || turn_arm_reg || turn_next_reg;
+  wire issue_open = rel_init_done && !s4_write;
+  wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
+
+  assign issue_arrive = |(turn_link_reg & s_data_valid);
+  assign issue_seta = turn_seta_reg && seta_valid;
+  assign issue_arm = turn_arm_reg && arm_valid;
+  assign issue_next = turn_next_reg && nxt_req_valid;
+  assign issue_expire = issue_open && !port_turn && tm_expired && !expire_clash && !lossy_busy_reg;
+  assign issue = issue_arrive || issue_expire || issue_seta || issue_arm || issue_next;
+  assign tm_pop = issue_expire;
+
+  assign s_data_ready = turn_link_reg;
+  assign seta_ready = turn_seta_reg;
+  assign arm_ready = turn_arm_reg;
+  assign nxt_req_ready = turn_next_reg;
+
   // Arrivals that may drop a cell hold a place for its slot from issue until
   // the push
   wire s1_arrive = s1_valid_reg && (s1_op_reg == OP_ARRIVE);
@@ -419,45 +439,75 @@ module gsf_reseq #(
   wire [CLAIM_W-1:0] drop_claim = {{(CLAIM_W - FREE_CW) {1'b0}}, drop_count} +
       {{(CLAIM_W - 1) {1'b0}}, s1_arrive} + {{(CLAIM_W - 1) {1'b0}}, s2_arrive} +
       {{(CLAIM_W - 1) {1'b0}}, s3_arrive} + {{(CLAIM_W - 1) {1'b0}}, s4_drops};
-  wire drop_room = drop_claim < FREE_LIMIT;
+
+  // Next cycle's claim can't pass this one's plus the arrival now issued,
+  // as every claimed place moves on or becomes a push
+  wire [CLAIM_W-1:0] drop_claim_next = drop_claim + {{(CLAIM_W - 1) {1'b0}}, issue_arrive};
 
   // A new next sequence must not join a release still owed to the flow, so
-  // the set waits until no run of the flow is queued or on its way
+  // the set waits until no run of the flow is queued or on its way. These
+  // terms look one cycle ahead and hold every operation that can reach S2
+  // or later by then.
   wire rel_queued;
+  wire s1_run_seta = s1_valid_reg && ((s1_op_reg == OP_ARRIVE) || (s1_op_reg == OP_EXPIRE)) &&
+                     (s1_flow_reg == seta_flow);
   wire s2_run_seta = s2_valid_reg && ((s2_op_reg == OP_ARRIVE) || (s2_op_reg == OP_EXPIRE)) &&
                      (s2_flow_reg == seta_flow);
   wire s3_run_seta = s3_valid_reg && (s3_release_reg || s3_expire_reg) &&
                      (s3_flow_reg == seta_flow);
   wire s4_run_seta = s4_valid_reg && s4_run_reg && (s4_flow_reg == seta_flow);
-  wire seta_owed = rel_queued || s2_run_seta || s3_run_seta || s4_run_seta;
+  wire seta_owed = rel_queued || s1_run_seta || s2_run_seta || s3_run_seta || s4_run_seta;
 
-  // A write-back owns the single port, so nothing issues in that cycle
-  wire issue_open = rel_init_done && !s4_write;
-  wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
-  wire seta_clash = s1_valid_reg && (seta_flow == s1_flow_reg);
-  wire arm_clash = s1_valid_reg && (arm_flow == s1_flow_reg);
-  wire next_clash = s1_valid_reg && (nxt_req_flow == s1_flow_reg);
+  // ----------------------------------------------------------------------------
+  // Turns for the next cycle
+  // ----------------------------------------------------------------------------
+  // A write-back owns the single port, so no turn is given for its cycle
+  wire s4_write_next = s3_valid_reg && (s3_release_reg || s3_store_reg || s3_expire_reg ||
+                                        s3_arm_reg || s3_seta_reg);
+  wire open_next = rel_init_done && !s4_write_next;
+  wire arrive_open = open_next && (drop_claim_next < FREE_LIMIT);
+  wire seta_clash = issue && (seta_flow == s0_flow);
+  wire arm_clash = issue && (arm_flow == s0_flow);
+  wire next_clash = issue && (nxt_req_flow == s0_flow);
 
-  assign issue_arrive = issue_open && (|in_req) && drop_room;
-  assign issue_expire = issue_open && !issue_arrive && tm_expired && !expire_clash &&
-                        !lossy_busy_reg;
-  assign issue_seta = issue_open && !issue_arrive && !issue_expire && seta_valid && !seta_clash &&
-                      !seta_owed;
-  assign issue_arm = issue_open && !issue_arrive && !issue_expire && !issue_seta && arm_valid &&
-                     !arm_clash;
-  assign issue_next = issue_open && !issue_arrive && !issue_expire && !issue_seta && !issue_arm &&
-                      nxt_req_valid && !next_clash;
-  wire issue = issue_arrive || issue_expire || issue_seta || issue_arm || issue_next;
-  assign tm_pop = issue_expire;
+  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{arrive_open}};
 
-  assign s_data_ready = in_grant & {LINKS{issue_arrive}};
-  assign seta_ready = issue_seta;
-  assign arm_ready = issue_arm;
-  assign nxt_req_ready = issue_next;
+  gsf_rr_arb #(
+      .N(LINKS)
+  ) u_in_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (in_req),
+      .grant    (in_grant),
+      .grant_idx(in_index),
+      .accept   (1'b1)
+  );
 
-  reg [  OP_W-1:0] s0_op;
-  reg [FLOW_W-1:0] s0_flow;
-  reg [ SEQ_W-1:0] s0_seq;
+  wire link_next = |in_req;
+  wire seta_next = open_next && !link_next && seta_valid && !turn_seta_reg && !seta_clash &&
+                   !seta_owed;
+  wire arm_next = open_next && !link_next && !seta_next && arm_valid && !turn_arm_reg && !arm_clash;
+  wire query_next = open_next && !link_next && !seta_next && !arm_next && nxt_req_valid &&
+                    !turn_next_reg && !next_clash;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_link_reg  <= {LINKS{1'b0}};
+      turn_index_reg <= {LINK_IW{1'b0}};
+      turn_seta_reg  <= 1'b0;
+      turn_arm_reg   <= 1'b0;
+      turn_next_reg  <= 1'b0;
+    end else begin
+      turn_link_reg  <= in_grant;
+      turn_index_reg <= in_index;
+      turn_seta_reg  <= seta_next;
+      turn_arm_reg   <= arm_next;
+      turn_next_reg  <= query_next;
+    end
+  end
+
+  reg [ OP_W-1:0] s0_op;
+  reg [SEQ_W-1:0] s0_seq;
 
   always @(*) begin
     if (issue_arrive) begin

@@ -71,14 +71,15 @@ module gsf_reseq_rel #(
   localparam RUN_W = FLOW_W + SEQ_W + LEN_W + 1;
   localparam READY_W = FLOW_W + SEQ_W;
   localparam STAGED_W = FLOW_W + 2 * SEQ_W;
-  localparam STAGE_DEPTH = 2;
+  localparam STAGE_DEPTH = 3;
   localparam STAGE_CW = $clog2(STAGE_DEPTH + 1);
+  localparam CLAIM_W = STAGE_CW + 1;
   localparam OUT_DEPTH = 4;
   localparam OUT_CW = $clog2(OUT_DEPTH + 1);
 
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [LEN_W-1:0] LEN_ONE = 1;
-  localparam [2:0] STAGE_LIMIT = STAGE_DEPTH;
+  localparam [CLAIM_W-1:0] STAGE_LIMIT = STAGE_DEPTH;
   localparam INIT_W = FLOW_W + ROW_W;
   localparam [INIT_W-1:0] INIT_LAST = (WINDOW_CLEAR != 0) ? BANK_DEPTH - 1 : FLOWS - 1;
 
@@ -316,9 +317,13 @@ module gsf_reseq_rel #(
   );
 
   // Runs between the ready queue and the stage FIFO are counted so that the
-  // RAM reads, which can't wait, always find a place
-  wire [2:0] stage_claim = {2'b00, fetch_valid_reg} + {2'b00, pick_valid_reg} +
-      {2'b00, load_valid_reg} + {{(3 - STAGE_CW) {1'b0}}, stage_count} - {2'b00, run_take};
+  // RAM reads, which can't wait, always find a place. A run taken in this
+  // cycle is still counted, because crediting it would carry the end RAM's
+  // read and decode into the ready RAM's read enable. The extra stage entry
+  // keeps three pops in four cycles.
+  wire [CLAIM_W-1:0] stage_claim = {{(CLAIM_W - 1) {1'b0}}, fetch_valid_reg} +
+      {{(CLAIM_W - 1) {1'b0}}, pick_valid_reg} + {{(CLAIM_W - 1) {1'b0}}, load_valid_reg} +
+      {1'b0, stage_count};
   assign ready_pop = (ready_count_reg != {(FLOW_W + 1) {1'b0}}) && (stage_claim < STAGE_LIMIT);
 
   wire [STAGED_W-1:0] take_run = stage_empty ? load_run : stage_head;

@@ -656,7 +656,8 @@ read data passes through its SECDED decode and the release logic of
 ``gsf_reseq_rel`` into the memory enable of the ready RAM in the same
 cycle, with -0.150 ns at the slow corner after global routing. The macro's
 clock-to-output delay (5.15 ns) takes a third of the period, so this read
-needs a register stage before it steers the other RAM.
+needs a register stage before it steers the other RAM. Both resequencer
+paths have since been removed in the RTL (section 6.3).
 
 6.3 Units with registered boundaries
 ------------------------------------
@@ -753,6 +754,50 @@ after the run of section 6.1, in commit b14f492, so its worst path of that
 run no longer exists. Its buffer read request still depends on
 ``lcw_rx_ack`` and ``link_state`` without a register, and the unit has not
 been laid out again.
+
+The resequencer now has a registered boundary as well. The issue slot of
+each cycle is given one cycle ahead to one of its four kinds of request
+port (a link receiver's descriptor, a set of the next sequence, a loss
+timer arming or a next-expected query), and each ready is that port's turn
+register. A turn goes only to a request that was already waiting, and it is
+checked against the operation issued beside it, so every requester must
+hold its request and payload until it is taken, as the link receivers and
+the peer controller do. A descriptor is therefore taken one cycle later
+than before. The ready queue's pop no longer counts a run taken in the
+same cycle as gone, so the end RAM's read and its SECDED decode end at
+registers. The stage between the ready queue and the release runs has a
+third entry, which keeps three pops in four cycles. The change adds 40
+flop bits in the small build and 46 in the large build.
+
+A Yosys cone search from the unit's outputs, stopped at flops and RAM
+arrays, finds no input port at either build's parameters. On commit
+52a0eb8 it found nine, ``seta_flow`` among them. A search back from the
+inputs of every SRAM model, stopped the same way, finds no other RAM's
+decoder, where on commit 52a0eb8 it found the end RAM's.
+
+The small unit was taken through the flow up to its floorplan with ``make
+-C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+GSF_UNIT=reseq WORK_HOME=$PWD/build/pnr/small/reseq floorplan``, from the
+RTL of commit c7f3259. The figures of the floorplan's own timing report
+(``2_floorplan_final.rpt``) are given in this table, at the slow corner
+with ideal clocks and no wire load. The unit was not laid out further.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Path
+     - Slack (ns)
+     - Start and end
+   * - Worst setup path
+     - 3.602
+     - ``cfg_loss_timeout[0]`` through the expiry compare, the issue
+       choice and the link arbiter to the turn register of
+       ``s_data_ready[2]``, 24 levels
+   * - Worst hold path
+     - -0.590
+     - Flow state RAM write-back register to the macro's data input,
+       before any hold repair
 
 6.4 Earlier runs of commit 6076ba3
 ----------------------------------

@@ -439,9 +439,9 @@
       u_env.send(source, 0, class_index, DED_EBUF_LENGTH);
     end
 
-    // Both halves of the slot are written shortly before the hand-off. A cell
-    // whose word address also holds a recent write of the neighbouring slot is
-    // passed over, because the two banks of its halves can't then be told apart.
+    // Both halves of the slot are written shortly before the hand-off. The L
+    // and R halves of even slots sit in banks 0 and 1, those of odd slots in
+    // banks 2 and 3, at word slot / 2.
     bank = -1;
     waited = 0;
     while (bank < 0 && waited < 100000) begin
@@ -451,17 +451,14 @@
       if (slot < 0) continue;
       address = slot / 2;
       halves = 0;
-      for (int index = 0; index < DED_EBUF_BANKS; index++) begin
-        if (ded_ebuf_written[index][address] >= u_env.cycle - DED_EBUF_WINDOW) begin
+      for (int half = 0; half < 2; half++) begin
+        if (ded_ebuf_written[2*(slot%2)+half][address] >= u_env.cycle - DED_EBUF_WINDOW)
           halves++;
-          if (bank < 0) bank = index;
-        end
       end
-      if (halves != 2) begin
-        $display("ded: cell %0d in slot %0d passed over, %0d banks written at word %0d",
+      if (halves == 2) bank = 2 * (slot % 2);
+      else
+        $display("ded: cell %0d in slot %0d passed over, %0d of its halves written at word %0d",
                  flow_sequence, slot, halves, address);
-        bank = -1;
-      end
     end
     if (bank < 0) begin
       u_env.fail("no middle cell of the first packet found with its two halves");
@@ -609,17 +606,14 @@
       if (slot < 0) continue;
       address = slot / 2;
       halves = 0;
-      for (int index = 0; index < DED_EBUF_BANKS; index++) begin
-        if (ded_ebuf_written[index][address] >= u_env.cycle - DED_EBUF_WINDOW) begin
+      for (int half = 0; half < 2; half++) begin
+        if (ded_ebuf_written[2*(slot%2)+half][address] >= u_env.cycle - DED_EBUF_WINDOW)
           halves++;
-          if (bank < 0) bank = index;
-        end
       end
-      if (halves != 2) begin
-        $display("ded: cell %0d in slot %0d passed over, %0d banks written at word %0d",
+      if (halves == 2) bank = 2 * (slot % 2);
+      else
+        $display("ded: cell %0d in slot %0d passed over, %0d of its halves written at word %0d",
                  flow_sequence, slot, halves, address);
-        bank = -1;
-      end
     end
     if (bank < 0) begin
       u_env.fail("no middle cell of the first packet found with its two halves");

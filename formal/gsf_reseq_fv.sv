@@ -430,6 +430,46 @@ module gsf_reseq_fv #(
     end
   end
 
+  // Requests held until taken
+  reg [    LINKS-1:0] hold_data_reg = {LINKS{1'b0}};
+  reg [LINKS*EDW-1:0] hold_desc_reg;
+  reg                 hold_seta_reg = 1'b0;
+  reg                 hold_arm_reg = 1'b0;
+  reg                 hold_nxt_reg = 1'b0;
+  reg [ FLOW_W+SEQ_W-1:0] hold_seta_word_reg;
+  reg [ FLOW_W+SEQ_W-1:0] hold_arm_word_reg;
+  reg [       FLOW_W-1:0] hold_nxt_flow_reg;
+
+  always @(posedge clk) begin
+    hold_data_reg      <= rst_n ? (s_data_valid & ~s_data_ready) : {LINKS{1'b0}};
+    hold_desc_reg      <= s_data_desc;
+    hold_seta_reg      <= rst_n && seta_valid && !seta_ready;
+    hold_arm_reg       <= rst_n && arm_valid && !arm_ready;
+    hold_nxt_reg       <= rst_n && env_nxt_valid && !nxt_req_ready;
+    hold_seta_word_reg <= {env_seta_flow, env_seta_seq};
+    hold_arm_word_reg  <= {env_arm_flow, arm_seq};
+    hold_nxt_flow_reg  <= env_nxt_flow;
+  end
+
+  // The random testbench drives its inputs after the clock edge, so its
+  // check of the rule waits for the falling edge
+  integer hold_link;
+`ifdef FORMAL
+  always @(*) begin
+`else
+  always @(negedge clk) begin
+`endif
+    for (hold_link = 0; hold_link < LINKS; hold_link = hold_link + 1) begin
+      if (hold_data_reg[hold_link]) begin
+        assume (s_data_valid[hold_link] &&
+                (s_data_desc[hold_link*EDW+:EDW] == hold_desc_reg[hold_link*EDW+:EDW]));
+      end
+    end
+    if (hold_seta_reg) assume (seta_valid && ({env_seta_flow, env_seta_seq} == hold_seta_word_reg));
+    if (hold_arm_reg) assume (arm_valid && ({env_arm_flow, arm_seq} == hold_arm_word_reg));
+    if (hold_nxt_reg) assume (env_nxt_valid && (env_nxt_flow == hold_nxt_flow_reg));
+  end
+
 `ifdef FORMAL
 
   // ----------------------------------------------------------------------------

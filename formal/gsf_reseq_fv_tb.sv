@@ -13,6 +13,8 @@ module gsf_reseq_fv_tb;
   localparam FLOW_W = $clog2(NODES * CLASSES);
   localparam SLOTS_W = $clog2(SLOTS);
   localparam SEQ_W = `GSF_FSEQ_W;
+  localparam NODE_IW = $clog2(NODES);
+  localparam CLASS_IW = $clog2(CLASSES);
   localparam CYCLES = 200000;
   localparam WATCHDOG = CYCLES + 1000;
 
@@ -104,6 +106,9 @@ module gsf_reseq_fv_tb;
       env_class[link*`GSF_CLASS_W+:`GSF_CLASS_W] = ($urandom % 16 == 0) ? 3'($urandom) : 3'($urandom % CLASSES);
       env_kind[link*2+:2] = ($urandom % 8 == 0) ? 2'($urandom) : 2'd0;
       env_offset[link*SEQ_W+:SEQ_W] = ($urandom % 2 == 0) ? SEQ_W'($urandom % 8) : SEQ_W'($urandom);
+      // Stale and beyond offsets keep clear of their band's lower edge, so a
+      // held cell stays in its band while the window start moves
+      if (env_kind[link*2+:2] != 2'd0) env_offset[link*SEQ_W+7] = 1'b1;
       env_pos[link*`GSF_POS_W+:`GSF_POS_W] = 2'($urandom);
       env_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W] = 6'($urandom);
     end
@@ -113,12 +118,80 @@ module gsf_reseq_fv_tb;
     env_arm_flow   = FLOW_W'($urandom);
     env_arm_stale  = ($urandom % 8) == 0;
     env_arm_offset = SEQ_W'($urandom);
+    if (env_arm_stale) env_arm_offset[7] = 1'b1;
     env_nxt_valid  = ($urandom % 16) == 0;
     env_nxt_flow   = FLOW_W'($urandom);
     env_seta_valid = ($urandom % 64) == 0;
     env_seta_flow  = FLOW_W'($urandom);
     env_seta_seq   = SEQ_W'(2048 - 1 - ($urandom % 16));
     env_scrub      = $urandom % 2;
+    hold();
+  endtask
+
+  // A request not taken is offered again unchanged. Its sequence is placed
+  // afresh from the flow's window start, which may have moved meanwhile.
+  task automatic hold;
+    integer link;
+    integer other;
+    logic [`GSF_EDESC_W-1:0] desc;
+    logic [`GSF_NODE_W-1:0] source;
+    logic [`GSF_CLASS_W-1:0] class_id;
+    logic [FLOW_W-1:0] flow;
+    logic [SEQ_W-1:0] distance;
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (u_fv.hold_data_reg[link]) begin
+        desc = u_fv.hold_desc_reg[link*`GSF_EDESC_W+:`GSF_EDESC_W];
+        source = desc[`GSF_ED_SRC];
+        class_id = desc[`GSF_ED_CLASS];
+        flow = {source[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
+        distance = desc[`GSF_ED_FSEQ] - u_fv.left_seq_reg[flow];
+        env_valid[link] = 1'b1;
+        env_slot[link*SLOTS_W+:SLOTS_W] = SLOTS_W'(desc[`GSF_ED_SLOT]);
+        env_src[link*`GSF_NODE_W+:`GSF_NODE_W] = desc[`GSF_ED_SRC];
+        env_class[link*`GSF_CLASS_W+:`GSF_CLASS_W] = desc[`GSF_ED_CLASS];
+        env_pos[link*`GSF_POS_W+:`GSF_POS_W] = desc[`GSF_ED_POS];
+        env_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W] = desc[`GSF_ED_BCNT];
+        env_offset[link*SEQ_W+:SEQ_W] = distance;
+        env_kind[link*2+:2] = distance < SEQ_W'(64) ? 2'd0 :
+                              distance[SEQ_W-1-:2] == 2'b11 ? 2'd1 : 2'd2;
+      end
+    end
+
+    // A new cell never names a slot that another link offers
+    for (link = 0; link < LINKS; link = link + 1) begin
+      for (other = 0; other < LINKS; other = other + 1) begin
+        if (other != link && !u_fv.hold_data_reg[link] && env_valid[other] &&
+            (u_fv.hold_data_reg[other] || other < link) &&
+            env_slot[link*SLOTS_W+:SLOTS_W] == env_slot[other*SLOTS_W+:SLOTS_W])
+          env_valid[link] = 1'b0;
+      end
+    end
+
+    if (u_fv.hold_arm_reg) begin
+      env_arm_valid = 1'b1;
+      env_arm_flow = u_fv.hold_arm_word_reg[SEQ_W+:FLOW_W];
+      distance = u_fv.hold_arm_word_reg[SEQ_W-1:0] - u_fv.left_seq_reg[env_arm_flow];
+      env_arm_stale = distance[SEQ_W-1-:2] == 2'b11;
+      env_arm_offset = distance == SEQ_W'(64) ? SEQ_W'(64) : distance;
+    end
+
+    if (u_fv.hold_nxt_reg) begin
+      env_nxt_valid = 1'b1;
+      env_nxt_flow = u_fv.hold_nxt_flow_reg;
+    end
+
+    // A start waiting for its flow keeps every cell and timer of that flow back
+    if (u_fv.hold_seta_reg) begin
+      env_seta_valid = 1'b1;
+      {env_seta_flow, env_seta_seq} = u_fv.hold_seta_word_reg;
+      for (link = 0; link < LINKS; link = link + 1) begin
+        if (!u_fv.hold_data_reg[link] &&
+            {env_src[link*`GSF_NODE_W+:NODE_IW], env_class[link*`GSF_CLASS_W+:CLASS_IW]} ==
+            env_seta_flow)
+          env_valid[link] = 1'b0;
+      end
+      if (!u_fv.hold_arm_reg && env_arm_flow == env_seta_flow) env_arm_valid = 1'b0;
+    end
   endtask
 
   integer releases;

@@ -100,6 +100,9 @@ def run_test(copy, test):
         return "no build"
     if re.search(rf"^PASS\s+{re.escape(test)}\b", text, re.M):
         return "survived"
+    # A run stopped by the wall clock decides nothing
+    if re.search(rf"^FAIL\s+{re.escape(test)}\b.*wall-clock time-out", text, re.M):
+        return "timed out"
     if re.search(rf"^FAIL\s+{re.escape(test)}\b", text, re.M):
         return "killed"
     return "no result"

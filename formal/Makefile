@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 # ----------------------------------------------------------------------------
 # Tasks as <sby file>.<task>
 # ----------------------------------------------------------------------------
-RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order gsf_reseq.ecc \
+RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
@@ -23,11 +23,13 @@ CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send
 EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
            gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_esched_pick.pdr \
            gsf_esched_pick.reach_skip
+REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
+           gsf_ram_refine.ready gsf_ram_refine.end gsf_ram_refine.code
 VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush \
            gsf_voq_mgr.reach_release
 
 # Longest runs first, so that make -j starts them early
-PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT)
+PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT) $(REFINE)
 
 # Harnesses run in Verilator with their concurrent assertions
 SIMS    := gsf_reseq_fv gsf_credit_tbl_fv gsf_egr_sched_fv gsf_voq_mgr_fv

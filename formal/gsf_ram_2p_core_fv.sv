@@ -7,7 +7,14 @@
 // Port timing is that of the real core. The array starts from arbitrary
 // contents. A read of the address written in the same cycle returns
 // arbitrary data, as the macros do, and so does rdata outside rvalid.
+
+// The refinement miter reads this core beside the real one, so there it
+// takes another name.
+`ifdef FV_REFINE
+module gsf_ram_2p_core_abstract #(
+`else
 module gsf_ram_2p_core #(
+`endif
     parameter DEPTH  = 64,
     parameter DATA_W = 32,
     parameter MIRROR = 0
@@ -76,13 +83,17 @@ module gsf_ram_2p_core #(
   end
 
   // Every port read returns a word written since the proof started. Reach
-  // runs leave it out, so that only their goal can fail.
+  // runs and the refinement miter leave it out, so that only their own
+  // assertions can fail. The check is not clocked, so that it covers the
+  // last step of a bounded run.
 `ifndef FV_REACH
-  always @(posedge clk) begin
+`ifndef FV_REFINE
+  always @(*) begin
     if (rst_n && port_read_reg) begin
       assert (read_written_reg);
     end
   end
+`endif
 `endif
 
 endmodule

@@ -7,7 +7,6 @@
 arrival       proof
 order         proof
 expiry        proof
-ecc           proof
 reach_lost    reach
 reach_behind  reach
 reach_wrap    reach
@@ -19,7 +18,6 @@ mode bmc
 arrival: depth 17
 order: depth 17
 expiry: depth 19
-ecc: depth 17
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
@@ -32,7 +30,6 @@ abc bmc3
 arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 order: read_slang -DFORMAL -DSYNTHESIS -DFV_GROUP_ORDER -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 expiry: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-ecc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_2p_model.v gsf_sram_1p.v gsf_sram_2p.v gsf_ram_1p_core.v gsf_ram_2p_core.v gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_ecc: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_2p_model.v gsf_sram_1p.v gsf_sram_2p.v gsf_ram_1p_core.v gsf_ram_2p_core.v gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv

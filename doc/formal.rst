@@ -19,12 +19,14 @@ bound checker (section 6).
 
 The design is read with ``read_slang`` on the repository RTL and starts from
 reset, so every proof runs through the unit's own initialization. RAM contents
-start arbitrary. Except in the ``ecc`` task, the SECDED RAM cores are replaced
-by error-free cores (``formal/gsf_ram_1p_core_fv.sv`` and
-``formal/gsf_ram_2p_core_fv.sv``) that keep the port timing, return arbitrary
-data outside the read cycle and for a read of the address written in the same
-cycle of a two-port RAM, and assert that every port read returns a word
-written since the proof started.
+start arbitrary. The SECDED RAM cores are replaced by error-free cores
+(``formal/gsf_ram_1p_core_fv.sv`` and ``formal/gsf_ram_2p_core_fv.sv``) that
+keep the port timing, return arbitrary data outside the read cycle and for a
+read of the address written in the same cycle of a two-port RAM, and assert
+that every port read returns a word written since the proof started (the RAM
+read check). The RAM read check is not clocked, so it covers the last step
+of a bounded run. Section 2.4 proves that the SECDED cores of the
+resequencer refine the error-free cores.
 
 Bounded proofs use ``abc bmc3`` and unbounded proofs ``abc pdr``, both on the
 gate-level model of ``formal/bitlevel.ys``. A depth of N means that no
@@ -177,29 +179,27 @@ and ``expiry`` the depth is the last step that a run to the earlier depth
 (27, 27 and 29) had cleared when it was stopped after 940 to 958 s, with four
 tasks side by side on the shared machine. The next step was still open when
 each run was stopped, so a deeper proof does not fit the time of ``make
-formal``. The wall times come from ``make -C formal -j4 gsf_reseq.arrival
-gsf_reseq.order gsf_reseq.expiry gsf_voq_mgr.bmc`` at the new depths, and
-that of ``ecc`` from a run of its own beside three other tasks.
+formal``. The wall times of sections 2 to 4 are those of the stand-alone run
+in section 5.
 
-=========== ====================================== ========== ==================== ====== ===== ====== =========
-Task        Properties                             RAM core   Traffic              Engine Depth Result Wall time
-=========== ====================================== ========== ==================== ====== ===== ====== =========
-``arrival`` classified, accept, drop, free, window error-free all flows, two links bmc3   17    pass   215 s
-``order``   release held, order, flow, lost, ahead error-free all flows, two links bmc3   17    pass   187 s
-``expiry``  all                                    error-free flow 0, one link     bmc3   19    pass   169 s
-``ecc``     all                                    SECDED     all flows, two links bmc3   17    pass   431 s
-=========== ====================================== ========== ==================== ====== ===== ====== =========
+=========== ====================================== ==================== ====== ===== ====== =========
+Task        Properties                             Traffic              Engine Depth Result Wall time
+=========== ====================================== ==================== ====== ===== ====== =========
+``arrival`` classified, accept, drop, free, window all flows, two links bmc3   17    pass   403 s
+``order``   release held, order, flow, lost, ahead all flows, two links bmc3   17    pass   215 s
+``expiry``  all                                    flow 0, one link     bmc3   19    pass   322 s
+=========== ====================================== ==================== ====== ===== ====== =========
 
 The reach runs gave the first step of each goal in this table.
 
 ================ ================================================== ========= ==== =========
 Task             Goal                                               Traffic   Step Wall time
 ================ ================================================== ========= ==== =========
-``reach_free``   A dropped cell's slot is freed                     all flows 14   70 s
-``reach_ecc``    The same with SECDED RAM cores                     all flows 14   114 s
-``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   113 s
-``reach_lost``   A lost marker released after a loss expiry         all flows 26   171 s
-``reach_behind`` A held cell released behind its flow's lost marker flow 0    27   102 s
+``reach_free``   A dropped cell's slot is freed                     all flows 14   65 s
+``reach_ecc``    The same with SECDED RAM cores                     all flows 14   109 s
+``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   85 s
+``reach_lost``   A lost marker released after a loss expiry         all flows 26   124 s
+``reach_behind`` A held cell released behind its flow's lost marker flow 0    27   85 s
 ================ ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs therefore cover initialization,
@@ -208,6 +208,110 @@ slot. They end before the release of sequence 0 after wraparound and before
 the first lost marker. The ``expiry`` proof also ends before its first
 release behind a lost marker, so the loss expiry and the releases that
 follow it are reached by the reach runs but checked by no proof.
+
+2.4 SECDED RAM cores
+--------------------
+
+The proofs of section 2.3 run on the error-free cores. The SECDED cores
+(``gsf_ram_1p_core`` and ``gsf_ram_2p_core`` over ``gsf_sram_1p_model`` and
+``gsf_sram_2p_model``, with ``gsf_secded_enc`` and ``gsf_secded_dec``) are
+proved to refine them in every configuration that the resequencer harness
+instantiates. The wrappers ``gsf_ram_1p`` and ``gsf_ram_mirror_2p`` pass
+every port straight to the core and are the same in both cases. The
+configurations are given in this table.
+
+========== ==================== ==== ===== ========= ======
+Task       RAM                  Core Words Data bits Copies
+========== ==================== ==== ===== ========= ======
+``timer``  Loss timer RAM       1P   8     19        1
+``flow``   Flow state RAM       1P   8     86        1
+``window`` Window banks (four)  1P   128   19        1
+``ready``  Ready RAM            2P   8     14        2
+``end``    Run end RAM          2P   8     11        2
+========== ==================== ==== ===== ========= ======
+
+The miter ``formal/gsf_ram_1p_refine_fv.sv`` (``gsf_ram_2p_refine_fv.sv``
+for two ports) drives a SECDED core and an error-free core from the same
+free inputs, with scrub enable and reset free as well. Both arrays start
+arbitrary, so unwritten words decode with any error, and the first cycle is
+a reset. The error-free core is read as ``gsf_ram_1p_core_abstract``
+(``FV_REFINE``), which leaves out its RAM read check. The properties are
+given in this table.
+
+================== ========================================================
+Property           Meaning
+================== ========================================================
+``prop_rvalid``    Both cores raise ``rvalid`` in the same cycles
+``prop_rdata``     A port read of a written word returns the word of the
+                   error-free core, except a two-port read that met a write
+                   to its address, where the error-free core returns
+                   arbitrary data
+``prop_rd_err``    Such a read raises neither ``rd_err_corr`` nor
+                   ``rd_err_uncorr``
+``prop_err``       An ``err_corr``, ``err_uncorr`` or ``err_repair`` pulse
+                   follows only a read of a word never written
+``prop_store``     A written word holds the code of the error-free word in
+                   every copy
+``prop_writeback`` No write-back is pending for a written word
+``prop_read``      The last array read, port or scrub, matches the SECDED
+                   core's own record of it
+``prop_port``      The last port read matches the error-free core's record
+================== ========================================================
+
+The last four are invariants that make the set inductive. Reads are
+compared at one probed address, which is free in the reset cycle and fixed
+after it. The proof holds for every probe, so it holds for every word. Each
+task runs ``smtbmc`` with yices in prove mode, which is k-induction at depth
+2 and gives an unbounded result.
+
+The ``code`` task (``formal/gsf_secded_fv.sv``) proves that decoding the code
+of any word gives that word with no error flag, at 11, 14, 19 and 86 data
+bits. The miters assume this lemma for the word read back. Without it the
+induction of ``flow`` had not finished after 10 minutes.
+
+Within the depth of a resequencer proof, every port read of an error-free
+core returns a written word, or the RAM read check fails. For those reads a
+SECDED core returns the same data in the same cycle with no read error, and
+for all other cycles the error-free core may return any data. Whatever the
+resequencer can see from the SECDED cores it can therefore see from the
+error-free cores, so ``arrival``, ``order`` and ``expiry`` hold with the
+SECDED cores at their depths in section 2.3. The error pulses drive only
+``ecc_corr``, ``ecc_uncorr`` and ``ecc_repair``, which no property reads.
+This replaces the ``ecc`` task, which ran every property on the SECDED cores
+with ``abc bmc3`` to depth 17. It took 431 s alone and reached its 1,500 s
+time limit in a CI run, where step 16 was still open. ``reach_ecc`` still
+shows that the SECDED cores in the harness reach a freed drop slot.
+
+The refinement tasks gave the results in this table. The times come from
+``make -C formal -j1`` over the six tasks, beside two other proof tasks.
+
+========== ============== ===================== ====== =========
+Task       Core           Engine                Result Wall time
+========== ============== ===================== ====== =========
+``timer``  1P, 8 x 19     smtbmc yices, depth 2 pass   22 s
+``flow``   1P, 8 x 86     smtbmc yices, depth 2 pass   76 s
+``window`` 1P, 128 x 19   smtbmc yices, depth 2 pass   12 s
+``ready``  2P, 8 x 14 x 2 smtbmc yices, depth 2 pass   8 s
+``end``    2P, 8 x 11 x 2 smtbmc yices, depth 2 pass   10 s
+``code``   lemma          smtbmc yices, depth 1 pass   4 s
+========== ============== ===================== ====== =========
+
+Faults were planted in copies, which are not committed, to show that the
+miters can fail. Each copy was run as ``abc bmc3`` to depth 8, so that every
+failure is a reachable trace and not a failed induction step. The results
+are given in this table.
+
+=================== ================================================================ ========= ====================================
+Copy of             Change                                                           Task      Result
+=================== ================================================================ ========= ====================================
+``gsf_ram_1p_core`` Port write to its address no longer cancels a pending write-back ``timer`` fails at step 4 (``prop_writeback``)
+``gsf_ram_2p_core`` Write-back set after a read that met a write                     ``ready`` fails at step 3 (``prop_writeback``)
+Miter               No compared read returns all ones                                ``timer`` fails at step 2
+``gsf_secded_fv``   Clean code word expected to flag a double error                  ``code``  fails at step 0
+=================== ================================================================ ========= ====================================
+
+In prove mode the first two copies pass the base case to depth 2 and fail
+the induction step, as expected for a fault that takes more steps to reach.
 
 3 Credit accounting
 ===================
@@ -315,8 +419,8 @@ The credit accounting tasks gave the results in this table.
 ====================== ================ ====== ===== =================== =========
 Task                   Unit             Engine Depth Result              Wall time
 ====================== ================ ====== ===== =================== =========
-``gsf_credit_tbl.bmc`` credit table     bmc3   22    pass                96 s
-``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                295 s
+``gsf_credit_tbl.bmc`` credit table     bmc3   22    pass                316 s
+``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                523 s
 ====================== ================ ====== ===== =================== =========
 
 The reach runs gave the first step of each goal in this table.
@@ -324,14 +428,14 @@ The reach runs gave the first step of each goal in this table.
 =============================== ================================== ==== =========
 Task                            Goal                               Step Wall time
 =============================== ================================== ==== =========
-``gsf_credit_tbl.reach_return`` A return entry sent                14   29 s
-``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           18   60 s
-``gsf_credit_tbl.reach_send``   A cell sent against balance        21   72 s
-``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 21   93 s
-``gsf_egr_sched.reach_wait``    A reservation waits for space      18   37 s
-``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   99 s
-``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   115 s
-``gsf_egr_sched.reach_lost``    A declared loss accounted          24   282 s
+``gsf_credit_tbl.reach_return`` A return entry sent                14   23 s
+``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           18   55 s
+``gsf_credit_tbl.reach_send``   A cell sent against balance        22   60 s
+``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   48 s
+``gsf_egr_sched.reach_wait``    A reservation waits for space      18   38 s
+``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   135 s
+``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   217 s
+``gsf_egr_sched.reach_lost``    A declared loss accounted          24   321 s
 =============================== ================================== ==== =========
 
 ``gsf_credit_tbl.bmc`` passes to depth 22 with the scheduler's registered
@@ -359,18 +463,16 @@ raised to the granted count. The source of the write at step 19 was not
 traced, so whether a deeper sequence under the registered rule leads to the
 same state is open beyond depth 22. The earlier unbounded pass of this
 harness did not check the property (section 1), and an ``abc pdr`` run was
-stopped undecided after 940 s, so the task is bounded. Its time comes from
-``make -C formal gsf_credit_tbl.bmc`` run on its own on the merged harness,
-and the credit table reach runs were made four at a time with the earlier
-pick rule.
+stopped undecided after 940 s, so the task is bounded. The reach runs of
+this table were made with the registered pick rule, which moves the first
+cell sent from step 21 to step 22.
 
-The egress scheduler tasks of this table and the one above were run one at
-a time with ``make -C formal`` on a shared machine. The proof at depth 19
-therefore covers initialization, requests and reservations, including one
-that waits for space (step 18), and ends before the first grant entry
-leaves the unit (step 23). The solver time nearly doubles with each step
-past 16 (206 s in all to the end of step 18), so a deeper run does not fit
-the time of ``make formal``. A run to depth 26 with the assertions in a
+The proof at depth 19 therefore covers initialization, requests and
+reservations, including one that waits for space (step 18), and ends before
+the first grant entry leaves the unit (step 23). The solver time grows about
+fourfold with each step past 15 (21 s, 74 s and 306 s for steps 16 to 18 in
+the stand-alone run), so a deeper run does not fit the time of ``make
+formal``. A run to depth 26 with the assertions in a
 clocked block passed in 148 s, but none of its properties could fail there
 (section 1).
 
@@ -429,8 +531,8 @@ The turn tasks gave the results in this table.
 ============================== ================================= ====== ========= ====== =========
 Task                           Goal                              Engine Depth     Result Wall time
 ============================== ================================= ====== ========= ====== =========
-``gsf_esched_pick.pdr``        ``prop_turn``, ``prop_pick_cand`` pdr    unbounded pass   3 s
-``gsf_esched_pick.reach_skip`` Second pass after a skip          bmc3   20        step 4 2 s
+``gsf_esched_pick.pdr``        ``prop_turn``, ``prop_pick_cand`` pdr    unbounded pass   4 s
+``gsf_esched_pick.reach_skip`` Second pass after a skip          bmc3   20        step 4 4 s
 ============================== ================================= ====== ========= ====== =========
 
 With the picker's pointer update changed so that it stays on the picked
@@ -497,17 +599,17 @@ The VOQ tasks gave the results in this table.
 ================= ======================= ====== ===== ======= =========
 Task              Goal                    Engine Depth Result  Wall time
 ================= ======================= ====== ===== ======= =========
-``bmc``           all properties          bmc3   75    pass    236 s
-``reach_release`` sent data slot released bmc3   90    step 71 114 s
-``reach_flush``   flush done with cells   bmc3   90    step 73 65 s
-``reach_deq``     dequeue of a cell       bmc3   90    step 74 125 s
+``bmc``           all properties          bmc3   75    pass    291 s
+``reach_release`` sent data slot released bmc3   90    step 71 106 s
+``reach_flush``   flush done with cells   bmc3   90    step 73 102 s
+``reach_deq``     dequeue of a cell       bmc3   90    step 74 126 s
 ================= ======================= ====== ===== ======= =========
 
 The depth of 75 is the last step that a run to depth 90 had cleared when it
 was stopped after 610 s, with four tasks side by side, and step 75 was still
-open after a further 150 s. The wall time of ``bmc`` comes from the run at
-depth 75 given in section 2.3. Traffic starts at step 66, so the proof covers 9 steps of traffic,
-which take in the first release, flush and dequeue.
+open after a further 150 s. Traffic starts at step 66, so the proof covers 9
+steps of traffic, which take in the first release, flush and dequeue. Steps
+0 to 65 take 44 s of solver time and steps 66 to 74 take 186 s.
 
 5 Running
 =========
@@ -518,20 +620,62 @@ of ``make ci``. A single task runs as ``make -C formal gsf_reseq.order``.
 Outputs go to ``build/formal``, and every task appends its result and wall
 time to ``build/formal/times.txt``.
 
-In the ``.ci/run`` of commit d9e25fd, ``make formal`` passed every task in
-1,832 s of wall time beside the other CI parts, the longest being
-``gsf_reseq.arrival`` (1,832 s) and ``gsf_reseq.order`` (1,724 s) at depth
-27. An earlier ``make formal JOBS=3`` passed with all 27 tasks in 1,944 s of
-wall time, on an 8-core machine shared with other builds (load average about
-25). Both runs had the clocked assertions of section 1 in the resequencer,
-credit table and VOQ harnesses. In the ``.ci/run`` of commit e94f002, with
-every assertion unclocked and the depths of this document, ``make formal``
-passed every task in 1,418 s of wall time beside the other CI parts, the
-longest being ``gsf_reseq.ecc`` (1,418 s). The times of those three units in
-sections 2.3, 3.3 and 4.3 come from the single runs described there. Each task's wall time counts
-the Yosys elaboration, which takes one to three minutes of it. CI runs the
-tasks with one job per core beside its other parts, and that CI wall time
-was not measured.
+Every task has a time limit of 1,500 s, and its wall time counts the Yosys
+elaboration, which takes one to three minutes of it. The wall times were
+measured twice on an 8-core machine shared with other builds, with a load
+average of about 17 before either run. The stand-alone times come from
+``make -C formal -k -j2`` over every task except those of section 2.4, two
+at a time, and ``make -C formal -j1`` over the six tasks of section 2.4
+beside them. The loaded times come from ``make -C formal -k -j8 proofs``,
+which took 916 s of wall time for all 30 tasks, with a load average of 10 to
+27 (19 on average). The results are given in this table.
+
+=============================== =========== =============
+Task                            Stand-alone Under ``-j8``
+=============================== =========== =============
+``gsf_reseq.expiry``            322 s       614 s
+``gsf_reseq.arrival``           403 s       606 s
+``gsf_voq_mgr.bmc``             291 s       576 s
+``gsf_egr_sched.bmc``           523 s       575 s
+``gsf_credit_tbl.bmc``          316 s       474 s
+``gsf_reseq.order``             215 s       433 s
+``gsf_egr_sched.reach_lost``    321 s       431 s
+``gsf_egr_sched.reach_large``   217 s       321 s
+``gsf_reseq.reach_lost``        124 s       319 s
+``gsf_reseq.reach_ecc``         109 s       244 s
+``gsf_reseq.reach_wrap``        85 s        240 s
+``gsf_reseq.reach_behind``      85 s        225 s
+``gsf_egr_sched.reach_grant``   135 s       176 s
+``gsf_reseq.reach_free``        65 s        168 s
+``gsf_credit_tbl.reach_empty``  48 s        150 s
+``gsf_voq_mgr.reach_deq``       126 s       148 s
+``gsf_voq_mgr.reach_release``   106 s       146 s
+``gsf_voq_mgr.reach_flush``     102 s       140 s
+``gsf_credit_tbl.reach_send``   60 s        127 s
+``gsf_ram_refine.flow``         76 s        101 s
+``gsf_credit_tbl.reach_bal``    55 s        57 s
+``gsf_egr_sched.reach_wait``    38 s        56 s
+``gsf_credit_tbl.reach_return`` 23 s        51 s
+``gsf_ram_refine.timer``        22 s        33 s
+``gsf_ram_refine.window``       12 s        19 s
+``gsf_ram_refine.ready``        8 s         15 s
+``gsf_ram_refine.end``          10 s        11 s
+``gsf_ram_refine.code``         4 s         8 s
+``gsf_esched_pick.pdr``         4 s         5 s
+``gsf_esched_pick.reach_skip``  4 s         4 s
+=============================== =========== =============
+
+Four tasks took more than a third of their time limit under ``-j8``:
+``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` and
+``gsf_egr_sched.bmc``. CI runs the tasks with one job per core beside its
+other parts, where a task runs at about a third of its stand-alone speed
+(``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of commit
+e94f002). These four tasks therefore have less than the intended margin of
+two to three times under CI load, and no depth or time limit was changed for
+them. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
+its default solver on ``gsf_voq_mgr.bmc``. An egress scheduler task that
+asserted only the five space properties took 288 s to the end of step 17,
+against 148 s for the whole task, so splitting was not adopted either.
 
 Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,
@@ -598,8 +742,12 @@ The proofs leave out the following:
 * loss timeouts other than 2 cycles
 * a change of a flow's next expected sequence after its first cell (the
   resync case of ``seta``)
-* SECDED errors, and the scrub and write-back paths with errors present (the
-  ``ecc`` task runs the real cores without injected errors)
+* SECDED errors in written words, with their correction, write-back and
+  mirror repair. The refinement proofs of section 2.4 take in scrub reads
+  and write-backs only of unwritten words, which start arbitrary, and only
+  the RAM configurations of the resequencer
+* the SRAM macro tiles (``GSF_SRAM_MACROS``), because the refinement proofs
+  read the behavioral models
 * the clearing of the window banks at initialization (``WINDOW_CLEAR`` = 0,
   section 2.1)
 * a second reset

@@ -210,7 +210,7 @@ goals and cover points listed there as known misses.
 | Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | The unit proofs are all bounded. The resequencer proofs reach depth 17 (expiry 19, errors 17), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22 with the scheduler's registered pick rule. With the earlier rule it failed at step 21 (balance one below zero after a write of untraced source), and whether a deeper sequence reaches the same state is open. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
+| Formal | The unit proofs are all bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22 with the scheduler's registered pick rule. With the earlier rule it failed at step 21 (balance one below zero after a write of untraced source), and whether a deeper sequence reaches the same state is open. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. The transmit scheduler no longer keeps a VOQ whose balance is cleared in a cycle out of a pick in that same cycle. A harness that allowed re-picks after three cycles fired the check, and with the scheduler's real spacing of four cycles the simulations and the bounded credit table proof pass, but that proof does not check this concurrent assertion, so it rests on simulation |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |

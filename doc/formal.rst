@@ -297,9 +297,9 @@ Task       Core           Engine                Result Wall time
 ========== ============== ===================== ====== =========
 
 Faults were planted in copies, which are not committed, to show that the
-miters can fail. Each copy was run as ``abc bmc3`` to depth 8, so that every
-failure is a reachable trace and not a failed induction step. The results
-are given in this table.
+miters can fail. The miter copies were run as ``abc bmc3`` to depth 8, so
+that every failure is a reachable trace and not a failed induction step, and
+the lemma copy as its own task. The results are given in this table.
 
 =================== ================================================================ ========= ====================================
 Copy of             Change                                                           Task      Result
@@ -310,7 +310,7 @@ Miter               No compared read returns all ones                           
 ``gsf_secded_fv``   Clean code word expected to flag a double error                  ``code``  fails at step 0
 =================== ================================================================ ========= ====================================
 
-In prove mode the first two copies pass the base case to depth 2 and fail
+In prove mode the two core copies pass the base case to depth 2 and fail
 the induction step, as expected for a fault that takes more steps to reach.
 
 3 Credit accounting
@@ -676,6 +676,11 @@ them. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
 its default solver on ``gsf_voq_mgr.bmc``. An egress scheduler task that
 asserted only the five space properties took 288 s to the end of step 17,
 against 148 s for the whole task, so splitting was not adopted either.
+
+The RAM read check became unclocked with the refinement proofs, so that it
+also covers the last step of each bounded run. That costs time. Run side by
+side, ``gsf_credit_tbl.bmc`` took 110 s with the clocked check and 178 s
+with the unclocked one.
 
 Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,

@@ -680,7 +680,9 @@ against 148 s for the whole task, so splitting was not adopted either.
 The RAM read check became unclocked with the refinement proofs, so that it
 also covers the last step of each bounded run. That costs time. Run side by
 side, ``gsf_credit_tbl.bmc`` took 110 s with the clocked check and 178 s
-with the unclocked one.
+with the unclocked one, and ``gsf_egr_sched.bmc`` took 140 s and 195 s. Only
+the resequencer tasks need the last step covered, for the argument of
+section 2.4.
 
 Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,

@@ -24,9 +24,10 @@ start arbitrary. The SECDED RAM cores are replaced by error-free cores
 keep the port timing, return arbitrary data outside the read cycle and for a
 read of the address written in the same cycle of a two-port RAM, and assert
 that every port read returns a word written since the proof started (the RAM
-read check). The RAM read check is not clocked, so it covers the last step
-of a bounded run. Section 2.4 proves that the SECDED cores of the
-resequencer refine the error-free cores.
+read check). In the resequencer proofs the RAM read check is not clocked,
+so it covers the last step of a bounded run. The other harnesses check it
+one step after the read, which costs less solver time. Section 2.4 proves
+that the SECDED cores of the resequencer refine the error-free cores.
 
 Bounded proofs use ``abc bmc3`` and unbounded proofs ``abc pdr``, both on the
 gate-level model of ``formal/bitlevel.ys``. A depth of N means that no
@@ -682,7 +683,9 @@ also covers the last step of each bounded run. That costs time. Run side by
 side, ``gsf_credit_tbl.bmc`` took 110 s with the clocked check and 178 s
 with the unclocked one, and ``gsf_egr_sched.bmc`` took 140 s and 195 s. Only
 the resequencer tasks need the last step covered, for the argument of
-section 2.4.
+section 2.4, so only they define ``FV_READ_SAME_STEP``, and the credit table,
+egress scheduler and VOQ harnesses check the read one step later. The task
+times above were measured with the unclocked check in every harness.
 
 Two harnesses read signals inside their unit, all at RAM write ports or
 queue counters: the credit table harness (``wr_req``, ``wr_addr``,

@@ -81,11 +81,16 @@ module gsf_ram_1p_core #(
 
   // Every port read returns a word written since the proof started. Reach
   // runs and the refinement miter leave it out, so that only their own
-  // assertions can fail. The check is not clocked, so that it covers the
-  // last step of a bounded run.
+  // assertions can fail. The resequencer proofs check it in the step of the
+  // read, so that it covers the last step of a bounded run. Elsewhere it is
+  // checked one step later, which costs less solver time.
 `ifndef FV_REACH
 `ifndef FV_REFINE
+`ifdef FV_READ_SAME_STEP
   always @(*) begin
+`else
+  always @(posedge clk) begin
+`endif
     if (rst_n && port_read_reg) begin
       assert (read_written_reg);
     end

@@ -152,13 +152,26 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Link state
   // ----------------------------------------------------------------------------
-  wire             link_up;
-  wire             state_run;
-  wire             state_idle;
-  wire             running;
-  wire             flushing;
+  // The transmitter acts on its own copy of the link state, one cycle behind
+  // link health, so that the state does not pass through s_desc_ready,
+  // start_wait or the buffer read request into another unit
+  reg  [      2:0] link_state_reg;
 
-  assign link_up    = (link_state == `GSF_LINK_UP) || (link_state == `GSF_LINK_DRAINING);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_state_reg <= `GSF_LINK_DISABLED;
+    end else begin
+      link_state_reg <= link_state;
+    end
+  end
+
+  wire link_up;
+  wire state_run;
+  wire state_idle;
+  wire running;
+  wire flushing;
+
+  assign link_up    = (link_state_reg == `GSF_LINK_UP) || (link_state_reg == `GSF_LINK_DRAINING);
   assign state_run  = (state_reg == ST_RUN);
   assign state_idle = (state_reg == ST_IDLE);
   assign running    = state_run && link_up;
@@ -171,14 +184,20 @@ module gsf_link_tx #(
   wire          back_fire;
   wire          new_ok;
   wire          prep_flush;
+  wire          prep_block;
   wire [DW-1:0] launch_desc;
   wire          launch_mark;
   wire          source_ok;
 
   // New cells go out only while the link is up, so a draining link hands
   // its waiting descriptor back and drops the prepared one
-  assign new_ok = (link_state == `GSF_LINK_UP);
+  assign new_ok = (link_state_reg == `GSF_LINK_UP);
   assign prep_flush = rewind || back_fire || (!replay_active && !new_ok);
+
+  // A fetch starts only on registered state. One started in the cycle of a
+  // rewind or hand-back is dropped with the prepared cell, and its read
+  // returns untagged.
+  assign prep_block = !replay_active && (!new_ok || m_back_valid);
   assign launch_desc = replay_active ? replay_entry[DW-1:0] : wait_desc_reg;
   assign launch_mark = replay_active && replay_entry[DW];
   assign source_ok = replay_active ? replay_valid :
@@ -394,6 +413,7 @@ module gsf_link_tx #(
       .rst_n          (rst_n),
       .running        (running),
       .prep_flush     (prep_flush),
+      .prep_block     (prep_block),
       .source_ok      (source_ok),
       .launch_mark    (launch_mark),
       .launch         (launch),
@@ -461,6 +481,18 @@ module gsf_link_tx #(
   wire [  SEQ_W:0] cells_ahead;
   wire [      5:0] wait_sum;
   wire             wait_blocked;
+  reg              lcw_wait_reg;
+
+  // A link control word counts in the start wait from the cycle after its
+  // request, so the paired receiver does not reach the spray unit through
+  // this sum. A request that has just risen is missed for that one cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lcw_wait_reg <= 1'b0;
+    end else begin
+      lcw_wait_reg <= lcw_tx_req && !lcw_go && running;
+    end
+  end
 
   assign cur_left = cur_active_reg ? (5'd15 - {1'b0, cur_word_reg}) : 5'd0;
   assign fetch_left = {2'b00, FETCH_WAIT};
@@ -468,10 +500,9 @@ module gsf_link_tx #(
   assign replay_left = next_seq - replay_seq;
   assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_reg} +
       (replay_active ? {1'b0, replay_left} : {(SEQ_W + 1) {1'b0}});
-  assign wait_sum = {1'b0, first_left} + {5'd0, lcw_tx_req} +
+  assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_reg} +
       ((cells_ahead == {(SEQ_W + 1) {1'b0}}) ? 6'd0 : {1'b0, CELL_WORDS});
-  assign wait_blocked = (state_reg != ST_RUN) || (link_state != `GSF_LINK_UP) || !credit_ok ||
-      !list_ok ||
+  assign wait_blocked = !state_run || !new_ok || !credit_ok || !list_ok ||
       (cells_ahead > {{SEQ_W{1'b0}}, 1'b1});
 
   assign start_wait = (wait_blocked || wait_sum[5]) ? WAIT_MAX : wait_sum[4:0];
@@ -479,7 +510,7 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------
-  assign s_desc_ready = (state_reg == ST_RUN) && (link_state == `GSF_LINK_UP) && !wait_valid_reg;
+  assign s_desc_ready = state_run && new_ok && !wait_valid_reg;
   assign m_back_valid = wait_valid_reg && back_open_reg;
   assign m_back_desc = wait_desc_reg;
 

@@ -11,6 +11,7 @@ module gsf_link_tx_fetch (
     // Launch control
     input  wire running,
     input  wire prep_flush,
+    input  wire prep_block,
     input  wire source_ok,
     input  wire launch_mark,
     input  wire launch,
@@ -88,7 +89,7 @@ module gsf_link_tx_fetch (
   assign rd_free = !rd_out_reg || buf_rsp_valid;
   assign r_read = running && cur_active && !cur_r_sent && !cur_zero && rd_free &&
       (cur_word < WORD_R_FIRST);
-  assign prep_go = running && !prep_flush && !prep_valid_reg && source_ok && !lbuf_in_use &&
+  assign prep_go = running && !prep_block && !prep_valid_reg && source_ok && !lbuf_in_use &&
       (launch_mark || (rd_free && !r_read));
   assign l_read = prep_go && !launch_mark;
   assign rd_issue = r_read || l_read;
@@ -139,7 +140,7 @@ module gsf_link_tx_fetch (
       if (rd_issue) begin
         rd_out_reg  <= 1'b1;
         rd_half_reg <= r_read ? `GSF_HALF_R : `GSF_HALF_L;
-        rd_tag_reg  <= r_read ? TAG_CUR : TAG_PREP;
+        rd_tag_reg  <= r_read ? TAG_CUR : prep_flush ? TAG_NONE : TAG_PREP;
       end else if (buf_rsp_valid) begin
         rd_out_reg <= 1'b0;
         rd_tag_reg <= TAG_NONE;

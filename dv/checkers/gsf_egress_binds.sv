@@ -91,7 +91,6 @@ bind gsf_reasm gsf_reasm_chk #(
     .m_axis_tuser (m_axis_tuser),
     .dslot_req    (dslot_req),
     .dslot_valid  (dslot_valid),
-    .dslot_pop    (dslot_pop),
     .cslot_valid  (cslot_valid),
     .cslot_pop    (cslot_pop),
     .dslot        (dslot),

@@ -3,10 +3,11 @@
 // Checker binds for the link layer
 // ============================================================================
 
+// The transmitter acts on its registered copy of the link state
 bind gsf_link_tx gsf_link_tx_chk u_gsf_link_tx_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .link_state     (link_state),
+    .link_state     (link_state_reg),
     .s_desc_valid   (s_desc_valid),
     .s_desc_ready   (s_desc_ready),
     .start_wait     (start_wait),
@@ -52,7 +53,6 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .lcw_tx_done (lcw_tx_done),
     .dslot_req   (dslot_req),
     .dslot_valid (dslot_valid),
-    .dslot_pop   (dslot_pop),
     .dslot       (dslot),
     .cslot_valid (cslot_valid),
     .cslot_pop   (cslot_pop),
@@ -84,6 +84,8 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .cell_start  (start),
     .start_ctrl  (delim_ctrl),
     .start_fate  (start_fate),
+    .hdr_free    (hdr_free),
+    .slot_wait   (slot_wait_reg),
     .fin_valid   (fin_valid_reg),
     .fin_shed    (fin_shed_reg)
 );

@@ -13,7 +13,6 @@ module gsf_link_rx_chk (
     input logic                      lcw_tx_done,
     input logic                      dslot_req,
     input logic                      dslot_valid,
-    input logic                      dslot_pop,
     input logic [  `GSF_SLOT_W-1:0]  dslot,
     input logic                      cslot_valid,
     input logic                      cslot_pop,
@@ -45,18 +44,22 @@ module gsf_link_rx_chk (
     input logic                      cell_start,
     input logic                      start_ctrl,
     input logic [               2:0] start_fate,
+    input logic                      hdr_free,
+    input logic                      slot_wait,
     input logic                      fin_valid,
     input logic                      fin_shed
 );
 
   localparam integer WRITE_DEADLINE = `GSF_RX_WRITE_DEADLINE;
+  localparam logic [2:0] FATE_STORE = 3'd1;
+  localparam logic [2:0] FATE_NO_SLOT = 3'd2;
 
   // ----------------------------------------------------------------------------
   // Outputs known
   // ----------------------------------------------------------------------------
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({lcw_rx_valid, lcw_tx_req, dslot_pop, cslot_pop, buf_wr_valid, ret_valid, m_data_valid,
+      !$isunknown({lcw_rx_valid, lcw_tx_req, dslot_req, cslot_pop, buf_wr_valid, ret_valid, m_data_valid,
                    m_ctrl_valid, ev_cell_rx, ev_crc_err, ev_seq_err, ev_no_slot, ev_lcw_err}))
   else $error("gsf_link_rx_chk: output is X");
 
@@ -99,17 +102,17 @@ module gsf_link_rx_chk (
       $countones({m_data_valid, m_ctrl_valid, ret_valid}) <= 1)
   else $error("gsf_link_rx_chk: more than one hand-off at once");
 
-  data_slot_present :
-  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop |-> dslot_valid)
-  else $error("gsf_link_rx_chk: data slot popped while none is offered");
-
-  data_slot_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop |-> dslot_req)
-  else $error("gsf_link_rx_chk: data slot popped without a request");
-
+  // The request leaves from a flop the cycle after a data cell start, and
+  // the answer is due the cycle after that
   data_request_start :
-  assert property (@(posedge clk) disable iff (!rst_n) dslot_req |-> cell_start && !start_ctrl)
-  else $error("gsf_link_rx_chk: data slot requested outside a data cell start");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      dslot_req == $past(cell_start && !start_ctrl && start_fate == FATE_STORE))
+  else $error("gsf_link_rx_chk: data slot request not from a stored data cell start");
+
+  data_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      slot_wait == $past(dslot_req) && (slot_wait || !dslot_valid))
+  else $error("gsf_link_rx_chk: data slot answer outside its cycle");
 
   ctrl_slot_present :
   assert property (@(posedge clk) disable iff (!rst_n) cslot_pop |-> cslot_valid)
@@ -124,18 +127,17 @@ module gsf_link_rx_chk (
   // ----------------------------------------------------------------------------
   // Pools and hand-off
   // ----------------------------------------------------------------------------
-  localparam logic [2:0] FATE_NO_SLOT = 3'd2;
   localparam integer ORDER_DEPTH = 8;
   localparam integer ORDER_W = 3;
 
-  // A data cell is refused only when the shared stage has no slot left for
-  // it after the lower links' starts. A full hand-off
-  // would mean that the resequencer missed its bound, because a control cell
+  // A data cell is refused at its start only when the hand-off is full,
+  // and otherwise only by the shared stage's answer. A full hand-off would
+  // mean that the resequencer missed its bound, because a control cell
   // never waits in it.
   data_no_slot_pool_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cell_start && !start_ctrl && (start_fate == FATE_NO_SLOT) |-> !dslot_valid)
-  else $error("gsf_link_rx_chk: data cell dropped as NO_SLOT while its pool holds a slot");
+      cell_start && !start_ctrl && (start_fate == FATE_NO_SLOT) |-> !hdr_free)
+  else $error("gsf_link_rx_chk: data cell dropped as NO_SLOT before the stage answered");
 
   // Every slot taken leaves the hand-off exactly once, in the order taken
   logic [  `GSF_SLOT_W-1:0] order_slot [ORDER_DEPTH];
@@ -166,14 +168,14 @@ module gsf_link_rx_chk (
       order_head <= '0;
       order_used <= '0;
     end else begin
-      if (dslot_pop || cslot_pop) begin
+      if (dslot_valid || cslot_pop) begin
         order_slot[order_head+order_used[ORDER_W-1:0]] <= cslot_pop ? cslot : dslot;
         order_ctrl[order_head+order_used[ORDER_W-1:0]] <= cslot_pop;
       end
       if (hand_off) begin
         order_head <= order_head + 1'b1;
       end
-      order_used <= order_used + (dslot_pop || cslot_pop) - hand_off;
+      order_used <= order_used + (dslot_valid || cslot_pop) - hand_off;
     end
   end
 

@@ -31,7 +31,6 @@ module gsf_reasm_chk #(
     input logic [     `GSF_CLASS_W-1:0] m_axis_tuser,
     input logic [            LINKS-1:0] dslot_req,
     input logic [            LINKS-1:0] dslot_valid,
-    input logic [            LINKS-1:0] dslot_pop,
     input logic [            LINKS-1:0] cslot_valid,
     input logic [            LINKS-1:0] cslot_pop,
     input logic [LINKS*`GSF_SLOT_W-1:0] dslot,
@@ -161,19 +160,12 @@ module gsf_reasm_chk #(
       (cslot_valid == '0))
   else $error("gsf_reasm_chk: transfer before initialization ended");
 
-  dslot_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (dslot_pop & ~dslot_valid) == '0)
-  else $error("gsf_reasm_chk: data slot popped while none offered");
-
-  // The stage drops as many slots as were taken, oldest first, so an offer
-  // must answer a request and be taken in the same cycle
-  dslot_offer_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) (dslot_valid & ~dslot_req) == '0)
-  else $error("gsf_reasm_chk: data slot offered without a request");
-
-  dslot_offer_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) dslot_pop == dslot_valid)
-  else $error("gsf_reasm_chk: offered data slot not taken");
+  // A data slot is given only in the cycle after its request, and the
+  // receiver takes it without a reply
+  dslot_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      (dslot_valid & ~$past(dslot_req)) == '0)
+  else $error("gsf_reasm_chk: data slot given without a request");
 
   cslot_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (cslot_pop & ~cslot_valid) == '0)

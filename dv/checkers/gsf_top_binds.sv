@@ -82,7 +82,6 @@ bind gsf_top gsf_top_slots_chk #(
     .egress_init_done      (u_reasm.u_free.init_done_reg),
     .dslot_req             (dslot_req),
     .dslot_valid           (dslot_valid),
-    .dslot_pop             (dslot_pop),
     .dslot                 (dslot),
     .cslot_valid           (cslot_valid),
     .cslot_pop             (cslot_pop),

@@ -40,7 +40,6 @@ module gsf_top_slots_chk #(
     input logic                             egress_init_done,
     input logic [                LINKS-1:0] dslot_req,
     input logic [                LINKS-1:0] dslot_valid,
-    input logic [                LINKS-1:0] dslot_pop,
     input logic [    LINKS*`GSF_SLOT_W-1:0] dslot,
     input logic [                LINKS-1:0] cslot_valid,
     input logic [                LINKS-1:0] cslot_pop,
@@ -132,8 +131,10 @@ module gsf_top_slots_chk #(
   int             ingress_fetched;
   int             egress_fetched;
 
-  // Staged egress data slots, oldest first
+  // Staged egress data slots, oldest first, and the answers due next cycle
   int             egress_staged     [         $];
+  logic           answer_due        [    LINKS];
+  int             answer_slot       [    LINKS];
 
   initial begin
     ingress_active    = 1'b0;
@@ -338,6 +339,7 @@ module gsf_top_slots_chk #(
         egress_count[E_CTRL_FREE] = CTRL;
         egress_order.delete();
         egress_staged.delete();
+        for (int link = 0; link < LINKS; link++) answer_due[link] = 1'b0;
         for (int slot = CTRL; slot < EBUF_CELLS; slot++) egress_order.push_back(slot);
         if (egress_fetch) egress_fetched = egress_order.pop_front();
         egress_active <= 1'b1;
@@ -388,37 +390,41 @@ module gsf_top_slots_chk #(
           return_ctrl_slot(int'(egress_source_slot[source*SW+:SW]), source);
       end
 
+      // Answers to last cycle's data requests
+      for (int link = 0; link < LINKS; link++) begin
+        if (dslot_valid[link] != answer_due[link])
+          fault($sformatf(
+                "link %0d data slot request %0s, expected %0s",
+                link,
+                dslot_valid[link] ? "answered" : "refused",
+                answer_due[link] ? "answered" : "refused"
+                ));
+        else if (dslot_valid[link] && int'(dslot[link*SW+:SW]) != answer_slot[link])
+          fault($sformatf(
+                "link %0d given staged slot %0d, expected %0d",
+                link,
+                dslot[link*SW+:SW],
+                answer_slot[link]
+                ));
+      end
+
       // Takes by the receivers. Data requests are answered in link order from
       // the oldest staged slots, and a request is refused only when the
-      // requests ahead of it in the cycle use up the stage.
+      // requests ahead of it in the cycle use up the stage. A slot leaves the
+      // stage in the request cycle, and the answer follows a cycle later.
       asked = 0;
       for (int link = 0; link < LINKS; link++) begin
-        if (dslot_req[link]) begin
-          if (dslot_valid[link] != (asked < egress_staged.size()))
-            fault($sformatf(
-                  "link %0d data slot request %0s with %0d staged and %0d asked ahead",
-                  link,
-                  dslot_valid[link] ? "answered" : "refused",
-                  egress_staged.size(),
-                  asked
-                  ));
-          else if (dslot_valid[link] && int'(dslot[link*SW+:SW]) != egress_staged[asked])
-            fault($sformatf(
-                  "link %0d offered staged slot %0d, expected %0d",
-                  link,
-                  dslot[link*SW+:SW],
-                  egress_staged[asked]
-                  ));
-          asked++;
+        answer_due[link] = dslot_req[link] && (asked < egress_staged.size());
+        if (answer_due[link]) begin
+          answer_slot[link] = egress_staged[asked];
+          egress_move(answer_slot[link], E_FREE, E_RECEIVER, "data slot take");
         end
-        if (dslot_pop[link] && dslot_valid[link])
-          egress_move(int'(dslot[link*SW+:SW]), E_FREE, E_RECEIVER, "data slot take");
+        if (dslot_req[link]) asked++;
         if (cslot_pop[link] && cslot_valid[link])
           egress_move(int'(cslot[link*SW+:SW]), E_CTRL_FREE, E_CTRL_RECEIVER, "control slot take");
       end
       for (int link = 0; link < LINKS; link++) begin
-        if (dslot_pop[link] && dslot_valid[link] && egress_staged.size() != 0)
-          void'(egress_staged.pop_front());
+        if (answer_due[link]) void'(egress_staged.pop_front());
       end
 
       // A free FIFO read joins the stage after this cycle's takes

@@ -17,7 +17,6 @@ module gsf_reasm_free #(
     input  wire [            LINKS-1:0] dslot_req,
     output wire [            LINKS-1:0] dslot_valid,
     output wire [LINKS*`GSF_SLOT_W-1:0] dslot,
-    input  wire [            LINKS-1:0] dslot_pop,
     output wire [            LINKS-1:0] cslot_valid,
     output wire [LINKS*`GSF_SLOT_W-1:0] cslot,
     input  wire [            LINKS-1:0] cslot_pop,
@@ -222,8 +221,10 @@ module gsf_reasm_free #(
   // Staged data slots
   // ----------------------------------------------------------------------------
   // The staged slots are shared, so a slot is never stranded in an idle
-  // receiver while another receiver starts a granted cell. Starting
-  // receivers take the oldest staged slots in link order, one each.
+  // receiver while another receiver starts a granted cell. Requesting
+  // receivers get the oldest staged slots in link order, one each. The
+  // answer is registered and leaves the stage with it, because a receiver
+  // always takes the slot it asked for.
   reg [LINKS-1:0] offer;
   reg [LINKS*STAGE_IW-1:0] offer_rank;
   reg [STAGE_CW-1:0] ahead;
@@ -237,7 +238,18 @@ module gsf_reasm_free #(
       offer[link_index] = dslot_req[link_index] && (ahead < stage_count_reg);
       offer_rank[link_index*STAGE_IW+:STAGE_IW] = ahead[STAGE_IW-1:0];
       ahead = ahead + {{(STAGE_CW - 1) {1'b0}}, dslot_req[link_index]};
-      taken = taken + {{(STAGE_CW - 1) {1'b0}}, dslot_pop[link_index]};
+      taken = taken + {{(STAGE_CW - 1) {1'b0}}, offer[link_index]};
+    end
+  end
+
+  reg [LINKS-1:0] answer_valid_reg;
+  reg [LINKS*SW-1:0] answer_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid_reg <= {LINKS{1'b0}};
+    end else begin
+      answer_valid_reg <= offer;
     end
   end
 
@@ -246,11 +258,16 @@ module gsf_reasm_free #(
     for (link = 0; link < LINKS; link = link + 1) begin : g_dslot
       wire [STAGE_IW-1:0] rank = offer_rank[link*STAGE_IW+:STAGE_IW];
 
-      assign dslot[link*SW+:SW] = stage_slot_reg[rank*SW+:SW];
+      always @(posedge clk) begin
+        if (offer[link]) begin
+          answer_slot_reg[link*SW+:SW] <= stage_slot_reg[rank*SW+:SW];
+        end
+      end
     end
   endgenerate
 
-  assign dslot_valid = offer;
+  assign dslot_valid = answer_valid_reg;
+  assign dslot = answer_slot_reg;
 
   // An entry that is uncorrectable in both copies names no known slot. It is
   // dropped and the slot it held leaks until reset. The free count loses it

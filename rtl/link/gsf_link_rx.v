@@ -49,7 +49,6 @@ module gsf_link_rx #(
     output wire                   dslot_req,
     input  wire                   dslot_valid,
     input  wire [`GSF_SLOT_W-1:0] dslot,
-    output wire                   dslot_pop,
     input  wire                   cslot_valid,
     input  wire [`GSF_SLOT_W-1:0] cslot,
     output wire                   cslot_pop,
@@ -132,9 +131,20 @@ module gsf_link_rx #(
     in_ctl_reg  <= pcs_rx_ctl;
   end
 
+  // Link state copy, one cycle behind link health as in the transmitter
+  reg [2:0] link_state_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_state_reg <= `GSF_LINK_DISABLED;
+    end else begin
+      link_state_reg <= link_state;
+    end
+  end
+
   wire running;
 
-  assign running = (link_state == `GSF_LINK_UP) || (link_state == `GSF_LINK_DRAINING);
+  assign running = (link_state_reg == `GSF_LINK_UP) || (link_state_reg == `GSF_LINK_DRAINING);
 
   // ----------------------------------------------------------------------------
   // Registers
@@ -166,6 +176,11 @@ module gsf_link_rx #(
   reg  [       `GSF_POS_W-1:0] hdr_pos_reg;
   reg  [      `GSF_BCNT_W-1:0] hdr_bcnt_reg;
   reg  [                  1:0] tag_reg;
+
+  // Data slot request and its answer two cycles after the cell start
+  reg                          slot_ask_reg;
+  reg                          slot_wait_reg;
+  reg                          cslot_pop_reg;
 
   // Finished cell waiting for the hand-off stage
   reg                          held_valid_reg;
@@ -291,11 +306,14 @@ module gsf_link_rx #(
 
   assign start_seq = in_data_reg[`GSF_HDR_LSEQ];
   assign start_step = start_seq - expect_reg;
-  assign slot_there = delim_ctrl ? cslot_valid : dslot_valid;
+  // A data cell is taken as stored until the stage answers. The control
+  // slot just popped stays offered until the stage sees the pop.
+  assign slot_there = !delim_ctrl || (cslot_valid && !cslot_pop_reg);
   // Two finished cells can wait for the hand-off, so a consumer has about
   // two cell times to take a descriptor before a new cell finds no room.
   assign fin_take = held_valid_reg && !fin_valid_reg;
-  assign held_take = hdr_valid_reg && hdr_done_reg && (!held_valid_reg || fin_take);
+  assign held_take = hdr_valid_reg && hdr_done_reg && !slot_ask_reg && !slot_wait_reg &&
+      (!held_valid_reg || fin_take);
   assign hdr_free = !hdr_valid_reg || held_take;
   assign start = is_delim && running;
 
@@ -307,8 +325,6 @@ module gsf_link_rx #(
   assign start_dropped = !delim_ctrl && ({1'b0, start_src} < NODE_LIMIT)
                        && drop_source[start_src_index];
 
-  // A data cell asks the shared stage for a slot in its start cycle, and
-  // dslot_valid answers in the same cycle.
   assign data_start = start && !delim_ctrl && (start_step == {SEQ_W{1'b0}}) && !start_dropped
                     && hdr_free;
 
@@ -325,6 +341,28 @@ module gsf_link_rx #(
   end
 
   assign store_start = start && (start_fate == FATE_STORE);
+
+  // ----------------------------------------------------------------------------
+  // Data slot request
+  // ----------------------------------------------------------------------------
+  // The request leaves from a flop in the cycle after the start, and the
+  // stage answers from its own flops one cycle later. A refused cell runs on
+  // as NO_SLOT and gives up its header.
+  wire slot_refused;
+
+  assign slot_refused = slot_wait_reg && !dslot_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_ask_reg  <= 1'b0;
+      slot_wait_reg <= 1'b0;
+      cslot_pop_reg <= 1'b0;
+    end else begin
+      slot_ask_reg  <= data_start;
+      slot_wait_reg <= slot_ask_reg;
+      cslot_pop_reg <= store_start && delim_ctrl;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // CRC-16 over header bytes 1 to 5 and the payload
@@ -430,8 +468,13 @@ module gsf_link_rx #(
     end else if (cell_end) begin
       in_cell_reg <= 1'b0;
       fate_reg    <= FATE_IGNORE;
-    end else if (cell_word) begin
-      word_index_reg <= word_index_reg + 4'd1;
+    end else begin
+      if (cell_word) begin
+        word_index_reg <= word_index_reg + 4'd1;
+      end
+      if (slot_refused && storing) begin
+        fate_reg <= FATE_NO_SLOT;
+      end
     end
   end
 
@@ -467,7 +510,7 @@ module gsf_link_rx #(
         hdr_good_reg  <= 1'b0;
         hdr_bad_reg   <= 1'b0;
         tag_reg       <= tag_reg + 2'd1;
-      end else if (held_take) begin
+      end else if (held_take || slot_refused) begin
         hdr_valid_reg <= 1'b0;
       end
       if (!store_start) begin
@@ -483,10 +526,14 @@ module gsf_link_rx #(
   end
 
   always @(posedge clk) begin
+    if (store_start && delim_ctrl) begin
+      hdr_slot_reg <= cslot;
+    end else if (slot_wait_reg && dslot_valid) begin
+      hdr_slot_reg <= dslot;
+    end
     if (store_start) begin
       hdr_ctrl_reg  <= delim_ctrl;
       hdr_tag_reg   <= tag_reg;
-      hdr_slot_reg  <= delim_ctrl ? cslot : dslot;
       hdr_src_reg   <= in_data_reg[`GSF_HDR_SRC];
       hdr_class_reg <= in_data_reg[`GSF_HDR_CLASS];
       hdr_fseq_reg  <= {{(`GSF_FSEQ_W - 3) {1'b0}}, in_data_reg[31:29]};
@@ -743,9 +790,8 @@ module gsf_link_rx #(
   assign lcw_tx_nak = nak_pending_reg;
   assign lcw_tx_limit = expect_reg + LIMIT_AHEAD;
 
-  assign dslot_req = data_start;
-  assign dslot_pop = store_start && !delim_ctrl;
-  assign cslot_pop = store_start && delim_ctrl;
+  assign dslot_req = slot_ask_reg;
+  assign cslot_pop = cslot_pop_reg;
 
   assign buf_wr_valid = l_pend_reg || r_pend_reg;
   assign buf_wr_half = wr_sel_reg ? `GSF_HALF_R : `GSF_HALF_L;
@@ -765,10 +811,34 @@ module gsf_link_rx #(
     fin_bcnt_reg[3:0], fin_fseq_reg[`GSF_MASK_W-1:0], fin_class_reg, fin_src_reg, fin_slot_reg
   };
 
-  assign ev_cell_rx = (cell_good || dropped_ok) && running;
-  assign ev_crc_err = running && crc_error;
-  assign ev_seq_err = running && seq_error;
-  assign ev_no_slot = running && no_slot;
-  assign ev_lcw_err = running && lcw_bad;
+  // Events leave from flops, because a late buffer write reaches NO_SLOT
+  // through the overrun check
+  reg ev_cell_rx_reg;
+  reg ev_crc_err_reg;
+  reg ev_seq_err_reg;
+  reg ev_no_slot_reg;
+  reg ev_lcw_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_cell_rx_reg <= 1'b0;
+      ev_crc_err_reg <= 1'b0;
+      ev_seq_err_reg <= 1'b0;
+      ev_no_slot_reg <= 1'b0;
+      ev_lcw_err_reg <= 1'b0;
+    end else begin
+      ev_cell_rx_reg <= (cell_good || dropped_ok) && running;
+      ev_crc_err_reg <= running && crc_error;
+      ev_seq_err_reg <= running && seq_error;
+      ev_no_slot_reg <= running && no_slot;
+      ev_lcw_err_reg <= running && lcw_bad;
+    end
+  end
+
+  assign ev_cell_rx = ev_cell_rx_reg;
+  assign ev_crc_err = ev_crc_err_reg;
+  assign ev_seq_err = ev_seq_err_reg;
+  assign ev_no_slot = ev_no_slot_reg;
+  assign ev_lcw_err = ev_lcw_err_reg;
 
 endmodule

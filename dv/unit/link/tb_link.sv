@@ -256,7 +256,6 @@ module tb_link;
   wire                     dslot_req       [PORTS];
   reg                      dslot_valid     [PORTS];
   reg  [           SW-1:0] dslot           [PORTS];
-  wire                     dslot_pop       [PORTS];
   reg                      cslot_valid     [PORTS];
   reg  [           SW-1:0] cslot           [PORTS];
   wire                     cslot_pop       [PORTS];
@@ -410,7 +409,6 @@ module tb_link;
             .dslot_req       (dslot_req[K]),
             .dslot_valid     (dslot_valid[K]),
             .dslot           (dslot[K]),
-            .dslot_pop       (dslot_pop[K]),
             .cslot_valid     (cslot_valid[K]),
             .cslot           (cslot[K]),
             .cslot_pop       (cslot_pop[K]),
@@ -1161,12 +1159,12 @@ module tb_link;
       integer n, s;
       n = node_of(k);
       if (rst_n) begin
-        // Slot pops
-        if (dslot_pop[k]) begin
-          if (!dslot_valid[k]) fail($sformatf("rx %0d: data slot popped while empty", k));
+        // Slot takes. A data slot is given for one cycle, the cycle after its
+        // request, and the receiver takes it then.
+        if (dslot_valid[k]) begin
           eg_owner[n][dslot[k]] = k;
-          dslot_valid[k] <= 1'b0;
         end
+        dslot_valid[k] <= 1'b0;
         if (cslot_pop[k]) begin
           if (!cslot_valid[k]) fail($sformatf("rx %0d: control slot popped while empty", k));
           eg_owner[n][cslot[k]] = k;
@@ -1177,7 +1175,7 @@ module tb_link;
         end else if (slot_starve && ($urandom % 300) == 0) begin
           starve_left[k] = 40;
         end
-        if ((!dslot_valid[k] || dslot_pop[k]) && starve_left[k] == 0) begin
+        if (dslot_req[k] && starve_left[k] == 0) begin
           s = take_eg_slot(n, 0);
           if (s >= 0) begin
             dslot[k]       <= s;

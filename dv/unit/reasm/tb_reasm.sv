@@ -67,9 +67,10 @@ module tb_reasm;
   logic [       LINKS-1:0] dslot_req;
   logic [       LINKS-1:0] dslot_valid;
   logic [    LINKS*SW-1:0] dslot;
-  logic [       LINKS-1:0] dslot_pop;
   logic [       LINKS-1:0] data_ask;
   logic                    side_ask;
+  logic [       LINKS-1:0] data_wait;
+  logic                    side_wait;
   logic [       LINKS-1:0] cslot_valid;
   logic [    LINKS*SW-1:0] cslot;
   logic [       LINKS-1:0] cslot_pop;
@@ -139,7 +140,6 @@ module tb_reasm;
   );
 
   assign dslot_req = data_ask | {side_ask, {(LINKS - 1) {1'b0}}};
-  assign dslot_pop = dslot_req & dslot_valid;
 
   gsf_reasm #(
       .NODES     (NODES),
@@ -181,7 +181,6 @@ module tb_reasm;
       .dslot_req     (dslot_req),
       .dslot_valid   (dslot_valid),
       .dslot         (dslot),
-      .dslot_pop     (dslot_pop),
       .cslot_valid   (cslot_valid),
       .cslot         (cslot),
       .cslot_pop     (cslot_pop),
@@ -626,6 +625,7 @@ module tb_reasm;
   bit     out_open;
   int     out_tid;
   int     out_tuser;
+  int     asks_out;
 
   always @(posedge clk) begin
     if (rst_n && init_done) begin
@@ -651,11 +651,12 @@ module tb_reasm;
       end
 
       // A link asks for a slot one cycle and takes the cell at the queue head
-      // when the stage answers, which is the receiver's start cycle. Takes
-      // come first, so a new ask sees the head that it will take.
+      // when the stage answers, one cycle later. Takes come first, so a new
+      // ask sees the head that it will take.
       for (int link = 0; link < LINKS; link++) begin
-        if (data_ask[link]) begin
-          data_ask[link] <= 1'b0;
+        data_ask[link]  <= 1'b0;
+        data_wait[link] <= data_ask[link];
+        if (data_wait[link]) begin
           if (dslot_valid[link]) begin
             link_cell[link] = stim.queue.pop_front();
             link_cell[link].slot = int'(dslot[link*SW+:SW]);
@@ -673,12 +674,18 @@ module tb_reasm;
         end
       end
 
+      // An ask still unanswered will take the head first, so a new ask looks
+      // past it. A lost or dropped cell leaves the head only with no ask
+      // unanswered, to keep the order of the queue.
+      asks_out = $countones(data_ask);
       for (int link = 0; link < LINKS; link++) begin
-        if (!data_ask[link] && link_stage[link] == 0 && stim.queue.size() != 0 &&
-            link == (cycle % LINKS)) begin
-          if (stim.queue[0].lost || stim.queue[0].drop) begin
-            release_queue[stim.queue[0].flow].push_back(stim.queue[0]);
-            void'(stim.queue.pop_front());
+        if (!data_ask[link] && !data_wait[link] && link_stage[link] == 0 &&
+            stim.queue.size() > asks_out && link == (cycle % LINKS)) begin
+          if (stim.queue[asks_out].lost || stim.queue[asks_out].drop) begin
+            if (asks_out == 0) begin
+              release_queue[stim.queue[0].flow].push_back(stim.queue[0]);
+              void'(stim.queue.pop_front());
+            end
           end else begin
             data_ask[link] <= 1'b1;
           end
@@ -767,8 +774,9 @@ module tb_reasm;
           end
         end
       end
-      if (side_ask) begin
-        side_ask <= 1'b0;
+      side_ask  <= 1'b0;
+      side_wait <= side_ask;
+      if (side_wait) begin
         if (dslot_valid[LINKS-1]) begin
           if (slot_held[dslot[(LINKS-1)*SW+:SW]]) fail("slot handed out twice");
           slot_held[dslot[(LINKS-1)*SW+:SW]] = 1'b1;
@@ -781,7 +789,7 @@ module tb_reasm;
             rsq_free_slot  <= dslot[(LINKS-1)*SW+:SW];
           end
         end
-      end else if (link_stage[LINKS-1] == 0 && !ret_valid[LINKS-1] && !rsq_free_valid &&
+      end else if (!side_ask && link_stage[LINKS-1] == 0 && !ret_valid[LINKS-1] && !rsq_free_valid &&
                    side_on && (cycle % LINKS) != LINKS - 1 && ($urandom % 100) < 2) begin
         side_ask <= 1'b1;
       end
@@ -960,6 +968,8 @@ module tb_reasm;
     rx_wr_valid    = '0;
     data_ask       = '0;
     side_ask       = 1'b0;
+    data_wait      = '0;
+    side_wait      = 1'b0;
     cslot_pop      = '0;
     ret_valid      = '0;
     rsq_free_valid = 1'b0;
@@ -1238,6 +1248,8 @@ module tb_reasm;
     m_axis_tready  = 1'b1;
     data_ask       = '0;
     side_ask       = 1'b0;
+    data_wait      = '0;
+    side_wait      = 1'b0;
     cslot_pop      = '0;
     ret_valid      = '0;
     ret_slot       = '0;

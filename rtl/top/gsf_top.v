@@ -260,7 +260,6 @@ module gsf_top #(
   wire [LINKS-1:0]            dslot_req;
   wire [LINKS-1:0]            dslot_valid;
   wire [LINKS*SW-1:0]         dslot;
-  wire [LINKS-1:0]            dslot_pop;
   wire [LINKS-1:0]            cslot_valid;
   wire [LINKS*SW-1:0]         cslot;
   wire [LINKS-1:0]            cslot_pop;
@@ -690,24 +689,44 @@ module gsf_top #(
       .ecc_uncorr (ecc_uncorr[`GSF_ECC_REPLAY])
   );
 
-  // Descriptors handed back by failed links, one at a time
-  wire [LINKS-1:0]            tx_back_ready_raw;
-  wire [$clog2(LINKS)-1:0]    back_idx;
+  // Descriptors handed back by failed links, one at a time. The grant is
+  // registered, so a transmitter's request and the spray unit's ready never
+  // meet in the choice in one cycle. A grant is held until its descriptor
+  // is taken, and the next link is chosen among the others meanwhile.
+  wire [LINKS-1:0]            back_req;
+  wire [LINKS-1:0]            back_pick;
+  wire [$clog2(LINKS)-1:0]    back_pick_idx;
+  wire                        back_hold;
+  reg  [LINKS-1:0]            back_grant_reg;
+  reg  [$clog2(LINKS)-1:0]    back_idx_reg;
+
+  assign back_req  = tx_back_valid & ~back_grant_reg;
+  assign back_hold = back_valid && !back_ready;
 
   gsf_rr_arb #(
       .N (LINKS)
   ) u_back_arb (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req       (tx_back_valid),
-      .grant     (tx_back_ready_raw),
-      .grant_idx (back_idx),
-      .accept    (back_valid & back_ready)
+      .req       (back_req),
+      .grant     (back_pick),
+      .grant_idx (back_pick_idx),
+      .accept    (!back_hold)
   );
 
-  assign back_valid    = |tx_back_valid;
-  assign back_desc     = tx_back_desc[back_idx*DW+:DW];
-  assign tx_back_ready = tx_back_ready_raw & {LINKS{back_ready}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_grant_reg <= {LINKS{1'b0}};
+      back_idx_reg   <= {$clog2(LINKS){1'b0}};
+    end else if (!back_hold) begin
+      back_grant_reg <= back_pick;
+      back_idx_reg   <= back_pick_idx;
+    end
+  end
+
+  assign back_valid    = |(back_grant_reg & tx_back_valid);
+  assign back_desc     = tx_back_desc[back_idx_reg*DW+:DW];
+  assign tx_back_ready = back_grant_reg & {LINKS{back_ready}};
 
   genvar link;
   generate
@@ -795,7 +814,6 @@ module gsf_top #(
           .dslot_req        (dslot_req[link]),
           .dslot_valid      (dslot_valid[link]),
           .dslot            (dslot[link*SW+:SW]),
-          .dslot_pop        (dslot_pop[link]),
           .cslot_valid      (cslot_valid[link]),
           .cslot            (cslot[link*SW+:SW]),
           .cslot_pop        (cslot_pop[link]),
@@ -951,7 +969,6 @@ module gsf_top #(
       .dslot_req      (dslot_req),
       .dslot_valid    (dslot_valid),
       .dslot          (dslot),
-      .dslot_pop      (dslot_pop),
       .cslot_valid    (cslot_valid),
       .cslot          (cslot),
       .cslot_pop      (cslot_pop),

@@ -880,10 +880,11 @@ until it accepts sequence E again. Later LCWs of that episode carry NAK
 clear, so a second error in one episode, or a lost NAK, is recovered by the
 far end's replay timeout.
 
-The receiver takes an egress slot at word 0 of a cell, from the data pool
-for a data cell and from the control pool for a control cell. A cell that
-finds no slot in its pool, and would have been accepted, is dropped but
-counted in E as if accepted, so the link does not stall. It is counted as
+The receiver claims an egress slot at word 0 of a cell, from the data pool
+for a data cell and from the control pool for a control cell, and holds it
+by word 2. A cell that finds no slot in its pool, and would have been
+accepted, is dropped but counted in E as if accepted, so the link does not
+stall. It is counted as
 ``NO_SLOT`` and raises the ``NO_SLOT`` interrupt. A cell whose buffer write
 misses the ten-cycle deadline is handled in the same way and also counts
 ``WRITE_LATE``. A cell is handed to the resequencer or the peer controller
@@ -891,8 +892,11 @@ only after both of its halves are written.
 
 Data slots are taken from a stage of LINKS free slots that the egress fills
 from its free FIFO and that all receivers of the node share. A receiver
-asks the stage for a slot in the cycle of word 0 and is answered in the
-same cycle. When several receivers start data cells in one cycle, they take
+asks the stage for a slot from a register in the cycle after word 0, and
+the stage answers from its own register one cycle later. The answer is
+either a slot, which the receiver always takes, or a refusal, after which
+the cell runs on as ``NO_SLOT``. A slot leaves the free data slots in the
+cycle of the request. When several receivers ask in one cycle, they get
 the oldest staged slots in link order, one each. No staged slot is
 therefore held by a receiver that has no cell for it. The stage takes one
 slot per cycle from the free FIFO while no slot is being returned, and at
@@ -903,7 +907,9 @@ cell always finds a staged slot. A data cell is dropped as ``NO_SLOT`` only
 when it was sent without a grant, when it finds the hand-off full, or when
 a free FIFO entry was lost to a double-bit error in both copies (section
 11.3) while no unreserved space was left. Control slots are taken from the
-control pool in advance, one for each receiver.
+control pool in advance, one for each receiver. A receiver reports the
+control slot it used from a register in the cycle after word 0, and the
+pool gives it the next one at least two cycles later.
 
 A receiver holds at most three cells between slot and hand-off, so the
 resequencer must take each data cell before the third cell behind it
@@ -958,6 +964,10 @@ Each link is in one of the states given in this table.
    * - 4
      - Down
      - As disabled.
+
+The transmitter and receiver of a link act on its state one cycle after
+the state changes, so a cell may start, and a descriptor may be taken, in
+the first cycle of draining or down.
 
 The transitions and their causes are given in this table. A link trains
 only after ``STATUS.INIT_DONE`` is set. The failure causes are those of
@@ -1239,8 +1249,10 @@ sources: control cells, descriptors handed back by links that left up, and
 data cells. Each source has a one-entry holding register in front of the
 choice, so a descriptor that finds no qualifying link is taken and held
 there, and the next descriptor of that source waits until it is placed. A
-link that leaves up offers its waiting descriptor back from the following
-cycle.
+link that leaves up offers its waiting descriptor back from the second
+cycle after it leaves up. The offers of several links are granted one at
+a time, round-robin, from a grant registered in the cycle before, so the
+spray unit sees a descriptor handed back from the third cycle.
 
 6.9 Flush
 ---------
@@ -2938,10 +2950,11 @@ table.
      - An answer for a slot the cursor has left is discarded and the read
        is issued again.
    * - Two or more links completing cells in one cycle
-     - Each receiver takes slots from its own supply, so no two share a
-       slot. Their buffer writes are arbitrated, and each completes within
-       ten cycles. The order in which the resequencer takes them is free,
-       and order within a flow comes from flow sequences only.
+     - Each receiver holds its own slot, given by the shared stage in link
+       order, so no two share a slot. Their buffer writes are arbitrated,
+       and each completes within ten cycles. The order in which the
+       resequencer takes them is free, and order within a flow comes from
+       flow sequences only.
    * - Egress buffer writes and reads on one bank
      - The buffer has four banks, the L and R halves of the even slots and
        of the odd slots. On each bank receiver writes go first,
@@ -3022,4 +3035,5 @@ table.
      - Withdrawn and placed again on another link.
    * - Link failure with descriptors waiting
      - The waiting descriptor is sprayed again on another link with its
-       flow sequence unchanged.
+       flow sequence unchanged. When several links hand descriptors back
+       at once, the order in which they are placed again is free.

@@ -106,9 +106,10 @@ events that move a slot in and out of each.
 
 The checker also follows the staged egress data slots. A free FIFO read
 joins the stage after the takes of its cycle. Data slot requests must be
-answered in link order from the oldest staged slots, and a request may be
-refused only when the requests ahead of it in the same cycle have used up
-the stage.
+answered in the next cycle, in link order from the oldest staged slots, and
+a request may be refused only when the requests ahead of it in the same
+cycle have used up the stage. A data slot leaves the free list in the cycle
+of its request.
 
 At the end of every system test, ``check_idle_space`` in the testbench
 environment asks the checker of each node for its idle report. Once the

@@ -226,9 +226,6 @@ module gsf_link_rx #(
   reg  [                  2:0] ack_cells_reg;
   reg                          nak_pending_reg;
   reg                          running_reg;
-  reg                          due_raised_reg;
-  reg                          nak_raised_reg;
-  reg                          take_prev_reg;
 
   // ----------------------------------------------------------------------------
   // Word decode
@@ -722,10 +719,8 @@ module gsf_link_rx #(
   wire alive_due;
   wire lcw_due;
 
-  // lcw_tx_done reports a word sent in the cycle before, with the ACK and
-  // NAK of that cycle. A NAK, an entry to up or a cell accepted in that cycle
-  // is therefore kept for the next word. The cell count and the timers
-  // restart with lcw_tx_done, so they only raise a new request without it.
+  // The cell count and the timers restart when a word goes out, so they only
+  // raise a new request in a cycle without lcw_tx_done.
   assign timer_due = (ack_cells_reg != 3'd0) && (ack_timer_reg >= cfg_ack_timer);
   assign alive_due = (alive_timer_reg == ALIVE_LAST);
   assign lcw_due = (running && !running_reg) || nak_start ||
@@ -741,18 +736,6 @@ module gsf_link_rx #(
 
   always @(posedge clk) begin
     if (!rst_n || !running) begin
-      due_raised_reg <= 1'b0;
-      nak_raised_reg <= 1'b0;
-      take_prev_reg  <= 1'b0;
-    end else begin
-      due_raised_reg <= (running && !running_reg) || nak_start;
-      nak_raised_reg <= nak_start;
-      take_prev_reg  <= take_expected;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || !running) begin
       lcw_req_reg     <= 1'b0;
       nak_pending_reg <= 1'b0;
       ack_timer_reg   <= 16'd0;
@@ -761,20 +744,20 @@ module gsf_link_rx #(
     end else begin
       if (lcw_due) begin
         lcw_req_reg <= 1'b1;
-      end else if (lcw_tx_done && !due_raised_reg) begin
+      end else if (lcw_tx_done) begin
         lcw_req_reg <= 1'b0;
       end
 
       if (nak_start) begin
         nak_pending_reg <= 1'b1;
-      end else if (lcw_tx_done && !nak_raised_reg) begin
+      end else if (lcw_tx_done) begin
         nak_pending_reg <= 1'b0;
       end
 
       if (lcw_tx_done) begin
         ack_timer_reg   <= 16'd0;
         alive_timer_reg <= 8'd0;
-        ack_cells_reg   <= {2'b00, take_expected} + {2'b00, take_prev_reg};
+        ack_cells_reg   <= {2'b00, take_expected};
       end else begin
         if ((ack_cells_reg != 3'd0) && (ack_timer_reg != 16'hFFFF)) begin
           ack_timer_reg <= ack_timer_reg + 16'd1;

@@ -66,11 +66,9 @@ module gsf_link_tx_fetch (
   reg           prep_uncorr_reg;
   reg  [   2:0] prep_age_reg;
 
-  reg  [   1:0] rd_count_reg;
+  reg           rd_out_reg;
   reg           rd_half_reg;
   reg  [   1:0] rd_tag_reg;
-  reg           rd_next_half_reg;
-  reg  [   1:0] rd_next_tag_reg;
   reg           lbuf_valid_reg;
   reg           rbuf_valid_reg;
   reg  [HW-1:0] lbuf_reg;
@@ -87,10 +85,8 @@ module gsf_link_tx_fetch (
   wire          rsp_l;
   wire          rsp_r;
 
-  // Two reads may be in flight and are answered in order, so a read is
-  // issued without looking at this cycle's answer
   assign lbuf_in_use = cur_active && (cur_word < WORD_L_LAST);
-  assign rd_free = (rd_count_reg != 2'd2);
+  assign rd_free = !rd_out_reg || buf_rsp_valid;
   assign r_read = running && cur_active && !cur_r_sent && !cur_zero && rd_free &&
       (cur_word < WORD_R_FIRST);
   assign prep_go = running && !prep_block && !prep_valid_reg && source_ok && !lbuf_in_use &&
@@ -133,61 +129,25 @@ module gsf_link_tx_fetch (
   end
 
   // ----------------------------------------------------------------------------
-  // Buffer reads, two in flight
+  // Buffer reads, one in flight
   // ----------------------------------------------------------------------------
-  // A prepared cell's reads belong to the cell in transmission once it
-  // launches, and to nobody once it is dropped
-  function [1:0] retag;
-    input [1:0] tag;
-    begin
-      if (!running || (prep_flush && (tag == TAG_PREP))) begin
-        retag = TAG_NONE;
-      end else if (launch) begin
-        retag = (tag == TAG_PREP) ? TAG_CUR : TAG_NONE;
-      end else begin
-        retag = tag;
-      end
-    end
-  endfunction
-
-  wire [1:0] issue_tag;
-  wire       issue_half;
-  wire [1:0] head_tag;
-  wire [1:0] next_tag;
-
-  assign issue_tag  = r_read ? TAG_CUR : prep_flush ? TAG_NONE : TAG_PREP;
-  assign issue_half = r_read ? `GSF_HALF_R : `GSF_HALF_L;
-  assign head_tag   = retag(rd_tag_reg);
-  assign next_tag   = retag(rd_next_tag_reg);
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_count_reg     <= 2'd0;
-      rd_half_reg      <= 1'b0;
-      rd_tag_reg       <= TAG_NONE;
-      rd_next_half_reg <= 1'b0;
-      rd_next_tag_reg  <= TAG_NONE;
+      rd_out_reg  <= 1'b0;
+      rd_half_reg <= 1'b0;
+      rd_tag_reg  <= TAG_NONE;
     end else begin
-      rd_count_reg <= rd_count_reg + {1'b0, rd_issue} - {1'b0, buf_rsp_valid};
-      if (buf_rsp_valid) begin
-        if (rd_count_reg == 2'd2) begin
-          rd_half_reg <= rd_next_half_reg;
-          rd_tag_reg  <= next_tag;
-        end else begin
-          rd_half_reg <= issue_half;
-          rd_tag_reg  <= rd_issue ? issue_tag : TAG_NONE;
-        end
-      end else if (rd_count_reg == 2'd0) begin
-        rd_half_reg <= issue_half;
-        rd_tag_reg  <= rd_issue ? issue_tag : TAG_NONE;
-      end else begin
-        rd_tag_reg <= head_tag;
-        if (rd_issue) begin
-          rd_next_half_reg <= issue_half;
-          rd_next_tag_reg  <= issue_tag;
-        end else begin
-          rd_next_tag_reg <= next_tag;
-        end
+      if (rd_issue) begin
+        rd_out_reg  <= 1'b1;
+        rd_half_reg <= r_read ? `GSF_HALF_R : `GSF_HALF_L;
+        rd_tag_reg  <= r_read ? TAG_CUR : prep_flush ? TAG_NONE : TAG_PREP;
+      end else if (buf_rsp_valid) begin
+        rd_out_reg <= 1'b0;
+        rd_tag_reg <= TAG_NONE;
+      end else if (!running || (prep_flush && (rd_tag_reg == TAG_PREP))) begin
+        rd_tag_reg <= TAG_NONE;
+      end else if (launch) begin
+        rd_tag_reg <= (rd_tag_reg == TAG_PREP) ? TAG_CUR : TAG_NONE;
       end
     end
   end
@@ -236,7 +196,7 @@ module gsf_link_tx_fetch (
   // Outputs
   // ----------------------------------------------------------------------------
   assign prep_zero  = prep_zero_reg;
-  assign rd_out     = (rd_count_reg != 2'd0);
+  assign rd_out     = rd_out_reg;
   assign lbuf_valid = lbuf_valid_reg;
   assign rbuf_valid = rbuf_valid_reg;
   assign lbuf       = lbuf_reg;

@@ -750,9 +750,42 @@ before placement. The large unit has not been laid out clean.
 The link transmitter's event outputs (``ev_cell_tx``, ``ev_replay``,
 ``ev_replay_limit``, ``ev_cell_lost`` and ``ev_underrun``) were registered
 after the run of section 6.1, in commit b14f492, so its worst path of that
-run no longer exists. Its buffer read request still depends on
-``lcw_rx_ack`` and ``link_state`` without a register, and the unit has not
-been laid out again.
+run no longer exists.
+
+The link transmitter and receiver were then given registered boundaries.
+Each keeps a registered copy of its link state. The transmitter drives
+``s_desc_ready`` and ``start_wait`` from its own flops only and starts a
+buffer read on registered state only. The receiver asks the shared data
+slot stage for a slot from a flop and the stage answers from its own flop,
+the control slot pop is registered, and the receiver's events leave from
+flops. The hand-back arbiter of ``gsf_top`` registers its grant. These add 114
+flop bits to the small build, counted from the RTL (4 per transmitter, 11
+per receiver, 48 in the slot stage and 6 in the arbiter). A Yosys cone search from the
+outputs of each unit, stopped at flops, finds no input port of the
+receiver on commit 51b5d8d, against five on commit b14f492. For the
+transmitter it finds three input ports, against nine on commit b14f492:
+``buf_rsp_valid`` still reaches ``buf_rd_valid``, ``buf_rd_slot`` and
+``buf_rd_half``, because a read may be issued in the cycle that answers the
+one before, and ``lcw_tx_req`` and ``pcs_tx_ready`` still reach
+``lcw_tx_done``.
+
+Neither unit has been laid out again. The transmitter was taken through
+the flow's floorplan step on the RTL of commit 51b5d8d (``make floorplan``
+in ``$FLOW_HOME`` with ``GSF_BUILD=small`` and ``GSF_UNIT=link_tx``), and
+the floorplan database was timed in OpenROAD at both corners without wire
+parasitics, with a search for paths from input ports to output ports. The
+transmitter (3,616 cells) misses setup by 1.042 ns at the slow corner and
+0.614 ns at the fast corner, at 14 endpoints, all on the port-to-port paths
+named above. The worst runs from ``buf_rsp_valid`` to ``buf_rd_slot``.
+
+A further step removed those paths, with two buffer reads in flight and
+``lcw_tx_done`` driven from a flop (commit a0b5643). Its floorplans met
+setup with no port-to-port path in either unit (transmitter 4.370 ns slow
+and 6.195 ns fast, receiver 4.470 ns and 6.215 ns), but ``make test`` then
+measured 3.888 Gb/s in ``sys_quad_throughput``, below the 3.891 Gb/s
+target, against 3.900 Gb/s on commit cf9c661, and
+``top_tx_all_links_start_large`` failed again. The step was therefore
+taken out in commit 51b5d8d.
 
 6.4 Earlier runs of commit 6076ba3
 ----------------------------------

@@ -758,11 +758,12 @@ Each keeps a registered copy of its link state. The transmitter drives
 buffer read on registered state only. The receiver asks the shared data
 slot stage for a slot from a flop and the stage answers from its own flop,
 the control slot pop is registered, and the receiver's events leave from
-flops. The hand-back arbiter of ``gsf_top`` registers its grant. These add 114
-flop bits to the small build, counted from the RTL (4 per transmitter, 11
-per receiver, 48 in the slot stage and 6 in the arbiter). A Yosys cone search from the
-outputs of each unit, stopped at flops, finds no input port of the
-receiver on commit 51b5d8d, against five on commit b14f492. For the
+flops. The hand-back arbiter of ``gsf_top`` registers its grant. These
+add 114 flop bits to the small build, counted from the RTL (4 per
+transmitter, 11 per receiver, 48 in the slot stage and 6 in the arbiter).
+A Yosys cone search from the outputs of each unit, stopped at flops, finds
+no input port of the receiver on commit 51b5d8d, against five on commit
+b14f492. For the
 transmitter it finds three input ports, against nine on commit b14f492:
 ``buf_rsp_valid`` still reaches ``buf_rd_valid``, ``buf_rd_slot`` and
 ``buf_rd_half``, because a read may be issued in the cycle that answers the
@@ -775,14 +776,20 @@ in ``$FLOW_HOME`` with ``GSF_BUILD=small`` and ``GSF_UNIT=link_tx``), and
 the floorplan database was timed in OpenROAD at both corners without wire
 parasitics, with a search for paths from input ports to output ports. The
 transmitter (3,616 cells) misses setup by 1.042 ns at the slow corner and
-0.614 ns at the fast corner, at 14 endpoints, all on the port-to-port paths
-named above. The worst runs from ``buf_rsp_valid`` to ``buf_rd_slot``.
+0.614 ns at the fast corner, at 14 endpoints. Its failing paths include the
+port-to-port paths named above, and the worst runs from ``buf_rsp_valid``
+to ``buf_rd_slot``.
+The receiver (2,860 cells) was taken through the same steps on the same
+commit. It meets setup with 4.441 ns at the slow corner and 6.202 ns at the
+fast corner and has no port-to-port path. Its worst path runs from the input
+word register (``in_data_reg``) through the LCW CRC-8 check to
+``rx_activity``.
 
 A further step removed those paths, with two buffer reads in flight and
 ``lcw_tx_done`` driven from a flop (commit a0b5643). Its floorplans met
 setup with no port-to-port path in either unit (transmitter 4.370 ns slow
-and 6.195 ns fast, receiver 4.470 ns and 6.215 ns), but ``make test`` then
-measured 3.888 Gb/s in ``sys_quad_throughput``, below the 3.891 Gb/s
+and 6.195 ns fast, receiver 4.470 ns and 6.215 ns), but ``make test``
+(with ``TEST_FILTER``) then measured 3.888 Gb/s in ``sys_quad_throughput``, below the 3.891 Gb/s
 target, against 3.900 Gb/s on commit cf9c661, and
 ``top_tx_all_links_start_large`` failed again. The step was therefore
 taken out in commit 51b5d8d.

@@ -976,22 +976,28 @@ the reassembly output's read request valid unknown after reset, because
 the output's half-request flags were not reset and an unknown flag reached
 the request through the mapped logic. The one-packet test then failed with
 unknown register reads. Both were fixed in the RTL (the flags and the
-output word are reset). The results on the netlist of commit be7d4cb are
-given in this table.
+output word are reset). The results on the netlists of commits be7d4cb and
+52a0eb8 are given in this table. The netlist of commit 52a0eb8 came from
+the synthesis step of ``make synth BUILD=small`` alone (51 minutes on the
+shared machine), with 293,011 cells, 20,999 flop bits and 84 SRAM macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 30 35 35
 
-   * - Run (``make gate``, netlist of commit be7d4cb)
-     - Result
+   * - Run (``make gate``)
+     - Netlist of commit be7d4cb
+     - Netlist of commit 52a0eb8
    * - Reset check
      - Pass: 126 valid nets and 10 port bits known for 3,014 cycles
+     - Pass: 124 valid nets and 10 port bits known for 3,014 cycles
    * - Looped one-packet test
      - Pass
+     - Pass
 
-The netlist of the final commit was not simulated, because the small
-build's synthesis takes close to an hour on the shared machine.
+The registered boundaries of the resequencer, the credit table and the link
+units, and the shaper change, came after commit 52a0eb8 and were not
+simulated at gate level.
 
 8 Limits
 ========

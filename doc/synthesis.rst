@@ -990,7 +990,7 @@ shared machine), with 293,011 cells, 20,999 flop bits and 84 SRAM macros.
      - Netlist of commit 52a0eb8
    * - Reset check
      - Pass: 126 valid nets and 10 port bits known for 3,014 cycles
-     - Pass: 124 valid nets and 10 port bits known for 3,014 cycles
+     - Pass: 124 valid flops and 10 port bits known for 3,014 cycles
    * - Looped one-packet test
      - Pass
      - Pass

@@ -195,7 +195,7 @@ goals and cover points listed there as known misses.
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
 | Layout | This was the second attempt at layout, and no further attempt is planned for this release. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. `link_rx`, `voq_mgr`, `egr_sched`, `regs`, `peer_ctl`, `reasm`, `ibuf_arb`, `seg` and `ebuf_arb` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. The registered boundaries of the resequencer, the credit table and the link units, and the shaper change, came later and were not simulated at gate level |
-| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason |
+| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason. With the registered link boundaries and the credit table's input buffer merged, the first failing round is round 0, where only links 1 to 3 reach a cell start within the 200 cycles |
 | Shaper rate with a shallow bucket (`egr_sched_shaper_small_burst_port`, `egr_sched_shaper_credit_depth`) | Tokens above `SHAPER_BURST` are dropped, also while a grant op waits for its turn or is in flight. At the port rate (`SHAPER_RATE` 0x2492) the unit tests grant 5,672 cells in 40,000 cycles against 5,714 with a 1-cell bucket, and 5,128 and 5,632 cells with buckets of 8 and 9 cells. Buckets of 4, 7 and 12 cells at the port rate, and of 0, 1, 4 and 7 cells at half the port rate, are within bounds |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it, and `top_ded_ebuf_output` places one after the reassembly read so that the output read finds it (`ECC_UNCORR` counts it once and every packet arrives). The second test flips check bits only, so the data read equals the data written and the test cannot show a corrupt beat sent as read |
 | Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |

@@ -578,6 +578,7 @@ started again. These units were not reached: ``voq_mgr``, ``egr_sched``,
 of the small build, and ``regs``, ``egr_sched`` and ``peer_ctl`` of the
 large build. ``replay_ram``, ``spray`` and both builds of ``tx_sched`` were laid out
 after their RTL changes (section 6.3), and ``link_rx`` was not laid out.
+Section 6.4 gives later runs of ``ibuf_arb``, ``ebuf_arb`` and ``regs``.
 
 The resequencer's first run had the 20 um macro halo of the earlier
 settings. Two pairs of macros (window RAM banks 0 and 1, and the two copies
@@ -882,7 +883,64 @@ with ideal clocks and no wire load. The unit was not laid out further.
      - Flow state RAM write-back register to the macro's data input,
        before any hold repair
 
-6.4 Earlier runs of commit 6076ba3
+6.4 Runs of commit 52a0eb8
+--------------------------
+
+The buffer arbiters and the register file were laid out from the RTL of
+commit 52a0eb8 with the settings of section 3 and the 40 um macro halo,
+in two queues of ``NUM_CORES=2`` each, beside other builds on a shared
+machine. No unit finished. Their figures are those of the flow's last
+completed step, as in section 6.1, and are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 10 10 6 12 12 28
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Wire (um)
+     - DRC
+     - Setup slow, fast (ns)
+     - Hold slow, fast (ns)
+     - Outcome
+   * - ``small/ibuf_arb``
+     - 9,689 (synthesis)
+     - not read
+     - 4,763,348
+     - not reached
+     - -8.51 (worst corner)
+     - not read
+     - After clock tree synthesis. Global routing failed with congestion
+       (``GRT-0116``, 2,016 overflow)
+   * - ``small/ebuf_arb``
+     - 19,174 (synthesis)
+     - not read
+     - not reached
+     - not reached
+     - -8.01 (worst corner)
+     - not read
+     - After clock tree synthesis. Stopped in global routing with overflow
+       left after 19 of 30 extra iterations
+   * - ``small/regs``
+     - not read
+     - not read
+     - not reached
+     - not reached
+     - not read
+     - not read
+     - Stopped in global routing
+
+The worst setup path of both buffer arbiters starts at an SRAM macro's
+read data and runs through the SECDED decoder to an output port
+(``tx_rsp_uncorr`` of the ingress buffer arbiter, ``out_rsp_data`` of the
+egress buffer arbiter), which has half the period as its budget. The macro's
+clock-to-output delay and the decoder do not fit that budget, so the read
+data must be registered inside the unit before it leaves, which adds a
+cycle to every buffer read. That change has not been made. The runs were
+stopped to leave the machine to the CI run.
+
+6.5 Earlier runs of commit 6076ba3
 ----------------------------------
 
 The first runs of the replay RAM, the spray unit and the transmit

@@ -9,7 +9,8 @@ Lines and branches are counted on the build's RTL files only, less the rows
 of dv/coverage/exclusions.tsv. Every cover property under dv/checkers must
 be hit by at least one test. A build goal or a cover point named in
 dv/known_issues.list (as coverage:<build> or cover:<label>) is reported as a
-known miss and does not fail the target."""
+known miss and does not fail the target. A listed failing test that leaves
+no data is named and left out."""
 
 import argparse
 import collections
@@ -162,6 +163,16 @@ def main():
     OUT.mkdir(parents=True, exist_ok=True)
 
     tests = [test for test in run_tests.read_tests("") if test["sim"] == "verilator"]
+
+    # A listed failing test that stopped on a fatal error writes no data. It
+    # is named and left out, and any other test without data fails the target.
+    known = run_tests.read_known()
+    aborted = [test["name"] for test in tests if test["name"] in known and
+               not (DATA / f"{test['name']}.dat").exists()]
+    for name in aborted:
+        print(f"coverage: no data from {name}, a failing test listed in "
+              f"dv/known_issues.list, left out")
+    tests = [test for test in tests if test["name"] not in aborted]
     missing = [test["name"] for test in tests if not (DATA / f"{test['name']}.dat").exists()]
     if missing:
         print(f"coverage: no data for {len(missing)} tests (run make test first): "

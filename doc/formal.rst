@@ -196,11 +196,11 @@ The reach runs gave the first step of each goal in this table.
 ================ ================================================== ========= ==== =========
 Task             Goal                                               Traffic   Step Wall time
 ================ ================================================== ========= ==== =========
-``reach_free``   A dropped cell's slot is freed                     all flows 14   65 s
-``reach_ecc``    The same with SECDED RAM cores                     all flows 14   109 s
-``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 23   85 s
-``reach_lost``   A lost marker released after a loss expiry         all flows 26   124 s
-``reach_behind`` A held cell released behind its flow's lost marker flow 0    27   85 s
+``reach_free``   A dropped cell's slot is freed                     all flows 15   65 s
+``reach_ecc``    The same with SECDED RAM cores                     all flows 15   109 s
+``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 24   85 s
+``reach_lost``   A lost marker released after a loss expiry         all flows 27   124 s
+``reach_behind`` A held cell released behind its flow's lost marker flow 0    28   85 s
 ================ ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs therefore cover initialization,
@@ -629,42 +629,47 @@ average of about 17 before either run. The stand-alone times come from
 at a time, and ``make -C formal -j1`` over the six tasks of section 2.4
 beside them. The loaded times come from ``make -C formal -k -j8 proofs``,
 which took 916 s of wall time for all 30 tasks, with a load average of 10 to
-27 (19 on average). The results are given in this table.
+27 (19 on average). Both runs came before the resequencer's issue turn
+change and the assumption that requests are held until taken, which moved
+the resequencer's reach goals one step later. The last column comes from
+the ``.ci/run`` of commit 494b707 on a clean clone, beside the other CI
+parts, where ``make formal`` took 1,243 s of wall time and passed every
+task. The results are given in this table.
 
-=============================== =========== =============
-Task                            Stand-alone Under ``-j8``
-=============================== =========== =============
-``gsf_reseq.expiry``            322 s       614 s
-``gsf_reseq.arrival``           403 s       606 s
-``gsf_voq_mgr.bmc``             291 s       576 s
-``gsf_egr_sched.bmc``           523 s       575 s
-``gsf_credit_tbl.bmc``          316 s       474 s
-``gsf_reseq.order``             215 s       433 s
-``gsf_egr_sched.reach_lost``    321 s       431 s
-``gsf_egr_sched.reach_large``   217 s       321 s
-``gsf_reseq.reach_lost``        124 s       319 s
-``gsf_reseq.reach_ecc``         109 s       244 s
-``gsf_reseq.reach_wrap``        85 s        240 s
-``gsf_reseq.reach_behind``      85 s        225 s
-``gsf_egr_sched.reach_grant``   135 s       176 s
-``gsf_reseq.reach_free``        65 s        168 s
-``gsf_credit_tbl.reach_empty``  48 s        150 s
-``gsf_voq_mgr.reach_deq``       126 s       148 s
-``gsf_voq_mgr.reach_release``   106 s       146 s
-``gsf_voq_mgr.reach_flush``     102 s       140 s
-``gsf_credit_tbl.reach_send``   60 s        127 s
-``gsf_ram_refine.flow``         76 s        101 s
-``gsf_credit_tbl.reach_bal``    55 s        57 s
-``gsf_egr_sched.reach_wait``    38 s        56 s
-``gsf_credit_tbl.reach_return`` 23 s        51 s
-``gsf_ram_refine.timer``        22 s        33 s
-``gsf_ram_refine.window``       12 s        19 s
-``gsf_ram_refine.ready``        8 s         15 s
-``gsf_ram_refine.end``          10 s        11 s
-``gsf_ram_refine.code``         4 s         8 s
-``gsf_esched_pick.pdr``         4 s         5 s
-``gsf_esched_pick.reach_skip``  4 s         4 s
-=============================== =========== =============
+=============================== =========== ============= ==============
+Task                            Stand-alone Under ``-j8`` ``.ci/run``
+=============================== =========== ============= ==============
+``gsf_reseq.expiry``            322 s       614 s         563 s
+``gsf_reseq.arrival``           403 s       606 s         446 s
+``gsf_voq_mgr.bmc``             291 s       576 s         896 s
+``gsf_egr_sched.bmc``           523 s       575 s         796 s
+``gsf_credit_tbl.bmc``          316 s       474 s         567 s
+``gsf_reseq.order``             215 s       433 s         415 s
+``gsf_egr_sched.reach_lost``    321 s       431 s         524 s
+``gsf_egr_sched.reach_large``   217 s       321 s         467 s
+``gsf_reseq.reach_lost``        124 s       319 s         595 s
+``gsf_reseq.reach_ecc``         109 s       244 s         373 s
+``gsf_reseq.reach_wrap``        85 s        240 s         298 s
+``gsf_reseq.reach_behind``      85 s        225 s         331 s
+``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
+``gsf_reseq.reach_free``        65 s        168 s         262 s
+``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
+``gsf_voq_mgr.reach_deq``       126 s       148 s         363 s
+``gsf_voq_mgr.reach_release``   106 s       146 s         341 s
+``gsf_voq_mgr.reach_flush``     102 s       140 s         345 s
+``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
+``gsf_ram_refine.flow``         76 s        101 s         115 s
+``gsf_credit_tbl.reach_bal``    55 s        57 s          143 s
+``gsf_egr_sched.reach_wait``    38 s        56 s          143 s
+``gsf_credit_tbl.reach_return`` 23 s        51 s          83 s
+``gsf_ram_refine.timer``        22 s        33 s          50 s
+``gsf_ram_refine.window``       12 s        19 s          25 s
+``gsf_ram_refine.ready``        8 s         15 s          19 s
+``gsf_ram_refine.end``          10 s        11 s          14 s
+``gsf_ram_refine.code``         4 s         8 s           9 s
+``gsf_esched_pick.pdr``         4 s         5 s           7 s
+``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
+=============================== =========== ============= ==============
 
 Four tasks took more than a third of their time limit under ``-j8``:
 ``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` and
@@ -673,7 +678,8 @@ other parts, where a task runs at about a third of its stand-alone speed
 (``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of commit
 e94f002). These four tasks therefore have less than the intended margin of
 two to three times under CI load, and no depth or time limit was changed for
-them. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
+them. In the ``.ci/run`` of commit 494b707 the longest task was
+``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
 its default solver on ``gsf_voq_mgr.bmc``. An egress scheduler task that
 asserted only the five space properties took 288 s to the end of step 17,
 against 148 s for the whole task, so splitting was not adopted either.

@@ -1761,12 +1761,13 @@ the RAMs of one unit.
 -----------
 
 The figures of this section come from the coverage data of the
-``.ci/run`` of commit d9e25fd, in which every test ran with coverage.
-That run stopped before ``make coverage`` because one test failed
-(``top_tx_all_links_start_large``, fixed on the next commit by taking back
-a transmit scheduler change), so ``scripts/coverage.py`` was run by hand on
-its data. The totals are given in this table, and the lines and branches
-of every RTL file are written to ``build/coverage/report.txt``.
+``.ci/run`` of commit 494b707, in which every test ran with coverage.
+That run's ``make coverage`` stopped at once because
+``top_ded_reseq_run_end`` (a listed failing test, stopped by the order
+checker) left no data, so ``scripts/coverage.py``, changed to name and
+leave out such a test, was run on its data. The totals are given in this
+table, and the lines and branches of every RTL file are written to
+``build/coverage/report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1777,23 +1778,21 @@ of every RTL file are written to ``build/coverage/report.txt``.
      - Lines
      - Branches
    * - Small
-     - 156
-     - 2,054 of 2,058 (99.8%)
-     - 1,611 of 1,634 (98.6%)
+     - 167
+     - 2,087 of 2,091 (99.8%)
+     - 1,671 of 1,696 (98.5%)
    * - Large
-     - 34
-     - 2,038 of 2,058 (99.0%)
-     - 1,575 of 1,634 (96.4%)
+     - 35
+     - 2,069 of 2,091 (98.9%)
+     - 1,631 of 1,696 (96.2%)
 
 No excluded line was reached by a test.
 
 7.3 Cover point results
 -----------------------
 
-In the same run every cover point was hit except two. ``ecc_uncorr_ebuf``
-was not hit because no test then injected a double-bit error in the egress
-buffer, and initialization writes every bank row, so scrub reads find none.
-``top_ded_ebuf`` now hits it. ``drop_write_late`` can't be hit, as given
+In the same run every cover point was hit except ``drop_write_late``,
+which can't be hit, as given
 below, and is listed in ``dv/known_issues.list``. The points that the first
 partial run missed are hit by the tests in this table, as read from each
 test's own coverage data file.

@@ -679,7 +679,8 @@ other parts, where a task runs at about a third of its stand-alone speed
 e94f002). These four tasks therefore have less than the intended margin of
 two to three times under CI load, and no depth or time limit was changed for
 them. In the ``.ci/run`` of commit 494b707 the longest task was
-``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
+``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit, and in that of commit
+e2a4a11 (same RTL and proofs) it took 1,025 s, 68% of its limit. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
 its default solver on ``gsf_voq_mgr.bmc``. An egress scheduler task that
 asserted only the five space properties took 288 s to the end of step 17,
 against 148 s for the whole task, so splitting was not adopted either.

@@ -173,7 +173,7 @@ commit 494b707, whose RTL and testbench are those of this release.
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.91% | `make test`, `sys_quad_isolation` |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,087 of 2,091), 98.5% of branches (1,671 of 1,696) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,069 of 2,091), 96.2% of branches (1,631 of 1,696) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,450 s for the parts of `.ci/run` of commit 494b707 (mutants 1,447 s, formal 1,243 s, test 1,124 s, lint 431 s, elab 356 s, side by side), with 1.7 GB of disk in the clone. Its coverage part failed at once on a listed failing test that left no data, which `make coverage` now names and leaves out, and which took 23 s when run on that clone's data | `.ci/run` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,650 s for `.ci/run` of commit e2a4a11 (mutants 1,642 s, formal 1,359 s, test 1,217 s, lint 378 s, elab 313 s, side by side, and coverage 20 s after the test), with 1.7 GB of disk in the clone | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -210,9 +210,9 @@ goals and cover points listed there as known misses.
 | Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commit 494b707 the longest task was `gsf_voq_mgr.bmc` at 896 s, 60% of its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
+| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | The parts of `.ci/run` of commit 494b707 took about 1,450 s on 8 cores, within the half-hour aim. Mutant rows now start with the whole-design test, so the four-node row of M32 (1,445 s under CI load) runs beside the others and not at the end |
+| CI time | `.ci/run` of commit e2a4a11 took about 1,650 s on 8 cores, within the half-hour aim. Mutant rows now start with the whole-design test, so the four-node row of M32 (1,640 s under CI load) runs beside the others and sets the wall time of `make mutants` |

@@ -923,13 +923,13 @@ completed step, as in section 6.1, and are given in this table.
      - After clock tree synthesis. Stopped in global routing with overflow
        left after 19 of 30 extra iterations
    * - ``small/regs``
-     - not read
+     - 11,174 (synthesis)
      - not read
      - not reached
      - not reached
+     - -2.24 (worst corner)
      - not read
-     - not read
-     - Stopped in global routing
+     - After clock tree synthesis. Stopped in global routing (pin access)
 
 The worst setup path of both buffer arbiters starts at an SRAM macro's
 read data and runs through the SECDED decoder to an output port
@@ -937,8 +937,10 @@ read data and runs through the SECDED decoder to an output port
 egress buffer arbiter), which has half the period as its budget. The macro's
 clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
-cycle to every buffer read. That change has not been made. The runs were
-stopped to leave the machine to the CI run.
+cycle to every buffer read. That change has not been made. The register
+file's worst path runs from the input ``rst_n`` to the output
+``cfg_enable_next``, an input-to-output path that must be cut by a flop.
+The runs were stopped to leave the machine to the CI run.
 
 6.5 Earlier runs of commit 6076ba3
 ----------------------------------

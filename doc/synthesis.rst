@@ -86,8 +86,10 @@ delay is relative to ``clk``.
      - 0.150 ns
    * - Maximum input and output delay, whole design
      - 3.906 ns (25%)
-   * - Maximum input and output delay, one unit laid out alone
-     - 7.813 ns (50%)
+   * - Maximum input delay, one unit laid out alone
+     - 4.688 ns (30%)
+   * - Maximum output delay, one unit laid out alone
+     - 10.938 ns (70%)
    * - Minimum input and output delay
      - 0.781 ns (5%)
    * - Input driver
@@ -96,13 +98,17 @@ delay is relative to ``clk``.
      - 6 fF
 
 A unit laid out alone is constrained as one side of a unit boundary. A
-path from a register in one unit to a register in another is given half a
-period in each, so the output delay of the driving unit and the input
-delay of the receiving unit add up to exactly one period. A path that runs
-through a unit from an input to an output without a register cannot meet
-this budget, and nor can a macro read that leaves a unit unregistered.
-Such paths are reported as failing, because they also fail in the full
-design once both neighbours use their half.
+path from a register in one unit to a register in another is split
+between the two, so the output delay of the driving unit and the input
+delay of the receiving unit add up to exactly one period. The split rests
+on one rule for every unit boundary. Each unit output is driven from a
+flop, with at most a gate or two after it (a valid qualified by a flush,
+for example), and no unit has a combinational path from an input port to
+an output port. The driving side therefore needs 30% of the period and the
+receiving side gets 70%. A macro read that leaves a unit unregistered, or a
+path from an input to an output, cannot meet this budget. Such paths are
+reported as failing, because they also fail in the full design once both
+neighbours use their share.
 
 There is no timing exception. The synchronous reset ``rst_n`` is buffered
 by ``repair_design`` like every other high-fanout net and is timed as an

@@ -110,9 +110,28 @@ path from an input to an output, cannot meet this budget. Such paths are
 reported as failing, because they also fail in the full design once both
 neighbours use their share.
 
-There is no timing exception. The synchronous reset ``rst_n`` is buffered
-by ``repair_design`` like every other high-fanout net and is timed as an
-input.
+The rule has one exception, given in this table with its reason and its
+budget. It applies only to a unit laid out alone, because the whole design
+has no such boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Ports
+     - Reason
+     - Budget
+   * - ``deq_valid``, ``deq_voq``, ``cdq_valid`` and ``cdq_voq`` (transmit
+       scheduler outputs, VOQ manager and credit table inputs)
+     - The pick leaves the scheduler's search over registered candidates
+       without a flop. The VOQ manager and the credit table take it into
+       their first pipeline stage in the cycle of the pick, which one VOQ
+       needs to be picked every four cycles (0.25 cells per cycle, design
+       review row R4). A registered pick would stretch that to five.
+     - 7.813 ns (50%) as output delay and as input delay
+
+The synchronous reset ``rst_n`` is buffered by ``repair_design`` like every
+other high-fanout net and is timed as an input.
 
 3 Flow settings
 ===============

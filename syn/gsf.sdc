@@ -44,3 +44,27 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs
 set_load         0.006 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Scheduler pick
+# ----------------------------------------------------------------------------
+# The transmit scheduler's pick leaves its search over registered candidates
+# without a flop, because the VOQ manager and the credit table must take it
+# into their first pipeline stage in the cycle of the pick to sustain 0.25
+# cells per cycle from one VOQ. The pick ports get half the period on each
+# side instead.
+set pick_max [expr {0.50 * $clk_period}]
+set pick_pattern {^(deq_valid|deq_voq|cdq_valid|cdq_voq)(\[[0-9]+\])?$}
+
+if {[info exists ::env(GSF_UNIT)] && $::env(GSF_UNIT) ne ""} {
+  foreach port [all_outputs] {
+    if {[regexp $pick_pattern [get_full_name $port]]} {
+      set_output_delay -max $pick_max -clock clk $port
+    }
+  }
+  foreach port $inputs {
+    if {[regexp $pick_pattern [get_full_name $port]]} {
+      set_input_delay -max $pick_max -clock clk $port
+    }
+  }
+}

@@ -208,47 +208,159 @@ kept well below that span.
 4.1 Small build
 ---------------
 
-The small build was measured on commit 6076ba3. Its synthesis step comes
-from a ``make synth BUILD=small`` run of the same commit with the same
-synthesis settings, and ``make synth BUILD=small`` then found it up to date
-and ran the later steps. The figures are given in this table.
+``make synth BUILD=small`` ran to its end on commit 18d16af, whose RTL is
+that of commit 828b765, in 50 minutes of elapsed time with ``FLOW_CORES=2``
+on a machine shared with other builds. Synthesis took 9 minutes, macro
+placement 15, the two global placement passes 8 and 11, and
+``repair_design`` 5. The figures of ``syn/report.py`` are given in this
+table.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
-   * - Figure (``make synth BUILD=small``, commit 6076ba3)
+   * - Figure (``make synth BUILD=small``, commit 18d16af)
      - Value
    * - Flop bits, as counted by Yosys (limit 24,000)
-     - 20,015
+     - 21,219
    * - Cells, as mapped by Yosys
-     - 278,029
-   * - Standard cells after the floorplan step removes synthesis buffers
-     - 161,176
-   * - Standard-cell area after the floorplan step
-     - 2,548,356 um2
+     - 294,024
+   * - Standard cells after placement and ``repair_design``
+     - 197,738
+   * - Standard-cell area
+     - 2,980,733 um2
    * - SRAM macros
-     - 80
+     - 84
    * - SRAM macro area
-     - 9,316,351 um2
-   * - Core at 40% utilization
-     - 5,646 um by 5,644 um
+     - 9,623,926 um2
+   * - Die at 40% utilization
+     - 5,786 um by 5,786 um
+   * - Worst setup slack, slow corner
+     - -13.007 ns (9,288 failing endpoints, -29,465 ns in total)
+   * - Worst setup slack, fast corner
+     - 2.343 ns
+   * - Worst hold slack, slow and fast corners (before clock tree synthesis)
+     - -0.340 ns and -0.165 ns
 
-The floorplan, macro placement and power grid steps completed. On the
-shared machine the floorplan step took about 15 minutes and macro placement
-(``rtl_macro_placer``) 31 minutes. The initial global placement of the
-161,176 standard cells without pins then reached iteration 100 (overflow
-0.83) in about 8 minutes, and the run was stopped there to give the machine
-to the unit layouts. ``make synth BUILD=small`` has therefore not yet run
-to the end with the placement steps, and the placement-stage slack of the
-whole design has not been measured.
+The worst setup path that ends in each unit at the slow corner is given in
+this table, as ``gsf_worst_paths.txt`` gives it. Levels count every cell
+on the path, the buffers of ``repair_design`` included.
 
-The cells and standard-cell area per unit after the floorplan step are
-given in this table. They were taken by running the cells-per-unit part of
-``syn/sta.tcl`` on the floorplan database (``2_1_floorplan.odb``) of this
-``make synth BUILD=small`` run, outside the target, and are charged to
-units as described in section 1. A completed run writes the same figures
-after ``repair_design`` to ``gsf_units.txt``.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 8 8 60
+
+   * - Unit
+     - Slack (ns)
+     - Failing
+     - Levels
+     - Start and end
+   * - ``u_peer_ctl``
+     - -13.007
+     - 1,576
+     - 50
+     - ``u_rx.buf_rd_half`` to ``u_mark.owed_reg``
+   * - ``u_egr_sched``
+     - -10.972
+     - 359
+     - 46
+     - Egress free FIFO macro (``u_reasm.u_free``) read data to the grant
+       RAM's write data
+   * - ``u_reasm``
+     - -10.964
+     - 707
+     - 34
+     - Egress buffer macro read data to ``u_crc.entry_crc_reg``
+   * - ``u_regs``
+     - -8.863
+     - 1,218
+     - 44
+     - ``u_peer_ctl.u_rx.buf_rd_half`` to a counter event register
+   * - ``u_seg``
+     - -7.415
+     - 872
+     - 31
+     - ``in_pkt_reg`` to ``spare_data_reg``
+   * - ``u_reseq``
+     - -7.070
+     - 352
+     - 44
+     - ``u_regs.cfg_loss_timeout`` to the flow state RAM's write data
+   * - ``u_ebuf_arb``
+     - -6.039
+     - 522
+     - 20
+     - Egress buffer macro read data to the RAM core's write-back register
+   * - ``u_voq_mgr``
+     - -5.870
+     - 494
+     - 31
+     - Ingress link RAM macro read data to the VOQ state RAM's write data
+   * - ``u_link_tx``
+     - -4.218
+     - 2,340
+     - 31
+     - ``u_link_rx.in_data_reg`` to ``u_frame.pcs_tx_data``
+   * - ``u_spray``
+     - -3.203
+     - 65
+     - 36
+     - ``u_link_tx.u_list.replay_active`` to ``m_tx_desc``
+   * - ``u_ibuf_arb``
+     - -3.075
+     - 476
+     - 39
+     - ``u_seg.full_valid_reg`` to the ingress buffer macro's write data
+   * - ``u_tx_sched``
+     - -2.047
+     - 154
+     - 16
+     - ``rst_n`` to ``cells_reg``
+   * - ``u_credit_tbl``
+     - -1.828
+     - 92
+     - 16
+     - ``rst_n`` to ``u_src.refresh_timer_reg``
+   * - ``u_link_rx``
+     - -1.704
+     - 23
+     - 24
+     - ``in_data_reg`` to ``lcw_tx_nak``
+   * - ``u_replay_ram``
+     - -1.389
+     - 10
+     - 14
+     - ``rst_n`` to the arbiter's pointer
+   * - ``top``
+     - -1.265
+     - 5
+     - 14
+     - ``rst_n`` to ``back_grant_reg``
+   * - ``u_back_arb``
+     - -0.193
+     - 2
+     - 12
+     - ``rst_n`` to the arbiter's pointer
+   * - ``u_queue``
+     - 0.862
+     - 0
+     - 12
+     - ``rst_n`` to a control cell queue count
+
+Three kinds of path fail. Paths inside a unit with 30 to 50 levels (the
+peer controller's control cell parse, the segmenter's chain update) fail
+by their logic alone. Paths from a macro's read data into other logic in
+the same cycle (reassembly's CRC pass, the free FIFO into the egress
+scheduler, the VOQ manager's link RAM into its state RAM) start 5.15 ns
+late at the macro's output and cross millimetres of a 5.8 mm die. The
+reset, an input with 25% of the period as input delay, reaches 21,219
+flops through buffer trees of 12 to 16 levels. ``repair_design`` sizes
+and buffers for slew and fanout only and runs no timing repair, so every
+figure here is pessimistic against a timing-driven flow. The fast corner
+meets setup.
+
+Cells and standard-cell area per unit after ``repair_design`` are given in
+this table, from ``gsf_units.txt`` of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -260,80 +372,76 @@ after ``repair_design`` to ``gsf_units.txt``.
      - Area (um2)
    * - Reassembly and output
      - ``u_reasm``
-     - 20,372
-     - 316,350
+     - 24,588
+     - 367,599
    * - Link transmitters (4)
      - ``u_link_tx``
-     - 16,884
-     - 316,034
+     - 18,247
+     - 328,074
    * - Egress buffer arbiter
      - ``u_ebuf_arb``
-     - 16,964
-     - 256,611
+     - 24,788
+     - 327,844
    * - Peer controller
      - ``u_peer_ctl``
-     - 15,959
-     - 251,231
+     - 18,227
+     - 274,515
    * - Link receivers (4)
      - ``u_link_rx``
-     - 11,550
-     - 237,539
-   * - Registers and link health
-     - ``u_regs``
-     - 11,601
-     - 183,873
+     - 13,519
+     - 262,538
    * - Resequencer
      - ``u_reseq``
-     - 11,428
-     - 176,460
-   * - Credit table
-     - ``u_credit_tbl``
-     - 10,644
-     - 156,664
+     - 16,449
+     - 229,030
+   * - Registers and link health
+     - ``u_regs``
+     - 12,528
+     - 194,460
    * - Egress scheduler
      - ``u_egr_sched``
-     - 11,776
-     - 155,425
-   * - Segmenter
-     - ``u_seg``
-     - 9,132
-     - 135,164
-   * - VOQ manager
-     - ``u_voq_mgr``
-     - 9,034
-     - 129,390
+     - 14,656
+     - 191,319
+   * - Credit table
+     - ``u_credit_tbl``
+     - 12,550
+     - 181,021
    * - Ingress buffer arbiter
      - ``u_ibuf_arb``
-     - 8,946
-     - 121,991
+     - 11,861
+     - 162,167
+   * - VOQ manager
+     - ``u_voq_mgr``
+     - 10,991
+     - 160,137
+   * - Segmenter
+     - ``u_seg``
+     - 10,749
+     - 157,127
    * - Transmit scheduler
      - ``u_tx_sched``
-     - 3,082
-     - 46,445
-   * - Control cell queues (4)
-     - ``u_queue``
-     - 1,274
-     - 29,546
+     - 3,480
+     - 53,470
    * - Spray unit
      - ``u_spray``
-     - 1,222
-     - 17,895
+     - 1,705
+     - 32,492
+   * - Control cell queues (4)
+     - ``u_queue``
+     - 1,378
+     - 30,273
    * - Replay RAM
      - ``u_replay_ram``
-     - 1,158
-     - 15,689
+     - 1,811
+     - 25,853
    * - Top level
      - ``top``
-     - 120
-     - 1,696
+     - 200
+     - 2,625
    * - Handed-back descriptor arbiter
      - ``u_back_arb``
-     - 30
-     - 352
-   * - Total
-     -
-     - 161,176
-     - 2,548,356
+     - 11
+     - 185
 
 4.2 Large build
 ---------------

@@ -109,6 +109,17 @@ module gsf_link_tx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lcw_tx_done |-> lcw_tx_req)
   else $error("gsf_link_tx_chk: link control word sent without a request");
 
+  // Done comes from a flop in the cycle the LCW is on the link, and the
+  // request still standing then is not taken as a new one
+  lcw_done_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> lcw_tx_done == ($past(pcs_tx_ready) && pcs_tx_ctl && (pcs_tx_data[7:0] == `GSF_K_LCW)))
+  else $error("gsf_link_tx_chk: done does not match the link control word sent");
+
+  lcw_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lcw_tx_done |=> !lcw_tx_done)
+  else $error("gsf_link_tx_chk: link control word sent twice for one request");
+
   wait_when_down :
   assert property (@(posedge clk) disable iff (!rst_n) link_state != `GSF_LINK_UP |-> start_wait == 5'd31)
   else $error("gsf_link_tx_chk: start wait below 31 on a link that is not up");

@@ -114,15 +114,46 @@ module gsf_link_rx #(
   // ----------------------------------------------------------------------------
   // Input register
   // ----------------------------------------------------------------------------
-  reg        in_valid_reg;
-  reg [31:0] in_data_reg;
-  reg        in_ctl_reg;
+  reg         in_valid_reg;
+  reg  [31:0] in_data_reg;
+  reg         in_ctl_reg;
+  reg         in_idle_reg;
+  reg         in_lcw_good_reg;
+  reg         in_lcw_bad_reg;
+
+  // Idle words and LCWs are decoded, CRC-8 included, on the way into the
+  // input register, so lcw_rx_valid and rx_activity leave from flops
+  wire [ 7:0] pcs_code;
+  wire        pcs_ctl_word;
+  wire [ 7:0] lcw_crc;
+  wire        pcs_lcw;
+  wire        pcs_lcw_ok;
+
+  assign pcs_code     = pcs_rx_data[7:0];
+  assign pcs_ctl_word = pcs_rx_valid && pcs_rx_ctl;
+
+  gsf_crc8 #(
+      .DATA_W(24)
+  ) u_lcw_crc (
+      .crc_in (8'h00),
+      .data   (pcs_rx_data[23:0]),
+      .crc_out(lcw_crc)
+  );
+
+  assign pcs_lcw    = pcs_ctl_word && (pcs_code == `GSF_K_LCW);
+  assign pcs_lcw_ok = (lcw_crc == pcs_rx_data[`GSF_LCW_CRC_LSB+:8]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_reg <= 1'b0;
+      in_valid_reg    <= 1'b0;
+      in_idle_reg     <= 1'b0;
+      in_lcw_good_reg <= 1'b0;
+      in_lcw_bad_reg  <= 1'b0;
     end else begin
-      in_valid_reg <= pcs_rx_valid;
+      in_valid_reg    <= pcs_rx_valid;
+      in_idle_reg     <= pcs_ctl_word && (pcs_code == `GSF_K_IDLE);
+      in_lcw_good_reg <= pcs_lcw && pcs_lcw_ok;
+      in_lcw_bad_reg  <= pcs_lcw && !pcs_lcw_ok;
     end
   end
 
@@ -226,6 +257,9 @@ module gsf_link_rx #(
   reg  [                  2:0] ack_cells_reg;
   reg                          nak_pending_reg;
   reg                          running_reg;
+  reg                          raise_prev_reg;
+  reg                          nak_prev_reg;
+  reg                          take_prev_reg;
 
   // ----------------------------------------------------------------------------
   // Word decode
@@ -237,7 +271,6 @@ module gsf_link_rx #(
   wire                         lose;
   wire                         cell_word;
   wire                         is_idle;
-  wire                         is_lcw;
   wire                         is_delim;
   wire                         delim_ctrl;
 
@@ -248,26 +281,15 @@ module gsf_link_rx #(
   assign lose = in_cell_reg && !running;
   assign cell_word = data_word && in_cell_reg && running;
 
-  assign is_idle = ctl_word && (code == `GSF_K_IDLE);
-  assign is_lcw = ctl_word && (code == `GSF_K_LCW);
+  assign is_idle = in_idle_reg;
   assign is_delim = ctl_word && ((code == `GSF_K_DATA) || (code == `GSF_K_CTRL));
   assign delim_ctrl = (code == `GSF_K_CTRL);
-
-  wire [7:0] lcw_crc;
-
-  gsf_crc8 #(
-      .DATA_W(24)
-  ) u_lcw_crc (
-      .crc_in (8'h00),
-      .data   (in_data_reg[23:0]),
-      .crc_out(lcw_crc)
-  );
 
   wire lcw_good;
   wire lcw_bad;
 
-  assign lcw_good = is_lcw && (lcw_crc == in_data_reg[31:24]);
-  assign lcw_bad  = is_lcw && !lcw_good;
+  assign lcw_good = in_lcw_good_reg;
+  assign lcw_bad  = in_lcw_bad_reg;
 
   // ----------------------------------------------------------------------------
   // Peer training state
@@ -717,13 +739,18 @@ module gsf_link_rx #(
   // ----------------------------------------------------------------------------
   wire timer_due;
   wire alive_due;
+  wire lcw_raise;
   wire lcw_due;
 
-  // The cell count and the timers restart when a word goes out, so they only
-  // raise a new request in a cycle without lcw_tx_done.
+  // lcw_tx_done reports the word sent in the cycle before, which carried the
+  // ACK and NAK of that cycle. A NAK, an entry to up or a cell accepted in
+  // that cycle is therefore kept for the next word, so a second request
+  // stands while the first is still being reported. The cell count and the
+  // timers restart with lcw_tx_done and raise no request in that cycle.
   assign timer_due = (ack_cells_reg != 3'd0) && (ack_timer_reg >= cfg_ack_timer);
   assign alive_due = (alive_timer_reg == ALIVE_LAST);
-  assign lcw_due = (running && !running_reg) || nak_start ||
+  assign lcw_raise = (running && !running_reg) || nak_start;
+  assign lcw_due = lcw_raise ||
       (!lcw_tx_done && ((ack_cells_reg >= ACK_CELLS) || timer_due || alive_due));
 
   always @(posedge clk) begin
@@ -731,6 +758,18 @@ module gsf_link_rx #(
       running_reg <= 1'b0;
     end else begin
       running_reg <= running;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !running) begin
+      raise_prev_reg <= 1'b0;
+      nak_prev_reg   <= 1'b0;
+      take_prev_reg  <= 1'b0;
+    end else begin
+      raise_prev_reg <= lcw_raise;
+      nak_prev_reg   <= nak_start;
+      take_prev_reg  <= take_expected;
     end
   end
 
@@ -744,20 +783,22 @@ module gsf_link_rx #(
     end else begin
       if (lcw_due) begin
         lcw_req_reg <= 1'b1;
-      end else if (lcw_tx_done) begin
+      end else if (lcw_tx_done && !raise_prev_reg) begin
         lcw_req_reg <= 1'b0;
       end
 
       if (nak_start) begin
         nak_pending_reg <= 1'b1;
-      end else if (lcw_tx_done) begin
+      end else if (lcw_tx_done && !nak_prev_reg) begin
         nak_pending_reg <= 1'b0;
       end
 
+      // Both timers restart one cycle after the word went out, so they
+      // start from one to keep their intervals
       if (lcw_tx_done) begin
-        ack_timer_reg   <= 16'd0;
-        alive_timer_reg <= 8'd0;
-        ack_cells_reg   <= {2'b00, take_expected};
+        ack_timer_reg   <= {15'd0, take_prev_reg};
+        alive_timer_reg <= 8'd1;
+        ack_cells_reg   <= {2'b00, take_expected} + {2'b00, take_prev_reg};
       end else begin
         if ((ack_cells_reg != 3'd0) && (ack_timer_reg != 16'hFFFF)) begin
           ack_timer_reg <= ack_timer_reg + 16'd1;
@@ -778,7 +819,6 @@ module gsf_link_rx #(
   assign peer_train_state = peer_state_reg;
   assign peer_node_id = peer_node_reg;
   assign peer_plane = peer_plane_reg;
-  assign rx_activity = is_idle || lcw_good || ended_ok;
 
   assign lcw_rx_valid = lcw_good && running;
   assign lcw_rx_ack = in_data_reg[`GSF_LCW_ACK_LSB+:SEQ_W];
@@ -813,6 +853,7 @@ module gsf_link_rx #(
 
   // Events leave from flops, because a late buffer write reaches NO_SLOT
   // through the overrun check
+  reg cell_ended_reg;
   reg ev_cell_rx_reg;
   reg ev_crc_err_reg;
   reg ev_seq_err_reg;
@@ -821,12 +862,14 @@ module gsf_link_rx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      cell_ended_reg <= 1'b0;
       ev_cell_rx_reg <= 1'b0;
       ev_crc_err_reg <= 1'b0;
       ev_seq_err_reg <= 1'b0;
       ev_no_slot_reg <= 1'b0;
       ev_lcw_err_reg <= 1'b0;
     end else begin
+      cell_ended_reg <= ended_ok;
       ev_cell_rx_reg <= (cell_good || dropped_ok) && running;
       ev_crc_err_reg <= running && crc_error;
       ev_seq_err_reg <= running && seq_error;
@@ -835,10 +878,11 @@ module gsf_link_rx #(
     end
   end
 
-  assign ev_cell_rx = ev_cell_rx_reg;
-  assign ev_crc_err = ev_crc_err_reg;
-  assign ev_seq_err = ev_seq_err_reg;
-  assign ev_no_slot = ev_no_slot_reg;
-  assign ev_lcw_err = ev_lcw_err_reg;
+  assign rx_activity = is_idle || lcw_good || cell_ended_reg;
+  assign ev_cell_rx  = ev_cell_rx_reg;
+  assign ev_crc_err  = ev_crc_err_reg;
+  assign ev_seq_err  = ev_seq_err_reg;
+  assign ev_no_slot  = ev_no_slot_reg;
+  assign ev_lcw_err  = ev_lcw_err_reg;
 
 endmodule

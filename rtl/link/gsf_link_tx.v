@@ -208,6 +208,7 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   wire       cell_busy;
   wire       word_slot;
+  wire       lcw_pending;
   wire       lcw_go;
   wire       launch;
   wire       launch_new;
@@ -217,8 +218,8 @@ module gsf_link_tx #(
 
   assign cell_busy = cur_active_reg && (cur_word_reg != WORD_LAST);
   assign word_slot = pcs_tx_ready && running && !cell_busy;
-  assign lcw_go = word_slot && lcw_tx_req;
-  assign launch = word_slot && !lcw_tx_req && prep_ready && !prep_flush && !write_need_reg;
+  assign lcw_go = word_slot && lcw_pending;
+  assign launch = word_slot && !lcw_pending && prep_ready && !prep_flush && !write_need_reg;
   assign launch_new = launch && !replay_active;
   assign launch_replay = launch && replay_active;
   assign cell_step = pcs_tx_ready && running && cell_busy;
@@ -490,7 +491,7 @@ module gsf_link_tx #(
     if (!rst_n) begin
       lcw_wait_reg <= 1'b0;
     end else begin
-      lcw_wait_reg <= lcw_tx_req && !lcw_go && running;
+      lcw_wait_reg <= lcw_pending && !lcw_go && running;
     end
   end
 
@@ -520,7 +521,21 @@ module gsf_link_tx #(
 
   assign rp_wdata = {cur_mark_reg, cur_desc_reg};
 
-  assign lcw_tx_done = lcw_go;
+  // The receiver sees a link control word sent one cycle late, from a flop,
+  // and still holds its request in that cycle, so the request is not read
+  // as a new one then
+  reg lcw_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lcw_done_reg <= 1'b0;
+    end else begin
+      lcw_done_reg <= lcw_go;
+    end
+  end
+
+  assign lcw_pending = lcw_tx_req && !lcw_done_reg;
+  assign lcw_tx_done = lcw_done_reg;
 
   // Events leave from flops, because a replay event follows the received
   // link control word in the same cycle and would otherwise carry that path

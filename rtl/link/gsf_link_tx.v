@@ -117,11 +117,11 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Unit outputs
   // ----------------------------------------------------------------------------
-  wire [SEQ_W-1:0] next_seq;
-  wire [SEQ_W-1:0] replay_seq;
+  wire [SEQ_W-1:0] replay_left;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [SEQ_W-1:0] next_seq;
   wire [SEQ_W-1:0] ack_seq;
   wire [SEQ_W-1:0] rel_seq;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -380,7 +380,7 @@ module gsf_link_tx #(
       .next_seq          (next_seq),
       .ack_seq           (ack_seq),
       .rel_seq           (rel_seq),
-      .replay_seq        (replay_seq),
+      .replay_left       (replay_left),
       .launch_seq        (launch_seq),
       .replay_active     (replay_active),
       .credit_ok         (credit_ok),
@@ -475,14 +475,13 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Start wait
   // ----------------------------------------------------------------------------
-  wire [      4:0] cur_left;
-  wire [      4:0] fetch_left;
-  wire [      4:0] first_left;
-  wire [SEQ_W-1:0] replay_left;
-  wire [  SEQ_W:0] cells_ahead;
-  wire [      5:0] wait_sum;
-  wire             wait_blocked;
-  reg              lcw_wait_reg;
+  wire [    4:0] cur_left;
+  wire [    4:0] fetch_left;
+  wire [    4:0] first_left;
+  wire [SEQ_W:0] cells_ahead;
+  wire [    5:0] wait_sum;
+  wire           wait_blocked;
+  reg            lcw_wait_reg;
 
   // A link control word counts in the start wait from the cycle after its
   // request, so the paired receiver does not reach the spray unit through
@@ -498,7 +497,6 @@ module gsf_link_tx #(
   assign cur_left = cur_active_reg ? (5'd15 - {1'b0, cur_word_reg}) : 5'd0;
   assign fetch_left = {2'b00, FETCH_WAIT};
   assign first_left = (cur_left > fetch_left) ? cur_left : fetch_left;
-  assign replay_left = next_seq - replay_seq;
   assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_reg} +
       (replay_active ? {1'b0, replay_left} : {(SEQ_W + 1) {1'b0}});
   assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_reg} +

@@ -33,7 +33,7 @@ module gsf_link_tx_list (
     output wire [`GSF_LSEQ_W-1:0] next_seq,
     output wire [`GSF_LSEQ_W-1:0] ack_seq,
     output wire [`GSF_LSEQ_W-1:0] rel_seq,
-    output wire [`GSF_LSEQ_W-1:0] replay_seq,
+    output wire [`GSF_LSEQ_W-1:0] replay_left,
     output wire [`GSF_LSEQ_W-1:0] launch_seq,
     output wire                   replay_active,
     output wire                   credit_ok,
@@ -96,6 +96,10 @@ module gsf_link_tx_list (
   reg  [            1:0] flight_op_reg;
   reg  [            4:0] flight_addr_reg;
 
+  reg                    credit_ok_reg;
+  reg                    list_ok_reg;
+  reg  [      SEQ_W-1:0] replay_left_reg;
+
   reg                    rel_valid_reg;
   reg  [`GSF_SLOT_W-1:0] rel_slot_reg;
   reg                    rel_ctrl_reg;
@@ -104,8 +108,6 @@ module gsf_link_tx_list (
   // Sequence arithmetic
   // ----------------------------------------------------------------------------
   wire [      SEQ_W-1:0] unacked;
-  wire [      SEQ_W-1:0] listed;
-  wire [      SEQ_W-1:0] credit_gap;
   wire [      SEQ_W-1:0] rx_ack_step;
   wire                   rx_ack_ok;
   wire                   lcw_take;
@@ -118,10 +120,6 @@ module gsf_link_tx_list (
   wire                   replay_event;
 
   assign unacked = next_seq_reg - ack_seq_reg;
-  assign listed = next_seq_reg - rel_seq_reg;
-  assign credit_gap = next_seq_reg - limit_reg;
-  assign credit_ok = credit_gap[SEQ_W-1];
-  assign list_ok = !listed[SEQ_W-1];
 
   // Received link control word
   assign rx_ack_step = lcw_rx_ack - ack_seq_reg;
@@ -148,6 +146,12 @@ module gsf_link_tx_list (
   wire             rel_fire;
   wire             release_skip;
   wire [SEQ_W-1:0] replay_seq_inc;
+  wire [SEQ_W-1:0] replay_seq_next;
+  wire [SEQ_W-1:0] next_seq_next;
+  wire [SEQ_W-1:0] rel_seq_next;
+  wire [SEQ_W-1:0] limit_next;
+  wire [SEQ_W-1:0] credit_gap_next;
+  wire [SEQ_W-1:0] listed_next;
 
   assign rel_fire = rel_valid_reg && rel_ready;
 
@@ -156,33 +160,44 @@ module gsf_link_tx_list (
   assign release_skip = rp_rvalid && (flight_op_reg == OP_RELEASE) && rp_runcorr;
   assign replay_seq_inc = replay_seq_reg + 1'b1;
 
+  assign next_seq_next = launch_new ? (next_seq_reg + 1'b1) : next_seq_reg;
+  assign rel_seq_next = (rel_fire || release_skip) ? (rel_seq_reg + 1'b1) : rel_seq_reg;
+  assign limit_next = lcw_take ? lcw_rx_limit : limit_reg;
+  assign replay_seq_next = !running ? replay_seq_reg : rewind ? ack_new :
+      launch_replay ? replay_seq_inc : replay_seq_reg;
+
+  // Credit room, list room and the cells left to replay are computed on the
+  // next sequences and kept in flops, because they reach start_wait and the
+  // buffer read request
+  assign credit_gap_next = next_seq_next - limit_next;
+  assign listed_next = next_seq_next - rel_seq_next;
+
   always @(posedge clk) begin
     if (!rst_n || state_idle) begin
       next_seq_reg      <= {SEQ_W{1'b0}};
       ack_seq_reg       <= {SEQ_W{1'b0}};
       rel_seq_reg       <= {SEQ_W{1'b0}};
       limit_reg         <= {SEQ_W{1'b0}};
+      credit_ok_reg     <= 1'b0;
+      list_ok_reg       <= 1'b1;
+      replay_left_reg   <= {SEQ_W{1'b0}};
       replay_active_reg <= 1'b0;
       replay_seq_reg    <= {SEQ_W{1'b0}};
     end else begin
-      if (launch_new) begin
-        next_seq_reg <= next_seq_reg + 1'b1;
-      end
-      if (rel_fire || release_skip) begin
-        rel_seq_reg <= rel_seq_reg + 1'b1;
-      end
-      ack_seq_reg <= ack_new;
-      if (lcw_take) begin
-        limit_reg <= lcw_rx_limit;
-      end
+      next_seq_reg    <= next_seq_next;
+      rel_seq_reg     <= rel_seq_next;
+      ack_seq_reg     <= ack_new;
+      limit_reg       <= limit_next;
+      credit_ok_reg   <= credit_gap_next[SEQ_W-1];
+      list_ok_reg     <= !listed_next[SEQ_W-1];
+      replay_left_reg <= next_seq_next - replay_seq_next;
+      replay_seq_reg  <= replay_seq_next;
 
       if (!running) begin
         replay_active_reg <= 1'b0;
       end else if (rewind) begin
         replay_active_reg <= (ack_new != next_seq_reg);
-        replay_seq_reg    <= ack_new;
       end else if (launch_replay) begin
-        replay_seq_reg <= replay_seq_inc;
         if (replay_seq_inc == next_seq_reg) begin
           replay_active_reg <= 1'b0;
         end
@@ -325,10 +340,13 @@ module gsf_link_tx_list (
   // ----------------------------------------------------------------------------
   assign write_fire = (op_reg == OP_WRITE) && rp_gnt;
 
+  assign credit_ok = credit_ok_reg;
+  assign list_ok = list_ok_reg;
+
   assign next_seq = next_seq_reg;
   assign ack_seq = ack_seq_reg;
   assign rel_seq = rel_seq_reg;
-  assign replay_seq = replay_seq_reg;
+  assign replay_left = replay_left_reg;
   assign launch_seq = replay_active_reg ? replay_seq_reg : next_seq_reg;
   assign replay_active = replay_active_reg;
   assign list_idle = (rel_seq_reg == next_seq_reg) && !rel_valid_reg && (op_reg == OP_NONE) &&

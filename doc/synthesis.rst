@@ -845,6 +845,125 @@ target, against 3.900 Gb/s on commit cf9c661, and
 ``top_tx_all_links_start_large`` failed again. The step was therefore
 taken out in commit 51b5d8d.
 
+The LCW handshake was then registered again on its own, with one buffer
+read in flight as before. The transmitter reports a sent LCW on
+``lcw_tx_done`` from a flop in the cycle after the word was chosen, which
+is the cycle in which the word is on ``pcs_tx_data``, and ignores the
+request still standing in that cycle. The receiver keeps a NAK, an entry to
+up or a cell accepted in the cycle of the word for the next LCW, so a
+second request stands while the first is still being reported, and it
+restarts its ACK and keep-alive timers from the count they would have
+reached. An LCW therefore leaves in the same cycle as before, and the
+receiver sends no extra LCW and loses none. The receiver decodes idle words
+and LCWs, CRC-8 included, on the way into its input register, so
+``lcw_rx_valid`` and ``rx_activity`` come from flops. A good cell counts as
+receive activity one cycle after its last word. The replay list keeps its
+credit room, list room and count of cells left to replay in flops,
+computed from the next sequences, because all three fed ``start_wait`` and
+the buffer read request through a subtractor. These changes are in
+commits de8271c and f02b305.
+
+``make test TEST_FILTER='^sys_quad_throughput$' COVERAGE=0`` measured
+3.936, 3.913, 3.933 and 3.922 Gb/s at nodes 0 to 3 on commit de8271c, the
+same to the last digit as on commit 18d16af, so the registered handshake
+costs no cycle of throughput. Commit a0b5643 differed from commit de8271c
+in its fetch, with a second buffer read in flight, and in a receiver that
+restarted its ACK and keep-alive timers one cycle late, which sends fewer
+LCWs and not more. Its loss of throughput therefore came with the second
+buffer read, but the mechanism was not found. A run of the transmitters of
+commit de8271c with the fetch of commit a0b5643 was stopped by the test
+runner's 900 s limit at cycle 120,000 on the loaded machine, before the
+measurement window, and gave no throughput figure.
+
+Both units were taken through the flow's floorplan and placement steps
+(``make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit>
+floorplan``, then ``place``). The databases were timed in OpenROAD at
+each corner, the placed one with parasitics estimated from placement, and
+searched for paths from input ports to output ports (``find_timing_paths
+-from [all_inputs -no_clocks] -to [all_outputs] -unconstrained``). The
+worst setup slack is given in this table, over every path and over the
+paths that do not start at ``buf_rsp_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 16 16 30
+
+   * - Unit
+     - Commit
+     - Step
+     - Slow (ns)
+     - Fast (ns)
+     - Paths from input to output port
+   * - ``link_rx``
+     - de8271c
+     - Floorplan
+     - 2.890
+     - 3.732
+     - None
+   * - ``link_rx``
+     - de8271c
+     - Placement
+     - 1.786
+     - 3.291
+     - None
+   * - ``link_tx``
+     - f02b305
+     - Floorplan
+     - -1.764 (2.221 without ``buf_rsp_valid``)
+     - -0.913 (3.455 without ``buf_rsp_valid``)
+     - ``buf_rsp_valid`` to ``buf_rd_valid``, ``buf_rd_slot`` and
+       ``buf_rd_half``
+   * - ``link_tx``
+     - f02b305
+     - Placement
+     - -1.911 (1.807 without ``buf_rsp_valid``)
+     - -0.976 (3.309 without ``buf_rsp_valid``)
+     - The same
+
+No path from ``lcw_tx_req`` or ``pcs_tx_ready`` to ``lcw_tx_done`` is
+left, and a search from every other input port of the placed transmitter
+finds no output port. The remaining port-to-port paths belong to the
+half-cell fetch, which issues a read in the cycle that answers the one
+before, so the transmitter can't be laid out clean until the fetch changes.
+Without them its worst placed path runs from a register to ``start_wait``,
+and its worst path from an input port (``lcw_rx_ack``) ends at the
+descriptor register of the cell in transmission with 4.005 ns of slack at
+the slow corner. Hold slack after placement is 0.376 ns slow and 0.111 ns
+fast before any hold repair.
+
+``link_rx`` was then laid out from commit de8271c with ``make pnr
+PNR_RUNS="small/link_rx" FLOW_CORES=1``. It is clean, and the figures of
+``syn/pnr_report.py`` are given in this table. Slack is in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 12 8 10 8 8 8 8
+
+   * - ``PNR_RUNS``
+     - Cells
+     - Area (um2)
+     - Wire (um)
+     - DRC
+     - Unrouted
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+   * - ``small/link_rx``
+     - 4,848
+     - 88,101.8
+     - 144,231
+     - 0
+     - 0
+     - 1.577
+     - 0.388
+     - 3.251
+     - 0.174
+
+Its worst setup path at both corners runs from the half-write select
+register (``wr_sel_reg``) to ``buf_wr_data``, through five cells.
+
 The resequencer now has a registered boundary as well. The issue slot of
 each cycle is given one cycle ahead to one of its four kinds of request
 port (a link receiver's descriptor, a set of the next sequence, a loss

@@ -864,8 +864,10 @@ the buffer read request through a subtractor. These changes are in
 commits de8271c and f02b305.
 
 ``make test TEST_FILTER='^sys_quad_throughput$' COVERAGE=0`` measured
-3.936, 3.913, 3.933 and 3.922 Gb/s at nodes 0 to 3 on commit de8271c, the
-same to the last digit as on commit 18d16af, so the registered handshake
+3.936, 3.913, 3.933 and 3.922 Gb/s at nodes 0 to 3 on commit de8271c,
+and the model of commit f02b305 run with the same arguments measured the
+same. These are the figures of commit 18d16af to the last digit, so the
+registered handshake
 costs no cycle of throughput. Commit a0b5643 differed from commit de8271c
 in its fetch, with a second buffer read in flight, and in a receiver that
 restarted its ACK and keep-alive timers one cycle late, which sends fewer

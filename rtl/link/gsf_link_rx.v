@@ -794,7 +794,7 @@ module gsf_link_rx #(
       end
 
       // Both timers restart one cycle after the word went out, so they
-      // start from one to keep their intervals
+      // start from the count they would have reached by then
       if (lcw_tx_done) begin
         ack_timer_reg   <= {15'd0, take_prev_reg};
         alive_timer_reg <= 8'd1;

@@ -117,11 +117,11 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Unit outputs
   // ----------------------------------------------------------------------------
-  wire [SEQ_W-1:0] next_seq;
-  wire [SEQ_W-1:0] replay_seq;
+  wire [SEQ_W-1:0] replay_left;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [SEQ_W-1:0] next_seq;
   wire [SEQ_W-1:0] ack_seq;
   wire [SEQ_W-1:0] rel_seq;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -208,6 +208,7 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   wire       cell_busy;
   wire       word_slot;
+  wire       lcw_pending;
   wire       lcw_go;
   wire       launch;
   wire       launch_new;
@@ -217,8 +218,8 @@ module gsf_link_tx #(
 
   assign cell_busy = cur_active_reg && (cur_word_reg != WORD_LAST);
   assign word_slot = pcs_tx_ready && running && !cell_busy;
-  assign lcw_go = word_slot && lcw_tx_req;
-  assign launch = word_slot && !lcw_tx_req && prep_ready && !prep_flush && !write_need_reg;
+  assign lcw_go = word_slot && lcw_pending;
+  assign launch = word_slot && !lcw_pending && prep_ready && !prep_flush && !write_need_reg;
   assign launch_new = launch && !replay_active;
   assign launch_replay = launch && replay_active;
   assign cell_step = pcs_tx_ready && running && cell_busy;
@@ -379,7 +380,7 @@ module gsf_link_tx #(
       .next_seq          (next_seq),
       .ack_seq           (ack_seq),
       .rel_seq           (rel_seq),
-      .replay_seq        (replay_seq),
+      .replay_left       (replay_left),
       .launch_seq        (launch_seq),
       .replay_active     (replay_active),
       .credit_ok         (credit_ok),
@@ -474,14 +475,13 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Start wait
   // ----------------------------------------------------------------------------
-  wire [      4:0] cur_left;
-  wire [      4:0] fetch_left;
-  wire [      4:0] first_left;
-  wire [SEQ_W-1:0] replay_left;
-  wire [  SEQ_W:0] cells_ahead;
-  wire [      5:0] wait_sum;
-  wire             wait_blocked;
-  reg              lcw_wait_reg;
+  wire [    4:0] cur_left;
+  wire [    4:0] fetch_left;
+  wire [    4:0] first_left;
+  wire [SEQ_W:0] cells_ahead;
+  wire [    5:0] wait_sum;
+  wire           wait_blocked;
+  reg            lcw_wait_reg;
 
   // A link control word counts in the start wait from the cycle after its
   // request, so the paired receiver does not reach the spray unit through
@@ -490,14 +490,13 @@ module gsf_link_tx #(
     if (!rst_n) begin
       lcw_wait_reg <= 1'b0;
     end else begin
-      lcw_wait_reg <= lcw_tx_req && !lcw_go && running;
+      lcw_wait_reg <= lcw_pending && !lcw_go && running;
     end
   end
 
   assign cur_left = cur_active_reg ? (5'd15 - {1'b0, cur_word_reg}) : 5'd0;
   assign fetch_left = {2'b00, FETCH_WAIT};
   assign first_left = (cur_left > fetch_left) ? cur_left : fetch_left;
-  assign replay_left = next_seq - replay_seq;
   assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_reg} +
       (replay_active ? {1'b0, replay_left} : {(SEQ_W + 1) {1'b0}});
   assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_reg} +
@@ -520,7 +519,21 @@ module gsf_link_tx #(
 
   assign rp_wdata = {cur_mark_reg, cur_desc_reg};
 
-  assign lcw_tx_done = lcw_go;
+  // The receiver sees a link control word sent one cycle late, from a flop,
+  // and still holds its request in that cycle, so the request is not read
+  // as a new one then
+  reg lcw_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lcw_done_reg <= 1'b0;
+    end else begin
+      lcw_done_reg <= lcw_go;
+    end
+  end
+
+  assign lcw_pending = lcw_tx_req && !lcw_done_reg;
+  assign lcw_tx_done = lcw_done_reg;
 
   // Events leave from flops, because a replay event follows the received
   // link control word in the same cycle and would otherwise carry that path

@@ -105,6 +105,7 @@ module gsf_reseq #(
   localparam [OP_W-1:0] OP_ARM = 3'd2;
   localparam [OP_W-1:0] OP_NEXT = 3'd3;
   localparam [OP_W-1:0] OP_SETA = 3'd4;
+  localparam [OP_W-1:0] OP_REPAIR = 3'd5;
 
   // Loss timer entry {flow, arm time}
   localparam TIME_W = 16;
@@ -221,6 +222,7 @@ module gsf_reseq #(
   reg                s3_arm_reg;
   reg                s3_seta_reg;
   reg                s3_query_reg;
+  reg                s3_repair_reg;
   reg  [  WIN_W-1:0] s3_bit_reg;
   reg  [ TAIL_W-1:0] s3_tail_reg;
   reg  [  SEQ_W-1:0] s3_origin_reg;
@@ -242,6 +244,7 @@ module gsf_reseq #(
   reg                s4_beyond_reg;
   reg                s4_timer_reg;
   reg                s4_run_reg;
+  reg                s4_repair_reg;
   reg                s4_lossy_reg;
   reg                s4_expire_idle_reg;
   reg  [  LEN_W-1:0] s4_len_reg;
@@ -366,7 +369,7 @@ module gsf_reseq #(
   // A turn goes only to a request that was already waiting and was checked
   // against the operation issued beside it. Every port holds its request
   // and payload until taken, so the request taken is the one checked. A
-  // loss expiry takes a slot that no port was given.
+  // repair run or a loss expiry takes a slot that no port was given.
   reg  [  LINKS-1:0] turn_link_reg;
   reg  [LINK_IW-1:0] turn_index_reg;
   reg                turn_seta_reg;
@@ -380,6 +383,7 @@ module gsf_reseq #(
   wire [LINK_IW-1:0] in_index;
   wire               issue_arrive;
   wire               issue_expire;
+  wire               issue_repair;
   wire               issue_seta;
   wire               issue_arm;
   wire               issue_next;
@@ -415,13 +419,19 @@ module gsf_reseq #(
   wire port_turn = (|turn_link_reg) || turn_seta_reg || turn_arm_reg || turn_next_reg;
   wire issue_open = rel_init_done && !s4_write;
   wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
+  wire repair_valid;
+  wire [FLOW_W-1:0] repair_flow;
+  wire repair_clash = s1_valid_reg && (repair_flow == s1_flow_reg);
 
   assign issue_arrive = |(turn_link_reg & s_data_valid);
   assign issue_seta = turn_seta_reg && seta_valid;
   assign issue_arm = turn_arm_reg && arm_valid;
   assign issue_next = turn_next_reg && nxt_req_valid;
-  assign issue_expire = issue_open && !port_turn && tm_expired && !expire_clash && !lossy_busy_reg;
-  assign issue = issue_arrive || issue_expire || issue_seta || issue_arm || issue_next;
+  assign issue_repair = issue_open && !port_turn && repair_valid && !repair_clash;
+  assign issue_expire = issue_open && !port_turn && !issue_repair && tm_expired && !expire_clash &&
+                        !lossy_busy_reg;
+  assign issue = issue_arrive || issue_repair || issue_expire || issue_seta || issue_arm ||
+                 issue_next;
   assign tm_pop = issue_expire;
 
   assign s_data_ready = turn_link_reg;
@@ -514,6 +524,10 @@ module gsf_reseq #(
       s0_op   = OP_ARRIVE;
       s0_flow = in_flow;
       s0_seq  = in_desc[`GSF_ED_FSEQ];
+    end else if (issue_repair) begin
+      s0_op   = OP_REPAIR;
+      s0_flow = repair_flow;
+      s0_seq  = {SEQ_W{1'b0}};
     end else if (issue_expire) begin
       s0_op   = OP_EXPIRE;
       s0_flow = tm_head_flow;
@@ -679,6 +693,7 @@ module gsf_reseq #(
       s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
       s3_seta_reg <= (s2_op_reg == OP_SETA);
       s3_query_reg <= (s2_op_reg == OP_NEXT);
+      s3_repair_reg <= (s2_op_reg == OP_REPAIR);
       s3_bit_reg <= s2_dist[WIN_W-1:0];
       s3_tail_reg <= s2_tail;
       s3_origin_reg <= s2_origin;
@@ -768,10 +783,11 @@ module gsf_reseq #(
       s4_stale_reg <= s3_stale_reg;
       s4_beyond_reg <= s3_beyond_reg;
       s4_timer_reg <= s3_timer;
-      s4_run_reg <= s3_release_reg || s3_expire_release;
+      s4_run_reg <= s3_release_reg || s3_expire_release || s3_repair_reg;
+      s4_repair_reg <= s3_repair_reg;
       s4_lossy_reg <= s3_expire_release;
       s4_expire_idle_reg <= s3_expire_reg && !s3_reach_reg;
-      s4_len_reg <= s3_span_len;
+      s4_len_reg <= s3_repair_reg ? {LEN_W{1'b0}} : s3_span_len;
       s4_first_reg <= s3_next;
     end
   end
@@ -812,10 +828,14 @@ module gsf_reseq #(
       .init_flow    (init_flow),
       .run_push     (s4_valid_reg && s4_run_reg),
       .run_push_data({s4_lossy_reg, s4_len_reg, s4_first_reg, s4_flow_reg}),
+      .run_repair   (s4_valid_reg && s4_repair_reg),
       .mask_load    (s2_valid_reg && s2_expire_op && s2_reach),
       .mask_data    ({s2_map, 1'b0}),
       .probe_flow   (seta_flow),
       .probe_queued (rel_queued),
+      .repair_valid (repair_valid),
+      .repair_taken (issue_repair),
+      .repair_flow  (repair_flow),
       .win_we       (s4_valid_reg && s4_win_we_reg),
       .win_flow     (s4_flow_reg),
       .win_index    (s4_win_index_reg),

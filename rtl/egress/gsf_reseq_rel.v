@@ -20,12 +20,18 @@ module gsf_reseq_rel #(
     // Runs from the update stage {lossy, length, first sequence, flow}
     input wire                              run_push,
     input wire [FLOW_W+`GSF_FSEQ_W+LEN_W:0] run_push_data,
+    input wire                              run_repair,
     input wire                              mask_load,
     input wire [           `GSF_WINDOW-1:0] mask_data,
 
     // Release still owed to a flow
     input  wire [FLOW_W-1:0] probe_flow,
     output wire              probe_queued,
+
+    // Flow to queue again after a lost queue word or run end
+    output wire              repair_valid,
+    input  wire              repair_taken,
+    output wire [FLOW_W-1:0] repair_flow,
 
     // Window writes from the update stage
     input wire                                          win_we,
@@ -83,6 +89,34 @@ module gsf_reseq_rel #(
   localparam INIT_W = FLOW_W + ROW_W;
   localparam [INIT_W-1:0] INIT_LAST = (WINDOW_CLEAR != 0) ? BANK_DEPTH - 1 : FLOWS - 1;
 
+  // Lowest set bit, masked by a log-depth prefix OR of the bits below it
+  function [FLOWS-1:0] lowest_set;
+    input [FLOWS-1:0] bits;
+    integer span;
+    integer index;
+    reg [FLOWS-1:0] below;
+    begin
+      below = {bits[FLOWS-2:0], 1'b0};
+      for (span = 1; span < FLOWS; span = span * 2) begin
+        for (index = FLOWS - 1; index >= span; index = index - 1) begin
+          below[index] = below[index] | below[index-span];
+        end
+      end
+      lowest_set = bits & ~below;
+    end
+  endfunction
+
+  // Flows whose index has the given bit set
+  function [FLOWS-1:0] index_mask;
+    input integer index_bit;
+    integer index;
+    begin
+      for (index = 0; index < FLOWS; index = index + 1) begin
+        index_mask[index] = ((index >> index_bit) & 1) != 0;
+      end
+    end
+  endfunction
+
   // ----------------------------------------------------------------------------
   // Initialization
   // ----------------------------------------------------------------------------
@@ -121,12 +155,20 @@ module gsf_reseq_rel #(
   // ----------------------------------------------------------------------------
   // A flow sits in the ready queue at most once. A run for a queued flow
   // only moves the flow's end, so the queue never needs more than one entry
-  // per flow and an arrival never waits for room in it.
+  // per flow and an arrival never waits for room in it. The flag is cleared
+  // when the flow's end has been read good. A repair run queues a flow whose
+  // flag is still set because its entry or end was lost.
   reg  [ FLOWS-1:0] queued_reg;
-  reg               pick_valid_reg;
-  wire [FLOW_W-1:0] pick_flow;
+  reg               load_valid_reg;
+  reg  [FLOW_W-1:0] load_flow_reg;
+  reg  [FLOW_W-1:0] repair_flow_reg;
+  reg  [ SEQ_W-1:0] repair_start_reg;
+  wire              load_bad;
+  wire              repair_drop;
   wire              push_queued = queued_reg[push_flow];
-  wire              enqueue = run_push && !push_queued;
+  wire              enqueue = run_push && (!push_queued || run_repair);
+  wire [ SEQ_W-1:0] enqueue_start = run_repair ? repair_start_reg : push_first;
+  wire              load_keep = load_valid_reg && !load_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,8 +177,11 @@ module gsf_reseq_rel #(
       if (enqueue) begin
         queued_reg[push_flow] <= 1'b1;
       end
-      if (pick_valid_reg) begin
-        queued_reg[pick_flow] <= 1'b0;
+      if (load_keep) begin
+        queued_reg[load_flow_reg] <= 1'b0;
+      end
+      if (repair_drop) begin
+        queued_reg[repair_flow_reg] <= 1'b0;
       end
     end
   end
@@ -144,28 +189,38 @@ module gsf_reseq_rel #(
   assign probe_queued = queued_reg[probe_flow];
 
   // ----------------------------------------------------------------------------
-  // Ready queue and run ends
+  // Ready queue, run starts and run ends
   // ----------------------------------------------------------------------------
   reg  [ FLOW_W-1:0] ready_wr_reg;
   reg  [ FLOW_W-1:0] ready_rd_reg;
   reg  [   FLOW_W:0] ready_count_reg;
+  reg                repair_read_reg;
+  reg                pick_valid_reg;
+  wire [ FLOW_W-1:0] pick_flow;
   wire               ready_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire               ready_rvalid;
   wire               ready_rd_corr;
   wire               end_rvalid;
   wire               end_rd_corr;
+  wire               start_rd_corr;
   /* verilator lint_on UNUSEDSIGNAL */
   wire               ready_rd_uncorr;
   wire               end_rd_uncorr;
+  wire               start_rvalid;
+  wire               start_rd_uncorr;
   wire [READY_W-1:0] ready_rdata;
   wire [  SEQ_W-1:0] end_rdata;
+  wire [  SEQ_W-1:0] start_rdata;
   wire               ready_err_corr;
   wire               ready_err_uncorr;
   wire               ready_err_repair;
   wire               end_err_corr;
   wire               end_err_uncorr;
   wire               end_err_repair;
+  wire               start_err_corr;
+  wire               start_err_uncorr;
+  wire               start_err_repair;
 
   gsf_ram_mirror_2p #(
       .DEPTH (FLOWS),
@@ -181,7 +236,7 @@ module gsf_reseq_rel #(
       .rd_err_uncorr(ready_rd_uncorr),
       .wr_req       (init_busy || enqueue),
       .wr_addr      (init_busy ? init_flow : ready_wr_reg),
-      .wr_data      (init_busy ? {READY_W{1'b0}} : {push_first, push_flow}),
+      .wr_data      (init_busy ? {READY_W{1'b0}} : {enqueue_start, push_flow}),
       .scrub_en     (scrub_on),
       .err_corr     (ready_err_corr),
       .err_uncorr   (ready_err_uncorr),
@@ -207,6 +262,29 @@ module gsf_reseq_rel #(
       end
     end
   end
+
+  // The start of every entry is also kept by flow, to queue the flow again
+  // when its entry is lost
+  gsf_ram_mirror_2p #(
+      .DEPTH (FLOWS),
+      .DATA_W(SEQ_W)
+  ) u_start_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req       (repair_read_reg),
+      .rd_addr      (repair_flow_reg),
+      .rvalid       (start_rvalid),
+      .rdata        (start_rdata),
+      .rd_err_corr  (start_rd_corr),
+      .rd_err_uncorr(start_rd_uncorr),
+      .wr_req       (init_busy || enqueue),
+      .wr_addr      (init_busy ? init_flow : push_flow),
+      .wr_data      (init_busy ? {SEQ_W{1'b0}} : enqueue_start),
+      .scrub_en     (scrub_on),
+      .err_corr     (start_err_corr),
+      .err_uncorr   (start_err_uncorr),
+      .err_repair   (start_err_repair)
+  );
 
   // Every run writes its flow's end, whether it queued the flow or not
   gsf_ram_mirror_2p #(
@@ -234,15 +312,14 @@ module gsf_reseq_rel #(
   // Pick and load
   // ----------------------------------------------------------------------------
   // The queue word is registered before it addresses the end RAM. The pick
-  // clears the flow's flag and reads its end. A run pushed for the flow in
-  // that cycle meets the read, so its end is forwarded. Later runs queue the
-  // flow again with their own start.
+  // reads the flow's end, and the load clears the flow's flag. A run pushed
+  // for the flow in the pick or load cycle has merged into the run loaded,
+  // so its end is forwarded. Later runs queue the flow again with their own
+  // start.
   //
-  // A queue word or end that fails in both copies is dropped rather than
-  // used, because a wrong flow or end would release cells of another flow or
-  // window entries already freed.
-  reg              load_valid_reg;
-  reg [FLOW_W-1:0] load_flow_reg;
+  // A queue word or end that fails in both copies is never used, because a
+  // wrong flow or end would release cells of another flow or window entries
+  // already freed. The flow is queued again by a repair run instead.
   reg [ SEQ_W-1:0] load_start_reg;
   reg              load_hit_reg;
   reg [ SEQ_W-1:0] load_hit_end_reg;
@@ -277,9 +354,122 @@ module gsf_reseq_rel #(
     end
   end
 
-  wire [   SEQ_W-1:0] load_end = load_hit_reg ? load_hit_end_reg : end_rdata;
-  wire                load_keep = load_valid_reg && !end_rd_uncorr;
+  wire load_push_hit = run_push && (push_flow == load_flow_reg);
+  wire [SEQ_W-1:0] load_end = load_push_hit ? push_end :
+                              load_hit_reg ? load_hit_end_reg : end_rdata;
   wire [STAGED_W-1:0] load_run = {load_end, load_start_reg, load_flow_reg};
+
+  assign load_bad = load_valid_reg && end_rd_uncorr && !load_hit_reg && !load_push_hit;
+
+  // ----------------------------------------------------------------------------
+  // Repair of lost entries
+  // ----------------------------------------------------------------------------
+  // A queue word that fails in both copies leaves its flow marked as queued
+  // with no entry. Every flow then marked becomes a candidate, and a
+  // candidate that is loaded had an entry after all. Once every entry queued
+  // before the error has been loaded, the candidates left are the flows that
+  // lost theirs. A run end that fails in both copies leaves its flow marked,
+  // so later runs merge rather than overtake it, and makes it a candidate at
+  // once. Each candidate in turn has its start read and is passed to the
+  // update pipeline, whose repair run queues it again up to its next
+  // expected sequence.
+  reg  [ FLOWS-1:0] orphan_reg;
+  reg  [  FLOW_W:0] older_reg;
+  reg  [       2:0] older_tail_reg;
+  reg               repair_busy_reg;
+  reg               repair_valid_reg;
+  reg  [ FLOWS-1:0] orphan_next;
+  wire [FLOW_W-1:0] orphan_index;
+
+  wire              ready_bad = fetch_valid_reg && ready_rd_uncorr;
+  wire              older_pop = ready_pop && (older_reg != {(FLOW_W + 1) {1'b0}});
+  wire              settled = (older_reg == {(FLOW_W + 1) {1'b0}}) && (older_tail_reg == 3'd0);
+  wire [ FLOWS-1:0] orphan_first = lowest_set(orphan_reg);
+  wire              repair_pick = settled && !repair_busy_reg && (orphan_reg != {FLOWS{1'b0}});
+  wire              repair_push = run_push && run_repair;
+  wire              start_good = start_rvalid && !start_rd_uncorr;
+
+  // A start lost as well leaves nothing to release from, so the flow is
+  // let go and its owed cells stay in the window
+  assign repair_drop = start_rvalid && start_rd_uncorr;
+
+  genvar index_bit;
+  generate
+    for (index_bit = 0; index_bit < FLOW_W; index_bit = index_bit + 1) begin : g_orphan_index
+      assign orphan_index[index_bit] = |(orphan_first & index_mask(index_bit));
+    end
+  endgenerate
+
+  always @(*) begin
+    orphan_next = orphan_reg;
+    if (ready_bad) begin
+      orphan_next = orphan_next | queued_reg;
+    end
+    if (load_valid_reg) begin
+      orphan_next[load_flow_reg] = load_bad;
+    end
+    if (repair_pick) begin
+      orphan_next = orphan_next & ~orphan_first;
+    end
+    if (repair_push) begin
+      orphan_next[push_flow] = 1'b0;
+    end
+    if (repair_drop) begin
+      orphan_next[repair_flow_reg] = 1'b0;
+    end
+  end
+
+  // Entries older than the last lost queue word, counted until loaded
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      orphan_reg     <= {FLOWS{1'b0}};
+      older_reg      <= {(FLOW_W + 1) {1'b0}};
+      older_tail_reg <= 3'd0;
+    end else begin
+      orphan_reg <= orphan_next;
+      if (ready_bad) begin
+        older_reg      <= ready_count_reg - {{FLOW_W{1'b0}}, ready_pop};
+        older_tail_reg <= 3'b111;
+      end else begin
+        if (older_pop) begin
+          older_reg <= older_reg - 1'b1;
+        end
+        older_tail_reg <= {older_tail_reg[1:0], older_pop};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      repair_busy_reg  <= 1'b0;
+      repair_read_reg  <= 1'b0;
+      repair_valid_reg <= 1'b0;
+    end else begin
+      repair_read_reg <= repair_pick;
+      if (repair_pick) begin
+        repair_busy_reg <= 1'b1;
+      end else if (repair_push || repair_drop) begin
+        repair_busy_reg <= 1'b0;
+      end
+      if (start_good) begin
+        repair_valid_reg <= 1'b1;
+      end else if (repair_taken) begin
+        repair_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (repair_pick) begin
+      repair_flow_reg <= orphan_index;
+    end
+    if (start_good) begin
+      repair_start_reg <= start_rdata;
+    end
+  end
+
+  assign repair_valid = repair_valid_reg;
+  assign repair_flow  = repair_flow_reg;
 
   // ----------------------------------------------------------------------------
   // Staged runs
@@ -516,8 +706,8 @@ module gsf_reseq_rel #(
   assign leave_valid = e1_valid_reg;
   assign leave_flow  = e1_flow_reg;
   assign declared    = e1_valid_reg && e1_lost_reg;
-  assign ecc_corr    = (|bank_err_corr) || ready_err_corr || end_err_corr;
-  assign ecc_uncorr  = (|bank_err_uncorr) || ready_err_uncorr || end_err_uncorr;
-  assign ecc_repair  = ready_err_repair || end_err_repair;
+  assign ecc_corr    = (|bank_err_corr) || ready_err_corr || start_err_corr || end_err_corr;
+  assign ecc_uncorr  = (|bank_err_uncorr) || ready_err_uncorr || start_err_uncorr || end_err_uncorr;
+  assign ecc_repair  = ready_err_repair || start_err_repair || end_err_repair;
 
 endmodule

@@ -1612,6 +1612,21 @@ that bound. Cells from several links can reach the
 resequencer in one cycle, and the order in which it takes them is free.
 Order within a flow comes only from the flow sequences.
 
+The release owed to a flow is one ready queue entry holding the flow and
+the start of its run, while the end of the run is kept per flow and moves
+with every later run until the entry is taken. The start is also kept per
+flow. All three are mirrored words (section 11.3). When a queue word or a
+run end is read with an uncorrectable error in both copies, the flow stays
+marked as queued, so its later runs join the owed release and can't
+overtake it. A repair run then queues the flow again from its kept start
+up to its current A, so every cell is released in order and none is lost.
+A lost run end is repaired within 16 cycles of the read that found it. A
+lost queue word does not name its flow, which is found once every entry
+that was in the queue at the error has been taken, at most NODES x CLASSES
+entries, and is queued again within 16 cycles after that. Both bounds
+leave out cycles in which every issue slot of the resequencer is given to
+an arrival or to a request of the peer controller.
+
 8.3 Loss timeout
 ----------------
 
@@ -2741,26 +2756,9 @@ and interrupts are ``INT_STATUS`` causes.
      - ``ECC_REPAIR``
      - ``ECC_REPAIR``
    * - SECDED double-bit error in both copies of a mirrored word
-     - The cells it points to are lost (declared lost at the egress),
-       and at most the slots it points to leak until reset
-     - ``ECC_UNCORR``
-     - ``ECC_UNCORR``
-   * - SECDED double-bit error in both copies of a resequencer ready-queue
-       word
-     - Entry dropped. The flow it named is not known and stays marked as
-       queued, so it releases nothing more until reset. Its cells stay in
-       the window and their slots leak, its span at the egress scheduler
-       only grows, and a resync that sets its next sequence waits for the
-       owed release and does not complete.
-     - ``ECC_UNCORR``
-     - ``ECC_UNCORR``
-   * - SECDED double-bit error in both copies of a resequencer run end
-     - Run dropped. The flow's next run queues it again from its own start,
-       so the cells of the dropped run are never released and their slots
-       leak until reset. A packet cut by the run is discarded at
-       reassembly, and a packet wholly inside it is lost without a count.
-       ``LOST`` is not counted, and the flow's span at the egress scheduler
-       stays raised by the length of the run.
+     - At most the cells it points to are lost (declared lost at the
+       egress), and at most the slots it points to leak until reset, as
+       given per word in section 11.3
      - ``ECC_UNCORR``
      - ``ECC_UNCORR``
    * - SECDED double-bit error in a window RAM entry
@@ -2819,9 +2817,9 @@ and interrupts are ``INT_STATUS`` causes.
 The mirrored words are the free FIFO entries of both buffers, the next
 pointers of both link RAMs, the VOQ head, tail and counts, the request
 cursor and last-packet slot of the credit table, the reassembly head and
-tail, and the resequencer's ready queue and run ends. The running CRC-32 of
-a packet is not mirrored, so an error in it discards the packet as
-``CRC_BAD``.
+tail, and the resequencer's ready queue, run starts and run ends. The
+running CRC-32 of a packet is not mirrored, so an error in it discards the
+packet as ``CRC_BAD``.
 
 11.2 Payload errors at the transmitter
 --------------------------------------
@@ -2848,8 +2846,10 @@ repaired, and the word is taken as pointing nowhere. The read that finds it
 counts ``ECC_UNCORR`` for the RAM source of the word and raises the
 ``ECC_UNCORR`` interrupt. ``ECC_REPAIR`` does not count it. The cells that
 the word points to are lost, and their slots, or the free slot that the
-word holds, leak until reset. No other cell is lost and no other slot
-leaks, so the node goes on carrying every other flow.
+word holds, leak until reset. The resequencer's queue words and run ends
+are the exception, because they are rebuilt from other state (section 8.2)
+and lose nothing. No other cell is lost and no other slot leaks, so the
+node goes on carrying every other flow.
 
 The cells lost and the slots that can leak are given in this table for each
 kind of mirrored word. A free count read at idle (``IBUF_FREE`` or
@@ -2885,6 +2885,14 @@ kind of mirrored word. A free count read at idle (``IBUF_FREE`` or
    * - Reassembly head and tail
      - The open packet of the flow
      - Its egress slots
+   * - Resequencer ready queue word or run end
+     - None
+     - None
+   * - Resequencer run start
+     - None, as it is read only to repair a lost queue word or run end of
+       its flow. When that happens too, the cells owed to the flow, which
+       are never released and never counted as ``LOST``.
+     - Their egress slots
 
 A lost cell that had left its source with a flow sequence is declared lost
 at its egress by the loss timeout (section 8.3). It counts as ``LOST``

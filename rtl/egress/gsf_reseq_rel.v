@@ -155,20 +155,20 @@ module gsf_reseq_rel #(
   // ----------------------------------------------------------------------------
   // A flow sits in the ready queue at most once. A run for a queued flow
   // only moves the flow's end, so the queue never needs more than one entry
-  // per flow and an arrival never waits for room in it. The flag is cleared
-  // when the flow's end has been read good. A repair run queues a flow whose
-  // flag is still set because its entry or end was lost.
+  // per flow and an arrival never waits for room in it. A flow whose entry
+  // or end was lost is marked again until a repair run queues it.
   reg  [ FLOWS-1:0] queued_reg;
+  reg               pick_valid_reg;
+  wire [FLOW_W-1:0] pick_flow;
   reg               load_valid_reg;
   reg  [FLOW_W-1:0] load_flow_reg;
   reg  [FLOW_W-1:0] repair_flow_reg;
   reg  [ SEQ_W-1:0] repair_start_reg;
-  wire              load_bad;
+  wire              load_lost;
   wire              repair_drop;
   wire              push_queued = queued_reg[push_flow];
   wire              enqueue = run_push && (!push_queued || run_repair);
   wire [ SEQ_W-1:0] enqueue_start = run_repair ? repair_start_reg : push_first;
-  wire              load_keep = load_valid_reg && !load_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -177,8 +177,11 @@ module gsf_reseq_rel #(
       if (enqueue) begin
         queued_reg[push_flow] <= 1'b1;
       end
-      if (load_keep) begin
-        queued_reg[load_flow_reg] <= 1'b0;
+      if (pick_valid_reg) begin
+        queued_reg[pick_flow] <= 1'b0;
+      end
+      if (load_lost) begin
+        queued_reg[load_flow_reg] <= 1'b1;
       end
       if (repair_drop) begin
         queued_reg[repair_flow_reg] <= 1'b0;
@@ -195,8 +198,6 @@ module gsf_reseq_rel #(
   reg  [ FLOW_W-1:0] ready_rd_reg;
   reg  [   FLOW_W:0] ready_count_reg;
   reg                repair_read_reg;
-  reg                pick_valid_reg;
-  wire [ FLOW_W-1:0] pick_flow;
   wire               ready_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire               ready_rvalid;
@@ -312,14 +313,16 @@ module gsf_reseq_rel #(
   // Pick and load
   // ----------------------------------------------------------------------------
   // The queue word is registered before it addresses the end RAM. The pick
-  // reads the flow's end, and the load clears the flow's flag. A run pushed
-  // for the flow in the pick or load cycle has merged into the run loaded,
-  // so its end is forwarded. Later runs queue the flow again with their own
-  // start.
+  // clears the flow's flag and reads its end. A run pushed for the flow in
+  // that cycle meets the read, so its end is forwarded. Later runs queue the
+  // flow again with their own start.
   //
   // A queue word or end that fails in both copies is never used, because a
   // wrong flow or end would release cells of another flow or window entries
-  // already freed. The flow is queued again by a repair run instead.
+  // already freed. A lost end is known when a run of the flow is pushed in
+  // the load cycle, as that run starts where the lost one ends. Otherwise
+  // the flow is marked again, so that later runs merge rather than overtake
+  // it, and is queued again by a repair run.
   reg [ SEQ_W-1:0] load_start_reg;
   reg              load_hit_reg;
   reg [ SEQ_W-1:0] load_hit_end_reg;
@@ -355,11 +358,12 @@ module gsf_reseq_rel #(
   end
 
   wire load_push_hit = run_push && (push_flow == load_flow_reg);
-  wire [SEQ_W-1:0] load_end = load_push_hit ? push_end :
-                              load_hit_reg ? load_hit_end_reg : end_rdata;
+  wire load_bad = end_rd_uncorr && !load_hit_reg;
+  wire load_keep = load_valid_reg && !(load_bad && !load_push_hit);
+  wire [SEQ_W-1:0] load_end = load_hit_reg ? load_hit_end_reg : load_bad ? push_first : end_rdata;
   wire [STAGED_W-1:0] load_run = {load_end, load_start_reg, load_flow_reg};
 
-  assign load_bad = load_valid_reg && end_rd_uncorr && !load_hit_reg && !load_push_hit;
+  assign load_lost = load_valid_reg && load_bad && !load_push_hit;
 
   // ----------------------------------------------------------------------------
   // Repair of lost entries
@@ -368,11 +372,10 @@ module gsf_reseq_rel #(
   // with no entry. Every flow then marked becomes a candidate, and a
   // candidate that is loaded had an entry after all. Once every entry queued
   // before the error has been loaded, the candidates left are the flows that
-  // lost theirs. A run end that fails in both copies leaves its flow marked,
-  // so later runs merge rather than overtake it, and makes it a candidate at
-  // once. Each candidate in turn has its start read and is passed to the
-  // update pipeline, whose repair run queues it again up to its next
-  // expected sequence.
+  // lost theirs. A lost run end that no run of its flow revealed makes the
+  // flow a candidate at once. Each candidate in turn has its start read and
+  // is passed to the update pipeline, whose repair run queues it again up to
+  // its next expected sequence.
   reg  [ FLOWS-1:0] orphan_reg;
   reg  [  FLOW_W:0] older_reg;
   reg  [       2:0] older_tail_reg;
@@ -406,7 +409,7 @@ module gsf_reseq_rel #(
       orphan_next = orphan_next | queued_reg;
     end
     if (load_valid_reg) begin
-      orphan_next[load_flow_reg] = load_bad;
+      orphan_next[load_flow_reg] = load_lost;
     end
     if (repair_pick) begin
       orphan_next = orphan_next & ~orphan_first;

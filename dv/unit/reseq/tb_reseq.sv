@@ -469,6 +469,38 @@ module tb_reseq;
     repeat (8) @(posedge clk);
   endtask
 
+  // Every cell still waiting in the generator, one flow per link and the
+  // flows in turn. Sending them a flow at a time can hold the last flows'
+  // gaps open past the loss timeout, which would then declare them lost.
+  task automatic deliver_pending(input int flows);
+    int  flow;
+    int  link;
+    int  visited;
+    bit  left;
+    flow = 0;
+    do begin
+      left    = 1'b0;
+      link    = 0;
+      visited = 0;
+      @(negedge clk);
+      while (visited < flows && link < LINKS) begin
+        if (pending[flow].size() != 0) begin
+          offer(link, flow, pending[flow][0]);
+          void'(pending[flow].pop_front());
+          void'(pending_age[flow].pop_front());
+          link++;
+        end
+        flow = (flow + 1) % flows;
+        visited++;
+      end
+      for (int index = 0; index < flows; index++) begin
+        if (pending[index].size() != 0) left = 1'b1;
+      end
+      @(negedge clk);
+      while (s_data_valid != '0) @(negedge clk);
+    end while (left);
+  endtask
+
   task automatic run_traffic(input int flows, input int cycles, input int link_p,
                              input int inject_p, input int ready_p);
     active_flows   = flows;
@@ -480,14 +512,7 @@ module tb_reseq;
     traffic_on = 1'b0;
     @(negedge clk);
     while (s_data_valid != '0) @(negedge clk);
-    // Deliver every cell still waiting in the generator
-    for (int flow = 0; flow < flows; flow ++) begin
-      while (pending[flow].size() != 0) begin
-        send_one(flow, pending[flow][0]);
-        void'(pending[flow].pop_front());
-        void'(pending_age[flow].pop_front());
-      end
-    end
+    deliver_pending(flows);
     ready_percent = 100;
     drain(400);
   endtask
@@ -605,6 +630,73 @@ module tb_reseq;
     if (nxt_expect_seq.size() != 0) fail("next responses missing");
   endtask
 
+  // ----------------------------------------------------------------------------
+  // Double-bit errors in the ready queue and run ends
+  // ----------------------------------------------------------------------------
+`define TB_READY0 u_dut.u_rel.u_ready_ram.u_core.u_copy0.u_model
+`define TB_READY1 u_dut.u_rel.u_ready_ram.u_core.gen_mirror.u_copy1.u_model
+`define TB_END0 u_dut.u_rel.u_end_ram.u_core.u_copy0.u_model
+`define TB_END1 u_dut.u_rel.u_end_ram.u_core.gen_mirror.u_copy1.u_model
+
+  int ded_flips;
+  int ded_ready_found;
+  int ded_end_found;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rel.u_ready_ram.rd_err_uncorr) ded_ready_found++;
+    if (rst_n && u_dut.u_rel.u_end_ram.rd_err_uncorr) ded_end_found++;
+  end
+
+  // Both copies of the next word written, hit once the write has landed
+  task automatic ded_hit_next(input int ram);
+    int address;
+    @(negedge clk);
+    while (ram == 0 ? !`TB_READY0.wr_en : !`TB_END0.wr_en) @(negedge clk);
+    address = ram == 0 ? int'(`TB_READY0.wr_addr) : int'(`TB_END0.wr_addr);
+    @(negedge clk);
+    if (ram == 0) begin
+      `TB_READY0.flip_bit(address, 0);
+      `TB_READY0.flip_bit(address, 2);
+      `TB_READY1.flip_bit(address, 1);
+      `TB_READY1.flip_bit(address, 3);
+    end else begin
+      `TB_END0.flip_bit(address, 0);
+      `TB_END0.flip_bit(address, 2);
+      `TB_END1.flip_bit(address, 1);
+      `TB_END1.flip_bit(address, 3);
+    end
+    ded_flips++;
+  endtask
+
+  // Reordered traffic on sixteen flows while queue words and run ends are
+  // hit in turn. Every cell must still be released in order, none lost.
+  task automatic ded_phase();
+    ded_flips       = 0;
+    ded_ready_found = 0;
+    ded_end_found   = 0;
+    fork
+      run_traffic(16, 60000, 60, 6, 60);
+      begin
+        repeat (1000) @(posedge clk);
+        while (traffic_on) begin
+          ded_hit_next(ded_flips % 2);
+          repeat (300 + $urandom % 400) @(posedge clk);
+        end
+      end
+    join
+    drain(200);
+    for (int flow = 0; flow < 16; flow ++) query(flow, 1'b0);
+    $display("tb_reseq: %0d words hit, %0d queue words and %0d run ends found", ded_flips,
+             ded_ready_found, ded_end_found);
+    if (ded_ready_found < 20) fail($sformatf("only %0d queue words found", ded_ready_found));
+    if (ded_end_found < 5) fail($sformatf("only %0d run ends found", ded_end_found));
+  endtask
+
+`undef TB_READY0
+`undef TB_READY1
+`undef TB_END0
+`undef TB_END1
+
   int wraps;
   int base;
   int total;
@@ -667,6 +759,14 @@ module tb_reseq;
       total = 0;
       for (int flow = 0; flow < FLOWS; flow ++) total += released[flow];
       $display("tb_reseq: next sequence set on four flows, %0d cells released", total);
+      if (failures == 0) $display("TEST PASS tb_reseq");
+      else $display("TEST FAIL tb_reseq: %0d check(s) failed", failures);
+      $finish;
+    end
+
+    if ($test$plusargs("ded")) begin
+      ded_phase();
+      final_checks(0);
       if (failures == 0) $display("TEST PASS tb_reseq");
       else $display("TEST FAIL tb_reseq: %0d check(s) failed", failures);
       $finish;

@@ -1624,9 +1624,10 @@ A lost run end is repaired within 16 cycles of the read that found it. A
 lost queue word does not name its flow, which is found once every entry
 that was in the queue at the error has been taken, at most NODES x CLASSES
 entries, and is queued again within 16 cycles after that. Repairs are made
-one at a time, so a second repair waits for the first. Both bounds leave
-out cycles in which every issue slot of the resequencer is given to an
-arrival or to a request of the peer controller.
+one at a time, and none starts while the flow of a lost queue word is being
+found, so a second error waits for the first to be repaired. Both bounds
+leave out cycles in which every issue slot of the resequencer is given to
+an arrival or to a request of the peer controller.
 
 8.3 Loss timeout
 ----------------

@@ -473,10 +473,10 @@ module tb_reseq;
   // flows in turn. Sending them a flow at a time can hold the last flows'
   // gaps open past the loss timeout, which would then declare them lost.
   task automatic deliver_pending(input int flows);
-    int  flow;
-    int  link;
-    int  visited;
-    bit  left;
+    int flow;
+    int link;
+    int visited;
+    bit left;
     flow = 0;
     do begin
       left    = 1'b0;

@@ -89,20 +89,11 @@ module gsf_reseq_rel #(
   localparam INIT_W = FLOW_W + ROW_W;
   localparam [INIT_W-1:0] INIT_LAST = (WINDOW_CLEAR != 0) ? BANK_DEPTH - 1 : FLOWS - 1;
 
-  // Lowest set bit, masked by a log-depth prefix OR of the bits below it
+  // Lowest set bit. The increment maps to a log-depth carry tree.
   function [FLOWS-1:0] lowest_set;
     input [FLOWS-1:0] bits;
-    integer span;
-    integer index;
-    reg [FLOWS-1:0] below;
     begin
-      below = {bits[FLOWS-2:0], 1'b0};
-      for (span = 1; span < FLOWS; span = span * 2) begin
-        for (index = FLOWS - 1; index >= span; index = index - 1) begin
-          below[index] = below[index] | below[index-span];
-        end
-      end
-      lowest_set = bits & ~below;
+      lowest_set = bits & (~bits + 1'b1);
     end
   endfunction
 

@@ -25,6 +25,7 @@ module gsf_tb_axis_sink #(
     output logic [ 2:0] packet_tuser,
     output logic        packet_ok,
     output logic [31:0] packet_errors,
+    output logic [31:0] packet_bit_errors,
     output logic [63:0] bytes_out
 );
 
@@ -51,6 +52,7 @@ module gsf_tb_axis_sink #(
     packet_tuser = 3'd0;
     packet_ok = 1'b0;
     packet_errors = 32'd0;
+    packet_bit_errors = 32'd0;
     bytes_out = 64'd0;
   end
 
@@ -62,20 +64,25 @@ module gsf_tb_axis_sink #(
   task automatic finish_packet();
     int          id;
     int          stated;
+    int          bit_errors;
     logic        ok;
     logic [31:0] errors;
     ok = framing_ok;
     id = 0;
     stated = 0;
+    bit_errors = 0;
     errors = packet_errors;
     if (length >= 6) begin
       id = {data[3], data[2], data[1], data[0]};
       stated = {data[5], data[4]};
     end
     if (stated != length) ok = 1'b0;
-    for (int index = 6; index < length && index < MAX_BYTES; index++) begin
-      if (data[index] != payload_byte(id, length, index, payload_seed)) ok = 1'b0;
-    end
+
+    // Payload bits in error, or all ones when the framing or length is wrong
+    for (int index = 6; index < length && index < MAX_BYTES; index++)
+      bit_errors += $countones(data[index] ^ payload_byte(id, length, index, payload_seed));
+    if (bit_errors != 0) ok = 1'b0;
+    if (!framing_ok || stated != length) bit_errors = -1;
     if (!ok) errors++;
     packet_valid <= 1'b1;
     packet_id <= 32'(id);
@@ -84,6 +91,7 @@ module gsf_tb_axis_sink #(
     packet_tuser <= first_tuser;
     packet_ok <= ok;
     packet_errors <= errors;
+    packet_bit_errors <= 32'(bit_errors);
     length = 0;
     beats = 0;
     framing_ok = 1'b1;

@@ -127,6 +127,11 @@ module gsf_tb_env #(
   logic   [     NODES-1:0] idle_request;
   int                      window_leak   [NODES];
 
+  // One output packet per node may carry bit errors that a test placed
+  int                      corrupt_id    [NODES];
+  int                      corrupt_bits  [NODES];
+  int                      corrupt_seen  [NODES];
+
   // Port index of (node, link) in the plane-major fabric vectors
   function automatic int fabric_port(input int node, input int link);
     return link * NODES + node;
@@ -186,6 +191,7 @@ module gsf_tb_env #(
   logic [         2:0] sink_tuser    [NODES];
   logic                sink_ok       [NODES];
   logic [        31:0] sink_errors   [NODES];
+  logic [        31:0] sink_bit_errors[NODES];
   logic [        63:0] sink_bytes    [NODES];
 
   // Fabric side, plane-major
@@ -292,6 +298,7 @@ module gsf_tb_env #(
         .packet_tuser  (sink_tuser[node]),
         .packet_ok     (sink_ok[node]),
         .packet_errors (sink_errors[node]),
+        .packet_bit_errors(sink_bit_errors[node]),
         .bytes_out     (sink_bytes[node])
     );
 
@@ -299,9 +306,20 @@ module gsf_tb_env #(
     always @(posedge clk) begin
       if (src_done[node]) u_sb.accepted(src_done_id[node]);
       if (src_abort[node]) u_sb.aborted(src_abort_id[node]);
-      if (sink_valid[node])
+      if (sink_valid[node] && !sink_ok[node] && int'(sink_id[node]) == corrupt_id[node] &&
+          int'(sink_bit_errors[node]) == corrupt_bits[node]) begin
+        $display("env: cycle %0d: node %0d packet %0d out with its %0d expected bit errors", cycle,
+                 node, corrupt_id[node], corrupt_bits[node]);
+        corrupt_seen[node]++;
+        u_sb.received(node, sink_id[node], sink_length[node], sink_tid[node], sink_tuser[node],
+                      1'b1);
+      end else if (sink_valid[node]) begin
+        if (!sink_ok[node] && int'(sink_bit_errors[node]) >= 0)
+          $display("env: cycle %0d: node %0d packet %0d out with %0d payload bits in error", cycle,
+                   node, sink_id[node], sink_bit_errors[node]);
         u_sb.received(node, sink_id[node], sink_length[node], sink_tid[node], sink_tuser[node],
                       sink_ok[node]);
+      end
     end
 
 `ifndef GSF_TB_NO_BIND
@@ -496,6 +514,9 @@ module gsf_tb_env #(
       src_push_dest[node] = 6'd0;
       src_push_class[node] = 3'd0;
       window_leak[node] = 0;
+      corrupt_id[node] = -1;
+      corrupt_bits[node] = 0;
+      corrupt_seen[node] = 0;
     end
   end
 

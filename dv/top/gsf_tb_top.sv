@@ -73,7 +73,8 @@ module gsf_tb_top;
   task automatic finish_test();
     int sink_errors;
     sink_errors = 0;
-    for (int node = 0; node < NODES; node++) sink_errors += u_env.sink_errors[node];
+    for (int node = 0; node < NODES; node++)
+      sink_errors += u_env.sink_errors[node] - u_env.corrupt_seen[node];
     if (stray_ready != 0)
       u_env.fail($sformatf("s_axis_tready high in %0d cycles of reset or before enable", stray_ready
                  ));
@@ -721,6 +722,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_ras.svh"
 `include "gsf_tb_tests_cov.svh"
 `include "gsf_tb_tests_demand.svh"
+`include "gsf_tb_tests_recovery.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -796,6 +798,11 @@ module gsf_tb_top;
       "ded_reseq_ready": test_ded_reseq_queue(DED_RQ_READY);
       "ded_reseq_run_end": test_ded_reseq_queue(DED_RQ_END);
       "demand_cap": test_demand_cap();
+      "shaper_port_rate": test_shaper_port_rate();
+      "ded_voq_threshold_data": test_ded_voq_threshold_data();
+      "ded_credit_data": test_ded_credit_data();
+      "ded_ebuf_output_data": test_ded_ebuf_output_data();
+      "ras_efree_unreserved_zero": test_ras_efree_unreserved_zero();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

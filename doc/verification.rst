@@ -803,6 +803,19 @@ with the scoreboard's checks.
        the jumbo cells held in the fabric, so the window span rule skips the
        jumbo flow at its turn. The jumbo packet leaves within its bound.
      - Sections 7.3, 7.4, R-c
+   * - ``top_shaper_port_rate_1``, ``_8``, ``_9``
+     - Four nodes. Egress rate of node 0 at ``SHAPER_RATE`` 0x2492 with
+       ``SHAPER_BURST`` 1, 8 or 9, counted at its output port
+     - Sections 7.4, 9.5
+   * - ``top_ded_voq_threshold_data``, ``top_ded_credit_data``,
+       ``top_ded_ebuf_output_data``
+     - Four nodes. Two data bits flipped in a VOQ threshold word, a credit
+       count word or an egress buffer half read by the output of node 0
+     - Sections 8.5, 9.6, 11.1
+   * - ``top_ras_efree_unreserved_zero``
+     - Four nodes. Both copies of an egress free FIFO entry of node 0 hit
+       while ``EBUF_UNRESERVED`` is 0 and reserved cells are still to come
+     - Sections 7.2, 11.3
 
 3.1 Targets
 -----------
@@ -1353,6 +1366,165 @@ must count for every source, ``ECC_REPAIR`` only for the credit table, and
 
 Initialization writes every word of every RAM, so a scrub read finds only
 the flipped words. The test passes in ``make test``.
+
+3.7 Corrupt data, a lost free entry and the shaper at the port rate
+-------------------------------------------------------------------
+
+These tests run four nodes of the small build and reach the RAM models of
+node 0 through the ``flip_bit`` task, as in section 3.3. The double-bit
+tests flip data bits, so the word read differs from the word written and
+the outcome of the row of section 11.1 of the Interface Specification is
+seen at the ports. The output sink counts the payload bits of each packet
+that differ from the bytes sent, and a test can name one packet per node
+that may come out with a given number of them. The tests are given in this
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - ``top_ded_voq_threshold_data``
+     - Bits 0 and 1 of the drop threshold of the VOQ of node 0 for node 1,
+       class 1, are found in the RAM word by writing thresholds through
+       ``VOQ_DATA``. The threshold is set to 3 and both bits are flipped at
+       idle, so the word holds 0.
+     - The word is used as read. A read command returns 0 in ``VOQ_DATA``,
+       and four packets to the VOQ are all refused (``DROP_REFUSED`` 4, none
+       delivered, section 6.2) while its other classes are delivered. A
+       threshold write of 1,024 then re-encodes the word, later packets of
+       the VOQ and of every pair are delivered, and ``ECC_UNCORR`` of the
+       VOQ source does not count again. ``ECC_UNCORR`` counts for the VOQ
+       source only and its interrupt is set.
+   * - ``top_ded_credit_data``
+     - The credit count word of the VOQ of node 0 for node 1, class 1, is
+       found as the word that one 1,000-byte packet on that VOQ alone
+       changes. At idle the two lowest data bits that the packet changed
+       are flipped. Six packets of the VOQ and one packet of every other
+       class of every node follow. Node 0 is then reset, and after the
+       resync every node sends packets of every class again.
+     - ``ECC_UNCORR`` counts for the credit source only and its interrupt is
+       set, and no packet of any flow is delivered twice or out of order.
+       The packets sent before the reset may be lost, and what happened to
+       them is printed, because section 11.1 gives only "word used as
+       read" and a reset as the way back. After the reset every packet is
+       delivered and every node is idle with all slots and reservations
+       free.
+   * - ``top_ded_ebuf_output_data``
+     - As ``top_ded_ebuf_output``, with data bits 9 and 100 of the half
+       flipped after the reassembly read
+     - The beat is sent as read, so the first packet comes out once with
+       exactly two payload bits in error and counts in ``PKT_OUT``. The two
+       packets behind it are intact, ``ECC_UNCORR`` counts exactly once for
+       the egress buffer source, its interrupt is set and ``irq`` rises, no
+       drop, discard or loss counts at any node, and every slot is free at
+       idle.
+   * - ``top_ras_efree_unreserved_zero``
+     - The output of node 0 is held. Nodes 1 to 3 send 444-byte packets (8
+       cells) in classes 0 and 1 to node 0, 24 per flow and 4 in the last
+       flow, so five requests of 192 cells and one of 32 fill the 992 data
+       slots. Once ``EBUF_UNRESERVED`` reads 0 with cells still to come,
+       both copies of the egress free FIFO entry 16 ahead of the read
+       pointer are hit. The output is released 20,000 cycles after the entry
+       is read.
+     - No granted cell is dropped as ``NO_SLOT``, and the slot checker
+       never sees more cells reserved and not yet accounted than free slots
+       (grants outstanding toward an egress never exceed its free
+       resequencing space). The entry is read while cells are still to
+       come. Every packet is delivered, and at idle ``EBUF_FREE`` and
+       ``EBUF_UNRESERVED`` of node 0 read 991 or 992.
+   * - ``top_shaper_port_rate_1``, ``_8``, ``_9``
+     - ``SHAPER_RATE`` 0x2492 and ``SHAPER_BURST`` 1, 8 or 9 cells at node
+       0, and ``LOSS_TIMEOUT`` 256 cycles there. Nodes 1 to 3 keep 24
+       packets of 449 bytes (P = 9) open in class 0 toward node 0. The
+       cells out at the port of node 0 in 150,000 cycles after 8,000 cycles
+       of warm-up give the rate. A 9-cell packet leaves the port in 57
+       beats, so the output can take more than 1/7 cell per cycle and the
+       shaper alone sets the rate.
+     - Rate r = 9,362 / 65,536 cells per cycle (section 7.4), so 21,427.9
+       cells, within the burst + 16 + 3 x P + r x L cells, with L as in
+       section 3.5 (896 cycles here). The burst bounds the tokens held at
+       the start of the window, 16 is one credit of grant granularity at
+       each end, 3 x P is one packet per source counted whole, and r x L
+       is how far the window at the port can lag the one at the shaper.
+
+The lowered ``LOSS_TIMEOUT`` keeps r x L near 0.6% of the count. The
+fabric carries at most 1/7 cell per cycle toward node 0 in this test, so
+its latency stays far below 256 cycles, as in ``top_ras_interrupts_cell``.
+
+The tests were run on Verilator on commit 9f0a4ce with ``make test
+TEST_FILTER='^(top_shaper_port_rate_8|top_ded_ebuf_output_data|top_ded_voq_threshold_data|top_ras_efree_unreserved_zero|top_ded_credit_data|top_shaper_port_rate_1|top_shaper_port_rate_9)$'
+JOBS=2 COVERAGE=0``, on a shared machine with a load average near 20.
+Their results are given in this table, with the wall time of each run.
+The failing tests are listed in ``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Values seen
+     - Result
+     - Wall time
+   * - ``top_ded_voq_threshold_data``
+     - Threshold bits 0 and 1 at bits 0 and 1 of the 16-bit word, hit at
+       cycle 6,346. ``VOQ_DATA`` read 0, 4 of 4 packets refused, every
+       other packet delivered
+     - Pass
+     - 131 s
+   * - ``top_ded_credit_data``
+     - Data bits 1 and 4 of credit count word 33 (VOQ 33) hit at cycle
+       9,051. One of the six packets of the hit VOQ was never delivered, the
+       other flows lost nothing, and no node counted a drop, discard,
+       duplicate, stale, beyond-window, lost or ``NO_SLOT`` event. After the
+       reset every packet was delivered
+     - Pass
+     - 338 s
+   * - ``top_ded_ebuf_output_data``
+     - Bank 2 word 16 (slot 33, flow sequence 4) hit at cycle 7,055 after
+       its reassembly read. The packet came out at cycle 10,307 with
+       exactly the two bits in error
+     - Pass
+     - 78 s
+   * - ``top_ras_efree_unreserved_zero``
+     - ``EBUF_UNRESERVED`` 0 and ``EBUF_FREE`` 589 at cycle 9,123, entry 424
+       hit at cycle 9,124. About 120 cycles later the slot checker stopped
+       the run with 576 cells reserved (none accounted and queued) against
+       570 free slots, 4 in receivers and 1 in windows
+     - Fail
+     - 32 s
+   * - ``top_shaper_port_rate_1``
+     - 21,411 cells against 21,427.9 within 172.0 (-0.08%)
+     - Pass
+     - 709 s
+   * - ``top_shaper_port_rate_8``
+     - 19,359 cells against 21,427.9 within 179.0 (-9.7%)
+     - Fail
+     - 700 s
+   * - ``top_shaper_port_rate_9``
+     - 21,285 cells against 21,427.9 within 180.0 (-0.67%)
+     - Pass
+     - 564 s
+
+The specification gives no single outcome in two of these cases.
+
+- A double-bit error in a credit count word is "used as read" (section
+  11.1), and neither that row nor section 11.3 says which traffic may be
+  lost or whether other flows are kept. The counts, the next flow sequence
+  and the flush flag share the word, so the effect depends on the bits hit.
+  In ``top_ded_credit_data`` a packet of the hit VOQ disappeared with no
+  counter at any node.
+- Section 7.2 takes an egress free FIFO entry lost in both copies from
+  later increases of unreserved free space while the counter is at zero.
+  Until an output or a discard gives one back, the cells reserved exceed
+  the free slots by one, which breaks the rule that grants outstanding
+  toward an egress never exceed its free resequencing space (section 7.2
+  holds the counter at most equal to the free slots less the cells
+  reserved), and section 11.3 says that no cell is lost. The specification
+  does not say whether the last reserved cell is granted before a slot is
+  given back.
 
 4 Model and proof runs
 ======================

@@ -331,6 +331,14 @@
     u_env.drain(300000);
     ded_rq_missing(hit_first, hit_last, missing, cells);
     $display("ded: hit VOQ: %0d of %0d packets not delivered", missing, hit_last - hit_first);
+    for (int id = hit_first; id < hit_last; id++)
+      if (u_env.u_sb.packet_state[id] != DED_STATE_DELIVERED)
+        $display("ded: packet %0d of the hit VOQ in state %0d", id, u_env.u_sb.packet_state[id]);
+    rcv_voq_command(voq, 32'd1, 32'd0);
+    u_env.apb_read(0, u_env.REG_VOQ_OCC, status);
+    $display("ded: VOQ %0d of node 0 holds %0d cells", voq, status[15:0]);
+    u_env.apb_read(0, u_env.REG_IBUF_FREE, status);
+    $display("ded: node 0 IBUF_FREE %0d", status[11:0]);
     ded_rq_missing(other_first, other_last, missing, cells);
     $display("ded: other flows: %0d of %0d packets not delivered", missing,
              other_last - other_first);

@@ -1457,8 +1457,11 @@ its latency stays far below 256 cycles, as in ``top_ras_interrupts_cell``.
 The tests were run on Verilator on commit 9f0a4ce with ``make test
 TEST_FILTER='^(top_shaper_port_rate_8|top_ded_ebuf_output_data|top_ded_voq_threshold_data|top_ras_efree_unreserved_zero|top_ded_credit_data|top_shaper_port_rate_1|top_shaper_port_rate_9)$'
 JOBS=2 COVERAGE=0``, on a shared machine with a load average near 20.
-Their results are given in this table, with the wall time of each run.
-The failing tests are listed in ``dv/known_issues.list``.
+``top_ded_credit_data`` was run again alone on commit 9abf75c, which adds
+the print of the VOQ occupancy, with ``make test
+TEST_FILTER='^top_ded_credit_data$' JOBS=2 COVERAGE=0``, and its row gives
+that run. The results are given in this table, with the wall time of each
+run. The failing tests are listed in ``dv/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
@@ -1476,12 +1479,13 @@ The failing tests are listed in ``dv/known_issues.list``.
      - 131 s
    * - ``top_ded_credit_data``
      - Data bits 1 and 4 of credit count word 33 (VOQ 33) hit at cycle
-       9,051. One of the six packets of the hit VOQ was never delivered, the
-       other flows lost nothing, and no node counted a drop, discard,
-       duplicate, stale, beyond-window, lost or ``NO_SLOT`` event. After the
-       reset every packet was delivered
+       9,051. The last of the six packets of the hit VOQ was accepted and
+       stayed queued until the reset (``VOQ_OCC`` 18, ``IBUF_FREE`` 974
+       at idle), the other flows lost nothing, and no node counted a drop,
+       discard, duplicate, stale, beyond-window, lost or ``NO_SLOT``
+       event. After the reset every packet was delivered
      - Pass
-     - 338 s
+     - 150 s
    * - ``top_ded_ebuf_output_data``
      - Bank 2 word 16 (slot 33, flow sequence 4) hit at cycle 7,055 after
        its reassembly read. The packet came out at cycle 10,307 with
@@ -1508,14 +1512,23 @@ The failing tests are listed in ``dv/known_issues.list``.
      - Pass
      - 564 s
 
+The checker stops ``top_ras_efree_unreserved_zero`` at its first fault. The
+same binary was also run alone with ``+verilator+error+limit+100000``, so
+that the run goes on past the faults. The excess of one cell lasted from
+the read of the entry at cycle 9,248 to at least cycle 15,704, when one
+cell was reserved against no free slot and none in receivers or windows.
+That run was ended by a 1,200 s limit before the output was released, so
+whether the last reserved cell is granted and dropped as ``NO_SLOT`` was
+not seen.
+
 The specification gives no single outcome in two of these cases.
 
 - A double-bit error in a credit count word is "used as read" (section
   11.1), and neither that row nor section 11.3 says which traffic may be
   lost or whether other flows are kept. The counts, the next flow sequence
   and the flush flag share the word, so the effect depends on the bits hit.
-  In ``top_ded_credit_data`` a packet of the hit VOQ disappeared with no
-  counter at any node.
+  In ``top_ded_credit_data`` a packet of the hit VOQ stayed queued at its
+  source until the reset, with no counter at any node.
 - Section 7.2 takes an egress free FIFO entry lost in both copies from
   later increases of unreserved free space while the counter is at zero.
   Until an output or a discard gives one back, the cells reserved exceed

@@ -1512,6 +1512,11 @@ run. The failing tests are listed in ``dv/known_issues.list``.
      - Pass
      - 564 s
 
+With buckets of 1 and 9 cells the counts are 17 and 143 cells low, inside
+the tolerance, so at this window the test can't tell a deficit of that size
+from the latency terms. A window long enough to resolve 0.67% would take
+over 300,000 cycles, beyond the runner's 900 s limit on this machine.
+
 The checker stops ``top_ras_efree_unreserved_zero`` at its first fault. The
 same binary was also run alone with ``+verilator+error+limit+100000``, so
 that the run goes on past the faults. The excess of one cell lasted from

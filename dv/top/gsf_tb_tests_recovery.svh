@@ -4,9 +4,9 @@
 // ============================================================================
 
 // Node 0 takes every error, and its RAM models are reached by name
-`define GSF_RCV_TOP u_env.g_node[0].u_dut.u_top
-`define GSF_RCV_THR `GSF_RCV_TOP.u_voq_mgr.u_thr.u_core.u_copy0.u_model
-`define GSF_RCV_CNT `GSF_RCV_TOP.u_credit_tbl.u_cnt_ram.u_core.u_copy0.u_model
+`define GSF_RECOVERY_TOP u_env.g_node[0].u_dut.u_top
+`define GSF_RECOVERY_THRESHOLD `GSF_RECOVERY_TOP.u_voq_mgr.u_thr.u_core.u_copy0.u_model
+`define GSF_RECOVERY_CREDIT `GSF_RECOVERY_TOP.u_credit_tbl.u_cnt_ram.u_core.u_copy0.u_model
 
   // ----------------------------------------------------------------------------
   // Shaper at the port rate
@@ -22,20 +22,20 @@
   // (two CTRL_GAP holds and three fabric crossings within LOSS_TIMEOUT), which
   // bounds how far the window at the port lags the window at the shaper.
   // LOSS_TIMEOUT of node 0 is lowered to 256 cycles, still above any fabric
-  // latency of this traffic, to keep that term near 1% of the window.
-  localparam int RCV_PORT_RATE     = 32'h0000_2492;
-  localparam int RCV_RATE_LENGTH   = 449;
-  localparam int RCV_RATE_CELLS    = 9;
-  localparam int RCV_RATE_DEPTH    = 24;
-  localparam int RCV_RATE_LOSS     = 256;
-  localparam int RCV_RATE_WARMUP   = 8000;
-  localparam int RCV_RATE_WINDOW   = 150000;
+  // latency of this traffic, to keep that term below 1% of the window.
+  localparam int RECOVERY_PORT_RATE   = 32'h0000_2492;
+  localparam int RECOVERY_RATE_LENGTH = 449;
+  localparam int RECOVERY_RATE_CELLS  = 9;
+  localparam int RECOVERY_RATE_DEPTH  = 24;
+  localparam int RECOVERY_RATE_LOSS   = 256;
+  localparam int RECOVERY_RATE_WARMUP = 8000;
+  localparam int RECOVERY_RATE_WINDOW = 150000;
 
-  function automatic int rcv_rate_cells();
+  function automatic int recovery_rate_cells();
     int total;
     total = 0;
     for (int source = 1; source < NODES; source++) total += sched_delivered(source, 0, 0);
-    return RCV_RATE_CELLS * total;
+    return RECOVERY_RATE_CELLS * total;
   endfunction
 
   task automatic test_shaper_port_rate();
@@ -56,7 +56,7 @@
     if (!$value$plusargs("burst=%d", burst)) burst = 8;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    u_env.apb_write(0, SCHED_REG_LOSS_TIMEOUT, 32'(RCV_RATE_LOSS));
+    u_env.apb_write(0, SCHED_REG_LOSS_TIMEOUT, 32'(RECOVERY_RATE_LOSS));
     sched_read(0, SCHED_REG_LOSS_TIMEOUT, loss_timeout);
     sched_read(0, SCHED_REG_CTRL_GAP, ctrl_gap);
     latency = 2 * ctrl_gap + 3 * loss_timeout;
@@ -64,28 +64,28 @@
     sources[0] = 1'b0;
 
     u_env.apb_write(0, SCHED_REG_SHAPER_BURST, 32'(burst));
-    u_env.apb_write(0, SCHED_REG_SHAPER_RATE, 32'(RCV_PORT_RATE));
+    u_env.apb_write(0, SCHED_REG_SHAPER_RATE, 32'(RECOVERY_PORT_RATE));
     fork
-      sched_feed(sources, 0, 8'h01, RCV_RATE_DEPTH, RCV_RATE_LENGTH, -1, 0,
-                 u_env.cycle + RCV_RATE_WARMUP + RCV_RATE_WINDOW);
+      sched_feed(sources, 0, 8'h01, RECOVERY_RATE_DEPTH, RECOVERY_RATE_LENGTH, -1, 0,
+                 u_env.cycle + RECOVERY_RATE_WARMUP + RECOVERY_RATE_WINDOW);
       begin
-        u_env.wait_cycles(RCV_RATE_WARMUP);
-        begin_cells = rcv_rate_cells();
-        u_env.wait_cycles(RCV_RATE_WINDOW);
-        cells = rcv_rate_cells() - begin_cells;
+        u_env.wait_cycles(RECOVERY_RATE_WARMUP);
+        begin_cells = recovery_rate_cells();
+        u_env.wait_cycles(RECOVERY_RATE_WINDOW);
+        cells = recovery_rate_cells() - begin_cells;
       end
     join
 
-    rate = real'(RCV_PORT_RATE) / 65536.0;
-    expected = rate * real'(RCV_RATE_WINDOW);
-    slack = real'(burst + 2 * SCHED_CREDIT_CELLS + (NODES - 1) * RCV_RATE_CELLS) +
+    rate = real'(RECOVERY_PORT_RATE) / 65536.0;
+    expected = rate * real'(RECOVERY_RATE_WINDOW);
+    slack = real'(burst + 2 * SCHED_CREDIT_CELLS + (NODES - 1) * RECOVERY_RATE_CELLS) +
         rate * real'(latency);
     $display("shaper_port_rate: burst %0d, %0d cells out in %0d cycles, %0.5f per cycle for %0.5f (%0.2f%%), tolerance %0.1f cells",
-             burst, cells, RCV_RATE_WINDOW, real'(cells) / real'(RCV_RATE_WINDOW), rate,
+             burst, cells, RECOVERY_RATE_WINDOW, real'(cells) / real'(RECOVERY_RATE_WINDOW), rate,
              100.0 * (real'(cells) - expected) / expected, slack);
     if (real'(cells) > expected + slack || real'(cells) < expected - slack)
       u_env.fail($sformatf("egress rate with SHAPER_BURST %0d: %0d cells in %0d cycles, expected %0.1f within %0.1f",
-                           burst, cells, RCV_RATE_WINDOW, expected, slack));
+                           burst, cells, RECOVERY_RATE_WINDOW, expected, slack));
 
     u_env.apb_write(0, SCHED_REG_SHAPER_BURST, 32'(SCHED_BURST_DEFAULT));
     u_env.drain(400000);
@@ -95,7 +95,7 @@
   // ----------------------------------------------------------------------------
   // Helpers for corrupt data words
   // ----------------------------------------------------------------------------
-  task automatic rcv_voq_command(input int voq, input logic [31:0] command,
+  task automatic recovery_voq_command(input int voq, input logic [31:0] command,
                                  input logic [31:0] threshold);
     u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(voq));
     if (command == 32'd2) u_env.apb_write(0, u_env.REG_VOQ_DATA, threshold);
@@ -104,16 +104,16 @@
     u_env.wait_cycles(4);
   endtask
 
-  function automatic int rcv_lowest_bit(input logic [511:0] bits);
+  function automatic int recovery_lowest_bit(input logic [511:0] bits);
     for (int index = 0; index < 512; index++) if (bits[index]) return index;
     return -1;
   endfunction
 
-  task automatic rcv_counter(input int node, input int event_index, output int value);
+  task automatic recovery_counter(input int node, input int event_index, output int value);
     u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * event_index), value);
   endtask
 
-  task automatic rcv_link_counter(input int node, input int event_index, output int value);
+  task automatic recovery_link_counter(input int node, input int event_index, output int value);
     int count;
     value = 0;
     for (int link = 0; link < LINKS; link++) begin
@@ -123,16 +123,16 @@
   endtask
 
   // Node events of the egress that a corrupt word can provoke
-  task automatic rcv_show_events(input int node, input string label);
+  task automatic recovery_show_events(input int node, input string label);
     int value;
     string text;
     text = "";
     for (int event_index = `GSF_EV_DROP_REFUSED; event_index <= `GSF_EV_LOST; event_index++) begin
       if (event_index == `GSF_EV_PKT_OUT) continue;
-      rcv_counter(node, event_index, value);
+      recovery_counter(node, event_index, value);
       if (value != 0) text = {text, $sformatf(" event %0d: %0d", event_index, value)};
     end
-    rcv_link_counter(node, `GSF_LEV_NO_SLOT, value);
+    recovery_link_counter(node, `GSF_LEV_NO_SLOT, value);
     if (value != 0) text = {text, $sformatf(" NO_SLOT: %0d", value)};
     $display("%0s: node %0d counts%0s", label, node, text == "" ? " nothing" : text);
   endtask
@@ -147,8 +147,8 @@
   // threshold refuses every packet of the VOQ at admission and VOQ_DATA reads
   // 0. A threshold write from software then re-encodes the word, and the VOQ
   // carries traffic again with no further ECC_UNCORR count.
-  localparam int RCV_THR_REFUSED = 4;
-  localparam int RCV_THR_AGAIN   = 6;
+  localparam int RECOVERY_THRESHOLD_REFUSED = 4;
+  localparam int RECOVERY_THRESHOLD_AGAIN   = 6;
 
   task automatic test_ded_voq_threshold_data();
     int           dest;
@@ -168,15 +168,15 @@
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     voq = int'(u_env.id_of(dest)) * CLASSES + class_index;
-    data_width = $bits(`GSF_RCV_TOP.u_voq_mgr.u_thr.rdata);
+    data_width = $bits(`GSF_RECOVERY_TOP.u_voq_mgr.u_thr.rdata);
 
     // Threshold bits in the word
-    rcv_voq_command(voq, 32'd2, 32'd0);
-    word_zero = 512'(`GSF_RCV_THR.mem[voq]);
+    recovery_voq_command(voq, 32'd2, 32'd0);
+    word_zero = 512'(`GSF_RECOVERY_THRESHOLD.mem[voq]);
     for (int bit_index = 0; bit_index < 2; bit_index++) begin
-      rcv_voq_command(voq, 32'd2, 32'd1 << bit_index);
-      difference = (512'(`GSF_RCV_THR.mem[voq]) ^ word_zero) & ((512'd1 << data_width) - 1);
-      position[bit_index] = rcv_lowest_bit(difference);
+      recovery_voq_command(voq, 32'd2, 32'd1 << bit_index);
+      difference = (512'(`GSF_RECOVERY_THRESHOLD.mem[voq]) ^ word_zero) & ((512'd1 << data_width) - 1);
+      position[bit_index] = recovery_lowest_bit(difference);
       if ($countones(difference) != 1) begin
         u_env.fail($sformatf("threshold bit %0d of VOQ %0d not found in the word (0x%0h)",
                              bit_index, voq, difference));
@@ -186,43 +186,43 @@
     $display("ded: threshold bits 0 and 1 of VOQ %0d at word bits %0d and %0d of %0d", voq,
              position[0], position[1], data_width);
 
-    rcv_voq_command(voq, 32'd2, 32'd3);
+    recovery_voq_command(voq, 32'd2, 32'd3);
     @(negedge clk);
-    `GSF_RCV_THR.flip_bit(voq, position[0]);
-    `GSF_RCV_THR.flip_bit(voq, position[1]);
+    `GSF_RECOVERY_THRESHOLD.flip_bit(voq, position[0]);
+    `GSF_RECOVERY_THRESHOLD.flip_bit(voq, position[1]);
     $display("ded: cycle %0d: two data bits of the threshold word of VOQ %0d of node 0 hit",
              u_env.cycle, voq);
 
     // Threshold used as read
-    rcv_voq_command(voq, 32'd1, 32'd0);
+    recovery_voq_command(voq, 32'd1, 32'd0);
     u_env.apb_read(0, u_env.REG_VOQ_DATA, data);
     if (data[15:0] != 16'd0)
       u_env.fail($sformatf("VOQ_DATA reads %0d after the error, expected the threshold as read, 0",
                            data[15:0]));
-    rcv_counter(0, `GSF_EV_DROP_REFUSED, count_before);
+    recovery_counter(0, `GSF_EV_DROP_REFUSED, count_before);
     first = u_env.u_sb.packets;
     u_env.u_sb.refusal_allowed = 1'b1;
-    for (int index = 0; index < RCV_THR_REFUSED; index++) u_env.send(0, dest, class_index, 500);
+    for (int index = 0; index < RECOVERY_THRESHOLD_REFUSED; index++) u_env.send(0, dest, class_index, 500);
     u_env.u_sb.refusal_allowed = 1'b0;
     for (int other = 0; other < CLASSES; other++)
       if (other != class_index) u_env.send(0, dest, other, 500);
     u_env.drain(200000);
-    rcv_counter(0, `GSF_EV_DROP_REFUSED, count_after);
+    recovery_counter(0, `GSF_EV_DROP_REFUSED, count_after);
     refused = count_after - count_before;
-    $display("ded: %0d of %0d packets of the hit VOQ refused", refused, RCV_THR_REFUSED);
-    if (refused != RCV_THR_REFUSED)
+    $display("ded: %0d of %0d packets of the hit VOQ refused", refused, RECOVERY_THRESHOLD_REFUSED);
+    if (refused != RECOVERY_THRESHOLD_REFUSED)
       u_env.fail($sformatf("%0d packets refused at a threshold of 0, expected %0d", refused,
-                           RCV_THR_REFUSED));
-    for (int id = first; id < first + RCV_THR_REFUSED; id++)
+                           RECOVERY_THRESHOLD_REFUSED));
+    for (int id = first; id < first + RECOVERY_THRESHOLD_REFUSED; id++)
       if (u_env.u_sb.packet_state[id] == DED_STATE_DELIVERED)
         u_env.fail($sformatf("packet %0d delivered through a threshold of 0", id));
 
     // Software rewrites the threshold
-    rcv_voq_command(voq, 32'd2, 32'(u_env.IBUF_CELLS));
-    rcv_voq_command(voq, 32'd1, 32'd0);
+    recovery_voq_command(voq, 32'd2, 32'(u_env.IBUF_CELLS));
+    recovery_voq_command(voq, 32'd1, 32'd0);
     u_env.apb_expect(0, u_env.REG_VOQ_DATA, 32'(u_env.IBUF_CELLS), 32'h0000_FFFF);
     u_env.read_counter(0, DED_ECC_UNCORR_CNT + 12'(4 * `GSF_ECC_VOQ), count_before);
-    for (int index = 0; index < RCV_THR_AGAIN; index++) u_env.send(0, dest, class_index, 500);
+    for (int index = 0; index < RECOVERY_THRESHOLD_AGAIN; index++) u_env.send(0, dest, class_index, 500);
     u_env.drain(200000);
     ded_traffic_again();
     u_env.read_counter(0, DED_ECC_UNCORR_CNT + 12'(4 * `GSF_ECC_VOQ), count_after);
@@ -239,7 +239,7 @@
       if (node != 0) u_env.check_clean_interrupts(node);
     end
     ded_expect_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_REFUSED), "DROP_REFUSED",
-                       RCV_THR_REFUSED, RCV_THR_REFUSED);
+                       RECOVERY_THRESHOLD_REFUSED, RECOVERY_THRESHOLD_REFUSED);
     ded_expect_discards(0, 0, 0);
     ded_expect_ecc(0, ded_source(`GSF_ECC_VOQ), '0);
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
@@ -256,7 +256,7 @@
   // reset of node 0 as the way back. The test checks those, that no packet is
   // delivered twice or out of order, and that every flow carries every packet
   // count_after the reset. What the corrupt word does before the reset is printed.
-  localparam int RCV_CNT_PACKETS = 6;
+  localparam int RECOVERY_CREDIT_PACKETS = 6;
 
   task automatic test_ded_credit_data();
     int           dest;
@@ -281,18 +281,18 @@
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     voq = int'(u_env.id_of(dest)) * CLASSES + class_index;
-    data_width = $bits(`GSF_RCV_TOP.u_credit_tbl.u_cnt_ram.rdata);
-    depth = $size(`GSF_RCV_CNT.mem);
+    data_width = $bits(`GSF_RECOVERY_TOP.u_credit_tbl.u_cnt_ram.rdata);
+    depth = $size(`GSF_RECOVERY_CREDIT.mem);
 
     // Word of the VOQ
     snapshot = new[depth];
-    for (int index = 0; index < depth; index++) snapshot[index] = 512'(`GSF_RCV_CNT.mem[index]);
+    for (int index = 0; index < depth; index++) snapshot[index] = 512'(`GSF_RECOVERY_CREDIT.mem[index]);
     u_env.send(0, dest, class_index, 1000);
     u_env.drain(100000);
     address = -1;
     changed = 0;
     for (int index = 0; index < depth; index++) begin
-      if (((512'(`GSF_RCV_CNT.mem[index]) ^ snapshot[index]) &
+      if (((512'(`GSF_RECOVERY_CREDIT.mem[index]) ^ snapshot[index]) &
            ((512'd1 << data_width) - 1)) != '0) begin
         changed++;
         if (address < 0 || index == voq) address = index;
@@ -302,22 +302,22 @@
       u_env.fail($sformatf("no credit count word changed by a packet on VOQ %0d", voq));
       return;
     end
-    difference = (512'(`GSF_RCV_CNT.mem[address]) ^ snapshot[address]) &
+    difference = (512'(`GSF_RECOVERY_CREDIT.mem[address]) ^ snapshot[address]) &
         ((512'd1 << data_width) - 1);
-    position[0] = rcv_lowest_bit(difference);
+    position[0] = recovery_lowest_bit(difference);
     difference[position[0]] = 1'b0;
-    position[1] = rcv_lowest_bit(difference);
+    position[1] = recovery_lowest_bit(difference);
     if (position[1] < 0) position[1] = position[0] == 0 ? 1 : 0;
     @(negedge clk);
-    `GSF_RCV_CNT.flip_bit(address, position[0]);
-    `GSF_RCV_CNT.flip_bit(address, position[1]);
+    `GSF_RECOVERY_CREDIT.flip_bit(address, position[0]);
+    `GSF_RECOVERY_CREDIT.flip_bit(address, position[1]);
     $display("ded: cycle %0d: data bits %0d and %0d of credit count word %0d of node 0 hit (VOQ %0d, %0d words changed by its packet)",
              u_env.cycle, position[0], position[1], address, voq, changed);
     u_env.permit_loss("credit count word hit");
 
     // Traffic while the word is used as read
     hit_first = u_env.u_sb.packets;
-    for (int index = 0; index < RCV_CNT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
+    for (int index = 0; index < RECOVERY_CREDIT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
     hit_last = u_env.u_sb.packets;
     other_first = u_env.u_sb.packets;
     for (int node = 0; node < NODES; node++) begin
@@ -334,7 +334,7 @@
     for (int id = hit_first; id < hit_last; id++)
       if (u_env.u_sb.packet_state[id] != DED_STATE_DELIVERED)
         $display("ded: packet %0d of the hit VOQ in state %0d", id, u_env.u_sb.packet_state[id]);
-    rcv_voq_command(voq, 32'd1, 32'd0);
+    recovery_voq_command(voq, 32'd1, 32'd0);
     u_env.apb_read(0, u_env.REG_VOQ_OCC, status);
     $display("ded: VOQ %0d of node 0 holds %0d cells", voq, status[15:0]);
     u_env.apb_read(0, u_env.REG_IBUF_FREE, status);
@@ -342,7 +342,7 @@
     ded_rq_missing(other_first, other_last, missing, cells);
     $display("ded: other flows: %0d of %0d packets not delivered", missing,
              other_last - other_first);
-    for (int node = 0; node < NODES; node++) rcv_show_events(node, "ded: before the reset");
+    for (int node = 0; node < NODES; node++) recovery_show_events(node, "ded: before the reset");
 
     // Count and interrupt, read before the reset clears them
     ded_expect_ecc(0, ded_source(`GSF_ECC_CREDIT), '0);
@@ -365,7 +365,7 @@
     u_env.drain(100000);
 
     // Every flow again
-    for (int index = 0; index < RCV_CNT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
+    for (int index = 0; index < RECOVERY_CREDIT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
     ded_traffic_again();
     u_env.u_sb.final_check();
     u_env.check_fabric();
@@ -482,11 +482,11 @@
   // dropped as NO_SLOT, the slot checker must never see more cells reserved
   // than free slots, and once the output runs every packet is delivered with
   // one egress slot leaked.
-  localparam int RCV_EFREE_LENGTH = 444;
-  localparam int RCV_EFREE_FULL   = 24;
-  localparam int RCV_EFREE_SHORT  = 4;
-  localparam int RCV_EFREE_AHEAD  = 16;
-  localparam int RCV_EFREE_WAIT   = 20000;
+  localparam int RECOVERY_EFREE_LENGTH = 444;
+  localparam int RECOVERY_EFREE_FULL   = 24;
+  localparam int RECOVERY_EFREE_SHORT  = 4;
+  localparam int RECOVERY_EFREE_AHEAD  = 16;
+  localparam int RECOVERY_EFREE_WAIT   = 20000;
 
   task automatic test_ras_efree_unreserved_zero();
     int          address;
@@ -503,11 +503,11 @@
     if (u_env.errors != 0) return;
     u_env.sink_stall[15:0] = 16'd1000;
 
-    for (int index = 0; index < RCV_EFREE_FULL; index++) begin
+    for (int index = 0; index < RECOVERY_EFREE_FULL; index++) begin
       for (int source = 1; source < NODES; source++) begin
         for (int class_index = 0; class_index < 2; class_index++) begin
-          if (source != NODES - 1 || class_index == 0 || index < RCV_EFREE_SHORT)
-            u_env.send(source, 0, class_index, RCV_EFREE_LENGTH);
+          if (source != NODES - 1 || class_index == 0 || index < RECOVERY_EFREE_SHORT)
+            u_env.send(source, 0, class_index, RECOVERY_EFREE_LENGTH);
         end
       end
     end
@@ -517,18 +517,18 @@
     do begin
       u_env.apb_read(0, u_env.REG_EBUF_UNRESERVED, unreserved);
       waited += 8;
-    end while (unreserved != 0 && waited < RCV_EFREE_WAIT);
+    end while (unreserved != 0 && waited < RECOVERY_EFREE_WAIT);
     u_env.apb_read(0, u_env.REG_EBUF_FREE, free);
     $display("ras: cycle %0d: node 0 EBUF_UNRESERVED %0d, EBUF_FREE %0d", u_env.cycle, unreserved,
              free);
-    if (unreserved != 0 || free <= 2 * RCV_EFREE_AHEAD) begin
+    if (unreserved != 0 || free <= 2 * RECOVERY_EFREE_AHEAD) begin
       u_env.fail($sformatf("EBUF_UNRESERVED %0d and EBUF_FREE %0d, no state with nothing unreserved and cells to come",
                            unreserved, free));
       return;
     end
 
     @(negedge clk);
-    address = (int'(`GSF_RCV_TOP.u_reasm.u_free.rd_ptr_reg) + RCV_EFREE_AHEAD) % u_env.IBUF_CELLS;
+    address = (int'(`GSF_RECOVERY_TOP.u_reasm.u_free.rd_ptr_reg) + RECOVERY_EFREE_AHEAD) % u_env.IBUF_CELLS;
     ras_flip(RAS_EFREE, 0, address, 0);
     ras_flip(RAS_EFREE, 0, address, 3);
     ras_flip(RAS_EFREE, 1, address, 1);
@@ -541,7 +541,7 @@
     do begin
       u_env.read_counter(0, DED_ECC_UNCORR_CNT + 12'(4 * `GSF_ECC_REASM), count);
       waited += 16;
-    end while (count == 0 && waited < RCV_EFREE_WAIT);
+    end while (count == 0 && waited < RECOVERY_EFREE_WAIT);
     u_env.apb_read(0, u_env.REG_EBUF_UNRESERVED, unreserved);
     u_env.apb_read(0, u_env.REG_EBUF_FREE, free);
     $display("ras: cycle %0d: entry read, EBUF_UNRESERVED %0d, EBUF_FREE %0d", u_env.cycle,
@@ -550,10 +550,10 @@
     if (free == 0) u_env.fail("hit entry read after every reserved cell had arrived");
 
     // Every grant the held output allows
-    u_env.wait_cycles(RCV_EFREE_WAIT);
+    u_env.wait_cycles(RECOVERY_EFREE_WAIT);
     u_env.apb_read(0, u_env.REG_EBUF_UNRESERVED, unreserved);
     u_env.apb_read(0, u_env.REG_EBUF_FREE, free);
-    rcv_link_counter(0, `GSF_LEV_NO_SLOT, no_slot);
+    recovery_link_counter(0, `GSF_LEV_NO_SLOT, no_slot);
     $display("ras: cycle %0d: output held, EBUF_UNRESERVED %0d, EBUF_FREE %0d, NO_SLOT %0d",
              u_env.cycle, unreserved, free, no_slot);
     if (no_slot != 0) u_env.fail($sformatf("%0d granted cells dropped as NO_SLOT", no_slot));
@@ -575,6 +575,6 @@
     ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
   endtask
 
-`undef GSF_RCV_THR
-`undef GSF_RCV_CNT
-`undef GSF_RCV_TOP
+`undef GSF_RECOVERY_THRESHOLD
+`undef GSF_RECOVERY_CREDIT
+`undef GSF_RECOVERY_TOP

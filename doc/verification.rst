@@ -1526,6 +1526,11 @@ That run was ended by a 1,200 s limit before the output was released, so
 whether the last reserved cell is granted and dropped as ``NO_SLOT`` was
 not seen.
 
+The output sink's bit count and the hand-off that lets one named packet
+through were checked on commit e169446 with ``make test
+TEST_FILTER='^(top_ded_ebuf_output|top_ras_ded_both_efree|sys_loop_one_packet_iv|top_ded_voq_state)$'
+JOBS=2 COVERAGE=0``, and all four tests passed, the Icarus one included.
+
 The specification gives no single outcome in two of these cases.
 
 - A double-bit error in a credit count word is "used as read" (section

@@ -255,7 +255,7 @@
   // read. The specification fixes only the count and the interrupt, and a
   // reset of node 0 as the way back. The test checks those, that no packet is
   // delivered twice or out of order, and that every flow carries every packet
-  // count_after the reset. What the corrupt word does before the reset is printed.
+  // after the reset. What the corrupt word does before the reset is printed.
   localparam int RECOVERY_CREDIT_PACKETS = 6;
 
   task automatic test_ded_credit_data();

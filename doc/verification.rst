@@ -1531,6 +1531,11 @@ through were checked on commit e169446 with ``make test
 TEST_FILTER='^(top_ded_ebuf_output|top_ras_ded_both_efree|sys_loop_one_packet_iv|top_ded_voq_state)$'
 JOBS=2 COVERAGE=0``, and all four tests passed, the Icarus one included.
 
+After the constants and helpers of these tests were renamed,
+``top_ded_ebuf_output_data`` and ``top_ded_voq_threshold_data`` were run
+again on commit 056d33a with the same command and passed. The other five
+were not run again after the renaming.
+
 The specification gives no single outcome in two of these cases.
 
 - A double-bit error in a credit count word is "used as read" (section

@@ -422,7 +422,6 @@ module gsf_regs #(
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg         <= 1'b0;
       scrub_reg          <= 1'b0;
       node_id_reg        <= {NW{1'b0}};
       peer_present_reg   <= {NODES{1'b0}};
@@ -447,10 +446,7 @@ module gsf_regs #(
       voq_sel_reg        <= 9'd0;
     end else if (wr_access) begin
       case (addr)
-        A_CTRL: begin
-          enable_reg <= ctrl_write[0];
-          scrub_reg  <= ctrl_write[1];
-        end
+        A_CTRL: scrub_reg <= ctrl_write[1];
         A_NODE_ID: if (!enable_reg) node_id_reg <= node_id_write[NW-1:0];
         A_PEER_PRESENT_LO: peer_present_reg <= present_write_lo[NODES-1:0];
         A_PEER_PRESENT_HI: peer_present_reg <= present_write_hi[NODES-1:0];
@@ -477,6 +473,29 @@ module gsf_regs #(
         A_VOQ_SEL: voq_sel_reg <= voq_sel_write[8:0];
         default: ;
       endcase
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Node enable
+  // ----------------------------------------------------------------------------
+  // The segmenter registers its ready from the value that CTRL.ENABLE takes
+  // next, so that value must come from a flop too. It is decoded in the
+  // setup phase, which APB always follows with the access phase, and
+  // enable_reg takes it one cycle later, at the end of the access phase.
+  reg  enable_next_reg;
+
+  wire ctrl_setup_write = setup && s_apb_pwrite && (addr == A_CTRL) && s_apb_pstrb[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_next_reg <= 1'b0;
+      enable_reg      <= 1'b0;
+    end else begin
+      if (ctrl_setup_write) begin
+        enable_next_reg <= s_apb_pwdata[0];
+      end
+      enable_reg <= enable_next_reg;
     end
   end
 
@@ -725,7 +744,7 @@ module gsf_regs #(
         if ((addr >= A_LINK_STATUS) && (addr <= A_LINK_STATUS_END)) begin
           read_word = link_status_word;
         end else if (cnt_mapped) begin
-          read_word = cnt_live ? cnt_value : 32'd0;
+          read_word = 32'd0;
         end else begin
           read_word   = 32'd0;
           read_mapped = 1'b0;
@@ -735,32 +754,47 @@ module gsf_regs #(
   end
 
   // ----------------------------------------------------------------------------
-  // Read data register
+  // Read data registers
   // ----------------------------------------------------------------------------
-  // A read takes one wait state. The word is registered in the first access
-  // cycle, after the counter RAM read issued in the setup phase, and is
-  // driven in the second. prdata_reg is zero in every other cycle.
+  // A read takes two wait states. The register word is taken in the first
+  // access cycle, while the counter pipeline registers the RAM word read in
+  // the setup phase. The counter sum is added in the second access cycle and
+  // the word is driven in the third. prdata_reg is zero in every other cycle.
   // pready and pslverr are registered too. A write raises them from its
-  // setup phase, and a read from its first access cycle.
+  // setup phase.
+  reg         rd_wait_reg;
   reg         rd_last_reg;
+  reg  [31:0] read_word_reg;
+  reg         read_cnt_reg;
+  reg         read_mapped_reg;
   reg  [31:0] prdata_reg;
   reg         pready_reg;
   reg         pslverr_reg;
 
-  wire        rd_first = rd_access && !rd_last_reg;
-  wire        done_next = (setup && s_apb_pwrite) || rd_first;
+  wire        rd_first = rd_access && !rd_wait_reg && !rd_last_reg;
+  wire        rd_second = rd_access && rd_wait_reg;
+  wire        write_done = setup && s_apb_pwrite;
+  wire [31:0] cnt_word = read_cnt_reg ? cnt_value : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_last_reg <= 1'b0;
-      prdata_reg  <= 32'd0;
-      pready_reg  <= 1'b0;
-      pslverr_reg <= 1'b0;
+      rd_wait_reg     <= 1'b0;
+      rd_last_reg     <= 1'b0;
+      read_word_reg   <= 32'd0;
+      read_cnt_reg    <= 1'b0;
+      read_mapped_reg <= 1'b0;
+      prdata_reg      <= 32'd0;
+      pready_reg      <= 1'b0;
+      pslverr_reg     <= 1'b0;
     end else begin
-      rd_last_reg <= rd_first;
-      prdata_reg  <= (rd_first && read_mapped) ? read_word : 32'd0;
-      pready_reg  <= done_next;
-      pslverr_reg <= done_next && !read_mapped;
+      rd_wait_reg     <= rd_first;
+      rd_last_reg     <= rd_second;
+      read_word_reg   <= rd_first ? read_word : 32'd0;
+      read_cnt_reg    <= rd_first && cnt_mapped && cnt_live;
+      read_mapped_reg <= rd_first && read_mapped;
+      prdata_reg      <= rd_second ? (read_word_reg | cnt_word) : 32'd0;
+      pready_reg      <= write_done || rd_second;
+      pslverr_reg     <= (write_done && !read_mapped) || (rd_second && !read_mapped_reg);
     end
   end
 
@@ -784,7 +818,7 @@ module gsf_regs #(
   assign irq                = irq_reg;
 
   assign cfg_enable         = enable_reg;
-  assign cfg_enable_next    = (wr_access && (addr == A_CTRL)) ? ctrl_write[0] : enable_reg;
+  assign cfg_enable_next    = enable_next_reg;
   assign cfg_node_id        = node_id_reg;
   assign cfg_peer_present   = peer_present_reg;
   assign cfg_strict_level   = strict_level_reg;

@@ -14,7 +14,7 @@ module gsf_regs_counters #(
     // One increment per counter and cycle
     input wire [COUNT-1:0] inc,
 
-    // Read issued in the APB setup phase, value in the next cycle
+    // Read issued in the APB setup phase, value two cycles later
     input  wire               rd_go,
     input  wire [INDEX_W-1:0] rd_index,
     output wire [       31:0] rd_value,
@@ -65,6 +65,9 @@ module gsf_regs_counters #(
   reg w1_valid_reg;
   reg [INDEX_W-1:0] w1_index_reg;
   reg [31:0] w1_value_reg;
+
+  reg [31:0] rd_base_reg;
+  reg [PEND_W-1:0] rd_pend_reg;
 
   reg saturated_reg;
 
@@ -158,7 +161,6 @@ module gsf_regs_counters #(
   wire [31:0] s1_ram = fwd_s2 ? s2_value : fwd_w1 ? w1_value_reg : ram_rdata;
   wire [31:0] s1_base = s1_fresh_reg ? 32'd0 : s1_ram;
   wire [PEND_W-1:0] s1_pend = pend_reg[s1_index_reg*PEND_W+:PEND_W];
-  wire [32:0] s1_sum = {1'b0, s1_base} + {{(33 - PEND_W) {1'b0}}, s1_pend};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -208,9 +210,22 @@ module gsf_regs_counters #(
   end
 
   // ----------------------------------------------------------------------------
+  // Read value
+  // ----------------------------------------------------------------------------
+  // The stage 1 word and pending count are registered before the add, which
+  // keeps the RAM read, SECDED decode and forwarding apart from the sum and
+  // the APB read mux. The snapshot is still the one of stage 1.
+  always @(posedge clk) begin
+    rd_base_reg <= s1_base;
+    rd_pend_reg <= s1_pend;
+  end
+
+  wire [32:0] rd_sum = {1'b0, rd_base_reg} + {{(33 - PEND_W) {1'b0}}, rd_pend_reg};
+
+  // ----------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------
-  assign rd_value  = s1_sum[32] ? ALL_ONES : s1_sum[31:0];
+  assign rd_value  = rd_sum[32] ? ALL_ONES : rd_sum[31:0];
   assign saturated = saturated_reg;
 
 endmodule

@@ -192,12 +192,36 @@ module gsf_peer_batch #(
     end
   end
 
-  wire [`GSF_NODE_W-1:0] ice_peer = s_ice[`GSF_CE_PEER];
-  wire [`GSF_NODE_W-1:0] ece_peer = s_ece[`GSF_CE_PEER];
+  // Input skid registers. Each ready comes from its skid register, which
+  // takes an entry that arrives while the batches can't take it, and the
+  // entry in the skid register goes first.
+  reg ice_skid_valid_reg;
+  reg [CENT_W-1:0] ice_skid_reg;
+  reg ece_skid_valid_reg;
+  reg [CENT_W-1:0] ece_skid_reg;
+
+  wire ice_valid = ice_skid_valid_reg || s_ice_valid;
+  wire [CENT_W-1:0] ice_entry = ice_skid_valid_reg ? ice_skid_reg : s_ice;
+  wire ece_valid = ece_skid_valid_reg || s_ece_valid;
+  wire [CENT_W-1:0] ece_entry = ece_skid_valid_reg ? ece_skid_reg : s_ece;
+
+  // Entries for one peer are batched in the order they were taken at the
+  // ports, ingress first when both came in one cycle. An entry in a skid
+  // register is older than one at the other port, and order_reg tells which
+  // skid entry is older when both are held.
+  reg order_reg;
+
+  wire ice_older = ice_skid_valid_reg ? (!ece_skid_valid_reg || order_reg) : !ece_skid_valid_reg;
+
+  wire [`GSF_NODE_W-1:0] ice_peer = ice_entry[`GSF_CE_PEER];
+  wire [`GSF_NODE_W-1:0] ece_peer = ece_entry[`GSF_CE_PEER];
   wire [PEER_W-1:0] ice_index = ice_peer[PEER_W-1:0];
   wire [PEER_W-1:0] ece_index = ece_peer[PEER_W-1:0];
-  wire [2:0] ice_type = s_ice[`GSF_CE_TYPE];
-  wire [2:0] ece_type = s_ece[`GSF_CE_TYPE];
+  wire [2:0] ice_type = ice_entry[`GSF_CE_TYPE];
+  wire [2:0] ece_type = ece_entry[`GSF_CE_TYPE];
+  wire same_peer = ice_valid && ece_valid && (ice_peer == ece_peer);
+  wire ice_behind = same_peer && !ice_older;
+  wire ece_behind = same_peer && ice_older;
   wire ice_state = (ice_type == `GSF_ET_STATE);
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
@@ -234,13 +258,14 @@ module gsf_peer_batch #(
   wire ent_ready;
 
   always @(*) begin
-    sel_done  = done_entry_due && !done_hold;
-    sel_ack   = !sel_done && ack_any;
-    sel_ice   = !sel_done && !sel_ack && s_ice_valid && !ice_hold && (!s_ece_valid || !turn_reg);
-    sel_ece   = !sel_done && !sel_ack && !sel_ice && s_ece_valid;
+    sel_done = done_entry_due && !done_hold;
+    sel_ack = !sel_done && ack_any;
+    sel_ice = !sel_done && !sel_ack && ice_valid && !ice_hold && !ice_behind
+            && (!ece_valid || ece_behind || !turn_reg);
+    sel_ece = !sel_done && !sel_ack && !sel_ice && ece_valid && !ece_behind;
     ent_valid = 1'b0;
-    ent_peer  = {`GSF_NODE_W{1'b0}};
-    ent_word  = 32'd0;
+    ent_peer = {`GSF_NODE_W{1'b0}};
+    ent_word = 32'd0;
     if (sel_done) begin
       ent_valid = 1'b1;
       ent_peer  = {{(`GSF_NODE_W - PEER_W) {1'b0}}, done_peer};
@@ -254,30 +279,54 @@ module gsf_peer_batch #(
     end else if (sel_ice) begin
       ent_valid = ice_keep;
       ent_peer  = ice_peer;
-      ent_word  = entry_word(s_ice);
+      ent_word  = entry_word(ice_entry);
     end else if (sel_ece) begin
       ent_valid = ece_keep;
       ent_peer  = ece_peer;
-      ent_word  = entry_word(s_ece);
+      ent_word  = entry_word(ece_entry);
     end
   end
 
   wire ent_take = ent_valid && ent_ready;
 
+  wire ice_take = sel_ice && (!ice_keep || ent_ready);
+  wire ece_take = sel_ece && (!ece_keep || ent_ready);
+
   assign done_entry_take = sel_done && ent_ready;
-  assign s_ice_ready = sel_ice && (!ice_keep || ent_ready);
-  assign s_ece_ready = sel_ece && (!ece_keep || ent_ready);
+  assign s_ice_ready = !ice_skid_valid_reg;
+  assign s_ece_ready = !ece_skid_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ice_skid_valid_reg <= 1'b0;
+      ece_skid_valid_reg <= 1'b0;
+      order_reg          <= 1'b0;
+    end else begin
+      ice_skid_valid_reg <= ice_valid && !ice_take;
+      ece_skid_valid_reg <= ece_valid && !ece_take;
+      order_reg          <= ice_older;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!ice_skid_valid_reg) begin
+      ice_skid_reg <= s_ice;
+    end
+    if (!ece_skid_valid_reg) begin
+      ece_skid_reg <= s_ece;
+    end
+  end
 
   // The STATE cell leaves once the answer for the last class is in
   assign state_last = sel_ice && ent_take && ice_state
-                    && (s_ice[`GSF_CE_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
+                    && (ice_entry[`GSF_CE_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
   assign state_peer = ice_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       turn_reg <= 1'b0;
-    end else if ((s_ice_valid && s_ice_ready) || (s_ece_valid && s_ece_ready)) begin
-      turn_reg <= s_ice_valid && s_ice_ready;
+    end else if (ice_take || ece_take) begin
+      turn_reg <= ice_take;
     end
   end
 
@@ -450,6 +499,19 @@ module gsf_peer_batch #(
     end
   endgenerate
 
-  assign mask_acked = all_acked && !mask_changed;
+  // The acknowledgement leaves from a flop and so follows local_mask one
+  // cycle late. The register file holds it low in the cycle after a mask
+  // change.
+  reg mask_acked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_acked_reg <= 1'b0;
+    end else begin
+      mask_acked_reg <= all_acked && !mask_changed;
+    end
+  end
+
+  assign mask_acked = mask_acked_reg;
 
 endmodule

@@ -635,7 +635,20 @@ module gsf_peer_ctl #(
       .ecc_uncorr      (tx_ecc_uncorr)
   );
 
-  assign ev_ctrl_tx = m_cell_valid && m_cell_ready;
+  reg ev_ctrl_tx_reg;
+  reg ev_stale_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_ctrl_tx_reg <= 1'b0;
+      ev_stale_reg   <= 1'b0;
+    end else begin
+      ev_ctrl_tx_reg <= m_cell_valid && m_cell_ready;
+      ev_stale_reg   <= item_take && item_stale;
+    end
+  end
+
+  assign ev_ctrl_tx = ev_ctrl_tx_reg;
   assign ecc_corr   = tx_ecc_corr || mark_ecc_corr;
   assign ecc_uncorr = tx_ecc_uncorr || mark_ecc_uncorr;
   assign ecc_repair = 1'b0;
@@ -688,7 +701,7 @@ module gsf_peer_ctl #(
   // Status
   // ----------------------------------------------------------------------------
   assign peer_resync = owner_busy | frozen;
-  assign ev_stale_epoch = item_take && item_stale;
+  assign ev_stale_epoch = ev_stale_reg;
   assign ev_resync = start_go;
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -71,9 +71,20 @@ module gsf_peer_rx #(
   // ----------------------------------------------------------------------------
   // Descriptor choice
   // ----------------------------------------------------------------------------
+  // The link is picked a cycle or more ahead and registered, so s_ctrl_ready
+  // comes from flops. The pick is normally made while the cell before is
+  // still being read out. A picked link whose valid has dropped is let go
+  // and the arbiter runs again.
+  reg                    pick_valid_reg;
+  reg  [      LINKS-1:0] pick_grant_reg;
+  reg  [     LINK_W-1:0] pick_index_reg;
+
   wire [      LINKS-1:0] link_grant;
   wire [     LINK_W-1:0] link_index;
-  wire                   accept = (state_reg == ST_IDLE) && (s_ctrl_valid != {LINKS{1'b0}});
+  wire                   idle = (state_reg == ST_IDLE);
+  wire                   offer = idle && pick_valid_reg;
+  wire                   pick_go = !pick_valid_reg && (s_ctrl_valid != {LINKS{1'b0}});
+  wire                   accept = offer && ((s_ctrl_valid & pick_grant_reg) != {LINKS{1'b0}});
 
   gsf_rr_arb #(
       .N(LINKS)
@@ -83,12 +94,29 @@ module gsf_peer_rx #(
       .req      (s_ctrl_valid),
       .grant    (link_grant),
       .grant_idx(link_index),
-      .accept   (accept)
+      .accept   (pick_go)
   );
 
-  assign s_ctrl_ready = accept ? link_grant : {LINKS{1'b0}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else if (pick_go) begin
+      pick_valid_reg <= 1'b1;
+    end else if (offer) begin
+      pick_valid_reg <= 1'b0;
+    end
+  end
 
-  wire [`GSF_ECDESC_W-1:0] desc = s_ctrl_desc[link_index*`GSF_ECDESC_W+:`GSF_ECDESC_W];
+  always @(posedge clk) begin
+    if (pick_go) begin
+      pick_grant_reg <= link_grant;
+      pick_index_reg <= link_index;
+    end
+  end
+
+  assign s_ctrl_ready = offer ? pick_grant_reg : {LINKS{1'b0}};
+
+  wire [`GSF_ECDESC_W-1:0] desc = s_ctrl_desc[pick_index_reg*`GSF_ECDESC_W+:`GSF_ECDESC_W];
   wire [`GSF_NODE_W-1:0] desc_src = desc[`GSF_EC_SRC];
   wire [3:0] desc_entries = desc[`GSF_EC_ENTRIES];
   wire [2:0] desc_opcode = desc[`GSF_EC_OP];
@@ -197,7 +225,17 @@ module gsf_peer_rx #(
     end
   end
 
-  assign ev_ctrl_rx = accept;
+  reg rx_pulse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_pulse_reg <= 1'b0;
+    end else begin
+      rx_pulse_reg <= accept;
+    end
+  end
+
+  assign ev_ctrl_rx = rx_pulse_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, word_offset[3]};

@@ -87,12 +87,28 @@ module gsf_peer_tx #(
   assign ent_ready = ({1'b0, ent_peer} < NODE_LIMIT) && (count_reg[ent_index] != MAX_ENTRIES)
                    && !(build_active && (peer_reg == ent_index));
 
+  // Presence and the batch gap are taken from registered copies, so a cell
+  // start and the control pool pop depend on no input of the block in the
+  // same cycle
+  reg [NODES-1:0] present_reg;
+  reg [      7:0] gap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      present_reg <= {NODES{1'b0}};
+      gap_reg     <= 8'd0;
+    end else begin
+      present_reg <= peer_present;
+      gap_reg     <= cfg_ctrl_gap;
+    end
+  end
+
   always @(*) begin
     for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
-      ready_vec[p_ready] = peer_present[p_ready]
+      ready_vec[p_ready] = present_reg[p_ready]
           && ((count_reg[p_ready] == MAX_ENTRIES)
               || (!hold_peer[p_ready] && (force_cell[p_ready]
-                  || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= cfg_ctrl_gap)))));
+                  || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= gap_reg)))));
     end
   end
 
@@ -125,6 +141,8 @@ module gsf_peer_tx #(
   // in between is dropped and the arbiter runs again.
   reg [NODES-1:0] ready_reg;
   reg opened_reg;
+  reg pool_valid_reg;
+  reg pop_reg;
   wire start_go;
 
   wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
@@ -134,10 +152,14 @@ module gsf_peer_tx #(
   // so a resync in progress when the enable is cleared still completes
   always @(posedge clk) begin
     if (!rst_n) begin
-      ready_reg  <= {NODES{1'b0}};
-      opened_reg <= 1'b0;
+      ready_reg      <= {NODES{1'b0}};
+      opened_reg     <= 1'b0;
+      pool_valid_reg <= 1'b0;
+      pop_reg        <= 1'b0;
     end else begin
-      ready_reg <= ready_vec & ~building;
+      ready_reg      <= ready_vec & ~building;
+      pool_valid_reg <= cpool_valid && !cpool_pop && !start_go;
+      pop_reg        <= start_go;
       if (cfg_enable) begin
         opened_reg <= 1'b1;
       end
@@ -157,12 +179,15 @@ module gsf_peer_tx #(
       .accept   (pick_go)
   );
 
+  // Only this unit pops the control pool, so a slot seen in the cycle
+  // before is still there. The slot is taken at the start and popped a
+  // cycle later from a flop, before any other start can come.
   wire pick_live = ready_vec[peer_reg];
 
-  assign start_go   = (state_reg == ST_PICK) && pick_live && cpool_valid;
+  assign start_go   = (state_reg == ST_PICK) && pick_live && pool_valid_reg;
   assign start      = start_go;
   assign start_peer = peer_reg;
-  assign cpool_pop  = start_go;
+  assign cpool_pop  = pop_reg;
 
   // ----------------------------------------------------------------------------
   // Entry RAM
@@ -257,7 +282,7 @@ module gsf_peer_tx #(
         ST_PICK: begin
           if (!pick_live) begin
             state_reg <= ST_IDLE;
-          end else if (cpool_valid) begin
+          end else if (pool_valid_reg) begin
             state_reg    <= ST_FILL;
             half_sel_reg <= 1'b0;
             filled_reg   <= 3'd0;

@@ -578,6 +578,22 @@ module gsf_regs #(
   wire [LINKS*3-1:0] link_cause;
   wire [`GSF_LINKS_MAX*32-1:0] link_status_view;
 
+  // The peer controller registers its acknowledgement against local_mask,
+  // so it is a cycle old. It is taken as low in the cycle after the mask
+  // changes, to avoid a link leaving draining on the acknowledgement of the
+  // mask it had before.
+  reg [`GSF_MASK_W-1:0] mask_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_seen_reg <= {`GSF_MASK_W{1'b0}};
+    end else begin
+      mask_seen_reg <= local_mask;
+    end
+  end
+
+  wire mask_acked_now = mask_acked && (local_mask == mask_seen_reg);
+
   genvar l;
   generate
     for (l = 0; l < LINKS; l = l + 1) begin : gen_link
@@ -594,7 +610,7 @@ module gsf_regs #(
           .peer_train_state (peer_train_state[l*TW+:TW]),
           .rx_activity      (rx_activity[l]),
           .replay_empty     (replay_empty[l]),
-          .mask_acked       (mask_acked),
+          .mask_acked       (mask_acked_now),
           .ev_replay_limit  (ev_link[l*LINK_EVENTS+`GSF_LEV_REPLAY_LIM]),
           .ev_crc_err       (ev_link[l*LINK_EVENTS+`GSF_LEV_CRC_ERR]),
           .ev_lcw_err       (ev_link[l*LINK_EVENTS+`GSF_LEV_LCW_ERR]),
@@ -707,7 +723,7 @@ module gsf_regs #(
       A_BUFFERS:         read_word = BUFFERS_VALUE[31:0];
       A_CTRL:            read_word = {30'd0, scrub_reg, enable_reg};
       A_NODE_ID:         read_word = {{(32 - NW) {1'b0}}, node_id_reg};
-      A_STATUS:          read_word = {18'd0, local_mask, 6'd0, mask_acked, init_seen_reg};
+      A_STATUS:          read_word = {18'd0, local_mask, 6'd0, mask_acked_now, init_seen_reg};
       A_PEER_PRESENT_LO: read_word = present_view[31:0];
       A_PEER_PRESENT_HI: read_word = present_view[63:32];
       A_PEER_RESYNC_LO:  read_word = resync_view[31:0];

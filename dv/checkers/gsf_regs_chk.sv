@@ -23,6 +23,10 @@ module gsf_regs_chk #(
     input logic        s_apb_pslverr,
     input logic        irq,
 
+    // Node enable
+    input logic cfg_enable,
+    input logic cfg_enable_next,
+
     // VOQ command handshakes
     input logic             flush_valid,
     input logic             flush_ready,
@@ -95,6 +99,13 @@ module gsf_regs_chk #(
       s_apb_pwrite
   ))
   else $error("gsf_regs_chk: APB setup phase not followed by its access phase");
+
+  // The segmenter registers its ready from cfg_enable_next
+  enable_next_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cfg_enable == $past(
+      cfg_enable_next
+  ))
+  else $error("gsf_regs_chk: cfg_enable did not follow cfg_enable_next");
 
   counter_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) !(cnt_rd_go && cnt_clr_go))

@@ -99,6 +99,7 @@ module gsf_peer_done #(
   wire [`GSF_NODE_W-1:0] peer_field = {{(`GSF_NODE_W - PEER_W) {1'b0}}, done_peer_reg};
   wire [`GSF_CLASS_W-1:0] class_field = {{(`GSF_CLASS_W - CLASS_IW) {1'b0}}, done_class_reg};
   wire class_drop = done_no_state || discard_reg[done_class_reg];
+  reg drop_reg;
 
   // ----------------------------------------------------------------------------
   // Peer choice, lowest first
@@ -184,7 +185,7 @@ module gsf_peer_done #(
           end
         end
         DS_DROP: begin
-          if (!class_drop || drop_ready) begin
+          if (!drop_reg || drop_ready) begin
             done_state_reg <= DS_ENTRY;
           end
         end
@@ -200,6 +201,17 @@ module gsf_peer_done #(
         end
         default: done_state_reg <= DS_IDLE;
       endcase
+    end
+  end
+
+  // The drop decision is registered a cycle ahead, because done_no_state
+  // is selected by the peer from a wide vector and drop_valid must leave
+  // from a flop. DS_DROP is entered a cycle after DS_ECE at the earliest.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= 1'b0;
+    end else begin
+      drop_reg <= class_drop;
     end
   end
 
@@ -220,7 +232,7 @@ module gsf_peer_done #(
                      && !done_all_reached && !done_resend_reg;
   assign done_busy = (done_state_reg != DS_IDLE);
 
-  assign drop_valid = (done_state_reg == DS_DROP) && class_drop;
+  assign drop_valid = (done_state_reg == DS_DROP) && drop_reg;
   assign drop_flow = {done_peer_reg, done_class_reg};
 
   assign sel_done = (done_state_reg == DS_ENTRY);

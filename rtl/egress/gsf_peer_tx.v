@@ -137,12 +137,12 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   // The choice is split over three cycles to keep the arbiter off the cell
   // start: ready peers are registered, the arbiter picks one of them, and
-  // the picked peer starts only if it is still ready. A pick that went stale
-  // in between is dropped and the arbiter runs again.
+  // the picked peer starts only if it was still ready in the cycle before.
+  // A pick that went stale in between is dropped and the arbiter runs again.
   reg [NODES-1:0] ready_reg;
   reg opened_reg;
   reg pool_valid_reg;
-  reg pop_reg;
+  reg live_reg;
   wire start_go;
 
   wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
@@ -155,11 +155,11 @@ module gsf_peer_tx #(
       ready_reg      <= {NODES{1'b0}};
       opened_reg     <= 1'b0;
       pool_valid_reg <= 1'b0;
-      pop_reg        <= 1'b0;
+      live_reg       <= 1'b0;
     end else begin
       ready_reg      <= ready_vec & ~building;
-      pool_valid_reg <= cpool_valid && !cpool_pop && !start_go;
-      pop_reg        <= start_go;
+      pool_valid_reg <= cpool_valid && !cpool_pop;
+      live_reg       <= pick_go ? ready_vec[pick_index] : ready_vec[peer_reg];
       if (cfg_enable) begin
         opened_reg <= 1'b1;
       end
@@ -179,15 +179,15 @@ module gsf_peer_tx #(
       .accept   (pick_go)
   );
 
-  // Only this unit pops the control pool, so a slot seen in the cycle
-  // before is still there. The slot is taken at the start and popped a
-  // cycle later from a flop, before any other start can come.
-  wire pick_live = ready_vec[peer_reg];
-
-  assign start_go   = (state_reg == ST_PICK) && pick_live && pool_valid_reg;
+  // The picked peer is checked a cycle ahead (live_reg), and only this unit
+  // pops the control pool, so a slot seen in the cycle before is still
+  // there. The start and the pool pop then depend on flops alone. The pool
+  // picks among its free slots afresh when one is returned, so the pop must
+  // fall in the cycle that takes the slot.
+  assign start_go   = (state_reg == ST_PICK) && live_reg && pool_valid_reg;
   assign start      = start_go;
   assign start_peer = peer_reg;
-  assign cpool_pop  = pop_reg;
+  assign cpool_pop  = start_go;
 
   // ----------------------------------------------------------------------------
   // Entry RAM
@@ -229,6 +229,7 @@ module gsf_peer_tx #(
   // Cell build
   // ----------------------------------------------------------------------------
   reg [2:0] opcode_reg;
+  reg [PEER_W-1:0] dest_reg;
   reg [31:0] word0_reg;
   reg [`GSF_MASK_W-1:0] mask_reg;
   reg [`GSF_SLOT_W-1:0] slot_reg;
@@ -280,7 +281,7 @@ module gsf_peer_tx #(
           end
         end
         ST_PICK: begin
-          if (!pick_live) begin
+          if (!live_reg) begin
             state_reg <= ST_IDLE;
           end else if (pool_valid_reg) begin
             state_reg    <= ST_FILL;
@@ -322,6 +323,7 @@ module gsf_peer_tx #(
     if (start_go) begin
       entries_reg <= count_reg[peer_reg];
       opcode_reg  <= start_opcode;
+      dest_reg    <= peer_reg;
       word0_reg   <= start_word0;
       mask_reg    <= start_mask;
       slot_reg    <= cpool_slot;
@@ -342,12 +344,14 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   // Descriptor
   // ----------------------------------------------------------------------------
+  // The destination comes from its own copy of peer_reg, which drives every
+  // per-peer select of the unit
   reg [`GSF_IDESC_W-1:0] desc;
 
   always @(*) begin
     desc                = {`GSF_IDESC_W{1'b0}};
     desc[`GSF_ID_SLOT]  = slot_reg;
-    desc[`GSF_ID_DEST]  = {{(`GSF_NODE_W - PEER_W) {1'b0}}, peer_reg};
+    desc[`GSF_ID_DEST]  = {{(`GSF_NODE_W - PEER_W) {1'b0}}, dest_reg};
     desc[`GSF_ID_CLASS] = opcode_reg;
     desc[`GSF_ID_FSEQ]  = {{(`GSF_FSEQ_W - `GSF_MASK_W) {1'b0}}, mask_reg};
     desc[`GSF_ID_POS]   = 2'b11;

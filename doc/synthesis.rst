@@ -382,9 +382,9 @@ segmenter's slot and chain update (52 levels) and into the ingress buffer's
 write data, and from the reassembly CRC pass's half pointer into an egress
 buffer bank address (9 levels and a net of hundreds of loads). The register
 read path from the counter RAM into ``s_apb_prdata`` has 73 levels
-(-1.801 ns). The resequencer changes that came after this commit
-(initialization of its RAMs, eight window banks in the large build) were
-not synthesized.
+(-1.801 ns), and it is now split over two cycles (section 6.6). The
+resequencer changes that came after this commit (initialization of its
+RAMs, eight window banks in the large build) were not synthesized.
 
 5 Where the cells go
 ====================
@@ -945,7 +945,8 @@ clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
 cycle to every buffer read. That change has not been made. The register
 file's worst path runs from the input ``rst_n`` to the output
-``cfg_enable_next``, an input-to-output path that must be cut by a flop.
+``cfg_enable_next``, an input-to-output path that is now cut by a flop
+(section 6.6).
 The runs were stopped to leave the machine to the CI run.
 
 6.5 Earlier runs of commit 6076ba3
@@ -1017,6 +1018,123 @@ to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
 port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
+
+6.6 Register file and peer controller at the floorplan stage
+-------------------------------------------------------------
+
+The register file and the peer controller were timed alone after the
+flow's floorplan step, at the small and the large build's parameters. Each
+run was the flow's ``floorplan`` target (or ``place``, which includes it),
+started as
+
+.. code-block:: none
+
+   nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 \
+     GSF_BUILD=<build> GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/<build>/<unit> floorplan
+
+and the figures were read in OpenROAD from ``2_1_floorplan.odb`` with
+``report_checks`` at each corner, together with a search for paths from
+every input port to every output port (``find_timing_paths -from
+[all_inputs -no_clocks] -to [all_outputs] -unconstrained``). Timing at this
+stage has no wire parasitics and no buffering, so a net of hundreds of
+loads shows its full slew. The results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 10 16 18 36
+
+   * - Unit
+     - Build
+     - Commit
+     - Stage
+     - Setup slack, slow and fast (ns)
+     - Input-to-output paths and worst path
+   * - ``peer_ctl``
+     - Small
+     - 18d16af
+     - Floorplan
+     - -4.012, -1.857
+     - 11, every failing endpoint. Worst ``s_ice[1]`` to ``s_ece_ready``
+   * - ``peer_ctl``
+     - Large
+     - 6b1e612
+     - Floorplan
+     - -1.504, 1.679
+     - None. One failing endpoint, ``m_cell_desc[11]`` driven by the
+       picked-peer register with 307 loads
+   * - ``peer_ctl``
+     - Small
+     - 39c8ff0
+     - Floorplan
+     - 2.353, 3.507
+     - None. Worst ``cpool_pop`` output
+   * - ``peer_ctl``
+     - Large
+     - 39c8ff0
+     - Floorplan
+     - Not run
+     - Not run
+   * - ``regs``
+     - Small
+     - 6b1e612
+     - Floorplan
+     - 3.038, 3.804
+     - None. Worst ``train_state`` output
+   * - ``regs``
+     - Small
+     - 6b1e612
+     - Placement
+     - 2.437, 3.582
+     - None. Worst ``flush_valid`` output
+   * - ``regs``
+     - Large
+     - 6b1e612
+     - Floorplan
+     - 2.979, 3.778
+     - None. Worst ``train_state`` output
+
+The changes that closed these paths are listed below.
+
+* Register file. ``cfg_enable_next`` was decoded from the APB write in its
+  access phase, so ``rst_n`` and the APB inputs reached the output through
+  logic. The next value of ``CTRL.ENABLE`` is now decoded in the setup
+  phase into a flop, and ``enable_reg`` takes it a cycle later, so both
+  change in the same cycles as before.
+* Register file. A counter read ran from the counter RAM through its SECDED
+  decode, the forwarding mux, a 33-bit add, saturation and the read mux
+  into the read data register in one cycle (73 levels in section 4.3). The
+  counter pipeline now registers the forwarded word and the pending count,
+  and the sum is taken in the next cycle, so every read has a second wait
+  state. A read still returns the value of its first access cycle.
+* Peer controller. The readies of the credit entry ports (``s_ice_ready``,
+  ``s_ece_ready``) were decoded from the entry's peer and type. Each port
+  now has a skid register that drives its ready, and entries for one peer
+  still enter the batches in the order the ports took them.
+* Peer controller. ``s_ctrl_ready`` came from the round-robin arbiter over
+  ``s_ctrl_valid``. The link is now picked a cycle or more ahead and
+  registered, normally while the cell before it is read out.
+* Peer controller. ``cpool_pop`` depended on ``cfg_ctrl_gap``,
+  ``cfg_peer_present`` and ``cpool_valid``. The batcher uses registered
+  copies of the first two, the pool's valid from the cycle before (only the
+  peer controller pops the pool), and a readiness of the picked peer
+  registered a cycle ahead, so the cell start and the pop depend on flops
+  alone.
+* Peer controller. ``ev_ctrl_tx``, ``ev_ctrl_rx``, ``ev_stale_epoch``,
+  ``mask_acked`` and ``drop_valid`` now leave from flops, and the descriptor
+  takes its destination from its own copy of the picked peer, which in the
+  large build drives 307 loads. Events reach their counters a cycle later.
+  The register file takes ``mask_acked`` as low in the cycle after
+  ``local_mask`` changes, because the acknowledgement it receives is a
+  cycle old.
+
+The register file's RTL is the same in commits 6b1e612 and 39c8ff0. Its
+placement figure was read from ``3_4_place_resized.odb`` of a ``place`` run
+after ``estimate_parasitics -placement``. The large peer controller was not
+timed again after the destination register and the registered drop
+request, which came in commit 39c8ff0, because its synthesis alone took
+about half an hour on the shared machine. A layout of ``small/regs`` was
+started from commit 39c8ff0 with ``make pnr PNR_RUNS="small/regs"
+FLOW_CORES=1`` and had not finished when this section was written.
 
 7 Gate-level runs
 =================

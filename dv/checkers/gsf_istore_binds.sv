@@ -60,6 +60,8 @@ bind gsf_voq_mgr gsf_voq_mgr_chk #(
     .s2_valid        (s2_valid_reg),
     .s2_op           (s2_op_reg),
     .s2_voq          (s2_voq_reg),
+    .lnk_pending     (!lnk_empty),
+    .drop_load       (drop_take),
     .flush_load      (remove),
     .flush_link_push (u_link.u_flush_walk.load_append && !u_link.u_flush_walk.at_tail),
     .flush_link_full (flush_link_full),

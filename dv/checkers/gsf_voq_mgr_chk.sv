@@ -65,6 +65,8 @@ module gsf_voq_mgr_chk #(
     input logic             s2_valid,
     input logic [      2:0] s2_op,
     input logic [VOQ_W-1:0] s2_voq,
+    input logic             lnk_pending,
+    input logic             drop_load,
     input logic             flush_load,
     input logic             flush_link_push,
     input logic             flush_link_full,
@@ -78,6 +80,7 @@ module gsf_voq_mgr_chk #(
 );
 
   localparam DATA_SLOTS = IBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam [2:0] OP_SPL = 3'd1;
   localparam [2:0] OP_DEQ = 3'd2;
 
   // ----------------------------------------------------------------------------
@@ -184,17 +187,13 @@ module gsf_voq_mgr_chk #(
   ))
   else $error("gsf_voq_mgr_chk: X on a handshake output");
 
-  one_state_op :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {
-        deq_valid,
-        spl_valid && spl_ready,
-        adm_req_valid && adm_req_ready,
-        flush_valid && flush_ready,
-        ind_req_valid && ind_req_ready
-      }
-  ))
-  else $error("gsf_voq_mgr_chk: two state operations in one cycle");
+  // A dequeue never waits, so its answers keep their fixed latency
+  deq_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && deq_valid |=> s1_valid && (s1_op == OP_DEQ) && (s1_voq == $past(
+      deq_voq
+  )))
+  else $error("gsf_voq_mgr_chk: dequeue not issued at once");
 
   // The scheduler never picks one VOQ in two consecutive cycles
   deq_spacing :
@@ -226,9 +225,18 @@ module gsf_voq_mgr_chk #(
       deq_rsp_valid |-> deq_rsp_bcnt <= `GSF_PAYLOAD_BYTES)
   else $error("gsf_voq_mgr_chk: descriptor byte count out of range");
 
+  // A splice or drop issues only once every link entry offered before it is
+  // written, buffered or still at the port
   splice_after_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) (spl_ready || drop_ready) |-> !lnk_wr_valid)
-  else $error("gsf_voq_mgr_chk: splice or drop taken with a link entry pending");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && (s1_op == OP_SPL) |-> $past(
+      !lnk_wr_valid && !lnk_pending
+  ))
+  else $error("gsf_voq_mgr_chk: splice issued with a link entry pending");
+
+  drop_after_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_load |-> !lnk_wr_valid && !lnk_pending)
+  else $error("gsf_voq_mgr_chk: drop taken with a link entry pending");
 
   // ----------------------------------------------------------------------------
   // Pipeline and accounting invariants

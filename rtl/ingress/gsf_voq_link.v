@@ -18,11 +18,13 @@ module gsf_voq_link #(
     input wire [SIW-1:0] init_index,
     input wire           init_done,
 
-    // State pipeline access in S2
+    // State pipeline access: link RAMs in S1, packet RAM in S2
     input  wire                    deq_rd,
     input  wire [         SIW-1:0] deq_rd_slot,
+    input  wire                    spl_use,
     input  wire                    spl_link,
     input  wire [         SIW-1:0] spl_link_slot,
+    input  wire [         SIW-1:0] spl_link_data,
     input  wire                    spl_pkt,
     input  wire [         SIW-1:0] spl_first,
     input  wire [             7:0] spl_cells,
@@ -85,11 +87,11 @@ module gsf_voq_link #(
   localparam PCELL_W = 8;
 
   // Appends can come from a flush and from dequeues ending started packets
-  // in consecutive cycles, and the S2 reads of those dequeues hold the port.
+  // in consecutive cycles, and the S1 reads of those dequeues hold the port.
   localparam FLUSH_LINK_DEPTH = 8;
 
   // ----------------------------------------------------------------------------
-  // Link RAM port: S2 operation, flush link, segmenter entry, walkers
+  // Link RAM port: S1 operation, flush link, segmenter entry, walkers
   // ----------------------------------------------------------------------------
   wire           drop_rd_req;
   wire [SIW-1:0] drop_rd_addr;
@@ -98,8 +100,10 @@ module gsf_voq_link #(
   wire [SIW-1:0] flush_link_addr;
   wire [SIW-1:0] flush_link_data;
 
-  wire           s2_link_use = deq_rd || spl_link;
-  wire           port_free = init_done && !s2_link_use;
+  // A dequeue or splice in S1 holds the port whether or not it finds cells,
+  // so the port choice is steered by the stage's flops alone
+  wire           s1_link_use = deq_rd || spl_use;
+  wire           port_free = init_done && !s1_link_use;
   wire           flush_link_go = port_free && flush_link_pending;
   wire           lnk_go = port_free && !flush_link_pending && lnk_wr_valid;
   wire           walk_free = port_free && !flush_link_pending && !lnk_wr_valid;
@@ -108,7 +112,7 @@ module gsf_voq_link #(
 
   assign lnk_wr_ready = lnk_go;
 
-  wire nxt_req = init_active || s2_link_use || lnk_go || flush_link_go || drop_rd_go || flush_rd_go;
+  wire nxt_req = init_active || s1_link_use || lnk_go || flush_link_go || drop_rd_go || flush_rd_go;
   wire nxt_we = init_active || spl_link || lnk_go || flush_link_go;
   reg [SIW-1:0] nxt_addr;
   reg [SIW-1:0] nxt_wdata;
@@ -121,9 +125,9 @@ module gsf_voq_link #(
       nxt_wdata = {SIW{1'b0}};
     end else if (deq_rd) begin
       nxt_addr = deq_rd_slot;
-    end else if (spl_link) begin
+    end else if (spl_use) begin
       nxt_addr  = spl_link_slot;
-      nxt_wdata = spl_first;
+      nxt_wdata = spl_link_data;
     end else if (flush_link_go) begin
       nxt_addr  = flush_link_addr;
       nxt_wdata = flush_link_data;
@@ -182,16 +186,16 @@ module gsf_voq_link #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign dsc_pos  = dsc_rdata[0+:`GSF_POS_W];
+  assign dsc_pos = dsc_rdata[0+:`GSF_POS_W];
   assign dsc_bcnt = dsc_rdata[`GSF_POS_W+:`GSF_BCNT_W];
-  assign dsc_crc  = dsc_rdata[`GSF_POS_W+`GSF_BCNT_W+:`GSF_CRC16_W];
+  assign dsc_crc = dsc_rdata[`GSF_POS_W+`GSF_BCNT_W+:`GSF_CRC16_W];
 
   // ----------------------------------------------------------------------------
   // Packet RAMs: cell count and next-packet link per first cell
   // ----------------------------------------------------------------------------
-  wire cur_go = init_done && !spl_pkt && cur_req_valid;
+  assign cur_req_ready = init_done && !spl_pkt;
 
-  assign cur_req_ready = cur_go;
+  wire               cur_go = cur_req_ready && cur_req_valid;
 
   wire               pcl_req = init_active || spl_pkt || (cur_go && !cur_req_write);
   wire               pcl_we = init_active || spl_pkt;

@@ -175,46 +175,191 @@ module gsf_voq_mgr #(
   assign init_done = init_done_reg;
 
   // ----------------------------------------------------------------------------
+  // Request buffers
+  // ----------------------------------------------------------------------------
+  // Every request port other than the dequeue lands in a small FIFO, so its
+  // ready is a flop and the issue choice below reads registered requests.
+  localparam SPL_W = VOQ_W + 2 * SIW + PCELL_W;
+  localparam LNK_W = 2 * SIW + DESC_W;
+  localparam DROP_W = SIW + PCELL_W;
+  localparam IND_W = 1 + VOQ_W + THR_W;
+
+  wire              spl_full;
+  wire              spl_empty;
+  wire              spl_pop;
+  wire [ SPL_W-1:0] spl_head_word;
+  wire              adm_full;
+  wire              adm_empty;
+  wire              adm_pop;
+  wire [ VOQ_W-1:0] adm_voq;
+  wire              lnk_full;
+  wire              lnk_empty;
+  wire              lnk_pop;
+  wire [ LNK_W-1:0] lnk_head_word;
+  wire              drop_full;
+  wire              drop_empty;
+  wire              drop_pop;
+  wire [DROP_W-1:0] drop_head_word;
+  wire              flush_full;
+  wire              flush_empty;
+  wire              flush_pop;
+  wire [ VOQ_W-1:0] flush_voq_held;
+  wire              ind_full;
+  wire              ind_empty;
+  wire              ind_pop;
+  wire [ IND_W-1:0] ind_head_word;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(SPL_W),
+      .DEPTH(2)
+  ) u_spl_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (spl_valid && spl_ready),
+      .push_data({spl_voq, spl_tail[SIW-1:0], spl_head[SIW-1:0], spl_cells}),
+      .full     (spl_full),
+      .pop      (spl_pop),
+      .pop_data (spl_head_word),
+      .empty    (spl_empty),
+      .count    ()
+  );
+
+  gsf_fifo #(
+      .WIDTH(VOQ_W),
+      .DEPTH(1)
+  ) u_adm_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (adm_req_valid && adm_req_ready),
+      .push_data(adm_req_voq),
+      .full     (adm_full),
+      .pop      (adm_pop),
+      .pop_data (adm_voq),
+      .empty    (adm_empty),
+      .count    ()
+  );
+
+  gsf_fifo #(
+      .WIDTH(LNK_W),
+      .DEPTH(2)
+  ) u_lnk_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lnk_wr_valid && lnk_wr_ready),
+      .push_data({lnk_wr_crc, lnk_wr_bcnt, lnk_wr_pos, lnk_wr_next[SIW-1:0], lnk_wr_slot[SIW-1:0]}),
+      .full(lnk_full),
+      .pop(lnk_pop),
+      .pop_data(lnk_head_word),
+      .empty(lnk_empty),
+      .count()
+  );
+
+  gsf_fifo #(
+      .WIDTH(DROP_W),
+      .DEPTH(1)
+  ) u_drop_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (drop_valid && drop_ready),
+      .push_data({drop_head[SIW-1:0], drop_cells}),
+      .full     (drop_full),
+      .pop      (drop_pop),
+      .pop_data (drop_head_word),
+      .empty    (drop_empty),
+      .count    ()
+  );
+
+  gsf_fifo #(
+      .WIDTH(VOQ_W),
+      .DEPTH(1)
+  ) u_flush_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (flush_valid && flush_ready),
+      .push_data(flush_voq),
+      .full     (flush_full),
+      .pop      (flush_pop),
+      .pop_data (flush_voq_held),
+      .empty    (flush_empty),
+      .count    ()
+  );
+
+  gsf_fifo #(
+      .WIDTH(IND_W),
+      .DEPTH(1)
+  ) u_ind_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ind_req_valid && ind_req_ready),
+      .push_data({ind_req_write, ind_req_voq, ind_req_wdata}),
+      .full     (ind_full),
+      .pop      (ind_pop),
+      .pop_data (ind_head_word),
+      .empty    (ind_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign spl_ready     = init_done_reg && !spl_full;
+  assign adm_req_ready = init_done_reg && !adm_full;
+  assign lnk_wr_ready  = init_done_reg && !lnk_full;
+  assign drop_ready    = init_done_reg && !drop_full;
+  assign flush_ready   = init_done_reg && !flush_full;
+  assign ind_req_ready = init_done_reg && !ind_full;
+
+  wire [  VOQ_W-1:0] spl_q_voq = spl_head_word[PCELL_W+2*SIW+:VOQ_W];
+  wire [    SIW-1:0] spl_q_tail = spl_head_word[PCELL_W+SIW+:SIW];
+  wire [    SIW-1:0] spl_q_head = spl_head_word[PCELL_W+:SIW];
+  wire [PCELL_W-1:0] spl_q_cells = spl_head_word[0+:PCELL_W];
+  wire [    SIW-1:0] drop_q_head = drop_head_word[PCELL_W+:SIW];
+  wire [PCELL_W-1:0] drop_q_cells = drop_head_word[0+:PCELL_W];
+  wire               ind_q_write = ind_head_word[VOQ_W+THR_W];
+  wire [  VOQ_W-1:0] ind_q_voq = ind_head_word[THR_W+:VOQ_W];
+  wire [  THR_W-1:0] ind_q_wdata = ind_head_word[0+:THR_W];
+
+  // ----------------------------------------------------------------------------
   // Operation choice (S0)
   // ----------------------------------------------------------------------------
-  wire drop_busy;
-  wire flush_link_pending;
+  wire               drop_busy;
+  wire               flush_link_pending;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire flush_link_full;
+  wire               flush_link_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg s1_valid_reg;
-  reg [OP_W-1:0] s1_op_reg;
-  reg [VOQ_W-1:0] s1_voq_reg;
+  reg                s1_valid_reg;
+  reg  [   OP_W-1:0] s1_op_reg;
+  reg  [  VOQ_W-1:0] s1_voq_reg;
 
   // An operation other than a dequeue waits one cycle behind a dequeue of its
   // VOQ, because that dequeue's new head and position are known only in S3.
-  // A splice or drop also waits for the segmenter's pending link entries,
-  // which belong to cells of that packet.
-  wire s1_deq = s1_valid_reg && (s1_op_reg == OP_DEQ);
-  wire spl_behind = s1_deq && (s1_voq_reg == spl_voq);
-  wire adm_behind = s1_deq && (s1_voq_reg == adm_req_voq);
-  wire flush_behind = s1_deq && (s1_voq_reg == flush_voq);
-  wire ind_behind = s1_deq && (s1_voq_reg == ind_req_voq);
+  // A splice or drop also waits for the segmenter's link entries, buffered or
+  // still offered, because they belong to cells of that packet.
+  wire               s1_deq = s1_valid_reg && (s1_op_reg == OP_DEQ);
+  wire               spl_behind = s1_deq && (s1_voq_reg == spl_q_voq);
+  wire               adm_behind = s1_deq && (s1_voq_reg == adm_voq);
+  wire               flush_behind = s1_deq && (s1_voq_reg == flush_voq_held);
+  wire               ind_behind = s1_deq && (s1_voq_reg == ind_q_voq);
+  wire               entries_out = !lnk_empty || lnk_wr_valid;
 
-  wire drop_take = init_done_reg && drop_valid && !drop_busy && !lnk_wr_valid;
-  wire s0_open = init_done_reg && !deq_valid;
-  wire spl_want = spl_valid && !lnk_wr_valid && !spl_behind;
-  wire adm_want = adm_req_valid && !adm_behind;
-  wire flush_want = flush_valid && !flush_link_pending && !flush_behind;
-  wire ind_want = ind_req_valid && !ind_behind;
-  wire s0_deq = init_done_reg && deq_valid;
-  wire s0_spl = s0_open && spl_want;
-  wire s0_adm = s0_open && !spl_want && adm_want;
-  wire s0_flush = s0_open && !spl_want && !adm_want && flush_want;
-  wire s0_ind = s0_open && !spl_want && !adm_want && !flush_want && ind_want;
-  wire s0_go = s0_deq || s0_spl || s0_adm || s0_flush || s0_ind;
+  wire               drop_take = init_done_reg && !drop_empty && !drop_busy && !entries_out;
+  wire               s0_open = init_done_reg && !deq_valid;
+  wire               spl_want = !spl_empty && !entries_out && !spl_behind;
+  wire               adm_want = !adm_empty && !adm_behind;
+  wire               flush_want = !flush_empty && !flush_link_pending && !flush_behind;
+  wire               ind_want = !ind_empty && !ind_behind;
+  wire               s0_deq = init_done_reg && deq_valid;
+  wire               s0_spl = s0_open && spl_want;
+  wire               s0_adm = s0_open && !spl_want && adm_want;
+  wire               s0_flush = s0_open && !spl_want && !adm_want && flush_want;
+  wire               s0_ind = s0_open && !spl_want && !adm_want && !flush_want && ind_want;
+  wire               s0_go = s0_deq || s0_spl || s0_adm || s0_flush || s0_ind;
 
-  assign spl_ready     = s0_spl;
-  assign adm_req_ready = s0_adm;
-  assign flush_ready   = s0_flush;
-  assign ind_req_ready = s0_ind;
-  assign drop_ready    = drop_take;
+  assign spl_pop   = s0_spl;
+  assign adm_pop   = s0_adm;
+  assign flush_pop = s0_flush;
+  assign ind_pop   = s0_ind;
+  assign drop_pop  = drop_take;
 
   reg [ OP_W-1:0] s0_op;
   reg [VOQ_W-1:0] s0_voq;
@@ -222,22 +367,22 @@ module gsf_voq_mgr #(
 
   always @(*) begin
     s0_op  = OP_ADM;
-    s0_voq = adm_req_voq;
+    s0_voq = adm_voq;
     s0_arg = {ARG_W{1'b0}};
     if (s0_deq) begin
       s0_op  = OP_DEQ;
       s0_voq = deq_voq;
     end else if (s0_spl) begin
       s0_op  = OP_SPL;
-      s0_voq = spl_voq;
-      s0_arg = {spl_tail[SIW-1:0], spl_head[SIW-1:0], spl_cells};
+      s0_voq = spl_q_voq;
+      s0_arg = {spl_q_tail, spl_q_head, spl_q_cells};
     end else if (s0_flush) begin
       s0_op  = OP_FLUSH;
-      s0_voq = flush_voq;
+      s0_voq = flush_voq_held;
     end else if (s0_ind) begin
-      s0_op  = ind_req_write ? OP_IND_WR : OP_IND_RD;
-      s0_voq = ind_req_voq;
-      s0_arg = {{(ARG_W - THR_W) {1'b0}}, ind_req_wdata};
+      s0_op  = ind_q_write ? OP_IND_WR : OP_IND_RD;
+      s0_voq = ind_q_voq;
+      s0_arg = {{(ARG_W - THR_W) {1'b0}}, ind_q_wdata};
     end
   end
 
@@ -310,7 +455,6 @@ module gsf_voq_mgr #(
   reg  [      WORD_W-1:0] s2_word_reg;
   reg                     s2_real_reg;
   reg                     s2_more_reg;
-  reg  [         SIW-1:0] s2_link_reg;
   reg  [         SIW-1:0] s2_first_reg;
   reg  [       CNT_W-1:0] s2_aux_reg;
 
@@ -327,23 +471,26 @@ module gsf_voq_mgr #(
   reg  [      WORD_W-1:0] s4_word_reg;
   reg                     s4_ne_reg;
 
-  // Link RAM read data, valid in S3 for a dequeue
+  // Link RAM read data, valid in S2 for a dequeue and registered into S3
   wire [         SIW-1:0] nxt_rdata;
   wire [  `GSF_POS_W-1:0] dsc_pos;
   wire [ `GSF_BCNT_W-1:0] dsc_bcnt;
   wire [`GSF_CRC16_W-1:0] dsc_crc;
   wire                    dsc_rd_uncorr;
+  reg  [         SIW-1:0] s3_next_reg;
+  reg  [      DESC_W-1:0] s3_desc_reg;
+  reg                     s3_uncorr_reg;
 
   // ----------------------------------------------------------------------------
   // Dequeue results in S3
   // ----------------------------------------------------------------------------
-  // The new head comes from the link RAM read issued in S2. A dequeue that
+  // The new head comes from the link RAM read issued in S1. A dequeue that
   // sends the last cell of its packet while a flush is pending removes the
   // rest of the list here. A list that runs out ends the packet as well, so
   // a position bit hit by an uncorrectable error can't hold a flush.
   wire                    s3_deq_real = s3_valid_reg && (s3_op_reg == OP_DEQ) && s3_real_reg;
   wire                    s3_pend = s3_word_reg[PEND_BIT];
-  wire                    s3_pos_last = dsc_pos[`GSF_POS_LAST];
+  wire                    s3_pos_last = s3_desc_reg[`GSF_POS_LAST];
   wire                    s3_end = s3_pos_last || (s3_aux_reg == {CNT_W{1'b0}});
   wire                    deq_remove = s3_deq_real && s3_pend && s3_end;
   wire                    flush_remove = s3_valid_reg && (s3_op_reg == OP_FLUSH) && s3_real_reg;
@@ -353,7 +500,7 @@ module gsf_voq_mgr #(
   always @(*) begin
     s3_final = s3_word_reg;
     if (s3_deq_real) begin
-      s3_final[HEAD_LSB+:SIW] = nxt_rdata;
+      s3_final[HEAD_LSB+:SIW] = s3_next_reg;
       s3_final[MID_BIT]       = !s3_end;
     end
     if (deq_remove) begin
@@ -482,7 +629,6 @@ module gsf_voq_mgr #(
     s2_word_reg  <= s1_next;
     s2_real_reg  <= s1_real;
     s2_more_reg  <= s1_more;
-    s2_link_reg  <= s1_tail;
     s2_first_reg <= s1_spl_head;
     s2_aux_reg   <= s1_aux;
 
@@ -492,6 +638,9 @@ module gsf_voq_mgr #(
     s3_real_reg  <= s2_real_reg;
     s3_first_reg <= s2_first_reg;
     s3_aux_reg   <= s2_aux_reg;
+    s3_next_reg  <= nxt_rdata;
+    s3_desc_reg  <= {dsc_crc, dsc_bcnt, dsc_pos};
+    s3_uncorr_reg <= dsc_rd_uncorr;
 
     s4_voq_reg   <= s3_voq_reg;
     s4_word_reg  <= s3_final;
@@ -519,6 +668,7 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   wire             s2_deq_real = s2_valid_reg && (s2_op_reg == OP_DEQ) && s2_real_reg;
   wire             s2_spl = s2_valid_reg && (s2_op_reg == OP_SPL);
+  wire             s1_spl = s1_valid_reg && (s1_op_reg == OP_SPL);
   wire [      1:0] walk_push_valid;
   wire [2*SIW-1:0] walk_push_slot;
   wire [      1:0] walk_push_ready;
@@ -545,10 +695,12 @@ module gsf_voq_mgr #(
       .init_active       (init_active),
       .init_index        (init_index_reg),
       .init_done         (init_done_reg),
-      .deq_rd            (s2_deq_real),
-      .deq_rd_slot       (s2_word_reg[HEAD_LSB+:SIW]),
-      .spl_link          (s2_spl && s2_real_reg),
-      .spl_link_slot     (s2_link_reg),
+      .deq_rd            (s1_deq),
+      .deq_rd_slot       (s1_word[HEAD_LSB+:SIW]),
+      .spl_use           (s1_spl),
+      .spl_link          (s1_spl && !s1_empty),
+      .spl_link_slot     (s1_tail),
+      .spl_link_data     (s1_spl_head),
       .spl_pkt           (s2_spl),
       .spl_first         (s2_first_reg),
       .spl_cells         (s2_aux_reg[PCELL_W-1:0]),
@@ -557,13 +709,13 @@ module gsf_voq_mgr #(
       .dsc_bcnt          (dsc_bcnt),
       .dsc_crc           (dsc_crc),
       .dsc_rd_uncorr     (dsc_rd_uncorr),
-      .lnk_wr_valid      (lnk_wr_valid),
-      .lnk_wr_ready      (lnk_wr_ready),
-      .lnk_wr_slot       (lnk_wr_slot[SIW-1:0]),
-      .lnk_wr_next       (lnk_wr_next[SIW-1:0]),
-      .lnk_wr_pos        (lnk_wr_pos),
-      .lnk_wr_bcnt       (lnk_wr_bcnt),
-      .lnk_wr_crc        (lnk_wr_crc),
+      .lnk_wr_valid      (!lnk_empty),
+      .lnk_wr_ready      (lnk_pop),
+      .lnk_wr_slot       (lnk_head_word[0+:SIW]),
+      .lnk_wr_next       (lnk_head_word[SIW+:SIW]),
+      .lnk_wr_pos        (lnk_head_word[2*SIW+:`GSF_POS_W]),
+      .lnk_wr_bcnt       (lnk_head_word[2*SIW+`GSF_POS_W+:`GSF_BCNT_W]),
+      .lnk_wr_crc        (lnk_head_word[2*SIW+`GSF_POS_W+`GSF_BCNT_W+:`GSF_CRC16_W]),
       .cur_req_valid     (cur_req_valid),
       .cur_req_ready     (cur_req_ready),
       .cur_req_write     (cur_req_write),
@@ -573,8 +725,8 @@ module gsf_voq_mgr #(
       .cur_rsp_cells     (cur_rsp_cells),
       .cur_rsp_next      (cur_rsp_next_short),
       .drop_load         (drop_take),
-      .drop_head         (drop_head[SIW-1:0]),
-      .drop_cells        (drop_cells),
+      .drop_head         (drop_q_head),
+      .drop_cells        (drop_q_cells),
       .drop_busy         (drop_busy),
       .flush_load        (remove),
       .flush_head        (s3_final[HEAD_LSB+:SIW]),
@@ -646,8 +798,8 @@ module gsf_voq_mgr #(
   always @(posedge clk) begin
     if (s3_valid_reg && (s3_op_reg == OP_DEQ)) begin
       deq_rsp_slot_reg   <= s3_real_reg ? s3_word_reg[HEAD_LSB+:SIW] : {SIW{1'b0}};
-      deq_rsp_desc_reg   <= s3_real_reg ? {dsc_crc, dsc_bcnt, dsc_pos} : {DESC_W{1'b0}};
-      deq_rsp_uncorr_reg <= s3_real_reg && dsc_rd_uncorr;
+      deq_rsp_desc_reg   <= s3_real_reg ? s3_desc_reg : {DESC_W{1'b0}};
+      deq_rsp_uncorr_reg <= s3_real_reg && s3_uncorr_reg;
     end
   end
 

@@ -312,6 +312,9 @@ module tb_voq_mgr #(
   int seg_wr_index;
   bit seg_hold;  // park the written chain instead of splicing it
   int spl_chain                                                  [$];
+  // Chains of splices taken by the port and not yet issued, flattened
+  int spl_wait_cells                                             [$];
+  int spl_wait_slots                                             [$];
   int prep                                                       [3] [$];
   int prep_count;
 
@@ -578,50 +581,71 @@ module tb_voq_mgr #(
       exp_cnt.push_back(e);
       exp_rsp.push_back(e);
     end
+    // Requests other than the dequeue are buffered at their ports, so the
+    // model takes them when the pipeline issues them
     if (spl_valid && spl_ready) begin
-      fires++;
-      ops_spl++;
-      if (vlist[spl_voq].size() == 0) begin
-        exp_ne.push_back(spl_voq);
-        mid[spl_voq] = 1'b0;
-      end
       if (spl_chain.size() != spl_cells || spl_chain[0] != spl_head) fail("test splice mismatch");
-      foreach (spl_chain[i]) begin
-        vlist[spl_voq].push_back(spl_chain[i]);
-        owner[spl_chain[i]] = OWN_LIST;
-      end
-      exp_pkt_voq.push_back(spl_voq);
-      exp_pkt_first.push_back(spl_chain[0]);
-      exp_pkt_cells.push_back(spl_chain.size());
-      pcl_model[spl_chain[0]] = spl_chain.size();
-      first_live[spl_chain[0]] = 1'b1;
-      pkt_seen[spl_chain[0]] = 1'b0;
+      spl_wait_cells.push_back(spl_chain.size());
+      foreach (spl_chain[i]) spl_wait_slots.push_back(spl_chain[i]);
       done_spl = 1'b1;
       if (seg_state == SEG_FIN) seg_state = SEG_IDLE;
     end
-    if (adm_req_valid && adm_req_ready) begin
+    if (dut.s0_spl) begin
+      int v;
+      int n;
+      int chain[$];
       fires++;
-      exp_adm.push_back(vlist[adm_req_voq].size() < thr[adm_req_voq]);
-      if (vlist[adm_req_voq].size() >= thr[adm_req_voq]) ops_refused++;
-      done_adm_req = 1'b1;
+      ops_spl++;
+      v = dut.spl_q_voq;
+      if (spl_wait_cells.size() == 0) fail("splice issued without one taken");
+      else begin
+        n = spl_wait_cells.pop_front();
+        repeat (n) chain.push_back(spl_wait_slots.pop_front());
+        if (vlist[v].size() == 0) begin
+          exp_ne.push_back(v);
+          mid[v] = 1'b0;
+        end
+        foreach (chain[i]) begin
+          vlist[v].push_back(chain[i]);
+          owner[chain[i]] = OWN_LIST;
+        end
+        exp_pkt_voq.push_back(v);
+        exp_pkt_first.push_back(chain[0]);
+        exp_pkt_cells.push_back(chain.size());
+        pcl_model[chain[0]] = chain.size();
+        first_live[chain[0]] = 1'b1;
+        pkt_seen[chain[0]] = 1'b0;
+      end
     end
-    if (flush_valid && flush_ready) begin
+    if (adm_req_valid && adm_req_ready) done_adm_req = 1'b1;
+    if (dut.s0_adm) begin
+      int v;
+      fires++;
+      v = dut.adm_voq;
+      exp_adm.push_back(vlist[v].size() < thr[v]);
+      if (vlist[v].size() >= thr[v]) ops_refused++;
+    end
+    if (flush_valid && flush_ready) done_flush = 1'b1;
+    if (dut.s0_flush) begin
+      int v;
       fires++;
       ops_flush++;
-      if (mid[flush_voq] && vlist[flush_voq].size() > 0) begin
-        pend[flush_voq] = 1'b1;
+      v = dut.flush_voq_held;
+      if (mid[v] && vlist[v].size() > 0) begin
+        pend[v] = 1'b1;
         flush_waits++;
       end else begin
-        remove_list(flush_voq);
+        remove_list(v);
       end
-      done_flush = 1'b1;
     end
-    if (ind_req_valid && ind_req_ready) begin
+    if (ind_req_valid && ind_req_ready) done_ind_req = 1'b1;
+    if (dut.s0_ind) begin
+      int v;
       fires++;
-      if (ind_req_write) thr[ind_req_voq] = ind_req_wdata;
-      exp_ind_thr.push_back(thr[ind_req_voq]);
-      exp_ind_occ.push_back(vlist[ind_req_voq].size());
-      done_ind_req = 1'b1;
+      v = dut.ind_q_voq;
+      if (dut.ind_q_write) thr[v] = dut.ind_q_wdata;
+      exp_ind_thr.push_back(thr[v]);
+      exp_ind_occ.push_back(vlist[v].size());
     end
     if (fires > 1) fail("more than one state operation accepted in a cycle");
 
@@ -804,7 +828,9 @@ module tb_voq_mgr #(
     int guard;
     guard = 0;
     while ((seg_state != SEG_IDLE || drop_valid || spl_valid || adm_req_valid || flush_valid ||
-            ind_req_valid || cur_req_valid || exp_fl_voq.size() > 0 || exp_rsp.size() > 0) &&
+            ind_req_valid || cur_req_valid || exp_fl_voq.size() > 0 || exp_rsp.size() > 0 ||
+            !dut.spl_empty || !dut.adm_empty || !dut.flush_empty || !dut.ind_empty ||
+            !dut.drop_empty || !dut.lnk_empty) &&
            guard < 20000) begin
       cycle();
       guard++;
@@ -859,7 +885,7 @@ module tb_voq_mgr #(
 
   task automatic fill_voq(input int voq, input int n);
     seg_start(voq, n, 1'b0, 1'b0);
-    while (seg_state != SEG_IDLE) cycle();
+    while (seg_state != SEG_IDLE || !dut.spl_empty) cycle();
   endtask
 
   task automatic run_window(input int voq, input int fill, input int a, input int b, input int c);
@@ -916,13 +942,13 @@ module tb_voq_mgr #(
     cycle();
   endtask
 
-  // Flush command, acceptance timed against the 16-cycle limit
+  // Flush command, issue timed against the 16-cycle limit
   task automatic flush_timed(input int voq);
     int waited;
     flush_valid = 1'b1;
     flush_voq   = VOQ_W'(voq);
     waited      = 0;
-    while (flush_valid) begin
+    while (flush_valid || !dut.flush_empty) begin
       cycle();
       waited++;
     end
@@ -1036,6 +1062,8 @@ module tb_voq_mgr #(
       pend[v] = 1'b0;
     end
     exp_last.delete();
+    spl_wait_cells.delete();
+    spl_wait_slots.delete();
     exp_cnt.delete();
     exp_rsp.delete();
     exp_adm.delete();
@@ -1158,7 +1186,7 @@ module tb_voq_mgr #(
     rst_n = 1'b1;
     while (!init_done) begin
       cycle();
-      if (free_valid || spl_ready || adm_req_ready || lnk_wr_ready)
+      if (!init_done && (free_valid || spl_ready || adm_req_ready || lnk_wr_ready))
         fail("port accepted before init_done");
     end
     if (free_count != DATA_SLOTS) fail("free_count after init");

@@ -33,9 +33,11 @@ module gsf_seg #(
     input  wire             adm_rsp_valid,
     input  wire             adm_rsp_accept,
 
-    // Free data slots
+    // Free data slots, the head and the entry behind it
     input  wire                   free_valid,
     input  wire [`GSF_SLOT_W-1:0] free_slot,
+    input  wire                   free_second_valid,
+    input  wire [`GSF_SLOT_W-1:0] free_second_slot,
     output wire                   free_pop,
 
     // Link RAM entry per cell
@@ -214,8 +216,13 @@ module gsf_seg #(
   reg     [SPARE_W-1:0] spare_data_reg;
   reg                   zero_valid_reg;
   reg     [    SIW-1:0] zero_slot_reg;
-  reg                   lock_reg;
-  reg     [        1:0] lock_src_reg;
+
+  // Buffer write register in front of the port
+  reg                   out_valid_reg;
+  reg     [    SIW-1:0] out_slot_reg;
+  reg                   out_half_reg;
+  reg     [ HALF_W-1:0] out_data_reg;
+  reg                   out_fin_reg;
 
   // Entries waiting for their CRC-16, then the link entry queue, two deep
   reg                   job_save_reg;
@@ -311,10 +318,11 @@ module gsf_seg #(
   // ----------------------------------------------------------------------------
   // Resources a beat needs
   // ----------------------------------------------------------------------------
-  wire [1:0] buf_src = lock_reg ? lock_src_reg : full_valid_reg ? SRC_FULL :
-      spare_valid_reg ? SRC_SPARE : SRC_ZERO;
+  // A pending half moves into the write register whenever that is free
+  wire [1:0] buf_src = full_valid_reg ? SRC_FULL : spare_valid_reg ? SRC_SPARE : SRC_ZERO;
   wire buf_valid = full_valid_reg || spare_valid_reg || zero_valid_reg;
-  wire buf_fire = buf_valid && buf_wr_ready;
+  wire out_free = !out_valid_reg || buf_wr_ready;
+  wire buf_fire = buf_valid && out_free;
   wire full_free = !full_valid_reg || (buf_fire && (buf_src == SRC_FULL));
   wire spare_free = !spare_valid_reg || (buf_fire && (buf_src == SRC_SPARE));
   wire zero_free = !zero_valid_reg || (buf_fire && (buf_src == SRC_ZERO));
@@ -346,6 +354,12 @@ module gsf_seg #(
   // Drop decisions in this beat
   // ----------------------------------------------------------------------------
   wire [LEN_W-1:0] bytes_next = bytes_base + {{(LEN_W - 4) {1'b0}}, keep_bytes};
+  // The free FIFO is popped a cycle after its slot is taken, so a take in
+  // that cycle uses the entry behind the head
+  reg free_pop_reg;
+  wire slot_valid = free_pop_reg ? free_second_valid : free_valid;
+  wire [SIW-1:0] new_slot = free_pop_reg ? free_second_slot[SIW-1:0] : free_slot[SIW-1:0];
+
   wire dest_bad = ({{(32 - `GSF_NODE_W) {1'b0}}, in_dest} >= NODES) ||
       ({{(32 - `GSF_CLASS_W) {1'b0}}, in_user} >= CLASSES);
   // An answer arriving after the last beat belongs to the finished packet
@@ -357,13 +371,9 @@ module gsf_seg #(
   wire runt_now = keep && !giant_now && in_last && (bytes_next < MIN_BYTES);
   wire want_slot = keep && !giant_now && !runt_now &&
       (first_beat || ((pos == 3'd6) && !in_last) || spill);
-  wire nobuf_now = want_slot && !free_valid;
-  wire take_slot = want_slot && free_valid;
-  wire store = keep && !giant_now && !runt_now && !(first_beat && !free_valid);
-
-  assign free_pop = take_slot;
-
-  wire [SIW-1:0] new_slot = free_slot[SIW-1:0];
+  wire nobuf_now = want_slot && !slot_valid;
+  wire take_slot = want_slot && slot_valid;
+  wire store = keep && !giant_now && !runt_now && !(first_beat && !slot_valid);
   wire first_cell = (cells_reg == {{(CELLS_W - 1) {1'b0}}, 1'b1});
 
   // ----------------------------------------------------------------------------
@@ -385,11 +395,11 @@ module gsf_seg #(
 
   // Hand-over once the answer is in and every half of the packet is written
   wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0) &&
-      (job_count_reg == 2'd0);
+      !(out_valid_reg && out_fin_reg) && (job_count_reg == 2'd0);
 
   wire load_full = store && ((pos == 3'd3) || (pos == 3'd6) || in_last);
-  wire load_spare = store && in_last && overflow && (!spill || free_valid);
-  wire load_zero = store && in_last && (high_half ? (overflow && free_valid) : !overflow);
+  wire load_spare = store && in_last && overflow && (!spill || slot_valid);
+  wire load_zero = store && in_last && (high_half ? (overflow && slot_valid) : !overflow);
 
   // ----------------------------------------------------------------------------
   // Entries pushed by this beat
@@ -406,10 +416,10 @@ module gsf_seg #(
     entry_a[E_NEXT+:SIW] = new_slot;
     entry_a[E_POS+`GSF_POS_FIRST] = first_cell;
     if (store && !in_last && (pos == 3'd6)) begin
-      push_count = free_valid ? 2'd1 : 2'd0;
+      push_count = slot_valid ? 2'd1 : 2'd0;
       entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
     end else if (store && spill) begin
-      push_count = free_valid ? 2'd2 : 2'd0;
+      push_count = slot_valid ? 2'd2 : 2'd0;
       entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
       entry_b[E_SLOT+:SIW] = new_slot;
       entry_b[E_POS+`GSF_POS_LAST] = 1'b1;
@@ -527,7 +537,7 @@ module gsf_seg #(
         in_pkt_reg   <= !in_last;
         beat_pos_reg <= (pos == 3'd6) ? 3'd0 : pos + 3'd1;
         if (first_beat) begin
-          drop_reg    <= dest_bad || !free_valid || runt_now;
+          drop_reg    <= dest_bad || !slot_valid || runt_now;
           adm_acc_reg <= 1'b0;
           if (!dest_bad) begin
             adm_req_valid_reg <= 1'b1;
@@ -588,9 +598,15 @@ module gsf_seg #(
       full_valid_reg  <= 1'b0;
       spare_valid_reg <= 1'b0;
       zero_valid_reg  <= 1'b0;
-      lock_reg        <= 1'b0;
+      out_valid_reg   <= 1'b0;
+      free_pop_reg    <= 1'b0;
     end else begin
-      lock_reg <= buf_valid && !buf_wr_ready;
+      free_pop_reg <= take_slot;
+      if (buf_fire) begin
+        out_valid_reg <= 1'b1;
+      end else if (buf_wr_ready) begin
+        out_valid_reg <= 1'b0;
+      end
       if (load_full) begin
         full_valid_reg <= 1'b1;
       end else if (buf_fire && (buf_src == SRC_FULL)) begin
@@ -610,7 +626,6 @@ module gsf_seg #(
   end
 
   always @(posedge clk) begin
-    lock_src_reg <= buf_src;
     if (load_full) begin
       full_slot_reg <= cur_slot_reg;
       full_half_reg <= high_half;
@@ -650,10 +665,26 @@ module gsf_seg #(
     endcase
   end
 
-  assign buf_wr_valid = buf_valid;
-  assign buf_wr_slot  = {{PAD_W{1'b0}}, buf_slot};
-  assign buf_wr_half  = buf_half;
-  assign buf_wr_data  = buf_data;
+  // A half of the finished packet still in the write register holds its
+  // hand-over, like one still pending
+  wire src_fin = |(fin_mask_reg & write_fired);
+
+  always @(posedge clk) begin
+    if (buf_fire) begin
+      out_slot_reg <= buf_slot;
+      out_half_reg <= buf_half;
+      out_data_reg <= buf_data;
+      out_fin_reg  <= last_beat || (fin_pending_reg && src_fin);
+    end else if (last_beat) begin
+      out_fin_reg <= 1'b1;
+    end
+  end
+
+  assign buf_wr_valid = out_valid_reg;
+  assign buf_wr_slot  = {{PAD_W{1'b0}}, out_slot_reg};
+  assign buf_wr_half  = out_half_reg;
+  assign buf_wr_data  = out_data_reg;
+  assign free_pop     = free_pop_reg;
 
   // ----------------------------------------------------------------------------
   // Payload CRC-16 stage
@@ -761,7 +792,7 @@ module gsf_seg #(
 
   generate
     if (PAD_W > 0) begin : gen_pad
-      wire unused_slot_bits = ^free_slot[`GSF_SLOT_W-1:SIW];
+      wire unused_slot_bits = ^{free_slot[`GSF_SLOT_W-1:SIW], free_second_slot[`GSF_SLOT_W-1:SIW]};
     end
   endgenerate
 

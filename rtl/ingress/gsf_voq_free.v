@@ -18,9 +18,11 @@ module gsf_voq_free #(
     input wire [SLOT_IW-1:0] init_index,
     input wire               init_done,
 
-    // Free data slots, first-word fall-through
+    // Free data slots, first-word fall-through, and the entry behind the head
     output wire               free_valid,
     output wire [SLOT_IW-1:0] free_slot,
+    output wire               free_second_valid,
+    output wire [SLOT_IW-1:0] free_second_slot,
     input  wire               free_pop,
 
     // Slots from the two chain walkers
@@ -51,6 +53,7 @@ module gsf_voq_free #(
   localparam CTRL_IW = $clog2(CTRL_SLOTS);
   localparam PF_DEPTH = 4;
   localparam PF_COUNT_W = $clog2(PF_DEPTH + 1);
+  localparam PF_PTR_W = $clog2(PF_DEPTH);
   localparam PUSHERS = LINKS + 2;
   localparam PUSH_IW = $clog2(PUSHERS);
   localparam [SLOT_IW-1:0] DATA_BASE = CTRL_SLOTS[SLOT_IW-1:0];
@@ -99,9 +102,7 @@ module gsf_voq_free #(
   reg [SLOT_IW-1:0] rd_ptr_reg;
   reg [SLOT_IW:0] ram_count_reg;
   reg inflight_reg;
-  wire [PF_COUNT_W-1:0] pf_count;
-  wire pf_empty;
-  wire unused_pf_full;
+  reg [PF_COUNT_W-1:0] pf_count;
 
   wire pf_room = ({1'b0, pf_count} + {{PF_COUNT_W{1'b0}}, inflight_reg}) < PF_DEPTH;
   wire refill_go = init_done && pf_room && (ram_count_reg != {(SLOT_IW + 1) {1'b0}});
@@ -171,22 +172,40 @@ module gsf_voq_free #(
   wire entry_read = inflight_reg && ram_rvalid;
   wire entry_lost = entry_read && ram_rd_uncorr;
 
-  gsf_fifo #(
-      .WIDTH(SLOT_IW),
-      .DEPTH(PF_DEPTH)
-  ) u_prefetch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (entry_read && !entry_lost),
-      .push_data(ram_rdata),
-      .full     (unused_pf_full),
-      .pop      (free_pop && free_valid),
-      .pop_data (free_slot),
-      .empty    (pf_empty),
-      .count    (pf_count)
-  );
+  reg [SLOT_IW-1:0] pf_mem[0:PF_DEPTH-1];
+  reg [PF_PTR_W-1:0] pf_wr_reg;
+  reg [PF_PTR_W-1:0] pf_rd_reg;
+  wire pf_push = entry_read && !entry_lost;
+  wire pf_pop = free_pop && free_valid;
+  wire [PF_PTR_W-1:0] pf_second = pf_rd_reg + 1'b1;
 
-  assign free_valid = init_done && !pf_empty;
+  always @(posedge clk) begin
+    if (pf_push) begin
+      pf_mem[pf_wr_reg] <= ram_rdata;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_wr_reg <= {PF_PTR_W{1'b0}};
+      pf_rd_reg <= {PF_PTR_W{1'b0}};
+      pf_count  <= {PF_COUNT_W{1'b0}};
+    end else begin
+      if (pf_push) begin
+        pf_wr_reg <= pf_wr_reg + 1'b1;
+      end
+      if (pf_pop) begin
+        pf_rd_reg <= pf_second;
+      end
+      pf_count <= pf_count + {{(PF_COUNT_W - 1) {1'b0}}, pf_push} -
+          {{(PF_COUNT_W - 1) {1'b0}}, pf_pop};
+    end
+  end
+
+  assign free_valid = init_done && (pf_count != {PF_COUNT_W{1'b0}});
+  assign free_slot = pf_mem[pf_rd_reg];
+  assign free_second_valid = init_done && (pf_count > {{(PF_COUNT_W - 1) {1'b0}}, 1'b1});
+  assign free_second_slot = pf_mem[pf_second];
   assign free_count = ram_count_reg + {{(SLOT_IW + 1 - PF_COUNT_W) {1'b0}}, pf_count} +
       {{SLOT_IW{1'b0}}, inflight_reg};
 

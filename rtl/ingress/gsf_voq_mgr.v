@@ -23,9 +23,11 @@ module gsf_voq_mgr #(
     output wire             adm_rsp_valid,
     output wire             adm_rsp_accept,
 
-    // Free data slots to the segmenter
+    // Free data slots to the segmenter, the head and the entry behind it
     output wire                   free_valid,
     output wire [`GSF_SLOT_W-1:0] free_slot,
+    output wire                   free_second_valid,
+    output wire [`GSF_SLOT_W-1:0] free_second_slot,
     input  wire                   free_pop,
 
     // Link RAM entry per cell
@@ -823,6 +825,7 @@ module gsf_voq_mgr #(
   // Free FIFO and control pool
   // ----------------------------------------------------------------------------
   wire [SIW-1:0] free_slot_short;
+  wire [SIW-1:0] free_second_short;
   wire [SIW-1:0] cpool_slot_short;
   wire [  SIW:0] free_count_short;
   wire           free_corr;
@@ -833,32 +836,35 @@ module gsf_voq_mgr #(
       .LINKS     (LINKS),
       .IBUF_CELLS(IBUF_CELLS)
   ) u_free (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .scrub_en       (scrub_en),
-      .init_active    (init_active),
-      .init_index     (init_index_reg),
-      .init_done      (init_done_reg),
-      .free_valid     (free_valid),
-      .free_slot      (free_slot_short),
-      .free_pop       (free_pop),
-      .walk_push_valid(walk_push_valid),
-      .walk_push_ready(walk_push_ready),
-      .walk_push_slot (walk_push_slot),
-      .rel_valid      (rel_valid),
-      .rel_ready      (rel_ready),
-      .rel_slot       (rel_slot),
-      .rel_ctrl       (rel_ctrl),
-      .cpool_valid    (cpool_valid),
-      .cpool_slot     (cpool_slot_short),
-      .cpool_pop      (cpool_pop),
-      .free_count     (free_count_short),
-      .err_corr       (free_corr),
-      .err_uncorr     (free_uncorr),
-      .err_repair     (free_repair)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scrub_en         (scrub_en),
+      .init_active      (init_active),
+      .init_index       (init_index_reg),
+      .init_done        (init_done_reg),
+      .free_valid       (free_valid),
+      .free_slot        (free_slot_short),
+      .free_second_valid(free_second_valid),
+      .free_second_slot (free_second_short),
+      .free_pop         (free_pop),
+      .walk_push_valid  (walk_push_valid),
+      .walk_push_ready  (walk_push_ready),
+      .walk_push_slot   (walk_push_slot),
+      .rel_valid        (rel_valid),
+      .rel_ready        (rel_ready),
+      .rel_slot         (rel_slot),
+      .rel_ctrl         (rel_ctrl),
+      .cpool_valid      (cpool_valid),
+      .cpool_slot       (cpool_slot_short),
+      .cpool_pop        (cpool_pop),
+      .free_count       (free_count_short),
+      .err_corr         (free_corr),
+      .err_uncorr       (free_uncorr),
+      .err_repair       (free_repair)
   );
 
-  assign free_slot  = {{PAD_W{1'b0}}, free_slot_short};
+  assign free_slot = {{PAD_W{1'b0}}, free_slot_short};
+  assign free_second_slot = {{PAD_W{1'b0}}, free_second_short};
   assign cpool_slot = {{PAD_W{1'b0}}, cpool_slot_short};
   assign free_count = {{PAD_W{1'b0}}, free_count_short};
 

@@ -48,6 +48,8 @@ module tb_seg #(
   logic                    adm_rsp_accept;
   logic                    free_valid;
   logic [          SW-1:0] free_slot;
+  logic                    free_second_valid;
+  logic [          SW-1:0] free_second_slot;
   logic                    free_pop;
   logic                    lnk_wr_valid;
   logic                    lnk_wr_ready;
@@ -83,53 +85,55 @@ module tb_seg #(
       .CLASSES   (CLASSES),
       .IBUF_CELLS(IBUF_CELLS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_enable_next(cfg_enable),
-      .init_done      (init_done),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tkeep   (s_axis_tkeep),
-      .s_axis_tlast   (s_axis_tlast),
-      .s_axis_tdest   (s_axis_tdest),
-      .s_axis_tuser   (s_axis_tuser),
-      .adm_req_valid  (adm_req_valid),
-      .adm_req_ready  (adm_req_ready),
-      .adm_req_voq    (adm_req_voq),
-      .adm_rsp_valid  (adm_rsp_valid),
-      .adm_rsp_accept (adm_rsp_accept),
-      .free_valid     (free_valid),
-      .free_slot      (free_slot),
-      .free_pop       (free_pop),
-      .lnk_wr_valid   (lnk_wr_valid),
-      .lnk_wr_ready   (lnk_wr_ready),
-      .lnk_wr_slot    (lnk_wr_slot),
-      .lnk_wr_next    (lnk_wr_next),
-      .lnk_wr_pos     (lnk_wr_pos),
-      .lnk_wr_bcnt    (lnk_wr_bcnt),
-      .lnk_wr_crc     (lnk_wr_crc),
-      .buf_wr_valid   (buf_wr_valid),
-      .buf_wr_ready   (buf_wr_ready),
-      .buf_wr_slot    (buf_wr_slot),
-      .buf_wr_half    (buf_wr_half),
-      .buf_wr_data    (buf_wr_data),
-      .spl_valid      (spl_valid),
-      .spl_ready      (spl_ready),
-      .spl_voq        (spl_voq),
-      .spl_head       (spl_head),
-      .spl_tail       (spl_tail),
-      .spl_cells      (spl_cells),
-      .drop_valid     (drop_valid),
-      .drop_ready     (drop_ready),
-      .drop_head      (drop_head),
-      .drop_cells     (drop_cells),
-      .ev_pkt_in      (ev_pkt_in),
-      .ev_drop_runt   (ev_drop_runt),
-      .ev_drop_giant  (ev_drop_giant),
-      .ev_drop_refused(ev_drop_refused),
-      .ev_drop_nobuf  (ev_drop_nobuf),
-      .ev_drop_dest   (ev_drop_dest)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable_next  (cfg_enable),
+      .init_done        (init_done),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tkeep     (s_axis_tkeep),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tdest     (s_axis_tdest),
+      .s_axis_tuser     (s_axis_tuser),
+      .adm_req_valid    (adm_req_valid),
+      .adm_req_ready    (adm_req_ready),
+      .adm_req_voq      (adm_req_voq),
+      .adm_rsp_valid    (adm_rsp_valid),
+      .adm_rsp_accept   (adm_rsp_accept),
+      .free_valid       (free_valid),
+      .free_slot        (free_slot),
+      .free_second_valid(free_second_valid),
+      .free_second_slot (free_second_slot),
+      .free_pop         (free_pop),
+      .lnk_wr_valid     (lnk_wr_valid),
+      .lnk_wr_ready     (lnk_wr_ready),
+      .lnk_wr_slot      (lnk_wr_slot),
+      .lnk_wr_next      (lnk_wr_next),
+      .lnk_wr_pos       (lnk_wr_pos),
+      .lnk_wr_bcnt      (lnk_wr_bcnt),
+      .lnk_wr_crc       (lnk_wr_crc),
+      .buf_wr_valid     (buf_wr_valid),
+      .buf_wr_ready     (buf_wr_ready),
+      .buf_wr_slot      (buf_wr_slot),
+      .buf_wr_half      (buf_wr_half),
+      .buf_wr_data      (buf_wr_data),
+      .spl_valid        (spl_valid),
+      .spl_ready        (spl_ready),
+      .spl_voq          (spl_voq),
+      .spl_head         (spl_head),
+      .spl_tail         (spl_tail),
+      .spl_cells        (spl_cells),
+      .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
+      .drop_head        (drop_head),
+      .drop_cells       (drop_cells),
+      .ev_pkt_in        (ev_pkt_in),
+      .ev_drop_runt     (ev_drop_runt),
+      .ev_drop_giant    (ev_drop_giant),
+      .ev_drop_refused  (ev_drop_refused),
+      .ev_drop_nobuf    (ev_drop_nobuf),
+      .ev_drop_dest     (ev_drop_dest)
   );
 
   // ----------------------------------------------------------------------------
@@ -222,7 +226,7 @@ module tb_seg #(
   // Packets whose first beat was taken with a destination and class of the
   // build, in order. The segmenter works a cycle behind the port, so an
   // admission request can follow the first beat of the next packet.
-  int            adm_queue[$];
+  int            adm_queue      [         $];
   int            send_pkt;
   int            send_byte;
   int            stalls;
@@ -348,16 +352,19 @@ module tb_seg #(
       for (int b = 0; b < n; b++) s_axis_tdata[8*b+:8] = pkt_data[send_pkt][send_byte+b];
     end
     // Sinks
-    adm_req_ready  = stall_free_run || chance(ready_pct);
-    lnk_wr_ready   = stall_free_run || chance(ready_pct);
-    buf_wr_ready   = stall_free_run || chance(ready_pct);
+    adm_req_ready     = stall_free_run || chance(ready_pct);
+    lnk_wr_ready      = stall_free_run || chance(ready_pct);
+    buf_wr_ready      = stall_free_run || chance(ready_pct);
     // Like the VOQ manager, take a splice or drop only with no entry pending
-    spl_ready      = (stall_free_run || chance(ready_pct)) && !lnk_wr_valid;
-    drop_ready     = (stall_free_run || chance(ready_pct)) && !lnk_wr_valid;
-    free_valid     = (pool.size() > 0) && !starve;
-    free_slot      = (pool.size() > 0) ? SW'(pool[0]) : '0;
-    adm_rsp_valid  = (rsp_due.size() > 0) && (rsp_due[0] == cyc + 1);
-    adm_rsp_accept = adm_rsp_valid ? rsp_accept[0] : 1'b0;
+    spl_ready         = (stall_free_run || chance(ready_pct)) && !lnk_wr_valid;
+    drop_ready        = (stall_free_run || chance(ready_pct)) && !lnk_wr_valid;
+    // Like the free FIFO, the head stays while its registered pop is due
+    free_valid        = (pool.size() > 0) && (!starve || free_pop);
+    free_slot         = (pool.size() > 0) ? SW'(pool[0]) : '0;
+    free_second_valid = (pool.size() > 1) && !starve;
+    free_second_slot  = (pool.size() > 1) ? SW'(pool[1]) : '0;
+    adm_rsp_valid     = (rsp_due.size() > 0) && (rsp_due[0] == cyc + 1);
+    adm_rsp_accept    = adm_rsp_valid ? rsp_accept[0] : 1'b0;
   endtask
 
   task automatic observe();
@@ -528,6 +535,8 @@ module tb_seg #(
     adm_rsp_accept = 1'b0;
     free_valid = 1'b0;
     free_slot = '0;
+    free_second_valid = 1'b0;
+    free_second_slot = '0;
     lnk_wr_ready = 1'b0;
     buf_wr_ready = 1'b0;
     spl_ready = 1'b0;

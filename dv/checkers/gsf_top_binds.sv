@@ -68,7 +68,7 @@ bind gsf_top gsf_top_slots_chk #(
     .ingress_ctrl_take     (u_voq_mgr.u_free.cpool_take),
     .ingress_ctrl_pick     (u_voq_mgr.u_free.cpool_pick),
     .ingress_ctrl_free     (u_voq_mgr.u_free.cpool_free_reg),
-    .release_valid         (rel_valid),
+    .release_valid         (rel_valid & rel_ready),
     .release_ctrl          (rel_ctrl),
     .release_slot          (rel_slot),
     .ibuf_free             (ibuf_free),

@@ -62,15 +62,43 @@ module gsf_voq_free #(
   localparam [SLOT_IW-1:0] LAST_WORD = LAST_INDEX[SLOT_IW-1:0];
 
   // ----------------------------------------------------------------------------
-  // Push arbitration: data releases and walker
+  // Release holding registers
+  // ----------------------------------------------------------------------------
+  // A data slot released by a link waits here for the RAM port, so rel_ready
+  // is a flop. A control slot goes straight back to the pool.
+  wire    [      PUSHERS-1:0] push_grant;
+  wire                        push_go;
+  reg     [        LINKS-1:0] hold_valid_reg;
+  reg     [LINKS*SLOT_IW-1:0] hold_slot_reg;
+  wire    [        LINKS-1:0] rel_take = rel_valid & rel_ready & ~rel_ctrl;
+  wire    [        LINKS-1:0] hold_done = push_grant[LINKS-1:0] & {LINKS{push_go}};
+
+  integer                     link;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= {LINKS{1'b0}};
+    end else begin
+      hold_valid_reg <= (hold_valid_reg & ~hold_done) | rel_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (rel_take[link]) begin
+        hold_slot_reg[link*SLOT_IW+:SLOT_IW] <= rel_slot[link*`GSF_SLOT_W+:SLOT_IW];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Push arbitration: held releases and walkers
   // ----------------------------------------------------------------------------
   wire [PUSHERS-1:0] push_req;
-  wire [PUSHERS-1:0] push_grant;
   wire [PUSH_IW-1:0] push_grant_idx;
-  wire               push_go;
   reg  [SLOT_IW-1:0] push_slot;
 
-  assign push_req = {walk_push_valid, rel_valid & ~rel_ctrl};
+  assign push_req = {walk_push_valid, hold_valid_reg};
 
   gsf_rr_arb #(
       .N(PUSHERS)
@@ -83,14 +111,12 @@ module gsf_voq_free #(
       .accept   (push_go)
   );
 
-  integer link;
-
   always @(*) begin
     push_slot = (push_grant_idx == LINKS[PUSH_IW-1:0]) ? walk_push_slot[0+:SLOT_IW] :
         walk_push_slot[SLOT_IW+:SLOT_IW];
     for (link = 0; link < LINKS; link = link + 1) begin
       if (push_grant_idx == link[PUSH_IW-1:0]) begin
-        push_slot = rel_slot[link*`GSF_SLOT_W+:SLOT_IW];
+        push_slot = hold_slot_reg[link*SLOT_IW+:SLOT_IW];
       end
     end
   end
@@ -229,7 +255,7 @@ module gsf_voq_free #(
   always @(*) begin
     cpool_return = {CTRL_SLOTS{1'b0}};
     for (link = 0; link < LINKS; link = link + 1) begin
-      if (rel_valid[link] && rel_ctrl[link] && init_done) begin
+      if (rel_valid[link] && rel_ready[link] && rel_ctrl[link]) begin
         cpool_return[rel_slot[link*`GSF_SLOT_W+:CTRL_IW]] = 1'b1;
       end
     end
@@ -252,8 +278,7 @@ module gsf_voq_free #(
   // ----------------------------------------------------------------------------
   // Handshake returns
   // ----------------------------------------------------------------------------
-  assign rel_ready = ({LINKS{init_done}} & rel_ctrl) |
-      (push_grant[LINKS-1:0] & {LINKS{push_go}} & ~rel_ctrl);
+  assign rel_ready = {LINKS{init_done}} & ~hold_valid_reg;
   assign walk_push_ready = push_grant[LINKS+:2] & {2{push_go}};
 
 endmodule

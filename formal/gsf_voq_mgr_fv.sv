@@ -387,10 +387,15 @@ module gsf_voq_mgr_fv #(
   // ----------------------------------------------------------------------------
   // Operations entering the state pipeline, in the manager's own order
   // ----------------------------------------------------------------------------
+  // Splices and flushes wait in the manager's request buffers, so they are
+  // taken here when the manager issues them, with the buffered chain
   wire op_deq = deq_valid;
-  wire op_spl = spl_valid && spl_ready;
-  wire op_flush = flush_valid && flush_ready;
-  wire [VOQ_W-1:0] op_voq = op_deq ? env_deq_voq : op_spl ? chain_voq_reg : flush_voq;
+  wire op_spl = u_dut.s0_spl;
+  wire op_flush = u_dut.s0_flush;
+  wire [SIW-1:0] op_chain_first = u_dut.spl_q_head;
+  wire [SIW-1:0] op_chain_last = u_dut.spl_q_tail;
+  wire op_chain_two = (u_dut.spl_q_cells == 8'd2);
+  wire [VOQ_W-1:0] op_voq = op_deq ? env_deq_voq : op_spl ? u_dut.spl_q_voq : u_dut.flush_voq_held;
   wire op_deq_real = op_deq && (queue_count_reg[op_voq] != 0);
   wire op_writes = op_deq_real || op_spl || op_flush;
   wire op_mid = mid_reg[op_voq];
@@ -430,10 +435,10 @@ module gsf_voq_mgr_fv #(
         end
       end
     end else if (op_spl) begin
-      after_count = op_count + spl_cells[1:0];
-      after_tail  = spl_tail[SIW-1:0];
+      after_count = op_count + (op_chain_two ? 2'd2 : 2'd1);
+      after_tail  = op_chain_last;
       if (op_count == 0) begin
-        after_head = chain_slot_reg[0];
+        after_head = op_chain_first;
       end
     end else if (op_flush) begin
       if (!op_mid || (op_count == 0)) begin
@@ -517,11 +522,11 @@ module gsf_voq_mgr_fv #(
         end
       end
       if (op_spl) begin
-        owner_reg[chain_slot_reg[0]] <= OWN_QUEUED;
-        queue_reg[op_voq][op_head+op_count[QW-1:0]] <= chain_slot_reg[0];
-        if (chain_two_reg) begin
-          owner_reg[chain_slot_reg[1]] <= OWN_QUEUED;
-          queue_reg[op_voq][op_head+op_count[QW-1:0]+1'b1] <= chain_slot_reg[1];
+        owner_reg[op_chain_first] <= OWN_QUEUED;
+        queue_reg[op_voq][op_head+op_count[QW-1:0]] <= op_chain_first;
+        if (op_chain_two) begin
+          owner_reg[op_chain_last] <= OWN_QUEUED;
+          queue_reg[op_voq][op_head+op_count[QW-1:0]+1'b1] <= op_chain_last;
         end
         queue_count_reg[op_voq] <= after_count;
         if (op_count == 0) begin

@@ -570,6 +570,9 @@ two consecutive cycles. Flushes take any VOQ. Each link transmitter releases
 a sent data slot or a control slot taken from the pool, and the peer
 controller takes control slots. Requests are held until taken. Admission
 requests are free, and the request cursor and indirect access are not used.
+Splices and flushes wait in the manager's request buffers, so the shadow
+model applies them when the manager issues them, with the buffered chain,
+and not at the port handshake.
 
 4.2 Properties
 --------------
@@ -610,7 +613,10 @@ The depth of 75 is the last step that a run to depth 90 had cleared when it
 was stopped after 610 s, with four tasks side by side, and step 75 was still
 open after a further 150 s. Traffic starts at step 66, so the proof covers 9
 steps of traffic, which take in the first release, flush and dequeue. Steps
-0 to 65 take 44 s of solver time and steps 66 to 74 take 186 s.
+0 to 65 take 44 s of solver time and steps 66 to 74 take 186 s. These
+results come from the RTL before the request buffers and release holding
+registers of commit 55dbfc9. The tasks have not been run on that RTL, and a
+splice or release now takes one or two steps more to reach the lists.
 
 5 Running
 =========

@@ -889,6 +889,79 @@ with ideal clocks and no wire load. The unit was not laid out further.
      - Flow state RAM write-back register to the macro's data input,
        before any hold repair
 
+The segmenter and the VOQ manager were given registered boundaries as
+well. Every request port of the VOQ manager other than the dequeue (splice,
+admission, link RAM entry, dropped chain, flush and indirect access) lands
+in a buffer of one or two entries, and its ready is the buffer's full flag.
+The issue choice of the state pipeline reads the buffered requests, and
+the dequeue keeps its place ahead of them, so the dequeue answers keep
+their latency and one VOQ is still picked every four cycles. The dequeue
+reads the link RAMs in S1 instead of S2, and the new head, the position
+and the descriptor are registered into S3, so ``deq_last`` and
+``flush_done_valid`` come from flops. A data slot released by a link
+waits in a holding register per link until the free FIFO takes it, and
+``rel_ready`` is that register's empty flag. The segmenter pops the free
+FIFO from a flop one cycle after it takes the slot, and a take in that
+cycle uses the entry behind the head, which the free FIFO now also
+drives. Its buffer writes leave from a write register loaded from the
+pending halves.
+
+Both units were taken through the flow's first floorplan step with
+``make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=<dir>
+<dir>/results/ihp-sg13g2/gsf_<unit>_small/base/2_1_floorplan.odb``, and
+the floorplan netlist was timed in OpenROAD at both corners with ideal
+clocks and no wire parasitics, with an unconstrained search from every
+input port to every output port. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 12 16 32
+
+   * - Unit
+     - Commit
+     - Slow (ns)
+     - Fast (ns)
+     - Input to output
+     - Worst path
+   * - ``seg``
+     - 18d16af
+     - -2.199
+     - -1.099
+     - 1
+     - ``lnk_wr_ready`` through the beat decision to ``free_pop``
+   * - ``seg``
+     - 55dbfc9
+     - 3.665
+     - 4.063
+     - 0
+     - ``lq_count_reg`` to ``lnk_wr_valid``
+   * - ``voq_mgr``
+     - 18d16af
+     - -5.244
+     - -1.061
+     - 11
+     - Descriptor RAM macro through its SECDED decoder to
+       ``flush_done_valid`` (slow), ``rel_ctrl`` to ``rel_ready`` (fast)
+   * - ``voq_mgr``
+     - 55dbfc9
+     - 1.735
+     - 3.255
+     - 0
+     - ``cpool_free_reg`` through the pool's first-free search to
+       ``cpool_slot``
+
+On commit 18d16af the input-to-output paths of the VOQ manager were
+``deq_valid`` and the splice, admission, flush and indirect requests to
+their readies, ``lnk_wr_valid`` to ``lnk_wr_ready`` and ``drop_ready``,
+``cur_req_valid`` to ``cur_req_ready`` and ``rel_ctrl`` and ``rel_valid``
+to ``rel_ready``. In the whole design the first of them closed a loop from
+the transmit scheduler's pick through the VOQ manager's issue choice to the
+segmenter's splice hand-over. ``cur_req_ready`` now depends on the
+packet RAM's use in S2 alone. The segmenter's slot and chain update ends
+at its pending half registers, and its worst register-to-register path has
+more slack than the outputs of the table. PLACEMENT_TEXT
+
 6.4 Runs of commit 52a0eb8
 --------------------------
 

@@ -190,7 +190,7 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). The link state now reaches each link unit as a registered copy, the transmitter's `s_desc_ready` and `start_wait`, the hand-back arbiter's grant and the receiver's data slot request and answer come from flops, the resequencer gives each request its turn one cycle ahead, and the credit table takes credit entries through a two-entry buffer, so the resequencer, the credit table and the receiver have no input-to-output path. These paths still cross two unit boundaries in one cycle: a scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready (registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25), a receiver's slot return through the slot stage's push arbiter into another receiver's ready, and the LCW request and done handshake from a receiver through the transmitter and back. The link transmitter alone still has input-to-output paths (`buf_rsp_valid` to its buffer read request, and `lcw_tx_req` and `pcs_tx_ready` to `lcw_tx_done`), with -1.042 ns at the slow corner at the floorplan stage of its unit layout, so its layout would still fail. A version with two buffer reads in flight and `lcw_tx_done` from a flop removed them but dropped `sys_quad_throughput` to 3.888 Gb/s against its 3.891 target, for a reason not found, and was not kept |
+| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). The link state now reaches each link unit as a registered copy, the transmitter's `s_desc_ready` and `start_wait`, the hand-back arbiter's grant and the receiver's data slot request and answer come from flops, the resequencer gives each request its turn one cycle ahead, and the credit table takes credit entries through a two-entry buffer, so the resequencer, the credit table and the receiver have no input-to-output path. The VOQ manager now takes every request other than the dequeue through a buffer with a registered ready and drives its packet-end and flush outputs from flops, and the segmenter pops the free FIFO and writes the ingress buffer from flops, so the path from a scheduler pick through the VOQ manager back to the segmenter's splice hand-over is gone and neither unit has an input-to-output path at its floorplan (commit 55dbfc9, section 6.3 of the synthesis document). One VOQ is still picked every four cycles. These paths still cross two unit boundaries in one cycle: a receiver's slot return through the slot stage's push arbiter into another receiver's ready, and the LCW request and done handshake from a receiver through the transmitter and back. The link transmitter alone still has input-to-output paths (`buf_rsp_valid` to its buffer read request, and `lcw_tx_req` and `pcs_tx_ready` to `lcw_tx_done`), with -1.042 ns at the slow corner at the floorplan stage of its unit layout, so its layout would still fail. A version with two buffer reads in flight and `lcw_tx_done` from a flop removed them but dropped `sys_quad_throughput` to 3.888 Gb/s against its 3.891 target, for a reason not found, and was not kept |
 | Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
 | Layout | Layout has been attempted in three rounds, the last on commit 52a0eb8. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. On commit 52a0eb8 `small/ibuf_arb` failed global routing with congestion (2,016 overflow, -8.51 ns setup after clock tree synthesis), and `small/ebuf_arb` (-8.01 ns) and `small/regs` (-2.24 ns, on the input-to-output path from `rst_n` to `cfg_enable_next`) were stopped in global routing. Both buffer arbiters send SRAM read data through SECDED to an output port in one cycle, so their read data must be registered before their layout can meet timing. `link_rx`, `voq_mgr`, `egr_sched`, `peer_ctl`, `reasm` and `seg` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
@@ -206,7 +206,7 @@ goals and cover points listed there as known misses.
 | Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | The small build has 20,999 flop bits on commit 52a0eb8, counted by Yosys in the synthesis step of `make synth BUILD=small`, within the 24,000 limit (293,011 cells and 84 SRAM macros). The resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The registered boundaries that came later add about 114 flop bits in the link units, 77 in the credit table, 40 in the resequencer and 1 in the shaper, counted from the RTL and not by synthesis |
+| Flop allocation | The small build has 20,999 flop bits on commit 52a0eb8, counted by Yosys in the synthesis step of `make synth BUILD=small`, within the 24,000 limit (293,011 cells and 84 SRAM macros). The resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The registered boundaries that came later add about 114 flop bits in the link units, 77 in the credit table, 40 in the resequencer, 1 in the shaper, 298 in the VOQ manager (request buffers, S3 link RAM registers and release holding registers) and 235 in the segmenter (mostly its 224-bit buffer write register), counted from the RTL and not by synthesis |
 | Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |

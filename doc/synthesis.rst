@@ -960,7 +960,15 @@ the transmit scheduler's pick through the VOQ manager's issue choice to the
 segmenter's splice hand-over. ``cur_req_ready`` now depends on the
 packet RAM's use in S2 alone. The segmenter's slot and chain update ends
 at its pending half registers, and its worst register-to-register path has
-more slack than the outputs of the table. PLACEMENT_TEXT
+more slack than the outputs of the table.
+
+The segmenter was then placed with the flow's ``place`` target on the same
+work area (commit 55dbfc9) and timed on ``3_place.odb`` with placement
+parasitics (``estimate_parasitics -placement``). Its worst setup slack is
+3.395 ns at the slow corner and 3.964 ns at the fast corner, both on the
+``free_pop`` output, its worst hold slack before clock tree synthesis is
+0.372 ns slow and 0.108 ns fast, and the search from inputs to outputs
+finds no path.
 
 6.4 Runs of commit 52a0eb8
 --------------------------

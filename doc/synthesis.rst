@@ -970,6 +970,19 @@ parasitics (``estimate_parasitics -placement``). Its worst setup slack is
 0.372 ns slow and 0.108 ns fast, and the search from inputs to outputs
 finds no path.
 
+The VOQ manager was placed and timed in the same way, with its macros
+placed and its power grid built by the floorplan steps. Its worst setup
+slack is 1.139 ns at the slow corner and 3.019 ns at the fast corner, on
+the control pool's first-free search into ``cpool_slot``, and
+``flush_done_valid`` now has 1.333 ns at the slow corner. Hold slack is
+-0.212 ns slow and -0.166 ns fast at the data and address inputs of the
+threshold RAM macro, before the hold repair of clock tree synthesis. The
+search from inputs to outputs finds no path.
+
+The segmenter is laid out from commit e950166 with ``make pnr
+PNR_RUNS="small/seg" FLOW_CORES=1`` on a clone of that commit. That run had
+not finished when this was written, so its routed figures are not given.
+
 6.4 Runs of commit 52a0eb8
 --------------------------
 

@@ -308,7 +308,7 @@ module gsf_voq_mgr_fv #(
           end
         end
         default: begin
-          if (spl_ready || drop_ready) begin
+          if ((spl_valid && spl_ready) || (drop_valid && drop_ready)) begin
             seg_state_reg <= SEG_IDLE;
           end
         end

@@ -616,7 +616,9 @@ steps of traffic, which take in the first release, flush and dequeue. Steps
 0 to 65 take 44 s of solver time and steps 66 to 74 take 186 s. These
 results come from the RTL before the request buffers and release holding
 registers of commit 55dbfc9. The tasks have not been run on that RTL, and a
-splice or release now takes one or two steps more to reach the lists.
+splice or release now takes one or two steps more to reach the lists. The
+Verilator run of the harness (``make -C formal gsf_voq_mgr_fv``) passes on
+commit f1f2fe9.
 
 5 Running
 =========

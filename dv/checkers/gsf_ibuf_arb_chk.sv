@@ -123,7 +123,7 @@ module gsf_ibuf_arb_chk #(
           tx_rd_half[link] != last_half)
       else $error("gsf_ibuf_arb_chk: link %0d has two reads of one half outstanding", link);
 
-      // Requests are registered before arbitration, so a read raised with
+      // Read data is registered after the bank, so a read raised with
       // nothing else outstanding is never answered in the next cycle
       read_registered :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,10 +74,9 @@ module gsf_ibuf_arb #(
   // ----------------------------------------------------------------------------
   // Per-link request queues, two deep
   // ----------------------------------------------------------------------------
-  // A request is arbitrated only from its queue register, one cycle after the
-  // transmitter raises it. A bypass would chain the transmitter's link state
-  // and word counter through the grant into the bank address and the
-  // segmenter's write ready.
+  // A request competes in the cycle it is raised, because the transmitter
+  // drives it from flops. One that is not served waits here, and a waiting
+  // request goes ahead of the link's new one.
   reg     [      LINKS-1:0] q0_valid_reg;
   reg     [      LINKS-1:0] q1_valid_reg;
   reg     [  LINKS*SIW-1:0] q0_slot_reg;
@@ -87,13 +86,24 @@ module gsf_ibuf_arb #(
   reg     [LINKS*AGE_W-1:0] q0_age_reg;
   reg     [LINKS*AGE_W-1:0] q1_age_reg;
 
-  wire    [      LINKS-1:0] head_valid = q0_valid_reg;
-  wire    [  LINKS*SIW-1:0] head_slot = q0_slot_reg;
-  wire    [      LINKS-1:0] head_half = q0_half_reg;
-  wire    [LINKS*AGE_W-1:0] head_age = q0_age_reg;
+  wire    [      LINKS-1:0] head_valid = q0_valid_reg | tx_rd_valid;
+  wire    [  LINKS*SIW-1:0] head_slot;
+  wire    [      LINKS-1:0] head_half;
+  wire    [LINKS*AGE_W-1:0] head_age;
   wire    [      LINKS-1:0] served;
 
   integer                   link;
+
+  genvar head;
+  generate
+    for (head = 0; head < LINKS; head = head + 1) begin : gen_head
+      assign head_slot[head*SIW+:SIW] = q0_valid_reg[head] ? q0_slot_reg[head*SIW+:SIW] :
+          tx_rd_slot[head*`GSF_SLOT_W+:SIW];
+      assign head_half[head] = q0_valid_reg[head] ? q0_half_reg[head] : tx_rd_half[head];
+      assign head_age[head*AGE_W+:AGE_W] = q0_valid_reg[head] ? q0_age_reg[head*AGE_W+:AGE_W] :
+          {AGE_W{1'b0}};
+    end
+  endgenerate
 
   // Cycles each queued request has waited, saturating
   function [AGE_W-1:0] age_step;
@@ -141,7 +151,7 @@ module gsf_ibuf_arb #(
             q1_valid_reg[link] <= 1'b1;
           end
         end else begin
-          q0_valid_reg[link] <= tx_rd_valid[link];
+          q0_valid_reg[link] <= tx_rd_valid[link] && !served[link];
         end
       end
     end
@@ -170,17 +180,78 @@ module gsf_ibuf_arb #(
   end
 
   // ----------------------------------------------------------------------------
+  // Write holding registers
+  // ----------------------------------------------------------------------------
+  // A write is taken whenever the writer's holding register is empty, so
+  // each ready comes from a flop. It goes to its bank in the same cycle when
+  // no read wants the bank, and otherwise waits here.
+  wire [ BANKS-1:0] seg_pick;
+  wire [ BANKS-1:0] pc_pick;
+
+  reg               seg_hold_valid_reg;
+  reg  [   SIW-1:0] seg_hold_slot_reg;
+  reg               seg_hold_half_reg;
+  reg  [HALF_W-1:0] seg_hold_data_reg;
+  reg               pc_hold_valid_reg;
+  reg  [   SIW-1:0] pc_hold_slot_reg;
+  reg               pc_hold_half_reg;
+  reg  [HALF_W-1:0] pc_hold_data_reg;
+
+  wire              seg_take = seg_wr_valid && seg_wr_ready;
+  wire              seg_write = seg_hold_valid_reg || seg_take;
+  wire [   SIW-1:0] seg_write_slot = seg_hold_valid_reg ? seg_hold_slot_reg : seg_wr_slot[SIW-1:0];
+  wire              seg_write_half = seg_hold_valid_reg ? seg_hold_half_reg : seg_wr_half;
+  wire [HALF_W-1:0] seg_write_data = seg_hold_valid_reg ? seg_hold_data_reg : seg_wr_data;
+
+  wire              pc_take = pc_wr_valid && pc_wr_ready;
+  wire              pc_write = pc_hold_valid_reg || pc_take;
+  wire [   SIW-1:0] pc_write_slot = pc_hold_valid_reg ? pc_hold_slot_reg : pc_wr_slot[SIW-1:0];
+  wire              pc_write_half = pc_hold_valid_reg ? pc_hold_half_reg : pc_wr_half;
+  wire [HALF_W-1:0] pc_write_data = pc_hold_valid_reg ? pc_hold_data_reg : pc_wr_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_hold_valid_reg <= 1'b0;
+      pc_hold_valid_reg  <= 1'b0;
+    end else begin
+      seg_hold_valid_reg <= seg_write && (seg_pick == {BANKS{1'b0}});
+      pc_hold_valid_reg  <= pc_write && (pc_pick == {BANKS{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seg_take) begin
+      seg_hold_slot_reg <= seg_wr_slot[SIW-1:0];
+      seg_hold_half_reg <= seg_wr_half;
+      seg_hold_data_reg <= seg_wr_data;
+    end
+    if (pc_take) begin
+      pc_hold_slot_reg <= pc_wr_slot[SIW-1:0];
+      pc_hold_half_reg <= pc_wr_half;
+      pc_hold_data_reg <= pc_wr_data;
+    end
+  end
+
+  assign seg_wr_ready = init_done_reg && !seg_hold_valid_reg;
+  assign pc_wr_ready  = init_done_reg && !pc_hold_valid_reg;
+
+  // ----------------------------------------------------------------------------
   // Banks: reads first, then one writer, then initialization
   // ----------------------------------------------------------------------------
   wire [  BANKS*LINKS-1:0] grant;
   wire [BANKS*LINK_IW-1:0] grant_idx;
-  wire [        BANKS-1:0] seg_pick;
-  wire [        BANKS-1:0] pc_pick;
   wire [ BANKS*HALF_W-1:0] bank_rdata;
   wire [        BANKS-1:0] bank_uncorr;
   wire [        BANKS-1:0] bank_err_corr;
   wire [        BANKS-1:0] bank_err_uncorr;
   reg  [        BANKS-1:0] pc_first_reg;
+
+  // Read stage
+  reg  [        BANKS-1:0] read_reg;
+  reg  [        BANKS-1:0] fwd_seg_reg;
+  reg  [        BANKS-1:0] fwd_pc_reg;
+  reg  [ BANKS*HALF_W-1:0] data_reg;
+  reg  [        BANKS-1:0] uncorr_reg;
 
   assign served = grant[0+:LINKS] | grant[LINKS+:LINKS];
 
@@ -242,20 +313,29 @@ module gsf_ibuf_arb #(
 
       assign bank_read[bank] = (want != {LINKS{1'b0}});
 
-      // Writers alternate when both want the bank
-      wire seg_want = init_done_reg && seg_wr_valid && (seg_wr_half == bank[0]);
-      wire pc_want = init_done_reg && pc_wr_valid && (pc_wr_half == bank[0]);
-      assign pc_pick[bank]  = !bank_read[bank] && pc_want && (!seg_want || pc_first_reg[bank]);
-      assign seg_pick[bank] = !bank_read[bank] && seg_want && !pc_pick[bank];
+      // Writers alternate when both want the bank. The choice leaves out the
+      // reads, so the read arbitration does not reach the write data mux and
+      // the SECDED encoder.
+      wire seg_want = seg_write && (seg_write_half == bank[0]);
+      wire pc_want = pc_write && (pc_write_half == bank[0]);
+      wire pc_first = pc_want && (!seg_want || pc_first_reg[bank]);
+      assign pc_pick[bank]  = !bank_read[bank] && pc_first;
+      assign seg_pick[bank] = !bank_read[bank] && seg_want && !pc_first;
 
       wire init_write = !init_done_reg && !bank_read[bank];
       wire ram_req = bank_read[bank] || seg_pick[bank] || pc_pick[bank] || init_write;
       wire ram_we = !bank_read[bank];
       wire [SIW-1:0] ram_addr = bank_read[bank] ? read_slot :
-          pc_pick[bank] ? pc_wr_slot[SIW-1:0] :
-          seg_pick[bank] ? seg_wr_slot[SIW-1:0] : init_index_reg;
-      wire [HALF_W-1:0] ram_wdata = pc_pick[bank] ? pc_wr_data :
-          seg_pick[bank] ? seg_wr_data : {HALF_W{1'b0}};
+          pc_pick[bank] ? pc_write_slot :
+          seg_pick[bank] ? seg_write_slot : init_index_reg;
+      wire [HALF_W-1:0] ram_wdata = !init_done_reg ? {HALF_W{1'b0}} :
+          pc_first ? pc_write_data : seg_write_data;
+
+      // A read of a half still held for writing returns the held data
+      wire seg_fwd = seg_hold_valid_reg && (seg_hold_half_reg == bank[0]) &&
+          (seg_hold_slot_reg == read_slot);
+      wire pc_fwd = pc_hold_valid_reg && (pc_hold_half_reg == bank[0]) &&
+          (pc_hold_slot_reg == read_slot);
 
       /* verilator lint_off PINCONNECTEMPTY */
       gsf_ram_1p #(
@@ -285,45 +365,66 @@ module gsf_ibuf_arb #(
           pc_first_reg[bank] <= !pc_first_reg[bank];
         end
       end
+
+      // Read data is registered after SECDED, so no output starts at the
+      // macro. The holding registers keep their word through the next
+      // cycle because a writer is not ready while its word is held.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_reg[bank] <= 1'b0;
+        end else begin
+          read_reg[bank] <= bank_read[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        fwd_seg_reg[bank] <= seg_fwd;
+        fwd_pc_reg[bank]  <= pc_fwd;
+        if (read_reg[bank]) begin
+          data_reg[bank*HALF_W+:HALF_W] <= fwd_pc_reg[bank] ? pc_hold_data_reg :
+              fwd_seg_reg[bank] ? seg_hold_data_reg : bank_rdata[bank*HALF_W+:HALF_W];
+          uncorr_reg[bank] <= bank_uncorr[bank] && !fwd_pc_reg[bank] && !fwd_seg_reg[bank];
+        end
+      end
     end
   endgenerate
-
-  assign seg_wr_ready = seg_pick != {BANKS{1'b0}};
-  assign pc_wr_ready  = pc_pick != {BANKS{1'b0}};
 
   // ----------------------------------------------------------------------------
   // Answers, one per link and cycle
   // ----------------------------------------------------------------------------
-  // Each link has its own answer flag and bank select, decoded from the
-  // grant before the edge. A shared link index would fan out to every
-  // transmitter's data mux and read logic.
-  reg  [       LINKS-1:0] rsp_valid_reg;
-  reg  [       LINKS-1:0] rsp_bank_reg;
-  reg  [       LINKS-1:0] rsp_uncorr;
-  reg  [LINKS*HALF_W-1:0] rsp_data;
-  wire [       LINKS-1:0] rsp_valid = rsp_valid_reg;
+  // Each link has its own answer flag and bank select, so every answer bit
+  // is one mux after the bank's data register.
+  reg [       LINKS-1:0] read_valid_reg;
+  reg [       LINKS-1:0] read_bank_reg;
+  reg [       LINKS-1:0] rsp_valid_reg;
+  reg [       LINKS-1:0] rsp_bank_reg;
+  reg [       LINKS-1:0] rsp_uncorr;
+  reg [LINKS*HALF_W-1:0] rsp_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= {LINKS{1'b0}};
+      read_valid_reg <= {LINKS{1'b0}};
+      rsp_valid_reg  <= {LINKS{1'b0}};
     end else begin
-      rsp_valid_reg <= served;
+      read_valid_reg <= served;
+      rsp_valid_reg  <= read_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    rsp_bank_reg <= grant[LINKS+:LINKS];
+    read_bank_reg <= grant[LINKS+:LINKS];
+    rsp_bank_reg  <= read_bank_reg;
   end
 
   always @(*) begin
     for (link = 0; link < LINKS; link = link + 1) begin
-      rsp_uncorr[link] = rsp_valid_reg[link] && bank_uncorr[rsp_bank_reg[link]];
-      rsp_data[link*HALF_W+:HALF_W] = rsp_bank_reg[link] ? bank_rdata[HALF_W+:HALF_W] :
-          bank_rdata[0+:HALF_W];
+      rsp_uncorr[link] = rsp_valid_reg[link] && uncorr_reg[rsp_bank_reg[link]];
+      rsp_data[link*HALF_W+:HALF_W] = rsp_bank_reg[link] ? data_reg[HALF_W+:HALF_W] :
+          data_reg[0+:HALF_W];
     end
   end
 
-  assign tx_rsp_valid  = rsp_valid;
+  assign tx_rsp_valid  = rsp_valid_reg;
   assign tx_rsp_uncorr = rsp_uncorr;
   assign tx_rsp_data   = rsp_data;
 

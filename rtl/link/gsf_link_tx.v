@@ -110,7 +110,6 @@ module gsf_link_tx #(
   reg  [SEQ_W-1:0] cur_seq_reg;
   reg              cur_mark_reg;
   reg              cur_zero_reg;
-  reg              cur_r_sent_reg;
   reg              cur_underrun_reg;
   reg              write_need_reg;
 
@@ -140,8 +139,6 @@ module gsf_link_tx #(
   wire             prep_zero;
   wire             prep_uncorr_now;
   wire             cur_uncorr;
-  wire             rd_issue;
-  wire             r_read;
   wire             rd_out;
   wire             lbuf_valid;
   wire             rbuf_valid;
@@ -299,12 +296,10 @@ module gsf_link_tx #(
     if (!rst_n || !running) begin
       cur_active_reg   <= 1'b0;
       cur_word_reg     <= 4'd0;
-      cur_r_sent_reg   <= 1'b0;
       cur_underrun_reg <= 1'b0;
     end else if (launch) begin
       cur_active_reg   <= 1'b1;
       cur_word_reg     <= 4'd0;
-      cur_r_sent_reg   <= 1'b0;
       cur_underrun_reg <= 1'b0;
     end else begin
       if (underrun) begin
@@ -314,9 +309,6 @@ module gsf_link_tx #(
         cur_word_reg <= word_next;
       end else if (word_slot) begin
         cur_active_reg <= 1'b0;
-      end
-      if (r_read) begin
-        cur_r_sent_reg <= 1'b1;
       end
     end
   end
@@ -416,6 +408,7 @@ module gsf_link_tx #(
       .prep_block     (prep_block),
       .source_ok      (source_ok),
       .launch_mark    (launch_mark),
+      .launch_slot    (launch_desc[`GSF_ID_SLOT]),
       .launch         (launch),
       .prep_ready     (prep_ready),
       .prep_zero      (prep_zero),
@@ -423,12 +416,11 @@ module gsf_link_tx #(
       .cur_active     (cur_active_reg),
       .cur_word       (cur_word_reg),
       .word_next      (word_next),
-      .cur_r_sent     (cur_r_sent_reg),
-      .cur_zero       (cur_zero_reg),
       .cell_step      (cell_step),
       .cur_uncorr     (cur_uncorr),
-      .rd_issue       (rd_issue),
-      .r_read         (r_read),
+      .rd_valid       (buf_rd_valid),
+      .rd_slot        (buf_rd_slot),
+      .rd_half        (buf_rd_half),
       .rd_out         (rd_out),
       .buf_rsp_valid  (buf_rsp_valid),
       .buf_rsp_uncorr (buf_rsp_uncorr),
@@ -513,10 +505,6 @@ module gsf_link_tx #(
   assign s_desc_ready = state_run && new_ok && !wait_valid_reg;
   assign m_back_valid = wait_valid_reg && back_open_reg;
   assign m_back_desc = wait_desc_reg;
-
-  assign buf_rd_valid = rd_issue;
-  assign buf_rd_slot = r_read ? cur_desc_reg[`GSF_ID_SLOT] : launch_desc[`GSF_ID_SLOT];
-  assign buf_rd_half = r_read ? `GSF_HALF_R : `GSF_HALF_L;
 
   assign rp_wdata = {cur_mark_reg, cur_desc_reg};
 

@@ -9,28 +9,28 @@ module gsf_link_tx_fetch (
     input wire rst_n,
 
     // Launch control
-    input  wire running,
-    input  wire prep_flush,
-    input  wire prep_block,
-    input  wire source_ok,
-    input  wire launch_mark,
-    input  wire launch,
-    output wire prep_ready,
-    output wire prep_zero,
-    output wire prep_uncorr_now,
+    input  wire                   running,
+    input  wire                   prep_flush,
+    input  wire                   prep_block,
+    input  wire                   source_ok,
+    input  wire                   launch_mark,
+    input  wire [`GSF_SLOT_W-1:0] launch_slot,
+    input  wire                   launch,
+    output wire                   prep_ready,
+    output wire                   prep_zero,
+    output wire                   prep_uncorr_now,
 
     // Cell in transmission
     input  wire       cur_active,
     input  wire [3:0] cur_word,
     input  wire [3:0] word_next,
-    input  wire       cur_r_sent,
-    input  wire       cur_zero,
     input  wire       cell_step,
     output wire       cur_uncorr,
 
     // Ingress buffer half reads
-    output wire                   rd_issue,
-    output wire                   r_read,
+    output wire                   rd_valid,
+    output wire [`GSF_SLOT_W-1:0] rd_slot,
+    output wire                   rd_half,
     output wire                   rd_out,
     input  wire                   buf_rsp_valid,
     input  wire                   buf_rsp_uncorr,
@@ -47,13 +47,13 @@ module gsf_link_tx_fetch (
 
   // Cell word indices
   localparam [3:0] WORD_L_LAST = 4'd8;
-  localparam [3:0] WORD_R_FIRST = 4'd9;
   localparam [3:0] WORD_LAST = 4'd15;
 
-  // Cycles from an L read to the word 0 that may rely on it
-  localparam [2:0] FETCH_WAIT = 3'd6;
+  // Cycles from the choice of an L read to the word 0 that may rely on it:
+  // the request register, the buffer's read deadline and the lbuf load
+  localparam [2:0] FETCH_WAIT = 3'd7;
 
-  // Owner of the buffer read in flight
+  // Owner of a buffer read in flight
   localparam [1:0] TAG_NONE = 2'd0;
   localparam [1:0] TAG_PREP = 2'd1;
   localparam [1:0] TAG_CUR = 2'd2;
@@ -61,47 +61,60 @@ module gsf_link_tx_fetch (
   // ----------------------------------------------------------------------------
   // Registers
   // ----------------------------------------------------------------------------
-  reg           prep_valid_reg;
-  reg           prep_zero_reg;
-  reg           prep_uncorr_reg;
-  reg  [   2:0] prep_age_reg;
+  reg                    prep_valid_reg;
+  reg                    prep_zero_reg;
+  reg                    prep_uncorr_reg;
+  reg                    prep_r_sent_reg;
+  reg  [            2:0] prep_age_reg;
 
-  reg           rd_out_reg;
-  reg           rd_half_reg;
-  reg  [   1:0] rd_tag_reg;
-  reg           lbuf_valid_reg;
-  reg           rbuf_valid_reg;
-  reg  [HW-1:0] lbuf_reg;
-  reg  [HW-1:0] rbuf_reg;
+  reg                    rd_valid_reg;
+  reg  [`GSF_SLOT_W-1:0] rd_slot_reg;
+  reg                    rd_half_reg;
+  reg  [            1:0] rd_count_reg;
+  reg                    tag0_half_reg;
+  reg                    tag1_half_reg;
+  reg  [            1:0] tag0_owner_reg;
+  reg  [            1:0] tag1_owner_reg;
+
+  reg                    lbuf_valid_reg;
+  reg                    rbuf_valid_reg;
+  reg  [         HW-1:0] lbuf_reg;
+  reg  [         HW-1:0] rbuf_reg;
 
   // ----------------------------------------------------------------------------
   // Read choice
   // ----------------------------------------------------------------------------
-  wire          lbuf_in_use;
-  wire          rd_free;
-  wire          prep_go;
-  wire          l_read;
-  wire          rsp_live;
-  wire          rsp_l;
-  wire          rsp_r;
+  // Both halves are read for the prepared cell, L once lbuf is free and R
+  // once rbuf is free, and the request leaves from a register. A cell
+  // launches only with its R read chosen, so R is never asked for later
+  // than the launch cycle.
+  wire                   lbuf_in_use;
+  wire                   rbuf_in_use;
+  wire                   rd_room;
+  wire                   prep_go;
+  wire                   l_read;
+  wire                   r_read;
+  wire                   rsp_live;
+  wire                   rsp_l;
+  wire                   rsp_r;
 
   assign lbuf_in_use = cur_active && (cur_word < WORD_L_LAST);
-  assign rd_free = !rd_out_reg || buf_rsp_valid;
-  assign r_read = running && cur_active && !cur_r_sent && !cur_zero && rd_free &&
-      (cur_word < WORD_R_FIRST);
+  assign rbuf_in_use = cur_active && (cur_word < WORD_LAST);
+  assign rd_room = (rd_count_reg != 2'd2);
   assign prep_go = running && !prep_block && !prep_valid_reg && source_ok && !lbuf_in_use &&
-      (launch_mark || (rd_free && !r_read));
-  assign l_read = prep_go && !launch_mark;
-  assign rd_issue = r_read || l_read;
+      (launch_mark || rd_room);
+  assign l_read = prep_go && !launch_mark && !prep_flush;
+  assign r_read = running && prep_valid_reg && !prep_zero_reg && !prep_r_sent_reg &&
+      !rbuf_in_use && rd_room && !prep_flush;
 
-  assign rsp_live = buf_rsp_valid && (rd_tag_reg != TAG_NONE);
-  assign rsp_l = rsp_live && !rd_half_reg;
-  assign rsp_r = rsp_live && rd_half_reg;
+  assign rsp_live = buf_rsp_valid && (tag0_owner_reg != TAG_NONE);
+  assign rsp_l = rsp_live && !tag0_half_reg;
+  assign rsp_r = rsp_live && tag0_half_reg;
   assign prep_uncorr_now = prep_uncorr_reg ||
-      (rsp_live && buf_rsp_uncorr && (rd_tag_reg == TAG_PREP));
-  assign prep_ready = prep_valid_reg &&
-      (prep_zero_reg || lbuf_valid_reg || (prep_age_reg >= FETCH_WAIT));
-  assign cur_uncorr = rsp_live && buf_rsp_uncorr && (rd_tag_reg == TAG_CUR);
+      (rsp_live && buf_rsp_uncorr && (tag0_owner_reg == TAG_PREP));
+  assign prep_ready = prep_valid_reg && (prep_zero_reg ||
+      ((lbuf_valid_reg || (prep_age_reg >= FETCH_WAIT)) && (prep_r_sent_reg || r_read)));
+  assign cur_uncorr = rsp_live && buf_rsp_uncorr && (tag0_owner_reg == TAG_CUR);
 
   // ----------------------------------------------------------------------------
   // Prepared cell
@@ -111,16 +124,21 @@ module gsf_link_tx_fetch (
       prep_valid_reg  <= 1'b0;
       prep_zero_reg   <= 1'b0;
       prep_uncorr_reg <= 1'b0;
+      prep_r_sent_reg <= 1'b0;
       prep_age_reg    <= 3'd0;
     end else if (prep_go) begin
       prep_valid_reg  <= 1'b1;
       prep_zero_reg   <= launch_mark;
       prep_uncorr_reg <= 1'b0;
+      prep_r_sent_reg <= 1'b0;
       prep_age_reg    <= 3'd1;
     end else if (prep_valid_reg) begin
       prep_uncorr_reg <= prep_uncorr_now;
       if (prep_uncorr_now) begin
         prep_zero_reg <= 1'b1;
+      end
+      if (r_read) begin
+        prep_r_sent_reg <= 1'b1;
       end
       if (prep_age_reg != 3'd7) begin
         prep_age_reg <= prep_age_reg + 3'd1;
@@ -129,25 +147,79 @@ module gsf_link_tx_fetch (
   end
 
   // ----------------------------------------------------------------------------
-  // Buffer reads, one in flight
+  // Buffer reads, two in flight
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_out_reg  <= 1'b0;
-      rd_half_reg <= 1'b0;
-      rd_tag_reg  <= TAG_NONE;
+      rd_valid_reg <= 1'b0;
     end else begin
-      if (rd_issue) begin
-        rd_out_reg  <= 1'b1;
-        rd_half_reg <= r_read ? `GSF_HALF_R : `GSF_HALF_L;
-        rd_tag_reg  <= r_read ? TAG_CUR : prep_flush ? TAG_NONE : TAG_PREP;
-      end else if (buf_rsp_valid) begin
-        rd_out_reg <= 1'b0;
-        rd_tag_reg <= TAG_NONE;
-      end else if (!running || (prep_flush && (rd_tag_reg == TAG_PREP))) begin
-        rd_tag_reg <= TAG_NONE;
-      end else if (launch) begin
-        rd_tag_reg <= (rd_tag_reg == TAG_PREP) ? TAG_CUR : TAG_NONE;
+      rd_valid_reg <= l_read || r_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (l_read || r_read) begin
+      rd_slot_reg <= launch_slot;
+      rd_half_reg <= r_read ? `GSF_HALF_R : `GSF_HALF_L;
+    end
+  end
+
+  // Owner of each read in flight, oldest first. A launch hands the prepared
+  // cell's reads to the cell in transmission, and a flush or a stop leaves
+  // them untagged so that their answers are dropped.
+  function [1:0] owner_next;
+    input [1:0] owner;
+    input stop;
+    input flush;
+    input start;
+    begin
+      if (stop || (flush && (owner == TAG_PREP))) begin
+        owner_next = TAG_NONE;
+      end else if (start) begin
+        owner_next = (owner == TAG_PREP) ? TAG_CUR : TAG_NONE;
+      end else begin
+        owner_next = owner;
+      end
+    end
+  endfunction
+
+  wire       rd_push = l_read || r_read;
+  wire       rd_pop = buf_rsp_valid && (rd_count_reg != 2'd0);
+  wire [1:0] push_owner = launch ? TAG_CUR : TAG_PREP;
+  wire       push_half = r_read;
+  wire [1:0] owner0 = owner_next(tag0_owner_reg, !running, prep_flush, launch);
+  wire [1:0] owner1 = owner_next(tag1_owner_reg, !running, prep_flush, launch);
+  wire [1:0] count_left = rd_count_reg - {1'b0, rd_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_count_reg   <= 2'd0;
+      tag0_owner_reg <= TAG_NONE;
+      tag1_owner_reg <= TAG_NONE;
+    end else begin
+      rd_count_reg <= count_left + {1'b0, rd_push};
+      if (rd_pop) begin
+        tag0_owner_reg <= (rd_push && (count_left == 2'd0)) ? push_owner : owner1;
+        tag1_owner_reg <= (rd_push && (count_left == 2'd1)) ? push_owner : TAG_NONE;
+      end else begin
+        tag0_owner_reg <= (rd_push && (count_left == 2'd0)) ? push_owner : owner0;
+        tag1_owner_reg <= (rd_push && (count_left == 2'd1)) ? push_owner : owner1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_pop) begin
+      tag0_half_reg <= (rd_push && (count_left == 2'd0)) ? push_half : tag1_half_reg;
+      if (rd_push && (count_left == 2'd1)) begin
+        tag1_half_reg <= push_half;
+      end
+    end else begin
+      if (rd_push && (count_left == 2'd0)) begin
+        tag0_half_reg <= push_half;
+      end
+      if (rd_push && (count_left == 2'd1)) begin
+        tag1_half_reg <= push_half;
       end
     end
   end
@@ -156,14 +228,17 @@ module gsf_link_tx_fetch (
   // Half buffers
   // ----------------------------------------------------------------------------
   // lbuf belongs to the cell in transmission until its word 8 goes out and
-  // to the prepared cell after that.
+  // rbuf until its word 15 goes out, and each belongs to the prepared cell
+  // after that.
   wire l_done;
   wire r_done;
   wire l_drop;
+  wire r_drop;
 
   assign l_done = cell_step && (word_next == WORD_L_LAST);
   assign r_done = cell_step && (word_next == WORD_LAST);
   assign l_drop = !running || (prep_flush && !lbuf_in_use);
+  assign r_drop = !running || (prep_flush && !rbuf_in_use);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -175,7 +250,7 @@ module gsf_link_tx_fetch (
       end else if (rsp_l) begin
         lbuf_valid_reg <= 1'b1;
       end
-      if (!running || r_done || launch) begin
+      if (r_drop || r_done) begin
         rbuf_valid_reg <= 1'b0;
       end else if (rsp_r) begin
         rbuf_valid_reg <= 1'b1;
@@ -196,7 +271,10 @@ module gsf_link_tx_fetch (
   // Outputs
   // ----------------------------------------------------------------------------
   assign prep_zero  = prep_zero_reg;
-  assign rd_out     = rd_out_reg;
+  assign rd_valid   = rd_valid_reg;
+  assign rd_slot    = rd_slot_reg;
+  assign rd_half    = rd_half_reg;
+  assign rd_out     = (rd_count_reg != 2'd0);
   assign lbuf_valid = lbuf_valid_reg;
   assign rbuf_valid = rbuf_valid_reg;
   assign lbuf       = lbuf_reg;

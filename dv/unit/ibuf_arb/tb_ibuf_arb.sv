@@ -393,6 +393,38 @@ module tb_ibuf_arb #(
     repeat (2000) cycle();
     quiet();
 
+    // A read of a half held for writing returns the held word
+    rd_pct = 0;
+    for (int round = 0; round < 20; round++) begin
+      int held_slot;
+      held_slot = REGION + $urandom % REGION;
+      @(negedge clk);
+      issue_read(0, $urandom % REGION, round % 2);
+      seg_wr_valid = 1'b1;
+      seg_wr_slot  = SW'(held_slot);
+      seg_wr_half  = 1'(round % 2);
+      seg_wr_data  = random_half();
+      #1;
+      cyc++;
+      observe();
+      if (!seg_taken) fail("write not taken with its holding register empty");
+      @(posedge clk);
+      #1;
+      tx_rd_valid  = '0;
+      seg_wr_valid = 1'b0;
+      @(negedge clk);
+      issue_read(1, held_slot, round % 2);
+      #1;
+      cyc++;
+      if (!dut.seg_hold_valid_reg) fail("write not held behind a read of its bank");
+      observe();
+      @(posedge clk);
+      #1;
+      tx_rd_valid = '0;
+      repeat (10) cycle();
+    end
+    quiet();
+
     // Single-bit error corrected, double-bit error flagged
     scrub_en = 1'b0;
     repeat (5) cycle();

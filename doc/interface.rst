@@ -2997,11 +2997,15 @@ table.
        threshold write applies to admission checks after it, and its order
        with a check in the same cycle is free.
    * - Ingress buffer reads by transmitters and writes
-     - Transmitter reads have priority, and a write waits in its writer's
-       holding register. A read request is registered and competes from the
-       cycle after it is raised, oldest first and the lower link on a tie.
-       Its answer comes at most LINKS + 1 cycles after the request, within
-       the transmitter's budget of seven cycles.
+     - Transmitter reads have priority, oldest first and the lower link on
+       a tie. A read request competes in the cycle it is raised, and its
+       read data is registered, so the answer comes two to LINKS + 1 cycles
+       after the request, within the transmitter's budget of seven cycles.
+       A write is taken into a holding register of the arbiter (two for the
+       segmenter, one for the peer controller) and waits there while reads
+       use its bank. A read returns the newest write taken before the cycle
+       in which it is served, a held one included, so a write taken before
+       a read is raised is always seen by it.
    * - Replay RAM accesses by several transmitters
      - The transmitters share one single-port replay RAM. One request is
        granted per cycle, round-robin, from the requests of the cycle

@@ -182,26 +182,35 @@ module gsf_ibuf_arb #(
   // ----------------------------------------------------------------------------
   // Write holding registers
   // ----------------------------------------------------------------------------
-  // A write is taken whenever the writer's holding register is empty, so
+  // A write is taken whenever its writer has a free holding register, so
   // each ready comes from a flop. It goes to its bank in the same cycle when
-  // no read wants the bank, and otherwise waits here.
+  // no read wants the bank, and otherwise waits here. The segmenter has two
+  // entries, so that a write held behind a read does not cost it a cycle.
   wire [ BANKS-1:0] seg_pick;
   wire [ BANKS-1:0] pc_pick;
 
-  reg               seg_hold_valid_reg;
-  reg  [   SIW-1:0] seg_hold_slot_reg;
-  reg               seg_hold_half_reg;
-  reg  [HALF_W-1:0] seg_hold_data_reg;
+  reg  [       1:0] seg_count_reg;
+  reg  [   SIW-1:0] seg_slot0_reg;
+  reg  [   SIW-1:0] seg_slot1_reg;
+  reg               seg_half0_reg;
+  reg               seg_half1_reg;
+  reg  [HALF_W-1:0] seg_data0_reg;
+  reg  [HALF_W-1:0] seg_data1_reg;
   reg               pc_hold_valid_reg;
   reg  [   SIW-1:0] pc_hold_slot_reg;
   reg               pc_hold_half_reg;
   reg  [HALF_W-1:0] pc_hold_data_reg;
 
   wire              seg_take = seg_wr_valid && seg_wr_ready;
-  wire              seg_write = seg_hold_valid_reg || seg_take;
-  wire [   SIW-1:0] seg_write_slot = seg_hold_valid_reg ? seg_hold_slot_reg : seg_wr_slot[SIW-1:0];
-  wire              seg_write_half = seg_hold_valid_reg ? seg_hold_half_reg : seg_wr_half;
-  wire [HALF_W-1:0] seg_write_data = seg_hold_valid_reg ? seg_hold_data_reg : seg_wr_data;
+  wire              seg_held = (seg_count_reg != 2'd0);
+  wire              seg_write = seg_held || seg_take;
+  wire [   SIW-1:0] seg_write_slot = seg_held ? seg_slot0_reg : seg_wr_slot[SIW-1:0];
+  wire              seg_write_half = seg_held ? seg_half0_reg : seg_wr_half;
+  wire [HALF_W-1:0] seg_write_data = seg_held ? seg_data0_reg : seg_wr_data;
+  wire              seg_written = (seg_pick != {BANKS{1'b0}});
+  wire              seg_shift = seg_written && (seg_count_reg == 2'd2);
+  wire              seg_load0 = seg_take && (seg_held ? seg_written : !seg_written);
+  wire              seg_load1 = seg_take && seg_held && !seg_written;
 
   wire              pc_take = pc_wr_valid && pc_wr_ready;
   wire              pc_write = pc_hold_valid_reg || pc_take;
@@ -211,19 +220,28 @@ module gsf_ibuf_arb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      seg_hold_valid_reg <= 1'b0;
-      pc_hold_valid_reg  <= 1'b0;
+      seg_count_reg     <= 2'd0;
+      pc_hold_valid_reg <= 1'b0;
     end else begin
-      seg_hold_valid_reg <= seg_write && (seg_pick == {BANKS{1'b0}});
-      pc_hold_valid_reg  <= pc_write && (pc_pick == {BANKS{1'b0}});
+      seg_count_reg     <= seg_count_reg + {1'b0, seg_take} - {1'b0, seg_written};
+      pc_hold_valid_reg <= pc_write && (pc_pick == {BANKS{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (seg_take) begin
-      seg_hold_slot_reg <= seg_wr_slot[SIW-1:0];
-      seg_hold_half_reg <= seg_wr_half;
-      seg_hold_data_reg <= seg_wr_data;
+    if (seg_shift) begin
+      seg_slot0_reg <= seg_slot1_reg;
+      seg_half0_reg <= seg_half1_reg;
+      seg_data0_reg <= seg_data1_reg;
+    end else if (seg_load0) begin
+      seg_slot0_reg <= seg_wr_slot[SIW-1:0];
+      seg_half0_reg <= seg_wr_half;
+      seg_data0_reg <= seg_wr_data;
+    end
+    if (seg_load1) begin
+      seg_slot1_reg <= seg_wr_slot[SIW-1:0];
+      seg_half1_reg <= seg_wr_half;
+      seg_data1_reg <= seg_wr_data;
     end
     if (pc_take) begin
       pc_hold_slot_reg <= pc_wr_slot[SIW-1:0];
@@ -232,7 +250,7 @@ module gsf_ibuf_arb #(
     end
   end
 
-  assign seg_wr_ready = init_done_reg && !seg_hold_valid_reg;
+  assign seg_wr_ready = init_done_reg && (seg_count_reg != 2'd2);
   assign pc_wr_ready  = init_done_reg && !pc_hold_valid_reg;
 
   // ----------------------------------------------------------------------------
@@ -249,6 +267,7 @@ module gsf_ibuf_arb #(
   // Read stage
   reg  [        BANKS-1:0] read_reg;
   reg  [        BANKS-1:0] fwd_seg_reg;
+  reg  [        BANKS-1:0] fwd_seg_second_reg;
   reg  [        BANKS-1:0] fwd_pc_reg;
   reg  [ BANKS*HALF_W-1:0] data_reg;
   reg  [        BANKS-1:0] uncorr_reg;
@@ -331,9 +350,13 @@ module gsf_ibuf_arb #(
       wire [HALF_W-1:0] ram_wdata = !init_done_reg ? {HALF_W{1'b0}} :
           pc_first ? pc_write_data : seg_write_data;
 
-      // A read of a half still held for writing returns the held data
-      wire seg_fwd = seg_hold_valid_reg && (seg_hold_half_reg == bank[0]) &&
-          (seg_hold_slot_reg == read_slot);
+      // A read of a half still held for writing returns the held data, the
+      // newer entry when both match. An entry that matches is for this bank,
+      // so it is not written in this cycle, and the second entry moves to
+      // the first only when the first goes to the other bank.
+      wire seg_fwd0 = seg_held && (seg_half0_reg == bank[0]) && (seg_slot0_reg == read_slot);
+      wire seg_fwd1 = (seg_count_reg == 2'd2) && (seg_half1_reg == bank[0]) &&
+          (seg_slot1_reg == read_slot);
       wire pc_fwd = pc_hold_valid_reg && (pc_hold_half_reg == bank[0]) &&
           (pc_hold_slot_reg == read_slot);
 
@@ -378,11 +401,13 @@ module gsf_ibuf_arb #(
       end
 
       always @(posedge clk) begin
-        fwd_seg_reg[bank] <= seg_fwd;
-        fwd_pc_reg[bank]  <= pc_fwd;
+        fwd_seg_reg[bank]        <= seg_fwd0 || seg_fwd1;
+        fwd_seg_second_reg[bank] <= seg_fwd1 && !seg_shift;
+        fwd_pc_reg[bank]         <= pc_fwd;
         if (read_reg[bank]) begin
           data_reg[bank*HALF_W+:HALF_W] <= fwd_pc_reg[bank] ? pc_hold_data_reg :
-              fwd_seg_reg[bank] ? seg_hold_data_reg : bank_rdata[bank*HALF_W+:HALF_W];
+              !fwd_seg_reg[bank] ? bank_rdata[bank*HALF_W+:HALF_W] :
+              fwd_seg_second_reg[bank] ? seg_data1_reg : seg_data0_reg;
           uncorr_reg[bank] <= bank_uncorr[bank] && !fwd_pc_reg[bank] && !fwd_seg_reg[bank];
         end
       end

@@ -393,35 +393,40 @@ module tb_ibuf_arb #(
     repeat (2000) cycle();
     quiet();
 
-    // A read of a half held for writing returns the held word
+    // Reads of halves held for writing return the held words. Two writes
+    // wait behind reads of their bank, then two links read them back.
     rd_pct = 0;
     for (int round = 0; round < 20; round++) begin
-      int held_slot;
-      held_slot = REGION + $urandom % REGION;
+      int held_slot[2];
+      held_slot[0] = REGION + $urandom % (REGION / 2);
+      held_slot[1] = REGION + REGION / 2 + $urandom % (REGION / 2);
+      for (int step = 0; step < 2; step++) begin
+        @(negedge clk);
+        issue_read(step, $urandom % REGION, round % 2);
+        seg_wr_valid = 1'b1;
+        seg_wr_slot  = SW'(held_slot[step]);
+        seg_wr_half  = 1'(round % 2);
+        seg_wr_data  = random_half();
+        #1;
+        cyc++;
+        observe();
+        if (!seg_taken) fail("write not taken with a holding register free");
+        @(posedge clk);
+        #1;
+        tx_rd_valid  = '0;
+        seg_wr_valid = 1'b0;
+      end
       @(negedge clk);
-      issue_read(0, $urandom % REGION, round % 2);
-      seg_wr_valid = 1'b1;
-      seg_wr_slot  = SW'(held_slot);
-      seg_wr_half  = 1'(round % 2);
-      seg_wr_data  = random_half();
+      issue_read(2, held_slot[1], round % 2);
+      issue_read(3, held_slot[0], round % 2);
       #1;
       cyc++;
-      observe();
-      if (!seg_taken) fail("write not taken with its holding register empty");
-      @(posedge clk);
-      #1;
-      tx_rd_valid  = '0;
-      seg_wr_valid = 1'b0;
-      @(negedge clk);
-      issue_read(1, held_slot, round % 2);
-      #1;
-      cyc++;
-      if (!dut.seg_hold_valid_reg) fail("write not held behind a read of its bank");
+      if (dut.seg_count_reg != 2'd2) fail("writes not held behind reads of their bank");
       observe();
       @(posedge clk);
       #1;
       tx_rd_valid = '0;
-      repeat (10) cycle();
+      repeat (12) cycle();
     end
     quiet();
 

@@ -943,7 +943,8 @@ read data and runs through the SECDED decoder to an output port
 egress buffer arbiter), which has half the period as its budget. The macro's
 clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
-cycle to every buffer read. That change has not been made. The register
+cycle to every buffer read. Section 6.6 gives that change for the ingress
+buffer arbiter. The egress buffer arbiter has not been changed. The register
 file's worst path runs from the input ``rst_n`` to the output
 ``cfg_enable_next``, an input-to-output path that must be cut by a flop.
 The runs were stopped to leave the machine to the CI run.
@@ -1017,6 +1018,100 @@ to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
 port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
+
+6.6 Ingress buffer read path
+----------------------------
+
+The ingress buffer arbiter registers the SECDED-decoded read data of each
+bank, so its answers (``tx_rsp_valid``, ``tx_rsp_uncorr`` and
+``tx_rsp_data``) leave flops through one bank select. The SRAM macro's
+clock-to-output delay (5.15 ns at the slow corner) and the decoder now end
+at that register. A read request competes in the cycle it is raised, where
+it used to compete one cycle later from a request register, so an answer
+still comes at most LINKS + 1 cycles after its request. Writes are taken
+into holding registers of the arbiter, two for the segmenter and one for
+the peer controller. ``seg_wr_ready`` and ``pc_wr_ready`` therefore come
+from flops, where before they were decoded from the write valids and the
+bank's reads. A read of a half whose write is still held is answered from
+the holding register. The second segmenter entry keeps a write held
+behind a read from costing the segmenter its next cycle.
+
+The link transmitter now reads both halves for the prepared cell, L once
+lbuf is free and R once rbuf is free, with up to two reads in flight, and
+drives ``buf_rd_valid``, ``buf_rd_slot`` and ``buf_rd_half`` from flops. A
+read no longer waits for the answer of the one before, so ``buf_rsp_valid``
+reaches no output. A cell launches only once its R read has been chosen,
+and without its L half only seven cycles after the L read was chosen,
+because the request register adds a cycle to the transmitter's side of the
+seven-cycle read deadline. Counted from the RTL, these changes add 1,174
+flop bits to the arbiter and 17 to each transmitter, 1,242 in the small
+build.
+
+The arbiter (RTL of commit daf927d, 8 SRAM macros) and the transmitter
+(RTL of commit 760adc6, whose transmitter is that of daf927d) were taken
+through the flow alone with ``nice -n 5 make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit> floorplan`` (and
+``place`` for the arbiter). The databases were timed in OpenROAD at both
+corners with the unit constraints of section 2, together with an
+unconstrained search for paths from input ports to output ports
+(``find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs]
+-unconstrained``). The figures are without wires and are given in this
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 14 46
+
+   * - Unit
+     - Stage
+     - Setup slow (ns)
+     - Setup fast (ns)
+     - Worst path and input-to-output search
+   * - ``ibuf_arb``
+     - Floorplan
+     - 2.863
+     - 3.716
+     - ``pc_hold_valid_reg`` to ``pc_wr_ready``, through the buffers of
+       its write data select. No input-to-output path
+   * - ``link_tx``
+     - Floorplan
+     - -1.079
+     - -0.633
+     - ``pcs_tx_ready`` to ``lcw_tx_done``, the one input-to-output path
+       left. The worst other endpoint is ``start_wait[1]`` (1.946 ns slow,
+       3.340 ns fast), and ``buf_rd_*`` leave flops with 4.041 ns slow
+
+The transmitter's remaining path belongs to the link control word
+handshake (``lcw_tx_req`` and ``pcs_tx_ready`` to ``lcw_tx_done``), which
+was not part of this change, so its layout would still fail setup on that
+port. The arbiter's floorplan line in ``syn/config.mk`` now gives it 25%
+utilization in a square core, against the default 40% of the run of
+section 6.4 that failed global routing. In the 3,119 um die the macro
+placer stacked six of the eight macros along the left edge with 80 um
+between neighbours and put two along the bottom edge, leaving most of the
+core to the standard cells and the port pins.
+
+The placement of the arbiter (``place`` on commit daf927d) had not
+finished its global placement by the end of this work, so no
+placement-stage figure exists, and the full layout was not started. The
+formal read deadline proof of the arbiter (``ibuf_arb_deadline.sby``,
+tasks ``prove4`` and ``prove6``) was run with ``sby`` on commit daf927d,
+and ``prove4`` passed.
+
+The tests of the change were run with ``make test TEST_FILTER=<regex>
+JOBS=1 COVERAGE=0`` on commit daf927d. The unit tests ``ibuf_arb`` and ``ibuf_arb_large``
+measure a worst answer latency of 5 and 7 cycles, which is LINKS + 1.
+``sys_quad_throughput`` measures 3.912 Gb/s against its 3.891 Gb/s target.
+The same test measured 3.894 Gb/s on commit 760adc6, where the segmenter
+had one holding register, because every write held behind a read then
+kept the segmenter's ready low for a cycle. ``sys_loop_latency`` measures
+75 cycles of resequencing latency at the 99.9th percentile against its
+96-cycle target, and 159 cycles of added port-to-port latency for
+reference. ``sys_loop_one_packet``,
+``sys_loop_one_packet_iv``, ``sys_loop_replay_backpressure``,
+``sys_quad_uniform``, ``top_tx_all_links_start_small`` and the unit tests
+of ``dv/unit/link`` pass. The other tests of ``make test`` were not run.
 
 7 Gate-level runs
 =================

@@ -1092,12 +1092,22 @@ placer stacked six of the eight macros along the left edge with 80 um
 between neighbours and put two along the bottom edge, leaving most of the
 core to the standard cells and the port pins.
 
-The placement of the arbiter (``place`` on commit daf927d) had not
-finished its global placement by the end of this work, so no
-placement-stage figure exists, and the full layout was not started. The
-formal read deadline proof of the arbiter (``ibuf_arb_deadline.sby``,
-tasks ``prove4`` and ``prove6``) was run with ``sby`` on commit daf927d,
-and ``prove4`` passed.
+The arbiter was then placed (``place`` on commit daf927d, the same
+command with ``place`` for ``floorplan``), and its resized placement
+(``3_4_place_resized.odb``) was timed in the same way with
+placement-estimated parasitics. It misses setup by 3.165 ns at the slow
+corner, on the path from ``pc_wr_valid`` through the writer choice, the
+write data select and the SECDED encoder to the data input of a macro of
+bank 0, and meets it with 1.957 ns at the fast corner, where the worst
+path runs from ``rsp_bank_reg[0]`` to ``tx_rsp_data[35]``. The search
+finds no input-to-output path. The write data of a bank must therefore
+come from registers, for example by taking every write into its holding
+register before it goes to the bank, before the unit can be laid out. The
+full layout was not started. The formal read deadline proof of the arbiter (``ibuf_arb_deadline.sby``,
+tasks ``prove4`` and ``prove6``) was run with ``sby`` on commit daf927d.
+``prove4`` passed, and ``prove6`` had not finished after eight minutes
+when this work ended, so the six-link deadline is not proved for this
+arbiter. The six-link unit test ``ibuf_arb_large`` passes.
 
 The tests of the change were run with ``make test TEST_FILTER=<regex>
 JOBS=1 COVERAGE=0`` on commit daf927d. The unit tests ``ibuf_arb`` and ``ibuf_arb_large``

@@ -1099,8 +1099,11 @@ placement-estimated parasitics. It misses setup by 3.165 ns at the slow
 corner, on the path from ``pc_wr_valid`` through the writer choice, the
 write data select and the SECDED encoder to the data input of a macro of
 bank 0, and meets it with 1.957 ns at the fast corner, where the worst
-path runs from ``rsp_bank_reg[0]`` to ``tx_rsp_data[35]``. The search
-finds no input-to-output path. The write data of a bank must therefore
+path runs from ``rsp_bank_reg[0]`` to ``tx_rsp_data[35]``. At the slow
+corner the macro read data also misses its register (``data_reg[195]``,
+-1.277 ns) and the bank select misses the answer outputs
+(``tx_rsp_data[35]``, -1.223 ns), both across the long wires of the
+3,119 um die. The search finds no input-to-output path. The write data of a bank must therefore
 come from registers, for example by taking every write into its holding
 register before it goes to the bank, before the unit can be laid out. The
 full layout was not started. The formal read deadline proof of the arbiter (``ibuf_arb_deadline.sby``,

@@ -1108,7 +1108,7 @@ come from registers, for example by taking every write into its holding
 register before it goes to the bank, before the unit can be laid out. The
 full layout was not started. The formal read deadline proof of the arbiter (``ibuf_arb_deadline.sby``,
 tasks ``prove4`` and ``prove6``) was run with ``sby`` on commit daf927d.
-``prove4`` passed, and ``prove6`` had not finished after eight minutes
+``prove4`` passed, and ``prove6`` had not finished after 13 minutes
 when this work ended, so the six-link deadline is not proved for this
 arbiter. The six-link unit test ``ibuf_arb_large`` passes.
 

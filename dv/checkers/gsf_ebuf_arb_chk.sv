@@ -75,24 +75,43 @@ module gsf_ebuf_arb_chk #(
       ))
       else $error("gsf_ebuf_arb_chk: read %0d withdrawn or changed", reader);
 
+      // Responses come back in request order, at least two cycles after the
+      // request, and never more than four are outstanding
+      int unsigned outstanding;
+      int unsigned age[$];
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          outstanding <= 0;
+          age = {};
+        end else begin
+          foreach (age[index]) age[index]++;
+          if (rsp_valid[reader]) void'(age.pop_front());
+          // Ages count from the request cycle as the property samples them
+          if (rd_valid[reader] && rd_ready[reader]) age.push_back(1);
+          outstanding <= outstanding + (rd_valid[reader] && rd_ready[reader]) - rsp_valid[reader];
+        end
+      end
+
       read_answer :
-      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[reader] == $past(
-          rd_valid[reader] && rd_ready[reader]
-      ))
-      else $error("gsf_ebuf_arb_chk: response %0d not one cycle after its grant", reader);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rsp_valid[reader] |-> (outstanding != 0) && (age[0] >= 2))
+      else $error("gsf_ebuf_arb_chk: response %0d without a request two cycles old", reader);
+
+      read_outstanding :
+      assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4)
+      else $error("gsf_ebuf_arb_chk: reader %0d has %0d reads outstanding", reader, outstanding);
     end
   endgenerate
 
   // ----------------------------------------------------------------------------
-  // One access per bank and cycle
+  // One write per bank and cycle
   // ----------------------------------------------------------------------------
-  // A bank holds one half of the even or of the odd slots
+  // A bank holds one half of the even or of the odd slots. Reads are granted
+  // inside the unit and do not show at these ports.
   logic [LINKS-1:0] wr_odd;
-  logic [READERS-1:0] rd_odd;
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) wr_odd[link] = rx_wr_slot[link*`GSF_SLOT_W];
-    for (int reader = 0; reader < READERS; reader++) rd_odd[reader] = rd_slot[reader*`GSF_SLOT_W];
   end
 
   generate
@@ -103,16 +122,14 @@ module gsf_ebuf_arb_chk #(
       bank_once :
       assert property (@(posedge clk) disable iff (!rst_n) $countones(
           rx_wr_ready & (HALF ? rx_wr_half : ~rx_wr_half) & (ODD ? wr_odd : ~wr_odd)
-      ) + $countones(
-          rd_ready & (HALF ? rd_half : ~rd_half) & (ODD ? rd_odd : ~rd_odd)
       ) <= 1)
-      else $error("gsf_ebuf_arb_chk: two accesses to bank %0d in one cycle", bank);
+      else $error("gsf_ebuf_arb_chk: two writes to bank %0d in one cycle", bank);
     end
   endgenerate
 
+  // Read readies come from the request queues and do not wait for a request
   ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((rx_wr_ready & ~rx_wr_valid) == '0) && ((rd_ready & ~rd_valid) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_wr_ready & ~rx_wr_valid) == '0)
   else $error("gsf_ebuf_arb_chk: ready without a request");
 
   no_late_write :

@@ -200,9 +200,12 @@ module gsf_reasm_chk #(
       m_axis_tvalid && in_packet |-> {m_axis_tid, m_axis_tuser} == packet_flow)
   else $error("gsf_reasm_chk: tid or tuser changed inside a packet");
 
+  // The event is registered and follows the last beat by one cycle
   packet_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast))
-  else $error("gsf_reasm_chk: PKT_OUT not at the last beat");
+  assert property (@(posedge clk) disable iff (!rst_n) ev_pkt_out == $past(
+      m_axis_tvalid && m_axis_tready && m_axis_tlast
+  ))
+  else $error("gsf_reasm_chk: PKT_OUT not one cycle after the last beat");
 
   // ----------------------------------------------------------------------------
   // Output skid buffer

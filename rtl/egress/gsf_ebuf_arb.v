@@ -76,16 +76,21 @@ module gsf_ebuf_arb #(
   localparam [PATIENCE_W-1:0] PATIENCE = 3'd6;
   localparam [READERS-1:0] CRC_READERS = 4'b0011;
 
-  wire [   READERS-1:0] rd_valid = {pc_rd_valid, out_rd_valid, crc_rd_valid};
-  wire [   READERS-1:0] rd_half = {pc_rd_half, out_rd_half, `GSF_HALF_R, `GSF_HALF_L};
-  wire [READERS*SW-1:0] rd_slot = {pc_rd_slot, out_rd_slot, crc_rd_slot};
+  wire [   READERS-1:0] rd_in_valid = {pc_rd_valid, out_rd_valid, crc_rd_valid};
+  wire [   READERS-1:0] rd_in_half = {pc_rd_half, out_rd_half, `GSF_HALF_R, `GSF_HALF_L};
+  wire [READERS*SW-1:0] rd_in_slot = {pc_rd_slot, out_rd_slot, crc_rd_slot};
   wire [  LINKS*SW-1:0] wr_slot = rx_wr_slot;
+
+  // Read requests waiting for a bank, and the request each reader offers
+  wire [   READERS-1:0] rd_valid;
+  wire [   READERS-1:0] rd_half;
+  wire [READERS*SW-1:0] rd_slot;
+  wire [   READERS-1:0] rd_ready;
 
   // Bank {slot bit 0, half} of every request
   wire [ READERS*BANK_IW-1:0] rd_bank;
   wire [   LINKS*BANK_IW-1:0] wr_bank;
 
-  genvar reader;
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rd_bank
       assign rd_bank[reader*BANK_IW+:BANK_IW] = {rd_slot[reader*SW], rd_half[reader]};
@@ -100,11 +105,71 @@ module gsf_ebuf_arb #(
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // Read request queues
+  // ----------------------------------------------------------------------------
+  // Every reader has two queue entries, so its ready comes from a flop and it
+  // can still issue one read a cycle. A request that finds its queue empty
+  // goes to the bank arbiter in the cycle it arrives.
+  reg  [   READERS-1:0] head_valid_reg;
+  reg  [READERS*SW-1:0] head_slot_reg;
+  reg  [   READERS-1:0] head_half_reg;
+  reg  [   READERS-1:0] second_valid_reg;
+  reg  [READERS*SW-1:0] second_slot_reg;
+  reg  [   READERS-1:0] second_half_reg;
+  wire [   READERS-1:0] rd_grant_any;
+
+  genvar reader;
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rd_queue
+      wire head_queued = head_valid_reg[reader];
+      wire second_queued = second_valid_reg[reader];
+      wire arrive = rd_in_valid[reader] && !second_queued;
+      wire taken = rd_grant_any[reader];
+      wire [SW-1:0] in_slot = rd_in_slot[reader*SW+:SW];
+
+      assign rd_ready[reader] = !second_queued;
+      assign rd_valid[reader] = head_queued || rd_in_valid[reader];
+      assign rd_slot[reader*SW+:SW] = head_queued ? head_slot_reg[reader*SW+:SW] : in_slot;
+      assign rd_half[reader] = head_queued ? head_half_reg[reader] : rd_in_half[reader];
+
+      // Entry 0 is the head. An arrival behind a queued head lands in the
+      // first entry left free.
+      wire head_next = taken ? (second_queued || (head_queued && arrive)) : (head_queued || arrive);
+      wire second_next = second_queued ? !taken : (head_queued && !taken && arrive);
+      wire head_from_second = taken && second_queued;
+      wire head_from_input = arrive && (head_queued ? (taken && !second_queued) : !taken);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_valid_reg[reader]   <= 1'b0;
+          second_valid_reg[reader] <= 1'b0;
+        end else begin
+          head_valid_reg[reader]   <= head_next;
+          second_valid_reg[reader] <= second_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (head_from_second) begin
+          head_slot_reg[reader*SW+:SW] <= second_slot_reg[reader*SW+:SW];
+          head_half_reg[reader]        <= second_half_reg[reader];
+        end else if (head_from_input) begin
+          head_slot_reg[reader*SW+:SW] <= in_slot;
+          head_half_reg[reader]        <= rd_in_half[reader];
+        end
+        if (arrive && head_queued && !taken) begin
+          second_slot_reg[reader*SW+:SW] <= in_slot;
+          second_half_reg[reader]        <= rd_in_half[reader];
+        end
+      end
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Read patience
   // ----------------------------------------------------------------------------
   reg  [READERS*PATIENCE_W-1:0] waited_reg;
   wire [           READERS-1:0] urgent;
-  wire [           READERS-1:0] rd_grant_any;
 
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_patience
@@ -300,48 +365,61 @@ module gsf_ebuf_arb #(
   assign wr_busy      = wr_grant_any;
   assign rd_grant_any = rd_grant_or;
   assign rx_wr_ready  = wr_grant_any;
-  assign crc_rd_ready = rd_grant_any[RD_CRC_R:RD_CRC_L];
-  assign out_rd_ready = rd_grant_any[RD_OUT];
-  assign pc_rd_ready  = rd_grant_any[RD_PC];
+  assign crc_rd_ready = rd_ready[RD_CRC_R:RD_CRC_L];
+  assign out_rd_ready = rd_ready[RD_OUT];
+  assign pc_rd_ready  = rd_ready[RD_PC];
 
   // ----------------------------------------------------------------------------
-  // Responses, one cycle after the grant
+  // Responses, two cycles after the grant
   // ----------------------------------------------------------------------------
+  // The decoded word is registered per reader, so no output depends on the
+  // macro's read data in the cycle of the read.
+  reg  [        READERS-1:0] read_reg;
+  reg  [READERS*BANK_IW-1:0] read_bank_reg;
   reg  [        READERS-1:0] rsp_valid_reg;
-  reg  [READERS*BANK_IW-1:0] rsp_bank_reg;
-  wire [        READERS-1:0] rsp_uncorr;
-  wire [     READERS*HW-1:0] rsp_data;
+  reg  [        READERS-1:0] rsp_uncorr_reg;
+  reg  [     READERS*HW-1:0] rsp_data_reg;
+  wire [        READERS-1:0] read_uncorr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= {READERS{1'b0}};
+      read_reg       <= {READERS{1'b0}};
+      rsp_valid_reg  <= {READERS{1'b0}};
+      rsp_uncorr_reg <= {READERS{1'b0}};
     end else begin
-      rsp_valid_reg <= rd_grant_any;
+      read_reg       <= rd_grant_any;
+      rsp_valid_reg  <= read_reg;
+      rsp_uncorr_reg <= read_reg & read_uncorr;
     end
   end
 
   always @(posedge clk) begin
-    rsp_bank_reg <= rd_bank;
+    read_bank_reg <= rd_bank;
   end
 
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rsp
-      wire [BANK_IW-1:0] from = rsp_bank_reg[reader*BANK_IW+:BANK_IW];
+      wire [BANK_IW-1:0] from = read_bank_reg[reader*BANK_IW+:BANK_IW];
 
-      assign rsp_data[reader*HW+:HW] = bank_rdata[from*HW+:HW];
-      assign rsp_uncorr[reader]      = rsp_valid_reg[reader] && bank_uncorr[from];
+      assign read_uncorr[reader] = bank_uncorr[from];
+
+      always @(posedge clk) begin
+        if (read_reg[reader]) begin
+          rsp_data_reg[reader*HW+:HW] <= bank_rdata[from*HW+:HW];
+        end
+      end
     end
   endgenerate
 
   assign crc_rsp_valid  = rsp_valid_reg[RD_CRC_R:RD_CRC_L];
-  assign crc_rsp_data   = rsp_data[2*HW-1:0];
-  assign crc_rsp_uncorr = rsp_uncorr[RD_CRC_R:RD_CRC_L];
+  assign crc_rsp_data   = rsp_data_reg[2*HW-1:0];
+  assign crc_rsp_uncorr = rsp_uncorr_reg[RD_CRC_R:RD_CRC_L];
   assign out_rsp_valid  = rsp_valid_reg[RD_OUT];
-  assign out_rsp_data   = rsp_data[RD_OUT*HW+:HW];
-  assign out_rsp_uncorr = rsp_uncorr[RD_OUT];
+  assign out_rsp_data   = rsp_data_reg[RD_OUT*HW+:HW];
+  assign out_rsp_uncorr = rsp_uncorr_reg[RD_OUT];
   assign pc_rsp_valid   = rsp_valid_reg[RD_PC];
-  assign pc_rsp_data    = rsp_data[RD_PC*HW+:HW];
-  assign pc_rsp_uncorr  = rsp_uncorr[RD_PC];
+  assign pc_rsp_data    = rsp_data_reg[RD_PC*HW+:HW];
+  assign pc_rsp_uncorr  = rsp_uncorr_reg[RD_PC];
 
   // ----------------------------------------------------------------------------
   // Write deadline
@@ -369,7 +447,18 @@ module gsf_ebuf_arb #(
     end
   endgenerate
 
-  assign ev_write_late = |late;
+  // The event is registered, so no receiver request reaches an output
+  reg late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_reg <= 1'b0;
+    end else begin
+      late_reg <= |late;
+    end
+  end
+
+  assign ev_write_late = late_reg;
   assign ecc_corr      = |bank_err_corr;
   assign ecc_uncorr    = |bank_err_uncorr;
 

@@ -37,20 +37,22 @@ module gsf_reasm_crc #(
 );
 
   localparam HW = `GSF_HALF_W;
+  localparam SW = `GSF_SLOT_W;
   localparam BW = `GSF_BCNT_W;
   localparam RDW = `GSF_RDESC_W;
   localparam CRC_W = `GSF_CRC32_W;
   localparam CELL_BITS = `GSF_PAYLOAD_W;
   localparam NODE_IW = FLOW_W - CLASS_IW;
 
-  localparam QUEUE_DEPTH = 4;
-  localparam INDEX_W = 2;
+  localparam QUEUE_DEPTH = 8;
+  localparam INDEX_W = 3;
   localparam PTR_W = INDEX_W + 1;
   localparam ENTRY_W = RDW + 1;
+  localparam TAG_W = INDEX_W + BW;
 
   localparam [BW-1:0] HALF_BYTES = `GSF_HALF_BYTES;
   localparam [CRC_W-1:0] POLY = 32'hEDB8_8320;
-  localparam [PTR_W-1:0] PTR_FULL = QUEUE_DEPTH;
+  localparam [PTR_W-1:0] PTR_ROOM = QUEUE_DEPTH - 2;
 
   // ----------------------------------------------------------------------------
   // Cell CRC masks
@@ -92,16 +94,16 @@ module gsf_reasm_crc #(
   reg  [  QUEUE_DEPTH*CRC_W-1:0] entry_crc_reg;
   reg  [        QUEUE_DEPTH-1:0] entry_bad_reg;
 
+  // A release and a drop of the same cycle both enter, the release first, so
+  // neither ready depends on the other request.
   wire [              PTR_W-1:0] used = wr_ptr_reg - rd_ptr_reg;
-  wire                           room = (used != PTR_FULL);
+  wire                           room = (used <= PTR_ROOM);
 
-  // A drop takes the cycle over a release, both being rare at once
   assign drop_ready  = open && room;
-  assign s_rel_ready = open && room && !drop_valid;
+  assign s_rel_ready = open && room;
 
   wire drop_load = drop_valid && drop_ready;
   wire rel_load = s_rel_valid && s_rel_ready;
-  wire load = drop_load || rel_load;
 
   wire [`GSF_NODE_W-1:0] drop_src = {
     {(`GSF_NODE_W - NODE_IW) {1'b0}}, drop_flow[FLOW_W-1:CLASS_IW]
@@ -116,47 +118,52 @@ module gsf_reasm_crc #(
     drop_desc[`GSF_RD_CLASS] = drop_class;
   end
 
-  wire [ENTRY_W-1:0] load_entry = drop_load ? {1'b1, drop_desc} : {1'b0, s_rel_desc};
+  wire [INDEX_W-1:0] load_index = wr_ptr_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] drop_index = load_index + {{(INDEX_W - 1) {1'b0}}, rel_load};
+  wire [PTR_W-1:0] load_count = {{(PTR_W - 1) {1'b0}}, drop_load} +
+                                {{(PTR_W - 1) {1'b0}}, rel_load};
 
   // ----------------------------------------------------------------------------
-  // Half requests, each bank in queue order
+  // Half request stages, each bank in queue order
   // ----------------------------------------------------------------------------
+  // Each bank's request leaves from its own registers, so the queue index
+  // never reaches a buffer bank address. Lost markers and drops read
+  // nothing, and short cells read no R half.
   wire [INDEX_W-1:0] left_index = left_ptr_reg[INDEX_W-1:0];
   wire [INDEX_W-1:0] right_index = right_ptr_reg[INDEX_W-1:0];
   wire [ENTRY_W-1:0] left_entry = entry_reg[left_index*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] right_entry = entry_reg[right_index*ENTRY_W+:ENTRY_W];
   wire left_pending = (left_ptr_reg != wr_ptr_reg);
   wire right_pending = (right_ptr_reg != wr_ptr_reg);
-
-  // Lost markers and drops read nothing, short cells read no R half
   wire left_need = !left_entry[RDW] && !left_entry[`GSF_RD_LOST];
   wire right_need = !right_entry[RDW] && !right_entry[`GSF_RD_LOST] &&
                     (right_entry[`GSF_RD_BCNT] > HALF_BYTES);
 
-  assign crc_rd_valid = {right_pending && right_need, left_pending && left_need};
-  assign crc_rd_slot  = {right_entry[`GSF_RD_SLOT], left_entry[`GSF_RD_SLOT]};
+  reg [1:0] stage_valid_reg;
+  reg [SW-1:0] left_slot_reg;
+  reg [SW-1:0] right_slot_reg;
+  reg [TAG_W-1:0] left_stage_tag_reg;
+  reg [TAG_W-1:0] right_stage_tag_reg;
 
-  wire [        1:0] read_go = crc_rd_valid & crc_rd_ready;
-  wire               left_step = left_pending && (!left_need || read_go[0]);
-  wire               right_step = right_pending && (!right_need || read_go[1]);
+  wire [1:0] read_go = stage_valid_reg & crc_rd_ready;
+  wire [1:0] stage_open = ~stage_valid_reg | crc_rd_ready;
+  wire left_step = left_pending && stage_open[0];
+  wire right_step = right_pending && stage_open[1];
+  wire left_fill = left_step && left_need;
+  wire right_fill = right_step && right_need;
 
-  reg  [        1:0] busy_reg;
-  reg  [INDEX_W-1:0] left_tag_reg;
-  reg  [INDEX_W-1:0] right_tag_reg;
-  reg  [     BW-1:0] left_bcnt_reg;
-  reg  [     BW-1:0] right_bcnt_reg;
+  assign crc_rd_valid = stage_valid_reg;
+  assign crc_rd_slot  = {right_slot_reg, left_slot_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg    <= {PTR_W{1'b0}};
-      rd_ptr_reg    <= {PTR_W{1'b0}};
-      left_ptr_reg  <= {PTR_W{1'b0}};
-      right_ptr_reg <= {PTR_W{1'b0}};
-      busy_reg      <= 2'b00;
+      wr_ptr_reg      <= {PTR_W{1'b0}};
+      rd_ptr_reg      <= {PTR_W{1'b0}};
+      left_ptr_reg    <= {PTR_W{1'b0}};
+      right_ptr_reg   <= {PTR_W{1'b0}};
+      stage_valid_reg <= 2'b00;
     end else begin
-      if (load) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      end
+      wr_ptr_reg <= wr_ptr_reg + load_count;
       if (m_op_pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
@@ -166,20 +173,105 @@ module gsf_reasm_crc #(
       if (right_step) begin
         right_ptr_reg <= right_ptr_reg + 1'b1;
       end
-      busy_reg <= read_go;
+      if (stage_open[0]) begin
+        stage_valid_reg[0] <= left_fill;
+      end
+      if (stage_open[1]) begin
+        stage_valid_reg[1] <= right_fill;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (read_go[0]) begin
-      left_tag_reg  <= left_index;
-      left_bcnt_reg <= left_entry[`GSF_RD_BCNT];
+    if (left_fill) begin
+      left_slot_reg      <= left_entry[`GSF_RD_SLOT];
+      left_stage_tag_reg <= {left_index, left_entry[`GSF_RD_BCNT]};
     end
-    if (read_go[1]) begin
-      right_tag_reg  <= right_index;
-      right_bcnt_reg <= right_entry[`GSF_RD_BCNT];
+    if (right_fill) begin
+      right_slot_reg      <= right_entry[`GSF_RD_SLOT];
+      right_stage_tag_reg <= {right_index, right_entry[`GSF_RD_BCNT]};
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Reads in flight
+  // ----------------------------------------------------------------------------
+  // Answers come back in request order per bank, after a delay that depends
+  // on the other readers, so each bank keeps its tags in a small FIFO. The
+  // buffer holds at most four reads of one reader.
+  localparam TAG_DEPTH = 4;
+
+  wire [              TAG_W-1:0] left_tag;
+  wire [              TAG_W-1:0] right_tag;
+  reg  [        QUEUE_DEPTH-1:0] left_wait_reg;
+  reg  [        QUEUE_DEPTH-1:0] right_wait_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           left_tags_full;
+  wire                           right_tags_full;
+  wire                           left_tags_empty;
+  wire                           right_tags_empty;
+  wire [$clog2(TAG_DEPTH+1)-1:0] left_tags_count;
+  wire [$clog2(TAG_DEPTH+1)-1:0] right_tags_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsf_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_left_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_go[0]),
+      .push_data(left_stage_tag_reg),
+      .full     (left_tags_full),
+      .pop      (crc_rsp_valid[0]),
+      .pop_data (left_tag),
+      .empty    (left_tags_empty),
+      .count    (left_tags_count)
+  );
+
+  gsf_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_right_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_go[1]),
+      .push_data(right_stage_tag_reg),
+      .full     (right_tags_full),
+      .pop      (crc_rsp_valid[1]),
+      .pop_data (right_tag),
+      .empty    (right_tags_empty),
+      .count    (right_tags_count)
+  );
+
+  wire [INDEX_W-1:0] left_tag_index = left_tag[TAG_W-1:BW];
+  wire [INDEX_W-1:0] right_tag_index = right_tag[TAG_W-1:BW];
+  wire [     BW-1:0] left_bcnt = left_tag[BW-1:0];
+  wire [     BW-1:0] right_bcnt = right_tag[BW-1:0];
+
+  // An entry waits from the fill of its stage until its answer
+  genvar entry;
+  generate
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_wait
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          left_wait_reg[entry]  <= 1'b0;
+          right_wait_reg[entry] <= 1'b0;
+        end else begin
+          if (left_fill && (left_index == entry)) begin
+            left_wait_reg[entry] <= 1'b1;
+          end else if (crc_rsp_valid[0] && (left_tag_index == entry)) begin
+            left_wait_reg[entry] <= 1'b0;
+          end
+          if (right_fill && (right_index == entry)) begin
+            right_wait_reg[entry] <= 1'b1;
+          end else if (crc_rsp_valid[1] && (right_tag_index == entry)) begin
+            right_wait_reg[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Half CRC terms
@@ -197,9 +289,9 @@ module gsf_reasm_crc #(
   always @(*) begin
     for (byte_index = 0; byte_index < `GSF_HALF_BYTES; byte_index = byte_index + 1) begin
       left_masked[byte_index*8+:8] = left_data[byte_index*8+:8] &
-          {8{byte_index[BW-1:0] < left_bcnt_reg}};
+          {8{byte_index[BW-1:0] < left_bcnt}};
       right_masked[byte_index*8+:8] = right_data[byte_index*8+:8] &
-          {8{(HALF_BYTES + byte_index[BW-1:0]) < right_bcnt_reg}};
+          {8{(HALF_BYTES + byte_index[BW-1:0]) < right_bcnt}};
     end
     for (row = 0; row < CRC_W; row = row + 1) begin
       left_term[row]  = ^(left_masked & LEFT_ROWS[row*HW+:HW]);
@@ -210,20 +302,22 @@ module gsf_reasm_crc #(
   // ----------------------------------------------------------------------------
   // Entry update
   // ----------------------------------------------------------------------------
-  wire [INDEX_W-1:0] load_index = wr_ptr_reg[INDEX_W-1:0];
+  wire [ENTRY_W-1:0] drop_entry = {1'b1, drop_desc};
+  wire [ENTRY_W-1:0] rel_entry = {1'b0, s_rel_desc};
 
-  genvar entry;
   generate
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_entry
-      wire left_hit = crc_rsp_valid[0] && (left_tag_reg == entry);
-      wire right_hit = crc_rsp_valid[1] && (right_tag_reg == entry);
+      wire rel_here = rel_load && (load_index == entry);
+      wire drop_here = drop_load && (drop_index == entry);
+      wire left_hit = crc_rsp_valid[0] && (left_tag_index == entry);
+      wire right_hit = crc_rsp_valid[1] && (right_tag_index == entry);
       wire [CRC_W-1:0] term = (left_hit ? left_term : {CRC_W{1'b0}}) ^
                               (right_hit ? right_term : {CRC_W{1'b0}});
       wire uncorr = (left_hit && crc_rsp_uncorr[0]) || (right_hit && crc_rsp_uncorr[1]);
 
       always @(posedge clk) begin
-        if (load && (load_index == entry)) begin
-          entry_reg[entry*ENTRY_W+:ENTRY_W] <= load_entry;
+        if (drop_here || rel_here) begin
+          entry_reg[entry*ENTRY_W+:ENTRY_W] <= drop_here ? drop_entry : rel_entry;
           entry_crc_reg[entry*CRC_W+:CRC_W] <= {CRC_W{1'b0}};
           entry_bad_reg[entry]              <= 1'b0;
         end else begin
@@ -241,8 +335,7 @@ module gsf_reasm_crc #(
   wire [INDEX_W-1:0] head_index = rd_ptr_reg[INDEX_W-1:0];
   wire head_present = (rd_ptr_reg != wr_ptr_reg);
   wire head_passed = (left_ptr_reg != rd_ptr_reg) && (right_ptr_reg != rd_ptr_reg);
-  wire head_waiting = (busy_reg[0] && (left_tag_reg == head_index)) ||
-                      (busy_reg[1] && (right_tag_reg == head_index));
+  wire head_waiting = left_wait_reg[head_index] || right_wait_reg[head_index];
 
   assign m_op_valid = head_present && head_passed && !head_waiting;
   assign m_op_data = {

@@ -279,11 +279,17 @@ module gsf_reasm_out #(
   reg  [SW-1:0] hold_slot_reg;
   reg           hold_half_reg;
   reg           hold_entry_reg;
-  reg           rsp_half_reg;
+  reg  [   1:0] order_count_reg;
+  reg  [   1:0] order_half_reg;
 
   wire [BW-1:0] q0_bytes = queue_info_reg[BW-1:0];
-  wire          left_free = (left_state_reg == HALF_FREE);
-  wire          right_free = (right_state_reg == HALF_FREE);
+  // A half buffer takes its next request in the cycle of its last beat.
+  // With the registered buffer reads the answer then still arrives one
+  // cycle before the beat that needs it.
+  wire          left_done;
+  wire          right_done;
+  wire          left_free = (left_state_reg == HALF_FREE) || left_done;
+  wire          right_free = (right_state_reg == HALF_FREE) || right_done;
 
   // The second cell fetches a half only after the first has asked for it,
   // so each half buffer serves the cells in order.
@@ -336,8 +342,29 @@ module gsf_reasm_out #(
     end else if (queue_pop) begin
       hold_entry_reg <= 1'b0;
     end
+  end
+
+  // Answers return in request order, at least two cycles after the request.
+  // The halves asked for and not yet answered wait in a two-entry queue, one
+  // entry per half buffer.
+  wire rsp_half = order_half_reg[0];
+  wire rsp_left = out_rsp_valid && !rsp_half;
+  wire rsp_right = out_rsp_valid && rsp_half;
+  wire [1:0] order_kept = order_count_reg - {1'b0, out_rsp_valid};
+  wire [1:0] order_shifted = out_rsp_valid ? {1'b0, order_half_reg[1]} : order_half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_count_reg <= 2'd0;
+    end else begin
+      order_count_reg <= order_kept + {1'b0, req_go};
+    end
+  end
+
+  always @(posedge clk) begin
+    order_half_reg <= order_shifted;
     if (req_go) begin
-      rsp_half_reg <= req_half;
+      order_half_reg[order_kept[0]] <= req_half;
     end
   end
 
@@ -358,9 +385,9 @@ module gsf_reasm_out #(
                           (!beat_last || !out_free_full);
   wire beat_ready;
   wire beat_go = beat_valid && beat_ready;
-  wire left_done = beat_go && need_left && ((beat_reg == SHARED_BEAT) || beat_last);
-  wire right_done = beat_go && beat_last && (q0_bytes > HALF_BYTES);
-  assign queue_pop = (beat_go && beat_last) || (q0_empty_cell && !out_free_full);
+  assign left_done  = beat_go && need_left && ((beat_reg == SHARED_BEAT) || beat_last);
+  assign right_done = beat_go && beat_last && (q0_bytes > HALF_BYTES);
+  assign queue_pop  = (beat_go && beat_last) || (q0_empty_cell && !out_free_full);
 
   wire    [2*HW-1:0] cell_data = {right_data_reg, left_data_reg};
   wire    [    63:0] beat_raw = cell_data[beat_reg*64+:64];
@@ -406,7 +433,19 @@ module gsf_reasm_out #(
   );
 
   assign {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser} = axis_word;
-  assign ev_pkt_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
+  // The packet event is registered, so m_axis_tready reaches no output
+  reg pkt_out_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pkt_out_reg <= 1'b0;
+    end else begin
+      pkt_out_reg <= m_axis_tvalid && m_axis_tready && m_axis_tlast;
+    end
+  end
+
+  assign ev_pkt_out = pkt_out_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -433,14 +472,14 @@ module gsf_reasm_out #(
     end else begin
       if (req_go && !req_half) begin
         left_state_reg <= HALF_WAIT;
-      end else if (out_rsp_valid && !rsp_half_reg) begin
+      end else if (rsp_left) begin
         left_state_reg <= HALF_FULL;
       end else if (left_done) begin
         left_state_reg <= HALF_FREE;
       end
       if (req_go && req_half) begin
         right_state_reg <= HALF_WAIT;
-      end else if (out_rsp_valid && rsp_half_reg) begin
+      end else if (rsp_right) begin
         right_state_reg <= HALF_FULL;
       end else if (right_done) begin
         right_state_reg <= HALF_FREE;
@@ -449,10 +488,10 @@ module gsf_reasm_out #(
   end
 
   always @(posedge clk) begin
-    if (out_rsp_valid && !rsp_half_reg) begin
+    if (rsp_left) begin
       left_data_reg <= out_rsp_data;
     end
-    if (out_rsp_valid && rsp_half_reg) begin
+    if (rsp_right) begin
       right_data_reg <= out_rsp_data;
     end
   end

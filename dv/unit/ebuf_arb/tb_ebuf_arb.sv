@@ -91,8 +91,19 @@ module tb_ebuf_arb;
   int            failures;
   int            cycle;
   int            mode;
-  logic [HW-1:0] expect_data   [READERS];
-  bit            expect_rsp    [READERS];
+  int            max_latency;
+
+  // Reads in flight per reader, oldest first. A read may be made in any
+  // cycle until its answer, so every value its half held since the request
+  // is accepted.
+  typedef struct {
+    bit            half;
+    int            slot;
+    int            age;
+    logic [HW-1:0] values[$];
+  } read_t;
+
+  read_t pending[READERS][$];
 
   task automatic fail(input string message);
     failures++;
@@ -141,15 +152,24 @@ module tb_ebuf_arb;
     if (rst_n && init_done) begin
       cycle <= cycle + 1;
 
-      // Responses come exactly one cycle after the grant
+      // Responses in request order, no earlier than two cycles after it
       for (int reader = 0; reader < READERS; reader++) begin
-        if (rsp_valid[reader] != expect_rsp[reader])
-          fail($sformatf("reader %0d response timing", reader));
-        if (rsp_valid[reader] && expect_rsp[reader] && rsp_data[reader] !== expect_data[reader]) begin
-          fail($sformatf("reader %0d data", reader));
+        foreach (pending[reader][index]) pending[reader][index].age++;
+        if (rsp_valid[reader]) begin
+          if (pending[reader].size() == 0) begin
+            fail($sformatf("reader %0d response without a request", reader));
+          end else begin
+            read_t oldest;
+            bit    matched;
+            oldest  = pending[reader].pop_front();
+            matched = 1'b0;
+            foreach (oldest.values[index]) if (rsp_data[reader] === oldest.values[index]) matched = 1'b1;
+            if (!matched) fail($sformatf("reader %0d data", reader));
+            if (oldest.age < 2) fail($sformatf("reader %0d response timing", reader));
+            if (oldest.age > max_latency) max_latency = oldest.age;
+          end
+          if (rsp_uncorr[reader]) fail("uncorrectable flag");
         end
-        if (rsp_valid[reader] && rsp_uncorr[reader]) fail("uncorrectable flag");
-        expect_rsp[reader] = 1'b0;
       end
 
       // Writes
@@ -157,6 +177,13 @@ module tb_ebuf_arb;
         if (rx_wr_valid[link]) begin
           if (rx_wr_ready[link]) begin
             memory[rx_wr_half[link]][rx_wr_slot[link*SW+:SW]]  = rx_wr_data[link*HW+:HW];
+            for (int reader = 0; reader < READERS; reader++) begin
+              foreach (pending[reader][index]) begin
+                if (pending[reader][index].half == rx_wr_half[link] &&
+                    pending[reader][index].slot == int'(rx_wr_slot[link*SW+:SW]))
+                  pending[reader][index].values.push_back(rx_wr_data[link*HW+:HW]);
+              end
+            end
             written[rx_wr_half[link]][rx_wr_slot[link*SW+:SW]] = 1'b1;
             if (wait_cycles[link] + 1 > max_wait) max_wait = wait_cycles[link] + 1;
             if (wait_cycles[link] + 1 > `GSF_RX_WRITE_DEADLINE)
@@ -174,8 +201,12 @@ module tb_ebuf_arb;
       for (int reader = 0; reader < READERS; reader++) begin
         if (rd_valid[reader]) begin
           if (rd_ready[reader]) begin
-            expect_rsp[reader]  = 1'b1;
-            expect_data[reader] = memory[rd_half[reader]][rd_slot[reader]];
+            read_t request;
+            request.half   = rd_half[reader];
+            request.slot   = int'(rd_slot[reader]);
+            request.age    = 0;
+            request.values = {memory[rd_half[reader]][rd_slot[reader]]};
+            pending[reader].push_back(request);
             if (read_wait[reader] + 1 > max_read_wait) max_read_wait = read_wait[reader] + 1;
             read_wait[reader] = 0;
             reads_done++;
@@ -219,10 +250,10 @@ module tb_ebuf_arb;
     reads_done    = 0;
     late_events   = 0;
     for (int link = 0; link < LINKS; link++) wait_cycles[link] = 0;
+    max_latency   = 0;
     for (int reader = 0; reader < READERS; reader++) begin
-      read_wait[reader]  = 0;
-      expect_rsp[reader] = 1'b0;
-      rd_slot[reader]    = '0;
+      read_wait[reader] = 0;
+      rd_slot[reader]   = '0;
     end
     clear_model();
     rst_n       = 1'b0;
@@ -249,8 +280,8 @@ module tb_ebuf_arb;
     rd_valid    = '0;
     for (int link = 0; link < LINKS; link++) wait_cycles[link] = 0;
     for (int reader = 0; reader < READERS; reader++) begin
-      read_wait[reader]  = 0;
-      expect_rsp[reader] = 1'b0;
+      read_wait[reader] = 0;
+      pending[reader].delete();
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -263,8 +294,8 @@ module tb_ebuf_arb;
     if (late_events != 0) fail($sformatf("%0d late write events", late_events));
     if (reads_done < 1000) fail("reads starved");
     $display(
-        "tb_ebuf_arb: %0d writes, worst write %0d cycles, %0d reads, worst read wait %0d cycles",
-        writes_done, max_wait, reads_done, max_read_wait);
+        "tb_ebuf_arb: %0d writes, worst write %0d cycles, %0d reads, worst read wait %0d cycles, worst read latency %0d cycles",
+        writes_done, max_wait, reads_done, max_read_wait, max_latency);
     if (failures == 0) $display("TEST PASS tb_ebuf_arb");
     else $display("TEST FAIL tb_ebuf_arb: %0d check(s) failed", failures);
     $finish;

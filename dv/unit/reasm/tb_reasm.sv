@@ -698,6 +698,7 @@ module tb_reasm;
       for (int bank = 0; bank < 2; bank++) begin
         if (measuring && crc_rd_valid[bank] && !crc_rd_ready[bank]) bank_refused[bank]++;
       end
+      // A release and a drop taken in one cycle apply in that order
       if (s_rel_valid && s_rel_ready) begin
         if (!release_queue[rel_flow][0].lost) slotted_released++;
         model.apply(release_queue[rel_flow].pop_front());
@@ -707,7 +708,6 @@ module tb_reasm;
         model.apply(release_queue[drop_item_flow].pop_front());
         drop_valid <= 1'b0;
       end
-      if (s_rel_valid && s_rel_ready && drop_valid && drop_ready) fail("release and drop in one cycle");
       if (measuring && ((s_rel_valid && s_rel_ready) || (drop_valid && drop_ready))) begin
         if (measured_ops == 0) measure_first = cycle;
         measure_last = cycle;

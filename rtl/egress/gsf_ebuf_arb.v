@@ -91,6 +91,7 @@ module gsf_ebuf_arb #(
   wire [ READERS*BANK_IW-1:0] rd_bank;
   wire [   LINKS*BANK_IW-1:0] wr_bank;
 
+  genvar reader;
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rd_bank
       assign rd_bank[reader*BANK_IW+:BANK_IW] = {rd_slot[reader*SW], rd_half[reader]};
@@ -118,7 +119,6 @@ module gsf_ebuf_arb #(
   reg  [   READERS-1:0] second_half_reg;
   wire [   READERS-1:0] rd_grant_any;
 
-  genvar reader;
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rd_queue
       wire head_queued = head_valid_reg[reader];

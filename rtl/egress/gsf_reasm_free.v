@@ -67,14 +67,27 @@ module gsf_reasm_free #(
   localparam integer LAST_INDEX = EBUF_CELLS - 1;
 
   // ----------------------------------------------------------------------------
+  // Returns from other units
+  // ----------------------------------------------------------------------------
+  // A return from outside the unit that is not pushed in its own cycle waits
+  // in a holding register, and the source's ready is that register's empty
+  // flag. No ready then depends on another source's request through the push
+  // arbiter.
+  localparam OUTSIDE = LINKS + 2;
+
+  wire [OUTSIDE-1:0] outside_valid = {pc_free_valid, rsq_free_valid, ret_valid};
+  wire [OUTSIDE*SW-1:0] outside_slot = {pc_free_slot, rsq_free_slot, ret_slot};
+  reg [OUTSIDE-1:0] hold_valid_reg;
+  reg [OUTSIDE*SW-1:0] hold_slot_reg;
+  wire [OUTSIDE-1:0] outside_ready = ~hold_valid_reg;
+  wire [OUTSIDE-1:0] offer_valid = hold_valid_reg | outside_valid;
+  wire [OUTSIDE*SW-1:0] offer_slot;
+
+  // ----------------------------------------------------------------------------
   // Return sources {discard, output, peer controller, resequencer, receivers}
   // ----------------------------------------------------------------------------
-  wire [SOURCES-1:0] source_valid = {
-    disc_free_valid, out_free_valid, pc_free_valid, rsq_free_valid, ret_valid
-  };
-  wire [SOURCES*SW-1:0] source_slot = {
-    disc_free_slot, out_free_slot, pc_free_slot, rsq_free_slot, ret_slot
-  };
+  wire [SOURCES-1:0] source_valid = {disc_free_valid, out_free_valid, offer_valid};
+  wire [SOURCES*SW-1:0] source_slot = {disc_free_slot, out_free_slot, offer_slot};
   wire [SOURCES-1:0] source_ctrl;
   wire [SOURCES-1:0] source_ready;
   reg [CTRL-1:0] ctrl_returned;
@@ -133,12 +146,38 @@ module gsf_reasm_free #(
       .accept   (push_go)
   );
 
-  assign source_ready = source_ctrl | (push_grant & {SOURCES{push_go}});
-  assign ret_ready = source_ready[LINKS-1:0];
-  assign rsq_free_ready = source_ready[LINKS];
-  assign pc_free_ready = source_ready[LINKS+1];
-  assign out_free_ready = source_ready[LINKS+2];
+  assign source_ready    = source_ctrl | (push_grant & {SOURCES{push_go}});
+  assign ret_ready       = outside_ready[LINKS-1:0];
+  assign rsq_free_ready  = outside_ready[LINKS];
+  assign pc_free_ready   = outside_ready[LINKS+1];
+  assign out_free_ready  = source_ready[LINKS+2];
   assign disc_free_ready = source_ready[LINKS+3];
+
+  // Holding registers
+  genvar outside;
+  generate
+    for (outside = 0; outside < OUTSIDE; outside = outside + 1) begin : g_hold
+      wire held = hold_valid_reg[outside];
+      wire left = offer_valid[outside] && !source_ready[outside];
+
+      assign offer_slot[outside*SW+:SW] = held ? hold_slot_reg[outside*SW+:SW] :
+          outside_slot[outside*SW+:SW];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_valid_reg[outside] <= 1'b0;
+        end else begin
+          hold_valid_reg[outside] <= left;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!held && left) begin
+          hold_slot_reg[outside*SW+:SW] <= outside_slot[outside*SW+:SW];
+        end
+      end
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Free FIFO RAM, entries held twice

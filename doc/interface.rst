@@ -1690,8 +1690,8 @@ write and the chaining of a cell share one link RAM write per cycle.
 
 Output sends the packets of the output list in the order in which they
 completed, without the 4 CRC bytes (section 2.3), and frees each slot when
-its cell has been sent. It counts ``PKT_OUT`` at the last beat and does not
-depend on ``CTRL.ENABLE``. An uncorrectable error on an output read can't
+its cell has been sent. It counts ``PKT_OUT`` one cycle after the last
+beat and does not depend on ``CTRL.ENABLE``. An uncorrectable error on an output read can't
 stop a packet that has started, so the beat is sent as read and the packet
 counts as ``PKT_OUT``. The error is counted only in ``ECC_UNCORR`` and
 raises the ``ECC_UNCORR`` interrupt.
@@ -2979,9 +2979,12 @@ table.
        cycles. Its wait still counts against the ten-cycle deadline. Reads
        take the cycles left over. An output
        or peer controller read that has waited six cycles goes first, then
-       the CRC pass, then the other reads round-robin. A read answer comes
-       exactly one cycle after its request is taken. Several writes late in
-       one cycle count ``WRITE_LATE`` once.
+       the CRC pass, then the other reads round-robin. Each reader's
+       requests wait in a queue of two, and its ready shows only that the
+       queue has room. Answers come back in request order, two cycles after
+       the read is made, so at least two cycles after the request is taken.
+       Several writes late in one cycle count ``WRITE_LATE`` once, one
+       cycle after the deadline passes.
    * - Control cells from several links in one cycle
      - Each is offered to its own link's queue, so none waits for another.
        A cell that finds its queue full is discarded (section 4.5).

@@ -943,7 +943,8 @@ read data and runs through the SECDED decoder to an output port
 egress buffer arbiter), which has half the period as its budget. The macro's
 clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
-cycle to every buffer read. That change has not been made. The register
+cycle to every buffer read. The egress buffer arbiter has since been
+changed in this way (section 6.6), and the ingress one has not. The register
 file's worst path runs from the input ``rst_n`` to the output
 ``cfg_enable_next``, an input-to-output path that must be cut by a flop.
 The runs were stopped to leave the machine to the CI run.
@@ -1017,6 +1018,74 @@ to ``deq_voq`` in the transmit scheduler. These paths cannot meet the unit
 port budget of section 2 with any amount of repair. In the full design
 each of them extends a path of the neighbouring units, so the boundary
 needs a register on one side before these units can be laid out clean.
+
+6.6 Egress buffer arbiter and reassembly with registered boundaries
+-------------------------------------------------------------------
+
+The egress buffer arbiter now takes every read into a two-entry queue per
+reader, whose ready comes from a flop, and registers the decoded read data
+of each reader before it leaves the unit. A request that finds its queue
+empty competes for its bank in the cycle it arrives, and the answer comes
+two cycles after the read is made. The late-write event is registered.
+Reassembly issues each bank's CRC read from its own request register, so
+the CRC queue index (the half pointer) no longer reaches a bank address,
+and its queue holds eight cells so that the later answers do not lower
+its rate. The output asks for a half buffer's next cell in the cycle of
+that buffer's last beat. The shared slot stage takes a return from another
+unit into a holding register when it cannot push it at once, so the
+readies of the receivers, the resequencer and the peer controller come
+from flops. ``free_lost`` and ``PKT_OUT`` are registered.
+
+Both units were timed alone at the small build's parameters with the
+settings of section 3, with ``nice -n 5 make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit> floorplan``, and
+then with ``report_checks`` per corner on the database after
+``2_1_floorplan`` in ``openroad`` (wire load models, no placement). A
+search from every input port to every output port without constraints
+found no path in either unit. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 16 16 42
+
+   * - Unit
+     - Commit
+     - Stage
+     - Setup slow, fast (ns)
+     - Worst path at the slow corner
+   * - ``ebuf_arb``
+     - 99e02ef
+     - Floorplan
+     - 2.796, 3.694
+     - ``wr_grant_reg`` to ``rx_wr_ready``
+   * - ``reasm``
+     - 493ee03
+     - Floorplan
+     - 0.913, 2.911
+     - ``u_out.queue_info_reg`` to ``out_rd_slot`` (24 levels)
+
+The four-bank write arbitration and the read paths of the egress buffer
+arbiter were also timed on their own at the floorplan stage, at the slow
+corner. A write request (``rx_wr_valid``) reaches the registered write
+grant with 8.67 ns of slack, and the write data (``rx_wr_data``) reaches
+the macros' data inputs with 8.50 ns. A read request (``crc_rd_slot``,
+``out_rd_slot``) reaches its worst endpoint, the RAM wrapper's scrub
+address through the port request, with 6.97 ns, and the macro's
+read data reaches the answer registers through the SECDED decoder with
+4.99 ns. Before clock tree synthesis the hold checks from input ports to
+the macros' data inputs fail by up to 0.54 ns at the slow corner, which
+the flow's hold repair after clock tree synthesis is left to fix.
+
+The worst path of reassembly is the output read request. Its valid, slot
+and half are chosen from the cell queue and the half buffer states in the
+cycle of the request, so that a half buffer can take its next cell's data
+in the cycle of its last beat.
+
+The placement of ``ebuf_arb`` (the netlist of commit 99e02ef, whose unit
+RTL is unchanged at 493ee03) had not finished when this section was
+written, and reassembly was not placed, so neither has a placement-stage
+figure. The full layout of ``ebuf_arb`` was not started.
 
 7 Gate-level runs
 =================

@@ -122,7 +122,8 @@ These work in the RTL and are covered by the tests named in the test plan
   slot taken in advance never waits in an idle receiver while another
   receiver's granted cell finds none.
 - Reassembly at up to one released cell per cycle, with the egress buffer
-  in four banks by half and slot parity, the CRC-32 check and discard of bad, incomplete and
+  in four banks by half and slot parity, each reader's requests queued
+  behind a ready from a flop and its read data registered, the CRC-32 check and discard of bad, incomplete and
   headless packets, and AXI4-Stream output from a two-entry skid buffer
   that never drops under backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
@@ -190,20 +191,21 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). The link state now reaches each link unit as a registered copy, the transmitter's `s_desc_ready` and `start_wait`, the hand-back arbiter's grant and the receiver's data slot request and answer come from flops, the resequencer gives each request its turn one cycle ahead, and the credit table takes credit entries through a two-entry buffer, so the resequencer, the credit table and the receiver have no input-to-output path. These paths still cross two unit boundaries in one cycle: a scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready (registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25), a receiver's slot return through the slot stage's push arbiter into another receiver's ready, and the LCW request and done handshake from a receiver through the transmitter and back. The link transmitter alone still has input-to-output paths (`buf_rsp_valid` to its buffer read request, and `lcw_tx_req` and `pcs_tx_ready` to `lcw_tx_done`), with -1.042 ns at the slow corner at the floorplan stage of its unit layout, so its layout would still fail. A version with two buffer reads in flight and `lcw_tx_done` from a flop removed them but dropped `sys_quad_throughput` to 3.888 Gb/s against its 3.891 target, for a reason not found, and was not kept |
+| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). The link state now reaches each link unit as a registered copy, the transmitter's `s_desc_ready` and `start_wait`, the hand-back arbiter's grant and the receiver's data slot request and answer come from flops, the resequencer gives each request its turn one cycle ahead, and the credit table takes credit entries through a two-entry buffer, so the resequencer, the credit table and the receiver have no input-to-output path. The reassembly CRC pass now issues each bank's read from its own registers, and the shared slot stage takes returns from other units into holding registers, so neither path remains. These paths still cross two unit boundaries in one cycle: a scheduler pick into the VOQ manager's first stage and back to the segmenter's splice ready (registering the pick would drop one VOQ to 0.2 cells per cycle, below the specified 0.25), and the LCW request and done handshake from a receiver through the transmitter and back. The link transmitter alone still has input-to-output paths (`buf_rsp_valid` to its buffer read request, and `lcw_tx_req` and `pcs_tx_ready` to `lcw_tx_done`), with -1.042 ns at the slow corner at the floorplan stage of its unit layout, so its layout would still fail. A version with two buffer reads in flight and `lcw_tx_done` from a flop removed them but dropped `sys_quad_throughput` to 3.888 Gb/s against its 3.891 target, for a reason not found, and was not kept |
 | Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
 | Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
-| Layout | Layout has been attempted in three rounds, the last on commit 52a0eb8. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. On commit 52a0eb8 `small/ibuf_arb` failed global routing with congestion (2,016 overflow, -8.51 ns setup after clock tree synthesis), and `small/ebuf_arb` (-8.01 ns) and `small/regs` (-2.24 ns, on the input-to-output path from `rst_n` to `cfg_enable_next`) were stopped in global routing. Both buffer arbiters send SRAM read data through SECDED to an output port in one cycle, so their read data must be registered before their layout can meet timing. `link_rx`, `voq_mgr`, `egr_sched`, `peer_ctl`, `reasm` and `seg` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | Layout has been attempted in three rounds, the last on commit 52a0eb8. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. On commit 52a0eb8 `small/ibuf_arb` failed global routing with congestion (2,016 overflow, -8.51 ns setup after clock tree synthesis), and `small/ebuf_arb` (-8.01 ns) and `small/regs` (-2.24 ns, on the input-to-output path from `rst_n` to `cfg_enable_next`) were stopped in global routing. The ingress buffer arbiter sends SRAM read data through SECDED to an output port in one cycle, so its read data must be registered before its layout can meet timing. The egress buffer arbiter now registers its read data (section 6.6 of the synthesis document). `link_rx`, `voq_mgr`, `egr_sched`, `peer_ctl`, `reasm` and `seg` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. The registered boundaries of the resequencer, the credit table and the link units, and the shaper change, came later and were not simulated at gate level |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason. With the registered link boundaries and the credit table's input buffer merged, the first failing round is round 0, where only links 1 to 3 reach a cell start within the 200 cycles |
 | Shaper rate with a shallow bucket (`egr_sched_shaper_small_burst_port`, `egr_sched_shaper_credit_depth`) | Tokens above `SHAPER_BURST` are dropped, also while a grant op waits for its turn or is in flight. At the port rate (`SHAPER_RATE` 0x2492) the unit tests grant 5,672 cells in 40,000 cycles against 5,714 with a 1-cell bucket, and 5,128 and 5,632 cells with buckets of 8 and 9 cells. Buckets of 4, 7 and 12 cells at the port rate, and of 0, 1, 4 and 7 cells at half the port rate, are within bounds |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it, and `top_ded_ebuf_output` places one after the reassembly read so that the output read finds it (`ECC_UNCORR` counts it once and every packet arrives). The second test flips check bits only, so the data read equals the data written and the test cannot show a corrupt beat sent as read |
-| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |
+| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it. The slot stage reports the lost entry (`free_lost`) one cycle after the free FIFO read, in the last cycle that `free_count` still holds it, because the decode of the macro's read data cannot reach an output port in its own cycle |
 | Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run without lost markers. `top_ded_reseq_ready` and `top_ded_reseq_run_end` inject both and fail (listed in `dv/known_issues.list`). The first sees a 165-cell packet lost without a `LOST`, `INCOMPLETE` or `HEADLESS` count and no later packet of the flow delivered, the second a release that skips three sequences without lost markers. Section 11.1 of the interface specification describes this behaviour for these two words, while section 11.3 and the general row for mirrored words allow much less loss, so the specification contradicts itself here |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests: `reseq_rate_half` measures 13 cycles and `reseq_rate` 15 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
-| Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
+| Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.969 cells per cycle (`reasm_rate` on commit 493ee03), not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
+| Output start after an idle output queue | The egress buffer's registered read data adds one cycle between a cell entering the empty output queue and its first beat. A half buffer takes its next cell's request in the cycle of its last beat, so back-to-back cells keep one beat a cycle, but each start from an empty queue loses a cycle. A temporary count in `tb_reasm` (not committed) of beats over cycles with a cell queued and the output skid open gave 0.9804 (`reasm_rate`) and 0.9877 (`reasm_backpressure`) on commit 493ee03 against 0.9850 and 0.9917 on the parent of the change. `sys_quad_throughput` measured 3.903 Gb/s on commit 99e02ef against its 3.891 target |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
 | Flop allocation | The small build has 20,999 flop bits on commit 52a0eb8, counted by Yosys in the synthesis step of `make synth BUILD=small`, within the 24,000 limit (293,011 cells and 84 SRAM macros). The resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The registered boundaries that came later add about 114 flop bits in the link units, 77 in the credit table, 40 in the resequencer and 1 in the shaper, counted from the RTL and not by synthesis |

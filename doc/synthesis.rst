@@ -1083,18 +1083,20 @@ cycle of the request, so that a half buffer can take its next cell's data
 in the cycle of its last beat.
 
 The placement of ``ebuf_arb`` (the netlist of commit 99e02ef, whose unit
-RTL is unchanged at 493ee03, with the target ``place``) was timed after
-global placement (``3_3_place_gp``) with placement-estimated parasitics,
-before ``repair_design`` had buffered its nets. The worst setup slack was
--1.243 ns at the slow corner, on the write data from ``rx_wr_data`` into
-a macro data input (``A_DIN[40]`` of bank 0), and 3.547 ns at the fast
-corner. The write request reached its grant register with 8.13 ns and the
-macro's read data reached the answer registers with 1.24 ns at the slow
-corner, and no input-to-output path was found. The run had not finished
-``repair_design`` and detailed placement when this section was written,
-so no figure after ``repair_design`` exists. Reassembly was not placed.
-The full layout of ``ebuf_arb`` was not started, because no placement
-figure with positive slack at both corners was available.
+RTL is unchanged at 493ee03, with the target ``place``) was timed in the
+same way with placement-estimated parasitics. After global placement
+(``3_3_place_gp``), before ``repair_design`` had buffered its nets, the
+worst setup slack was -1.243 ns at the slow corner, on the write data into
+a macro data input. After ``repair_design`` (``3_4_place_resized``) it was
+1.110 ns at the slow corner (``rx_wr_data`` into ``A_DIN[40]`` of bank 3)
+and 3.547 ns at the fast corner. At that step the write request reached
+its grant register with 8.13 ns, the write data its macro input with
+2.58 ns, and the macro's read data the answer registers with 1.18 ns at
+the slow corner, and no input-to-output path was found. Hold slack before
+clock tree synthesis was -0.24 ns (slow) and -0.12 ns (fast) at macro
+data inputs. Reassembly was not placed. A full layout of ``ebuf_arb``
+(``make pnr PNR_RUNS="small/ebuf_arb" FLOW_CORES=1``) was started from
+commit @@COMMIT@@ and had not finished when this section was written.
 
 7 Gate-level runs
 =================

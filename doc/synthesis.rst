@@ -1096,7 +1096,7 @@ the slow corner, and no input-to-output path was found. Hold slack before
 clock tree synthesis was -0.24 ns (slow) and -0.12 ns (fast) at macro
 data inputs. Reassembly was not placed. A full layout of ``ebuf_arb``
 (``make pnr PNR_RUNS="small/ebuf_arb" FLOW_CORES=1``) was started from
-commit @@COMMIT@@ and had not finished when this section was written.
+commit 2113b80 and had not finished when this section was written.
 
 7 Gate-level runs
 =================

@@ -1034,7 +1034,8 @@ its rate. The output asks for a half buffer's next cell in the cycle of
 that buffer's last beat. The shared slot stage takes a return from another
 unit into a holding register when it cannot push it at once, so the
 readies of the receivers, the resequencer and the peer controller come
-from flops. ``free_lost`` and ``PKT_OUT`` are registered.
+from flops. ``PKT_OUT`` is registered. ``free_lost`` still leaves the
+slot stage from the free FIFO macro's read data in the cycle of the read.
 
 Both units were timed alone at the small build's parameters with the
 settings of section 3, with ``nice -n 5 make -C $FLOW_HOME
@@ -1060,7 +1061,7 @@ found no path in either unit. The figures are given in this table.
      - 2.796, 3.694
      - ``wr_grant_reg`` to ``rx_wr_ready``
    * - ``reasm``
-     - 493ee03
+     - 493ee03 (registered ``free_lost``, since withdrawn)
      - Floorplan
      - 0.913, 2.911
      - ``u_out.queue_info_reg`` to ``out_rd_slot`` (24 levels)

@@ -309,21 +309,11 @@ module gsf_reasm_free #(
   assign dslot = answer_slot_reg;
 
   // An entry that is uncorrectable in both copies names no known slot. It is
-  // dropped and the slot it held leaks until reset. free_lost takes it out of
-  // the scheduler's unreserved space in the last cycle that the free count
-  // holds it. Both are a cycle later than the read, because the decode of
-  // the macro's read data cannot reach an output port in its own cycle.
+  // dropped and the slot it held leaks until reset. The free count loses it
+  // with fetch_reg, and free_lost takes it out of the scheduler's unreserved
+  // space.
   wire entry_lost = ram_rvalid && ram_rd_uncorr;
   wire fill = ram_rvalid && !entry_lost;
-  reg  lost_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lost_reg <= 1'b0;
-    end else begin
-      lost_reg <= entry_lost;
-    end
-  end
 
   wire [STAGE_CW-1:0] stage_kept = stage_count_reg - taken;
   wire [STAGE*SW-1:0] stage_shifted = stage_slot_reg >> (taken * SW);
@@ -419,10 +409,10 @@ module gsf_reasm_free #(
   // Free data slots: FIFO, staged and in flight
   // ----------------------------------------------------------------------------
   wire [ADDR_W:0] held = {{(ADDR_W + 1 - STAGE_CW) {1'b0}}, stage_count_reg}
-                       + {{ADDR_W{1'b0}}, fetch_reg} + {{ADDR_W{1'b0}}, lost_reg};
+                       + {{ADDR_W{1'b0}}, fetch_reg};
 
   assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
-  assign free_lost  = lost_reg;
+  assign free_lost  = entry_lost;
   assign init_done  = init_done_reg;
 
 endmodule

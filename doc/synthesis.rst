@@ -1287,6 +1287,9 @@ clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
 cycle to every buffer read. Section 6.6 gives that change for the ingress
 buffer arbiter. The egress buffer arbiter has not been changed. The register
+
+cycle to every buffer read. The egress buffer arbiter has since been
+changed in this way (section 6.6), and the ingress one has not. The register
 file's worst path runs from the input ``rst_n`` to the output
 ``cfg_enable_next``, an input-to-output path that is now cut by a flop
 (section 6.6).
@@ -1585,6 +1588,86 @@ reference. ``sys_loop_one_packet``,
 ``sys_loop_one_packet_iv``, ``sys_loop_replay_backpressure``,
 ``sys_quad_uniform``, ``top_tx_all_links_start_small`` and the unit tests
 of ``dv/unit/link`` pass. The other tests of ``make test`` were not run.
+
+6.6 Egress buffer arbiter and reassembly with registered boundaries
+-------------------------------------------------------------------
+
+The egress buffer arbiter now takes every read into a two-entry queue per
+reader, whose ready comes from a flop, and registers the decoded read data
+of each reader before it leaves the unit. A request that finds its queue
+empty competes for its bank in the cycle it arrives, and the answer comes
+two cycles after the read is made. The late-write event is registered.
+Reassembly issues each bank's CRC read from its own request register, so
+the CRC queue index (the half pointer) no longer reaches a bank address,
+and its queue holds eight cells so that the later answers do not lower
+its rate. The output asks for a half buffer's next cell in the cycle of
+that buffer's last beat. The shared slot stage takes a return from another
+unit into a holding register when it cannot push it at once, so the
+readies of the receivers, the resequencer and the peer controller come
+from flops. ``PKT_OUT`` is registered. ``free_lost`` still leaves the
+slot stage from the free FIFO macro's read data in the cycle of the read.
+
+Both units were timed alone at the small build's parameters with the
+settings of section 3, with ``nice -n 5 make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit> floorplan``, and
+then with ``report_checks`` per corner on the database after
+``2_1_floorplan`` in ``openroad`` (wire load models, no placement). A
+search from every input port to every output port without constraints
+found no path in either unit. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 16 16 42
+
+   * - Unit
+     - Commit
+     - Stage
+     - Setup slow, fast (ns)
+     - Worst path at the slow corner
+   * - ``ebuf_arb``
+     - 99e02ef
+     - Floorplan
+     - 2.796, 3.694
+     - ``wr_grant_reg`` to ``rx_wr_ready``
+   * - ``reasm``
+     - 493ee03 (registered ``free_lost``, since withdrawn)
+     - Floorplan
+     - 0.913, 2.911
+     - ``u_out.queue_info_reg`` to ``out_rd_slot`` (24 levels)
+
+The four-bank write arbitration and the read paths of the egress buffer
+arbiter were also timed on their own at the floorplan stage, at the slow
+corner. A write request (``rx_wr_valid``) reaches the registered write
+grant with 8.67 ns of slack, and the write data (``rx_wr_data``) reaches
+the macros' data inputs with 8.50 ns. A read request (``crc_rd_slot``,
+``out_rd_slot``) reaches its worst endpoint, the RAM wrapper's scrub
+address through the port request, with 6.97 ns, and the macro's
+read data reaches the answer registers through the SECDED decoder with
+4.99 ns. Before clock tree synthesis the hold checks from input ports to
+the macros' data inputs fail by up to 0.54 ns at the slow corner, which
+the flow's hold repair after clock tree synthesis is left to fix.
+
+The worst path of reassembly is the output read request. Its valid, slot
+and half are chosen from the cell queue and the half buffer states in the
+cycle of the request, so that a half buffer can take its next cell's data
+in the cycle of its last beat.
+
+The placement of ``ebuf_arb`` (the netlist of commit 99e02ef, whose unit
+RTL is unchanged at 493ee03, with the target ``place``) was timed in the
+same way with placement-estimated parasitics. After global placement
+(``3_3_place_gp``), before ``repair_design`` had buffered its nets, the
+worst setup slack was -1.243 ns at the slow corner, on the write data into
+a macro data input. After ``repair_design`` (``3_4_place_resized``) it was
+1.110 ns at the slow corner (``rx_wr_data`` into ``A_DIN[40]`` of bank 3)
+and 3.547 ns at the fast corner. At that step the write request reached
+its grant register with 8.13 ns, the write data its macro input with
+2.58 ns, and the macro's read data the answer registers with 1.18 ns at
+the slow corner, and no input-to-output path was found. Hold slack before
+clock tree synthesis was -0.24 ns (slow) and -0.12 ns (fast) at macro
+data inputs. Reassembly was not placed. A full layout of ``ebuf_arb``
+(``make pnr PNR_RUNS="small/ebuf_arb" FLOW_CORES=1``) was started from
+commit 2113b80 and had not finished when this section was written.
 
 7 Gate-level runs
 

@@ -114,6 +114,7 @@ bind gsf_top gsf_top_slots_chk #(
     .grant_reserved_after  (u_egr_sched.u_update.new_reserved),
     .grant_accounted_after (u_egr_sched.u_update.new_accounted),
     .accounting_event      (acct_valid),
+    .accounting_lost       (acct_lost),
     .grant_accounting      (u_egr_sched.s2_valid_reg && (u_egr_sched.s2_op_reg == 4'd0)),
     .grant_accounting_cells(u_egr_sched.s2_count_reg),
     .ebuf_unreserved       (ebuf_unreserved)

@@ -76,6 +76,7 @@ module gsf_top_slots_chk #(
     input logic [`GSF_COUNT_W-1:0] grant_reserved_after,
     input logic [`GSF_COUNT_W-1:0] grant_accounted_after,
     input logic                    accounting_event,
+    input logic                    accounting_lost,
     input logic                    grant_accounting,
     input logic [`GSF_COUNT_W-1:0] grant_accounting_cells,
     input logic [   `GSF_SLOT_W:0] ebuf_unreserved
@@ -123,6 +124,7 @@ module gsf_top_slots_chk #(
   int             egress_count      [  E_PLACES];
   int             reserved_total;
   int             accounting_queued;
+  int             arrivals_unaccounted;
   int             faults;
 
   // Free FIFO contents in order, so a dropped entry names the slot it held
@@ -139,9 +141,10 @@ module gsf_top_slots_chk #(
   initial begin
     ingress_active    = 1'b0;
     egress_active     = 1'b0;
-    reserved_total    = 0;
-    accounting_queued = 0;
-    faults            = 0;
+    reserved_total       = 0;
+    accounting_queued    = 0;
+    arrivals_unaccounted = 0;
+    faults               = 0;
   end
 
   function automatic string ingress_name(input ingress_place_t place);
@@ -448,25 +451,31 @@ module gsf_top_slots_chk #(
         egress_move(int'(rel_desc[`GSF_RD_SLOT]), E_WINDOW, E_REASSEMBLY, "release");
     end
 
-    // Cells reserved and not yet accounted, summed over the grant RAM updates
+    // Cells reserved and not yet accounted, summed over the grant RAM updates.
     // An accounted cell leaves the total only when its event reaches the
-    // update stage, which can be after its slot has gone on to reassembly.
-    // Events still queued are therefore taken off the total before the
-    // comparison with the free slots.
+    // update stage, so events still queued are taken off the total first.
+    // A slot that a reserved cell already holds, in a receiver or in the
+    // resequencer before its accounting event, covers that cell. Slots freed
+    // by reassembly are counted as unreserved before they reach the free
+    // FIFO. Every other reserved cell needs a free data slot in every cycle.
     if (!rst_n || !esched_init_done) begin
       reserved_total = 0;
       accounting_queued = 0;
+      arrivals_unaccounted = 0;
     end else begin
+      // A hand-off has already left the receiver count above
+      for (int link = 0; link < LINKS; link++)
+        if (rx_data_valid[link] && rx_data_ready[link]) arrivals_unaccounted++;
       if (egress_active && reserved_total - accounting_queued > int'(ebuf_free) +
-          egress_count[E_RECEIVER] + egress_count[E_WINDOW] + int'(out_free_queued) +
+          egress_count[E_RECEIVER] + arrivals_unaccounted + int'(out_free_queued) +
           int'(disc_free_queued))
         fault($sformatf(
-              "%0d cells reserved (%0d of them accounted, queued) against %0d free slots, %0d in receivers and %0d in windows",
+              "%0d cells reserved (%0d of them accounted, queued) against %0d free slots, %0d in receivers and %0d handed off unaccounted",
               reserved_total,
               accounting_queued,
               ebuf_free,
               egress_count[E_RECEIVER],
-              egress_count[E_WINDOW]
+              arrivals_unaccounted
               ));
       if (grant_update) begin
         held_step = held_after(grant_reserved_after, grant_accounted_after) - int'(grant_held);
@@ -475,6 +484,12 @@ module gsf_top_slots_chk #(
       if (accounting_event) accounting_queued++;
       if (grant_accounting) accounting_queued -= int'(grant_accounting_cells);
       if (reserved_total < 0) fault($sformatf("reserved total %0d below zero", reserved_total));
+
+      // Accounted arrivals and resequencer drops
+      if (accounting_event && !accounting_lost) arrivals_unaccounted--;
+      if (egress_push && int'(egress_push_source) == LINKS) arrivals_unaccounted--;
+      if (arrivals_unaccounted < 0)
+        fault($sformatf("%0d cells handed off unaccounted", arrivals_unaccounted));
     end
   end
 

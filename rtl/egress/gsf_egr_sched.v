@@ -68,6 +68,11 @@ module gsf_egr_sched #(
   localparam UNRES_W = `GSF_SLOT_W + 1;
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam LOST_W = 3;
+
+  // Unreserved slots that no reservation may take, so a free entry lost in
+  // both copies finds one to take
+  localparam [CW:0] LOST_GUARD = 1;
+  localparam [UNRES_W:0] RETRY_GUARD = 1;
   localparam integer LAST_FLOW = FLOWS - 1;
 
   // Grant RAM word: six counts, epoch, sequence base, frozen, no state
@@ -91,11 +96,13 @@ module gsf_egr_sched #(
   localparam FRAC_W = 16;
   localparam BUCKET_W = 17 + FRAC_W;
   localparam [CW-1:0] CREDIT_CELLS = `GSF_CREDIT_CELLS;
+  localparam [CW-1:0] WINDOW_CELLS = `GSF_WINDOW;
 
   localparam OUT_DEPTH = 2;
   localparam OUT_W = FLOW_W + CW + EPOCH_W;
   localparam EVQ_COUNT_W = 7;
   localparam EVQ_DEPTH = 4;
+  localparam CE_DEPTH = 2;
 
   // ----------------------------------------------------------------------------
   // Helpers
@@ -182,6 +189,35 @@ module gsf_egr_sched #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ----------------------------------------------------------------------------
+  // Credit entry input buffer
+  // ----------------------------------------------------------------------------
+  wire                   ce_full;
+  wire                   ce_empty;
+  wire [`GSF_CENT_W-1:0] ce_head;
+  wire                   ce_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(`GSF_CENT_W),
+      .DEPTH(CE_DEPTH)
+  ) u_ce_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ce_in_valid && ce_in_ready),
+      .push_data(ce_in),
+      .full     (ce_full),
+      .pop      (ce_pop),
+      .pop_data (ce_head),
+      .empty    (ce_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ce_in_ready = init_done_reg && !ce_full;
+
+  wire ce_head_valid = !ce_empty;
+
+  // ----------------------------------------------------------------------------
   // State registers
   // ----------------------------------------------------------------------------
   reg [FLOWS-1:0] want_reserve_reg;
@@ -214,6 +250,7 @@ module gsf_egr_sched #(
   reg [EPOCH_W-1:0] s2_epoch_reg;
   reg s2_flag_reg;
   reg [WORD_W-1:0] s2_word_reg;
+  reg [CW-1:0] s2_lent_reg;
 
   // Stage S3: the written word, the flow wants and the blocked reservation
   reg last_valid_reg;
@@ -227,6 +264,7 @@ module gsf_egr_sched #(
   reg [CW-1:0] last_taken_reg;
   reg [CW-1:0] last_release_reg;
   reg [CW-1:0] last_shaper_reg;
+  reg [CW-1:0] last_lent_reg;
 
   // Grant output FIFO
   wire out_full;
@@ -258,14 +296,22 @@ module gsf_egr_sched #(
   wire small_bucket = (cfg_shaper_burst < 16'd8);
   wire bucket_negative = bucket_reg[BUCKET_W-1];
   wire [15:0] tokens = bucket_negative ? 16'd0 : bucket_reg[BUCKET_W-2:FRAC_W];
-  wire [15:0] token_limit = small_bucket ? 16'd8 : tokens;
   wire tokens_ok = !shaper_on || (!bucket_negative && (small_bucket || (tokens >= 16'd8)));
 
+  // A grant op takes the tokens it may use out of the bucket in S1 and
+  // gives back the part not granted in S3, so the bucket is below its cap
+  // while the op is in flight and keeps every token that arrives. A bucket
+  // below one credit lends a whole credit and can go negative by the excess.
+  wire s1_grant = s1_valid_reg && (s1_op_reg == OP_GRANT);
+  wire [CW-1:0] token_cells = (tokens > {1'b0, WINDOW_CELLS}) ? WINDOW_CELLS : tokens[CW-1:0];
+  wire [CW-1:0] shaper_lent = (!s1_grant || !shaper_on) ? {CW{1'b0}}
+                            : small_bucket ? CREDIT_CELLS : token_cells;
+
   // Credit entry decode
-  wire [`GSF_NODE_W-1:0] in_peer = ce_in[`GSF_CE_PEER];
-  wire [`GSF_CLASS_W-1:0] in_class = ce_in[`GSF_CE_CLASS];
-  wire [2:0] in_type = ce_in[`GSF_CE_TYPE];
-  wire [CW-1:0] in_count = ce_in[`GSF_CE_COUNT];
+  wire [`GSF_NODE_W-1:0] in_peer = ce_head[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] in_class = ce_head[`GSF_CE_CLASS];
+  wire [2:0] in_type = ce_head[`GSF_CE_TYPE];
+  wire [CW-1:0] in_count = ce_head[`GSF_CE_COUNT];
   wire in_peer_ok = ({1'b0, in_peer} < NODE_LIMIT);
   wire in_class_ok = ({1'b0, in_class} < CLASS_LIMIT);
   wire in_freeze = (in_type == `GSF_ET_FREEZE);
@@ -304,10 +350,10 @@ module gsf_egr_sched #(
   wire events_pending = acct_head_valid || leave_head_valid;
   wire take_acct = acct_head_valid && (!leave_head_valid || !event_turn_reg);
   wire take_leave = leave_head_valid && !take_acct;
-  wire take_ce = init_done_reg && !events_pending && ce_in_valid;
-  wire slot_free = init_done_reg && !events_pending && !ce_in_valid;
+  wire take_ce = init_done_reg && !events_pending && ce_head_valid;
+  wire slot_free = init_done_reg && !events_pending && !ce_head_valid;
   wire retry_go = slot_free && blocked_reg && cfg_enable && !in_flight[blocked_flow_reg]
-               && ({4'd0, blocked_need_reg} <= unreserved_reg);
+               && (({5'd0, blocked_need_reg} + RETRY_GUARD) <= {1'b0, unreserved_reg});
   // One reservation op at a time, so a pick sees the wants and any block
   // left by the op ahead. A flow busy with another op stays a candidate,
   // because skipping it would let a source of its class reserve twice first.
@@ -392,8 +438,8 @@ module gsf_egr_sched #(
         s0_op    = in_op;
         s0_flow  = in_flow;
         s0_count = in_count;
-        s0_seq   = ce_in[`GSF_CE_SEQ];
-        s0_epoch = ce_in[`GSF_CE_EPOCH];
+        s0_seq   = ce_head[`GSF_CE_SEQ];
+        s0_epoch = ce_head[`GSF_CE_EPOCH];
         s0_flag  = in_count[CW-1];
       end else if (retry_go) begin
         s0_valid = 1'b1;
@@ -415,9 +461,9 @@ module gsf_egr_sched #(
     end
   end
 
-  assign acct_take   = init_done_reg && take_acct;
-  assign leave_take  = init_done_reg && take_leave;
-  assign ce_in_ready = take_ce && in_last;
+  assign acct_take  = init_done_reg && take_acct;
+  assign leave_take = init_done_reg && take_leave;
+  assign ce_pop     = take_ce && in_last;
 
   // ----------------------------------------------------------------------------
   // Grant RAM
@@ -501,6 +547,7 @@ module gsf_egr_sched #(
     s2_epoch_reg <= s1_epoch_reg;
     s2_flag_reg  <= s1_flag_reg;
     s2_word_reg  <= s1_word;
+    s2_lent_reg  <= shaper_lent;
   end
 
   // ----------------------------------------------------------------------------
@@ -522,6 +569,8 @@ module gsf_egr_sched #(
   wire after_want_reserve;
   wire after_want_grant;
   wire [CW:0] unreserved_left;
+  wire [CW:0] reservable = (unreserved_left > LOST_GUARD) ? (unreserved_left - LOST_GUARD)
+                                                          : {(CW + 1) {1'b0}};
 
   // A reservation blocked one stage ahead already holds back the others
   wire block_ahead = last_valid_reg && last_block_reg;
@@ -538,9 +587,9 @@ module gsf_egr_sched #(
       .epoch        (s2_epoch_reg),
       .flag         (s2_flag_reg),
       .held_back    (held_back),
-      .unreserved   (unreserved_left[UNRES_W-1:0]),
+      .unreserved   (reservable[UNRES_W-1:0]),
       .shaper_on    (shaper_on),
-      .tokens       (token_limit),
+      .tokens       ({1'b0, s2_lent_reg}),
       .class_credits(grant_credits_left),
       .new_word     (s2_new_word),
       .need         (need),
@@ -558,9 +607,26 @@ module gsf_egr_sched #(
       .owed_cells   (owed_cells)
   );
 
-  assign mark_valid = s2_valid_reg && (s2_op_reg == OP_STATE);
-  assign mark_flow  = s2_flow_reg;
-  assign mark_cells = owed_cells;
+  reg              mark_valid_reg;
+  reg [FLOW_W-1:0] mark_flow_reg;
+  reg [ SEQ_W-1:0] mark_cells_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_reg <= 1'b0;
+    end else begin
+      mark_valid_reg <= s2_valid_reg && (s2_op_reg == OP_STATE);
+    end
+  end
+
+  always @(posedge clk) begin
+    mark_flow_reg  <= s2_flow_reg;
+    mark_cells_reg <= owed_cells;
+  end
+
+  assign mark_valid = mark_valid_reg;
+  assign mark_flow  = mark_flow_reg;
+  assign mark_cells = mark_cells_reg;
 
   always @(*) begin
     out_push      = grant_out && s2_valid_reg;
@@ -660,17 +726,22 @@ module gsf_egr_sched #(
   // The space counts of an op are applied in S3. Until then the op behind
   // it sees unreserved space less the cells that S3 takes, so a reservation
   // never counts the same space twice.
+  wire [7:0] reserve_next = s2_valid_reg ? reserve_cells[7:0] : 8'd0;
+  wire [CW-1:0] taken_next = s2_valid_reg ? taken_cells : {CW{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reserve_reg <= 8'd0;
       last_taken_reg   <= {CW{1'b0}};
       last_release_reg <= {CW{1'b0}};
       last_shaper_reg  <= {CW{1'b0}};
+      last_lent_reg    <= {CW{1'b0}};
     end else begin
-      last_reserve_reg <= s2_valid_reg ? reserve_cells[7:0] : 8'd0;
-      last_taken_reg   <= s2_valid_reg ? taken_cells : {CW{1'b0}};
+      last_reserve_reg <= reserve_next;
+      last_taken_reg   <= taken_next;
       last_release_reg <= s2_valid_reg ? release_cells : {CW{1'b0}};
       last_shaper_reg  <= s2_valid_reg ? shaper_cells : {CW{1'b0}};
+      last_lent_reg    <= (s2_valid_reg && (s2_op_reg == OP_GRANT)) ? s2_lent_reg : {CW{1'b0}};
     end
   end
 
@@ -694,6 +765,7 @@ module gsf_egr_sched #(
   wire [LOST_W:0] lost_left = !unreserved_floor ? {(LOST_W + 1) {1'b0}} :
                               lost_short ? shortfall[LOST_W:0] : lost_cells;
 
+  wire [LOST_W-1:0] lost_owed_next = lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
   assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
                                             : (unreserved_held - unreserved_down);
 
@@ -703,25 +775,40 @@ module gsf_egr_sched #(
       lost_owed_reg  <= {LOST_W{1'b0}};
     end else begin
       unreserved_reg <= unreserved_sum[UNRES_W-1:0];
-      lost_owed_reg  <= lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+      lost_owed_reg  <= lost_owed_next;
     end
   end
 
-  assign unreserved = unreserved_left[UNRES_W-1:0];
+  // The output is the space that the reservation of the next cycle sees,
+  // less a free entry lost in that cycle
+  reg [UNRES_W-1:0] unreserved_out_reg;
+  wire [       CW:0] unreserved_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next}
+                                     + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_next};
+  wire [       CW:0] unreserved_next = (unreserved_sum < unreserved_ahead) ? {(CW + 1) {1'b0}}
+                                     : (unreserved_sum - unreserved_ahead);
 
-  // A bucket below one credit is charged a whole credit in S1 of the grant
-  // op and gets back the part not granted in S3. Charged in S3 alone, it
-  // would sit at its cap while the op is in flight and drop the tokens that
-  // arrive. A change of SHAPER_BURST across 8 with a grant op in flight
-  // moves the bucket by one credit at most once.
-  wire [CW-1:0] shaper_lent = (small_bucket && s1_valid_reg && (s1_op_reg == OP_GRANT))
-                            ? CREDIT_CELLS : {CW{1'b0}};
-  wire [CW-1:0] shaper_back = (small_bucket && last_grant_reg) ? CREDIT_CELLS : {CW{1'b0}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unreserved_out_reg <= DATA_CELLS[UNRES_W-1:0];
+    end else begin
+      unreserved_out_reg <= unreserved_next[UNRES_W-1:0];
+    end
+  end
+
+  assign unreserved = unreserved_out_reg;
+
+  wire [CW-1:0] shaper_back = last_lent_reg;
+
+  // While a flow waits for a grant the cap is one credit higher, so the
+  // tokens that arrive while the grant op waits for its turn are held
+  wire shaper_hold = cfg_enable && (|want_grant_reg);
 
   // A depth of zero is taken as one, because a bucket capped at zero drops
   // tokens before every grant
   wire [15:0] burst_cells = (cfg_shaper_burst == 16'd0) ? 16'd1 : cfg_shaper_burst;
-  wire [BUCKET_W-1:0] bucket_cap = {1'b0, burst_cells, {FRAC_W{1'b0}}};
+  wire [16:0] held_cells = {1'b0, burst_cells} + {13'd0, shaper_hold, 3'b000};
+  wire [15:0] cap_cells = held_cells[16] ? 16'hffff : held_cells[15:0];
+  wire [BUCKET_W-1:0] bucket_cap = {1'b0, cap_cells, {FRAC_W{1'b0}}};
   wire [BUCKET_W-1:0] bucket_floor = {{(BUCKET_W - FRAC_W - 3) {1'b1}}, 3'b000, {FRAC_W{1'b0}}};
   wire [CW-1:0] shaper_taken = last_shaper_reg;
   wire [BUCKET_W:0] bucket_fill = {bucket_reg[BUCKET_W-1], bucket_reg}
@@ -824,7 +911,17 @@ module gsf_egr_sched #(
     {{(`GSF_NODE_W - NODE_IW) {1'b0}}, out_source}
   };
 
-  assign ev_grant = ce_out_valid && ce_out_ready;
+  reg ev_grant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_grant_reg <= 1'b0;
+    end else begin
+      ev_grant_reg <= ce_out_valid && ce_out_ready;
+    end
+  end
+
+  assign ev_grant = ev_grant_reg;
   assign ev_reserve_wait = block_start;
 
   // Kept for the bound checker
@@ -845,7 +942,7 @@ module gsf_egr_sched #(
   wire unused_credits = &{1'b0, reserve_credits};
   wire unused_ok = &{
     1'b0, ram_rd_corr, out_full, unused_checked, unused_need, unused_credits,
-    unreserved_left[CW:UNRES_W]
+    unreserved_left[CW:UNRES_W], reservable[CW:UNRES_W], unreserved_next[CW:UNRES_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -219,7 +219,7 @@ module tb_egr_sched;
   int     m_span_left       [  FLOWS];
   int     m_sum_held;
   int     pending_ce        [      $];  // accepted entries waiting for the compute stage
-  int     pending_at        [      $];
+  int     pending_ops       [      $];  // ops still to come, 0 before the first
   int     grant_cells_total;
   int     class_cells       [CLASSES];
   int     source_cells      [  NODES];
@@ -388,14 +388,25 @@ module tb_egr_sched;
       if (unreserved > DATA_CELLS) fail("unreserved above the data pool");
       if (dut.queue_overflow) fail("accounting queue overflow");
 
-      // Entries reach the compute stage two cycles after acceptance
-      while (pending_at.size() > 0 && pending_at[0] <= cycle) begin
-        apply_entry(pending_ce[0], pending_ce[1], pending_ce[2], pending_ce[3]);
-        void'(pending_ce.pop_front());
-        void'(pending_ce.pop_front());
-        void'(pending_ce.pop_front());
-        void'(pending_ce.pop_front());
-        void'(pending_at.pop_front());
+      // Entries are applied in order when their first op reaches the
+      // compute stage. A FREEZE takes one op per class.
+      if (dut.s2_valid_reg && (dut.s2_op_reg inside {4'd2, 4'd3, 4'd7, 4'd8, 4'd9})) begin
+        if (pending_ops.size() == 0) begin
+          fail("credit entry op with no entry accepted");
+        end else begin
+          if (pending_ops[0] == 0) begin
+            apply_entry(pending_ce[0], pending_ce[1], pending_ce[2], pending_ce[3]);
+            pending_ops[0] = (pending_ce[1] == 3) ? CLASSES : 1;
+          end
+          pending_ops[0]--;
+          if (pending_ops[0] == 0) begin
+            void'(pending_ce.pop_front());
+            void'(pending_ce.pop_front());
+            void'(pending_ce.pop_front());
+            void'(pending_ce.pop_front());
+            void'(pending_ops.pop_front());
+          end
+        end
       end
       if (ce_in_valid && ce_in_ready) begin
         ce_taken = 1;
@@ -403,7 +414,7 @@ module tb_egr_sched;
         pending_ce.push_back(ce_kind);
         pending_ce.push_back(ce_count);
         pending_ce.push_back(ce_point);
-        pending_at.push_back(cycle + 2);
+        pending_ops.push_back(0);
       end
 
       // Reservation decisions
@@ -1155,7 +1166,7 @@ module tb_egr_sched;
     leave_q.delete();
     output_q.delete();
     pending_ce.delete();
-    pending_at.delete();
+    pending_ops.delete();
     special_q.delete();
     special_kind_q.delete();
     special_flow_q.delete();

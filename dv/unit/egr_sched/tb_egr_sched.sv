@@ -39,6 +39,7 @@ module tb_egr_sched;
   reg                    leave_valid;
   reg  [     FLOW_W-1:0] leave_flow;
   reg  [            1:0] space_cells;
+  reg                    space_lost;
   wire [  `GSF_SLOT_W:0] unreserved;
   wire                   mark_valid;
   wire [     FLOW_W-1:0] mark_flow;
@@ -76,7 +77,7 @@ module tb_egr_sched;
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
       .space_cells     (space_cells),
-      .space_lost      (1'b0),
+      .space_lost      (space_lost),
       .mark_valid      (mark_valid),
       .mark_flow       (mark_flow),
       .mark_cells      (mark_cells),
@@ -322,6 +323,8 @@ module tb_egr_sched;
   int pkt_fill[FLOWS];
   bit hold_packets;
   int marks_seen;
+  bit lose_next;  // a free entry is lost in the next cycle
+  int leaked;  // slots of free entries lost
 
   task automatic drive_entry();
     int f;
@@ -598,6 +601,14 @@ module tb_egr_sched;
     end
     if (cycle > next_output + output_gap) next_output = cycle;
     space_cells  = pending_space[1:0];
+
+    // A lost free entry leaves the free slots at the end of its cycle
+    if (space_lost) begin
+      free_model = free_model - 1;
+      leaked = leaked + 1;
+    end
+    space_lost = lose_next;
+    lose_next  = 0;
     free_model   = free_model + pending_space;
 
     ce_out_ready = ($urandom_range(9) < 8);
@@ -641,6 +652,8 @@ module tb_egr_sched;
     free_model = DATA_CELLS;
     hold_packets = 0;
     marks_seen = 0;
+    leaked = 0;
+    lose_next = 0;
     grant_cells_total = 0;
     reserve_count = 0;
     reserve_wait_max = 0;
@@ -715,7 +728,8 @@ module tb_egr_sched;
       if (consumed[f] != m_granted[f])
         fail($sformatf("flow %0d consumed %0d of %0d granted", f, consumed[f], m_granted[f]));
     end
-    if (unreserved != DATA_CELLS) fail($sformatf("unreserved %0d after drain", unreserved));
+    if (unreserved != DATA_CELLS - leaked)
+      fail($sformatf("unreserved %0d after drain, %0d slots lost", unreserved, leaked));
   endtask
 
   task automatic start_measure();
@@ -1083,6 +1097,45 @@ module tb_egr_sched;
       if (pkt_fill[src*CLASSES] != 0) fail($sformatf("packet of source %0d did not end", src));
   endtask
 
+  // Six sources hold 990 of the 992 data slots reserved, and a seventh asks
+  // for the last 2. A free entry lost in both copies must then find an
+  // unreserved slot to take, so that reservations never exceed the free
+  // slots. The monitor checks that in every cycle.
+  task automatic scenario_lost_free();
+    int small_flow;
+    small_flow = 6 * CLASSES + 1;
+    for (int src = 0; src < 6; src++) begin
+      hold_send[src*CLASSES] = 1;
+      enqueue(src * CLASSES, 165);
+    end
+    run_cycles(400);
+    for (int src = 0; src < 6; src++)
+      if (m_reserved[src*CLASSES] != 165) fail($sformatf("source %0d not reserved", src));
+    hold_send[small_flow] = 1;
+    enqueue(small_flow, 2);
+    run_cycles(200);
+    $display("INFO %0d unreserved with 990 cells reserved, %0d reserved for the 2-cell request",
+             unreserved, m_reserved[small_flow]);
+    if (unreserved + m_reserved[small_flow] != 2)
+      fail($sformatf("unreserved %0d with %0d reserved for the 2-cell request", unreserved,
+                     m_reserved[small_flow]));
+
+    // One entry lost, and a second a few cycles later
+    lose_next = 1;
+    run_cycles(8);
+    $display("INFO %0d unreserved after one lost entry, %0d owed", unreserved, dut.lost_owed_reg);
+    lose_next = 1;
+    run_cycles(8);
+    $display("INFO %0d unreserved after two lost entries, %0d owed", unreserved,
+             dut.lost_owed_reg);
+    if (dut.lost_owed_reg != 0) fail($sformatf("%0d lost cells owed", dut.lost_owed_reg));
+
+    // The sources send, and the 2-cell request is reserved once space frees
+    for (int f = 0; f < n_flows; f++) hold_send[f] = 0;
+    drain(40000);
+    if (m_reserved[small_flow] != 2) fail("2-cell request not reserved after the drain");
+  endtask
+
   task automatic scenario_resync();
     int f;
     int g;
@@ -1222,6 +1275,7 @@ module tb_egr_sched;
     leave_valid = 0;
     leave_flow = 0;
     space_cells = 0;
+    space_lost = 0;
     ce_turn = 0;
     ce_taken = 0;
     send_turn = 0;
@@ -1247,6 +1301,7 @@ module tb_egr_sched;
       "return":  scenario_return();
       "resync":  scenario_resync();
       "jumbo_resync": scenario_jumbo_resync();
+      "lost_free": scenario_lost_free();
       "reset":   scenario_reset();
       default:   fail({"unknown scenario ", scenario});
     endcase

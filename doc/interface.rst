@@ -904,9 +904,9 @@ least one in two cycles otherwise, so it refills faster than the receivers
 can start cells (one per receiver in 16 cycles). Staged slots count as free
 data slots. Because grants never exceed the free data slots, a granted data
 cell always finds a staged slot. A data cell is dropped as ``NO_SLOT`` only
-when it was sent without a grant, when it finds the hand-off full, or when
-a free FIFO entry was lost to a double-bit error in both copies (section
-11.3) while no unreserved space was left. Control slots are taken from the
+when it was sent without a grant or when it finds the hand-off full. A free
+FIFO entry lost to a double-bit error in both copies (section 11.3) takes a
+slot that no reservation holds (section 7.2). Control slots are taken from the
 control pool in advance, one for each receiver. A receiver reports the
 control slot it used from a register in the cycle after word 0, and the
 pool gives it the next one at least two cycles later.
@@ -1333,7 +1333,19 @@ gives its change on each event.
      - None
    * - Egress free FIFO entry dropped as uncorrectable in both copies
        (section 11.3)
-     - - 1, taken from later increases while the counter is at zero
+     - - 1
+
+A reservation never takes the last slot of unreserved free space, so the
+counter is at least 1 after every reservation. A free FIFO entry lost in
+both copies takes one from the counter in the cycle it is dropped, which is
+the slot that no reservation holds. The sum over flows of Rf - Af therefore
+stays within the free data slots in every cycle, and no granted cell is
+dropped for want of a slot. A loss that finds the counter already at zero
+(a second loss, or a cell with no reservation, before any slot is freed) is
+owed, at most 7 cells, and taken from the next increases. Until then the
+sum can exceed the free data slots by the cells owed.
+``EBUF_UNRESERVED`` reads the counter as the reservation of the next cycle
+sees it.
 
 A duplicate, stale or beyond-window cell is never counted in Af, and its
 slot goes back to the free FIFO without changing the counter. A cell
@@ -1348,7 +1360,7 @@ output or discard gives it back.
 A flow needs a reservation when Df is newer than Rf. The egress reserves the
 whole difference Df - Rf in one step, which is whole packets and at most
 192 cells beyond the cells granted, and only when unreserved free space
-covers it. A difference above 192 cells is reserved as 192. The next flow to
+exceeds it by at least one cell (section 7.2). A difference above 192 cells is reserved as 192. The next flow to
 reserve is picked by class, round-robin over the classes with up to
 ``WEIGHT`` picks per visit (zero counts as one), and then round-robin over
 the sources within the class. A class with no flow to reserve at its turn
@@ -1373,12 +1385,18 @@ most 64, when the port shaper allows a grant, and when the class has k
 credits of weight left in its current visit.
 
 One grant entry covers the largest k that these allow, and one grant is
-decided at a time. The shaper adds ``SHAPER_RATE`` / 65,536 cells of tokens
-per cycle up to ``SHAPER_BURST`` cells. It allows a grant while it holds at
-least 8 cells of tokens, and a grant removes g cells. When ``SHAPER_BURST``
-is below 8 (zero counts as one), it allows a grant with k = 1 while its
-tokens are not below zero, and that grant can take them down to 8 cells below
-zero, so the long-term grant rate is still ``SHAPER_RATE``. A
+decided at a time. The shaper is a token bucket that adds ``SHAPER_RATE`` /
+65,536 cells of tokens per cycle. It allows a grant while it holds at least
+8 cells of tokens. A grant takes the tokens it may use (at most 64 cells)
+when it is decided and gives back at once the part it did not grant, so it
+removes exactly g cells. When ``SHAPER_BURST`` is below 8 (zero counts as
+one), the shaper allows a grant with k = 1 while its tokens are not below
+zero, and that grant can take them down to 8 cells below zero. The bucket
+holds at most ``SHAPER_BURST`` cells of tokens while no flow can be granted,
+and ``SHAPER_BURST`` + 8 cells while a flow can be granted and its grant
+waits for its turn. No token is dropped while a grant waits, so with flows
+kept ready to be granted the cells granted in any interval of T cycles are
+within ``SHAPER_BURST`` + 8 cells of T x ``SHAPER_RATE`` / 65,536. A
 ``SHAPER_RATE`` of zero turns the shaper off.
 The classes with a grantable flow are visited round-robin with up to
 ``WEIGHT`` credits per visit, where a short last grant counts as one credit,
@@ -2078,7 +2096,8 @@ The fields of the control and status registers are given in this table.
    * - ``EBUF_UNRESERVED``
      - 11:0
      - RO
-     - Unreserved egress free space (section 7.2)
+     - Unreserved egress free space as the next reservation sees it
+       (section 7.2)
 
 The three space registers read zero until ``STATUS.INIT_DONE`` is set.
 

@@ -507,6 +507,11 @@ covers.
      - Six sources at 152 of 165 cells of a jumbo packet with 80 slots free,
        then a resync: the opening reservations let every packet end
      - Section 7.8, S11
+   * - ``egr_sched_lost_free``
+     - Two free entries lost in both copies with 990 of 992 data slots
+       reserved and a 2-cell request waiting: reservations stay within the
+       free slots in every cycle and nothing is owed
+     - Sections 7.2, 11.3
    * - ``egr_sched_reset``
      - Reset in mid-traffic, then a clean start
      - Section 10.1

@@ -24,6 +24,8 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .unreserved_wrap(unreserved_wrap),
     .queue_overflow (queue_overflow),
     .reserve_charge (reserve_charge),
+    .reserve_cells  (reserve_cells),
+    .reserve_space  (unreserved_left),
     .blocked        (blocked_reg),
     .blocked_flow   (blocked_flow_reg),
     .compute_flow   (s2_flow_reg),

@@ -25,6 +25,8 @@ module gsf_egr_sched_chk #(
     input logic                   unreserved_wrap,
     input logic                   queue_overflow,
     input logic                   reserve_charge,
+    input logic [           14:0] reserve_cells,
+    input logic [           15:0] reserve_space,
     input logic                   blocked,
     input logic [     FLOW_W-1:0] blocked_flow,
     input logic [     FLOW_W-1:0] compute_flow,
@@ -106,6 +108,13 @@ module gsf_egr_sched_chk #(
   unreserved_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n) !unreserved_wrap)
   else $error("gsf_egr_sched_chk: unreserved wrapped");
+
+  // The last unreserved slot is kept for a free entry lost in both copies
+  reservation_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_charge |-> 16'(reserve_cells) < reserve_space)
+  else $error("gsf_egr_sched_chk: reservation of %0d cells took the last of %0d unreserved",
+              reserve_cells, reserve_space);
 
   no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)

@@ -889,6 +889,77 @@ with ideal clocks and no wire load. The unit was not laid out further.
      - Flow state RAM write-back register to the macro's data input,
        before any hold repair
 
+The egress scheduler now has a registered boundary too. Credit entries
+from the peer controller (``ce_in``) wait in a two-entry buffer, so
+``ce_in_ready`` comes from the buffer's count flops and the initialization
+flag, where it was decoded from the entry's type bits. ``ev_grant``, the state mark (``mark_valid``,
+``mark_flow``, ``mark_cells``) and ``unreserved`` leave from flops, one
+cycle later than before for the event and the mark. ``unreserved`` holds
+the space that the next cycle's reservation sees, so a free entry lost in
+the current cycle no longer reaches it through logic. The shaper's grant
+op takes its tokens into a register in S1, so the compute stage reads the
+token limit from a flop.
+
+Each build of the unit was synthesized from the RTL of commit 2bac424 and
+taken through the first floorplan step of the flow (``make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=<build>
+GSF_UNIT=egr_sched WORK_HOME=$PWD/build/pnr/<build>/egr_sched
+<WORK_HOME>/results/ihp-sg13g2/gsf_egr_sched_<build>/base/2_1_floorplan.odb``),
+which writes ``2_floorplan_final.rpt``. Macro placement and the power grid
+were not run for these figures. The floorplan netlist was then timed in
+OpenROAD at both corners with ideal clocks and no wire parasitics, with
+``find_timing_paths`` per corner and an unconstrained search from
+``[all_inputs -no_clocks]`` to ``[all_outputs]``. The figures are given in
+this table, beside those of commit 18d16af taken the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Figure
+     - Small, 18d16af
+     - Small, 2bac424
+     - Large, 18d16af
+     - Large, 2bac424
+   * - Cells after synthesis
+     - not recorded
+     - 13,473
+     - not recorded
+     - 21,191
+   * - Worst setup slack, slow corner (ns)
+     - -4.333
+     - 2.091
+     - -4.363
+     - 1.816
+   * - Worst setup slack, fast corner (ns)
+     - -1.999
+     - 3.755
+     - -2.001
+     - 3.781
+   * - Input-to-output paths
+     - 14
+     - none
+     - 14
+     - none
+   * - Worst path between registers or macros, slow corner (ns)
+     - not recorded
+     - 5.812 (56 levels)
+     - not recorded
+     - 5.306 (20 levels)
+
+On commit 18d16af every failing path ran from an input port to an output
+port: ``space_lost`` to ``unreserved`` (27 levels), ``ce_in`` to
+``ce_in_ready`` and ``ce_out_ready`` to ``ev_grant``. The compute stage
+reached ``mark_cells`` in 36 levels (-0.449 ns small, -0.470 ns large).
+On commit 2bac424 the worst path of both builds at the slow corner runs
+from ``space_lost`` through the unreserved space update to the
+``unreserved`` output flop (52 levels). The worst path that starts at a
+flop runs from the compute stage's operation (``s2_count_reg``) through
+the reservation decision to the same flop in the small build, and from
+the grant RAM macro's read data through its SECDED decode and the
+forwarding choice into ``s2_word_reg`` in the large build. These figures
+come before placement and say nothing of wires or routing.
+
 6.4 Runs of commit 52a0eb8
 --------------------------
 

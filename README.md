@@ -196,9 +196,8 @@ goals and cover points listed there as known misses.
 | Layout | Layout has been attempted in three rounds, the last on commit 52a0eb8. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. On commit 52a0eb8 `small/ibuf_arb` failed global routing with congestion (2,016 overflow, -8.51 ns setup after clock tree synthesis), and `small/ebuf_arb` (-8.01 ns) and `small/regs` (-2.24 ns, on the input-to-output path from `rst_n` to `cfg_enable_next`) were stopped in global routing. Both buffer arbiters send SRAM read data through SECDED to an output port in one cycle, so their read data must be registered before their layout can meet timing. `link_rx`, `voq_mgr`, `egr_sched`, `peer_ctl`, `reasm` and `seg` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. The registered boundaries of the resequencer, the credit table and the link units, and the shaper change, came later and were not simulated at gate level |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason. With the registered link boundaries and the credit table's input buffer merged, the first failing round is round 0, where only links 1 to 3 reach a cell start within the 200 cycles |
-| Shaper rate with a shallow bucket (`egr_sched_shaper_small_burst_port`, `egr_sched_shaper_credit_depth`) | Tokens above `SHAPER_BURST` are dropped, also while a grant op waits for its turn or is in flight. At the port rate (`SHAPER_RATE` 0x2492) the unit tests grant 5,672 cells in 40,000 cycles against 5,714 with a 1-cell bucket, and 5,128 and 5,632 cells with buckets of 8 and 9 cells. Buckets of 4, 7 and 12 cells at the port rate, and of 0, 1, 4 and 7 cells at half the port rate, are within bounds |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it, and `top_ded_ebuf_output` places one after the reassembly read so that the output read finds it (`ECC_UNCORR` counts it once and every packet arrives). The second test flips check bits only, so the data read equals the data written and the test cannot show a corrupt beat sent as read |
-| Unreserved space after a dropped free entry | A free FIFO entry lost in both copies leaves unreserved space. When the counter is at zero the cell is owed (up to seven) and taken later, and in that window reservations can exceed the free slots by one, so a data cell can then still be dropped as `NO_SLOT`. No test reaches it |
+| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero, after a second loss or a cell with no reservation before any slot is freed, is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. No top-level test drives the loss at low unreserved space |
 | Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run without lost markers. `top_ded_reseq_ready` and `top_ded_reseq_run_end` inject both and fail (listed in `dv/known_issues.list`). The first sees a 165-cell packet lost without a `LOST`, `INCOMPLETE` or `HEADLESS` count and no later packet of the flow delivered, the second a release that skips three sequences without lost markers. Section 11.1 of the interface specification describes this behaviour for these two words, while section 11.3 and the general row for mirrored words allow much less loss, so the specification contradicts itself here |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests: `reseq_rate_half` measures 13 cycles and `reseq_rate` 15 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
@@ -208,7 +207,7 @@ goals and cover points listed there as known misses.
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
 | Flop allocation | The small build has 20,999 flop bits on commit 52a0eb8, counted by Yosys in the synthesis step of `make synth BUILD=small`, within the 24,000 limit (293,011 cells and 84 SRAM macros). The resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The registered boundaries that came later add about 114 flop bits in the link units, 77 in the credit table, 40 in the resequencer and 1 in the shaper, counted from the RTL and not by synthesis |
 | Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
-| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It counts slots in the resequencing windows as cover for reserved cells, which is looser than the rule, and it cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
+| Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
 | Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |

@@ -115,6 +115,41 @@ module gsf_egr_sched #(
     end
   endfunction
 
+  // Space after one cycle's counts, stopped at zero, as {seen, floor, owed,
+  // sum}. Lost cells that find no space stay owed, at most all ones. Seen is
+  // the space that the next cycle's reservation sees.
+  localparam SPACE_W = 2 * (CW + 1) + LOST_W + 1;
+
+  function automatic [SPACE_W-1:0] space_step;
+    input [CW:0] up;
+    input [CW:0] down_kept;
+    input [LOST_W-1:0] owed;
+    input lost;
+    input [CW:0] ahead;
+    reg [CW:0] down;
+    reg floor;
+    reg [CW:0] sum;
+    reg [CW:0] shortfall;
+    reg [LOST_W:0] lost_cells;
+    reg [LOST_W:0] lost_left;
+    reg [LOST_W-1:0] owed_next;
+    reg [CW:0] next_down;
+    reg [CW:0] seen;
+    begin
+      down = down_kept + {{CW{1'b0}}, lost};
+      floor = (up < down);
+      sum = floor ? {(CW + 1) {1'b0}} : (up - down);
+      shortfall = down - up;
+      lost_cells = {1'b0, owed} + {{LOST_W{1'b0}}, lost};
+      lost_left  = !floor ? {(LOST_W + 1) {1'b0}} :
+          (shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells}) ? shortfall[LOST_W:0] : lost_cells;
+      owed_next = lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+      next_down = ahead + {{(CW + 1 - LOST_W) {1'b0}}, owed_next};
+      seen = (sum < next_down) ? {(CW + 1) {1'b0}} : (sum - next_down);
+      space_step = {seen, floor, owed_next, sum};
+    end
+  endfunction
+
   // ----------------------------------------------------------------------------
   // Initialization
   // ----------------------------------------------------------------------------
@@ -750,24 +785,40 @@ module gsf_egr_sched #(
   // A free entry lost to ECC must leave unreserved space even when it is at
   // zero, or a later reservation could count a slot that no longer exists.
   // The part that finds no room is owed and taken on following cycles.
-  wire [LOST_W:0] lost_cells = {1'b0, lost_owed_reg} + {{LOST_W{1'b0}}, space_lost};
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
   wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
-                              + {{(CW - LOST_W) {1'b0}}, lost_cells};
-  wire unreserved_floor = (unreserved_up < unreserved_down);
-  wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
-                                                : (unreserved_up - unreserved_down);
+                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
-  wire [CW:0] shortfall = unreserved_down - unreserved_up;
-  wire lost_short = shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells};
-  wire [LOST_W:0] lost_left = !unreserved_floor ? {(LOST_W + 1) {1'b0}} :
-                              lost_short ? shortfall[LOST_W:0] : lost_cells;
 
-  wire [LOST_W-1:0] lost_owed_next = lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+  // A reservation does not wait for a loss in its own cycle, which takes
+  // the slot that the reservation leaves
   assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
                                             : (unreserved_held - unreserved_down);
+
+  // Next counts, worked out with and without a loss in this cycle and
+  // chosen by space_lost last, which arrives late in the cycle
+  wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next};
+  wire [SPACE_W-1:0] kept_step = space_step(
+      unreserved_up, unreserved_down, lost_owed_reg, 1'b0, space_ahead
+  );
+  wire [SPACE_W-1:0] lost_step = space_step(
+      unreserved_up, unreserved_down, lost_owed_reg, 1'b1, space_ahead
+  );
+  wire [CW:0] kept_out = kept_step[SPACE_W-1-:CW+1];
+  wire [CW:0] lost_out = lost_step[SPACE_W-1-:CW+1];
+  wire [LOST_W-1:0] kept_owed = kept_step[CW+1+:LOST_W];
+  wire [LOST_W-1:0] lost_owed = lost_step[CW+1+:LOST_W];
+  wire kept_floor = kept_step[CW+1+LOST_W];
+  wire lost_floor = lost_step[CW+1+LOST_W];
+  wire [CW:0] kept_sum = kept_step[CW:0];
+  wire [CW:0] lost_sum = lost_step[CW:0];
+
+  wire unreserved_floor = space_lost ? lost_floor : kept_floor;
+  wire [CW:0] unreserved_sum = space_lost ? lost_sum : kept_sum;
+  wire [LOST_W-1:0] lost_owed_next = space_lost ? lost_owed : kept_owed;
+  wire [CW:0] unreserved_next = space_lost ? lost_out : kept_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -779,13 +830,8 @@ module gsf_egr_sched #(
     end
   end
 
-  // The output is the space that the reservation of the next cycle sees,
-  // less a free entry lost in that cycle
+  // The output is the space that the reservation of the next cycle sees
   reg [UNRES_W-1:0] unreserved_out_reg;
-  wire [       CW:0] unreserved_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next}
-                                     + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_next};
-  wire [       CW:0] unreserved_next = (unreserved_sum < unreserved_ahead) ? {(CW + 1) {1'b0}}
-                                     : (unreserved_sum - unreserved_ahead);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -932,7 +978,8 @@ module gsf_egr_sched #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_checked = &{
-    1'b0, ram_read_error, queue_overflow, unreserved_wrap, new_reserved, new_left, reserve_charge
+    1'b0, ram_read_error, queue_overflow, unreserved_wrap, unreserved_floor, new_reserved, new_left,
+    reserve_charge
   };
 
   // Needs are capped at 192 cells, so their upper bits are zero

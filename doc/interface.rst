@@ -1338,7 +1338,9 @@ gives its change on each event.
 A reservation never takes the last slot of unreserved free space, so the
 counter is at least 1 after every reservation. A free FIFO entry lost in
 both copies takes one from the counter in the cycle it is dropped, which is
-the slot that no reservation holds. The sum over flows of Rf - Af therefore
+the slot that no reservation holds. A reservation decided in that same
+cycle does not wait for the loss, and the two together can leave the
+counter at zero. The sum over flows of Rf - Af therefore
 stays within the free data slots in every cycle, and no granted cell is
 dropped for want of a slot. A loss that finds the counter already at zero
 (a second loss, or a cell with no reservation, before any slot is freed) is

@@ -960,6 +960,21 @@ the grant RAM macro's read data through its SECDED decode and the
 forwarding choice into ``s2_word_reg`` in the large build. These figures
 come before placement and say nothing of wires or routing.
 
+The small unit of commit 2bac424 was then placed (``place`` target instead
+of ``floorplan``, same command otherwise) and timed with
+placement-estimated parasitics (``estimate_parasitics -placement``). It
+missed setup by 0.356 ns at the slow corner on the same path from
+``space_lost`` to the ``unreserved`` flop (42 levels after resizing), and
+met it with 3.327 ns at the fast corner. The worst path from a flop ran
+from ``s2_count_reg`` through the compute stage and the write data's
+SECDED encoder to a grant RAM macro's ``B_DIN`` with 0.466 ns of slack.
+Commit a767a41 therefore works out the space update twice, with and
+without a loss in the cycle, and chooses with ``space_lost`` at the end.
+The reservation of that cycle no longer waits for the loss, which takes
+the slot that the reservation leaves. The floorplan of the small unit of
+commit a767a41, taken as above, reports 2.07 ns of worst setup slack
+(``2_floorplan_final.rpt``). The large unit of that commit was not run.
+
 6.4 Runs of commit 52a0eb8
 --------------------------
 

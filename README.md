@@ -197,7 +197,7 @@ goals and cover points listed there as known misses.
 | Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. The registered boundaries of the resequencer, the credit table and the link units, and the shaper change, came later and were not simulated at gate level |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason. With the registered link boundaries and the credit table's input buffer merged, the first failing round is round 0, where only links 1 to 3 reach a cell start within the 200 cycles |
 | Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it, and `top_ded_ebuf_output` places one after the reassembly read so that the output read finds it (`ECC_UNCORR` counts it once and every packet arrives). The second test flips check bits only, so the data read equals the data written and the test cannot show a corrupt beat sent as read |
-| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero, after a second loss, a reservation in the same cycle or a cell with no reservation before any slot is freed, is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. No top-level test drives the loss at low unreserved space |
+| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero (after an earlier loss, alone or beside a reservation in its cycle, or a cell with no reservation, before any slot is freed) is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. No top-level test drives the loss at low unreserved space |
 | Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run without lost markers. `top_ded_reseq_ready` and `top_ded_reseq_run_end` inject both and fail (listed in `dv/known_issues.list`). The first sees a 165-cell packet lost without a `LOST`, `INCOMPLETE` or `HEADLESS` count and no later packet of the flow delivered, the second a release that skips three sequences without lost markers. Section 11.1 of the interface specification describes this behaviour for these two words, while section 11.3 and the general row for mirrored words allow much less loss, so the specification contradicts itself here |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests: `reseq_rate_half` measures 13 cycles and `reseq_rate` 15 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |

@@ -974,6 +974,13 @@ The reservation of that cycle no longer waits for the loss, which takes
 the slot that the reservation leaves. The floorplan of the small unit of
 commit a767a41, taken as above, reports 2.07 ns of worst setup slack
 (``2_floorplan_final.rpt``). The large unit of that commit was not run.
+Its placement (``3_4_place_resized.odb``, timed as above) misses setup by
+1.704 ns at the slow corner, from ``cfg_shaper_rate`` through the shaper
+enable, the compute stage and the write data's SECDED encoder to a grant
+RAM macro's ``B_DIN`` (44 levels), and meets it with 3.433 ns at the fast
+corner, with no input-to-output path. The grant RAM write and the
+configuration inputs of the compute stage still need a register before the
+unit can be laid out.
 
 6.4 Runs of commit 52a0eb8
 --------------------------

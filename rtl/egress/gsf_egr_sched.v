@@ -68,6 +68,11 @@ module gsf_egr_sched #(
   localparam UNRES_W = `GSF_SLOT_W + 1;
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam LOST_W = 3;
+
+  // Unreserved slots that no reservation may take, so a free entry lost in
+  // both copies finds one to take
+  localparam [CW:0] LOST_GUARD = 1;
+  localparam [UNRES_W:0] RETRY_GUARD = 1;
   localparam integer LAST_FLOW = FLOWS - 1;
 
   // Grant RAM word: six counts, epoch, sequence base, frozen, no state
@@ -91,11 +96,13 @@ module gsf_egr_sched #(
   localparam FRAC_W = 16;
   localparam BUCKET_W = 17 + FRAC_W;
   localparam [CW-1:0] CREDIT_CELLS = `GSF_CREDIT_CELLS;
+  localparam [CW-1:0] WINDOW_CELLS = `GSF_WINDOW;
 
   localparam OUT_DEPTH = 2;
   localparam OUT_W = FLOW_W + CW + EPOCH_W;
   localparam EVQ_COUNT_W = 7;
   localparam EVQ_DEPTH = 4;
+  localparam CE_DEPTH = 2;
 
   // ----------------------------------------------------------------------------
   // Helpers
@@ -105,6 +112,41 @@ module gsf_egr_sched #(
     begin
       onehot       = {FLOWS{1'b0}};
       onehot[flow] = 1'b1;
+    end
+  endfunction
+
+  // Space after one cycle's counts, stopped at zero, as {seen, floor, owed,
+  // sum}. Lost cells that find no space stay owed, at most all ones. Seen is
+  // the space that the next cycle's reservation sees.
+  localparam SPACE_W = 2 * (CW + 1) + LOST_W + 1;
+
+  function automatic [SPACE_W-1:0] space_step;
+    input [CW:0] up;
+    input [CW:0] down_kept;
+    input [LOST_W-1:0] owed;
+    input lost;
+    input [CW:0] ahead;
+    reg [CW:0] down;
+    reg floor;
+    reg [CW:0] sum;
+    reg [CW:0] shortfall;
+    reg [LOST_W:0] lost_cells;
+    reg [LOST_W:0] lost_left;
+    reg [LOST_W-1:0] owed_next;
+    reg [CW:0] next_down;
+    reg [CW:0] seen;
+    begin
+      down = down_kept + {{CW{1'b0}}, lost};
+      floor = (up < down);
+      sum = floor ? {(CW + 1) {1'b0}} : (up - down);
+      shortfall = down - up;
+      lost_cells = {1'b0, owed} + {{LOST_W{1'b0}}, lost};
+      lost_left  = !floor ? {(LOST_W + 1) {1'b0}} :
+          (shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells}) ? shortfall[LOST_W:0] : lost_cells;
+      owed_next = lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+      next_down = ahead + {{(CW + 1 - LOST_W) {1'b0}}, owed_next};
+      seen = (sum < next_down) ? {(CW + 1) {1'b0}} : (sum - next_down);
+      space_step = {seen, floor, owed_next, sum};
     end
   endfunction
 
@@ -182,6 +224,35 @@ module gsf_egr_sched #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ----------------------------------------------------------------------------
+  // Credit entry input buffer
+  // ----------------------------------------------------------------------------
+  wire                   ce_full;
+  wire                   ce_empty;
+  wire [`GSF_CENT_W-1:0] ce_head;
+  wire                   ce_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsf_fifo #(
+      .WIDTH(`GSF_CENT_W),
+      .DEPTH(CE_DEPTH)
+  ) u_ce_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ce_in_valid && ce_in_ready),
+      .push_data(ce_in),
+      .full     (ce_full),
+      .pop      (ce_pop),
+      .pop_data (ce_head),
+      .empty    (ce_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ce_in_ready = init_done_reg && !ce_full;
+
+  wire ce_head_valid = !ce_empty;
+
+  // ----------------------------------------------------------------------------
   // State registers
   // ----------------------------------------------------------------------------
   reg [FLOWS-1:0] want_reserve_reg;
@@ -214,6 +285,7 @@ module gsf_egr_sched #(
   reg [EPOCH_W-1:0] s2_epoch_reg;
   reg s2_flag_reg;
   reg [WORD_W-1:0] s2_word_reg;
+  reg [CW-1:0] s2_lent_reg;
 
   // Stage S3: the written word, the flow wants and the blocked reservation
   reg last_valid_reg;
@@ -227,6 +299,7 @@ module gsf_egr_sched #(
   reg [CW-1:0] last_taken_reg;
   reg [CW-1:0] last_release_reg;
   reg [CW-1:0] last_shaper_reg;
+  reg [CW-1:0] last_lent_reg;
 
   // Grant output FIFO
   wire out_full;
@@ -258,14 +331,22 @@ module gsf_egr_sched #(
   wire small_bucket = (cfg_shaper_burst < 16'd8);
   wire bucket_negative = bucket_reg[BUCKET_W-1];
   wire [15:0] tokens = bucket_negative ? 16'd0 : bucket_reg[BUCKET_W-2:FRAC_W];
-  wire [15:0] token_limit = small_bucket ? 16'd8 : tokens;
   wire tokens_ok = !shaper_on || (!bucket_negative && (small_bucket || (tokens >= 16'd8)));
 
+  // A grant op takes the tokens it may use out of the bucket in S1 and
+  // gives back the part not granted in S3, so the bucket is below its cap
+  // while the op is in flight and keeps every token that arrives. A bucket
+  // below one credit lends a whole credit and can go negative by the excess.
+  wire s1_grant = s1_valid_reg && (s1_op_reg == OP_GRANT);
+  wire [CW-1:0] token_cells = (tokens > {1'b0, WINDOW_CELLS}) ? WINDOW_CELLS : tokens[CW-1:0];
+  wire [CW-1:0] shaper_lent = (!s1_grant || !shaper_on) ? {CW{1'b0}}
+                            : small_bucket ? CREDIT_CELLS : token_cells;
+
   // Credit entry decode
-  wire [`GSF_NODE_W-1:0] in_peer = ce_in[`GSF_CE_PEER];
-  wire [`GSF_CLASS_W-1:0] in_class = ce_in[`GSF_CE_CLASS];
-  wire [2:0] in_type = ce_in[`GSF_CE_TYPE];
-  wire [CW-1:0] in_count = ce_in[`GSF_CE_COUNT];
+  wire [`GSF_NODE_W-1:0] in_peer = ce_head[`GSF_CE_PEER];
+  wire [`GSF_CLASS_W-1:0] in_class = ce_head[`GSF_CE_CLASS];
+  wire [2:0] in_type = ce_head[`GSF_CE_TYPE];
+  wire [CW-1:0] in_count = ce_head[`GSF_CE_COUNT];
   wire in_peer_ok = ({1'b0, in_peer} < NODE_LIMIT);
   wire in_class_ok = ({1'b0, in_class} < CLASS_LIMIT);
   wire in_freeze = (in_type == `GSF_ET_FREEZE);
@@ -304,10 +385,10 @@ module gsf_egr_sched #(
   wire events_pending = acct_head_valid || leave_head_valid;
   wire take_acct = acct_head_valid && (!leave_head_valid || !event_turn_reg);
   wire take_leave = leave_head_valid && !take_acct;
-  wire take_ce = init_done_reg && !events_pending && ce_in_valid;
-  wire slot_free = init_done_reg && !events_pending && !ce_in_valid;
+  wire take_ce = init_done_reg && !events_pending && ce_head_valid;
+  wire slot_free = init_done_reg && !events_pending && !ce_head_valid;
   wire retry_go = slot_free && blocked_reg && cfg_enable && !in_flight[blocked_flow_reg]
-               && ({4'd0, blocked_need_reg} <= unreserved_reg);
+               && (({5'd0, blocked_need_reg} + RETRY_GUARD) <= {1'b0, unreserved_reg});
   // One reservation op at a time, so a pick sees the wants and any block
   // left by the op ahead. A flow busy with another op stays a candidate,
   // because skipping it would let a source of its class reserve twice first.
@@ -392,8 +473,8 @@ module gsf_egr_sched #(
         s0_op    = in_op;
         s0_flow  = in_flow;
         s0_count = in_count;
-        s0_seq   = ce_in[`GSF_CE_SEQ];
-        s0_epoch = ce_in[`GSF_CE_EPOCH];
+        s0_seq   = ce_head[`GSF_CE_SEQ];
+        s0_epoch = ce_head[`GSF_CE_EPOCH];
         s0_flag  = in_count[CW-1];
       end else if (retry_go) begin
         s0_valid = 1'b1;
@@ -415,9 +496,9 @@ module gsf_egr_sched #(
     end
   end
 
-  assign acct_take   = init_done_reg && take_acct;
-  assign leave_take  = init_done_reg && take_leave;
-  assign ce_in_ready = take_ce && in_last;
+  assign acct_take  = init_done_reg && take_acct;
+  assign leave_take = init_done_reg && take_leave;
+  assign ce_pop     = take_ce && in_last;
 
   // ----------------------------------------------------------------------------
   // Grant RAM
@@ -501,6 +582,7 @@ module gsf_egr_sched #(
     s2_epoch_reg <= s1_epoch_reg;
     s2_flag_reg  <= s1_flag_reg;
     s2_word_reg  <= s1_word;
+    s2_lent_reg  <= shaper_lent;
   end
 
   // ----------------------------------------------------------------------------
@@ -522,6 +604,8 @@ module gsf_egr_sched #(
   wire after_want_reserve;
   wire after_want_grant;
   wire [CW:0] unreserved_left;
+  wire [CW:0] reservable = (unreserved_left > LOST_GUARD) ? (unreserved_left - LOST_GUARD)
+                                                          : {(CW + 1) {1'b0}};
 
   // A reservation blocked one stage ahead already holds back the others
   wire block_ahead = last_valid_reg && last_block_reg;
@@ -538,9 +622,9 @@ module gsf_egr_sched #(
       .epoch        (s2_epoch_reg),
       .flag         (s2_flag_reg),
       .held_back    (held_back),
-      .unreserved   (unreserved_left[UNRES_W-1:0]),
+      .unreserved   (reservable[UNRES_W-1:0]),
       .shaper_on    (shaper_on),
-      .tokens       (token_limit),
+      .tokens       ({1'b0, s2_lent_reg}),
       .class_credits(grant_credits_left),
       .new_word     (s2_new_word),
       .need         (need),
@@ -558,9 +642,26 @@ module gsf_egr_sched #(
       .owed_cells   (owed_cells)
   );
 
-  assign mark_valid = s2_valid_reg && (s2_op_reg == OP_STATE);
-  assign mark_flow  = s2_flow_reg;
-  assign mark_cells = owed_cells;
+  reg              mark_valid_reg;
+  reg [FLOW_W-1:0] mark_flow_reg;
+  reg [ SEQ_W-1:0] mark_cells_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_reg <= 1'b0;
+    end else begin
+      mark_valid_reg <= s2_valid_reg && (s2_op_reg == OP_STATE);
+    end
+  end
+
+  always @(posedge clk) begin
+    mark_flow_reg  <= s2_flow_reg;
+    mark_cells_reg <= owed_cells;
+  end
+
+  assign mark_valid = mark_valid_reg;
+  assign mark_flow  = mark_flow_reg;
+  assign mark_cells = mark_cells_reg;
 
   always @(*) begin
     out_push      = grant_out && s2_valid_reg;
@@ -660,17 +761,22 @@ module gsf_egr_sched #(
   // The space counts of an op are applied in S3. Until then the op behind
   // it sees unreserved space less the cells that S3 takes, so a reservation
   // never counts the same space twice.
+  wire [7:0] reserve_next = s2_valid_reg ? reserve_cells[7:0] : 8'd0;
+  wire [CW-1:0] taken_next = s2_valid_reg ? taken_cells : {CW{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reserve_reg <= 8'd0;
       last_taken_reg   <= {CW{1'b0}};
       last_release_reg <= {CW{1'b0}};
       last_shaper_reg  <= {CW{1'b0}};
+      last_lent_reg    <= {CW{1'b0}};
     end else begin
-      last_reserve_reg <= s2_valid_reg ? reserve_cells[7:0] : 8'd0;
-      last_taken_reg   <= s2_valid_reg ? taken_cells : {CW{1'b0}};
+      last_reserve_reg <= reserve_next;
+      last_taken_reg   <= taken_next;
       last_release_reg <= s2_valid_reg ? release_cells : {CW{1'b0}};
       last_shaper_reg  <= s2_valid_reg ? shaper_cells : {CW{1'b0}};
+      last_lent_reg    <= (s2_valid_reg && (s2_op_reg == OP_GRANT)) ? s2_lent_reg : {CW{1'b0}};
     end
   end
 
@@ -679,23 +785,40 @@ module gsf_egr_sched #(
   // A free entry lost to ECC must leave unreserved space even when it is at
   // zero, or a later reservation could count a slot that no longer exists.
   // The part that finds no room is owed and taken on following cycles.
-  wire [LOST_W:0] lost_cells = {1'b0, lost_owed_reg} + {{LOST_W{1'b0}}, space_lost};
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
   wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
-                              + {{(CW - LOST_W) {1'b0}}, lost_cells};
-  wire unreserved_floor = (unreserved_up < unreserved_down);
-  wire [CW:0] unreserved_sum = unreserved_floor ? {(CW + 1) {1'b0}}
-                                                : (unreserved_up - unreserved_down);
+                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
-  wire [CW:0] shortfall = unreserved_down - unreserved_up;
-  wire lost_short = shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells};
-  wire [LOST_W:0] lost_left = !unreserved_floor ? {(LOST_W + 1) {1'b0}} :
-                              lost_short ? shortfall[LOST_W:0] : lost_cells;
 
+  // A reservation does not wait for a loss in its own cycle, which takes
+  // the slot that the reservation leaves
   assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
                                             : (unreserved_held - unreserved_down);
+
+  // Next counts, worked out with and without a loss in this cycle and
+  // chosen by space_lost last, which arrives late in the cycle
+  wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next};
+  wire [SPACE_W-1:0] kept_step = space_step(
+      unreserved_up, unreserved_down, lost_owed_reg, 1'b0, space_ahead
+  );
+  wire [SPACE_W-1:0] lost_step = space_step(
+      unreserved_up, unreserved_down, lost_owed_reg, 1'b1, space_ahead
+  );
+  wire [CW:0] kept_out = kept_step[SPACE_W-1-:CW+1];
+  wire [CW:0] lost_out = lost_step[SPACE_W-1-:CW+1];
+  wire [LOST_W-1:0] kept_owed = kept_step[CW+1+:LOST_W];
+  wire [LOST_W-1:0] lost_owed = lost_step[CW+1+:LOST_W];
+  wire kept_floor = kept_step[CW+1+LOST_W];
+  wire lost_floor = lost_step[CW+1+LOST_W];
+  wire [CW:0] kept_sum = kept_step[CW:0];
+  wire [CW:0] lost_sum = lost_step[CW:0];
+
+  wire unreserved_floor = space_lost ? lost_floor : kept_floor;
+  wire [CW:0] unreserved_sum = space_lost ? lost_sum : kept_sum;
+  wire [LOST_W-1:0] lost_owed_next = space_lost ? lost_owed : kept_owed;
+  wire [CW:0] unreserved_next = space_lost ? lost_out : kept_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -703,25 +826,35 @@ module gsf_egr_sched #(
       lost_owed_reg  <= {LOST_W{1'b0}};
     end else begin
       unreserved_reg <= unreserved_sum[UNRES_W-1:0];
-      lost_owed_reg  <= lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+      lost_owed_reg  <= lost_owed_next;
     end
   end
 
-  assign unreserved = unreserved_left[UNRES_W-1:0];
+  // The output is the space that the reservation of the next cycle sees
+  reg [UNRES_W-1:0] unreserved_out_reg;
 
-  // A bucket below one credit is charged a whole credit in S1 of the grant
-  // op and gets back the part not granted in S3. Charged in S3 alone, it
-  // would sit at its cap while the op is in flight and drop the tokens that
-  // arrive. A change of SHAPER_BURST across 8 with a grant op in flight
-  // moves the bucket by one credit at most once.
-  wire [CW-1:0] shaper_lent = (small_bucket && s1_valid_reg && (s1_op_reg == OP_GRANT))
-                            ? CREDIT_CELLS : {CW{1'b0}};
-  wire [CW-1:0] shaper_back = (small_bucket && last_grant_reg) ? CREDIT_CELLS : {CW{1'b0}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unreserved_out_reg <= DATA_CELLS[UNRES_W-1:0];
+    end else begin
+      unreserved_out_reg <= unreserved_next[UNRES_W-1:0];
+    end
+  end
+
+  assign unreserved = unreserved_out_reg;
+
+  wire [CW-1:0] shaper_back = last_lent_reg;
+
+  // While a flow waits for a grant the cap is one credit higher, so the
+  // tokens that arrive while the grant op waits for its turn are held
+  wire shaper_hold = cfg_enable && (|want_grant_reg);
 
   // A depth of zero is taken as one, because a bucket capped at zero drops
   // tokens before every grant
   wire [15:0] burst_cells = (cfg_shaper_burst == 16'd0) ? 16'd1 : cfg_shaper_burst;
-  wire [BUCKET_W-1:0] bucket_cap = {1'b0, burst_cells, {FRAC_W{1'b0}}};
+  wire [16:0] held_cells = {1'b0, burst_cells} + {13'd0, shaper_hold, 3'b000};
+  wire [15:0] cap_cells = held_cells[16] ? 16'hffff : held_cells[15:0];
+  wire [BUCKET_W-1:0] bucket_cap = {1'b0, cap_cells, {FRAC_W{1'b0}}};
   wire [BUCKET_W-1:0] bucket_floor = {{(BUCKET_W - FRAC_W - 3) {1'b1}}, 3'b000, {FRAC_W{1'b0}}};
   wire [CW-1:0] shaper_taken = last_shaper_reg;
   wire [BUCKET_W:0] bucket_fill = {bucket_reg[BUCKET_W-1], bucket_reg}
@@ -824,7 +957,17 @@ module gsf_egr_sched #(
     {{(`GSF_NODE_W - NODE_IW) {1'b0}}, out_source}
   };
 
-  assign ev_grant = ce_out_valid && ce_out_ready;
+  reg ev_grant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_grant_reg <= 1'b0;
+    end else begin
+      ev_grant_reg <= ce_out_valid && ce_out_ready;
+    end
+  end
+
+  assign ev_grant = ev_grant_reg;
   assign ev_reserve_wait = block_start;
 
   // Kept for the bound checker
@@ -835,7 +978,8 @@ module gsf_egr_sched #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_checked = &{
-    1'b0, ram_read_error, queue_overflow, unreserved_wrap, new_reserved, new_left, reserve_charge
+    1'b0, ram_read_error, queue_overflow, unreserved_wrap, unreserved_floor, new_reserved, new_left,
+    reserve_charge
   };
 
   // Needs are capped at 192 cells, so their upper bits are zero
@@ -845,7 +989,7 @@ module gsf_egr_sched #(
   wire unused_credits = &{1'b0, reserve_credits};
   wire unused_ok = &{
     1'b0, ram_rd_corr, out_full, unused_checked, unused_need, unused_credits,
-    unreserved_left[CW:UNRES_W]
+    unreserved_left[CW:UNRES_W], reservable[CW:UNRES_W], unreserved_next[CW:UNRES_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

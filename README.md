@@ -89,7 +89,9 @@ These work in the RTL and are covered by the tests named in the test plan
   buffer-full drops counted per cause.
 - Per-VOQ linked lists in single-port SRAM, VOQ state on two-port SRAM,
   mirrored pointers repaired from the good copy, one read-modify-write
-  pipeline per state RAM with forwarding.
+  pipeline per state RAM with forwarding. Every VOQ manager request other
+  than the dequeue enters through a buffer with a registered ready, so the
+  segmenter's hand-over no longer waits on the scheduler's pick.
 - Flush at a packet boundary: a started packet is sent to its end, the
   flushed demand is given up once, the granted count is raised to the
   demand, and a later grant adds no balance.
@@ -110,6 +112,13 @@ These work in the RTL and are covered by the tests named in the test plan
   whose buffer read was uncorrectable. Reserved bits of idle words and link
   control words are ignored. The shared replay RAM registers its grant and
   the read data it returns, and the transmitter's events leave from flops.
+  The LCW request and done handshake between a receiver and its
+  transmitter is registered on both sides and takes a second request while
+  one is reported, and the transmitter keeps up to two buffer reads in
+  flight from registered state.
+- Ingress buffer arbiter with registered read data and holding registers
+  for writes (two for the segmenter, one for the peer controller), so every
+  answer and every ready leaves a flop.
 - CRC-8, CRC-16 and CRC-32 as XOR reductions over constant masks computed
   at elaboration, with no bit-serial chain.
 - Egress resequencer with 64-entry windows, a five-stage flow-state
@@ -117,18 +126,26 @@ These work in the RTL and are covered by the tests named in the test plan
   timers in RAM and a set-A operation for resync. Released runs wait in a
   ready queue in mirrored RAM that holds each flow at most once, so an
   arrival never waits on the release side, and every resequencer RAM is
-  written during initialization.
+  written during initialization. A ready-queue word or a run end lost in
+  both copies is rebuilt from a mirrored copy of each flow's run start, so
+  the flow goes on releasing in order with no cell lost.
 - A stage of free egress data slots shared by every link receiver, so a
   slot taken in advance never waits in an idle receiver while another
-  receiver's granted cell finds none.
+  receiver's granted cell finds none. Returned slots wait in holding
+  registers, so the stage's readies come from flops.
 - Reassembly at up to one released cell per cycle, with the egress buffer
-  in four banks by half and slot parity, the CRC-32 check and discard of bad, incomplete and
+  in four banks by half and slot parity, queued buffer reads answered from
+  registered read data two cycles after the request, the CRC-32 check and discard of bad, incomplete and
   headless packets, and AXI4-Stream output from a two-entry skid buffer
   that never drops under backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
   free-space accounting, the window span rule, port shaper, class weights,
   source round-robin, reservation order that cannot starve a large request,
-  grant refresh, and the opening reservation carried into a new epoch.
+  grant refresh, and the opening reservation carried into a new epoch. A
+  grant op takes its shaper tokens when it enters the pipeline and gives
+  back what it does not use, so no token is lost at the bucket's cap, and a
+  reservation leaves one slot of unreserved space for a free FIFO entry
+  lost in both copies.
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, the waiting opcodes of each peer taken in turn
   so every message leaves within five cells to its peer, control cells
@@ -141,7 +158,7 @@ These work in the RTL and are covered by the tests named in the test plan
   small build, one in the large). A control cell that finds it full is
   discarded and counted as `CTRL_DROP`, and the protocol's refresh repairs
   its content, so data cells never wait behind control cells.
-- APB4 register file with one wait state on every read, saturating counters
+- APB4 register file with two wait states on every read, saturating counters
   in SECDED RAM, interrupts and link state machines. Every output port of
   the block (`s_axis_tready`, `m_axis_*`, the APB read data and response,
   `irq`, `pcs_tx_*`) is driven from a flop.

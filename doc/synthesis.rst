@@ -1378,14 +1378,10 @@ read data and runs through the SECDED decoder to an output port
 egress buffer arbiter), which has half the period as its budget. The macro's
 clock-to-output delay and the decoder do not fit that budget, so the read
 data must be registered inside the unit before it leaves, which adds a
-cycle to every buffer read. Section 6.6 gives that change for the ingress
-buffer arbiter. The egress buffer arbiter has not been changed. The register
-
-cycle to every buffer read. The egress buffer arbiter has since been
-changed in this way (section 6.6), and the ingress one has not. The register
-file's worst path runs from the input ``rst_n`` to the output
-``cfg_enable_next``, an input-to-output path that is now cut by a flop
-(section 6.6).
+cycle to every buffer read. Sections 6.7 and 6.8 give that change for the
+ingress and the egress buffer arbiter. The register file's worst path runs
+from the input ``rst_n`` to the output ``cfg_enable_next``, an
+input-to-output path that is now cut by a flop (section 6.6).
 The runs were stopped to leave the machine to the CI run.
 
 6.5 Earlier runs of commit 6076ba3
@@ -1575,7 +1571,7 @@ about half an hour on the shared machine. A layout of ``small/regs`` was
 started from commit 39c8ff0 with ``make pnr PNR_RUNS="small/regs"
 FLOW_CORES=1`` and had not finished when this section was written.
 
-6.6 Ingress buffer read path
+6.7 Ingress buffer read path
 ----------------------------
 
 The ingress buffer arbiter registers the SECDED-decoded read data of each
@@ -1682,7 +1678,7 @@ reference. ``sys_loop_one_packet``,
 ``sys_quad_uniform``, ``top_tx_all_links_start_small`` and the unit tests
 of ``dv/unit/link`` pass. The other tests of ``make test`` were not run.
 
-6.6 Egress buffer arbiter and reassembly with registered boundaries
+6.8 Egress buffer arbiter and reassembly with registered boundaries
 -------------------------------------------------------------------
 
 The egress buffer arbiter now takes every read into a two-entry queue per
@@ -1760,7 +1756,128 @@ the slow corner, and no input-to-output path was found. Hold slack before
 clock tree synthesis was -0.24 ns (slow) and -0.12 ns (fast) at macro
 data inputs. Reassembly was not placed. A full layout of ``ebuf_arb``
 (``make pnr PNR_RUNS="small/ebuf_arb" FLOW_CORES=1``) was started from
-commit 2113b80 and had not finished when this section was written.
+commit 2113b80. It reached global routing with 0.40 ns of setup slack
+after clock tree synthesis, and global routing still had overflow after 16
+of its 30 extra iterations (detailed placement had left 24% of the tiles
+overflowed). The run was stopped there, so the unit is not laid out.
+
+6.9 Layouts on the registered boundaries
+----------------------------------------
+
+Full layouts of this round ran with ``make pnr PNR_RUNS="<build>/<unit>"``
+and ``FLOW_CORES`` of 1 or 2, several side by side on a shared machine at
+a lower priority than the test runs. The constraints are those of section
+2. A run of a commit before the pick exception of section 2 had input and
+output delays of 30% and 70% on every port, and its routed database was
+timed again in OpenROAD with the present ``syn/gsf.sdc`` and the flow's
+parasitics (``6_final.spef``). The figures of the finished units are those
+that ``syn/pnr_report.py`` printed, and are given in this table. Slack is
+in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 10 12 6 8 8 8 8 8
+
+   * - ``PNR_RUNS``
+     - Commit
+     - Cells
+     - Area (um2)
+     - Wire (um)
+     - DRC
+     - Unrouted
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+   * - ``small/credit_tbl``
+     - 18d16af
+     - 15,419
+     - 221,555.0
+     - 1,401,279
+     - 0
+     - 0
+     - 0.978
+     - 0.179
+     - 2.951
+     - 0.042
+   * - ``small/link_rx``
+     - de8271c
+     - 4,848
+     - 88,101.8
+     - 144,231
+     - 0
+     - 0
+     - 1.577
+     - 0.388
+     - 3.251
+     - 0.174
+
+Both units are clean. Timed again with the present constraints, where the
+scheduler pick ports ``cdq_valid`` and ``cdq_voq`` have 50% of the period
+as input delay, the credit table's worst setup slack is 0.11 ns at the
+slow corner (from the pick into the memory enable of the request cursor
+RAM) and 2.95 ns at the fast corner, and its hold slack is 0.18 ns and
+0.04 ns, so it stays clean. The receiver's RTL is that of the merged
+design.
+
+The runs that did not finish are given in the next table with the flow's
+worst setup slack over both corners after clock tree synthesis and after
+global routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 12 50
+
+   * - ``PNR_RUNS``
+     - Commit
+     - After CTS
+     - After GRT
+     - Outcome
+   * - ``large/tx_sched``
+     - 38ddfbc
+     - 0.03
+     - -0.08
+     - Stopped in the first detailed routing pass. The failing path runs
+       from ``strict_level_reg`` through the strict-class select and the
+       pick to ``deq_voq[5]``, against the 50% budget of the pick
+       exception
+   * - ``small/reseq``
+     - ca5f2ca
+     - -0.25
+     - -0.91
+     - Stopped in the second detailed routing pass with 16,926
+       violations. The failing path runs from ``s4_word_reg`` to the
+       output ``nxt_rsp_idle``, which leaves the unit through logic after
+       the flop
+   * - ``small/ebuf_arb``
+     - 2113b80
+     - 0.40
+     - not reached
+     - Global routing congestion, given above
+   * - ``small/seg``
+     - e950166
+     - 2.70
+     - 2.68
+     - In detailed routing when this section was written
+   * - ``small/regs``
+     - 39c8ff0
+     - 1.53
+     - 1.41
+     - In detailed routing when this section was written
+   * - ``small/link_tx``
+     - 8d3b4d3
+     - 1.00
+     - 0.78
+     - In detailed routing when this section was written. This is the
+       merged transmitter, with the registered LCW handshake and the
+       fetch's reads from registered state. At placement it met setup
+       with 1.754 ns (slow) and 3.29 ns (fast) and had no input-to-output
+       path
+
+A strict-level compare held as a class mask takes about half a nanosecond
+off the large scheduler's pick, but it made mutant M23 (the strict loop's
+bound) survive its test, so it was taken out again (commit 38ddfbc) and
+the scheduler is unchanged.
 
 7 Gate-level runs
 

@@ -1817,8 +1817,9 @@ scheduler pick ports ``cdq_valid`` and ``cdq_voq`` have 50% of the period
 as input delay, the credit table's worst setup slack is 0.11 ns at the
 slow corner (from the pick into the memory enable of the request cursor
 RAM) and 2.95 ns at the fast corner, and its hold slack is 0.18 ns and
-0.04 ns, so it stays clean. The receiver's RTL is that of the merged
-design.
+0.04 ns, so it stays clean. No RTL of the credit table changed after
+commit 18d16af, and the receiver's RTL differs from commit de8271c by one
+comment.
 
 The runs that did not finish are given in the next table with the flow's
 worst setup slack over both corners after clock tree synthesis and after

@@ -1066,16 +1066,15 @@ queue word is taken from its data as the field that named a flow of the
 stimulus in every write seen before the hit, and when that can't be told,
 every flow of the stimulus is allowed to lose. The outcome checked is the
 one of section 11.3 of the Interface Specification and of the row of
-section 11.1 for both copies of a mirrored word. The rows of section 11.1
-for a ready queue word and a run end give a wider loss (the flow stalled
-until reset, or a run dropped without a count), which these tests do not
-accept.
+section 11.1 for both copies of a mirrored word. For a ready queue word and
+a run end the resequencer rebuilds the lost word (section 8.2), so these
+tests accept no lost cell at all.
 
-These three tests were run on Verilator with ``python3
-scripts/run_tests.py --jobs 2 --filter
+The first runs, on commit 18d16af, used ``python3 scripts/run_tests.py
+--jobs 2 --filter
 '^(top_ded_ebuf_output|top_ded_reseq_ready|top_ded_reseq_run_end)$'``.
-Their results are given in this table. The two failing tests are listed in
-``dv/known_issues.list``.
+Their results and those of the resequencer's repair (commit ca5f2ca, the
+same command) are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -1090,22 +1089,29 @@ Their results are given in this table. The two failing tests are listed in
        packets delivered intact, ``ECC_UNCORR`` 1 for the egress buffer
        and 0 for every other source
      - Pass
-   * - ``top_ded_reseq_ready``
+   * - ``top_ded_reseq_ready``, commit 18d16af
      - Ready queue word 8 (flow from node 1, class 0) hit and read at
        cycle 7,955 on the first attempt. The 9,216-byte packet of that
        flow in flight was lost with ``LOST``, ``INCOMPLETE`` and
        ``HEADLESS`` all 0, and none of the four later packets of the flow
-       was delivered. Every packet of the other flows was delivered. At
-       idle node 1 held 165 ingress slots, and node 0 read ``EBUF_FREE``
-       920 (at least 928 allowed) and ``EBUF_UNRESERVED`` 755.
-       ``ECC_UNCORR`` 1 for the resequencer
+       was delivered. At idle node 1 held 165 ingress slots, and node 0
+       read ``EBUF_FREE`` 920 (at least 928 allowed)
      - Fail
-   * - ``top_ded_reseq_run_end``
+   * - ``top_ded_reseq_run_end``, commit 18d16af
      - Run end of the flow from node 1, class 0 hit and read at cycle
        7,957. At cycle 7,970 the order checker stopped the run because
-       sequence 12 was released while 9 was expected, so sequences 9 to
-       11 were skipped without lost markers
+       sequence 12 was released while 9 was expected
      - Fail
+   * - ``top_ded_reseq_ready`` and ``top_ded_reseq_run_end``, commit
+       ca5f2ca
+     - ``LOST``, ``INCOMPLETE`` and ``HEADLESS`` 0 and every packet
+       delivered in order. At idle node 0 read ``IBUF_FREE``,
+       ``EBUF_FREE`` and ``EBUF_UNRESERVED`` all at 992
+     - Pass
+
+The unit test ``reseq_ded`` hits both copies of about 116 ready queue
+words and run ends under reordered traffic on 16 flows and requires every
+cell in order with none lost.
 
 3.4 Scrubbing, interrupts and skipped reservations
 --------------------------------------------------

@@ -1811,8 +1811,22 @@ in ns.
      - 0.388
      - 3.251
      - 0.174
+   * - ``small/link_tx``
+     - 8d3b4d3
+     - 6,009
+     - 101,512.0
+     - 196,019
+     - 0
+     - 0
+     - 1.143
+     - 0.437
+     - 3.061
+     - 0.168
 
-Both units are clean. Timed again with the present constraints, where the
+The three units are clean. The transmitter is the merged one, with the
+registered LCW handshake and the fetch's reads from registered state, and
+at placement it met setup with 1.754 ns (slow) and 3.29 ns (fast) with no
+input-to-output path. Timed again with the present constraints, where the
 scheduler pick ports ``cdq_valid`` and ``cdq_voq`` have 50% of the period
 as input delay, the credit table's worst setup slack is 0.11 ns at the
 slow corner (from the pick into the memory enable of the request cursor
@@ -1859,21 +1873,14 @@ global routing.
      - e950166
      - 2.70
      - 2.68
-     - In detailed routing when this section was written
+     - Stopped in the second detailed routing pass (15,433 violations
+       after the first) to leave the machine to the CI run
    * - ``small/regs``
      - 39c8ff0
      - 1.53
      - 1.41
-     - In detailed routing when this section was written
-   * - ``small/link_tx``
-     - 8d3b4d3
-     - 1.00
-     - 0.78
-     - In detailed routing when this section was written. This is the
-       merged transmitter, with the registered LCW handshake and the
-       fetch's reads from registered state. At placement it met setup
-       with 1.754 ns (slow) and 3.29 ns (fast) and had no input-to-output
-       path
+     - Stopped in the third detailed routing pass (5,753 violations after
+       the second) to leave the machine to the CI run
 
 A strict-level compare held as a class mask takes about half a nanosecond
 off the large scheduler's pick, but it made mutant M23 (the strict loop's

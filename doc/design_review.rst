@@ -202,17 +202,20 @@ The findings of the review of the plan are given in this table.
        ``UNDERRUN`` count, interrupt or assertion. The large-build test is a
        known issue, because its 200-cycle wait for every link to reach a
        cell start can't be met when a hold starts with too little balance
-       (the hold also stops the node's own grants). A copy of it with the
-       wait raised (not committed) released all twelve rounds on six links
-       with no ``UNDERRUN`` count or assertion, in seven runs with different
-       ``+rng`` values.
+       (the hold also stops the node's own grants). It passes on its fixed
+       seed on the release RTL. A copy of it with the wait raised (not
+       committed) released all twelve rounds on six links with no
+       ``UNDERRUN`` count or assertion, in seven runs with different
+       ``+rng`` values on earlier RTL.
    * - R14
      - One loss timer per flow in flops is 64 x 17 bits, more than the
        resequencer's flop allocation.
      - medium
      - The loss timer FIFO is held in RAM.
      - flop count of the small build (make synth)
-     - Run: 17,600 flop bits in the small build.
+     - Run: 17,600 flop bits in the small build when the timers moved to
+       RAM. The release has 24,959, over the 24,000 limit, because of the
+       buffer arbiters' registered read data (README known issues).
    * - ID
      - Failing case
      - Severity

@@ -175,22 +175,25 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it. The simulation and coverage
-figures come from `make test` (220 tests, 215 passing, the other five
-listed below as known issues) and `make coverage` in the `.ci/run` of
-commit 494b707, whose RTL and testbench are those of this release.
+The requirement's target is given beside it. The simulation figures come
+from `make test` in a `.ci/run` of commit c3b6d76 on a clean clone (229
+tests, 226 passing, one listed failing test and two listed tests that now
+pass and have left the list), whose RTL and testbench are those of this
+release. The coverage figures come from `make coverage` on the data of
+that run, after the one stale exclusion row that had stopped it was
+moved to its line.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 20,999 (commit 52a0eb8, before the registered boundaries of the resequencer, credit table and link units) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -9.249 ns on the synthesized netlist before placement (commit be7d4cb, the target's method at that commit); the placement-stage figure has not been measured | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.913 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
-| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 75 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.170 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.91% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,087 of 2,091), 98.5% of branches (1,671 of 1,696) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,069 of 2,091), 96.2% of branches (1,631 of 1,696) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,650 s for `.ci/run` of commit e2a4a11 (mutants 1,642 s, formal 1,359 s, test 1,217 s, lint 378 s, elab 313 s, side by side, and coverage 20 s after the test), with 1.7 GB of disk in the clone | `.ci/run` |
+| Flop bits, small build | at most 24,000 | 24,959, over the limit (commit 8d3b4d3, the RTL of this release) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -13.007 ns after placement and `repair_design` on commit 18d16af, before this round's boundary changes; the release RTL was not placed as a whole | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.905 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
+| Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.064 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.78% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.7% of lines (2,200 of 2,206), 98.4% of branches (1,875 of 1,906) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.5% of lines (2,174 of 2,206), 95.7% of branches (1,824 of 1,906) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,500 s for `.ci/run` of commit c3b6d76 (mutants 1,308 s, formal 1,124 s, test 1,116 s, lint 276 s, elab 241 s, side by side); its coverage step stopped at once on a stale exclusion row, which is fixed | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -207,28 +210,29 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | On the synthesized small build of commit be7d4cb, timed before placement with no buffering, the worst setup slack is -9.249 ns at the slow corner (1,501 failing endpoints) and +4.664 ns at the fast corner, against -39.859 ns and -8.156 ns before the timing changes. The worst paths run from the segmenter's input skid buffer through its slot and chain update (52 levels) into the ingress buffer's write data, from the reassembly CRC pass into an egress buffer bank address, and from the counter RAM into `s_apb_prdata` (73 levels). The link state now reaches each link unit as a registered copy, the transmitter's `s_desc_ready` and `start_wait`, the hand-back arbiter's grant and the receiver's data slot request and answer come from flops, the resequencer gives each request its turn one cycle ahead, and the credit table takes credit entries through a two-entry buffer, so the resequencer, the credit table and the receiver have no input-to-output path. The VOQ manager now takes every request other than the dequeue through a buffer with a registered ready and drives its packet-end and flush outputs from flops, and the segmenter pops the free FIFO and writes the ingress buffer from flops, so the path from a scheduler pick through the VOQ manager back to the segmenter's splice hand-over is gone and neither unit has an input-to-output path at its floorplan (commit 55dbfc9, section 6.3 of the synthesis document). One VOQ is still picked every four cycles. These paths still cross two unit boundaries in one cycle: a receiver's slot return through the slot stage's push arbiter into another receiver's ready, and the LCW request and done handshake from a receiver through the transmitter and back. The link transmitter alone still has input-to-output paths (`buf_rsp_valid` to its buffer read request, and `lcw_tx_req` and `pcs_tx_ready` to `lcw_tx_done`), with -1.042 ns at the slow corner at the floorplan stage of its unit layout, so its layout would still fail. A version with two buffer reads in flight and `lcw_tx_done` from a flop removed them but dropped `sys_quad_throughput` to 3.888 Gb/s against its 3.891 target, for a reason not found, and was not kept |
-| Placement-stage timing not measured | `make synth` now places the design and times it after `repair_design`, but on the shared machine the small build's run was stopped in global placement, so no placement-stage figure exists for either build. The run is several hours long here |
-| Large build timing | Not rerun since commit 6076ba3 (synthesis only, 29,499 flop bits, 420,351 cells). The resequencer now has eight window banks in the large build, which adds about 330 flop bits |
-| Layout | Layout has been attempted in three rounds, the last on commit 52a0eb8. `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/replay_ram` and `small/spray` (RTL of commit 3299fe3, the replay RAM with the earlier 20 um macro halo) and `small/tx_sched` (RTL of commit 3e2eb36). `small/link_tx` (commit 0fad92f) routed with no DRC violation but missed setup at -3.121 ns slow and -1.427 ns fast on its event outputs, which are registered since commit b14f492 and were not laid out again. `small/reseq` (-3.381 ns, 12,758 violations after the first detailed-routing pass) and `small/credit_tbl` (-1.353 ns, 10,813) were stopped in detailed routing, and `large/tx_sched` in global placement. On commit 52a0eb8 `small/ibuf_arb` failed global routing with congestion (2,016 overflow, -8.51 ns setup after clock tree synthesis), and `small/ebuf_arb` (-8.01 ns) and `small/regs` (-2.24 ns, on the input-to-output path from `rst_n` to `cfg_enable_next`) were stopped in global routing. Both buffer arbiters send SRAM read data through SECDED to an output port in one cycle, so their read data must be registered before their layout can meet timing. `small/seg` is being laid out from commit e950166 and has no result yet. `link_rx`, `voq_mgr`, `egr_sched`, `peer_ctl` and `reasm` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build were not laid out. The figures and failing paths are in section 6 of the synthesis document. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. The registered boundaries of the resequencer, the credit table and the link units, and the shaper change, came later and were not simulated at gate level |
-| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. The hold also stops the control cells that carry the looped node's grants to its own VOQs, so a link can only be fed from balance held when the hold starts, from grants already in flight, or by a new control cell, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart. In round 9 the node holds balance for 2 cells and no grant is in flight, because the last grants arrived 6 cycles before the hold. Links 1 and 2 get data cells 3 and 7 cycles into the hold, and links 3, 4, 5 and 0 get control cells at 17, 109, 198 and 328 cycles. A copy of the test with the wait raised (not committed) measured up to 527 cycles with other `+rng` values, with or without the registered scheduler inputs and the spray skid registers. The bound therefore does not follow from the specification, and neither unit is at fault. The small-build form passes on its fixed seed, but the same copy of it waited 302 cycles in its first round with `+rng=0`, for the same reason. With the registered link boundaries and the credit table's input buffer merged, the first failing round is round 0, where only links 1 to 3 reach a cell start within the 200 cycles |
-| Egress buffer double-bit error at the output | `top_ded_ebuf` places a double-bit error in a cell waiting in the egress buffer, found when reassembly reads it, and `top_ded_ebuf_output` places one after the reassembly read so that the output read finds it (`ECC_UNCORR` counts it once and every packet arrives). The second test flips check bits only, so the data read equals the data written and the test cannot show a corrupt beat sent as read |
-| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero (after an earlier loss, alone or beside a reservation in its cycle, or a cell with no reservation, before any slot is freed) is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. No top-level test drives the loss at low unreserved space |
-| Resequencer ready queue errors | A double-bit error in both copies of a ready-queue word drops the entry, and the flow it named releases nothing more until reset. One in a run end drops the run without lost markers. `top_ded_reseq_ready` and `top_ded_reseq_run_end` inject both and fail (listed in `dv/known_issues.list`). The first sees a 165-cell packet lost without a `LOST`, `INCOMPLETE` or `HEADLESS` count and no later packet of the flow delivered, the second a release that skips three sequences without lost markers. Section 11.1 of the interface specification describes this behaviour for these two words, while section 11.3 and the general row for mirrored words allow much less loss, so the specification contradicts itself here |
+| Timing not met | The whole small build, placed and timed after `repair_design` by `make synth BUILD=small` on commit 18d16af (the RTL before this round's boundary changes), has -13.007 ns of setup slack at the slow corner (9,288 failing endpoints) and +2.343 ns at the fast corner. Section 4.1 of the synthesis document gives the worst path into each unit. They are the peer controller's control cell parse (50 levels), macro read data used in the same cycle (reassembly's CRC pass, the egress free FIFO into the egress scheduler, the VOQ manager's link RAM into its state RAM), the segmenter's chain update, the reset fanned out to 21,219 flops, and long wires across a 5.8 mm die. `repair_design` runs no timing repair, so these figures are pessimistic. The merged RTL of this round was not placed as a whole, because that run was stopped to leave memory to the CI run. Of those paths the RTL now registers the egress buffer's read data, the CRC pass's bank addresses, the VOQ manager's link RAM reads, the segmenter's buffer writes, the LCW handshake and the peer controller's cell start. Not changed: `free_lost` from the egress free FIFO macro into the scheduler, the loss timeout configuration into the resequencer's flow RAM, the transmitter's replay state into the spray choice, and the reset fanout. Alone, after placement, the ingress buffer arbiter misses setup by 3.165 ns (write data select into a macro) and the egress scheduler by 1.704 ns (`cfg_shaper_rate` through its compute stage into the grant RAM), and the large peer controller was not timed on its final RTL (-1.504 ns on commit 6b1e612). Four outputs still leave through logic after their flops against the unit rule of section 2 of the synthesis document: the transmitter's `start_wait` (about 12 gates), reassembly's `out_rd_*` (24 levels), the resequencer's `nxt_rsp_idle` (-0.91 ns after global routing) and `free_lost` (straight from the macro). The scheduler pick ports are the one named exception to the rule |
+| Large build timing | `make synth BUILD=large` ran on commit d92e96a (31,584 flop bits, 437,182 cells, 117 SRAM macros) through synthesis (43 minutes), macro placement (23 minutes) and both global placement passes (15 minutes each), and was stopped in `repair_design` to leave memory to the CI run, so the large build has no placement-stage timing. That commit differs from the release only in the transmit scheduler's strict-level mask, which was taken out again, and it has none of this round's boundary changes |
+| Layout | `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/credit_tbl` (commit 18d16af, 0.978 ns slow setup, and 0.11 ns when timed again with the present pick exception), `small/link_rx` (commit de8271c, 1.577 ns), `small/link_tx` (commit 8d3b4d3, the merged transmitter, 1.143 ns), and from earlier rounds `small/replay_ram`, `small/spray` (commit 3299fe3) and `small/tx_sched` (commit 3e2eb36), which were not laid out again under the present constraints. Stopped before the end: `large/tx_sched` (-0.08 ns after global routing, strict level through the pick to `deq_voq`), `small/reseq` (-0.91 ns after global routing, `nxt_rsp_idle`), `small/ebuf_arb` (global routing overflow after 16 of 30 extra iterations), and `small/seg` (2.68 ns) and `small/regs` (1.41 ns) in detailed routing with positive slack after global routing. Not laid out: `ibuf_arb`, `voq_mgr`, `egr_sched`, `peer_ctl` and `reasm` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build. Section 6.9 of the synthesis document gives the figures. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. Every registered boundary, the shaper change and the resequencer's repair came later and were not simulated at gate level |
+| Flop allocation | The small build has 24,959 flop bits on the release RTL, over the 24,000 limit, counted by Yosys in the synthesis step of `make synth BUILD=small` (340,461 cells, 86 SRAM macros), against 21,219 on commit 18d16af. The registered read data and write holding registers of the buffer arbiters add 2,165 of the 3,740 bits (ingress 1,169, egress 996), reassembly's queues and answer tracking 443, the VOQ manager's request buffers 289 and the segmenter's write register 235. The egress arbiter's answer registers (896 bits) and the RAM cores' write-back registers of both cell buffers (1,344 bits) hold the same decoded words, so one register per bank for both uses would bring the build under the limit, but that change was not made. `make synth BUILD=small` fails its report step on this count |
+| All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
+| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero (after an earlier loss, or beside a reservation in its cycle, or a cell with no reservation, before any slot is freed) is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. `top_ras_efree_unreserved_zero` waits for nothing unreserved with reserved cells to come, which no longer occurs, so it fails without placing its fault (listed), and no top-level test reaches the loss that is still owed |
+| Credit word double-bit error | `top_ded_credit_data` flips two data bits of a credit RAM count word. The error is counted and the word is used as read, as section 11.1 of the interface specification states, and no other flow loses a cell, but the last of six packets queued on that VOQ stays queued until the node is reset, with no counter at any node (`VOQ_OCC` 18, `IBUF_FREE` 974 at idle). The specification gives no bound on what a corrupt count may hold up, so this is a hang of one VOQ that no rule forbids or repairs |
+| Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt, and `top_ded_reseq_ready`, `top_ded_reseq_run_end` and the unit test `reseq_ded` pass with no cell lost. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A repair waits for a free issue slot, so under overdriven links in the unit test it waited hundreds of cycles, and no test checks the 16-cycle bound that section 8.2 states. The unit testbench's beyond-window injection (seeds 3 and 4 on commit 18d16af, seed 6 now) writes a cell over a window entry still owed to release, so its slot leaks and the owed cell is replaced, which the span rule prevents at system level. With seed 9 a 41-cell release run takes 51 cycles against the testbench's 49. The fixed seed of the suite passes |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests: `reseq_rate_half` measures 13 cycles and `reseq_rate` 15 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
-| Reassembly rate with many flows | With 64 interleaved flows reassembly takes 0.959 cells per cycle, not one, because splicing onto the output list and cell chaining share the one write port of the egress link RAM (`reasm_rate` passes against its 0.95 limit) |
+| Reassembly and output rate | With 64 interleaved flows reassembly takes 0.969 cells per cycle (`reasm_rate`, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. The registered egress buffer answers add one cycle from an empty output queue to the first beat, so the output's beats per cycle with a cell queued fell from 0.985 and 0.992 to 0.980 and 0.988 in a unit-level count that was not committed |
+| Peer controller cell start | A control cell starts on readiness one cycle old. If the chosen peer stops being ready in exactly that cycle, a cell can start for it, possibly with no entries. No test reaches this case |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Flop allocation | The small build has 20,999 flop bits on commit 52a0eb8, counted by Yosys in the synthesis step of `make synth BUILD=small`, within the 24,000 limit (293,011 cells and 84 SRAM macros). The resequencer, VOQ manager, credit table, reassembly, peer controller, egress scheduler and link transmitters are over their planned shares. The registered boundaries that came later add about 114 flop bits in the link units, 77 in the credit table, 40 in the resequencer, 1 in the shaper, 298 in the VOQ manager (request buffers, S3 link RAM registers and release holding registers) and 235 in the segmenter (mostly its 224-bit buffer write register), counted from the RTL and not by synthesis |
-| Mutant M04 waived | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment |
+| Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
-| Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words only the free FIFO entries are hit in both copies. The VOQ state and credit tests flip check bits only, so they show the error counted and the word used as read, not the effect of corrupt data |
-| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties |
+| Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies. The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`) |
+| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties. The proofs were not extended this round. The VOQ list harness now applies splices and flushes when the manager issues them, and every task passed on the release RTL in the `.ci/run` of commit c3b6d76, the longest being `gsf_voq_mgr.bmc` at 847 s of its 1,500 s limit and the egress scheduler's at 671 s |
+| Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit e2a4a11 took about 1,650 s on 8 cores, within the half-hour aim. Mutant rows now start with the whole-design test, so the four-node row of M32 (1,640 s under CI load) runs beside the others and sets the wall time of `make mutants` |
+| CI time | `.ci/run` of commit c3b6d76 took about 1,500 s on 8 cores, within the half-hour aim, with one unit layout beside it at low priority. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -233,6 +233,7 @@ goals and cover points listed there as known misses.
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
+| File length | Eight RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,301 lines), `gsf_egr_sched.v` (996), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_reseq.v` (878), `gsf_regs.v` (861), `gsf_seg.v` (809) and `gsf_credit_tbl.v` (797). This round's boundary registers grew several of them, and none was split |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
 | CI time | `.ci/run` of commit c3b6d76 took about 1,500 s on 8 cores, within the half-hour aim, with one unit layout beside it at low priority. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |

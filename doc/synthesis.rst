@@ -446,32 +446,107 @@ this table, from ``gsf_units.txt`` of the same run.
 4.2 Large build
 ---------------
 
-The synthesis step of ``make synth BUILD=large`` was run on commit
-6076ba3. Its figures are given in this table. Its floorplan,
-placement and ``repair_design`` steps have not been run, so no
-placement-stage timing or cells per unit are given for it.
+``make synth BUILD=large`` was run on commit d92e96a, whose RTL is that of
+commit 18d16af apart from a strict-level mask in the transmit scheduler
+that was taken out again. With ``FLOW_CORES=2`` on a machine shared with
+other builds, synthesis took 43 minutes, macro placement 23 minutes and the
+two global placement passes 15 minutes each. The run was stopped in
+``repair_design`` to leave memory to a CI run, so no placement-stage
+timing or cells per unit are given for the large build. The figures of
+its synthesis step are given in this table.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
-   * - Figure (``make synth BUILD=large``, commit 6076ba3)
+   * - Figure (``make synth BUILD=large``, commit d92e96a)
      - Value
    * - Flop bits, as counted by Yosys
-     - 29,499
+     - 31,584
    * - Cells, as mapped by Yosys
-     - 420,351
-   * - Buffers and delay cells among them
-     - 227,419
+     - 437,182
    * - SRAM macros
-     - 113
-   * - SRAM macro area
-     - 20,429,182 um2
+     - 117
 
-Its synthesis step took 1 hour 48 minutes of elapsed time on a shared
-machine, of which ``abc`` took 2,353 s.
+On commit 6076ba3 the synthesis step gave 29,499 flop bits, 420,351 cells
+and 113 SRAM macros.
 
-4.3 Synthesized netlist after the timing changes
+4.3 Small build on the release RTL
+----------------------------------
+
+The synthesis step of ``make synth BUILD=small`` on commit 8d3b4d3, whose
+RTL is that of this release, counted 24,959 flop bits, 340,461 cells and
+86 SRAM macros. That is over the 24,000 limit, and ``syn/report.py`` fails
+on it. Against commit 18d16af the registered boundaries add 3,740 flop
+bits, counted per unit from the hierarchical flop names of the two
+netlists. The changes per unit are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Commit 18d16af
+     - Commit 8d3b4d3
+     - Added
+   * - Ingress buffer arbiter (``u_ibuf_arb``)
+     - 667
+     - 1,836
+     - 1,169
+   * - Egress buffer arbiter (``u_ebuf_arb``)
+     - 1,102
+     - 2,098
+     - 996
+   * - Reassembly and output (``u_reasm``)
+     - 2,352
+     - 2,795
+     - 443
+   * - VOQ manager (``u_voq_mgr``)
+     - 1,033
+     - 1,322
+     - 289
+   * - Segmenter (``u_seg``)
+     - 1,012
+     - 1,247
+     - 235
+   * - Egress scheduler (``u_egr_sched``)
+     - 992
+     - 1,143
+     - 151
+   * - Resequencer (``u_reseq``)
+     - 1,555
+     - 1,686
+     - 131
+   * - Peer controller (``u_peer_ctl``)
+     - 2,105
+     - 2,226
+     - 121
+   * - Link transmitters (``u_link_tx``)
+     - 3,093
+     - 3,193
+     - 100
+   * - Register file (``u_regs``)
+     - 1,553
+     - 1,625
+     - 72
+   * - Link receivers (``u_link_rx``)
+     - 2,975
+     - 3,003
+     - 28
+   * - Top level
+     - 77
+     - 82
+     - 5
+
+Most of the growth is decoded read data held twice. The egress arbiter's
+answer registers (896 bits) and the write-back registers of the RAM cores
+of both cell buffers (1,344 bits) both take the word that a read decodes,
+and the ingress arbiter's read data registers (448 bits) do the same. One
+register per bank serving both would bring the build under the limit.
+That change has not been made. The placement of this run was stopped to
+leave memory to the CI run.
+
+4.4 Synthesized netlist after the timing changes
 ------------------------------------------------
 
 The RTL changes for the 64 MHz clock (registered unit boundaries, output
@@ -1537,7 +1612,7 @@ The changes that closed these paths are listed below.
   change in the same cycles as before.
 * Register file. A counter read ran from the counter RAM through its SECDED
   decode, the forwarding mux, a 33-bit add, saturation and the read mux
-  into the read data register in one cycle (73 levels in section 4.3). The
+  into the read data register in one cycle (73 levels in section 4.4). The
   counter pipeline now registers the forwarded word and the pending count,
   and the sum is taken in the next cycle, so every read has a second wait
   state. A read still returns the value of its first access cycle.

@@ -175,13 +175,11 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it. The simulation figures come
-from `make test` in a `.ci/run` of commit c3b6d76 on a clean clone (229
-tests, 226 passing, one listed failing test and two listed tests that now
-pass and have left the list), whose RTL and testbench are those of this
-release. The coverage figures come from `make coverage` on the data of
-that run, after the one stale exclusion row that had stopped it was
-moved to its line.
+The requirement's target is given beside it. The simulation and coverage
+figures come from `make test` (229 tests, 228 passing and one listed as a
+known issue) and `make coverage` in the `.ci/run` of commit cac512e on a
+clean clone with an empty HOME, whose RTL and testbench are those of this
+release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
@@ -193,7 +191,7 @@ moved to its line.
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.78% | `make test`, `sys_quad_isolation` |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.7% of lines (2,200 of 2,206), 98.4% of branches (1,875 of 1,906) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.5% of lines (2,174 of 2,206), 95.7% of branches (1,824 of 1,906) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,500 s for `.ci/run` of commit c3b6d76 (mutants 1,308 s, formal 1,124 s, test 1,116 s, lint 276 s, elab 241 s, side by side); its coverage step stopped at once on a stale exclusion row, which is fixed | `.ci/run` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,160 s for `.ci/run` of commit cac512e (mutants 1,164 s, formal 971 s, test 914 s, lint 319 s, elab 239 s, side by side, and coverage 11 s after the test) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -229,11 +227,11 @@ goals and cover points listed there as known misses.
 | Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies. The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`) |
-| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties. The proofs were not extended this round. The VOQ list harness now applies splices and flushes when the manager issues them, and every task passed on the release RTL in the `.ci/run` of commit c3b6d76, the longest being `gsf_voq_mgr.bmc` at 847 s of its 1,500 s limit and the egress scheduler's at 671 s |
+| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties. The proofs were not extended this round. The VOQ list harness now applies splices and flushes when the manager issues them, and every task passed on the release RTL in the `.ci/run` of commit cac512e, the longest being `gsf_voq_mgr.bmc` at 699 s of its 1,500 s limit, `gsf_reseq.reach_lost` at 677 s and the egress scheduler's proof at 588 s |
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
 | File length | Eight RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,301 lines), `gsf_egr_sched.v` (996), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_reseq.v` (878), `gsf_regs.v` (861), `gsf_seg.v` (809) and `gsf_credit_tbl.v` (797). This round's boundary registers grew several of them, and none was split |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit c3b6d76 took about 1,500 s on 8 cores, within the half-hour aim, with one unit layout beside it at low priority. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit cac512e took about 1,160 s on 8 cores, within the half-hour aim, on an otherwise idle machine. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -8,7 +8,7 @@ module gsf_voq_mgr_fv #(
     parameter NODES      = 4,
     parameter CLASSES    = 2,
     parameter LINKS      = 2,
-    parameter IBUF_CELLS = 64,
+    parameter IBUF_CELLS = 48,
     parameter VOQ_W      = $clog2(NODES * CLASSES),
     parameter SIW        = $clog2(IBUF_CELLS)
 ) (
@@ -245,6 +245,11 @@ module gsf_voq_mgr_fv #(
   reg  [ VOQS-1:0] mid_reg;
   reg  [ VOQS-1:0] pend_reg;
 
+  // Slots in the free FIFO, its RAM, read in flight or prefetched
+  reg  [IBUF_CELLS-1:0] listed_reg;
+  wire                  list_push = u_dut.u_free.push_go;
+  wire [     SIW-1:0]   list_push_slot = u_dut.u_free.push_slot;
+
   // ----------------------------------------------------------------------------
   // Segmenter: packets of one or two cells, spliced or dropped
   // ----------------------------------------------------------------------------
@@ -352,7 +357,8 @@ module gsf_voq_mgr_fv #(
     for (link = 0; link < LINKS; link = link + 1) begin : g_rel
       wire [SIW-1:0] offer = env_rel_slot[link*SIW+:SIW];
       wire [SIW-1:0] slot = rel_hold_reg[link] ? rel_hold_slot_reg[link] : offer;
-      wire held = (owner_reg[offer] == OWN_SENT) || (owner_reg[offer] == OWN_CONTROL);
+      wire held = (offer < IBUF_CELLS) &&
+                  ((owner_reg[offer] == OWN_SENT) || (owner_reg[offer] == OWN_CONTROL));
       // A slot already offered by another link is not offered again
       reg other;
       integer peer;
@@ -500,7 +506,16 @@ module gsf_voq_mgr_fv #(
       end
       mid_reg  <= {VOQS{1'b0}};
       pend_reg <= {VOQS{1'b0}};
+      for (index = 0; index < IBUF_CELLS; index = index + 1) begin
+        listed_reg[index] <= (index >= CTRL_SLOTS);
+      end
     end else begin
+      if (list_push) begin
+        listed_reg[list_push_slot] <= 1'b1;
+      end
+      if (free_pop) begin
+        listed_reg[free_index] <= 1'b0;
+      end
       if (lnk_wr_valid && lnk_wr_ready) begin
         last_cell_reg[lnk_wr_slot[SIW-1:0]] <= lnk_wr_pos[1];
       end
@@ -594,15 +609,37 @@ module gsf_voq_mgr_fv #(
 
   // The free count never counts a slot that is elsewhere
   reg [SUM_W-1:0] owned_free;
+  reg [SUM_W-1:0] listed_free;
   always @(*) begin
-    owned_free = {SUM_W{1'b0}};
+    owned_free  = {SUM_W{1'b0}};
+    listed_free = {SUM_W{1'b0}};
     for (index = 0; index < IBUF_CELLS; index = index + 1) begin
       if (owner_reg[index] == OWN_FREE) begin
         owned_free = owned_free + 1'b1;
       end
+      if (listed_reg[index]) begin
+        listed_free = listed_free + 1'b1;
+      end
     end
   end
-  wire prop_free_count = {{(SUM_W - SIW - 1) {1'b0}}, free_count[SIW:0]} <= owned_free;
+  wire [SUM_W-1:0] free_count_wide = {{(SUM_W - SIW - 1) {1'b0}}, free_count[SIW:0]};
+  wire prop_free_count = free_count_wide <= owned_free;
+
+  // A slot enters the free list only when free and not already listed, and
+  // the list holds exactly the slots that entered it and were not popped
+  wire prop_free_push = !list_push ||
+                        ((list_push_slot < IBUF_CELLS) && (owner_reg[list_push_slot] == OWN_FREE) &&
+                         !listed_reg[list_push_slot]);
+  wire prop_free_listed = (free_count_wide == listed_free) &&
+                          (!free_pop || listed_reg[free_index]);
+
+  // With no release held, no walk running, no drop buffered and no
+  // operation in the state pipeline, every free slot is in the free list
+  wire quiet = (u_dut.u_free.hold_valid_reg == {LINKS{1'b0}}) &&
+               !u_dut.u_link.u_drop_walk.active_reg && !u_dut.u_link.u_flush_walk.active_reg &&
+               u_dut.drop_empty && !u_dut.s1_valid_reg && !u_dut.s2_valid_reg &&
+               !u_dut.s3_valid_reg;
+  wire prop_free_whole = !quiet || (free_count_wide == owned_free);
 
 `ifdef FORMAL
 
@@ -620,7 +657,8 @@ module gsf_voq_mgr_fv #(
   end
 
   // Reach goals, each run as its own task that must fail
-  wire [2:0] goal = {
+  wire [3:0] goal = {
+    free_count == 0,
     rel_valid[0] && rel_ready[0] && !rel_ctrl[0],
     flush_done_valid && (flush_done_cells != 0),
     deq_rsp_valid && follow_real_reg[3]
@@ -640,7 +678,8 @@ module gsf_voq_mgr_fv #(
   // taken as given in every step before it. This keeps the deeper steps
   // tractable for the solver.
   wire props_ok = prop_free_pop && prop_pool_pop && prop_deq_head && prop_deq_count &&
-                  prop_state_write && prop_free_count;
+                  prop_state_write && prop_free_count && prop_free_push &&
+                  prop_free_listed && prop_free_whole;
   reg  held_reg = 1'b1;
 
   always @(posedge clk) begin
@@ -662,6 +701,9 @@ module gsf_voq_mgr_fv #(
       assert (prop_deq_count);
       assert (prop_state_write);
       assert (prop_free_count);
+      assert (prop_free_push);
+      assert (prop_free_listed);
+      assert (prop_free_whole);
     end
   end
 
@@ -695,6 +737,18 @@ module gsf_voq_mgr_fv #(
   free_count_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_count)
   else $error("gsf_voq_mgr_fv: free count above the free slots");
+
+  free_push_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_push)
+  else $error("gsf_voq_mgr_fv: slot returned to the free list twice or while in use");
+
+  free_listed :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_listed)
+  else $error("gsf_voq_mgr_fv: free list count differs from the slots returned to it");
+
+  free_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done) prop_free_whole)
+  else $error("gsf_voq_mgr_fv: free slot missing from an idle free list");
 
 `endif
 

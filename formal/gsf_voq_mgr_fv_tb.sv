@@ -9,7 +9,8 @@ module gsf_voq_mgr_fv_tb;
   localparam NODES = 4;
   localparam CLASSES = 2;
   localparam LINKS = 2;
-  localparam IBUF_CELLS = 64;
+  localparam IBUF_CELLS = 48;
+  localparam DATA_SLOTS = IBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam VOQ_W = $clog2(NODES * CLASSES);
   localparam SIW = $clog2(IBUF_CELLS);
   localparam CYCLES = 200000;
@@ -76,14 +77,18 @@ module gsf_voq_mgr_fv_tb;
   // ----------------------------------------------------------------------------
   // Random environment
   // ----------------------------------------------------------------------------
-  task automatic drive;
+  // Phases of 4,096 cycles: fill with few dequeues, mixed, then drain, so
+  // that the free list runs empty and fills again
+  task automatic drive(input integer now);
     integer link;
-    env_pop       = ($urandom % 2) == 0;
+    integer phase;
+    phase         = (now / 1024) % 4;
+    env_pop       = (phase != 3) && (($urandom % 2) == 0);
     env_two_cells = ($urandom % 2) == 0;
     env_drop      = ($urandom % 8) == 0;
     env_voq       = VOQ_W'($urandom);
     env_adm       = ($urandom % 8) == 0;
-    env_deq       = ($urandom % 3) == 0;
+    env_deq       = (phase == 0) ? (($urandom % 16) == 0) : (phase == 3) || (($urandom % 3) == 0);
     env_deq_voq   = VOQ_W'($urandom);
     env_flush     = ($urandom % 64) == 0;
     env_flush_voq = VOQ_W'($urandom);
@@ -97,26 +102,43 @@ module gsf_voq_mgr_fv_tb;
 
   integer dequeued;
   integer flushed;
+  integer emptied;
+  integer refilled;
+  reg     was_empty;
 
   initial begin
     void'($urandom(13));
     dequeued = 0;
     flushed = 0;
+    emptied = 0;
+    refilled = 0;
+    was_empty = 1'b0;
     rst_n = 1'b0;
-    drive();
+    drive(0);
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (CYCLES) begin
       @(posedge clk);
       if (u_fv.deq_rsp_valid && u_fv.follow_real_reg[3]) dequeued = dequeued + 1;
       if (u_fv.flush_done_valid && (u_fv.flush_done_cells != 0)) flushed = flushed + 1;
-      #1 drive();
+
+      // Free list runs empty, then fills again to every data slot
+      if (u_fv.init_done && (u_fv.free_count == 0) && !was_empty) begin
+        emptied = emptied + 1;
+        was_empty = 1'b1;
+      end
+      if (was_empty && (u_fv.free_count == DATA_SLOTS)) begin
+        refilled = refilled + 1;
+        was_empty = 1'b0;
+      end
+      #1 drive(cycle);
     end
-    if (dequeued < 1000 || flushed < 10) begin
-      $display("TEST FAIL gsf_voq_mgr_fv: too little traffic (%0d dequeued, %0d flushes)",
-               dequeued, flushed);
+    if (dequeued < 1000 || flushed < 10 || emptied < 10 || refilled < 10) begin
+      $display("TEST FAIL gsf_voq_mgr_fv: too little traffic (%0d dequeued, %0d flushes, %0d empty, %0d full)",
+               dequeued, flushed, emptied, refilled);
     end else begin
-      $display("gsf_voq_mgr_fv: %0d dequeued, %0d flushes", dequeued, flushed);
+      $display("gsf_voq_mgr_fv: %0d dequeued, %0d flushes, free list %0d times empty and %0d times full again",
+               dequeued, flushed, emptied, refilled);
       $display("TEST PASS gsf_voq_mgr_fv");
     end
     $finish;

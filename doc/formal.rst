@@ -110,7 +110,7 @@ the window banks unwritten. In the shipped builds the clear walks every
 bank word and only makes its ECC consistent. Leaving it out keeps
 initialization at 8 cycles within the proof depth, and the RAM read check
 then also shows that a release never reads a window entry that no arrival
-wrote.
+wrote. The clear itself is proved in a task of its own (section 2.5).
 
 The loss timeout is shortened from the specified minimum of 64 cycles to 2,
 so that an expiry and the release behind it fall within a bounded run. A
@@ -193,15 +193,17 @@ Task        Properties                             Traffic              Engine D
 
 The reach runs gave the first step of each goal in this table.
 
-================ ================================================== ========= ==== =========
-Task             Goal                                               Traffic   Step Wall time
-================ ================================================== ========= ==== =========
-``reach_free``   A dropped cell's slot is freed                     all flows 15   65 s
-``reach_ecc``    The same with SECDED RAM cores                     all flows 15   109 s
-``reach_wrap``   Sequence 0 released after a start near the wrap    all flows 24   85 s
-``reach_lost``   A lost marker released after a loss expiry         all flows 27   124 s
-``reach_behind`` A held cell released behind its flow's lost marker flow 0    28   85 s
-================ ================================================== ========= ==== =========
+================== ================================================== ========= ==== =========
+Task               Goal                                               Traffic   Step Wall time
+================== ================================================== ========= ==== =========
+``reach_free``     A dropped cell's slot is freed                     all flows 15   65 s
+``reach_ecc``      The same with SECDED RAM cores                     all flows 15   109 s
+``reach_wrap``     Sequence 0 released after a start near the wrap    all flows 24   85 s
+``reach_lost``     A lost marker released after a loss expiry         all flows 27   124 s
+``reach_behind``   A held cell released behind its flow's lost marker flow 0    28   85 s
+``reach_wrap_one`` Sequence 0 released after a start near the wrap    flow 0    24   60 s
+``reach_lost_one`` A lost marker released after a loss expiry         flow 0    27   62 s
+================== ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs therefore cover initialization,
 arrivals of every class, stores, drops and the freeing of a dropped cell's
@@ -209,6 +211,18 @@ slot. They end before the release of sequence 0 after wraparound and before
 the first lost marker. The ``expiry`` proof also ends before its first
 release behind a lost marker, so the loss expiry and the releases that
 follow it are reached by the reach runs but checked by no proof.
+
+The two runs marked ``_one`` use the narrow environment of the ``expiry``
+task and were measured on commit f8764c6 with ``nice -n 10`` at a load
+average of about 30. They reach the wrap and the first lost marker at the
+same steps as the runs over all flows, so the depth is set by the pipeline
+latency and not by the traffic, and narrowing the environment brings
+neither event closer. A run of ``expiry`` to a greater depth on the same
+commit took 116 s of solver time for steps 0 to 19 and was stopped after
+step 20 had been open for 6 minutes. A bounded proof through the wrap
+(depth 25) or the first release behind a lost marker (depth 29) therefore
+does not fit the time of ``make formal``, and no unbounded proof or proof
+from a chosen initial state was made.
 
 2.4 SECDED RAM cores
 --------------------
@@ -313,6 +327,35 @@ Miter               No compared read returns all ones                           
 
 In prove mode the two core copies pass the base case to depth 2 and fail
 the induction step, as expected for a fault that takes more steps to reach.
+
+2.5 Window clear
+----------------
+
+The ``clear`` task builds the resequencer with ``WINDOW_CLEAR`` = 1, as the
+shipped builds are, and ``LINKS`` = 1. Initialization then walks the 128
+words of each of the four window banks, and ``init_done`` rises at step 129.
+The harness marks a bank word as cleared when its RAM port writes zero to
+it before ``init_done``. The properties are given in this table.
+
+====================== ======================================================
+Property               Meaning
+====================== ======================================================
+``prop_clear_quiet``   No window bank is read before ``init_done``
+``prop_clear_whole``   When ``init_done`` rises, every word of every window
+                       bank has been written with zero
+RAM read check         Every port read returns a written word
+====================== ======================================================
+
+The task passes to depth 132, which covers initialization and the first
+three steps after it. The run on commit f8764c6 with both links took 671 s
+of wall time (``nice -n 10``, load average about 30). The clear changes
+only the window banks and the end of the initialization counter. The
+flow-indexed RAMs are written by the same logic in either setting, so the
+state at ``init_done`` differs from that of the other proofs only in the
+window contents. Those proofs leave the window contents arbitrary and show
+that no unwritten window word is read, so their results also hold for
+cleared banks. Traffic after a clear is not run in any proof, because it
+starts past step 129.
 
 3 Credit accounting
 ===================
@@ -424,7 +467,10 @@ Task                   Unit             Engine Depth Result              Wall ti
 ``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                523 s
 ====================== ================ ====== ===== =================== =========
 
-The reach runs gave the first step of each goal in this table.
+The reach runs gave the first step of each goal in this table. The
+``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured on
+commit f8764c6 with ``nice -n 10`` at a load average of about 30, the
+others as described in section 5.
 
 =============================== ================================== ==== =========
 Task                            Goal                               Step Wall time
@@ -433,6 +479,9 @@ Task                            Goal                               Step Wall tim
 ``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           18   55 s
 ``gsf_credit_tbl.reach_send``   A cell sent against balance        22   60 s
 ``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   48 s
+``gsf_credit_tbl.reach_grant``  A grant raises a granted count     16   16 s
+``gsf_credit_tbl.reach_freeze`` A FREEZE written to a count word   19   20 s
+``gsf_credit_tbl.reach_aging``  First aging pass written           --   stopped
 ``gsf_egr_sched.reach_wait``    A reservation waits for space      18   38 s
 ``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   135 s
 ``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   217 s
@@ -468,7 +517,21 @@ stopped undecided after 940 s, so the task is bounded. The reach runs of
 this table were made with the registered pick rule, which moves the first
 cell sent from step 21 to step 22.
 
-The proof at depth 19 therefore covers initialization, requests and
+Depth 22 covers steps 0 to 21. The credit table proof therefore takes in
+the first return entry (step 14), the first grant taken into a count word
+(step 16), the first ``bal`` (step 18) and the first FREEZE (step 19). It
+ends before the first cell sent against balance (step 22), so the send rules
+(``prop_send_balance``, ``prop_more`` on a sent cell) are checked in
+Verilator only. ``reach_aging`` had cleared steps 0 to 20 without an aging
+pass when it was stopped after 1,021 s, and it is not in the CI list. An
+aging pass needs a grant, then the cells it covers sent or flushed, then the
+age time and a scan visit, so aging lies beyond the proof as well. DONE and
+the resync state entries are offered by the environment but no reach run
+measures them. A run of ``gsf_credit_tbl.bmc`` to depth 24 cleared step 21
+after 293 s of solver time (step 20 took 53 s, step 21 168 s), so a proof
+through the first cell sent does not fit half of the 1,500 s limit.
+
+The egress scheduler proof at depth 19 covers initialization, requests and
 reservations, including one that waits for space (step 18), and ends before
 the first grant entry leaves the unit (step 23). The solver time grows about
 fourfold with each step past 15 (21 s, 74 s and 306 s for steps 16 to 18 in
@@ -476,6 +539,16 @@ the stand-alone run), so a deeper run does not fit the time of ``make
 formal``. A run to depth 26 with the assertions in a
 clocked block passed in 148 s, but none of its properties could fail there
 (section 1).
+
+A run to a greater depth on commit f8764c6 (``nice -n 10``, load average
+about 30) took 108 s of solver time for steps 0 to 18 and 129 s for step 19
+alone, so a bounded proof through the first grant entry (depth 23 or more)
+was not attempted. The environment sends request entries only, so returns, resync
+and aging are not in its traffic either. The rule that grants outstanding
+toward an egress never exceed its free resequencing space is therefore
+proved only over the reservations ahead of the first grant. For grant
+entries, returns and resync it rests on the Verilator run of section 6 and
+on the system tests.
 
 3.4 Turn order
 --------------
@@ -554,14 +627,11 @@ jumbo flow and ``grant_span_skip`` was hit 94 times, with ``grant_turn`` and
 4.1 Sizes and environment
 -------------------------
 
-The VOQ manager can't be built with 16 data slots as the RTL stands, for two
-reasons. The VOQ count field is ``$clog2(IBUF_CELLS) + 1`` bits and must be
-wider than the 8-bit packet cell count. The free FIFO pointers wrap at the
-next power of two, so a depth that is not a power of two (48) reads words
-beyond the RAM. The harness therefore uses ``IBUF_CELLS`` = 64 (32 data
-slots and the 32-slot control pool), ``NODES`` = 4, ``CLASSES`` = 2 and
-``LINKS`` = 2. Initialization walks all 64 words, so traffic starts at step
-66.
+The harness builds the VOQ manager with ``IBUF_CELLS`` = 48, ``NODES`` = 4,
+``CLASSES`` = 2 and ``LINKS`` = 2. The control pool is fixed at 32 slots
+(indices 0 to 31), so 16 data slots (indices 32 to 47) pass through the free
+list and the VOQ lists. Initialization walks all 48 words, and traffic starts
+at step 49.
 
 The segmenter side of the harness builds packets of one or two cells from
 the free FIFO, writes their link entries and splices them onto a free choice
@@ -577,14 +647,19 @@ and not at the port handshake.
 4.2 Properties
 --------------
 
-Every slot has one owner in the shadow model (free FIFO, segmenter chain, VOQ
+Every slot has one owner in the shadow model (free, segmenter chain, VOQ
 list, sent, control pool, control in use), and every VOQ keeps its slots in
-list order. The properties are given in this table.
+list order. A slot becomes free in the shadow when it is released, dropped or
+flushed, before the manager has walked it back. A second shadow bit marks the
+slots that the free FIFO holds (RAM, read in flight or prefetched), set when
+the FIFO takes a push and cleared when the segmenter pops the slot. The
+properties are given in this table.
 
 ====================== ======================================================
 Property               Meaning
 ====================== ======================================================
 ``prop_free_pop``      The free FIFO gives only data slots that are free
+                       and in the FIFO
 ``prop_pool_pop``      The control pool gives only control slots in the pool
 ``prop_deq_head``      A dequeue returns the head of its VOQ
 ``prop_deq_count``     ``deq_cnt_more`` is set exactly when cells remain
@@ -592,33 +667,59 @@ Property               Meaning
                        tail of the list after its operation, and no other
                        write occurs
 ``prop_free_count``    ``free_count`` never exceeds the free slots
+``prop_free_push``     A slot pushed into the free FIFO is free and not
+                       already in it, so no slot is listed twice
+``prop_free_listed``   ``free_count`` equals the slots pushed and not
+                       popped, so the FIFO loses none
+``prop_free_whole``    When no release is held, no walk runs, no drop is
+                       buffered and no operation is in the state pipeline,
+                       ``free_count`` equals the free slots, so no freed
+                       slot is lost on its way back
 RAM read check         Every port read returns a written word
 ====================== ======================================================
+
+Together these state that every data slot is in exactly one place (free
+list, a segmenter chain, a VOQ list, sent, or on its way back to the free
+list), with nothing lost or duplicated.
 
 4.3 Results
 -----------
 
-The VOQ tasks gave the results in this table.
+The VOQ tasks gave the results in this table. The wall times were measured
+on commit 0c6e2f4 with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` while the
+machine carried a load average of about 30 on its 8 cores, with one other
+proof task beside each run.
 
-================= ======================= ====== ===== ======= =========
-Task              Goal                    Engine Depth Result  Wall time
-================= ======================= ====== ===== ======= =========
-``bmc``           all properties          bmc3   75    pass    291 s
-``reach_release`` sent data slot released bmc3   90    step 71 106 s
-``reach_flush``   flush done with cells   bmc3   90    step 73 102 s
-``reach_deq``     dequeue of a cell       bmc3   90    step 74 126 s
-================= ======================= ====== ===== ======= =========
+================= ======================= ====== ===== ============= =========
+Task              Goal                    Engine Depth Result        Wall time
+================= ======================= ====== ===== ============= =========
+``bmc``           all properties          bmc3   61    pass          236 s
+``reach_release`` sent data slot released bmc3   75    step 56       29 s
+``reach_flush``   flush done with cells   bmc3   75    step 58       31 s
+``reach_deq``     dequeue of a cell       bmc3   75    step 59       34 s
+``reach_empty``   free list empty         bmc3   130   not reached   stopped
+================= ======================= ====== ===== ============= =========
 
-The depth of 75 is the last step that a run to depth 90 had cleared when it
-was stopped after 610 s, with four tasks side by side, and step 75 was still
-open after a further 150 s. Traffic starts at step 66, so the proof covers 9
-steps of traffic, which take in the first release, flush and dequeue. Steps
-0 to 65 take 44 s of solver time and steps 66 to 74 take 186 s. These
-results come from the RTL before the request buffers and release holding
-registers of commit 55dbfc9. The tasks have not been run on that RTL, and a
-splice or release now takes one or two steps more to reach the lists. The
-Verilator run of the harness (``make -C formal gsf_voq_mgr_fv``) passes on
-commit f1f2fe9.
+The proof covers steps 0 to 60, which are 12 steps of traffic and take in
+the first release, flush and dequeue. Step 60 alone took 95 s of the 194 s
+of solver time. In a run of the harness before the three free list
+properties were added, step 61 was still open after 6 minutes, so a deeper
+bounded proof does not fit the time of ``make formal``. Before this change the harness ran at 32 data slots, where traffic
+started at step 66 and the proof to depth 75 covered 9 steps of traffic in
+1,258 s of a clean-clone CI run.
+
+The free list can't run empty within the proof. Emptying it takes at least
+16 pops, and the harness segmenter pops a slot every third cycle at best.
+``reach_empty`` (the same goal in the harness before the free list
+properties were added, which a reach task leaves out) cleared steps 0 to 94
+without the goal in 70 s of solver time and was stopped after step 95 had
+been open for 6 minutes. It is not
+in the CI list. An empty free list, the refill to all 16 data slots and the
+return of flushed chains are covered by the Verilator run of the harness
+(section 6), in which the free list ran empty 49 times and filled again 49
+times. No unbounded proof was found for this unit, because an induction
+would need the state RAM, link RAM and free FIFO contents written as
+invariants against the shadow model.
 
 5 Running
 =========
@@ -639,7 +740,9 @@ beside them. The loaded times come from ``make -C formal -k -j8 proofs``,
 which took 916 s of wall time for all 30 tasks, with a load average of 10 to
 27 (19 on average). Both runs came before the resequencer's issue turn
 change and the assumption that requests are held until taken, which moved
-the resequencer's reach goals one step later. The last column comes from
+the resequencer's reach goals one step later. The VOQ tasks are left out of this
+table, because they now run at 16 data slots, and their times are those of
+section 4.3. The last column comes from
 the ``.ci/run`` of commit 494b707 on a clean clone, beside the other CI
 parts, where ``make formal`` took 1,243 s of wall time and passed every
 task. The results are given in this table.
@@ -649,7 +752,6 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 ``gsf_reseq.expiry``            322 s       614 s         563 s
 ``gsf_reseq.arrival``           403 s       606 s         446 s
-``gsf_voq_mgr.bmc``             291 s       576 s         896 s
 ``gsf_egr_sched.bmc``           523 s       575 s         796 s
 ``gsf_credit_tbl.bmc``          316 s       474 s         567 s
 ``gsf_reseq.order``             215 s       433 s         415 s
@@ -662,9 +764,6 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
 ``gsf_reseq.reach_free``        65 s        168 s         262 s
 ``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
-``gsf_voq_mgr.reach_deq``       126 s       148 s         363 s
-``gsf_voq_mgr.reach_release``   106 s       146 s         341 s
-``gsf_voq_mgr.reach_flush``     102 s       140 s         345 s
 ``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
 ``gsf_ram_refine.flow``         76 s        101 s         115 s
 ``gsf_credit_tbl.reach_bal``    55 s        57 s          143 s
@@ -680,8 +779,8 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 
 Four tasks took more than a third of their time limit under ``-j8``:
-``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` and
-``gsf_egr_sched.bmc``. CI runs the tasks with one job per core beside its
+``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at
+32 data slots) and ``gsf_egr_sched.bmc``. CI runs the tasks with one job per core beside its
 other parts, where a task runs at about a third of its stand-alone speed
 (``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of commit
 e94f002). These four tasks therefore have less than the intended margin of
@@ -702,13 +801,30 @@ section 2.4, so only they define ``FV_READ_SAME_STEP``, and the credit table,
 egress scheduler and VOQ harnesses check the read one step later. The task
 times above were measured with the unclocked check in every harness.
 
-Two harnesses read signals inside their unit, all at RAM write ports or
-queue counters: the credit table harness (``wr_req``, ``wr_addr``,
-``wr_cnt``, ``u_src.evq_count_reg``), the egress scheduler harness
-(``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``, ``unreserved_floor``,
-``unreserved_sum``, ``space_cells``, ``last_release_reg``,
-``queue_overflow``) and the VOQ harness (``st_wr_req``,
-``st_wr_addr``, ``st_wr_word``). The resequencer harness uses its ports only.
+Every harness connects each port of its unit by name and drives the unit
+through its port list alone. Three harnesses also read signals inside their
+unit, which are given in this table. The resequencer harness uses its ports
+only.
+
+=================== ==========================================================
+Harness             Internal signals read
+=================== ==========================================================
+``gsf_credit_tbl``  ``wr_req``, ``wr_addr``, ``wr_cnt``,
+                    ``u_src.evq_count_reg``
+``gsf_egr_sched``   ``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``,
+                    ``unreserved_floor``, ``unreserved_sum``,
+                    ``space_cells``, ``last_release_reg``,
+                    ``queue_overflow``
+``gsf_voq_mgr``     ``st_wr_req``, ``st_wr_addr``, ``st_wr_word``,
+                    ``s0_spl``, ``s0_flush``, ``spl_q_head``,
+                    ``spl_q_tail``, ``spl_q_cells``, ``spl_q_voq``,
+                    ``flush_voq_held``, ``drop_empty``, ``s1_valid_reg``,
+                    ``s2_valid_reg``, ``s3_valid_reg``,
+                    ``u_free.push_go``, ``u_free.push_slot``,
+                    ``u_free.hold_valid_reg``,
+                    ``u_link.u_drop_walk.active_reg``,
+                    ``u_link.u_flush_walk.active_reg``
+=================== ==========================================================
 
 6 Verilator runs
 ================
@@ -717,17 +833,22 @@ Each harness also runs in Verilator from random initial state and random RAM
 contents, for 200,000 cycles on a fixed seed, with the properties as
 concurrent assertions and the unit's bound checker. The testbench fails when
 an assertion fires, when the watchdog expires, or when too little traffic was
-seen. The picker harness of section 3.4 has no run of its own, because its
+seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its
+``clear_whole`` assertion is never armed there, while ``clear_quiet`` runs.
+The VOQ run alternates phases of 1,024 cycles (filling with few
+dequeues, two mixed phases, then draining with no new packets) and also
+fails unless its free list runs empty and fills again to all 16 data slots
+at least ten times each. The picker harness of section 3.4 has no run of its own, because its
 rule runs as ``grant_turn`` and ``reserve_turn`` of the bound checker. The
 runs gave the results in this table.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
-``gsf_reseq_fv``      11,467 releases, 102,529 lost markers, 3,908 drops    pass   166 s
+``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
 ``gsf_credit_tbl_fv`` 31,255 cells sent, 79 balances emptied, 2,476 returns pass   108 s
 ``gsf_egr_sched_fv``  2,447 grant entries, 1,631 reservation waits          pass   55 s
-``gsf_voq_mgr_fv``    33,930 dequeues, 1,432 flushes                        pass   73 s
+``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
 ===================== ===================================================== ====== =========
 
 7 Mutant equivalence
@@ -773,8 +894,8 @@ The proofs leave out the following:
   the RAM configurations of the resequencer
 * the SRAM macro tiles (``GSF_SRAM_MACROS``), because the refinement proofs
   read the behavioral models
-* the clearing of the window banks at initialization (``WINDOW_CLEAR`` = 0,
-  section 2.1)
+* traffic after the clearing of the window banks, which starts at step 129
+  (section 2.5)
 * a second reset
 * resync (FREEZE, STATE, DONE), returns and aging in the egress credit
   scheduler, which is proved to depth 19 only
@@ -785,12 +906,13 @@ The proofs leave out the following:
 * a shaper bucket below 8 cells, in which a flow with more cells left than
   the bucket holds is never granted. The turn properties leave that setting
   out, and no test uses it
-* the credit table beyond step 20, where ``prop_balance_sign`` fails
-  (section 3.3), and any unbounded result for that unit
+* the credit table beyond step 21, and so every cell sent against
+  balance and every aging pass (section 3.3), and any unbounded result
+  for that unit
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries
-* the VOQ lists at 16 data slots, the request cursor, indirect access and
-  admission thresholds of the VOQ manager, packets of more than two cells,
-  and any step past 74 (9 steps of traffic)
+* in the VOQ manager, an empty free list and any step past 60 (12 steps of
+  traffic), and the request cursor, indirect access, admission thresholds
+  and packets of more than two cells
 * the interaction of the units, which the system tests cover

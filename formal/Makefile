@@ -19,7 +19,8 @@ RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
-           gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return
+           gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
+           gsf_credit_tbl.reach_freeze
 EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
            gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_esched_pick.pdr \
            gsf_esched_pick.reach_skip

@@ -9,6 +9,9 @@ reach_bal     reach
 reach_send    reach
 reach_empty   reach
 reach_return  reach
+reach_grant   reach
+reach_freeze  reach
+reach_aging   reach
 
 [options]
 proof: mode bmc
@@ -28,6 +31,9 @@ reach_bal: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_credit_tbl
 reach_send: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_grant: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_freeze: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=5 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+reach_aging: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=6 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 prep -top gsf_credit_tbl_fv
 script bitlevel.ys
 

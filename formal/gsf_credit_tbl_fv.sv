@@ -55,6 +55,8 @@ module gsf_credit_tbl_fv #(
   // Count word fields, as laid out by gsf_credit_upd
   localparam N_GRANTED = CW;
   localparam N_USED = 2 * CW;
+  localparam N_FROZEN = 4 * CW + `GSF_FSEQ_W + 16;
+  localparam N_AGING = N_FROZEN + 3;
 
   // Credit entry kinds offered
   localparam [1:0] KIND_GRANT = 2'd0;
@@ -408,7 +410,10 @@ module gsf_credit_tbl_fv #(
   end
 
   // Reach goals, each run as its own task that must fail
-  wire [3:0] goal = {
+  wire [6:0] goal = {
+    word_write && word_data[N_AGING],
+    word_write && word_data[N_FROZEN],
+    word_write && (word_granted != prior_granted),
     ev_return,
     sent && !cdq_rsp_more,
     sent,

@@ -12,6 +12,7 @@ module gsf_reseq_fv #(
     parameter LOSS_TIMEOUT = 2,
     parameter TRAFFIC = {(NODES * CLASSES) {1'b1}},
     parameter NEAR    = 0,
+    parameter CLEAR   = 0,
     parameter FLOW_W  = $clog2(NODES * CLASSES),
     parameter SLOTS_W = $clog2(SLOTS)
 ) (
@@ -102,12 +103,13 @@ module gsf_reseq_fv #(
   wire                 ecc_repair;
 
   // The window banks are left unwritten at initialization, so that the
-  // RAM read check catches a release of an entry no arrival wrote
+  // RAM read check catches a release of an entry no arrival wrote. The
+  // clear task alone sets CLEAR.
   gsf_reseq #(
       .NODES       (NODES),
       .CLASSES     (CLASSES),
       .LINKS       (LINKS),
-      .WINDOW_CLEAR(0)
+      .WINDOW_CLEAR(CLEAR)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -470,6 +472,53 @@ module gsf_reseq_fv #(
     if (hold_nxt_reg) assume (env_nxt_valid && (env_nxt_flow == hold_nxt_flow_reg));
   end
 
+  // ----------------------------------------------------------------------------
+  // Window clear
+  // ----------------------------------------------------------------------------
+  localparam BANKS = 4;
+  localparam BANK_DEPTH = FLOWS * `GSF_WINDOW / BANKS;
+  localparam BANK_AW = $clog2(BANK_DEPTH);
+
+  reg  [BANK_DEPTH-1:0] cleared_reg      [0:BANKS-1];
+  reg                   init_seen_reg;
+  wire [     BANKS-1:0] bank_zero_write;
+  wire [     BANKS-1:0] bank_read;
+  wire [     BANKS-1:0] bank_full;
+  wire [ BANKS*BANK_AW-1:0] bank_addr;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_clear
+      assign bank_zero_write[bank] = u_dut.u_rel.g_bank[bank].u_window_ram.req &&
+                                     u_dut.u_rel.g_bank[bank].u_window_ram.we &&
+                                     (u_dut.u_rel.g_bank[bank].u_window_ram.wdata == 0);
+      assign bank_read[bank] = u_dut.u_rel.g_bank[bank].u_window_ram.req &&
+                               !u_dut.u_rel.g_bank[bank].u_window_ram.we;
+      assign bank_addr[bank*BANK_AW+:BANK_AW] = u_dut.u_rel.g_bank[bank].u_window_ram.addr;
+      assign bank_full[bank] = &cleared_reg[bank];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cleared_reg[bank] <= {BANK_DEPTH{1'b0}};
+        end else if (!init_done && bank_zero_write[bank]) begin
+          cleared_reg[bank][bank_addr[bank*BANK_AW+:BANK_AW]] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen_reg <= 1'b0;
+    end else begin
+      init_seen_reg <= init_done;
+    end
+  end
+
+  wire prop_clear_quiet = init_done || (bank_read == {BANKS{1'b0}});
+  wire prop_clear_whole = (CLEAR == 0) || !init_done || init_seen_reg ||
+                          (bank_full == {BANKS{1'b1}});
+
 `ifdef FORMAL
 
   // ----------------------------------------------------------------------------
@@ -509,7 +558,18 @@ module gsf_reseq_fv #(
     released && rel_lost
   };
 
-`ifdef FV_REACH
+`ifdef FV_CLEAR
+
+  // Every window bank word is written with zero before init_done rises,
+  // and no bank is read before it
+  always @(*) begin
+    if (rst_n) begin
+      assert (prop_clear_quiet);
+      assert (prop_clear_whole);
+    end
+  end
+
+`elsif FV_REACH
 
   always @(*) begin
     if (rst_n) begin
@@ -604,6 +664,14 @@ module gsf_reseq_fv #(
   window :
   assert property (@(posedge clk) disable iff (!rst_n) prop_window)
   else $error("gsf_reseq_fv: held cell outside the 64-entry window");
+
+  clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_clear_quiet)
+  else $error("gsf_reseq_fv: window bank read before init_done");
+
+  clear_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_clear_whole)
+  else $error("gsf_reseq_fv: window bank word not cleared at init_done");
 
 `endif
 

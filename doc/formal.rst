@@ -65,7 +65,8 @@ Harness                  False property                   Task         Clocked a
 ======================== ================================ ============ ================= ===================
 
 The last three failures fall on the steps at which the matching reach runs
-first find those events.
+first found those events. The VOQ row was measured at 32 data slots, before
+the harness moved to 16 (section 4).
 
 An ``abc pdr`` run of the credit table harness was stopped undecided after
 940 s, and one of the egress scheduler harness after 15 minutes, so every
@@ -213,7 +214,7 @@ release behind a lost marker, so the loss expiry and the releases that
 follow it are reached by the reach runs but checked by no proof.
 
 The two runs marked ``_one`` use the narrow environment of the ``expiry``
-task and were measured on commit f8764c6 with ``nice -n 10`` at a load
+task and were measured on commit b5ff997 with ``nice -n 10`` at a load
 average of about 30. They reach the wrap and the first lost marker at the
 same steps as the runs over all flows, so the depth is set by the pipeline
 latency and not by the traffic, and narrowing the environment brings
@@ -332,10 +333,10 @@ the induction step, as expected for a fault that takes more steps to reach.
 ----------------
 
 The ``clear`` task builds the resequencer with ``WINDOW_CLEAR`` = 1, as the
-shipped builds are, and ``LINKS`` = 1. Initialization then walks the 128
-words of each of the four window banks, and ``init_done`` rises at step 129.
-The harness marks a bank word as cleared when its RAM port writes zero to
-it before ``init_done``. The properties are given in this table.
+shipped builds are. Initialization then walks the 128 words of each of the
+four window banks, and ``init_done`` rises at step 129. The harness marks a
+bank word as cleared when its RAM port writes zero to it before ``init_done``.
+The properties are given in this table.
 
 ====================== ======================================================
 Property               Meaning
@@ -346,16 +347,23 @@ Property               Meaning
 RAM read check         Every port read returns a written word
 ====================== ======================================================
 
-The task passes to depth 132, which covers initialization and the first
-three steps after it. The run on commit f8764c6 with both links took 671 s
-of wall time (``nice -n 10``, load average about 30). The clear changes
-only the window banks and the end of the initialization counter. The
-flow-indexed RAMs are written by the same logic in either setting, so the
-state at ``init_done`` differs from that of the other proofs only in the
-window contents. Those proofs leave the window contents arbitrary and show
-that no unwritten window word is read, so their results also hold for
-cleared banks. Traffic after a clear is not run in any proof, because it
+The task passes to depth 132, which covers initialization and the first three
+steps after it. The run on commit b5ff997 with both links took 671 s of wall
+time (``nice -n 10``, load average about 30), and a run with ``LINKS`` = 1
+took 687 s. An ``abc pdr`` run of the same task in prove mode was stopped by
+its 900 s limit, undecided. The flow-indexed RAMs are written by the same
+logic in either setting. At ``init_done`` the state therefore differs from
+that of the other proofs in the window contents, in the end value of the
+initialization counter and in the time counter (``now_reg``), which stands at
+128 instead of 8. The other proofs leave the window contents arbitrary and
+show that no unwritten window word is read, so the cleared contents are
+covered. They start the time counter at 8 only, so carrying their results over
+to a cleared start also rests on the loss timers using time differences alone,
+which is not proved. Traffic after a clear is not run in any proof, because it
 starts past step 129.
+
+The task is in the CI list. At about 45% of its 1,500 s limit on the loaded
+machine it has less margin under CI load than the other tasks.
 
 3 Credit accounting
 ===================
@@ -469,7 +477,7 @@ Task                   Unit             Engine Depth Result              Wall ti
 
 The reach runs gave the first step of each goal in this table. The
 ``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured on
-commit f8764c6 with ``nice -n 10`` at a load average of about 30, the
+commit b5ff997 with ``nice -n 10`` at a load average of about 30, the
 others as described in section 5.
 
 =============================== ================================== ==== =========
@@ -517,19 +525,23 @@ stopped undecided after 940 s, so the task is bounded. The reach runs of
 this table were made with the registered pick rule, which moves the first
 cell sent from step 21 to step 22.
 
-Depth 22 covers steps 0 to 21. The credit table proof therefore takes in
-the first return entry (step 14), the first grant taken into a count word
-(step 16), the first ``bal`` (step 18) and the first FREEZE (step 19). It
-ends before the first cell sent against balance (step 22), so the send rules
-(``prop_send_balance``, ``prop_more`` on a sent cell) are checked in
-Verilator only. ``reach_aging`` had cleared steps 0 to 20 without an aging
-pass when it was stopped after 1,021 s, and it is not in the CI list. An
-aging pass needs a grant, then the cells it covers sent or flushed, then the
-age time and a scan visit, so aging lies beyond the proof as well. DONE and
-the resync state entries are offered by the environment but no reach run
-measures them. A run of ``gsf_credit_tbl.bmc`` to depth 24 cleared step 21
-after 293 s of solver time (step 20 took 53 s, step 21 168 s), so a proof
-through the first cell sent does not fit half of the 1,500 s limit.
+Depth 22 covers steps 0 to 21. The credit table proof therefore takes in the
+first return entry (step 14), the first grant taken into a count word (step
+16), the first ``bal`` (step 18) and the first FREEZE (step 19). It ends
+before the first cell sent against balance (step 22), so in CI the send
+rules (``prop_send_balance``, ``prop_more`` on a sent cell) are checked in
+Verilator only. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
+was stopped after 1,021 s, and it is not in the CI list. An aging pass needs a
+grant, then the cells it covers sent or flushed, then the age time and a scan
+visit, so aging lies beyond the proof as well. DONE and the resync state
+entries are offered by the environment but no reach run measures them. A run
+of ``gsf_credit_tbl.bmc`` to depth 24 on commit b5ff997 (``nice -n 10``, load
+average about 30) cleared step 22 with no failure, so the properties hold
+through the first cell sent, and was stopped in step 23. Steps 0 to 20 took
+125 s of solver time, step 21 took 168 s and step 22 took 364 s, 684 s of wall
+time in all. The ``.ci/run`` of commit 494b707 took 567 s for depth 22, so
+depth 23 would take about twice that under CI load, past half of the 1,500 s
+limit, and the CI task stays at depth 22.
 
 The egress scheduler proof at depth 19 covers initialization, requests and
 reservations, including one that waits for space (step 18), and ends before
@@ -700,13 +712,17 @@ Task              Goal                    Engine Depth Result        Wall time
 ``reach_empty``   free list empty         bmc3   130   not reached   stopped
 ================= ======================= ====== ===== ============= =========
 
-The proof covers steps 0 to 60, which are 12 steps of traffic and take in
-the first release, flush and dequeue. Step 60 alone took 95 s of the 194 s
-of solver time. In a run of the harness before the three free list
-properties were added, step 61 was still open after 6 minutes, so a deeper
-bounded proof does not fit the time of ``make formal``. Before this change the harness ran at 32 data slots, where traffic
-started at step 66 and the proof to depth 75 covered 9 steps of traffic in
-1,258 s of a clean-clone CI run.
+A second run of ``bmc`` through ``make -C formal gsf_voq_mgr.bmc`` on commit
+b5ff997 passed in 448 s, beside an ``abc pdr`` run of another unit at a
+load average of about 30.
+
+The proof covers steps 0 to 60, which are 12 steps of traffic and take in the
+first release, flush and dequeue. Step 60 alone took 95 s of the 194 s of
+solver time. In a run of the harness before the three free list properties
+were added, step 61 was still open after 6 minutes, so a deeper bounded proof
+does not fit the time of ``make formal``. With 32 data slots, as the harness
+was built earlier, traffic started at step 66 and the proof to depth 75
+covered 9 steps of traffic in 1,258 s of a clean-clone CI run.
 
 The free list can't run empty within the proof. Emptying it takes at least
 16 pops, and the harness segmenter pops a slot every third cycle at best.
@@ -724,9 +740,20 @@ invariants against the shadow model.
 5 Running
 =========
 
-``make formal`` runs every task of sections 2 to 4 and the four Verilator
+``make formal`` runs the tasks of sections 2 to 4 and the four Verilator
 runs of section 6 in parallel (``make -j`` with one job per core) and is part
-of ``make ci``. A single task runs as ``make -C formal gsf_reseq.order``.
+of ``make ci``. A single task runs as ``make -C formal gsf_reseq.order``, and
+a task outside the CI list as ``sby -f gsf_voq_mgr.sby reach_empty`` in
+``formal/``. The tasks left out of the CI list are given in this table.
+
+============================== ================================================
+Task                           Reason
+============================== ================================================
+``gsf_voq_mgr.reach_empty``    Goal not reached through step 94 (section 4.3)
+``gsf_credit_tbl.reach_aging`` Goal not reached through step 20 (section 3.3)
+``gsf_reseq.reach_wrap_one``   Same step as ``reach_wrap`` (section 2.3)
+``gsf_reseq.reach_lost_one``   Same step as ``reach_lost`` (section 2.3)
+============================== ================================================
 Outputs go to ``build/formal``, and every task appends its result and wall
 time to ``build/formal/times.txt``.
 
@@ -779,18 +806,19 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 
 Four tasks took more than a third of their time limit under ``-j8``:
-``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at
-32 data slots) and ``gsf_egr_sched.bmc``. CI runs the tasks with one job per core beside its
-other parts, where a task runs at about a third of its stand-alone speed
-(``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of commit
-e94f002). These four tasks therefore have less than the intended margin of
-two to three times under CI load, and no depth or time limit was changed for
-them. In the ``.ci/run`` of commit 494b707 the longest task was
-``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit, and in that of commit
-e2a4a11 (same RTL and proofs) it took 1,025 s, 68% of its limit. ``abc bmc3`` with CaDiCaL (``-c``) or Glucose (``-g``) was slower than
-its default solver on ``gsf_voq_mgr.bmc``. An egress scheduler task that
-asserted only the five space properties took 288 s to the end of step 17,
-against 148 s for the whole task, so splitting was not adopted either.
+``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at 32
+data slots) and ``gsf_egr_sched.bmc``. CI runs the tasks with one job per core
+beside its other parts, where a task runs at about a third of its stand-alone
+speed (``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of
+commit e94f002). These four tasks therefore have less than the intended margin
+of two to three times under CI load, and no depth or time limit was changed
+for them. In the ``.ci/run`` of commit 494b707 the longest task was
+``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit, and in that of commit e2a4a11
+(same RTL and proofs) it took 1,025 s, 68% of its limit. ``abc bmc3`` with
+CaDiCaL (``-c``) or Glucose (``-g``) was slower than its default solver on
+``gsf_voq_mgr.bmc``. An egress scheduler task that asserted only the five
+space properties took 288 s to the end of step 17, against 148 s for the whole
+task, so splitting was not adopted either.
 
 The RAM read check became unclocked with the refinement proofs, so that it
 also covers the last step of each bounded run. That costs time. Run side by
@@ -833,21 +861,22 @@ Each harness also runs in Verilator from random initial state and random RAM
 contents, for 200,000 cycles on a fixed seed, with the properties as
 concurrent assertions and the unit's bound checker. The testbench fails when
 an assertion fires, when the watchdog expires, or when too little traffic was
-seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its
-``clear_whole`` assertion is never armed there, while ``clear_quiet`` runs.
-The VOQ run alternates phases of 1,024 cycles (filling with few
-dequeues, two mixed phases, then draining with no new packets) and also
-fails unless its free list runs empty and fills again to all 16 data slots
-at least ten times each. The picker harness of section 3.4 has no run of its own, because its
-rule runs as ``grant_turn`` and ``reserve_turn`` of the bound checker. The
-runs gave the results in this table.
+seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its ``clear_whole``
+assertion is never armed there, while ``clear_quiet`` runs. The VOQ run
+alternates phases of 1,024 cycles (filling with few dequeues, two mixed
+phases, then draining with no new packets) and also fails unless its free list
+runs empty and fills again to all 16 data slots at least ten times each. The
+picker harness of section 3.4 has no run of its own, because its rule runs as
+``grant_turn`` and ``reserve_turn`` of the bound checker. The runs gave the
+results in this table. They were made on the harnesses of commit b5ff997 with
+``make -C formal <harness>`` at ``nice -n 10``.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
-``gsf_credit_tbl_fv`` 31,255 cells sent, 79 balances emptied, 2,476 returns pass   108 s
-``gsf_egr_sched_fv``  2,447 grant entries, 1,631 reservation waits          pass   55 s
+``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
+``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
 ===================== ===================================================== ====== =========
 

@@ -32,7 +32,7 @@ abc bmc3
 
 [script]
 arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-clear: read_slang -DFORMAL -DSYNTHESIS -DFV_CLEAR -I. --top gsf_reseq_fv -G CLEAR=1 -G LINKS=1 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+clear: read_slang -DFORMAL -DSYNTHESIS -DFV_CLEAR -I. --top gsf_reseq_fv -G CLEAR=1 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 expiry: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_ecc: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_2p_model.v gsf_sram_1p.v gsf_sram_2p.v gsf_ram_1p_core.v gsf_ram_2p_core.v gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv

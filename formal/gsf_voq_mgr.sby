@@ -13,7 +13,10 @@ reach_empty   reach
 [options]
 mode bmc
 proof: depth 61
-reach: depth 75
+reach_deq: depth 75
+reach_flush: depth 75
+reach_release: depth 75
+reach_empty: depth 130
 reach: expect fail
 reach: aigsmt none
 timeout 1500

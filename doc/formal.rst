@@ -528,9 +528,9 @@ cell sent from step 21 to step 22.
 Depth 22 covers steps 0 to 21. The credit table proof therefore takes in the
 first return entry (step 14), the first grant taken into a count word (step
 16), the first ``bal`` (step 18) and the first FREEZE (step 19). It ends
-before the first cell sent against balance (step 22), so in CI the send
-rules (``prop_send_balance``, ``prop_more`` on a sent cell) are checked in
-Verilator only. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
+before the first cell sent against balance (step 22), so in CI the send rules
+(``prop_send_balance``, ``prop_more`` on a sent cell) are checked in Verilator
+only. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
 was stopped after 1,021 s, and it is not in the CI list. An aging pass needs a
 grant, then the cells it covers sent or flushed, then the age time and a scan
 visit, so aging lies beyond the proof as well. DONE and the resync state
@@ -552,15 +552,14 @@ formal``. A run to depth 26 with the assertions in a
 clocked block passed in 148 s, but none of its properties could fail there
 (section 1).
 
-A run to a greater depth on commit f8764c6 (``nice -n 10``, load average
-about 30) took 108 s of solver time for steps 0 to 18 and 129 s for step 19
-alone, so a bounded proof through the first grant entry (depth 23 or more)
-was not attempted. The environment sends request entries only, so returns, resync
-and aging are not in its traffic either. The rule that grants outstanding
-toward an egress never exceed its free resequencing space is therefore
-proved only over the reservations ahead of the first grant. For grant
-entries, returns and resync it rests on the Verilator run of section 6 and
-on the system tests.
+A run to a greater depth on commit f8764c6 (``nice -n 10``, load average about
+30) took 108 s of solver time for steps 0 to 18 and 129 s for step 19 alone,
+so a bounded proof through the first grant entry (depth 23 or more) was not
+attempted. The environment sends request entries only, so returns, resync and
+aging are not in its traffic either. The rule that grants outstanding toward
+an egress never exceed its free resequencing space is therefore proved only
+over the reservations ahead of the first grant. For grant entries, returns and
+resync it rests on the Verilator run of section 6 and on the system tests.
 
 3.4 Turn order
 --------------
@@ -697,8 +696,8 @@ list), with nothing lost or duplicated.
 4.3 Results
 -----------
 
-The VOQ tasks gave the results in this table. The wall times were measured
-on commit 0c6e2f4 with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` while the
+The VOQ tasks gave the results in this table. The wall times were measured on
+commit f8764c6 with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` while the
 machine carried a load average of about 30 on its 8 cores, with one other
 proof task beside each run.
 
@@ -708,33 +707,35 @@ Task              Goal                    Engine Depth Result        Wall time
 ``bmc``           all properties          bmc3   61    pass          236 s
 ``reach_release`` sent data slot released bmc3   75    step 56       29 s
 ``reach_flush``   flush done with cells   bmc3   75    step 58       31 s
+``reach_push``    slot returned to FIFO   bmc3   75    step 57       130 s
 ``reach_deq``     dequeue of a cell       bmc3   75    step 59       34 s
 ``reach_empty``   free list empty         bmc3   130   not reached   stopped
 ================= ======================= ====== ===== ============= =========
 
 A second run of ``bmc`` through ``make -C formal gsf_voq_mgr.bmc`` on commit
 b5ff997 passed in 448 s, beside an ``abc pdr`` run of another unit at a
-load average of about 30.
+load average of about 30. ``reach_push`` was run the same way on commit
+17c006f, beside the ``clear`` task.
 
 The proof covers steps 0 to 60, which are 12 steps of traffic and take in the
-first release, flush and dequeue. Step 60 alone took 95 s of the 194 s of
-solver time. In a run of the harness before the three free list properties
-were added, step 61 was still open after 6 minutes, so a deeper bounded proof
-does not fit the time of ``make formal``. With 32 data slots, as the harness
-was built earlier, traffic started at step 66 and the proof to depth 75
-covered 9 steps of traffic in 1,258 s of a clean-clone CI run.
+first release, the first slot returned to the free FIFO, the first flush and
+the first dequeue. Step 60 alone took 95 s of the 194 s of solver time. In a
+run of the harness before the three free list properties were added, step 61
+was still open after 6 minutes, so a deeper bounded proof does not fit the
+time of ``make formal``. With 32 data slots, as the harness was built earlier,
+traffic started at step 66 and the proof to depth 75 covered 9 steps of
+traffic in 1,258 s of a clean-clone CI run.
 
-The free list can't run empty within the proof. Emptying it takes at least
-16 pops, and the harness segmenter pops a slot every third cycle at best.
-``reach_empty`` (the same goal in the harness before the free list
-properties were added, which a reach task leaves out) cleared steps 0 to 94
-without the goal in 70 s of solver time and was stopped after step 95 had
-been open for 6 minutes. It is not
-in the CI list. An empty free list, the refill to all 16 data slots and the
-return of flushed chains are covered by the Verilator run of the harness
-(section 6), in which the free list ran empty 49 times and filled again 49
-times. No unbounded proof was found for this unit, because an induction
-would need the state RAM, link RAM and free FIFO contents written as
+The free list can't run empty within the proof. Emptying it takes at least 16
+pops, and the harness segmenter pops a slot every third cycle at best.
+``reach_empty`` (the same goal in the harness before the free list properties
+were added, which a reach task leaves out) cleared steps 0 to 94 without the
+goal in 70 s of solver time and was stopped after step 95 had been open for 6
+minutes. It is not in the CI list. An empty free list, the refill to all 16
+data slots and the return of flushed chains are covered by the Verilator run
+of the harness (section 6), in which the free list ran empty 49 times and
+filled again 49 times. No unbounded proof was found for this unit, because an
+induction would need the state RAM, link RAM and free FIFO contents written as
 invariants against the shadow model.
 
 5 Running
@@ -760,19 +761,18 @@ time to ``build/formal/times.txt``.
 Every task has a time limit of 1,500 s, and its wall time counts the Yosys
 elaboration, which takes one to three minutes of it. The wall times were
 measured twice on an 8-core machine shared with other builds, with a load
-average of about 17 before either run. The stand-alone times come from
-``make -C formal -k -j2`` over every task except those of section 2.4, two
-at a time, and ``make -C formal -j1`` over the six tasks of section 2.4
-beside them. The loaded times come from ``make -C formal -k -j8 proofs``,
-which took 916 s of wall time for all 30 tasks, with a load average of 10 to
-27 (19 on average). Both runs came before the resequencer's issue turn
-change and the assumption that requests are held until taken, which moved
-the resequencer's reach goals one step later. The VOQ tasks are left out of this
-table, because they now run at 16 data slots, and their times are those of
-section 4.3. The last column comes from
-the ``.ci/run`` of commit 494b707 on a clean clone, beside the other CI
-parts, where ``make formal`` took 1,243 s of wall time and passed every
-task. The results are given in this table.
+average of about 17 before either run. The stand-alone times come from ``make
+-C formal -k -j2`` over every task except those of section 2.4, two at a time,
+and ``make -C formal -j1`` over the six tasks of section 2.4 beside them. The
+loaded times come from ``make -C formal -k -j8 proofs``, which took 916 s of
+wall time for all 30 tasks, with a load average of 10 to 27 (19 on average).
+Both runs came before the resequencer's issue turn change and the assumption
+that requests are held until taken, which moved the resequencer's reach goals
+one step later. The VOQ tasks are left out of this table, because they now run
+at 16 data slots, and their times are those of section 4.3. The last column
+comes from the ``.ci/run`` of commit 494b707 on a clean clone, beside the
+other CI parts, where ``make formal`` took 1,243 s of wall time and passed
+every task. The results are given in this table.
 
 =============================== =========== ============= ==============
 Task                            Stand-alone Under ``-j8`` ``.ci/run``

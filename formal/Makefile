@@ -27,7 +27,7 @@ EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant 
 REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
            gsf_ram_refine.ready gsf_ram_refine.end gsf_ram_refine.code
 VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush \
-           gsf_voq_mgr.reach_release
+           gsf_voq_mgr.reach_release gsf_voq_mgr.reach_push
 
 # Longest runs first, so that make -j starts them early
 PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT) $(REFINE)

@@ -9,6 +9,7 @@ reach_deq     reach
 reach_flush   reach
 reach_release reach
 reach_empty   reach
+reach_push    reach
 
 [options]
 mode bmc
@@ -17,6 +18,7 @@ reach_deq: depth 75
 reach_flush: depth 75
 reach_release: depth 75
 reach_empty: depth 130
+reach_push: depth 75
 reach: expect fail
 reach: aigsmt none
 timeout 1500
@@ -30,6 +32,7 @@ reach_deq: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_voq_mgr_fv
 reach_flush: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_release: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_push: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 prep -top gsf_voq_mgr_fv
 script bitlevel.ys
 

@@ -657,7 +657,8 @@ module gsf_voq_mgr_fv #(
   end
 
   // Reach goals, each run as its own task that must fail
-  wire [3:0] goal = {
+  wire [4:0] goal = {
+    list_push,
     free_count == 0,
     rel_valid[0] && rel_ready[0] && !rel_ctrl[0],
     flush_done_valid && (flush_done_cells != 0),

@@ -715,7 +715,7 @@ Task              Goal                    Engine Depth Result        Wall time
 A second run of ``bmc`` through ``make -C formal gsf_voq_mgr.bmc`` on commit
 b5ff997 passed in 448 s, beside an ``abc pdr`` run of another unit at a
 load average of about 30. ``reach_push`` was run the same way on commit
-17c006f, beside the ``clear`` task.
+116bf00, beside the ``clear`` task.
 
 The proof covers steps 0 to 60, which are 12 steps of traffic and take in the
 first release, the first slot returned to the free FIFO, the first flush and

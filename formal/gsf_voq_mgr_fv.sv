@@ -248,7 +248,7 @@ module gsf_voq_mgr_fv #(
   // Slots in the free FIFO, its RAM, read in flight or prefetched
   reg  [IBUF_CELLS-1:0] listed_reg;
   wire                  list_push = u_dut.u_free.push_go;
-  wire [     SIW-1:0]   list_push_slot = u_dut.u_free.push_slot;
+  wire [       SIW-1:0] list_push_slot = u_dut.u_free.push_slot;
 
   // ----------------------------------------------------------------------------
   // Segmenter: packets of one or two cells, spliced or dropped

@@ -479,12 +479,12 @@ module gsf_reseq_fv #(
   localparam BANK_DEPTH = FLOWS * `GSF_WINDOW / BANKS;
   localparam BANK_AW = $clog2(BANK_DEPTH);
 
-  reg  [BANK_DEPTH-1:0] cleared_reg      [0:BANKS-1];
-  reg                   init_seen_reg;
-  wire [     BANKS-1:0] bank_zero_write;
-  wire [     BANKS-1:0] bank_read;
-  wire [     BANKS-1:0] bank_full;
-  wire [ BANKS*BANK_AW-1:0] bank_addr;
+  reg  [   BANK_DEPTH-1:0] cleared_reg    [0:BANKS-1];
+  reg                      init_seen_reg;
+  wire [        BANKS-1:0] bank_zero_write;
+  wire [        BANKS-1:0] bank_read;
+  wire [        BANKS-1:0] bank_full;
+  wire [BANKS*BANK_AW-1:0] bank_addr;
 
   genvar bank;
   generate

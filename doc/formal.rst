@@ -830,13 +830,16 @@ egress scheduler and VOQ harnesses check the read one step later. The task
 times above were measured with the unclocked check in every harness.
 
 Every harness connects each port of its unit by name and drives the unit
-through its port list alone. Three harnesses also read signals inside their
-unit, which are given in this table. The resequencer harness uses its ports
-only.
+through its port list alone. The harnesses also read signals inside their
+unit, which are given in this table. The resequencer harness reads its own
+for the window clear properties only, but every resequencer task and its
+Verilator run elaborate them, so a renamed window bank fails all of them.
 
 =================== ==========================================================
 Harness             Internal signals read
 =================== ==========================================================
+``gsf_reseq``       ``u_rel.g_bank[0..3].u_window_ram`` ports ``req``,
+                    ``we``, ``addr`` and ``wdata``
 ``gsf_credit_tbl``  ``wr_req``, ``wr_addr``, ``wr_cnt``,
                     ``u_src.evq_count_reg``
 ``gsf_egr_sched``   ``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``,

@@ -362,8 +362,10 @@ to a cleared start also rests on the loss timers using time differences alone,
 which is not proved. Traffic after a clear is not run in any proof, because it
 starts past step 129.
 
-The task is in the CI list. At about 45% of its 1,500 s limit on the loaded
-machine it has less margin under CI load than the other tasks.
+A third run through ``make -C formal gsf_reseq.clear`` on commit 17c006f,
+beside two other proofs at a load average of about 30, passed in 1,180 s. That
+is past half of the 1,500 s limit, so the task is not in the CI list and runs
+as ``sby -f gsf_reseq.sby clear`` in ``formal/``.
 
 3 Credit accounting
 ===================
@@ -750,11 +752,14 @@ a task outside the CI list as ``sby -f gsf_voq_mgr.sby reach_empty`` in
 ============================== ================================================
 Task                           Reason
 ============================== ================================================
+``gsf_reseq.clear``            Passes to depth 132 in 671 to 1,180 s, past
+                               half of the limit (section 2.5)
 ``gsf_voq_mgr.reach_empty``    Goal not reached through step 94 (section 4.3)
 ``gsf_credit_tbl.reach_aging`` Goal not reached through step 20 (section 3.3)
 ``gsf_reseq.reach_wrap_one``   Same step as ``reach_wrap`` (section 2.3)
 ``gsf_reseq.reach_lost_one``   Same step as ``reach_lost`` (section 2.3)
 ============================== ================================================
+
 Outputs go to ``build/formal``, and every task appends its result and wall
 time to ``build/formal/times.txt``.
 
@@ -926,7 +931,8 @@ The proofs leave out the following:
   the RAM configurations of the resequencer
 * the SRAM macro tiles (``GSF_SRAM_MACROS``), because the refinement proofs
   read the behavioral models
-* traffic after the clearing of the window banks, which starts at step 129
+* traffic after the clearing of the window banks, which starts at step 129,
+  and in CI the clearing itself, whose task runs outside the CI list
   (section 2.5)
 * a second reset
 * resync (FREEZE, STATE, DONE), returns and aging in the egress credit

@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 # ----------------------------------------------------------------------------
 # Tasks as <sby file>.<task>
 # ----------------------------------------------------------------------------
-RESEQ   := gsf_reseq.clear gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
+RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \

@@ -723,6 +723,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_cov.svh"
 `include "gsf_tb_tests_demand.svh"
 `include "gsf_tb_tests_recovery.svh"
+`include "gsf_tb_tests_owed.svh"
 `endif
 
   // ----------------------------------------------------------------------------
@@ -803,6 +804,9 @@ module gsf_tb_top;
       "ded_credit_data": test_ded_credit_data();
       "ded_ebuf_output_data": test_ded_ebuf_output_data();
       "ras_efree_unreserved_zero": test_ras_efree_unreserved_zero();
+      "ras_efree_owed": test_ras_efree_owed();
+      "ded_credit_resync": test_ded_credit_resync();
+      "ded_reseq_ready_load": test_ded_reseq_ready_load();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

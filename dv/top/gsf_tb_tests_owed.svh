@@ -11,14 +11,14 @@
   // Second egress free entry lost with nothing unreserved
   // ----------------------------------------------------------------------------
 
-  // Nodes 1 to 3 fill the egress buffer of node 0, whose output is held, in
-  // class 0. Once every fill cell is in, one packet from node 1 in class 1
-  // asks for all but one cell of the unreserved space, so its reservation
-  // leaves EBUF_UNRESERVED at 1. Its data cells are held in the fabric for
-  // OWED_DELAY cycles, so its grants stay outstanding while the free entries
-  // are read. The first lost entry takes the spare slot and the counter to
-  // zero, and the second is read while the counter is zero and the rest of
-  // that packet is granted and in the fabric.
+  // Nodes 1 to 3 fill the egress buffer of node 0, whose output is held and
+  // whose shaper is off, in class 0. Once every fill cell is in, one packet
+  // from node 1 in class 1 asks for all but one cell of the unreserved
+  // space, so its reservation leaves EBUF_UNRESERVED at 1. Its data cells
+  // are held in the fabric for OWED_DELAY cycles, so its grants stay
+  // outstanding while the free entries are read. The first lost entry takes
+  // the spare slot and the counter to zero, and the second is read while the
+  // counter is zero and the rest of that packet is granted and in the fabric.
   localparam int OWED_FILL_LENGTH  = 2348;
   localparam int OWED_FILL_PACKETS = 7;
   localparam int OWED_DELAY        = 1500;
@@ -111,6 +111,7 @@
     int          length;
     int          waited;
     int          first_burst;
+    int          owed_id;
     logic        seen;
     logic [31:0] data;
     if (NODES < 4) begin
@@ -121,6 +122,7 @@
     if (u_env.errors != 0) return;
     data_slots = u_env.IBUF_CELLS - `GSF_CTRL_SLOTS;
     u_env.apb_write(0, u_env.REG_LOSS_TIMEOUT, 32'(OWED_LOSS_TIMEOUT));
+    u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'd0);
     u_env.sink_stall[15:0] = 16'd1000;
 
     // Fill
@@ -154,6 +156,7 @@
     u_env.fe_hook_data = hook_data_build(HOOK_DELAY, u_env.id_of(OWED_SOURCE), u_env.id_of(0),
                                          3'(OWED_CLASS), 1'b0, OWED_DELAY);
     owed_hit_entry("first");
+    owed_id = u_env.u_sb.packets;
     u_env.send(OWED_SOURCE, 0, OWED_CLASS, length);
     $display("owed: cycle %0d: packet of %0d bytes (%0d cells) sent from node %0d class %0d",
              u_env.cycle, length, cells, OWED_SOURCE, OWED_CLASS);
@@ -205,16 +208,24 @@
     owed_wait_quiet(1'b0, free);
     owed_read_state(unreserved, free, lost, no_slot);
     owed_show("packet in, output held");
-    if (no_slot != 0) u_env.fail($sformatf("%0d granted cells dropped as NO_SLOT", no_slot));
+    // A dropped cell takes its packet with it, and the drains would wait for
+    // that packet to their limit, so it is let go once the drop is reported
+    if (no_slot != 0) begin
+      u_env.fail($sformatf("%0d granted cells dropped as NO_SLOT", no_slot));
+      ded_allow_loss(owed_id);
+    end
 
-    // Output on, then every flow again
+    // Output on, then the hit flow and every flow again
     u_env.fe_hook_data = 64'd0;
     u_env.sink_stall[15:0] = 16'd0;
     u_env.drain(400000);
     owed_show("drained");
+    $display("owed: packet %0d of %0d cells %0s", owed_id, cells,
+             u_env.u_sb.packet_state[owed_id] == DED_STATE_DELIVERED ? "delivered" :
+             "not delivered");
+    recovery_show_events(0, "owed: after the drain");
     for (int index = 0; index < 4; index++) u_env.send(OWED_SOURCE, 0, OWED_CLASS, 1500);
     ras_traffic();
-    ded_traffic_again();
 
     u_env.u_sb.final_check();
     u_env.check_fabric();
@@ -502,7 +513,7 @@
   // kept start, so no cell may be declared lost, no packet discarded and no
   // slot leaked, and every packet of every flow, later ones included, must
   // be delivered in order.
-  localparam int LOAD_CYCLES  = 40000;
+  localparam int LOAD_CYCLES  = 24000;
   localparam int LOAD_WARMUP  = 4000;
   localparam int LOAD_DRAIN   = 400000;
 

@@ -274,6 +274,11 @@ module tb_reasm;
   int      valid_idle;
   int      bank_refused  [2];
 
+  // Output rate
+  bit      out_counting;
+  int      out_beats;
+  int      out_queued_cycles;
+
   task automatic fail(input string message);
     failures++;
     if (failures <= 20) $display("ERROR cycle %0d: %s", cycle, message);
@@ -698,6 +703,12 @@ module tb_reasm;
       for (int bank = 0; bank < 2; bank++) begin
         if (measuring && crc_rd_valid[bank] && !crc_rd_ready[bank]) bank_refused[bank]++;
       end
+
+      // Output: beats against cycles with a cell at the head of the queue
+      if (out_counting && u_dut.u_out.queue_valid_reg[0]) begin
+        out_queued_cycles++;
+        if (u_dut.u_out.beat_valid && u_dut.u_out.beat_ready) out_beats++;
+      end
       // A release and a drop taken in one cycle apply in that order
       if (s_rel_valid && s_rel_ready) begin
         if (!release_queue[rel_flow][0].lost) slotted_released++;
@@ -921,6 +932,7 @@ module tb_reasm;
     real rate;
     int  cells_made;
     int  packets_made;
+    int  quiet;
     active_flows  = flows;
     packets_made  = 0;
     pick_policy   = PICK_ROUND;
@@ -941,13 +953,26 @@ module tb_reasm;
     measured_ops  = 0;
     valid_idle    = 0;
     bank_refused  = '{0, 0};
-    measuring     = 1'b1;
-    release_hold  = 1'b0;
+    out_beats         = 0;
+    out_queued_cycles = 0;
+    out_counting      = 1'b1;
+    measuring         = 1'b1;
+    release_hold      = 1'b0;
     while (queued() != 0) @(posedge clk);
     measuring = 1'b0;
     rate = real'(measured_ops) / real'(measure_last - measure_first + 1);
     $display("tb_reasm %s: %0d cells in %0d cycles, %0.3f cells per cycle", name, measured_ops,
              measure_last - measure_first + 1, rate);
+
+    // The output goes on after the last release
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = u_dut.u_out.queue_valid_reg[0] ? 0 : quiet + 1;
+    end
+    out_counting = 1'b0;
+    $display("tb_reasm %s: output %0d beats in %0d cycles with a cell queued, %0.3f beats per cycle",
+             name, out_beats, out_queued_cycles, real'(out_beats) / real'(out_queued_cycles));
     $display("tb_reasm %s: CRC reads refused for another reader on %0d (L) and %0d (R) cycles",
              name, bank_refused[0], bank_refused[1]);
     if (valid_idle != 0) fail($sformatf("%s: the testbench left %0d idle cycles", name, valid_idle));
@@ -1228,6 +1253,7 @@ module tb_reasm;
     round_flow       = 0;
     release_hold     = 1'b0;
     measuring        = 1'b0;
+    out_counting     = 1'b0;
     measured_ops     = 0;
     measure_first    = 0;
     measure_last     = 0;

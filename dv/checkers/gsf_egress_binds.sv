@@ -118,6 +118,7 @@ bind gsf_reasm gsf_reasm_chk #(
     .splice_full  (u_upd.splice_full),
     .disc_push    (u_upd.disc_go_reg),
     .disc_full    (u_upd.disc_full),
+    .head_fresh   (u_out.head_fresh),
     .beat_valid   (u_out.beat_valid),
     .beat_ready   (u_out.beat_ready),
     .skid_full    (u_out.u_out_skid.skid_valid_reg),

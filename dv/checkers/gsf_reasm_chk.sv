@@ -51,6 +51,7 @@ module gsf_reasm_chk #(
     input logic                         splice_full,
     input logic                         disc_push,
     input logic                         disc_full,
+    input logic                         head_fresh,
     input logic                         beat_valid,
     input logic                         beat_ready,
     input logic                         skid_full,
@@ -206,6 +207,12 @@ module gsf_reasm_chk #(
       m_axis_tvalid && m_axis_tready && m_axis_tlast
   ))
   else $error("gsf_reasm_chk: PKT_OUT not one cycle after the last beat");
+
+  // The output read request is chosen a cycle ahead on the assumption that a
+  // cell entering the head of an empty queue has no beat in its first cycle
+  fresh_head_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) head_fresh |=> !beat_valid)
+  else $error("gsf_reasm_chk: beat from a cell in its first cycle at the queue head");
 
   // ----------------------------------------------------------------------------
   // Output skid buffer

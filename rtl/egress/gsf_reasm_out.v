@@ -271,42 +271,86 @@ module gsf_reasm_out #(
   // ----------------------------------------------------------------------------
   // Half fetch
   // ----------------------------------------------------------------------------
-  reg  [   1:0] left_state_reg;
-  reg  [   1:0] right_state_reg;
-  reg  [HW-1:0] left_data_reg;
-  reg  [HW-1:0] right_data_reg;
-  reg           hold_reg;
-  reg  [SW-1:0] hold_slot_reg;
-  reg           hold_half_reg;
-  reg           hold_entry_reg;
-  reg  [   1:0] order_count_reg;
-  reg  [   1:0] order_half_reg;
+  reg  [         1:0] left_state_reg;
+  reg  [         1:0] right_state_reg;
+  reg  [      HW-1:0] left_data_reg;
+  reg  [      HW-1:0] right_data_reg;
+  reg                 req_valid_reg;
+  reg  [      SW-1:0] req_slot_reg;
+  reg                 req_half_reg;
+  reg                 req_entry_reg;
+  reg  [         1:0] order_count_reg;
+  reg  [         1:0] order_half_reg;
 
-  wire [BW-1:0] q0_bytes = queue_info_reg[BW-1:0];
-  // A half buffer takes its next request in the cycle of its last beat.
-  // With the registered buffer reads the answer then still arrives one
-  // cycle before the beat that needs it.
-  wire          left_done;
-  wire          right_done;
-  wire          left_free = (left_state_reg == HALF_FREE) || left_done;
-  wire          right_free = (right_state_reg == HALF_FREE) || right_done;
+  wire [      BW-1:0] q0_bytes = queue_info_reg[BW-1:0];
+  wire                left_done;
+  wire                right_done;
+
+  // Next cycle's cell queue, half states and beat
+  reg  [         1:0] queue_valid_next;
+  reg  [         1:0] queue_lreq_next;
+  reg  [         1:0] queue_rreq_next;
+  reg  [    2*SW-1:0] queue_slot_next;
+  reg  [2*INFO_W-1:0] queue_info_next;
+  reg  [         1:0] left_state_next;
+  reg  [         1:0] right_state_next;
+  wire [         2:0] beat_next;
+  wire                beat_ready_next;
+  wire                out_free_full_next;
+  wire                head_fresh;
+  wire [      BW-1:0] head_bytes_next;
+  wire [         2:0] beat_count_next;
+  wire                beat_last_next;
+  wire                need_left_next;
+  wire                need_right_next;
+  wire                halves_ready_next;
+  wire                beat_go_next;
+  wire                left_done_next;
+  wire                right_done_next;
+  wire                left_free_next;
+  wire                right_free_next;
+
+  // The request leaves from flops. It is chosen a cycle ahead from the next
+  // cycle's state, including the last beat of a half buffer in that cycle, so
+  // a half buffer still asks for its next cell in the cycle of its last beat.
+  // A cell that enters the head of an empty queue has no data yet and gives
+  // no beat, so its info is left out to keep the link RAM read data off this
+  // path.
+  assign head_bytes_next = queue_pop ? queue_info_reg[INFO_W+:BW] : queue_info_reg[BW-1:0];
+  assign beat_count_next = head_bytes_next[BW-1:3] + {2'b00, head_bytes_next[2:0] != 3'd0};
+  assign beat_last_next = (beat_next == beat_count_next - 3'd1);
+  assign need_left_next = (beat_next <= SHARED_BEAT);
+  assign need_right_next = (beat_next >= SHARED_BEAT) && (head_bytes_next > HALF_BYTES);
+  assign halves_ready_next = (!need_left_next || (left_state_next == HALF_FULL)) &&
+                             (!need_right_next || (right_state_next == HALF_FULL));
+  assign beat_go_next = queue_valid_next[0] && !head_fresh &&
+                        (head_bytes_next != {BW{1'b0}}) && halves_ready_next &&
+                        (!beat_last_next || !out_free_full_next) && beat_ready_next;
+  assign left_done_next = beat_go_next && need_left_next &&
+                          ((beat_next == SHARED_BEAT) || beat_last_next);
+  assign right_done_next = beat_go_next && beat_last_next && (head_bytes_next > HALF_BYTES);
+  assign left_free_next = (left_state_next == HALF_FREE) || left_done_next;
+  assign right_free_next = (right_state_next == HALF_FREE) || right_done_next;
 
   // The second cell fetches a half only after the first has asked for it,
   // so each half buffer serves the cells in order.
-  reg           pick_valid;
-  reg           pick_half;
-  reg           pick_entry;
+  reg pick_valid;
+  reg pick_half;
+  reg pick_entry;
+
   always @(*) begin
     pick_valid = 1'b1;
     pick_half  = 1'b0;
     pick_entry = 1'b0;
-    if (queue_valid_reg[0] && !queue_lreq_reg[0] && left_free) begin
+    if (queue_valid_next[0] && !queue_lreq_next[0] && left_free_next) begin
       pick_half = 1'b0;
-    end else if (queue_valid_reg[0] && !queue_rreq_reg[0] && right_free) begin
+    end else if (queue_valid_next[0] && !queue_rreq_next[0] && right_free_next) begin
       pick_half = 1'b1;
-    end else if (queue_valid_reg[1] && !queue_lreq_reg[1] && queue_lreq_reg[0] && left_free) begin
+    end else if (queue_valid_next[1] && !queue_lreq_next[1] && queue_lreq_next[0] &&
+                 left_free_next) begin
       pick_entry = 1'b1;
-    end else if (queue_valid_reg[1] && !queue_rreq_reg[1] && queue_rreq_reg[0] && right_free) begin
+    end else if (queue_valid_next[1] && !queue_rreq_next[1] && queue_rreq_next[0] &&
+                 right_free_next) begin
       pick_half  = 1'b1;
       pick_entry = 1'b1;
     end else begin
@@ -314,33 +358,31 @@ module gsf_reasm_out #(
     end
   end
 
-  wire          req_half = hold_reg ? hold_half_reg : pick_half;
-  wire          req_entry = hold_reg ? hold_entry_reg : pick_entry;
-  wire [SW-1:0] req_slot = hold_reg ? hold_slot_reg : queue_slot_reg[pick_entry*SW+:SW];
-  wire          req_go = out_rd_valid && out_rd_ready;
+  wire req_hold = req_valid_reg && !out_rd_ready;
+  wire req_go = req_valid_reg && out_rd_ready;
+  wire req_half = req_half_reg;
+  wire req_entry = req_entry_reg;
 
-  assign out_rd_valid = hold_reg || pick_valid;
-  assign out_rd_slot  = req_slot;
-  assign out_rd_half  = req_half;
+  assign out_rd_valid = req_valid_reg;
+  assign out_rd_slot  = req_slot_reg;
+  assign out_rd_half  = req_half_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_reg <= 1'b0;
-    end else begin
-      hold_reg <= out_rd_valid && !out_rd_ready;
+      req_valid_reg <= 1'b0;
+    end else if (!req_hold) begin
+      req_valid_reg <= pick_valid;
     end
   end
 
   // A held request for the second cell follows it when the first leaves
   always @(posedge clk) begin
-    if (!hold_reg) begin
-      hold_slot_reg <= req_slot;
-      hold_half_reg <= req_half;
-    end
-    if (!hold_reg) begin
-      hold_entry_reg <= pick_entry && !queue_pop;
+    if (!req_hold) begin
+      req_slot_reg  <= queue_slot_next[pick_entry*SW+:SW];
+      req_half_reg  <= pick_half;
+      req_entry_reg <= pick_entry;
     end else if (queue_pop) begin
-      hold_entry_reg <= 1'b0;
+      req_entry_reg <= 1'b0;
     end
   end
 
@@ -422,14 +464,15 @@ module gsf_reasm_out #(
   gsf_reasm_skid #(
       .WIDTH(BEAT_W)
   ) u_out_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(beat_valid),
-      .s_ready(beat_ready),
-      .s_data (beat_word),
-      .m_valid(m_axis_tvalid),
-      .m_ready(m_axis_tready),
-      .m_data (axis_word)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (beat_valid),
+      .s_ready     (beat_ready),
+      .s_ready_next(beat_ready_next),
+      .s_data      (beat_word),
+      .m_valid     (m_axis_tvalid),
+      .m_ready     (m_axis_tready),
+      .m_data      (axis_word)
   );
 
   assign {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser} = axis_word;
@@ -447,13 +490,13 @@ module gsf_reasm_out #(
 
   assign ev_pkt_out = pkt_out_reg;
 
+  assign beat_next  = queue_pop ? 3'd0 : beat_go ? beat_reg + 3'd1 : beat_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_reg <= 3'd0;
-    end else if (queue_pop) begin
-      beat_reg <= 3'd0;
-    end else if (beat_go) begin
-      beat_reg <= beat_reg + 3'd1;
+    end else begin
+      beat_reg <= beat_next;
     end
   end
 
@@ -465,25 +508,32 @@ module gsf_reasm_out #(
   wire rsp_uncorr_unused = out_rsp_uncorr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  always @(*) begin
+    left_state_next = left_state_reg;
+    if (req_go && !req_half) begin
+      left_state_next = HALF_WAIT;
+    end else if (rsp_left) begin
+      left_state_next = HALF_FULL;
+    end else if (left_done) begin
+      left_state_next = HALF_FREE;
+    end
+    right_state_next = right_state_reg;
+    if (req_go && req_half) begin
+      right_state_next = HALF_WAIT;
+    end else if (rsp_right) begin
+      right_state_next = HALF_FULL;
+    end else if (right_done) begin
+      right_state_next = HALF_FREE;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       left_state_reg  <= HALF_FREE;
       right_state_reg <= HALF_FREE;
     end else begin
-      if (req_go && !req_half) begin
-        left_state_reg <= HALF_WAIT;
-      end else if (rsp_left) begin
-        left_state_reg <= HALF_FULL;
-      end else if (left_done) begin
-        left_state_reg <= HALF_FREE;
-      end
-      if (req_go && req_half) begin
-        right_state_reg <= HALF_WAIT;
-      end else if (rsp_right) begin
-        right_state_reg <= HALF_FULL;
-      end else if (right_done) begin
-        right_state_reg <= HALF_FREE;
-      end
+      left_state_reg  <= left_state_next;
+      right_state_reg <= right_state_next;
     end
   end
 
@@ -517,20 +567,34 @@ module gsf_reasm_out #(
   wire          push_lreq = (push_bytes == {BW{1'b0}});
   wire          push_rreq = (push_bytes <= HALF_BYTES);
   wire          push_to_second = queue_pop ? queue_valid_reg[1] : queue_valid_reg[0];
+  assign head_fresh = queue_push && !push_to_second;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_valid_reg <= 2'b00;
-    end else begin
-      if (queue_pop) begin
-        queue_valid_reg <= {1'b0, queue_valid_reg[1]};
-      end
-      if (queue_push) begin
-        if (push_to_second) begin
-          queue_valid_reg[1] <= 1'b1;
-        end else begin
-          queue_valid_reg[0] <= 1'b1;
-        end
+  always @(*) begin
+    queue_valid_next = queue_valid_reg;
+    queue_lreq_next  = lreq_marked;
+    queue_rreq_next  = rreq_marked;
+    queue_slot_next  = queue_slot_reg;
+    queue_info_next  = queue_info_reg;
+    if (queue_pop) begin
+      queue_valid_next            = {1'b0, queue_valid_reg[1]};
+      queue_lreq_next[0]          = lreq_marked[1];
+      queue_rreq_next[0]          = rreq_marked[1];
+      queue_slot_next[SW-1:0]     = queue_slot_reg[2*SW-1:SW];
+      queue_info_next[INFO_W-1:0] = queue_info_reg[2*INFO_W-1:INFO_W];
+    end
+    if (queue_push) begin
+      if (push_to_second) begin
+        queue_valid_next[1]                = 1'b1;
+        queue_lreq_next[1]                 = push_lreq;
+        queue_rreq_next[1]                 = push_rreq;
+        queue_slot_next[2*SW-1:SW]         = queue_push_slot;
+        queue_info_next[2*INFO_W-1:INFO_W] = queue_push_info;
+      end else begin
+        queue_valid_next[0]         = 1'b1;
+        queue_lreq_next[0]          = push_lreq;
+        queue_rreq_next[0]          = push_rreq;
+        queue_slot_next[SW-1:0]     = queue_push_slot;
+        queue_info_next[INFO_W-1:0] = queue_push_info;
       end
     end
   end
@@ -539,49 +603,26 @@ module gsf_reasm_out #(
   // entry in a netlist that starts from unknown state
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_lreq_reg <= 2'b00;
-      queue_rreq_reg <= 2'b00;
+      queue_valid_reg <= 2'b00;
+      queue_lreq_reg  <= 2'b00;
+      queue_rreq_reg  <= 2'b00;
     end else begin
-      queue_lreq_reg <= lreq_marked;
-      queue_rreq_reg <= rreq_marked;
-      if (queue_pop) begin
-        queue_lreq_reg[0] <= lreq_marked[1];
-        queue_rreq_reg[0] <= rreq_marked[1];
-      end
-      if (queue_push) begin
-        if (push_to_second) begin
-          queue_lreq_reg[1] <= push_lreq;
-          queue_rreq_reg[1] <= push_rreq;
-        end else begin
-          queue_lreq_reg[0] <= push_lreq;
-          queue_rreq_reg[0] <= push_rreq;
-        end
-      end
+      queue_valid_reg <= queue_valid_next;
+      queue_lreq_reg  <= queue_lreq_next;
+      queue_rreq_reg  <= queue_rreq_next;
     end
   end
 
   always @(posedge clk) begin
-    if (queue_pop) begin
-      queue_slot_reg[SW-1:0]     <= queue_slot_reg[2*SW-1:SW];
-      queue_info_reg[INFO_W-1:0] <= queue_info_reg[2*INFO_W-1:INFO_W];
-    end
-    if (queue_push) begin
-      if (push_to_second) begin
-        queue_slot_reg[2*SW-1:SW]         <= queue_push_slot;
-        queue_info_reg[2*INFO_W-1:INFO_W] <= queue_push_info;
-      end else begin
-        queue_slot_reg[SW-1:0]     <= queue_push_slot;
-        queue_info_reg[INFO_W-1:0] <= queue_push_info;
-      end
-    end
+    queue_slot_reg <= queue_slot_next;
+    queue_info_reg <= queue_info_next;
   end
 
   // ----------------------------------------------------------------------------
   // Slots leaving the output
   // ----------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] out_free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire       out_free_take = m_out_free_valid && m_out_free_ready;
 
   gsf_fifo #(
       .WIDTH(SW),
@@ -592,13 +633,29 @@ module gsf_reasm_out #(
       .push     (queue_pop),
       .push_data(queue_slot_reg[SW-1:0]),
       .full     (out_free_full),
-      .pop      (m_out_free_valid && m_out_free_ready),
+      .pop      (out_free_take),
       .pop_data (m_out_free_slot),
       .empty    (out_free_empty),
       .count    (out_free_count)
   );
 
   assign m_out_free_valid = !out_free_empty;
-  assign space_cells = {1'b0, queue_pop} + {1'b0, disc_free_push};
+
+  // A pop is taken only while the FIFO has room
+  wire [1:0] out_free_count_next = out_free_count + {1'b0, queue_pop} - {1'b0, out_free_take};
+  assign out_free_full_next = (out_free_count_next == 2'd2);
+
+  // Space is reported a cycle after the slot leaves, from a flop
+  reg [1:0] space_cells_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      space_cells_reg <= 2'd0;
+    end else begin
+      space_cells_reg <= {1'b0, queue_pop} + {1'b0, disc_free_push};
+    end
+  end
+
+  assign space_cells = space_cells_reg;
 
 endmodule

@@ -4,7 +4,7 @@
 // ============================================================================
 
 // The output and the ready toward the beat logic both come from flops, so
-// m_axis_tready only reaches this buffer's own control before a register.
+// m_axis_tready reaches registers only.
 module gsf_reasm_skid #(
     parameter WIDTH = 82
 ) (
@@ -13,6 +13,7 @@ module gsf_reasm_skid #(
 
     input  wire             s_valid,
     output wire             s_ready,
+    output wire             s_ready_next,
     input  wire [WIDTH-1:0] s_data,
 
     output wire             m_valid,
@@ -62,7 +63,10 @@ module gsf_reasm_skid #(
   end
 
   assign s_ready = !skid_valid_reg;
+
+  // Ready of the next cycle, for a sender that decides a cycle ahead
+  assign s_ready_next = out_open || (!skid_valid_reg && !s_valid);
   assign m_valid = out_valid_reg;
-  assign m_data  = out_data_reg;
+  assign m_data = out_data_reg;
 
 endmodule

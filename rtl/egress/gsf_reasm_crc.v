@@ -86,21 +86,21 @@ module gsf_reasm_crc #(
   // ----------------------------------------------------------------------------
   // Cell queue
   // ----------------------------------------------------------------------------
-  reg  [              PTR_W-1:0] wr_ptr_reg;
-  reg  [              PTR_W-1:0] rd_ptr_reg;
-  reg  [              PTR_W-1:0] left_ptr_reg;
-  reg  [              PTR_W-1:0] right_ptr_reg;
-  reg  [QUEUE_DEPTH*ENTRY_W-1:0] entry_reg;
-  reg  [  QUEUE_DEPTH*CRC_W-1:0] entry_crc_reg;
-  reg  [        QUEUE_DEPTH-1:0] entry_bad_reg;
+  reg [              PTR_W-1:0] wr_ptr_reg;
+  reg [              PTR_W-1:0] rd_ptr_reg;
+  reg [              PTR_W-1:0] left_ptr_reg;
+  reg [              PTR_W-1:0] right_ptr_reg;
+  reg [QUEUE_DEPTH*ENTRY_W-1:0] entry_reg;
+  reg [  QUEUE_DEPTH*CRC_W-1:0] entry_crc_reg;
+  reg [        QUEUE_DEPTH-1:0] entry_bad_reg;
+
+  reg                           room_reg;
 
   // A release and a drop of the same cycle both enter, the release first, so
-  // neither ready depends on the other request.
-  wire [              PTR_W-1:0] used = wr_ptr_reg - rd_ptr_reg;
-  wire                           room = (used <= PTR_ROOM);
-
-  assign drop_ready  = open && room;
-  assign s_rel_ready = open && room;
+  // neither ready depends on the other request. Room is worked out from the
+  // next pointers, so both readies come from a flop.
+  assign drop_ready  = open && room_reg;
+  assign s_rel_ready = open && room_reg;
 
   wire drop_load = drop_valid && drop_ready;
   wire rel_load = s_rel_valid && s_rel_ready;
@@ -155,18 +155,22 @@ module gsf_reasm_crc #(
   assign crc_rd_valid = stage_valid_reg;
   assign crc_rd_slot  = {right_slot_reg, left_slot_reg};
 
+  wire [PTR_W-1:0] wr_ptr_next = wr_ptr_reg + load_count;
+  wire [PTR_W-1:0] rd_ptr_next = rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, m_op_pop};
+  wire [PTR_W-1:0] used_next = wr_ptr_next - rd_ptr_next;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg      <= {PTR_W{1'b0}};
       rd_ptr_reg      <= {PTR_W{1'b0}};
       left_ptr_reg    <= {PTR_W{1'b0}};
       right_ptr_reg   <= {PTR_W{1'b0}};
+      room_reg        <= 1'b1;
       stage_valid_reg <= 2'b00;
     end else begin
-      wr_ptr_reg <= wr_ptr_reg + load_count;
-      if (m_op_pop) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      end
+      wr_ptr_reg <= wr_ptr_next;
+      rd_ptr_reg <= rd_ptr_next;
+      room_reg   <= (used_next <= PTR_ROOM);
       if (left_step) begin
         left_ptr_reg <= left_ptr_reg + 1'b1;
       end

@@ -1812,10 +1812,11 @@ read data reaches the answer registers through the SECDED decoder with
 the macros' data inputs fail by up to 0.54 ns at the slow corner, which
 the flow's hold repair after clock tree synthesis is left to fix.
 
-The worst path of reassembly is the output read request. Its valid, slot
-and half are chosen from the cell queue and the half buffer states in the
-cycle of the request, so that a half buffer can take its next cell's data
-in the cycle of its last beat.
+On commit 493ee03 the worst path of reassembly was the output read
+request. Its valid, slot and half were chosen from the cell queue and the
+half buffer states in the cycle of the request, so that a half buffer could
+take its next cell's data in the cycle of its last beat. Section 6.10 gives
+the registered request that replaced it.
 
 The placement of ``ebuf_arb`` (the netlist of commit 99e02ef, whose unit
 RTL is unchanged at 493ee03, with the target ``place``) was timed in the
@@ -1961,6 +1962,130 @@ A strict-level compare held as a class mask takes about half a nanosecond
 off the large scheduler's pick, but it made mutant M23 (the strict loop's
 bound) survive its test, so it was taken out again (commit 38ddfbc) and
 the scheduler is unchanged.
+
+6.10 Reassembly alone
+---------------------
+
+Reassembly's output read request (``out_rd_valid``, ``out_rd_slot`` and
+``out_rd_half``) leaves from registers. The request of the next cycle is
+chosen from the next-cycle values of the cell queue and its fetch flags, the
+half buffer states, the beat counter, the count of the output free FIFO and
+the ready of the output skid buffer. A half buffer that gives its last beat
+in a cycle is therefore still asked for its next cell in that cycle. The
+byte count of the next head cell is taken from the queue registers only,
+which keeps the link RAM read data off the beat prediction. This is exact
+because a cell that enters the head of an empty queue has no half data yet
+and gives no beat in its first cycle, which the bound checker asserts
+(``fresh_head_no_beat``). ``space_cells`` is registered, so the egress
+scheduler sees a freed slot one cycle later. The CRC pass takes
+``s_rel_ready`` and ``drop_ready`` from a room flag that is worked out from
+the next queue pointers. Apart from ``space_cells`` the unit behaves cycle
+for cycle as before. The changes add three flop bits (2,810 on commit
+fffe10a and 2,813 on commit f57e2ca in the unit's ``synth_stat.txt``).
+
+Every test of ``dv/unit/reasm`` passed on commit f57e2ca with ``make test
+TEST_FILTER='^reasm' COVERAGE=0``. Of the system tests, ``sys_quad_uniform``,
+``sys_quad_throughput`` (3.911 Gb/s against 3.891), ``sys_quad_isolation``,
+the egress ``top_ded_*`` tests (``free_pointer``, ``window``, ``payload``,
+``ebuf``, ``ebuf_output``, ``ebuf_output_data``, ``reseq_ready`` and
+``reseq_run_end``) and ``top_ras_scrub``, ``top_ras_interrupts_cell``,
+``top_ras_ded_both_efree`` and ``top_ras_reserve_skip`` passed on commit
+b443857, which has the registered request and ``space_cells`` but not the
+CRC pass's room flag. ``top_ras_efree_unreserved_zero`` failed there as its
+known issue states. ``sys_loop_one_packet`` and ``sys_loop_latency`` (76
+cycles against 96) passed on commit f57e2ca. The other system tests, the
+mutants and the gate-level run were not run on these commits.
+
+The output rate is counted by ``reasm_rate`` (``make test
+TEST_FILTER='^reasm_rate$' COVERAGE=0``), which prints the beats taken by
+the skid buffer against the cycles with a cell at the head of the queue in
+each of its runs. The count was added on commit b7d3f48, whose RTL is that
+of commit fffe10a. The figures in beats per cycle are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - ``reasm_rate`` run
+     - b7d3f48
+     - f57e2ca
+   * - One flow
+     - 0.983
+     - 0.983
+   * - Four flows interleaved
+     - 0.969
+     - 0.969
+   * - Sixty-four flows interleaved
+     - 0.969
+     - 0.969
+   * - Eight flows of 110-cell packets
+     - 1.000
+     - 1.000
+
+The intake rate of the sixty-four-flow run is 0.963 cells per cycle on both
+commits, against the testbench's limit of 0.95.
+
+The unit was timed alone at the small build's parameters with ``nice -n 5
+make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=small GSF_UNIT=reasm WORK_HOME=$PWD/build/pnr/small/reasm
+floorplan`` (or the target ``place``), and then in OpenROAD with
+``find_timing_paths`` and ``report_checks`` per corner, on
+``2_1_floorplan.odb`` with wire load models or on ``3_4_place_resized.odb``
+with placement-estimated parasitics. A search from every input port to
+every output port without constraints found no path in any of these runs.
+The figures are given in this table, in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 16 14 46
+
+   * - Commit
+     - Stage
+     - Setup slow, fast
+     - Slow, without ``space_lost``
+     - Worst path at the slow corner without ``space_lost``
+   * - fffe10a
+     - Floorplan
+     - -4.523, 1.008
+     - 0.832
+     - ``u_out.queue_info_reg`` to ``out_rd_slot``
+   * - b443857
+     - Floorplan
+     - -4.654, 0.954
+     - 2.031
+     - ``u_free.stage_count_reg`` to ``free_count``
+   * - f57e2ca
+     - Floorplan
+     - -4.718, 0.927
+     - 2.000
+     - ``u_free.stage_count_reg`` to ``free_count``
+   * - f57e2ca
+     - Placement
+     - -6.502, 0.202
+     - 0.846
+     - ``u_free.fetch_reg`` to ``free_count``
+
+The worst path of every run is ``space_lost``, which leaves the egress free
+FIFO (``u_free``) from its macro's read data through 15 cells, after a
+macro clock-to-output of about 7.2 ns at the slow corner with wire load
+models. The free FIFO was not changed here. On commit f57e2ca at the
+floorplan stage the output read request and ``space_cells`` leave their
+flops with 4.04 ns of slack at the slow corner. The worst path into a
+register runs from the link RAM read data through the fetch flags of a new
+cell into the request's slot register, with 3.10 ns. The next outputs after
+``space_lost`` are ``free_count`` (17 cells after the free FIFO's count
+register) and ``s_rel_ready``, which is one AND of the two initialization
+flags and the room flag, with buffers.
+
+After ``repair_design`` on commit f57e2ca the read request ports leave
+with 3.43 ns or more at the slow corner and ``space_cells`` with 3.89 ns.
+The worst path into a register is again the link RAM read data into the
+request's slot register, with 1.05 ns at the slow corner, through the
+SECDED syndrome, the fetch flags of a new cell and the pick. At the fast
+corner every path other than ``space_lost`` has 2.82 ns or more. Hold
+slack before clock tree synthesis was -0.14 ns (slow) and -0.05 ns (fast).
+Because ``space_lost`` still fails at the slow corner, no full layout of
+``reasm`` was started.
 
 7 Gate-level runs
 

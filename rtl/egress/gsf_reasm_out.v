@@ -641,7 +641,7 @@ module gsf_reasm_out #(
 
   assign m_out_free_valid = !out_free_empty;
 
-  // A pop is taken only while the FIFO has room
+  // A cell leaves the queue only while this FIFO has room, so every push lands
   wire [1:0] out_free_count_next = out_free_count + {1'b0, queue_pop} - {1'b0, out_free_take};
   assign out_free_full_next = (out_free_count_next == 2'd2);
 

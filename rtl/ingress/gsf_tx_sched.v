@@ -52,19 +52,29 @@ module gsf_tx_sched #(
   // ----------------------------------------------------------------------------
   // Configuration
   // ----------------------------------------------------------------------------
-  // Registered here, so that no input reaches deq_voq in the cycle it changes
-  reg                  enable_reg;
-  reg [`GSF_CLASS_W:0] strict_level_reg;
-  reg [ CLASSES*8-1:0] quantum_reg;
+  // Registered so that no input reaches deq_voq in the cycle it changes. The
+  // strict level is kept as a mask of strict classes to take its compare off
+  // the pick path.
+  reg                     enable_reg;
+  reg     [  CLASSES-1:0] strict_class_reg;
+  reg     [CLASSES*8-1:0] quantum_reg;
+  reg     [  CLASSES-1:0] strict_class_next;
+  integer                 level_class;
+
+  always @(*) begin
+    for (level_class = 0; level_class < CLASSES; level_class = level_class + 1) begin
+      strict_class_next[level_class] = (level_class >= cfg_strict_level);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg       <= 1'b0;
-      strict_level_reg <= {(`GSF_CLASS_W + 1) {1'b0}};
+      strict_class_reg <= {CLASSES{1'b1}};
       quantum_reg      <= {(CLASSES * 8) {1'b0}};
     end else begin
       enable_reg       <= cfg_enable;
-      strict_level_reg <= cfg_strict_level;
+      strict_class_reg <= strict_class_next;
       quantum_reg      <= cfg_quantum;
     end
   end
@@ -284,7 +294,7 @@ module gsf_tx_sched #(
   always @(*) begin
     live = cand_valid_reg & {CLASSES{enable_reg && room}};
     for (k = 0; k < CLASSES; k = k + 1) begin
-      weighted[k] = (k < strict_level_reg);
+      weighted[k] = !strict_class_reg[k];
       quantum[k*QUANTUM_W+:QUANTUM_W] = (quantum_reg[k*8+:8] == 8'd0) ? 8'd1 : quantum_reg[k*8+:8];
       may_borrow[k] = borrowed_reg[k*QUANTUM_W+:QUANTUM_W] < quantum[k*QUANTUM_W+:QUANTUM_W] - 1'b1;
     end
@@ -320,7 +330,7 @@ module gsf_tx_sched #(
 
     // Strict classes, highest first
     for (j = 0; j < CLASSES; j = j + 1) begin
-      if ((j >= strict_level_reg) && live[j]) begin
+      if (strict_class_reg[j] && live[j]) begin
         strict_found = 1'b1;
         chosen_class = j[CLASS_IW-1:0];
       end

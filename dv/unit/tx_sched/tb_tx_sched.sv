@@ -360,6 +360,14 @@ module tb_tx_sched;
     reset_counts();
     run(3000);
     if (class_picks[CLASSES-2] != total_picks) fail("second strict class not alone");
+
+    // Level zero: every class strict, class 0 live and still last
+    cfg_strict_level = 0;
+    run(200);
+    reset_counts();
+    run(3000);
+    if (class_picks[0] != 0) fail("class 0 picked with every class strict");
+    if (class_picks[CLASSES-2] != total_picks) fail("highest live class not alone at level 0");
   endtask
 
   task automatic run_dwrr();

@@ -10,23 +10,27 @@ module gsf_tx_sched_chk #(
     parameter VOQ_W     = 6,
     parameter OUT_DEPTH = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     cfg_enable,
-    input logic [        NODES-1:0] dest_blocked,
-    input logic                     deq_valid,
-    input logic [        VOQ_W-1:0] deq_voq,
-    input logic                     cdq_valid,
-    input logic [        VOQ_W-1:0] cdq_voq,
-    input logic                     deq_cnt_valid,
-    input logic                     deq_rsp_valid,
-    input logic                     cdq_rsp_valid,
-    input logic                     m_desc_valid,
-    input logic                     m_desc_ready,
-    input logic [ `GSF_IDESC_W-1:0] m_desc,
-    input logic [NODES*CLASSES-1:0] cells_bits,
-    input logic [NODES*CLASSES-1:0] bal_bits,
-    input logic [              2:0] allocated
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       cfg_enable,
+    input logic [          NODES-1:0] dest_blocked,
+    input logic                       deq_valid,
+    input logic [          VOQ_W-1:0] deq_voq,
+    input logic                       cdq_valid,
+    input logic [          VOQ_W-1:0] cdq_voq,
+    input logic                       deq_cnt_valid,
+    input logic                       deq_rsp_valid,
+    input logic                       cdq_rsp_valid,
+    input logic                       m_desc_valid,
+    input logic                       m_desc_ready,
+    input logic [   `GSF_IDESC_W-1:0] m_desc,
+    input logic [  NODES*CLASSES-1:0] cells_bits,
+    input logic [  NODES*CLASSES-1:0] bal_bits,
+    input logic [                2:0] allocated,
+    input logic                       visit_found,
+    input logic [$clog2(CLASSES)-1:0] visit_class,
+    input logic                       visit_held,
+    input logic [$clog2(CLASSES)-1:0] visit_class_held
 );
 
   localparam CLASS_IW = $clog2(CLASSES);
@@ -122,6 +126,13 @@ module gsf_tx_sched_chk #(
       deq_voq, 3
   ))
   else $error("gsf_tx_sched_chk: VOQ picked again after 3 cycles");
+
+  // The visit flops are loaded from the next turn, one cycle ahead of the
+  // search on the turn registers, and must agree with it in every cycle
+  visit_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (visit_held == visit_found) && (visit_class_held == visit_class))
+  else $error("gsf_tx_sched_chk: registered visit differs from the visit search");
 
   room_kept :
   assert property (@(posedge clk) disable iff (!rst_n) allocated <= OUT_DEPTH)

@@ -318,6 +318,8 @@ module gsf_tx_sched #(
   reg     [        QUANTUM_W-1:0] next_borrowed;
   reg     [          CLASSES-1:0] lend_mask;
   reg     [           CLASS_IW:0] lend_hit;
+  reg                             visit_valid_reg;
+  reg     [         CLASS_IW-1:0] visit_class_reg;
   integer                         j;
 
   always @(*) begin
@@ -367,14 +369,14 @@ module gsf_tx_sched #(
     // visit search. No class between the two is eligible, so the order is
     // the same.
     lend_mask = live & weighted & may_borrow;
-    lend_mask[visit_class] = 1'b0;
+    lend_mask[visit_class_reg] = 1'b0;
     lend_hit = first_after(lend_mask, turn_reg);
 
     if (strict_found) begin
       chosen_valid = 1'b1;
-    end else if (visit_valid && live[visit_class]) begin
+    end else if (visit_valid_reg && live[visit_class_reg]) begin
       chosen_valid   = 1'b1;
-      chosen_class   = visit_class;
+      chosen_class   = visit_class_reg;
       turn_left_next = visit_left - 1'b1;
     end else if (lend_hit[CLASS_IW]) begin
       chosen_valid = 1'b1;
@@ -400,6 +402,28 @@ module gsf_tx_sched #(
       turn_reg      <= turn_next;
       turn_left_reg <= turn_left_next;
       borrowed_reg  <= borrowed_next;
+    end
+  end
+
+  // The pick reads the visit from flops. The visit search runs a second
+  // time on the next turn and eligibility, so these flops always hold what
+  // the search above finds on the turn registers in the same cycle.
+  reg              ahead_on;
+  reg [CLASS_IW:0] ahead_hit;
+
+  always @(*) begin
+    ahead_on = class_eligible[turn_next] && !strict_class_next[turn_next]
+        && (turn_left_next != {QUANTUM_W{1'b0}});
+    ahead_hit = first_after(class_eligible & ~strict_class_next, turn_next);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_valid_reg <= 1'b0;
+      visit_class_reg <= {CLASS_IW{1'b0}};
+    end else begin
+      visit_valid_reg <= ahead_on || ahead_hit[CLASS_IW];
+      visit_class_reg <= ahead_on ? turn_next : ahead_hit[CLASS_IW-1:0];
     end
   end
 

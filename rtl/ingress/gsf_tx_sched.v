@@ -320,6 +320,8 @@ module gsf_tx_sched #(
   reg     [           CLASS_IW:0] lend_hit;
   reg                             visit_valid_reg;
   reg     [         CLASS_IW-1:0] visit_class_reg;
+  reg                             ahead_on;
+  reg     [           CLASS_IW:0] ahead_hit;
   integer                         j;
 
   always @(*) begin
@@ -391,6 +393,15 @@ module gsf_tx_sched #(
         borrowed_next[j*QUANTUM_W+:QUANTUM_W] = {QUANTUM_W{1'b0}};
       end
     end
+
+    // The pick reads the visit from flops. The visit search runs a second
+    // time here on the next turn and eligibility, so those flops always hold
+    // what the search above finds on the turn registers in the same cycle.
+    // It stays in this block because slang gives a function's variables one
+    // driver per always block, and Yosys fails on a second one.
+    ahead_on = class_eligible[turn_next] && !strict_class_next[turn_next]
+        && (turn_left_next != {QUANTUM_W{1'b0}});
+    ahead_hit = first_after(class_eligible & ~strict_class_next, turn_next);
   end
 
   always @(posedge clk) begin
@@ -403,18 +414,6 @@ module gsf_tx_sched #(
       turn_left_reg <= turn_left_next;
       borrowed_reg  <= borrowed_next;
     end
-  end
-
-  // The pick reads the visit from flops. The visit search runs a second
-  // time on the next turn and eligibility, so these flops always hold what
-  // the search above finds on the turn registers in the same cycle.
-  reg              ahead_on;
-  reg [CLASS_IW:0] ahead_hit;
-
-  always @(*) begin
-    ahead_on = class_eligible[turn_next] && !strict_class_next[turn_next]
-        && (turn_left_next != {QUANTUM_W{1'b0}});
-    ahead_hit = first_after(class_eligible & ~strict_class_next, turn_next);
   end
 
   always @(posedge clk) begin

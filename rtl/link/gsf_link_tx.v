@@ -116,8 +116,6 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Unit outputs
   // ----------------------------------------------------------------------------
-  wire [SEQ_W-1:0] replay_left;
-
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SEQ_W-1:0] next_seq;
@@ -129,6 +127,10 @@ module gsf_link_tx #(
   wire             replay_active;
   wire             credit_ok;
   wire             list_ok;
+  wire [SEQ_W-1:0] replay_left_next;
+  wire             replay_active_next;
+  wire             credit_ok_next;
+  wire             list_ok_next;
   wire             rewind;
   wire             list_idle;
   wire             replay_valid;
@@ -372,11 +374,14 @@ module gsf_link_tx #(
       .next_seq          (next_seq),
       .ack_seq           (ack_seq),
       .rel_seq           (rel_seq),
-      .replay_left       (replay_left),
       .launch_seq        (launch_seq),
       .replay_active     (replay_active),
       .credit_ok         (credit_ok),
       .list_ok           (list_ok),
+      .replay_left_next  (replay_left_next),
+      .replay_active_next(replay_active_next),
+      .credit_ok_next    (credit_ok_next),
+      .list_ok_next      (list_ok_next),
       .rewind            (rewind),
       .list_idle         (list_idle),
       .replay_valid      (replay_valid),
@@ -467,36 +472,60 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // Start wait
   // ----------------------------------------------------------------------------
+  // The wait is computed on the next state of the transmitter and its replay
+  // list and leaves from a flop. It therefore holds the wait of the present
+  // cycle, and the spray unit sees none of this unit's logic.
+  wire           state_run_next;
+  wire           new_ok_next;
+  wire           wait_valid_next;
+  wire           lcw_wait_next;
+  reg  [    4:0] cur_left_next;
   wire [    4:0] cur_left;
-  wire [    4:0] fetch_left;
   wire [    4:0] first_left;
   wire [SEQ_W:0] cells_ahead;
   wire [    5:0] wait_sum;
   wire           wait_blocked;
-  reg            lcw_wait_reg;
+  reg  [    4:0] start_wait_reg;
 
-  // A link control word counts in the start wait from the cycle after its
-  // request, so the paired receiver does not reach the spray unit through
-  // this sum. A request that has just risen is missed for that one cycle.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lcw_wait_reg <= 1'b0;
-    end else begin
-      lcw_wait_reg <= lcw_pending && !lcw_go && running;
+  assign state_run_next = link_up && (state_run || (state_idle && !wait_valid_reg));
+  assign new_ok_next = (link_state == `GSF_LINK_UP);
+  assign wait_valid_next = accept || (wait_valid_reg && !launch_new && !back_fire);
+
+  // A link control word counts from the cycle after its request
+  assign lcw_wait_next = lcw_pending && !lcw_go && running;
+
+  assign cur_left = cur_active_reg ? (5'd15 - {1'b0, cur_word_reg}) : 5'd0;
+
+  always @(*) begin
+    cur_left_next = cur_left;
+    if (!running) begin
+      cur_left_next = 5'd0;
+    end else if (launch) begin
+      cur_left_next = 5'd15;
+    end else if (cell_step) begin
+      cur_left_next = cur_left - 5'd1;
+    end else if (word_slot) begin
+      cur_left_next = 5'd0;
     end
   end
 
-  assign cur_left = cur_active_reg ? (5'd15 - {1'b0, cur_word_reg}) : 5'd0;
-  assign fetch_left = {2'b00, FETCH_WAIT};
-  assign first_left = (cur_left > fetch_left) ? cur_left : fetch_left;
-  assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_reg} +
-      (replay_active ? {1'b0, replay_left} : {(SEQ_W + 1) {1'b0}});
-  assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_reg} +
+  assign first_left = (cur_left_next > {2'b00, FETCH_WAIT}) ? cur_left_next : {2'b00, FETCH_WAIT};
+  assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_next} +
+      (replay_active_next ? {1'b0, replay_left_next} : {(SEQ_W + 1) {1'b0}});
+  assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_next} +
       ((cells_ahead == {(SEQ_W + 1) {1'b0}}) ? 6'd0 : {1'b0, CELL_WORDS});
-  assign wait_blocked = !state_run || !new_ok || !credit_ok || !list_ok ||
+  assign wait_blocked = !state_run_next || !new_ok_next || !credit_ok_next || !list_ok_next ||
       (cells_ahead > {{SEQ_W{1'b0}}, 1'b1});
 
-  assign start_wait = (wait_blocked || wait_sum[5]) ? WAIT_MAX : wait_sum[4:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_wait_reg <= WAIT_MAX;
+    end else begin
+      start_wait_reg <= (wait_blocked || wait_sum[5]) ? WAIT_MAX : wait_sum[4:0];
+    end
+  end
+
+  assign start_wait = start_wait_reg;
 
   // ----------------------------------------------------------------------------
   // Outputs

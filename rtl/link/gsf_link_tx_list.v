@@ -33,11 +33,14 @@ module gsf_link_tx_list (
     output wire [`GSF_LSEQ_W-1:0] next_seq,
     output wire [`GSF_LSEQ_W-1:0] ack_seq,
     output wire [`GSF_LSEQ_W-1:0] rel_seq,
-    output wire [`GSF_LSEQ_W-1:0] replay_left,
     output wire [`GSF_LSEQ_W-1:0] launch_seq,
     output wire                   replay_active,
     output wire                   credit_ok,
     output wire                   list_ok,
+    output wire [`GSF_LSEQ_W-1:0] replay_left_next,
+    output wire                   replay_active_next,
+    output wire                   credit_ok_next,
+    output wire                   list_ok_next,
     output wire                   rewind,
     output wire                   list_idle,
 
@@ -98,7 +101,6 @@ module gsf_link_tx_list (
 
   reg                    credit_ok_reg;
   reg                    list_ok_reg;
-  reg  [      SEQ_W-1:0] replay_left_reg;
 
   reg                    rel_valid_reg;
   reg  [`GSF_SLOT_W-1:0] rel_slot_reg;
@@ -166,11 +168,30 @@ module gsf_link_tx_list (
   assign replay_seq_next = !running ? replay_seq_reg : rewind ? ack_new :
       launch_replay ? replay_seq_inc : replay_seq_reg;
 
-  // Credit room, list room and the cells left to replay are computed on the
-  // next sequences and kept in flops, because they reach start_wait and the
-  // buffer read request
+  // Credit room and list room are computed on the next sequences and kept
+  // in flops, because they reach the buffer read request. The transmitter
+  // takes these next values and the cells left to replay into its start
+  // wait register.
+  reg replay_active_upd;
+
   assign credit_gap_next = next_seq_next - limit_next;
   assign listed_next = next_seq_next - rel_seq_next;
+
+  always @(*) begin
+    replay_active_upd = replay_active_reg;
+    if (!running) begin
+      replay_active_upd = 1'b0;
+    end else if (rewind) begin
+      replay_active_upd = (ack_new != next_seq_reg);
+    end else if (launch_replay && (replay_seq_inc == next_seq_reg)) begin
+      replay_active_upd = 1'b0;
+    end
+  end
+
+  assign credit_ok_next     = !state_idle && credit_gap_next[SEQ_W-1];
+  assign list_ok_next       = state_idle || !listed_next[SEQ_W-1];
+  assign replay_left_next   = state_idle ? {SEQ_W{1'b0}} : (next_seq_next - replay_seq_next);
+  assign replay_active_next = !state_idle && replay_active_upd;
 
   always @(posedge clk) begin
     if (!rst_n || state_idle) begin
@@ -180,28 +201,17 @@ module gsf_link_tx_list (
       limit_reg         <= {SEQ_W{1'b0}};
       credit_ok_reg     <= 1'b0;
       list_ok_reg       <= 1'b1;
-      replay_left_reg   <= {SEQ_W{1'b0}};
       replay_active_reg <= 1'b0;
       replay_seq_reg    <= {SEQ_W{1'b0}};
     end else begin
-      next_seq_reg    <= next_seq_next;
-      rel_seq_reg     <= rel_seq_next;
-      ack_seq_reg     <= ack_new;
-      limit_reg       <= limit_next;
-      credit_ok_reg   <= credit_gap_next[SEQ_W-1];
-      list_ok_reg     <= !listed_next[SEQ_W-1];
-      replay_left_reg <= next_seq_next - replay_seq_next;
-      replay_seq_reg  <= replay_seq_next;
-
-      if (!running) begin
-        replay_active_reg <= 1'b0;
-      end else if (rewind) begin
-        replay_active_reg <= (ack_new != next_seq_reg);
-      end else if (launch_replay) begin
-        if (replay_seq_inc == next_seq_reg) begin
-          replay_active_reg <= 1'b0;
-        end
-      end
+      next_seq_reg      <= next_seq_next;
+      rel_seq_reg       <= rel_seq_next;
+      ack_seq_reg       <= ack_new;
+      limit_reg         <= limit_next;
+      credit_ok_reg     <= credit_ok_next;
+      list_ok_reg       <= list_ok_next;
+      replay_active_reg <= replay_active_upd;
+      replay_seq_reg    <= replay_seq_next;
     end
   end
 
@@ -346,7 +356,6 @@ module gsf_link_tx_list (
   assign next_seq = next_seq_reg;
   assign ack_seq = ack_seq_reg;
   assign rel_seq = rel_seq_reg;
-  assign replay_left = replay_left_reg;
   assign launch_seq = replay_active_reg ? replay_seq_reg : next_seq_reg;
   assign replay_active = replay_active_reg;
   assign list_idle = (rel_seq_reg == next_seq_reg) && !rel_valid_reg && (op_reg == OP_NONE) &&

@@ -28,8 +28,8 @@ gold-nomatch *replay_seq*
 gate-nomatch *replay_seq*
 gold-nomatch *replay_step
 gate-nomatch *replay_step
-gold-nomatch *replay_left
-gate-nomatch *replay_left
+gold-nomatch *replay_left*
+gate-nomatch *replay_left*
 gold-nomatch *launch_seq
 gate-nomatch *launch_seq
 gold-nomatch *need_fetch

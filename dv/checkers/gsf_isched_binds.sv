@@ -65,7 +65,10 @@ bind gsf_tx_sched gsf_tx_sched_chk #(
     .visit_found     (visit_valid),
     .visit_class     (visit_class),
     .visit_held      (visit_valid_reg),
-    .visit_class_held(visit_class_reg)
+    .visit_class_held(visit_class_reg),
+    .quantum_bits    (quantum_reg),
+    .borrowed_bits   (borrowed_reg),
+    .may_borrow_held (may_borrow_reg)
 );
 
 bind gsf_spray gsf_spray_chk #(

@@ -30,7 +30,10 @@ module gsf_tx_sched_chk #(
     input logic                       visit_found,
     input logic [$clog2(CLASSES)-1:0] visit_class,
     input logic                       visit_held,
-    input logic [$clog2(CLASSES)-1:0] visit_class_held
+    input logic [$clog2(CLASSES)-1:0] visit_class_held,
+    input logic [      CLASSES*8-1:0] quantum_bits,
+    input logic [      CLASSES*8-1:0] borrowed_bits,
+    input logic [        CLASSES-1:0] may_borrow_held
 );
 
   localparam CLASS_IW = $clog2(CLASSES);
@@ -133,6 +136,20 @@ module gsf_tx_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (visit_held == visit_found) && (visit_class_held == visit_class))
   else $error("gsf_tx_sched_chk: registered visit differs from the visit search");
+
+  logic [CLASSES-1:0] may_borrow_now;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      logic [7:0] quantum;
+      quantum = (quantum_bits[c*8+:8] == 8'd0) ? 8'd1 : quantum_bits[c*8+:8];
+      may_borrow_now[c] = borrowed_bits[c*8+:8] < quantum - 8'd1;
+    end
+  end
+
+  borrow_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) may_borrow_held == may_borrow_now)
+  else $error("gsf_tx_sched_chk: registered borrow flags differ from the quanta and debts");
 
   room_kept :
   assert property (@(posedge clk) disable iff (!rst_n) allocated <= OUT_DEPTH)

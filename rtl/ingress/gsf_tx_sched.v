@@ -287,7 +287,7 @@ module gsf_tx_sched #(
   reg     [          CLASSES-1:0] live;
   reg     [          CLASSES-1:0] weighted;
   reg     [CLASSES*QUANTUM_W-1:0] quantum;
-  reg     [          CLASSES-1:0] may_borrow;
+  reg     [          CLASSES-1:0] may_borrow_reg;
   reg     [CLASSES*QUANTUM_W-1:0] borrowed_reg;
   integer                         k;
 
@@ -296,7 +296,6 @@ module gsf_tx_sched #(
     for (k = 0; k < CLASSES; k = k + 1) begin
       weighted[k] = !strict_class_reg[k];
       quantum[k*QUANTUM_W+:QUANTUM_W] = (quantum_reg[k*8+:8] == 8'd0) ? 8'd1 : quantum_reg[k*8+:8];
-      may_borrow[k] = borrowed_reg[k*QUANTUM_W+:QUANTUM_W] < quantum[k*QUANTUM_W+:QUANTUM_W] - 1'b1;
     end
   end
 
@@ -322,6 +321,8 @@ module gsf_tx_sched #(
   reg     [         CLASS_IW-1:0] visit_class_reg;
   reg                             ahead_on;
   reg     [           CLASS_IW:0] ahead_hit;
+  reg     [          CLASSES-1:0] may_borrow_ahead;
+  reg     [        QUANTUM_W-1:0] quantum_ahead;
   integer                         j;
 
   always @(*) begin
@@ -370,7 +371,7 @@ module gsf_tx_sched #(
     // at the turn register rather than the visited class, to keep it off the
     // visit search. No class between the two is eligible, so the order is
     // the same.
-    lend_mask = live & weighted & may_borrow;
+    lend_mask = live & weighted & may_borrow_reg;
     lend_mask[visit_class_reg] = 1'b0;
     lend_hit = first_after(lend_mask, turn_reg);
 
@@ -402,6 +403,12 @@ module gsf_tx_sched #(
     ahead_on = class_eligible[turn_next] && !strict_class_next[turn_next]
         && (turn_left_next != {QUANTUM_W{1'b0}});
     ahead_hit = first_after(class_eligible & ~strict_class_next, turn_next);
+
+    // Whether a class may borrow is kept in flops for the same reason
+    for (j = 0; j < CLASSES; j = j + 1) begin
+      quantum_ahead = (cfg_quantum[j*8+:8] == 8'd0) ? 8'd1 : cfg_quantum[j*8+:8];
+      may_borrow_ahead[j] = borrowed_next[j*QUANTUM_W+:QUANTUM_W] < quantum_ahead - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -420,9 +427,11 @@ module gsf_tx_sched #(
     if (!rst_n) begin
       visit_valid_reg <= 1'b0;
       visit_class_reg <= {CLASS_IW{1'b0}};
+      may_borrow_reg  <= {CLASSES{1'b0}};
     end else begin
       visit_valid_reg <= ahead_on || ahead_hit[CLASS_IW];
       visit_class_reg <= ahead_on ? turn_next : ahead_hit[CLASS_IW-1:0];
+      may_borrow_reg  <= may_borrow_ahead;
     end
   end
 

@@ -1957,10 +1957,231 @@ global routing.
      - Stopped in the third detailed routing pass (5,753 violations after
        the second) to leave the machine to the CI run
 
-A strict-level compare held as a class mask takes about half a nanosecond
-off the large scheduler's pick, but it made mutant M23 (the strict loop's
-bound) survive its test, so it was taken out again (commit 38ddfbc) and
-the scheduler is unchanged.
+The large scheduler's pick path was then shortened, as section 6.10
+describes.
+
+6.10 Scheduler pick, start wait and spray inputs
+------------------------------------------------
+
+The transmit scheduler holds the strict level as a mask of strict classes
+again (commit 1bfb9c6), so the compare of the level with the class index
+runs before the register and not on the pick. That alone left the large
+scheduler 0.340 ns of setup slack at placement and 0.06 ns after clock
+tree synthesis, where the clock insertion delay of the launching flops
+(about 0.9 ns) comes on top. The worst path had moved to the DWRR turn
+register, through the visit search, the lend search that masks the visited
+class and the class select, to ``cdq_voq``.
+
+The scheduler therefore keeps the visit (``visit_valid_reg`` and
+``visit_class_reg``) and the borrow flags of the classes
+(``may_borrow_reg``) in flops (commits f33c0f1, 1436a25 and b03e026). They
+are loaded from a second visit search on the next turn, next eligibility
+and next strict mask, and from the next debts and quanta, so they hold in
+every cycle what the logic on the present registers gives in that cycle.
+The pick then runs one class search from flops instead of two in series
+after a compare. The bound checker asserts in every cycle that the flops
+agree with the present registers, and a deliberately wrong visit register
+was seen to fail ``tx_sched_dwrr`` on that assertion. The second search
+sits in the same always block as the first, because slang gives the
+variables of a function one driver per always block, and Yosys stops with
+an assertion on the netlist that two such blocks produce. The registers
+add 7 flop bits to the small build (1 for the visit, 2 for its class and 4
+borrow flags) and 16 to the large build, where the mask also takes 8 bits
+against the level's 4.
+
+Mutant M23 (``j <= CLASSES`` in the strict loop) had survived
+``tx_sched_strict`` on the mask. The mutant reads bit ``CLASSES`` of the
+mask and of the live classes, which does not exist. Verilator takes the
+index modulo the width and reads bit 0, so the mutant picks class 0 as a
+strict class whenever class 0 is strict and live. With the level compare
+this was true at every level, and the test killed it. With the mask it is
+true only at strict level 0, where every class is strict, and no test used
+that level, so the mutant was not equivalent and the test missed a
+behaviour. ``tx_sched_strict`` now also runs at level 0 with every class
+backlogged and checks that class 0 is never picked and that the highest
+live class takes every pick (commit fa4581f). It kills M23 on the present
+RTL (``python3 scripts/run_mutants.py --only 'M23$' --jobs 1``).
+
+The link transmitter now drives ``start_wait`` from a flop (commit
+62603d4). The flop is loaded with the wait computed on the next state of
+the transmitter (state, waiting descriptor, cell in transmission, pending
+LCW, and the link state that its own copy takes next) and on the next
+credit room, list room, replay flag and count of cells left to replay,
+which the replay list hands over. The registered wait is therefore the
+same value, in the same cycle, as the combinational one it replaces, and
+the spray unit's choice does not change. A temporary check in the
+transmitter compared the two in every cycle of the link unit tests and of
+the top-level tests marked so in the table below, and it found no
+difference. The
+list no longer keeps its registered count of cells left to replay, which
+only the wait read, so each transmitter has two flop bits fewer (the 5
+bits of the wait added, the count's 6 and the LCW wait bit removed). The
+mutant table rows M25 and M31 follow the moved lines. M25's proof leaves
+the list's next count unmatched together with the register it replaced,
+because the count differs between the two copies while no replay is
+active, and the proof passes. M31 is killed by ``link_basic``.
+
+Of the spray unit's inputs, only ``tx_start_wait`` came from logic in
+another unit (about 12 gates after the transmitter's replay and cell
+state), which was the path of section 4.1. The others leave flops with a
+short cone after them: ``m_tx_ready`` (a transmitter's state and waiting
+flag), the handed-back descriptor (the registered grant of ``gsf_top`` and
+each transmitter's waiting and hand-back flags), the scheduler's
+descriptor (a four-entry buffer read by a registered pointer, and its zero
+byte count check), the peer controller's control cell (its state and
+descriptor registers), ``link_admit`` and ``peer_mask``. No change was
+needed on the spray side.
+
+Each unit was placed alone with ``nice -n 5 make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=<build>
+GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/<build>/<unit> place``, and
+``3_place.odb`` was timed in OpenROAD at each corner with parasitics
+estimated from placement, with a search for paths from input ports to
+output ports (``find_timing_paths -from [all_inputs -no_clocks] -to
+[all_outputs] -unconstrained``). The figures are given in this table.
+Slack is in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 34
+
+   * - Unit
+     - Commit
+     - Setup slow
+     - Setup fast
+     - Hold slow
+     - Hold fast
+     - Worst setup path at the slow corner
+   * - ``large/tx_sched``
+     - 1bfb9c6
+     - 0.340
+     - 3.273
+     - 0.295
+     - 0.076
+     - ``turn_reg`` through both class searches to ``cdq_voq[6]``
+   * - ``large/tx_sched``
+     - 1436a25
+     - 0.638
+     - 3.216
+     - 0.401
+     - 0.122
+     - ``quantum_reg`` through the borrow compare and the lend search to
+       ``deq_voq[8]``
+   * - ``large/tx_sched``
+     - b03e026
+     - 0.938
+     - 3.229
+     - 0.307
+     - 0.081
+     - ``turn_reg`` through the lend search to ``deq_voq[6]``
+   * - ``small/tx_sched``
+     - 950bbc6
+     - 1.899
+     - 3.331
+     - 0.384
+     - 0.109
+     - A descriptor buffer entry to ``m_desc[42]``
+   * - ``small/link_tx``
+     - 950bbc6
+     - 2.654
+     - 3.645
+     - 0.373
+     - 0.110
+     - ``u_list.next_seq_reg`` to ``replay_empty``
+   * - ``small/spray``
+     - fa4581f
+     - 3.173
+     - 3.865
+     - 0.399
+     - 0.120
+     - ``out_valid_reg`` to ``m_tx_valid[3]``
+
+The transmitter's RTL is the same on commit 950bbc6 as on 62603d4, and the
+spray unit's has not changed since commit 7bc79eb. The small scheduler was
+not placed again on the borrow flags. No unit has a path from an input
+port to an output port. The worst paths from an input port at the slow
+corner end in the new registers. In the large scheduler of commit 1436a25
+``deq_cnt_voq`` reaches ``visit_class_reg`` through the eligibility bitmap
+and the second visit search with 1.870 ns of slack, and in the small one
+``cdq_rsp_valid`` reaches it with 5.179 ns. On commit b03e026 the large
+scheduler's worst input path is an older one, ``cdq_rsp_voq`` into
+``cand_dest_reg``, with 1.345 ns. In the transmitter
+``lcw_rx_ack`` reaches the start wait register through the replay list's
+next state with 4.194 ns. In the spray unit ``s_ctrl_desc`` reaches the
+round-robin pointer with 3.593 ns, so a flop in a neighbouring unit can
+drive any spray input through a short cone. The transmitter's worst output
+path, ``replay_empty``, is a compare of two sequence registers.
+
+Two layouts of ``large/tx_sched`` were started with ``make pnr
+PNR_RUNS="large/tx_sched" FLOW_CORES=1`` and stopped. The first, from
+commit fa4581f (the mask alone), had 0.06 ns of worst setup slack after
+clock tree synthesis, from the turn register to ``cdq_voq[5]``. The second,
+from commit 950bbc6 (the registered visit), had 0.04 ns there, from
+``quantum_reg`` through the borrow compare to ``deq_voq[8]``, which the
+borrow flags then took off the pick. A third layout was started from
+commit b03e026 and had not finished when this section was written, so the
+large scheduler has no figure after routing on its present RTL.
+``small/link_tx``,
+``small/tx_sched`` and ``small/spray`` were not laid out on this RTL.
+
+The tests were run with ``make test TEST_FILTER='<regex>' JOBS=2
+COVERAGE=0`` (``JOBS=1`` for the reruns) on a machine loaded to about 28
+runnable jobs on 8 cores. Their results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Tests
+     - RTL
+     - Result
+   * - ``tx_sched_*`` (16, both builds)
+     - b03e026
+     - Pass
+   * - ``spray_*`` (12, both builds)
+     - 950bbc6
+     - Pass
+   * - ``link_*`` (16)
+     - 62603d4
+     - Pass, and pass with the temporary check before the count of cells
+       left to replay was removed
+   * - ``sys_loop_one_packet``, ``sys_loop_replay_backpressure``,
+       ``top_tx_all_links_start_small``
+     - 950bbc6
+     - Pass
+   * - The same three tests
+     - b03e026
+     - Pass
+   * - ``sys_quad_uniform``, ``top_link_remove_readmit``, and the three
+       tests above
+     - A
+     - Pass, with the temporary check
+   * - ``top_tx_all_links_start_large``
+     - B
+     - Pass, with the temporary check
+   * - ``sys_quad_throughput``
+     - A
+     - Stopped by the test runner's 900 s limit. The same binary run on its
+       own with the runner's arguments took 1,034 s and passed with 3.905
+       Gb/s (nodes 0 to 3 at 3.906, 3.905, 3.919 and 3.913) against the
+       3.891 Gb/s target
+   * - ``sys_quad_isolation``
+     - A
+     - Stopped by the test runner's 900 s limit. The same binary run on its
+       own passed with 0.064 points of deviation from a 25% share and
+       99.778% of the other egresses' load
+
+The builds marked A and B were verilated while the work went on. A (the
+small builds) has the scheduler of commit fa4581f, the mask without the
+flops of the visit and borrow flags. B (the large build) has that of
+commit 1436a25, without the borrow flags. Both have the transmitter of
+commit 62603d4 with the count of cells left to replay still in place and
+the temporary check. The throughput and isolation figures equal those of
+the release RTL to the last digit, as the unchanged choices predict.
+``top_link*`` matches ``top_link_remove_readmit`` only. ``make lint`` and
+``make elab`` pass on commit 950bbc6. Mutants M23 and M31 are killed and
+M25 is proved equivalent on that commit, and M23 again on commit b03e026
+(``python3 scripts/run_mutants.py --only 'M<nn>$' --jobs 1``).
 
 7 Gate-level runs
 

@@ -1980,8 +1980,9 @@ and next strict mask, and from the next debts and quanta, so they hold in
 every cycle what the logic on the present registers gives in that cycle.
 The pick then runs one class search from flops instead of two in series
 after a compare. The bound checker asserts in every cycle that the flops
-agree with the present registers, and a deliberately wrong visit register
-was seen to fail ``tx_sched_dwrr`` on that assertion. The second search
+agree with the present registers. A copy with a wrong visit class failed
+``tx_sched_dwrr`` on that assertion, and one with inverted borrow flags
+failed ``tx_sched_dwrr_lend``. The second search
 sits in the same always block as the first, because slang gives the
 variables of a function one driver per always block, and Yosys stops with
 an assertion on the netlist that two such blocks produce. The registers

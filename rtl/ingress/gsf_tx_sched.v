@@ -52,19 +52,29 @@ module gsf_tx_sched #(
   // ----------------------------------------------------------------------------
   // Configuration
   // ----------------------------------------------------------------------------
-  // Registered here, so that no input reaches deq_voq in the cycle it changes
-  reg                  enable_reg;
-  reg [`GSF_CLASS_W:0] strict_level_reg;
-  reg [ CLASSES*8-1:0] quantum_reg;
+  // Registered so that no input reaches deq_voq in the cycle it changes. The
+  // strict level is kept as a mask of strict classes to take its compare off
+  // the pick path.
+  reg                     enable_reg;
+  reg     [  CLASSES-1:0] strict_class_reg;
+  reg     [CLASSES*8-1:0] quantum_reg;
+  reg     [  CLASSES-1:0] strict_class_next;
+  integer                 level_class;
+
+  always @(*) begin
+    for (level_class = 0; level_class < CLASSES; level_class = level_class + 1) begin
+      strict_class_next[level_class] = (level_class >= cfg_strict_level);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg       <= 1'b0;
-      strict_level_reg <= {(`GSF_CLASS_W + 1) {1'b0}};
+      strict_class_reg <= {CLASSES{1'b1}};
       quantum_reg      <= {(CLASSES * 8) {1'b0}};
     end else begin
       enable_reg       <= cfg_enable;
-      strict_level_reg <= cfg_strict_level;
+      strict_class_reg <= strict_class_next;
       quantum_reg      <= cfg_quantum;
     end
   end
@@ -277,16 +287,15 @@ module gsf_tx_sched #(
   reg     [          CLASSES-1:0] live;
   reg     [          CLASSES-1:0] weighted;
   reg     [CLASSES*QUANTUM_W-1:0] quantum;
-  reg     [          CLASSES-1:0] may_borrow;
+  reg     [          CLASSES-1:0] may_borrow_reg;
   reg     [CLASSES*QUANTUM_W-1:0] borrowed_reg;
   integer                         k;
 
   always @(*) begin
     live = cand_valid_reg & {CLASSES{enable_reg && room}};
     for (k = 0; k < CLASSES; k = k + 1) begin
-      weighted[k] = (k < strict_level_reg);
+      weighted[k] = !strict_class_reg[k];
       quantum[k*QUANTUM_W+:QUANTUM_W] = (quantum_reg[k*8+:8] == 8'd0) ? 8'd1 : quantum_reg[k*8+:8];
-      may_borrow[k] = borrowed_reg[k*QUANTUM_W+:QUANTUM_W] < quantum[k*QUANTUM_W+:QUANTUM_W] - 1'b1;
     end
   end
 
@@ -308,6 +317,12 @@ module gsf_tx_sched #(
   reg     [        QUANTUM_W-1:0] next_borrowed;
   reg     [          CLASSES-1:0] lend_mask;
   reg     [           CLASS_IW:0] lend_hit;
+  reg                             visit_valid_reg;
+  reg     [         CLASS_IW-1:0] visit_class_reg;
+  reg                             ahead_on;
+  reg     [           CLASS_IW:0] ahead_hit;
+  reg     [          CLASSES-1:0] may_borrow_ahead;
+  reg     [        QUANTUM_W-1:0] quantum_ahead;
   integer                         j;
 
   always @(*) begin
@@ -320,7 +335,7 @@ module gsf_tx_sched #(
 
     // Strict classes, highest first
     for (j = 0; j < CLASSES; j = j + 1) begin
-      if ((j >= strict_level_reg) && live[j]) begin
+      if (strict_class_reg[j] && live[j]) begin
         strict_found = 1'b1;
         chosen_class = j[CLASS_IW-1:0];
       end
@@ -356,15 +371,15 @@ module gsf_tx_sched #(
     // at the turn register rather than the visited class, to keep it off the
     // visit search. No class between the two is eligible, so the order is
     // the same.
-    lend_mask = live & weighted & may_borrow;
-    lend_mask[visit_class] = 1'b0;
+    lend_mask = live & weighted & may_borrow_reg;
+    lend_mask[visit_class_reg] = 1'b0;
     lend_hit = first_after(lend_mask, turn_reg);
 
     if (strict_found) begin
       chosen_valid = 1'b1;
-    end else if (visit_valid && live[visit_class]) begin
+    end else if (visit_valid_reg && live[visit_class_reg]) begin
       chosen_valid   = 1'b1;
-      chosen_class   = visit_class;
+      chosen_class   = visit_class_reg;
       turn_left_next = visit_left - 1'b1;
     end else if (lend_hit[CLASS_IW]) begin
       chosen_valid = 1'b1;
@@ -379,6 +394,21 @@ module gsf_tx_sched #(
         borrowed_next[j*QUANTUM_W+:QUANTUM_W] = {QUANTUM_W{1'b0}};
       end
     end
+
+    // The pick reads the visit from flops. The visit search runs a second
+    // time here on the next turn and eligibility, so those flops always hold
+    // what the search above finds on the turn registers in the same cycle.
+    // It stays in this block because slang gives a function's variables one
+    // driver per always block, and Yosys fails on a second one.
+    ahead_on = class_eligible[turn_next] && !strict_class_next[turn_next]
+        && (turn_left_next != {QUANTUM_W{1'b0}});
+    ahead_hit = first_after(class_eligible & ~strict_class_next, turn_next);
+
+    // Whether a class may borrow is kept in flops for the same reason
+    for (j = 0; j < CLASSES; j = j + 1) begin
+      quantum_ahead = (cfg_quantum[j*8+:8] == 8'd0) ? 8'd1 : cfg_quantum[j*8+:8];
+      may_borrow_ahead[j] = borrowed_next[j*QUANTUM_W+:QUANTUM_W] < quantum_ahead - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -390,6 +420,18 @@ module gsf_tx_sched #(
       turn_reg      <= turn_next;
       turn_left_reg <= turn_left_next;
       borrowed_reg  <= borrowed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_valid_reg <= 1'b0;
+      visit_class_reg <= {CLASS_IW{1'b0}};
+      may_borrow_reg  <= {CLASSES{1'b0}};
+    end else begin
+      visit_valid_reg <= ahead_on || ahead_hit[CLASS_IW];
+      visit_class_reg <= ahead_on ? turn_next : ahead_hit[CLASS_IW-1:0];
+      may_borrow_reg  <= may_borrow_ahead;
     end
   end
 

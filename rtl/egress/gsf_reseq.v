@@ -249,6 +249,7 @@ module gsf_reseq #(
   reg                s4_expire_idle_reg;
   reg  [  LEN_W-1:0] s4_len_reg;
   reg  [  SEQ_W-1:0] s4_first_reg;
+  reg                s4_idle_reg;
 
   wire               s4_write = s4_valid_reg && s4_write_reg;
 
@@ -353,10 +354,22 @@ module gsf_reseq #(
     end
   end
 
-  wire [ TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
-  wire [ FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
-  wire [ TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
-  wire               tm_expired = tm_head_valid_reg && (tm_elapsed >= cfg_loss_timeout);
+  wire [TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
+  wire [FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
+
+  // The loss timeout is registered here because it comes from the register
+  // file across the die and steers the issue choice and the flow state RAM
+  reg  [TIME_W-1:0] loss_timeout_reg;
+  wire [TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
+  wire              tm_expired = tm_head_valid_reg && (tm_elapsed >= loss_timeout_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_timeout_reg <= {TIME_W{1'b1}};
+    end else begin
+      loss_timeout_reg <= cfg_loss_timeout;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Issue
@@ -789,6 +802,7 @@ module gsf_reseq #(
       s4_expire_idle_reg <= s3_expire_reg && !s3_reach_reg;
       s4_len_reg <= s3_repair_reg ? {LEN_W{1'b0}} : s3_span_len;
       s4_first_reg <= s3_next;
+      s4_idle_reg <= (s3_tail_reg[MAP_W-1:0] == {MAP_W{1'b0}}) && !s3_armed_reg;
     end
   end
 
@@ -801,7 +815,7 @@ module gsf_reseq #(
 
   assign nxt_rsp_valid = s4_valid_reg && s4_next_reg;
   assign nxt_rsp_seq = s4_word_reg[FS_NEXT_LSB+:SEQ_W];
-  assign nxt_rsp_idle = (s4_word_reg[FS_MAP_LSB+:MAP_W] == {MAP_W{1'b0}}) && !s4_word_reg[FS_ARMED];
+  assign nxt_rsp_idle = s4_idle_reg;
 
   wire s4_acct = s4_valid_reg && s4_acct_reg;
 

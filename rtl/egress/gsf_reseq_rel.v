@@ -536,17 +536,23 @@ module gsf_reseq_rel #(
   reg [FLOW_W-1:0] e1_flow_reg;
   reg [BANK_W-1:0] e1_bank_reg;
 
+  reg park_valid_reg;
+  reg [FLOW_W-1:0] park_flow_reg;
+  reg [WIN_W-1:0] park_index_reg;
+  reg [ENT_W-1:0] park_ent_reg;
+
   wire [BANK_W-1:0] win_bank = win_index[BANK_W-1:0];
+  wire [BANK_W-1:0] park_bank = park_index_reg[BANK_W-1:0];
   wire [OUT_CW-1:0] out_count;
   wire step_lost = lossy_here && !run_mask_reg[0];
   wire [BANK_W-1:0] step_bank = run_seq_reg[BANK_W-1:0];
-  wire step_bank_busy = win_we && (win_bank == step_bank);
+  wire step_bank_busy = park_valid_reg && (park_bank == step_bank);
   wire [OUT_CW:0] out_claim = {1'b0, out_count} + {{OUT_CW{1'b0}}, e1_valid_reg};
   wire out_room = out_claim < OUT_DEPTH;
 
   // A lost step raises acct one cycle later, so it waits while the next
-  // update is an arrival that may raise acct in the same cycle. Arrivals
-  // writing a bank go before a release read of that bank.
+  // update is an arrival that may raise acct in the same cycle. Only a
+  // parked window write goes before a release read of its bank.
   wire step = run_valid_reg && out_room && (step_lost ? !hold_lost : !step_bank_busy);
   wire step_read = step && !step_lost;
   assign run_last = step && (run_seq_reg + SEQ_ONE == run_end_reg);
@@ -597,6 +603,33 @@ module gsf_reseq_rel #(
   end
 
   // ----------------------------------------------------------------------------
+  // Parked window write
+  // ----------------------------------------------------------------------------
+  // A window write that meets a release read or the parked write in its bank
+  // is parked for one cycle, so arrivals don't stall a release run. The
+  // parked write always goes in the next cycle. It is safe because a run
+  // reads a newly written entry two cycles after its write at the earliest.
+  wire win_wait = win_we && ((step_read && (win_bank == step_bank)) ||
+                             (park_valid_reg && (win_bank == park_bank)));
+  wire win_go = win_we && !win_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_reg <= 1'b0;
+    end else begin
+      park_valid_reg <= win_wait;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_wait) begin
+      park_flow_reg  <= win_flow;
+      park_index_reg <= win_index;
+      park_ent_reg   <= win_ent;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Window banks
   // ----------------------------------------------------------------------------
   // Bank reads return at a fixed latency that E1 already tracks
@@ -611,10 +644,14 @@ module gsf_reseq_rel #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire write_here = win_we && (win_bank == bank);
+      wire park_here = park_valid_reg && (park_bank == bank);
+      wire write_here = park_here || (win_go && (win_bank == bank));
       wire read_here = step_read && (step_bank == bank);
       wire clear_here = init_busy && (WINDOW_CLEAR != 0);
-      wire [FLOW_W+ROW_W-1:0] write_addr = {win_flow, win_index[WIN_W-1:BANK_W]};
+      wire [FLOW_W+ROW_W-1:0] write_addr = park_here ?
+          {park_flow_reg, park_index_reg[WIN_W-1:BANK_W]} :
+          {win_flow, win_index[WIN_W-1:BANK_W]};
+      wire [ENT_W-1:0] write_ent = park_here ? park_ent_reg : win_ent;
       wire [FLOW_W+ROW_W-1:0] read_addr = {run_flow_reg, run_seq_reg[WIN_W-1:BANK_W]};
       /* verilator lint_off UNUSEDSIGNAL */
       wire rd_corr;
@@ -629,7 +666,7 @@ module gsf_reseq_rel #(
           .req          (clear_here || write_here || read_here),
           .we           (clear_here || write_here),
           .addr         (clear_here ? init_index_reg : write_here ? write_addr : read_addr),
-          .wdata        (clear_here ? {ENT_W{1'b0}} : win_ent),
+          .wdata        (clear_here ? {ENT_W{1'b0}} : write_ent),
           .rvalid       (bank_rvalid[bank]),
           .rdata        (bank_rdata[bank*ENT_W+:ENT_W]),
           .rd_err_corr  (rd_corr),

@@ -881,6 +881,7 @@ module tb_reseq;
     while (arm_valid) @(negedge clk);
     drain(800);
     if (model_next[5] != base + 3) fail("arm request did not declare three lost");
+    gen_next[5] = model_next[5];
 
     // Arm request far beyond the window: every sequence below it is lost
     base = model_next[6];
@@ -894,6 +895,11 @@ module tb_reseq;
     while (arm_valid) @(negedge clk);
     drain(800);
     if (model_next[6] != base + 200) fail("far arm request did not declare 200 lost");
+
+    // The source never sent the sequences declared lost. Left in the
+    // generator, 200 stale cells would hold the flow's live cells back past
+    // the loss timeout in the traffic that follows.
+    gen_next[6] = model_next[6];
     for (int flow = 0; flow < 16; flow ++) query(flow, 1'b1);
 
     // Traffic again after the losses

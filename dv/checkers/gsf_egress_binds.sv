@@ -48,6 +48,8 @@ bind gsf_reseq gsf_reseq_chk #(
     .timer_head      (tm_head_valid_reg),
     .timer_fetch     (tm_fetch_reg),
     .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg)),
+    .repair_due      (u_rel.repair_busy_reg || (u_rel.settled && (u_rel.orphan_reg != '0))),
+    .repair_done     (u_rel.repair_push || u_rel.repair_drop),
     .ecc_corr        (ecc_corr),
     .ecc_uncorr      (ecc_uncorr),
     .ecc_repair      (ecc_repair)

@@ -49,6 +49,8 @@ module gsf_reseq_chk #(
     input logic                          timer_head,
     input logic                          timer_fetch,
     input logic                          store_wrapped,
+    input logic                          repair_due,
+    input logic                          repair_done,
     input logic                          ecc_corr,
     input logic                          ecc_uncorr,
     input logic                          ecc_repair
@@ -243,6 +245,33 @@ module gsf_reseq_chk #(
         s_data_valid[link] && !s_data_ready[link] |-> wait_cycles[link] < HANDOFF_WAIT)
     else $error("gsf_reseq_chk: link %0d descriptor waited past the hand-off bound", link);
   end
+
+  // ----------------------------------------------------------------------------
+  // Repair of a lost queue word or run end
+  // ----------------------------------------------------------------------------
+  // A repair is due from the cycle after the read that found a lost run end,
+  // or once the flows of a lost queue word are known, and while no other
+  // repair is under way. Its run must be queued or the flow let go within
+  // REPAIR_CYCLES, whatever the links offer.
+  localparam REPAIR_CYCLES = 16;
+
+  logic [4:0] repair_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !repair_due || repair_done) begin
+      repair_cycles <= '0;
+    end else if (repair_cycles != '1) begin
+      repair_cycles <= repair_cycles + 1'b1;
+    end
+  end
+
+  repair_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_due |-> repair_cycles < REPAIR_CYCLES)
+  else $error("gsf_reseq_chk: repair not queued within %0d cycles", REPAIR_CYCLES);
+
+  repair_made :
+  cover property (@(posedge clk) disable iff (!rst_n) repair_done);
 
   // ----------------------------------------------------------------------------
   // Resync of the next expected sequence

@@ -493,7 +493,14 @@ module gsf_reseq #(
   wire arm_clash = issue && (arm_flow == s0_flow);
   wire next_clash = issue && (nxt_req_flow == s0_flow);
 
-  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{arrive_open}};
+  // A waiting repair is given the next slot ahead of every port, so a flow
+  // that lost its queue word or run end is queued again within a fixed
+  // number of cycles however busy the links are. Repairs are rare, so the
+  // ports lose at most one slot to each.
+  wire repair_next = open_next && repair_valid && !issue_repair &&
+                     !(issue && (repair_flow == s0_flow));
+
+  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{arrive_open && !repair_next}};
 
   gsf_rr_arb #(
       .N(LINKS)
@@ -507,10 +514,11 @@ module gsf_reseq #(
   );
 
   wire link_next = |in_req;
-  wire seta_next = open_next && !link_next && seta_valid && !turn_seta_reg && !seta_clash &&
+  wire port_open = open_next && !repair_next;
+  wire seta_next = port_open && !link_next && seta_valid && !turn_seta_reg && !seta_clash &&
                    !seta_owed;
-  wire arm_next = open_next && !link_next && !seta_next && arm_valid && !turn_arm_reg && !arm_clash;
-  wire query_next = open_next && !link_next && !seta_next && !arm_next && nxt_req_valid &&
+  wire arm_next = port_open && !link_next && !seta_next && arm_valid && !turn_arm_reg && !arm_clash;
+  wire query_next = port_open && !link_next && !seta_next && !arm_next && nxt_req_valid &&
                     !turn_next_reg && !next_clash;
 
   always @(posedge clk) begin

@@ -1645,9 +1645,10 @@ lost queue word does not name its flow, which is found once every entry
 that was in the queue at the error has been taken, at most NODES x CLASSES
 entries, and is queued again within 16 cycles after that. Repairs are made
 one at a time, and none starts while the flow of a lost queue word is being
-found, so a second error waits for the first to be repaired. Both bounds
-leave out cycles in which every issue slot of the resequencer is given to
-an arrival or to a request of the peer controller.
+found, so a second error waits for the first to be repaired. A repair takes
+the next issue slot of the resequencer ahead of the link receivers and the
+peer controller, so both bounds hold whatever those ports offer, and each
+repair holds those ports back by one slot at most.
 
 8.3 Loss timeout
 ----------------

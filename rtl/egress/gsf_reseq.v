@@ -893,8 +893,26 @@ module gsf_reseq #(
   assign acct_lost  = rel_declared;
   assign ev_lost    = rel_declared;
 
-  assign ecc_corr   = fs_err_corr || tm_err_corr || rel_corr;
-  assign ecc_uncorr = fs_err_uncorr || tm_err_uncorr || rel_uncorr;
-  assign ecc_repair = rel_repair;
+  // The error events of every RAM here are merged into one register each, so
+  // the ports leave from flops. The counters see them one cycle later.
+  reg ecc_corr_reg;
+  reg ecc_uncorr_reg;
+  reg ecc_repair_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_reg   <= 1'b0;
+      ecc_uncorr_reg <= 1'b0;
+      ecc_repair_reg <= 1'b0;
+    end else begin
+      ecc_corr_reg   <= fs_err_corr || tm_err_corr || rel_corr;
+      ecc_uncorr_reg <= fs_err_uncorr || tm_err_uncorr || rel_uncorr;
+      ecc_repair_reg <= rel_repair;
+    end
+  end
+
+  assign ecc_corr   = ecc_corr_reg;
+  assign ecc_uncorr = ecc_uncorr_reg;
+  assign ecc_repair = ecc_repair_reg;
 
 endmodule

@@ -1962,6 +1962,70 @@ off the large scheduler's pick, but it made mutant M23 (the strict loop's
 bound) survive its test, so it was taken out again (commit 38ddfbc) and
 the scheduler is unchanged.
 
+6.10 Resequencer with registered outputs
+----------------------------------------
+
+The resequencer now drives ``nxt_rsp_idle`` from a register that is loaded
+in the same step as the rest of the next-expected answer, from the flow's
+presence map and armed bit, so the answer keeps its four-cycle latency.
+``cfg_loss_timeout`` is registered at the unit's input before it reaches
+the expiry compare, and the SECDED events ``ecc_corr``, ``ecc_uncorr`` and
+``ecc_repair`` are merged into one register each. A window write that
+meets a release read of its bank is parked for one cycle, and a waiting
+repair takes the next issue slot ahead of the ports. These changes add 52
+register bits, and the unit maps to 1,748 flops at the small build's
+parameters (``synth_stat.txt`` of the placement run of commit 05849c5).
+None of them adds a cycle to the hand-off.
+
+The unit was placed alone at the small build's parameters with ``nice -n 5
+make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=small GSF_UNIT=reseq WORK_HOME=$PWD/build/pnr/small/reseq
+place``. The databases after ``2_1_floorplan`` and ``3_4_place_resized``
+were timed in ``openroad`` with ``report_checks`` per corner, the placed
+one with ``estimate_parasitics -placement``. An unconstrained search with
+``find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs]``
+found no input-to-output path on either database. The figures are given in
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 16 16 40
+
+   * - Commit
+     - Stage
+     - Setup slow, fast (ns)
+     - ``nxt_rsp_idle`` slow, fast (ns)
+     - Worst path at the slow corner
+   * - ec4ed98
+     - Floorplan
+     - 2.580, 3.606
+     - 4.043, 4.223
+     - Release FIFO register to ``m_rel_desc[10]``
+   * - ec4ed98
+     - Placement
+     - 0.920, 2.958
+     - 3.317, 3.892
+     - Window bank error register through the event merge to
+       ``ecc_uncorr``
+   * - 05849c5
+     - Placement
+     - 1.504, 3.120
+     - 3.604, 4.033
+     - ``u_rel.leave_valid`` through the flow select to ``acct_flow[0]``
+
+The SECDED events were registered after the placement of commit ec4ed98
+showed ``ecc_uncorr`` as the worst path, because it was the one output with
+more than two gates after its flops. Hold slack before clock tree synthesis
+was negative at the flow state
+RAM's data inputs (-0.320 ns slow and -0.153 ns fast on commit
+05849c5), which the flow's hold repair after clock tree synthesis is left
+to fix. The loss timeout path of section 4.1 was not timed again in the
+whole design.
+
+A full layout of commit 05849c5 was started with ``nice -n 5 make pnr
+PNR_RUNS="small/reseq" FLOW_CORES=1`` and had not finished when this
+section was written, so the unit has no routed figures yet.
+
 7 Gate-level runs
 
 

@@ -500,7 +500,9 @@ module gsf_reseq #(
   wire repair_next = open_next && repair_valid && !issue_repair &&
                      !(issue && (repair_flow == s0_flow));
 
-  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{arrive_open && !repair_next}};
+  wire link_open = arrive_open && !repair_next;
+
+  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{link_open}};
 
   gsf_rr_arb #(
       .N(LINKS)

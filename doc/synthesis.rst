@@ -2023,8 +2023,14 @@ to fix. The loss timeout path of section 4.1 was not timed again in the
 whole design.
 
 A full layout of commit 05849c5 was started with ``nice -n 5 make pnr
-PNR_RUNS="small/reseq" FLOW_CORES=1`` and had not finished when this
-section was written, so the unit has no routed figures yet.
+PNR_RUNS="small/reseq" FLOW_CORES=1``. After clock tree synthesis the
+flow's report (``4_cts_final.rpt``) gave 0.17 ns of worst setup slack at
+the slow corner, from ``u_rel.leave_valid`` through the select of
+``acct_flow`` to ``acct_flow[0]``. The propagated clock reaches that flop
+1.60 ns after the clock port, and that delay counts against the 70% output
+budget, so the margin of this output may not survive routing. The run had
+not finished when this section was written, so the unit has no routed
+figures.
 
 7 Gate-level runs
 

@@ -2028,9 +2028,10 @@ flow's report (``4_cts_final.rpt``) gave 0.17 ns of worst setup slack at
 the slow corner, from ``u_rel.leave_valid`` through the select of
 ``acct_flow`` to ``acct_flow[0]``. The propagated clock reaches that flop
 1.60 ns after the clock port, and that delay counts against the 70% output
-budget, so the margin of this output may not survive routing. The run had
-not finished when this section was written, so the unit has no routed
-figures.
+budget. After global routing (``5_global_route.rpt``) the same path had
+0.10 ns, the flow found no setup violation, and its hold repair inserted 87
+buffers. The run was in detailed routing when this section was written, so
+the unit has no routed figures.
 
 7 Gate-level runs
 

@@ -249,6 +249,7 @@ module gsf_reseq #(
   reg                s4_expire_idle_reg;
   reg  [  LEN_W-1:0] s4_len_reg;
   reg  [  SEQ_W-1:0] s4_first_reg;
+  reg                s4_idle_reg;
 
   wire               s4_write = s4_valid_reg && s4_write_reg;
 
@@ -353,10 +354,22 @@ module gsf_reseq #(
     end
   end
 
-  wire [ TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
-  wire [ FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
-  wire [ TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
-  wire               tm_expired = tm_head_valid_reg && (tm_elapsed >= cfg_loss_timeout);
+  wire [TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
+  wire [FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
+
+  // The loss timeout is registered here because it comes from the register
+  // file across the die and steers the issue choice and the flow state RAM
+  reg  [TIME_W-1:0] loss_timeout_reg;
+  wire [TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
+  wire              tm_expired = tm_head_valid_reg && (tm_elapsed >= loss_timeout_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_timeout_reg <= {TIME_W{1'b1}};
+    end else begin
+      loss_timeout_reg <= cfg_loss_timeout;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Issue
@@ -480,7 +493,16 @@ module gsf_reseq #(
   wire arm_clash = issue && (arm_flow == s0_flow);
   wire next_clash = issue && (nxt_req_flow == s0_flow);
 
-  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{arrive_open}};
+  // A waiting repair is given the next slot ahead of every port, so a flow
+  // that lost its queue word or run end is queued again within a fixed
+  // number of cycles however busy the links are. Repairs are rare, so the
+  // ports lose at most one slot to each.
+  wire repair_next = open_next && repair_valid && !issue_repair &&
+                     !(issue && (repair_flow == s0_flow));
+
+  wire link_open = arrive_open && !repair_next;
+
+  assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{link_open}};
 
   gsf_rr_arb #(
       .N(LINKS)
@@ -494,10 +516,11 @@ module gsf_reseq #(
   );
 
   wire link_next = |in_req;
-  wire seta_next = open_next && !link_next && seta_valid && !turn_seta_reg && !seta_clash &&
+  wire port_open = open_next && !repair_next;
+  wire seta_next = port_open && !link_next && seta_valid && !turn_seta_reg && !seta_clash &&
                    !seta_owed;
-  wire arm_next = open_next && !link_next && !seta_next && arm_valid && !turn_arm_reg && !arm_clash;
-  wire query_next = open_next && !link_next && !seta_next && !arm_next && nxt_req_valid &&
+  wire arm_next = port_open && !link_next && !seta_next && arm_valid && !turn_arm_reg && !arm_clash;
+  wire query_next = port_open && !link_next && !seta_next && !arm_next && nxt_req_valid &&
                     !turn_next_reg && !next_clash;
 
   always @(posedge clk) begin
@@ -789,6 +812,7 @@ module gsf_reseq #(
       s4_expire_idle_reg <= s3_expire_reg && !s3_reach_reg;
       s4_len_reg <= s3_repair_reg ? {LEN_W{1'b0}} : s3_span_len;
       s4_first_reg <= s3_next;
+      s4_idle_reg <= (s3_tail_reg[MAP_W-1:0] == {MAP_W{1'b0}}) && !s3_armed_reg;
     end
   end
 
@@ -801,7 +825,7 @@ module gsf_reseq #(
 
   assign nxt_rsp_valid = s4_valid_reg && s4_next_reg;
   assign nxt_rsp_seq = s4_word_reg[FS_NEXT_LSB+:SEQ_W];
-  assign nxt_rsp_idle = (s4_word_reg[FS_MAP_LSB+:MAP_W] == {MAP_W{1'b0}}) && !s4_word_reg[FS_ARMED];
+  assign nxt_rsp_idle = s4_idle_reg;
 
   wire s4_acct = s4_valid_reg && s4_acct_reg;
 
@@ -871,8 +895,26 @@ module gsf_reseq #(
   assign acct_lost  = rel_declared;
   assign ev_lost    = rel_declared;
 
-  assign ecc_corr   = fs_err_corr || tm_err_corr || rel_corr;
-  assign ecc_uncorr = fs_err_uncorr || tm_err_uncorr || rel_uncorr;
-  assign ecc_repair = rel_repair;
+  // The error events of every RAM here are merged into one register each, so
+  // the ports leave from flops. The counters see them one cycle later.
+  reg ecc_corr_reg;
+  reg ecc_uncorr_reg;
+  reg ecc_repair_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_reg   <= 1'b0;
+      ecc_uncorr_reg <= 1'b0;
+      ecc_repair_reg <= 1'b0;
+    end else begin
+      ecc_corr_reg   <= fs_err_corr || tm_err_corr || rel_corr;
+      ecc_uncorr_reg <= fs_err_uncorr || tm_err_uncorr || rel_uncorr;
+      ecc_repair_reg <= rel_repair;
+    end
+  end
+
+  assign ecc_corr   = ecc_corr_reg;
+  assign ecc_uncorr = ecc_uncorr_reg;
+  assign ecc_repair = ecc_repair_reg;
 
 endmodule

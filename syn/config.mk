@@ -127,7 +127,8 @@ GSF_FLOORPLAN_small_spray         = 20           1
 GSF_FLOORPLAN_small_replay_ram    = 25           0.5
 GSF_FLOORPLAN_small_credit_tbl    = 35           1
 GSF_FLOORPLAN_small_reseq         = 35           1
-GSF_FLOORPLAN_small_ibuf_arb      = 25           1
+GSF_FLOORPLAN_small_ibuf_arb      = 35           1
+GSF_FLOORPLAN_small_ebuf_arb      = 30           1
 
 ifneq ($(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)),)
 export CORE_UTILIZATION  = $(word 1,$(GSF_FLOORPLAN_$(GSF_BUILD)_$(GSF_UNIT)))

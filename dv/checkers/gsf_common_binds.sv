@@ -16,7 +16,8 @@ bind gsf_fifo gsf_fifo_chk #(
 );
 
 bind gsf_ram_1p gsf_ram_chk #(
-    .ADDR_W($clog2(DEPTH))
+    .ADDR_W ($clog2(DEPTH)),
+    .LATENCY(1 + READ_REG)
 ) u_gsf_ram_chk (
     .clk    (clk),
     .rst_n  (rst_n),

@@ -4,9 +4,11 @@
 // ============================================================================
 
 // A single-port wrapper binds req && !we as the read request and req && we
-// as the write request, with the same address on both.
+// as the write request, with the same address on both. A wrapper with a
+// read register binds a latency of 2.
 module gsf_ram_chk #(
-    parameter ADDR_W = 10
+    parameter ADDR_W  = 10,
+    parameter LATENCY = 1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -36,7 +38,8 @@ module gsf_ram_chk #(
   // Read latency
   // ----------------------------------------------------------------------------
   rvalid_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rvalid == $past(rd_req))
-  else $error("gsf_ram_chk: rvalid not exactly one cycle after a read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(rst_n, LATENCY) |-> rvalid == $past(rd_req, LATENCY))
+  else $error("gsf_ram_chk: rvalid not exactly LATENCY cycles after a read");
 
 endmodule

@@ -4,8 +4,9 @@
 // ============================================================================
 
 module gsf_ram_1p #(
-    parameter DEPTH  = 1024,
-    parameter DATA_W = 32
+    parameter DEPTH    = 1024,
+    parameter DATA_W   = 32,
+    parameter READ_REG = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -25,9 +26,10 @@ module gsf_ram_1p #(
   // One copy never sees a one-sided double error, so err_repair stays low
   /* verilator lint_off PINCONNECTEMPTY */
   gsf_ram_1p_core #(
-      .DEPTH (DEPTH),
-      .DATA_W(DATA_W),
-      .MIRROR(0)
+      .DEPTH   (DEPTH),
+      .DATA_W  (DATA_W),
+      .MIRROR  (0),
+      .READ_REG(READ_REG)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -9,10 +9,15 @@
 // arrays and a read returns whichever copy decodes. Copy 0 is u_copy0 and
 // copy 1 is gen_mirror.u_copy1. Error injection goes through the model's
 // flip_bit task in either copy.
+//
+// With READ_REG set, the decoded word of every read is registered, and
+// that register is also the word of the write-back. rvalid, rdata and the
+// read error flags then come one cycle later, from flops.
 module gsf_ram_1p_core #(
-    parameter DEPTH  = 1024,
-    parameter DATA_W = 32,
-    parameter MIRROR = 0
+    parameter DEPTH    = 1024,
+    parameter DATA_W   = 32,
+    parameter MIRROR   = 0,
+    parameter READ_REG = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -151,10 +156,7 @@ module gsf_ram_1p_core #(
   wire any_single = single0 || single1;
   wire needs_fix = !both_bad && (any_single || one_bad);
 
-  assign rvalid        = port_read_reg;
-  assign rdata         = double0 ? data1 : data0;
-  assign rd_err_corr   = port_read_reg && needs_fix;
-  assign rd_err_uncorr = port_read_reg && both_bad;
+  wire [DATA_W-1:0] read_data = double0 ? data1 : data0;
 
   // ----------------------------------------------------------------------------
   // Write-back of corrected words
@@ -164,12 +166,18 @@ module gsf_ram_1p_core #(
   // pass.
   // A port write to the address in this cycle or any later cycle before the
   // write-back makes the corrected word stale, so the write-back is dropped.
+  // With READ_REG the holding register is the read register, so every read
+  // replaces the pending word. The write-back of the older word is then
+  // dropped unless it is made in the same cycle.
   wire wb_set = read_reg && needs_fix && !(port_write && (addr == read_addr_reg));
   wire wb_cancel = port_write && (addr == wb_addr_reg);
+  wire wb_take = read_reg && ((READ_REG != 0) || !wb_pending_reg || wb_go);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_pending_reg <= 1'b0;
+    end else if ((READ_REG != 0) && read_reg) begin
+      wb_pending_reg <= wb_set;
     end else if (wb_set && (!wb_pending_reg || wb_go)) begin
       wb_pending_reg <= 1'b1;
     end else if (wb_go || wb_cancel) begin
@@ -181,11 +189,44 @@ module gsf_ram_1p_core #(
   // so its enable does not wait for the decode. It matters only once
   // wb_pending_reg is set.
   always @(posedge clk) begin
-    if (read_reg && (!wb_pending_reg || wb_go)) begin
+    if (wb_take) begin
       wb_addr_reg <= read_addr_reg;
-      wb_data_reg <= rdata;
+      wb_data_reg <= read_data;
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Read port
+  // ----------------------------------------------------------------------------
+  generate
+    if (READ_REG != 0) begin : gen_read_reg
+      reg rvalid_reg;
+      reg err_corr_reg;
+      reg err_uncorr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rvalid_reg     <= 1'b0;
+          err_corr_reg   <= 1'b0;
+          err_uncorr_reg <= 1'b0;
+        end else begin
+          rvalid_reg     <= port_read_reg;
+          err_corr_reg   <= port_read_reg && needs_fix;
+          err_uncorr_reg <= port_read_reg && both_bad;
+        end
+      end
+
+      assign rvalid        = rvalid_reg;
+      assign rdata         = wb_data_reg;
+      assign rd_err_corr   = err_corr_reg;
+      assign rd_err_uncorr = err_uncorr_reg;
+    end else begin : gen_read_comb
+      assign rvalid        = port_read_reg;
+      assign rdata         = read_data;
+      assign rd_err_corr   = port_read_reg && needs_fix;
+      assign rd_err_uncorr = port_read_reg && both_bad;
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Scrub walk

@@ -322,9 +322,12 @@ module gsf_ebuf_arb #(
       wire [ROW_W-1:0] bank_addr = init_write ? init_row_reg :
           writing_reg ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1];
 
+      // The bank's read register is both every reader's answer and the
+      // word of a pending write-back
       gsf_ram_1p #(
-          .DEPTH (BANK_CELLS),
-          .DATA_W(HW)
+          .DEPTH   (BANK_CELLS),
+          .DATA_W  (HW),
+          .READ_REG(1)
       ) u_half_ram (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -372,24 +375,24 @@ module gsf_ebuf_arb #(
   // ----------------------------------------------------------------------------
   // Responses, two cycles after the grant
   // ----------------------------------------------------------------------------
-  // The decoded word is registered per reader, so no output depends on the
-  // macro's read data in the cycle of the read.
-  reg  [        READERS-1:0] read_reg;
-  reg  [READERS*BANK_IW-1:0] read_bank_reg;
-  reg  [        READERS-1:0] rsp_valid_reg;
-  reg  [        READERS-1:0] rsp_uncorr_reg;
-  reg  [     READERS*HW-1:0] rsp_data_reg;
-  wire [        READERS-1:0] read_uncorr;
+  // The decoded word waits in its bank's read register, and each reader
+  // takes it through a select of the four banks held in flops. A bank is
+  // read at most once a cycle, so its register still holds the word in the
+  // cycle of the answer.
+  reg [        READERS-1:0] read_reg;
+  reg [READERS*BANK_IW-1:0] read_bank_reg;
+  reg [        READERS-1:0] rsp_valid_reg;
+  reg [  READERS*BANKS-1:0] rsp_from_reg;
+  reg [        READERS-1:0] rsp_uncorr;
+  reg [     READERS*HW-1:0] rsp_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_reg       <= {READERS{1'b0}};
-      rsp_valid_reg  <= {READERS{1'b0}};
-      rsp_uncorr_reg <= {READERS{1'b0}};
+      read_reg      <= {READERS{1'b0}};
+      rsp_valid_reg <= {READERS{1'b0}};
     end else begin
-      read_reg       <= rd_grant_any;
-      rsp_valid_reg  <= read_reg;
-      rsp_uncorr_reg <= read_reg & read_uncorr;
+      read_reg      <= rd_grant_any;
+      rsp_valid_reg <= read_reg;
     end
   end
 
@@ -397,29 +400,46 @@ module gsf_ebuf_arb #(
     read_bank_reg <= rd_bank;
   end
 
+  // Bank of each answer, one-hot
   generate
-    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rsp
-      wire [BANK_IW-1:0] from = read_bank_reg[reader*BANK_IW+:BANK_IW];
-
-      assign read_uncorr[reader] = bank_uncorr[from];
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_rsp_from
+      wire [BANKS-1:0] from = {{(BANKS - 1) {1'b0}}, read_reg[reader]} <<
+          read_bank_reg[reader*BANK_IW+:BANK_IW];
 
       always @(posedge clk) begin
-        if (read_reg[reader]) begin
-          rsp_data_reg[reader*HW+:HW] <= bank_rdata[from*HW+:HW];
+        if (!rst_n) begin
+          rsp_from_reg[reader*BANKS+:BANKS] <= {BANKS{1'b0}};
+        end else begin
+          rsp_from_reg[reader*BANKS+:BANKS] <= from;
         end
       end
     end
   endgenerate
 
+  integer rsp_reader;
+  integer rsp_bank;
+  always @(*) begin
+    rsp_uncorr = {READERS{1'b0}};
+    rsp_data   = {(READERS * HW) {1'b0}};
+    for (rsp_reader = 0; rsp_reader < READERS; rsp_reader = rsp_reader + 1) begin
+      for (rsp_bank = 0; rsp_bank < BANKS; rsp_bank = rsp_bank + 1) begin
+        if (rsp_from_reg[rsp_reader*BANKS+rsp_bank]) begin
+          rsp_uncorr[rsp_reader] = rsp_uncorr[rsp_reader] | bank_uncorr[rsp_bank];
+          rsp_data[rsp_reader*HW+:HW] = rsp_data[rsp_reader*HW+:HW] | bank_rdata[rsp_bank*HW+:HW];
+        end
+      end
+    end
+  end
+
   assign crc_rsp_valid  = rsp_valid_reg[RD_CRC_R:RD_CRC_L];
-  assign crc_rsp_data   = rsp_data_reg[2*HW-1:0];
-  assign crc_rsp_uncorr = rsp_uncorr_reg[RD_CRC_R:RD_CRC_L];
+  assign crc_rsp_data   = rsp_data[2*HW-1:0];
+  assign crc_rsp_uncorr = rsp_uncorr[RD_CRC_R:RD_CRC_L];
   assign out_rsp_valid  = rsp_valid_reg[RD_OUT];
-  assign out_rsp_data   = rsp_data_reg[RD_OUT*HW+:HW];
-  assign out_rsp_uncorr = rsp_uncorr_reg[RD_OUT];
+  assign out_rsp_data   = rsp_data[RD_OUT*HW+:HW];
+  assign out_rsp_uncorr = rsp_uncorr[RD_OUT];
   assign pc_rsp_valid   = rsp_valid_reg[RD_PC];
-  assign pc_rsp_data    = rsp_data_reg[RD_PC*HW+:HW];
-  assign pc_rsp_uncorr  = rsp_uncorr_reg[RD_PC];
+  assign pc_rsp_data    = rsp_data[RD_PC*HW+:HW];
+  assign pc_rsp_uncorr  = rsp_uncorr[RD_PC];
 
   // ----------------------------------------------------------------------------
   // Write deadline

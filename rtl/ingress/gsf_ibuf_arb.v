@@ -183,9 +183,10 @@ module gsf_ibuf_arb #(
   // Write holding registers
   // ----------------------------------------------------------------------------
   // A write is taken whenever its writer has a free holding register, so
-  // each ready comes from a flop. It goes to its bank in the same cycle when
-  // no read wants the bank, and otherwise waits here. The segmenter has two
-  // entries, so that a write held behind a read does not cost it a cycle.
+  // each ready comes from a flop. It goes to its bank from the register, at
+  // the earliest in the next cycle, so the writer choice and the write data
+  // select depend on flops only. The segmenter has two entries, so that a
+  // write held behind a read does not cost it a cycle.
   wire [ BANKS-1:0] seg_pick;
   wire [ BANKS-1:0] pc_pick;
 
@@ -203,20 +204,13 @@ module gsf_ibuf_arb #(
 
   wire              seg_take = seg_wr_valid && seg_wr_ready;
   wire              seg_held = (seg_count_reg != 2'd0);
-  wire              seg_write = seg_held || seg_take;
-  wire [   SIW-1:0] seg_write_slot = seg_held ? seg_slot0_reg : seg_wr_slot[SIW-1:0];
-  wire              seg_write_half = seg_held ? seg_half0_reg : seg_wr_half;
-  wire [HALF_W-1:0] seg_write_data = seg_held ? seg_data0_reg : seg_wr_data;
   wire              seg_written = (seg_pick != {BANKS{1'b0}});
   wire              seg_shift = seg_written && (seg_count_reg == 2'd2);
   wire              seg_load0 = seg_take && (seg_held ? seg_written : !seg_written);
   wire              seg_load1 = seg_take && seg_held && !seg_written;
 
   wire              pc_take = pc_wr_valid && pc_wr_ready;
-  wire              pc_write = pc_hold_valid_reg || pc_take;
-  wire [   SIW-1:0] pc_write_slot = pc_hold_valid_reg ? pc_hold_slot_reg : pc_wr_slot[SIW-1:0];
-  wire              pc_write_half = pc_hold_valid_reg ? pc_hold_half_reg : pc_wr_half;
-  wire [HALF_W-1:0] pc_write_data = pc_hold_valid_reg ? pc_hold_data_reg : pc_wr_data;
+  wire              pc_written = (pc_pick != {BANKS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +218,7 @@ module gsf_ibuf_arb #(
       pc_hold_valid_reg <= 1'b0;
     end else begin
       seg_count_reg     <= seg_count_reg + {1'b0, seg_take} - {1'b0, seg_written};
-      pc_hold_valid_reg <= pc_write && (pc_pick == {BANKS{1'b0}});
+      pc_hold_valid_reg <= pc_take || (pc_hold_valid_reg && !pc_written);
     end
   end
 
@@ -264,13 +258,19 @@ module gsf_ibuf_arb #(
   wire [        BANKS-1:0] bank_err_uncorr;
   reg  [        BANKS-1:0] pc_first_reg;
 
-  // Read stage
-  reg  [        BANKS-1:0] read_reg;
+  // Reads answered from a holding register, by bank
+  reg  [        BANKS-1:0] fwd_pc_reg;
   reg  [        BANKS-1:0] fwd_seg_reg;
   reg  [        BANKS-1:0] fwd_seg_second_reg;
-  reg  [        BANKS-1:0] fwd_pc_reg;
-  reg  [ BANKS*HALF_W-1:0] data_reg;
-  reg  [        BANKS-1:0] uncorr_reg;
+
+  // Source of an answer, one-hot
+  localparam SOURCES = 5;
+  localparam SRC_RAM0 = 0;
+  localparam SRC_RAM1 = 1;
+  localparam SRC_PC = 2;
+  localparam SRC_SEG0 = 3;
+  localparam SRC_SEG1 = 4;
+  wire [BANKS*SOURCES-1:0] bank_source;
 
   assign served = grant[0+:LINKS] | grant[LINKS+:LINKS];
 
@@ -334,36 +334,40 @@ module gsf_ibuf_arb #(
 
       // Writers alternate when both want the bank. The choice leaves out the
       // reads, so the read arbitration does not reach the write data mux and
-      // the SECDED encoder.
-      wire seg_want = seg_write && (seg_write_half == bank[0]);
-      wire pc_want = pc_write && (pc_write_half == bank[0]);
+      // the SECDED encoder. A bank takes no write in the cycle after a read
+      // answered from a holding register, so that the register keeps its
+      // word until the answer leaves.
+      wire seg_want = seg_held && (seg_half0_reg == bank[0]);
+      wire pc_want = pc_hold_valid_reg && (pc_hold_half_reg == bank[0]);
       wire pc_first = pc_want && (!seg_want || pc_first_reg[bank]);
-      assign pc_pick[bank]  = !bank_read[bank] && pc_first;
-      assign seg_pick[bank] = !bank_read[bank] && seg_want && !pc_first;
+      wire write_open = !bank_read[bank] && !fwd_pc_reg[bank] && !fwd_seg_reg[bank];
+      assign pc_pick[bank]  = write_open && pc_first;
+      assign seg_pick[bank] = write_open && seg_want && !pc_first;
 
       wire init_write = !init_done_reg && !bank_read[bank];
       wire ram_req = bank_read[bank] || seg_pick[bank] || pc_pick[bank] || init_write;
       wire ram_we = !bank_read[bank];
       wire [SIW-1:0] ram_addr = bank_read[bank] ? read_slot :
-          pc_pick[bank] ? pc_write_slot :
-          seg_pick[bank] ? seg_write_slot : init_index_reg;
+          !init_done_reg ? init_index_reg :
+          pc_first ? pc_hold_slot_reg : seg_slot0_reg;
       wire [HALF_W-1:0] ram_wdata = !init_done_reg ? {HALF_W{1'b0}} :
-          pc_first ? pc_write_data : seg_write_data;
+          pc_first ? pc_hold_data_reg : seg_data0_reg;
 
-      // A read of a half still held for writing returns the held data, the
-      // newer entry when both match. An entry that matches is for this bank,
-      // so it is not written in this cycle, and the second entry moves to
-      // the first only when the first goes to the other bank.
+      // A read of a half still held for writing is answered from the
+      // holding register, the newer entry when both match
       wire seg_fwd0 = seg_held && (seg_half0_reg == bank[0]) && (seg_slot0_reg == read_slot);
       wire seg_fwd1 = (seg_count_reg == 2'd2) && (seg_half1_reg == bank[0]) &&
           (seg_slot1_reg == read_slot);
       wire pc_fwd = pc_hold_valid_reg && (pc_hold_half_reg == bank[0]) &&
           (pc_hold_slot_reg == read_slot);
 
+      // The read register of the bank is the answer and the word of a
+      // pending write-back
       /* verilator lint_off PINCONNECTEMPTY */
       gsf_ram_1p #(
-          .DEPTH (IBUF_CELLS),
-          .DATA_W(HALF_W)
+          .DEPTH   (IBUF_CELLS),
+          .DATA_W  (HALF_W),
+          .READ_REG(1)
       ) u_ram (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -384,68 +388,80 @@ module gsf_ibuf_arb #(
       always @(posedge clk) begin
         if (!rst_n) begin
           pc_first_reg[bank] <= 1'b0;
-        end else if (seg_want && pc_want && !bank_read[bank]) begin
+        end else if (seg_want && pc_want && write_open) begin
           pc_first_reg[bank] <= !pc_first_reg[bank];
         end
       end
 
-      // Read data is registered after SECDED, so no output starts at the
-      // macro. The holding registers keep their word through the next
-      // cycle because a writer is not ready while its word is held.
+      // Reads answered from a holding register
       always @(posedge clk) begin
         if (!rst_n) begin
-          read_reg[bank] <= 1'b0;
+          fwd_pc_reg[bank]         <= 1'b0;
+          fwd_seg_reg[bank]        <= 1'b0;
+          fwd_seg_second_reg[bank] <= 1'b0;
         end else begin
-          read_reg[bank] <= bank_read[bank];
+          fwd_pc_reg[bank]         <= bank_read[bank] && pc_fwd;
+          fwd_seg_reg[bank]        <= bank_read[bank] && (seg_fwd0 || seg_fwd1);
+          fwd_seg_second_reg[bank] <= bank_read[bank] && seg_fwd1 && !seg_shift;
         end
       end
 
-      always @(posedge clk) begin
-        fwd_seg_reg[bank]        <= seg_fwd0 || seg_fwd1;
-        fwd_seg_second_reg[bank] <= seg_fwd1 && !seg_shift;
-        fwd_pc_reg[bank]         <= pc_fwd;
-        if (read_reg[bank]) begin
-          data_reg[bank*HALF_W+:HALF_W] <= fwd_pc_reg[bank] ? pc_hold_data_reg :
-              !fwd_seg_reg[bank] ? bank_rdata[bank*HALF_W+:HALF_W] :
-              fwd_seg_second_reg[bank] ? seg_data1_reg : seg_data0_reg;
-          uncorr_reg[bank] <= bank_uncorr[bank] && !fwd_pc_reg[bank] && !fwd_seg_reg[bank];
-        end
-      end
+      // The entry is followed through one more shift on its way to the
+      // answer. The peer controller entry goes ahead of the segmenter's.
+      wire from_seg = fwd_seg_reg[bank] && !fwd_pc_reg[bank];
+      wire in_second = fwd_seg_second_reg[bank] && !seg_shift;
+
+      assign bank_source[bank*SOURCES+SRC_RAM0] = (bank == 0) && !fwd_pc_reg[bank] &&
+          !fwd_seg_reg[bank];
+      assign bank_source[bank*SOURCES+SRC_RAM1] = (bank == 1) && !fwd_pc_reg[bank] &&
+          !fwd_seg_reg[bank];
+      assign bank_source[bank*SOURCES+SRC_PC] = fwd_pc_reg[bank];
+      assign bank_source[bank*SOURCES+SRC_SEG0] = from_seg && !in_second;
+      assign bank_source[bank*SOURCES+SRC_SEG1] = from_seg && in_second;
     end
   endgenerate
 
   // ----------------------------------------------------------------------------
   // Answers, one per link and cycle
   // ----------------------------------------------------------------------------
-  // Each link has its own answer flag and bank select, so every answer bit
-  // is one mux after the bank's data register.
-  reg [       LINKS-1:0] read_valid_reg;
-  reg [       LINKS-1:0] read_bank_reg;
-  reg [       LINKS-1:0] rsp_valid_reg;
-  reg [       LINKS-1:0] rsp_bank_reg;
-  reg [       LINKS-1:0] rsp_uncorr;
-  reg [LINKS*HALF_W-1:0] rsp_data;
+  // Each link holds the source of its answer in flops, so every answer bit
+  // is one AND-OR after the bank read registers and the holding registers.
+  reg [        LINKS-1:0] read_valid_reg;
+  reg [        LINKS-1:0] read_bank_reg;
+  reg [        LINKS-1:0] rsp_valid_reg;
+  reg [LINKS*SOURCES-1:0] rsp_source_reg;
+  reg [        LINKS-1:0] rsp_uncorr;
+  reg [ LINKS*HALF_W-1:0] rsp_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_valid_reg <= {LINKS{1'b0}};
       rsp_valid_reg  <= {LINKS{1'b0}};
+      rsp_source_reg <= {(LINKS * SOURCES) {1'b0}};
     end else begin
       read_valid_reg <= served;
       rsp_valid_reg  <= read_valid_reg;
+      for (link = 0; link < LINKS; link = link + 1) begin
+        rsp_source_reg[link*SOURCES+:SOURCES] <= {SOURCES{read_valid_reg[link]}} &
+            (read_bank_reg[link] ? bank_source[SOURCES+:SOURCES] : bank_source[0+:SOURCES]);
+      end
     end
   end
 
   always @(posedge clk) begin
     read_bank_reg <= grant[LINKS+:LINKS];
-    rsp_bank_reg  <= read_bank_reg;
   end
 
   always @(*) begin
     for (link = 0; link < LINKS; link = link + 1) begin
-      rsp_uncorr[link] = rsp_valid_reg[link] && uncorr_reg[rsp_bank_reg[link]];
-      rsp_data[link*HALF_W+:HALF_W] = rsp_bank_reg[link] ? data_reg[HALF_W+:HALF_W] :
-          data_reg[0+:HALF_W];
+      rsp_uncorr[link] = (rsp_source_reg[link*SOURCES+SRC_RAM0] && bank_uncorr[0]) ||
+          (rsp_source_reg[link*SOURCES+SRC_RAM1] && bank_uncorr[1]);
+      rsp_data[link*HALF_W+:HALF_W] =
+          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_RAM0]}} & bank_rdata[0+:HALF_W]) |
+          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_RAM1]}} & bank_rdata[HALF_W+:HALF_W]) |
+          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_PC]}} & pc_hold_data_reg) |
+          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_SEG0]}} & seg_data0_reg) |
+          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_SEG1]}} & seg_data1_reg);
     end
   end
 

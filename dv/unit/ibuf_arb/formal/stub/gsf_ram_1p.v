@@ -7,8 +7,9 @@
 // buffer banks with this empty shell.
 /* verilator lint_off UNUSEDSIGNAL */
 module gsf_ram_1p #(
-    parameter DEPTH  = 1024,
-    parameter DATA_W = 32
+    parameter DEPTH    = 1024,
+    parameter DATA_W   = 32,
+    parameter READ_REG = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,

@@ -3,8 +3,10 @@
 // Testbench for gsf_ram_1p and gsf_ram_mirror_1p
 // ============================================================================
 
-// Both wrappers see the same stimulus. Errors are injected through the
-// models' flip_bit task, in copy 0 of both and in copy 1 of the mirror.
+// Every wrapper sees the same stimulus. Errors are injected through the
+// models' flip_bit task, in copy 0 of each and in copy 1 of the mirror.
+// The wrapper with a read register must answer as the plain single copy
+// did one cycle before.
 module gsf_ram_1p_tb;
 
   localparam DEPTH = 64;
@@ -28,6 +30,13 @@ module gsf_ram_1p_tb;
   wire              s_rd_err_uncorr;
   wire              s_err_corr;
   wire              s_err_uncorr;
+
+  wire              r_rvalid;
+  wire [DATA_W-1:0] r_rdata;
+  wire              r_rd_err_corr;
+  wire              r_rd_err_uncorr;
+  wire              r_err_corr;
+  wire              r_err_uncorr;
 
   wire              m_rvalid;
   wire [DATA_W-1:0] m_rdata;
@@ -57,6 +66,26 @@ module gsf_ram_1p_tb;
       .scrub_en     (scrub_en),
       .err_corr     (s_err_corr),
       .err_uncorr   (s_err_uncorr)
+  );
+
+  gsf_ram_1p #(
+      .DEPTH   (DEPTH),
+      .DATA_W  (DATA_W),
+      .READ_REG(1)
+  ) u_registered (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (req),
+      .we           (we),
+      .addr         (addr),
+      .wdata        (wdata),
+      .rvalid       (r_rvalid),
+      .rdata        (r_rdata),
+      .rd_err_corr  (r_rd_err_corr),
+      .rd_err_uncorr(r_rd_err_uncorr),
+      .scrub_en     (scrub_en),
+      .err_corr     (r_err_corr),
+      .err_uncorr   (r_err_uncorr)
   );
 
   gsf_ram_mirror_1p #(
@@ -89,6 +118,8 @@ module gsf_ram_1p_tb;
   integer failures;
   integer s_corr_count;
   integer s_uncorr_count;
+  integer r_corr_count;
+  integer r_uncorr_count;
   integer m_corr_count;
   integer m_uncorr_count;
   integer m_repair_count;
@@ -97,6 +128,8 @@ module gsf_ram_1p_tb;
     cycle = 0;
     s_corr_count = 0;
     s_uncorr_count = 0;
+    r_corr_count = 0;
+    r_uncorr_count = 0;
     m_corr_count = 0;
     m_uncorr_count = 0;
     m_repair_count = 0;
@@ -111,6 +144,8 @@ module gsf_ram_1p_tb;
     if (rst_n) begin
       s_corr_count   = s_corr_count + s_err_corr;
       s_uncorr_count = s_uncorr_count + s_err_uncorr;
+      r_corr_count   = r_corr_count + r_err_corr;
+      r_uncorr_count = r_uncorr_count + r_err_uncorr;
       m_corr_count   = m_corr_count + m_err_corr;
       m_uncorr_count = m_uncorr_count + m_err_uncorr;
       m_repair_count = m_repair_count + m_err_repair;
@@ -189,6 +224,37 @@ module gsf_ram_1p_tb;
   endfunction
 
   // ----------------------------------------------------------------------------
+  // Read register against the plain single copy
+  // ----------------------------------------------------------------------------
+  // The correction flag is compared only while no write-back can have been
+  // dropped, because the registered wrapper drops one that a newer read
+  // replaces and then flags the word again.
+  reg              compare_corr;
+  reg              s_rvalid_seen;
+  reg [DATA_W-1:0] s_rdata_seen;
+  reg              s_corr_seen;
+  reg              s_uncorr_seen;
+
+  initial compare_corr = 1'b1;
+
+  always @(posedge clk) begin
+    s_rvalid_seen <= rst_n && s_rvalid;
+    s_rdata_seen  <= s_rdata;
+    s_corr_seen   <= s_rd_err_corr;
+    s_uncorr_seen <= s_rd_err_uncorr;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cycle > 2) begin
+      if (r_rvalid !== s_rvalid_seen) fail("registered rvalid");
+      if (r_rvalid && r_rdata !== s_rdata_seen) fail("registered read data");
+      if (r_rvalid && r_rd_err_uncorr !== s_uncorr_seen) fail("registered rd_err_uncorr");
+      if (r_rvalid && compare_corr && r_rd_err_corr !== s_corr_seen)
+        fail("registered rd_err_corr");
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Random traffic
   // ----------------------------------------------------------------------------
   integer index;
@@ -237,7 +303,9 @@ module gsf_ram_1p_tb;
         if (inject && (index % 20 == 0) && !flipped[inject_addr] &&
             !(req && we && addr == inject_addr)) begin
           flipped[inject_addr] = 1'b1;
-          u_single.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
+          choice = $urandom % CODE_W;
+          u_single.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
+          u_registered.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_mirror.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
           u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit(inject_addr, $urandom % CODE_W);
         end
@@ -259,6 +327,7 @@ module gsf_ram_1p_tb;
   integer base_s_uncorr;
   integer base_m_uncorr;
   integer base_m_repair;
+  integer base_r_corr;
   reg [ADDR_W-1:0] target;
   reg [DATA_W-1:0] newer;
 
@@ -290,18 +359,22 @@ module gsf_ram_1p_tb;
     scrub_en = 1'b0;
     target   = 5;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, DATA_W + 2);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
+    base_r_corr = r_corr_count;
     read_check(target, 1, 0, 1, 0);
     repeat (3) idle;
     if (s_corr_count != base_s_corr + 1) fail("single copy err_corr count");
+    if (r_corr_count != base_r_corr + 1) fail("registered err_corr count");
     if (m_corr_count != base_m_corr + 1) fail("mirror err_corr count");
     read_check(target, 0, 0, 0, 0);
 
     // Single-bit error found and fixed by the scrub
     target = 17;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 0);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
@@ -316,7 +389,9 @@ module gsf_ram_1p_tb;
     // Double-bit error in copy 0: flagged by one copy, repaired by the mirror
     target = 33;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     base_s_uncorr = s_uncorr_count;
@@ -363,6 +438,7 @@ module gsf_ram_1p_tb;
     rst_n  = 1'b1;
     target = 9;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -380,6 +456,7 @@ module gsf_ram_1p_tb;
     rst_n  = 1'b1;
     target = 12;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 6);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -393,7 +470,39 @@ module gsf_ram_1p_tb;
     repeat (4) idle;
     read_check(target, 0, 0, 0, 0);
 
+    // The registered wrapper drops the write-back of a word that a newer
+    // read replaces while the port stays busy, and the scrub then finds the
+    // word again. The plain single copy has written it back by then.
+    rst_n = 1'b0;
+    repeat (2) idle;
+    rst_n  = 1'b1;
+    target = 21;
+    u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
+    u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
+    compare_corr = 1'b0;
+    @(negedge clk);
+    req  = 1'b1;
+    we   = 1'b0;
+    addr = target;
+    @(negedge clk);
+    addr = target + 1;
+    @(negedge clk);
+    addr = target + 2;
+    repeat (3) idle;
+    base_s_corr = s_corr_count;
+    base_r_corr = r_corr_count;
+    scrub_en = 1'b1;
+    repeat (DEPTH + 8) idle;
+    scrub_en = 1'b0;
+    idle;
+    if (s_corr_count != base_s_corr) fail("single copy write-back missing");
+    if (r_corr_count != base_r_corr + 1) fail("registered write-back not dropped");
+    compare_corr = 1'b1;
+    read_check(target, 0, 0, 0, 0);
+    repeat (2) idle;
+
     // Traffic with scattered single-bit errors
+    compare_corr  = 1'b0;
     base_s_uncorr = s_uncorr_count;
     base_m_uncorr = m_uncorr_count;
     scrub_en = 1'b1;
@@ -405,6 +514,7 @@ module gsf_ram_1p_tb;
     for (index = 0; index < DEPTH; index = index + 1) begin
       write_word(index[ADDR_W-1:0], random_data(0));
     end
+    compare_corr = 1'b1;
     random_traffic(2000, 1'b0);
 
     if (failures == 0) begin

@@ -249,8 +249,7 @@ module gsf_ram_1p_tb;
       if (r_rvalid !== s_rvalid_seen) fail("registered rvalid");
       if (r_rvalid && r_rdata !== s_rdata_seen) fail("registered read data");
       if (r_rvalid && r_rd_err_uncorr !== s_uncorr_seen) fail("registered rd_err_uncorr");
-      if (r_rvalid && compare_corr && r_rd_err_corr !== s_corr_seen)
-        fail("registered rd_err_corr");
+      if (r_rvalid && compare_corr && r_rd_err_corr !== s_corr_seen) fail("registered rd_err_corr");
     end
   end
 
@@ -502,7 +501,7 @@ module gsf_ram_1p_tb;
     repeat (2) idle;
 
     // Traffic with scattered single-bit errors
-    compare_corr  = 1'b0;
+    compare_corr = 1'b0;
     base_s_uncorr = s_uncorr_count;
     base_m_uncorr = m_uncorr_count;
     scrub_en = 1'b1;

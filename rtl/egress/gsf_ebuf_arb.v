@@ -378,11 +378,17 @@ module gsf_ebuf_arb #(
   // The decoded word waits in its bank's read register, and each reader
   // takes it through a select of the four banks held in flops. A bank is
   // read at most once a cycle, so its register still holds the word in the
-  // cycle of the answer.
+  // cycle of the answer. The select is held twice, the second copy for the
+  // upper half of the word, so that each copy drives half the answer bits.
+  // The second copy loads only around an answer, which keeps synthesis from
+  // merging the two.
+  localparam LOWER_W = HW / 2;
+
   reg [        READERS-1:0] read_reg;
   reg [READERS*BANK_IW-1:0] read_bank_reg;
   reg [        READERS-1:0] rsp_valid_reg;
   reg [  READERS*BANKS-1:0] rsp_from_reg;
+  reg [  READERS*BANKS-1:0] rsp_upper_reg;
   reg [        READERS-1:0] rsp_uncorr;
   reg [     READERS*HW-1:0] rsp_data;
 
@@ -408,9 +414,13 @@ module gsf_ebuf_arb #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          rsp_from_reg[reader*BANKS+:BANKS] <= {BANKS{1'b0}};
+          rsp_from_reg[reader*BANKS+:BANKS]  <= {BANKS{1'b0}};
+          rsp_upper_reg[reader*BANKS+:BANKS] <= {BANKS{1'b0}};
         end else begin
           rsp_from_reg[reader*BANKS+:BANKS] <= from;
+          if (read_reg[reader] || rsp_valid_reg[reader]) begin
+            rsp_upper_reg[reader*BANKS+:BANKS] <= from;
+          end
         end
       end
     end
@@ -425,7 +435,13 @@ module gsf_ebuf_arb #(
       for (rsp_bank = 0; rsp_bank < BANKS; rsp_bank = rsp_bank + 1) begin
         if (rsp_from_reg[rsp_reader*BANKS+rsp_bank]) begin
           rsp_uncorr[rsp_reader] = rsp_uncorr[rsp_reader] | bank_uncorr[rsp_bank];
-          rsp_data[rsp_reader*HW+:HW] = rsp_data[rsp_reader*HW+:HW] | bank_rdata[rsp_bank*HW+:HW];
+          rsp_data[rsp_reader*HW+:LOWER_W] = rsp_data[rsp_reader*HW+:LOWER_W] |
+              bank_rdata[rsp_bank*HW+:LOWER_W];
+        end
+        if (rsp_upper_reg[rsp_reader*BANKS+rsp_bank]) begin
+          rsp_data[rsp_reader*HW+LOWER_W+:HW-LOWER_W] =
+              rsp_data[rsp_reader*HW+LOWER_W+:HW-LOWER_W] |
+              bank_rdata[rsp_bank*HW+LOWER_W+:HW-LOWER_W];
         end
       end
     end

@@ -426,12 +426,28 @@ module gsf_ibuf_arb #(
   // ----------------------------------------------------------------------------
   // Each link holds the source of its answer in flops, so every answer bit
   // is one AND-OR after the bank read registers and the holding registers.
-  reg [        LINKS-1:0] read_valid_reg;
-  reg [        LINKS-1:0] read_bank_reg;
-  reg [        LINKS-1:0] rsp_valid_reg;
-  reg [LINKS*SOURCES-1:0] rsp_source_reg;
-  reg [        LINKS-1:0] rsp_uncorr;
-  reg [ LINKS*HALF_W-1:0] rsp_data;
+  // The source is held twice, the second copy for the upper half of the
+  // word, so that each copy drives half the answer bits. The second copy
+  // loads only around an answer, which keeps synthesis from merging the
+  // two.
+  localparam LOWER_W = HALF_W / 2;
+
+  reg  [        LINKS-1:0] read_valid_reg;
+  reg  [        LINKS-1:0] read_bank_reg;
+  reg  [        LINKS-1:0] rsp_valid_reg;
+  reg  [LINKS*SOURCES-1:0] rsp_source_reg;
+  reg  [LINKS*SOURCES-1:0] rsp_upper_reg;
+  reg  [        LINKS-1:0] rsp_uncorr;
+  reg  [ LINKS*HALF_W-1:0] rsp_data;
+  wire [LINKS*SOURCES-1:0] rsp_source_next;
+
+  genvar answer;
+  generate
+    for (answer = 0; answer < LINKS; answer = answer + 1) begin : gen_source
+      assign rsp_source_next[answer*SOURCES+:SOURCES] = {SOURCES{read_valid_reg[answer]}} &
+          (read_bank_reg[answer] ? bank_source[SOURCES+:SOURCES] : bank_source[0+:SOURCES]);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,9 +457,18 @@ module gsf_ibuf_arb #(
     end else begin
       read_valid_reg <= served;
       rsp_valid_reg  <= read_valid_reg;
+      rsp_source_reg <= rsp_source_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_upper_reg <= {(LINKS * SOURCES) {1'b0}};
+    end else begin
       for (link = 0; link < LINKS; link = link + 1) begin
-        rsp_source_reg[link*SOURCES+:SOURCES] <= {SOURCES{read_valid_reg[link]}} &
-            (read_bank_reg[link] ? bank_source[SOURCES+:SOURCES] : bank_source[0+:SOURCES]);
+        if (read_valid_reg[link] || rsp_valid_reg[link]) begin
+          rsp_upper_reg[link*SOURCES+:SOURCES] <= rsp_source_next[link*SOURCES+:SOURCES];
+        end
       end
     end
   end
@@ -456,12 +481,23 @@ module gsf_ibuf_arb #(
     for (link = 0; link < LINKS; link = link + 1) begin
       rsp_uncorr[link] = (rsp_source_reg[link*SOURCES+SRC_RAM0] && bank_uncorr[0]) ||
           (rsp_source_reg[link*SOURCES+SRC_RAM1] && bank_uncorr[1]);
-      rsp_data[link*HALF_W+:HALF_W] =
-          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_RAM0]}} & bank_rdata[0+:HALF_W]) |
-          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_RAM1]}} & bank_rdata[HALF_W+:HALF_W]) |
-          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_PC]}} & pc_hold_data_reg) |
-          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_SEG0]}} & seg_data0_reg) |
-          ({HALF_W{rsp_source_reg[link*SOURCES+SRC_SEG1]}} & seg_data1_reg);
+      rsp_data[link*HALF_W+:LOWER_W] =
+          ({LOWER_W{rsp_source_reg[link*SOURCES+SRC_RAM0]}} & bank_rdata[0+:LOWER_W]) |
+          ({LOWER_W{rsp_source_reg[link*SOURCES+SRC_RAM1]}} & bank_rdata[HALF_W+:LOWER_W]) |
+          ({LOWER_W{rsp_source_reg[link*SOURCES+SRC_PC]}} & pc_hold_data_reg[0+:LOWER_W]) |
+          ({LOWER_W{rsp_source_reg[link*SOURCES+SRC_SEG0]}} & seg_data0_reg[0+:LOWER_W]) |
+          ({LOWER_W{rsp_source_reg[link*SOURCES+SRC_SEG1]}} & seg_data1_reg[0+:LOWER_W]);
+      rsp_data[link*HALF_W+LOWER_W+:HALF_W-LOWER_W] =
+          ({(HALF_W - LOWER_W) {rsp_upper_reg[link*SOURCES+SRC_RAM0]}} &
+           bank_rdata[LOWER_W+:HALF_W-LOWER_W]) |
+          ({(HALF_W - LOWER_W) {rsp_upper_reg[link*SOURCES+SRC_RAM1]}} &
+           bank_rdata[HALF_W+LOWER_W+:HALF_W-LOWER_W]) |
+          ({(HALF_W - LOWER_W) {rsp_upper_reg[link*SOURCES+SRC_PC]}} &
+           pc_hold_data_reg[LOWER_W+:HALF_W-LOWER_W]) |
+          ({(HALF_W - LOWER_W) {rsp_upper_reg[link*SOURCES+SRC_SEG0]}} &
+           seg_data0_reg[LOWER_W+:HALF_W-LOWER_W]) |
+          ({(HALF_W - LOWER_W) {rsp_upper_reg[link*SOURCES+SRC_SEG1]}} &
+           seg_data1_reg[LOWER_W+:HALF_W-LOWER_W]);
     end
   end
 

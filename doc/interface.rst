@@ -2844,6 +2844,13 @@ tail, and the resequencer's ready queue, run starts and run ends. The
 running CRC-32 of a packet is not mirrored, so an error in it discards the
 packet as ``CRC_BAD``.
 
+In the ingress and egress buffers the corrected word waits for its
+write-back in the bank's read register, which the next read of the bank
+overwrites. A write-back is therefore dropped when a newer read of the
+bank is registered before the bank has an idle port cycle. The word keeps
+its single-bit error until the scrub pass or another read finds it again,
+and each of those finds is counted in ``ECC_CORR``.
+
 11.2 Payload errors at the transmitter
 --------------------------------------
 

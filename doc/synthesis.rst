@@ -1753,6 +1753,117 @@ reference. ``sys_loop_one_packet``,
 ``sys_quad_uniform``, ``top_tx_all_links_start_small`` and the unit tests
 of ``dv/unit/link`` pass. The other tests of ``make test`` were not run.
 
+The arbiter was then changed to lower its flop count and to cut the three
+failing paths. Writes reach a bank only from the holding registers, at the
+earliest in the cycle after they are taken, so the writer choice, the
+write data select and the SECDED encoder start at flops. The peer
+controller's single entry can therefore take a write at most every second
+cycle. The read register of each bank now sits in the RAM core
+(``READ_REG`` of ``gsf_ram_1p``), where it also holds the word of a pending
+write-back, and the core's separate write-back data register is gone. Each
+link keeps the source of its answer in one-hot flops. The source is one of
+the two read registers, or one of the three holding registers when the
+read found its half still held. A bank takes no write in the cycle after
+such a read, so that the holding register keeps the word until the answer
+leaves. The floorplan line in ``syn/config.mk`` gives the unit 35%
+utilization in a square core.
+
+Together the two arbiters with their RAM cores hold 1,286 flop bits fewer
+on commit 7c0eb25 than on commit fffe10a. Flop bits of each arbiter were
+counted in ``synth_stat.txt`` of the flow's
+synthesis step for the unit alone, as ``syn/report.py`` counts them, with
+``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit>
+synth`` (or ``place``, whose first step it is). The counts are given in
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit
+     - Commit
+     - Flop bits
+     - Change
+   * - ``ibuf_arb``
+     - fffe10a
+     - 1,841
+     - Before this change
+   * - ``ibuf_arb``
+     - 5952748
+     - 1,407
+     - Read registers in the RAM cores
+   * - ``ebuf_arb``
+     - fffe10a
+     - 2,099
+     - Before this change
+   * - ``ebuf_arb``
+     - 5952748
+     - 1,215
+     - Read registers in the RAM cores
+   * - ``ibuf_arb``
+     - 7c0eb25
+     - 1,427
+     - Answer select held twice
+   * - ``ebuf_arb``
+     - 7c0eb25
+     - 1,227
+     - Answer select held twice
+
+The placement of the arbiter (``place`` on commit 5952748) was timed in
+OpenROAD on ``3_4_place_resized.odb`` with placement-estimated parasitics
+at both corners, together with the unconstrained search for input-to-output
+paths used above. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Path group
+     - Setup slow (ns)
+     - Setup fast (ns)
+     - Worst endpoint
+   * - Whole unit
+     - -0.104
+     - 2.280
+     - ``tx_rsp_data[37]`` (slow), ``tx_rsp_uncorr[3]`` (fast)
+   * - Macro read data to the read register
+     - 0.470
+     - not read
+     - ``err_uncorr`` of bank 0
+   * - Write data to a macro data input
+     - 1.162
+     - not read
+     - ``A_DIN[40]`` of bank 0
+
+Only ``tx_rsp_data[37]`` (-0.104 ns) and ``tx_rsp_data[716]`` (-0.037 ns)
+fail at the slow corner. Their path runs from a link's source flop through
+the buffer tree of its 224 answer bits and a long wire to the pin. Hold
+before clock tree synthesis is met at the macro data inputs (0.087 ns slow,
+0.034 ns fast), and no input-to-output path was found. Commit 7c0eb25
+therefore holds each link's source twice, one copy for each half of the
+word, which adds 20 flop bits. That commit was not placed, so the unit is
+not yet shown positive at placement, and its full layout was not started.
+The six-link deadline proof (``prove6``) was not run again.
+
+The tests of the change were run with ``make test TEST_FILTER=<regex>
+JOBS=1 COVERAGE=0``. On commit 5952748 these pass: ``sys_loop_one_packet``,
+``sys_loop_replay_backpressure``, ``sys_loop_latency`` (75 cycles of
+resequencing latency at the 99.9th percentile against its 96-cycle
+target), ``sys_quad_uniform``, ``top_tx_all_links_start_small``,
+``top_ded_payload``, ``top_ded_peer_ctl``, ``top_ded_ebuf``,
+``top_ded_ebuf_output``, ``top_ded_ebuf_output_data``, ``top_ras_scrub`` and
+``top_ras_interrupts_cell``. ``sys_quad_throughput`` was stopped by the
+runner's 900 s wall-clock limit on the loaded machine before it reported.
+@@THRU@@ On commit 7c0eb25 the unit tests ``ibuf_arb``, ``ibuf_arb_large``
+and ``ebuf_arb`` pass, @@LINKREASM@@ and mutant M01 is killed
+(``python3 scripts/run_mutants.py --only 'M01$' --jobs 1``). The RAM
+testbench (``common_ram_1p_vl``, ``common_ram_1p_seed_vl`` and
+``common_ram_1p_iv``) now also checks a wrapper with ``READ_REG`` against
+the plain one and its dropped write-back, and passes on commit 379d9b6.
+The top-level tests were not run on commit 7c0eb25, whose change to the
+answer select is only a second copy of an existing flop.
+
 6.8 Egress buffer arbiter and reassembly with registered boundaries
 -------------------------------------------------------------------
 
@@ -1835,6 +1946,59 @@ commit 2113b80. It reached global routing with 0.40 ns of setup slack
 after clock tree synthesis, and global routing still had overflow after 16
 of its 30 extra iterations (detailed placement had left 24% of the tiles
 overflowed). The run was stopped there, so the unit is not laid out.
+
+The arbiter's per-reader answer registers were then removed. Each bank's
+RAM core registers the decoded word (``READ_REG``), and that register is
+also the word of a pending write-back. Each reader takes its answer from
+the register of its bank through a one-hot select held in flops, so the
+answer still comes two cycles after the read. The select is held twice,
+one copy for each half of the word, to halve its fanout. A corrected word
+whose write-back has not found an idle port cycle before the next read of
+its bank is registered is left to the scrub pass, as section 11 of the
+specification states. The flop counts are those of the table in section 6.7. The
+floorplan line in ``syn/config.mk`` gives the unit 30% utilization in a
+square core, against the default 40% of the run that did not route, to
+leave more room for the write and answer wiring between the sixteen
+macros.
+
+The arbiter of commit 5952748 was taken through the flow's synthesis and
+floorplan steps alone with the ``place`` target of the command in section
+6.7, and ``2_1_floorplan.odb`` was timed in OpenROAD at both corners
+without wires, in the same way as the earlier run of this section. The
+figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Path group
+     - Setup slow (ns)
+     - Setup fast (ns)
+     - Worst endpoint
+   * - Whole unit
+     - 2.692
+     - 3.647
+     - ``rx_wr_ready[2]`` from ``wr_grant_reg``
+   * - Answer outputs
+     - 3.187
+     - 3.863
+     - ``out_rsp_data[222]`` (slow)
+   * - Macro read data to the read register
+     - 5.367
+     - not read
+     - ``wb_pending_reg`` of bank 2
+   * - Write data to a macro data input
+     - 7.892
+     - not read
+     - ``A_DIN[40]`` of bank 3
+
+Hold before clock tree synthesis fails at the macro data inputs by up to
+0.473 ns (slow) and 0.223 ns (fast), as in the earlier run, and is left to
+the flow's hold repair. The search from input ports to output ports found
+no path. The run was stopped in macro placement to leave the machine to
+the synthesis counts of commit 7c0eb25, so the arbiter was not placed and
+its layout was not started. Whether the 30% floorplan routes is therefore not yet
+known.
 
 6.9 Layouts on the registered boundaries
 ----------------------------------------

@@ -1770,8 +1770,8 @@ utilization in a square core.
 
 Together the two arbiters with their RAM cores hold 1,286 flop bits fewer
 on commit 7c0eb25 than on commit fffe10a. Flop bits of each arbiter were
-counted in ``synth_stat.txt`` of the flow's
-synthesis step for the unit alone, as ``syn/report.py`` counts them, with
+counted in ``synth_stat.txt`` of the flow's synthesis step for the unit
+alone, as ``syn/report.py`` counts them, with
 ``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
 GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=$PWD/build/pnr/small/<unit>
 synth`` (or ``place``, whose first step it is). The counts are given in
@@ -1855,9 +1855,13 @@ target), ``sys_quad_uniform``, ``top_tx_all_links_start_small``,
 ``top_ded_ebuf_output``, ``top_ded_ebuf_output_data``, ``top_ras_scrub`` and
 ``top_ras_interrupts_cell``. ``sys_quad_throughput`` was stopped by the
 runner's 900 s wall-clock limit on the loaded machine before it reported.
-@@THRU@@ On commit 7c0eb25 the unit tests ``ibuf_arb``, ``ibuf_arb_large``
-and ``ebuf_arb`` pass, @@LINKREASM@@ and mutant M01 is killed
-(``python3 scripts/run_mutants.py --only 'M01$' --jobs 1``). The RAM
+Its simulation, started again by hand from the same build, had not
+finished when this section was written, so the throughput target was not
+measured on this change. On commit 7c0eb25 the unit tests ``ibuf_arb``,
+``ibuf_arb_large`` and ``ebuf_arb`` and the 27 unit tests of
+``dv/unit/link`` and ``dv/unit/reasm`` pass, Verilator ``-Wall`` and slang
+find nothing on either build, and mutant M01 is killed (``python3
+scripts/run_mutants.py --only 'M01$' --jobs 1``). The RAM
 testbench (``common_ram_1p_vl``, ``common_ram_1p_seed_vl`` and
 ``common_ram_1p_iv``) now also checks a wrapper with ``READ_REG`` against
 the plain one and its dropped write-back, and passes on commit 379d9b6.
@@ -1955,11 +1959,11 @@ answer still comes two cycles after the read. The select is held twice,
 one copy for each half of the word, to halve its fanout. A corrected word
 whose write-back has not found an idle port cycle before the next read of
 its bank is registered is left to the scrub pass, as section 11 of the
-specification states. The flop counts are those of the table in section 6.7. The
-floorplan line in ``syn/config.mk`` gives the unit 30% utilization in a
-square core, against the default 40% of the run that did not route, to
-leave more room for the write and answer wiring between the sixteen
-macros.
+specification states. The flop counts are those of the table in section
+6.7. The floorplan line in ``syn/config.mk`` gives the unit 30%
+utilization in a square core, against the default 40% of the run that did
+not route, to leave more room for the write and answer wiring between the
+sixteen macros.
 
 The arbiter of commit 5952748 was taken through the flow's synthesis and
 floorplan steps alone with the ``place`` target of the command in section

@@ -1855,9 +1855,10 @@ target), ``sys_quad_uniform``, ``top_tx_all_links_start_small``,
 ``top_ded_ebuf_output``, ``top_ded_ebuf_output_data``, ``top_ras_scrub`` and
 ``top_ras_interrupts_cell``. ``sys_quad_throughput`` was stopped by the
 runner's 900 s wall-clock limit on the loaded machine before it reported.
-Its simulation, started again by hand from the same build, had not
-finished when this section was written, so the throughput target was not
-measured on this change. On commit 7c0eb25 the unit tests ``ibuf_arb``,
+Its simulation was then started by hand from the same build with the
+test's own arguments (``+test=throughput +max_cycles=1000000``) and
+passed, with 3.904 Gb/s at the slowest egress against the 3.891 Gb/s
+target. On commit 7c0eb25 the unit tests ``ibuf_arb``,
 ``ibuf_arb_large`` and ``ebuf_arb`` and the 27 unit tests of
 ``dv/unit/link`` and ``dv/unit/reasm`` pass, Verilator ``-Wall`` and slang
 find nothing on either build, and mutant M01 is killed (``python3

@@ -1861,7 +1861,8 @@ passed, with 3.904 Gb/s at the slowest egress against the 3.891 Gb/s
 target. On commit 7c0eb25 the unit tests ``ibuf_arb``,
 ``ibuf_arb_large`` and ``ebuf_arb`` and the 27 unit tests of
 ``dv/unit/link`` and ``dv/unit/reasm`` pass, Verilator ``-Wall`` and slang
-find nothing on either build, and mutant M01 is killed (``python3
+find nothing on either build, ``make elab`` passes, and mutant M01 is
+killed (``python3
 scripts/run_mutants.py --only 'M01$' --jobs 1``). The RAM
 testbench (``common_ram_1p_vl``, ``common_ram_1p_seed_vl`` and
 ``common_ram_1p_iv``) now also checks a wrapper with ``READ_REG`` against

@@ -2355,7 +2355,7 @@ the release RTL to the last digit, as the unchanged choices predict.
 M25 is proved equivalent on that commit, and M23 again on commit b03e026
 (``python3 scripts/run_mutants.py --only 'M<nn>$' --jobs 1``).
 
-6.10 Reassembly alone
+6.11 Reassembly alone
 ---------------------
 
 Reassembly's output read request (``out_rd_valid``, ``out_rd_slot`` and
@@ -2479,7 +2479,7 @@ slack before clock tree synthesis was -0.14 ns (slow) and -0.05 ns (fast).
 Because ``space_lost`` still fails at the slow corner, no full layout of
 ``reasm`` was started.
 
-6.10 Resequencer with registered outputs
+6.12 Resequencer with registered outputs
 ----------------------------------------
 
 The resequencer now drives ``nxt_rsp_idle`` from a register that is loaded

@@ -36,13 +36,13 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
     .grant_op        (s2_op_reg == 4'd5),
     .block_ahead     (block_ahead),
     .block_ahead_flow(last_flow_reg),
-    .write_valid     (ram_wr_req),
-    .write_flow      (ram_wr_addr),
-    .write_demand    (ram_wr_data[14:0]),
-    .write_reserved  (ram_wr_data[29:15]),
-    .write_granted   (ram_wr_data[44:30]),
-    .write_left      (ram_wr_data[74:60]),
-    .write_frozen    (ram_wr_data[WORD_W-2])
+    .write_valid     (write_req),
+    .write_flow      (write_flow),
+    .write_demand    (write_word[14:0]),
+    .write_reserved  (write_word[29:15]),
+    .write_granted   (write_word[44:30]),
+    .write_left      (write_word[74:60]),
+    .write_frozen    (write_word[WORD_W-2])
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(

@@ -109,11 +109,12 @@ module gsf_egr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !unreserved_wrap)
   else $error("gsf_egr_sched_chk: unreserved wrapped");
 
-  // The last unreserved slot is kept for a free entry lost in both copies
+  // The last two unreserved slots are kept for free entries lost in both
+  // copies and for cells past their reservation
   reservation_keeps_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_charge |-> 16'(reserve_cells) < reserve_space)
-  else $error("gsf_egr_sched_chk: reservation of %0d cells took the last of %0d unreserved",
+      reserve_charge |-> 16'(reserve_cells) + 16'd2 <= reserve_space)
+  else $error("gsf_egr_sched_chk: reservation of %0d cells left less than 2 of %0d unreserved",
               reserve_cells, reserve_space);
 
   no_queue_overflow :

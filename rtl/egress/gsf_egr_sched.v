@@ -69,10 +69,11 @@ module gsf_egr_sched #(
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam LOST_W = 3;
 
-  // Unreserved slots that no reservation may take, so a free entry lost in
-  // both copies finds one to take
-  localparam [CW:0] LOST_GUARD = 1;
-  localparam [UNRES_W:0] RETRY_GUARD = 1;
+  // Every reservation leaves two unreserved slots. One is for an entry lost
+  // in the reservation's own cycle, which reaches space_lost a cycle later,
+  // and one for a loss or a late cell after it before any slot is freed.
+  localparam [CW:0] LOST_GUARD = 2;
+  localparam [UNRES_W:0] RETRY_GUARD = 2;
   localparam integer LAST_FLOW = FLOWS - 1;
 
   // Grant RAM word: six counts, epoch, sequence base, frozen, no state
@@ -116,34 +117,26 @@ module gsf_egr_sched #(
   endfunction
 
   // Space after one cycle's counts, stopped at zero, as {seen, floor, owed,
-  // sum}. Lost cells that find no space stay owed, at most all ones. Seen is
-  // the space that the next cycle's reservation sees.
+  // sum}. Seen is the space that the next cycle's reservation sees. Cells
+  // taken that find no space stay owed, at most all ones.
   localparam SPACE_W = 2 * (CW + 1) + LOST_W + 1;
 
   function automatic [SPACE_W-1:0] space_step;
     input [CW:0] up;
-    input [CW:0] down_kept;
-    input [LOST_W-1:0] owed;
-    input lost;
+    input [CW:0] down;
     input [CW:0] ahead;
-    reg [CW:0] down;
     reg floor;
     reg [CW:0] sum;
     reg [CW:0] shortfall;
-    reg [LOST_W:0] lost_cells;
-    reg [LOST_W:0] lost_left;
     reg [LOST_W-1:0] owed_next;
     reg [CW:0] next_down;
     reg [CW:0] seen;
     begin
-      down = down_kept + {{CW{1'b0}}, lost};
       floor = (up < down);
       sum = floor ? {(CW + 1) {1'b0}} : (up - down);
       shortfall = down - up;
-      lost_cells = {1'b0, owed} + {{LOST_W{1'b0}}, lost};
-      lost_left  = !floor ? {(LOST_W + 1) {1'b0}} :
-          (shortfall < {{(CW - LOST_W) {1'b0}}, lost_cells}) ? shortfall[LOST_W:0] : lost_cells;
-      owed_next = lost_left[LOST_W] ? {LOST_W{1'b1}} : lost_left[LOST_W-1:0];
+      owed_next = !floor ? {LOST_W{1'b0}} :
+          (|shortfall[CW:LOST_W]) ? {LOST_W{1'b1}} : shortfall[LOST_W-1:0];
       next_down = ahead + {{(CW + 1 - LOST_W) {1'b0}}, owed_next};
       seen = (sum < next_down) ? {(CW + 1) {1'b0}} : (sum - next_down);
       space_step = {seen, floor, owed_next, sum};
@@ -169,6 +162,25 @@ module gsf_egr_sched #(
   end
 
   assign init_done = init_done_reg;
+
+  // ----------------------------------------------------------------------------
+  // Configuration registers
+  // ----------------------------------------------------------------------------
+  reg        enable_reg;
+  reg [15:0] shaper_rate_reg;
+  reg [15:0] shaper_burst_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg       <= 1'b0;
+      shaper_rate_reg  <= 16'd0;
+      shaper_burst_reg <= 16'd0;
+    end else begin
+      enable_reg       <= cfg_enable;
+      shaper_rate_reg  <= cfg_shaper_rate;
+      shaper_burst_reg <= cfg_shaper_burst;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Accounting event queues
@@ -327,8 +339,8 @@ module gsf_egr_sched #(
 
   // A bucket below one credit grants one credit from zero tokens up and
   // goes negative by the excess, refilling to zero before the next grant
-  wire shaper_on = (cfg_shaper_rate != 16'd0);
-  wire small_bucket = (cfg_shaper_burst < 16'd8);
+  wire shaper_on = (shaper_rate_reg != 16'd0);
+  wire small_bucket = (shaper_burst_reg < 16'd8);
   wire bucket_negative = bucket_reg[BUCKET_W-1];
   wire [15:0] tokens = bucket_negative ? 16'd0 : bucket_reg[BUCKET_W-2:FRAC_W];
   wire tokens_ok = !shaper_on || (!bucket_negative && (small_bucket || (tokens >= 16'd8)));
@@ -387,19 +399,19 @@ module gsf_egr_sched #(
   wire take_leave = leave_head_valid && !take_acct;
   wire take_ce = init_done_reg && !events_pending && ce_head_valid;
   wire slot_free = init_done_reg && !events_pending && !ce_head_valid;
-  wire retry_go = slot_free && blocked_reg && cfg_enable && !in_flight[blocked_flow_reg]
+  wire retry_go = slot_free && blocked_reg && enable_reg && !in_flight[blocked_flow_reg]
                && (({5'd0, blocked_need_reg} + RETRY_GUARD) <= {1'b0, unreserved_reg});
   // One reservation op at a time, so a pick sees the wants and any block
   // left by the op ahead. A flow busy with another op stays a candidate,
   // because skipping it would let a source of its class reserve twice first.
   wire reserve_busy = (s1_valid_reg && (s1_op_reg == OP_RESERVE))
                    || (s2_valid_reg && (s2_op_reg == OP_RESERVE)) || last_reserve_op_reg;
-  wire reserve_enable = slot_free && !blocked_reg && cfg_enable && !reserve_busy;
+  wire reserve_enable = slot_free && !blocked_reg && enable_reg && !reserve_busy;
   // One grant op at a time, so a pick never finds its tokens taken by the
   // op ahead and the source pointer only moves for a real grant chance
   wire grant_busy = (s1_valid_reg && (s1_op_reg == OP_GRANT))
                   || (s2_valid_reg && (s2_op_reg == OP_GRANT)) || last_grant_reg;
-  wire grant_enable = slot_free && !retry_go && !reserve_pick_valid && cfg_enable && out_room
+  wire grant_enable = slot_free && !retry_go && !reserve_pick_valid && enable_reg && out_room
                    && tokens_ok && !grant_busy;
   wire refresh_go = slot_free && !retry_go && !reserve_pick_valid && !grant_pick_valid
                  && scan_active_reg && out_room && !in_flight[scan_flow_reg];
@@ -507,9 +519,12 @@ module gsf_egr_sched #(
   wire [WORD_W-1:0] ram_rdata;
   wire              ram_rd_corr;
   wire              ram_rd_uncorr;
-  reg               ram_wr_req;
-  reg  [FLOW_W-1:0] ram_wr_addr;
-  reg  [WORD_W-1:0] ram_wr_data;
+  reg               write_req;
+  reg  [FLOW_W-1:0] write_flow;
+  reg  [WORD_W-1:0] write_word;
+  wire              ram_wr_req;
+  wire [FLOW_W-1:0] ram_wr_addr;
+  wire [WORD_W-1:0] ram_wr_data;
   wire              ram_err_corr;
   wire              ram_err_uncorr;
 
@@ -540,19 +555,25 @@ module gsf_egr_sched #(
   // ----------------------------------------------------------------------------
   // Stage S1: read data with forwarding
   // ----------------------------------------------------------------------------
-  // The op one ahead writes in this cycle, so its word comes straight from
-  // the compute stage. The op two ahead wrote while this op read the same
-  // address, which the macro does not resolve, so its word comes from the
-  // last-write register.
+  // The RAM is written from S3, a cycle after the compute stage. The op one
+  // ahead has not written yet and the op two ahead writes in this cycle, so
+  // their words come from the compute stage and from S3. The op three ahead
+  // wrote while this op read the same address, which the macro does not
+  // resolve, so its word comes from the register behind S3.
   wire [WORD_W-1:0] s2_new_word;
   wire              s2_writes = s2_valid_reg;
   reg  [WORD_W-1:0] s1_word;
+  reg               prev_valid_reg;
+  reg  [FLOW_W-1:0] prev_flow_reg;
+  reg  [WORD_W-1:0] prev_word_reg;
 
   always @(*) begin
     if (s2_writes && (s2_flow_reg == s1_flow_reg)) begin
       s1_word = s2_new_word;
     end else if (last_valid_reg && (last_flow_reg == s1_flow_reg)) begin
       s1_word = last_word_reg;
+    end else if (prev_valid_reg && (prev_flow_reg == s1_flow_reg)) begin
+      s1_word = prev_word_reg;
     end else begin
       s1_word = ram_rdata;
     end
@@ -668,16 +689,17 @@ module gsf_egr_sched #(
     out_push_data = {s2_flow_reg, new_granted, new_epoch};
   end
 
+  // Word written per flow as the compute stage sees it, for the checker
   always @(*) begin
-    ram_wr_req  = 1'b0;
-    ram_wr_addr = s2_flow_reg;
-    ram_wr_data = s2_new_word;
+    write_req  = 1'b0;
+    write_flow = s2_flow_reg;
+    write_word = s2_new_word;
     if (!init_done_reg) begin
-      ram_wr_req  = 1'b1;
-      ram_wr_addr = init_flow_reg;
-      ram_wr_data = {WORD_W{1'b0}};
+      write_req  = 1'b1;
+      write_flow = init_flow_reg;
+      write_word = {WORD_W{1'b0}};
     end else if (s2_writes) begin
-      ram_wr_req = 1'b1;
+      write_req = 1'b1;
     end
   end
 
@@ -707,6 +729,25 @@ module gsf_egr_sched #(
     last_flow_reg <= s2_flow_reg;
     last_word_reg <= s2_new_word;
     last_need_reg <= need[7:0];
+  end
+
+  // Grant RAM write from S3, so the compute stage ends in a register and
+  // the SECDED encoder starts from one
+  assign ram_wr_req  = !init_done_reg || last_valid_reg;
+  assign ram_wr_addr = init_done_reg ? last_flow_reg : init_flow_reg;
+  assign ram_wr_data = init_done_reg ? last_word_reg : {WORD_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_reg <= 1'b0;
+    end else begin
+      prev_valid_reg <= last_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    prev_flow_reg <= last_flow_reg;
+    prev_word_reg <= last_word_reg;
   end
 
   gsf_esched_status #(
@@ -780,45 +821,30 @@ module gsf_egr_sched #(
     end
   end
 
-  // A cell that arrives past its flow's reservation takes its slot from
-  // unreserved space, which stops at zero.
-  // A free entry lost to ECC must leave unreserved space even when it is at
-  // zero, or a later reservation could count a slot that no longer exists.
-  // The part that finds no room is owed and taken on following cycles.
+  // A free entry lost in both copies and a cell that arrives past its
+  // flow's reservation both take a slot from unreserved space. When the
+  // count is at zero the slot is owed and taken from the next slots freed,
+  // and reservations wait until then.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
   wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
-                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
+                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg}
+                              + {{CW{1'b0}}, space_lost};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
 
-  // A reservation does not wait for a loss in its own cycle, which takes
-  // the slot that the reservation leaves
+  // space_lost comes from a flop at the free FIFO, a cycle after the entry
+  // was read. The loss read in the reservation's own cycle is not seen
+  // here, and the guard covers it.
   assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
                                             : (unreserved_held - unreserved_down);
 
-  // Next counts, worked out with and without a loss in this cycle and
-  // chosen by space_lost last, which arrives late in the cycle
   wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next};
-  wire [SPACE_W-1:0] kept_step = space_step(
-      unreserved_up, unreserved_down, lost_owed_reg, 1'b0, space_ahead
-  );
-  wire [SPACE_W-1:0] lost_step = space_step(
-      unreserved_up, unreserved_down, lost_owed_reg, 1'b1, space_ahead
-  );
-  wire [CW:0] kept_out = kept_step[SPACE_W-1-:CW+1];
-  wire [CW:0] lost_out = lost_step[SPACE_W-1-:CW+1];
-  wire [LOST_W-1:0] kept_owed = kept_step[CW+1+:LOST_W];
-  wire [LOST_W-1:0] lost_owed = lost_step[CW+1+:LOST_W];
-  wire kept_floor = kept_step[CW+1+LOST_W];
-  wire lost_floor = lost_step[CW+1+LOST_W];
-  wire [CW:0] kept_sum = kept_step[CW:0];
-  wire [CW:0] lost_sum = lost_step[CW:0];
-
-  wire unreserved_floor = space_lost ? lost_floor : kept_floor;
-  wire [CW:0] unreserved_sum = space_lost ? lost_sum : kept_sum;
-  wire [LOST_W-1:0] lost_owed_next = space_lost ? lost_owed : kept_owed;
-  wire [CW:0] unreserved_next = space_lost ? lost_out : kept_out;
+  wire [SPACE_W-1:0] space_next = space_step(unreserved_up, unreserved_down, space_ahead);
+  wire [CW:0] unreserved_next = space_next[SPACE_W-1-:CW+1];
+  wire unreserved_floor = space_next[CW+1+LOST_W];
+  wire [LOST_W-1:0] lost_owed_next = space_next[CW+1+:LOST_W];
+  wire [CW:0] unreserved_sum = space_next[CW:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -847,18 +873,18 @@ module gsf_egr_sched #(
 
   // While a flow waits for a grant the cap is one credit higher, so the
   // tokens that arrive while the grant op waits for its turn are held
-  wire shaper_hold = cfg_enable && (|want_grant_reg);
+  wire shaper_hold = enable_reg && (|want_grant_reg);
 
   // A depth of zero is taken as one, because a bucket capped at zero drops
   // tokens before every grant
-  wire [15:0] burst_cells = (cfg_shaper_burst == 16'd0) ? 16'd1 : cfg_shaper_burst;
+  wire [15:0] burst_cells = (shaper_burst_reg == 16'd0) ? 16'd1 : shaper_burst_reg;
   wire [16:0] held_cells = {1'b0, burst_cells} + {13'd0, shaper_hold, 3'b000};
   wire [15:0] cap_cells = held_cells[16] ? 16'hffff : held_cells[15:0];
   wire [BUCKET_W-1:0] bucket_cap = {1'b0, cap_cells, {FRAC_W{1'b0}}};
   wire [BUCKET_W-1:0] bucket_floor = {{(BUCKET_W - FRAC_W - 3) {1'b1}}, 3'b000, {FRAC_W{1'b0}}};
   wire [CW-1:0] shaper_taken = last_shaper_reg;
   wire [BUCKET_W:0] bucket_fill = {bucket_reg[BUCKET_W-1], bucket_reg}
-                                + {{(BUCKET_W - 15) {1'b0}}, cfg_shaper_rate}
+                                + {{(BUCKET_W - 15) {1'b0}}, shaper_rate_reg}
                                 + {3'b000, shaper_back, {FRAC_W{1'b0}}}
                                 - {3'b000, shaper_taken, {FRAC_W{1'b0}}}
                                 - {3'b000, shaper_lent, {FRAC_W{1'b0}}};
@@ -979,7 +1005,7 @@ module gsf_egr_sched #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_checked = &{
     1'b0, ram_read_error, queue_overflow, unreserved_wrap, unreserved_floor, new_reserved, new_left,
-    reserve_charge
+    reserve_charge, write_req, write_flow, write_word
   };
 
   // Needs are capped at 192 cells, so their upper bits are zero

@@ -311,7 +311,7 @@ module gsf_reasm_free #(
   // An entry that is uncorrectable in both copies names no known slot. It is
   // dropped and the slot it held leaks until reset. The free count loses it
   // with fetch_reg, and free_lost takes it out of the scheduler's unreserved
-  // space.
+  // space a cycle later, from a flop.
   wire entry_lost = ram_rvalid && ram_rd_uncorr;
   wire fill = ram_rvalid && !entry_lost;
 
@@ -411,8 +411,18 @@ module gsf_reasm_free #(
   wire [ADDR_W:0] held = {{(ADDR_W + 1 - STAGE_CW) {1'b0}}, stage_count_reg}
                        + {{ADDR_W{1'b0}}, fetch_reg};
 
+  reg free_lost_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_lost_reg <= 1'b0;
+    end else begin
+      free_lost_reg <= entry_lost;
+    end
+  end
+
   assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
-  assign free_lost  = entry_lost;
+  assign free_lost  = free_lost_reg;
   assign init_done  = init_done_reg;
 
 endmodule

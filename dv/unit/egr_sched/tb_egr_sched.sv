@@ -382,8 +382,12 @@ module tb_egr_sched;
       // Space invariants, on the values from before this edge
       m_sum_held = 0;
       for (int f = 0; f < n_flows; f++) m_sum_held = m_sum_held + held_of(f);
-      if (m_sum_held > free_model)
-        fail($sformatf("reserved and not accounted %0d above free %0d", m_sum_held, free_model));
+      // space_lost comes from the free FIFO's flop, so the slot it names
+      // left the free slots a cycle before the scheduler sees it
+      if (m_sum_held > free_model - space_lost)
+        fail($sformatf(
+             "reserved and not accounted %0d above free %0d", m_sum_held, free_model - space_lost
+             ));
       if (unreserved + m_sum_held > free_model)
         fail($sformatf(
              "unreserved %0d overstates free %0d less held %0d", unreserved, free_model, m_sum_held

@@ -69,9 +69,9 @@ module gsf_egr_sched #(
   localparam integer DATA_CELLS = EBUF_CELLS - `GSF_CTRL_SLOTS;
   localparam LOST_W = 3;
 
-  // Every reservation leaves two unreserved slots. One is for an entry lost
-  // in the reservation's own cycle, which reaches space_lost a cycle later,
-  // and one for a loss or a late cell after it before any slot is freed.
+  // Every reservation leaves two unreserved slots for takes it cannot see or
+  // that come before the next slot is freed: free entries lost in both
+  // copies and cells that arrive past their reservation.
   localparam [CW:0] LOST_GUARD = 2;
   localparam [UNRES_W:0] RETRY_GUARD = 2;
   localparam integer LAST_FLOW = FLOWS - 1;
@@ -123,8 +123,10 @@ module gsf_egr_sched #(
 
   function automatic [SPACE_W-1:0] space_step;
     input [CW:0] up;
-    input [CW:0] down;
+    input [CW:0] down_kept;
+    input lost;
     input [CW:0] ahead;
+    reg [CW:0] down;
     reg floor;
     reg [CW:0] sum;
     reg [CW:0] shortfall;
@@ -132,6 +134,7 @@ module gsf_egr_sched #(
     reg [CW:0] next_down;
     reg [CW:0] seen;
     begin
+      down = down_kept + {{CW{1'b0}}, lost};
       floor = (up < down);
       sum = floor ? {(CW + 1) {1'b0}} : (up - down);
       shortfall = down - up;
@@ -828,19 +831,22 @@ module gsf_egr_sched #(
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
   wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
-                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg}
-                              + {{CW{1'b0}}, space_lost};
+                              + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
 
-  // space_lost comes from a flop at the free FIFO, a cycle after the entry
-  // was read. The loss read in the reservation's own cycle is not seen
-  // here, and the guard covers it.
+  // The reservation does not see the loss on space_lost in its own cycle,
+  // nor the entry the free FIFO reads in that cycle, which reaches
+  // space_lost a cycle later. The two guard slots cover both.
   assign unreserved_left = unreserved_short ? {(CW + 1) {1'b0}}
                                             : (unreserved_held - unreserved_down);
 
+  // Next counts, worked out with and without a loss in this cycle and
+  // chosen by space_lost last, because it is a unit input
   wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next};
-  wire [SPACE_W-1:0] space_next = space_step(unreserved_up, unreserved_down, space_ahead);
+  wire [SPACE_W-1:0] kept_step = space_step(unreserved_up, unreserved_down, 1'b0, space_ahead);
+  wire [SPACE_W-1:0] lost_step = space_step(unreserved_up, unreserved_down, 1'b1, space_ahead);
+  wire [SPACE_W-1:0] space_next = space_lost ? lost_step : kept_step;
   wire [CW:0] unreserved_next = space_next[SPACE_W-1-:CW+1];
   wire unreserved_floor = space_next[CW+1+LOST_W];
   wire [LOST_W-1:0] lost_owed_next = space_next[CW+1+:LOST_W];

@@ -270,7 +270,8 @@ module tb_egr_sched;
       m_left[f] = 0;
       m_span_left[f] = 0;
       no_state[f] = 0;
-    end else if (m_frozen[f]) begin
+    end else
+    if (m_frozen[f]) begin
     end else if (kind == 1) begin
       if (count > m_demand[f]) m_demand[f] = count;
     end else if (kind == 2) begin
@@ -324,6 +325,7 @@ module tb_egr_sched;
   bit hold_packets;
   int marks_seen;
   bit lose_next;  // a free entry is lost in the next cycle
+  int late_pending;  // slots of cells past their reservation not yet taken by the scheduler
   int leaked;  // slots of free entries lost
 
   task automatic drive_entry();
@@ -383,10 +385,13 @@ module tb_egr_sched;
       m_sum_held = 0;
       for (int f = 0; f < n_flows; f++) m_sum_held = m_sum_held + held_of(f);
       // space_lost comes from the free FIFO's flop, so the slot it names
-      // left the free slots a cycle before the scheduler sees it
-      if (m_sum_held > free_model - space_lost)
+      // left the free slots a cycle before the scheduler sees it. A cell
+      // past its reservation holds its slot from its accounting event on.
+      if (m_sum_held > free_model - space_lost - late_pending)
         fail($sformatf(
-             "reserved and not accounted %0d above free %0d", m_sum_held, free_model - space_lost
+             "reserved and not accounted %0d above free %0d",
+             m_sum_held,
+             free_model - space_lost - late_pending
              ));
       if (unreserved + m_sum_held > free_model)
         fail($sformatf(
@@ -394,6 +399,13 @@ module tb_egr_sched;
              ));
       if (unreserved > DATA_CELLS) fail("unreserved above the data pool");
       if (dut.queue_overflow) fail("accounting queue overflow");
+
+      // The scheduler takes a late cell's slot in its compute stage
+      if (dut.s2_valid_reg && (dut.taken_next != 0)) begin
+        if (dut.taken_next > late_pending) fail("slot taken for a cell with a reservation");
+        free_model   = free_model - dut.taken_next;
+        late_pending = late_pending - dut.taken_next;
+      end
 
       // Entries are applied in order when their first op reaches the
       // compute stage. A FREEZE takes one op per class.
@@ -526,8 +538,11 @@ module tb_egr_sched;
     for (int k = 0; k < sends_per_cycle; k++) begin
       for (int j = 0; j < n_flows; j++) begin
         f = (send_turn + j) % FLOWS;
-        if (!hold_send[f] && balance(f) > 0 && queued(f) > 0
-            && (send_limit[f] < 0 || sent[f] < send_limit[f])) begin
+        if (!hold_send[f] && balance(
+                f
+            ) > 0 && queued(
+                f
+            ) > 0 && (send_limit[f] < 0 || sent[f] < send_limit[f])) begin
           sent[f] = sent[f] + 1;
           consumed[f] = consumed[f] + 1;
           while (pkt_end[f].size() > 0 && pkt_end[f][0] <= consumed[f])
@@ -604,7 +619,7 @@ module tb_egr_sched;
       next_output   = next_output + output_gap;
     end
     if (cycle > next_output + output_gap) next_output = cycle;
-    space_cells  = pending_space[1:0];
+    space_cells = pending_space[1:0];
 
     // A lost free entry leaves the free slots at the end of its cycle
     if (space_lost) begin
@@ -612,8 +627,8 @@ module tb_egr_sched;
       leaked = leaked + 1;
     end
     space_lost = lose_next;
-    lose_next  = 0;
-    free_model   = free_model + pending_space;
+    lose_next = 0;
+    free_model = free_model + pending_space;
 
     ce_out_ready = ($urandom_range(9) < 8);
   endtask
@@ -658,6 +673,7 @@ module tb_egr_sched;
     marks_seen = 0;
     leaked = 0;
     lose_next = 0;
+    late_pending = 0;
     grant_cells_total = 0;
     reserve_count = 0;
     reserve_wait_max = 0;
@@ -845,7 +861,7 @@ module tb_egr_sched;
     // the list is shorter than its format
     if ($value$plusargs("depths=%s", depth_list)) begin
       depth_count = 0;
-      depths[0] = 0;
+      depths[0]   = 0;
       for (int i = 0; i < depth_list.len(); i++) begin
         if (depth_list[i] == ",") begin
           depth_count++;
@@ -858,7 +874,7 @@ module tb_egr_sched;
       if (depth_count > 4) fail($sformatf("more than four depths in %s", depth_list));
     end
     if (!$value$plusargs("shaper_rate=%h", cfg_shaper_rate)) cfg_shaper_rate = 16'h2492;
-    flows = '{2 * CLASSES + 1, 5 * CLASSES + 1, 9 * CLASSES + 3};
+    flows  = '{2 * CLASSES + 1, 5 * CLASSES + 1, 9 * CLASSES + 3};
     window = 40000;
     for (int d = 0; d < depth_count; d++) begin
       cfg_shaper_burst = depths[d][15:0];
@@ -879,8 +895,8 @@ module tb_egr_sched;
              slack
              ));
       foreach (flows[i])
-        if (source_cells[flows[i]/CLASSES] == 0)
-          fail($sformatf("burst %0d left flow %0d without a grant", depths[d], flows[i]));
+      if (source_cells[flows[i]/CLASSES] == 0)
+        fail($sformatf("burst %0d left flow %0d without a grant", depths[d], flows[i]));
     end
 
     // Sign bit upset of a bucket at or above zero. The floor holds it at one
@@ -899,8 +915,9 @@ module tb_egr_sched;
     end
     $display("INFO grants resumed %0d cycles after a sign bit upset", cycle - upset_at);
     if (cycle - upset_at > refill)
-      fail($sformatf("grants resumed %0d cycles after a sign bit upset, %0d allowed",
-                     cycle - upset_at, refill));
+      fail($sformatf(
+           "grants resumed %0d cycles after a sign bit upset, %0d allowed", cycle - upset_at, refill
+           ));
     for (int f = 0; f < n_flows; f++) begin
       pkt_end[f].delete();
       enq_end[f] = consumed[f] > dsrc[f] ? consumed[f] : dsrc[f];
@@ -1121,8 +1138,11 @@ module tb_egr_sched;
     $display("INFO %0d unreserved with 990 cells reserved, %0d reserved for the 2-cell request",
              unreserved, m_reserved[small_flow]);
     if (unreserved + m_reserved[small_flow] != 2)
-      fail($sformatf("unreserved %0d with %0d reserved for the 2-cell request", unreserved,
-                     m_reserved[small_flow]));
+      fail($sformatf(
+           "unreserved %0d with %0d reserved for the 2-cell request",
+           unreserved,
+           m_reserved[small_flow]
+           ));
 
     // One entry lost, and a second a few cycles later
     lose_next = 1;
@@ -1130,14 +1150,96 @@ module tb_egr_sched;
     $display("INFO %0d unreserved after one lost entry, %0d owed", unreserved, dut.lost_owed_reg);
     lose_next = 1;
     run_cycles(8);
-    $display("INFO %0d unreserved after two lost entries, %0d owed", unreserved,
-             dut.lost_owed_reg);
+    $display("INFO %0d unreserved after two lost entries, %0d owed", unreserved, dut.lost_owed_reg);
     if (dut.lost_owed_reg != 0) fail($sformatf("%0d lost cells owed", dut.lost_owed_reg));
 
     // The sources send, and the 2-cell request is reserved once space frees
     for (int f = 0; f < n_flows; f++) hold_send[f] = 0;
     drain(40000);
     if (m_reserved[small_flow] != 2) fail("2-cell request not reserved after the drain");
+  endtask
+
+  // Two slots are taken without a reservation after the last reservation
+  // left its two guard slots, before any slot is freed. The monitor checks
+  // reserved cells against the free slots in every cycle.
+  //   twice:   two free entries lost in consecutive cycles
+  //   reserve: losses on space_lost in the reservation's own cycle and the
+  //            next, neither seen by the reservation
+  //   late:    a cell with no reservation, then a lost entry
+  task automatic scenario_lost_zero();
+    string which;
+    int last_flow;
+    int late_flow;
+    int small_flow;
+    int last_cells;
+    int start;
+    bit caught;
+    if (!$value$plusargs("case=%s", which)) which = "twice";
+    last_flow  = 5 * CLASSES;
+    late_flow  = 7 * CLASSES + 2;
+    small_flow = 6 * CLASSES + 1;
+    for (int f = 0; f < n_flows; f++) hold_send[f] = 1;
+
+    // Five whole reservations, then one that leaves exactly two slots
+    for (int src = 0; src < 5; src++) enqueue(src * CLASSES, 165);
+    run_cycles(400);
+    for (int src = 0; src < 5; src++)
+      if (m_reserved[src*CLASSES] != 165) fail($sformatf("source %0d not reserved", src));
+    last_cells = unreserved - 2;
+    $display("INFO %0d unreserved, last request %0d cells", unreserved, last_cells);
+    enqueue(last_flow, last_cells);
+    caught = 0;
+    start  = cycle;
+    while (!caught && cycle - start < 400) begin
+      run_cycles(1);
+      if (dut.reserve_charge && (dut.s2_flow_reg == last_flow)) begin
+        caught = 1;
+        if (which == "reserve") begin
+          space_lost = 1;
+          lose_next  = 1;
+        end
+      end
+    end
+    if (!caught) fail("last reservation not seen");
+    run_cycles(8);
+    if (m_reserved[last_flow] != last_cells) fail("last request not reserved");
+
+    // A one-cell request must wait, because it would leave one slot
+    enqueue(small_flow, 1);
+    run_cycles(50);
+    if (m_reserved[small_flow] != 0) fail("one-cell request took a guard slot");
+
+    if (which == "twice") begin
+      lose_next = 1;
+      run_cycles(1);
+      lose_next = 1;
+      run_cycles(8);
+    end else if (which == "late") begin
+      acct_valid = 1;
+      acct_flow = late_flow[FLOW_W-1:0];
+      acct_lost = 0;
+      late_pending = late_pending + 1;
+      run_cycles(4);
+      $display("INFO %0d unreserved after the late cell", unreserved);
+      lose_next = 1;
+      run_cycles(8);
+    end
+    $display("INFO %0d unreserved, %0d owed, %0d free, %0d reserved and not accounted", unreserved,
+             dut.lost_owed_reg, free_model, m_sum_held);
+    if (unreserved != 0) fail($sformatf("unreserved %0d, 0 expected", unreserved));
+    if (dut.lost_owed_reg != 0) fail($sformatf("%0d cells owed", dut.lost_owed_reg));
+    if (dut.reserve_pick_valid || dut.retry_go) fail("reservation with no unreserved space");
+
+    // The late cell is output, and every source sends
+    if (which == "late") begin
+      event_t e;
+      e.flow = late_flow;
+      e.lost = 0;
+      e.when = cycle;
+      output_q.push_back(e);
+    end
+    for (int f = 0; f < n_flows; f++) hold_send[f] = 0;
+    drain(40000);
   endtask
 
   task automatic scenario_resync();
@@ -1306,6 +1408,7 @@ module tb_egr_sched;
       "resync":  scenario_resync();
       "jumbo_resync": scenario_jumbo_resync();
       "lost_free": scenario_lost_free();
+      "lost_zero": scenario_lost_zero();
       "reset":   scenario_reset();
       default:   fail({"unknown scenario ", scenario});
     endcase

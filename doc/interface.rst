@@ -1333,19 +1333,20 @@ gives its change on each event.
      - None
    * - Egress free FIFO entry dropped as uncorrectable in both copies
        (section 11.3)
-     - - 1
+     - - 1, two cycles after the read that drops it
 
-A reservation never takes the last slot of unreserved free space, so the
-counter is at least 1 after every reservation. A free FIFO entry lost in
-both copies takes one from the counter in the cycle it is dropped, which is
-the slot that no reservation holds. A reservation decided in that same
-cycle does not wait for the loss, and the two together can leave the
-counter at zero. The sum over flows of Rf - Af therefore
-stays within the free data slots in every cycle, and no granted cell is
-dropped for want of a slot. A loss that finds the counter already at zero
-(a second loss, or a cell with no reservation, before any slot is freed) is
-owed, at most 7 cells, and taken from the next increases. Until then the
-sum can exceed the free data slots by the cells owed.
+A reservation never takes the last two slots of unreserved free space, so
+the counter is at least 2 after every reservation. These two guard slots
+are for the takes that hold no reservation: a free FIFO entry lost in both
+copies, and a cell accepted past its flow's reservation. The free slot of
+a lost entry is gone in the cycle after the read, and the counter loses it
+one cycle later, so a reservation decided in the cycle of the read or in
+the next does not see the loss. The sum over flows of Rf - Af stays within
+the free data slots in every cycle, and no granted cell is dropped for want
+of a slot, as long as at most two such takes occur between a reservation
+and the next slot freed (section 11.3 gives the bound). A take that finds the counter at
+zero is owed, at most 7 cells, and taken from the next increases, and no
+reservation is made while any cell is owed.
 ``EBUF_UNRESERVED`` reads the counter as the reservation of the next cycle
 sees it.
 
@@ -1353,8 +1354,8 @@ A duplicate, stale or beyond-window cell is never counted in Af, and its
 slot goes back to the free FIFO without changing the counter. A cell
 accepted into the window of a flow whose Af has reached Rf had no
 reservation (a cell sent before a reset of this node). It is not counted in
-Af and takes one from unreserved free space, which stops at zero, and its
-output or discard gives it back.
+Af and takes one from unreserved free space, owed when the counter is at
+zero, and its output or discard gives it back.
 
 7.3 Reservation
 ---------------
@@ -1362,7 +1363,7 @@ output or discard gives it back.
 A flow needs a reservation when Df is newer than Rf. The egress reserves the
 whole difference Df - Rf in one step, which is whole packets and at most
 192 cells beyond the cells granted, and only when unreserved free space
-exceeds it by at least one cell (section 7.2). A difference above 192 cells is reserved as 192. The next flow to
+exceeds it by at least two cells (section 7.2). A difference above 192 cells is reserved as 192. The next flow to
 reserve is picked by class, round-robin over the classes with up to
 ``WEIGHT`` picks per visit (zero counts as one), and then round-robin over
 the sources within the class. A class with no flow to reserve at its turn
@@ -2920,6 +2921,39 @@ kind of mirrored word. A free count read at idle (``IBUF_FREE`` or
 A lost cell that had left its source with a flow sequence is declared lost
 at its egress by the loss timeout (section 8.3). It counts as ``LOST``
 there, and its packet is discarded as ``INCOMPLETE`` or ``HEADLESS``.
+
+An egress free FIFO entry lost in both copies also takes one slot of
+unreserved free space (section 7.2). Every reservation leaves two slots of
+it, so the reservation rule holds when at most two slots are taken without
+a reservation from the cycle before a reservation is decided until the next
+slot is freed by output, discard or a declared loss. The takes that count
+are free FIFO entries lost in both copies and cells accepted past their
+flow's reservation. This table gives the cases that the bound covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Takes after the last reservation, before a slot is freed
+     - Unreserved free space after them
+     - Reservation rule
+   * - One entry lost, read in the reservation's cycle or the one before
+     - 1
+     - Holds
+   * - Two entries lost, in consecutive cycles or apart
+     - 0
+     - Holds
+   * - One cell with no reservation, then one entry lost
+     - 0
+     - Holds
+   * - A third take of either kind
+     - 0, one cell owed
+     - Exceeded by the cells owed until the next slot is freed
+
+A third take needs a third entry upset in both copies, or a cell from
+before a reset of this node, before the egress frees a single slot. While
+any cell is owed no reservation is made, so the excess does not grow
+through reservations and ends with the next freed slot.
 
 12 Concurrency
 ==============

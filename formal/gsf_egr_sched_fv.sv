@@ -129,20 +129,20 @@ module gsf_egr_sched_fv #(
   reg [SUM_W-1:0] occupied_reg;
   reg [SUM_W-1:0] freeable_reg;
 
-  // Grant RAM shadow, from the write port
+  // Grant RAM shadow, from the words written as the compute stage sees them
   reg [CW-1:0] ram_demand_reg[0:FLOWS-1];
   reg [CW-1:0] ram_reserved_reg[0:FLOWS-1];
   reg [CW-1:0] ram_granted_reg[0:FLOWS-1];
   reg [CW-1:0] ram_accounted_reg[0:FLOWS-1];
   reg [CW-1:0] ram_left_reg[0:FLOWS-1];
 
-  wire ram_write = u_dut.ram_wr_req;
-  wire [FLOW_W-1:0] ram_write_flow = u_dut.ram_wr_addr;
-  wire [CW-1:0] write_demand = u_dut.ram_wr_data[W_DEMAND+:CW];
-  wire [CW-1:0] write_reserved = u_dut.ram_wr_data[W_RESERVED+:CW];
-  wire [CW-1:0] write_granted = u_dut.ram_wr_data[W_GRANTED+:CW];
-  wire [CW-1:0] write_accounted = u_dut.ram_wr_data[W_ACCOUNTED+:CW];
-  wire [CW-1:0] write_left = u_dut.ram_wr_data[W_LEFT+:CW];
+  wire ram_write = u_dut.write_req;
+  wire [FLOW_W-1:0] ram_write_flow = u_dut.write_flow;
+  wire [CW-1:0] write_demand = u_dut.write_word[W_DEMAND+:CW];
+  wire [CW-1:0] write_reserved = u_dut.write_word[W_RESERVED+:CW];
+  wire [CW-1:0] write_granted = u_dut.write_word[W_GRANTED+:CW];
+  wire [CW-1:0] write_accounted = u_dut.write_word[W_ACCOUNTED+:CW];
+  wire [CW-1:0] write_left = u_dut.write_word[W_LEFT+:CW];
 
   // ----------------------------------------------------------------------------
   // Environment

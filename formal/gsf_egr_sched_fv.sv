@@ -395,9 +395,11 @@ module gsf_egr_sched_fv #(
   wire [SUM_W-1:0] free_slots = DATA_CELLS - occupied_reg;
   wire [SUM_W-1:0] unreserved_wide = {{(SUM_W - `GSF_SLOT_W - 1) {1'b0}}, unreserved};
 
-  // Space freed this cycle and reservations released by the op in S3 reach
-  // unreserved space one cycle later
+  // Space freed this cycle reaches unreserved space two cycles later, space
+  // freed in the cycle before and reservations released by the op in S3
+  // one cycle later
   wire [SUM_W-1:0] pending_wide = {{(SUM_W - 2) {1'b0}}, u_dut.space_cells}
+                                + {{(SUM_W - 2) {1'b0}}, u_dut.space_cells_reg}
                                 + {{(SUM_W - CW) {1'b0}}, u_dut.last_release_reg};
 
   // Reserved and not accounted fits the free data slots, with unreserved

@@ -824,12 +824,25 @@ module gsf_egr_sched #(
     end
   end
 
+  // Freed slots are counted a cycle late, from a register, to keep the
+  // input delay of space_cells off the space update. Counting them late
+  // only makes the reservations more cautious.
+  reg [1:0] space_cells_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      space_cells_reg <= 2'd0;
+    end else begin
+      space_cells_reg <= space_cells;
+    end
+  end
+
   // A free entry lost in both copies and a cell that arrives past its
   // flow's reservation both take a slot from unreserved space. When the
   // count is at zero the slot is owed and taken from the next slots freed,
   // and reservations wait until then.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
-                            + {{(CW - 1) {1'b0}}, space_cells} + {1'b0, last_release_reg};
+                            + {{(CW - 1) {1'b0}}, space_cells_reg} + {1'b0, last_release_reg};
   wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
                               + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};

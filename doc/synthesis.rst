@@ -1962,6 +1962,74 @@ off the large scheduler's pick, but it made mutant M23 (the strict loop's
 bound) survive its test, so it was taken out again (commit 38ddfbc) and
 the scheduler is unchanged.
 
+6.10 Egress scheduler with a registered grant RAM write
+-------------------------------------------------------
+
+The compute stage of the egress scheduler now ends in registers. The grant
+RAM is written from S3 (``last_word_reg``), a cycle after the compute
+stage, so the write data's SECDED encoder starts from a flop. The op three
+ahead of a read then writes in the cycle of that read, and its word is
+forwarded from a register behind S3 (``prev_word_reg``). The configuration
+inputs that the compute stage and the shaper use (``cfg_enable``,
+``cfg_shaper_rate``, ``cfg_shaper_burst``) are registered at the unit
+boundary and take effect one cycle later. Freed slots (``space_cells``)
+are counted from a register, one cycle later, and the egress free FIFO
+drives ``free_lost`` (``space_lost`` at the top) from a flop. These add
+153 flops to the unit in the small build and one to the free FIFO. After
+synthesis the small unit has 1,322 flops in 13,904 cells and the large
+unit 2,353 flops in 21,922 cells.
+
+Each build of the unit was placed from the RTL of commit ee0b481 with
+``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1
+GSF_BUILD=<build> GSF_UNIT=egr_sched
+WORK_HOME=$PWD/build/pnr/<build>/egr_sched place``. The placed database
+(``3_place.odb``) was timed in OpenROAD at both corners with
+placement-estimated parasitics (``estimate_parasitics -placement``) and
+ideal clocks, with ``find_timing_paths`` per corner and an unconstrained
+search from ``[all_inputs -no_clocks]`` to ``[all_outputs]``. The figures
+are given in this table. Slack is in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Small
+     - Large
+   * - Worst setup slack, slow corner
+     - 2.034
+     - 1.792
+   * - Worst setup slack, fast corner
+     - 3.412
+     - 3.324
+   * - Worst hold slack before clock tree synthesis, slow and fast corner
+     - -0.281, -0.137
+     - -0.172, -0.140
+   * - Endpoints failing hold before clock tree synthesis, slow and fast
+       corner
+     - 50, 52
+     - 33, 42
+   * - Input-to-output paths
+     - none
+     - none
+
+The worst setup path of the small unit at the slow corner runs from the
+compute stage's word (``s2_word_reg``) through the grant size to the grant
+output FIFO (40 levels). In the large unit it runs from the grant
+picker's class register (``u_grant_pick.cur_reg``) through the pick and
+the read request to the RAM core's write-back register (40 levels). Every
+failing hold check ends at a grant RAM macro input (``B_DIN``, ``A_ADDR``
+or ``B_ADDR``) and starts at a register with no logic after it: the RAM
+core's write-back or scrub address registers, the S3 write register
+(``last_word_reg``) or the initialization counter. These are left to the
+hold repair after clock tree synthesis, as for the other units with
+macros.
+
+A full layout of the small unit (``make pnr PNR_RUNS="small/egr_sched"
+FLOW_CORES=1``) was started from commit ee0b481 on a clone of that commit.
+It had not finished when this was written, so no routed figure is given.
+The large unit was not laid out, because one layout at a time was run.
+
 7 Gate-level runs
 
 

@@ -2026,9 +2026,16 @@ hold repair after clock tree synthesis, as for the other units with
 macros.
 
 A full layout of the small unit (``make pnr PNR_RUNS="small/egr_sched"
-FLOW_CORES=1``) was started from commit ee0b481 on a clone of that commit.
-It had not finished when this was written, so no routed figure is given.
-The large unit was not laid out, because one layout at a time was run.
+FLOW_CORES=1``) was run from commit ee0b481 on a clone of that commit.
+After clock tree synthesis the flow's report (``4_cts_final.rpt``) gave a
+worst setup slack of 1.17 ns and no failing setup endpoint, after its hold
+repair had inserted 1,123 hold buffers. Global routing routed every net
+with no overflow, but the incremental route after the repair that follows
+it stopped with ``GRT-0183`` (heap underflow during 3D maze routing), a
+fault of the router rather than of the design, so the layout did not
+finish and no routed figure is given. A full layout of the large unit
+(``make pnr PNR_RUNS="large/egr_sched" FLOW_CORES=1``) was then started
+from the same commit and had not finished when this was written.
 
 7 Gate-level runs
 

@@ -2035,7 +2035,9 @@ it stopped with ``GRT-0183`` (heap underflow during 3D maze routing), a
 fault of the router rather than of the design, so the layout did not
 finish and no routed figure is given. A full layout of the large unit
 (``make pnr PNR_RUNS="large/egr_sched" FLOW_CORES=1``) was then started
-from the same commit and had not finished when this was written.
+from the same commit. After clock tree synthesis its report gave a worst
+setup slack of 0.56 ns and no failing setup endpoint, after 2,132 hold
+buffers. It was in global routing when this was written.
 
 7 Gate-level runs
 

@@ -2581,11 +2581,13 @@ either register in the next cycle. The causes are given in this table.
 
 ``rst_n`` is sampled at the rising edge of ``clk`` and must be low for at
 least one cycle. The block has one reset and one clock domain, so a reset
-always resets the whole block. Every register and every control flop takes
-its reset value, and RAM contents are not reset. Every output is driven from
-a register, so from the first rising edge that samples ``rst_n`` low until
-reset ends the outputs are as given in this table, and no port accepts a
-transfer.
+always resets the whole block. ``rst_n`` is taken into one flop per unit
+and per link direction, and each unit is reset from its own flop, so the
+block enters and leaves reset one cycle after ``rst_n``. Every register and
+every control flop takes its reset value, and RAM contents are not reset.
+Every output is driven from a register, so from the second rising edge
+that samples ``rst_n`` low until one cycle after reset ends the outputs are
+as given in this table, and no port accepts a transfer.
 
 .. list-table::
    :header-rows: 1

@@ -130,8 +130,11 @@ has no such boundary.
        review row R4). A registered pick would stretch that to five.
      - 7.813 ns (50%) as output delay and as input delay
 
-The synchronous reset ``rst_n`` is buffered by ``repair_design`` like every
-other high-fanout net and is timed as an input.
+The synchronous reset ``rst_n`` goes from its port into one flop per unit
+and per link direction in ``gsf_top`` (section 10.1 of the interface
+specification). Each copy feeds only its own unit, so its net is buffered
+by ``repair_design`` inside the unit's region and has a whole period. The
+port itself drives only those flops and is timed as an input.
 
 3 Flow settings
 

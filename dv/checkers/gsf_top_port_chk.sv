@@ -46,6 +46,7 @@ module gsf_top_port_chk #(
   // State seen at the ports
   // ----------------------------------------------------------------------------
   logic             in_reset_reg = 1'b0;
+  logic             reset_held_reg = 1'b0;
   logic             enable_reg;
   logic             s_packet_reg;
   logic             m_packet_reg;
@@ -64,6 +65,7 @@ module gsf_top_port_chk #(
 
   always_ff @(posedge clk) begin
     in_reset_reg <= !rst_n;
+    reset_held_reg <= !rst_n && in_reset_reg;
     if (!rst_n) begin
       enable_reg <= 1'b0;
       s_packet_reg <= 1'b0;
@@ -88,28 +90,29 @@ module gsf_top_port_chk #(
   end
 
   // ----------------------------------------------------------------------------
-  // Outputs held in reset, from the second reset cycle because the reset is
-  // synchronous. The initial value keeps the first edge of a run unchecked.
+  // Outputs held in reset, from the third reset cycle, because every unit
+  // takes rst_n through a flop and its reset is synchronous. The initial
+  // values keep the first edges of a run unchecked.
   // ----------------------------------------------------------------------------
   reset_s_axis_quiet :
-  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !s_axis_tready)
+  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !s_axis_tready)
   else $error("gsf_top_port_chk: s_axis_tready high during reset");
 
   reset_m_axis_quiet :
-  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !m_axis_tvalid)
+  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !m_axis_tvalid)
   else $error("gsf_top_port_chk: m_axis_tvalid high during reset");
 
   reset_apb_quiet :
   assert property (@(posedge clk)
-      !rst_n && in_reset_reg |-> !s_apb_pready && !s_apb_pslverr && s_apb_prdata == 32'd0)
+      !rst_n && reset_held_reg |-> !s_apb_pready && !s_apb_pslverr && s_apb_prdata == 32'd0)
   else $error("gsf_top_port_chk: APB outputs active during reset");
 
   reset_irq_quiet :
-  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !irq)
+  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !irq)
   else $error("gsf_top_port_chk: irq high during reset");
 
   reset_pcs_quiet :
-  assert property (@(posedge clk) !rst_n && in_reset_reg |-> pcs_tx_data == '0 && pcs_tx_ctl == '0)
+  assert property (@(posedge clk) !rst_n && reset_held_reg |-> pcs_tx_data == '0 && pcs_tx_ctl == '0)
   else
     $error(
         "gsf_top_port_chk: pcs transmit word not zero during reset (ctl %b data %h)",

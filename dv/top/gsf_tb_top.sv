@@ -20,7 +20,7 @@ module gsf_tb_top;
   logic   [     31:0] rng;
   longint             stray_ready;
   logic   [NODES-1:0] enabled;
-  logic   [NODES-1:0] reset_seen;
+  int                 reset_cycles[NODES];
   int                 packets_override;
 
   gsf_tb_env #(.NODES(NODES)) u_env (.clk(clk));
@@ -48,13 +48,15 @@ module gsf_tb_top;
     end
   end
 
-  // Packet input must stay closed in reset, in initialization and until enabled
+  // Packet input must stay closed in reset, in initialization and until
+  // enabled. The block takes reset one cycle after rst_n, so tready may
+  // still be high at the second edge that samples rst_n low.
   always @(posedge clk) begin
     for (int node = 0; node < NODES; node++) begin
       if (u_env.s_axis_tready[node] === 1'b1 &&
-          (!u_env.node_rst_n[node] ? reset_seen[node] : !enabled[node]))
+          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 2 : !enabled[node]))
         stray_ready++;
-      reset_seen[node] = !u_env.node_rst_n[node];
+      reset_cycles[node] = u_env.node_rst_n[node] ? 0 : reset_cycles[node] + 1;
       if (!u_env.node_rst_n[node]) enabled[node] = 1'b0;
       if (u_env.apb_psel[node] && u_env.apb_penable[node] && u_env.apb_pready[node] &&
           u_env.apb_pwrite[node] && u_env.apb_paddr[node] == u_env.REG_CTRL)
@@ -725,13 +727,25 @@ module gsf_tb_top;
 `include "gsf_tb_tests_recovery.svh"
 `endif
 
+`ifndef GSF_TB_NO_BIND
+  // Assertions start after the second clock edge. Each unit takes its reset
+  // from a flop in gsf_top, which holds no value before the first edge, so
+  // until then the unit's checkers would see state that no reset has set.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+`endif
+
   // ----------------------------------------------------------------------------
   // Selection
   // ----------------------------------------------------------------------------
   initial begin
     stray_ready = 0;
     enabled = '0;
-    reset_seen = '0;
+    for (int node = 0; node < NODES; node++) reset_cycles[node] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_packet";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("rng=%d", rng)) rng = 32'h0BAD_5EED;

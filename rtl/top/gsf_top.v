@@ -381,6 +381,50 @@ module gsf_top #(
   wire [NODES-1:0]            peer_resync;
 
   // ----------------------------------------------------------------------------
+  // Reset distribution
+  // ----------------------------------------------------------------------------
+  // Every unit, and every link's transmitter and receiver, takes its reset
+  // from a flop of its own, which is placed beside it, so no reset net
+  // crosses the die in the cycle that uses it. The block therefore enters
+  // and leaves reset one cycle after rst_n. The keep attributes stop
+  // synthesis from merging the copies.
+  localparam RESET_SEG        = 0;
+  localparam RESET_VOQ_MGR    = 1;
+  localparam RESET_CREDIT_TBL = 2;
+  localparam RESET_TX_SCHED   = 3;
+  localparam RESET_SPRAY      = 4;
+  localparam RESET_IBUF_ARB   = 5;
+  localparam RESET_REPLAY_RAM = 6;
+  localparam RESET_EBUF_ARB   = 7;
+  localparam RESET_RESEQ      = 8;
+  localparam RESET_REASM      = 9;
+  localparam RESET_EGR_SCHED  = 10;
+  localparam RESET_PEER_CTL   = 11;
+  localparam RESET_REGS       = 12;
+  localparam RESET_TOP        = 13;
+  localparam RESET_UNITS      = 14;
+
+  reg  [RESET_UNITS-1:0]      unit_rst_n_reg;
+  reg  [LINKS-1:0]            tx_rst_n_reg;
+  reg  [LINKS-1:0]            rx_rst_n_reg;
+
+  genvar                      reset_copy;
+  generate
+    for (reset_copy = 0; reset_copy < RESET_UNITS; reset_copy = reset_copy + 1) begin : g_unit_reset
+      (* keep *)
+      always @(posedge clk) unit_rst_n_reg[reset_copy] <= rst_n;
+    end
+
+    for (reset_copy = 0; reset_copy < LINKS; reset_copy = reset_copy + 1) begin : g_link_reset
+      (* keep *)
+      always @(posedge clk) tx_rst_n_reg[reset_copy] <= rst_n;
+
+      (* keep *)
+      always @(posedge clk) rx_rst_n_reg[reset_copy] <= rst_n;
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Ingress path
   // ----------------------------------------------------------------------------
   gsf_seg #(
@@ -389,7 +433,7 @@ module gsf_top #(
       .IBUF_CELLS (IBUF_CELLS)
   ) u_seg (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n_reg[RESET_SEG]),
       .cfg_enable_next   (cfg_enable_next),
       .init_done         (init_done),
       .s_axis_tvalid     (s_axis_tvalid),
@@ -446,7 +490,7 @@ module gsf_top #(
       .IBUF_CELLS (IBUF_CELLS)
   ) u_voq_mgr (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n_reg[RESET_VOQ_MGR]),
       .init_done         (voq_init_done),
       .scrub_en          (scrub_en),
       .adm_req_valid     (adm_req_valid),
@@ -535,7 +579,7 @@ module gsf_top #(
       .CLASSES (CLASSES)
   ) u_credit_tbl (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_CREDIT_TBL]),
       .init_done        (credit_init_done),
       .scrub_en         (scrub_en),
       .cfg_age_time     (cfg_age_time),
@@ -587,7 +631,7 @@ module gsf_top #(
       .CLASSES (CLASSES)
   ) u_tx_sched (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_TX_SCHED]),
       .cfg_enable       (cfg_enable),
       .cfg_strict_level (cfg_strict_level),
       .cfg_quantum      (cfg_quantum),
@@ -624,7 +668,7 @@ module gsf_top #(
       .LINKS (LINKS)
   ) u_spray (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_SPRAY]),
       .link_admit       (link_admit),
       .peer_mask        (peer_mask),
       .s_data_valid     (sched_desc_valid),
@@ -648,7 +692,7 @@ module gsf_top #(
       .IBUF_CELLS (IBUF_CELLS)
   ) u_ibuf_arb (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n_reg[RESET_IBUF_ARB]),
       .scrub_en      (scrub_en),
       .seg_wr_valid  (seg_buf_wr_valid),
       .seg_wr_ready  (seg_buf_wr_ready),
@@ -681,7 +725,7 @@ module gsf_top #(
       .LINKS (LINKS)
   ) u_replay_ram (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n_reg[RESET_REPLAY_RAM]),
       .scrub_en   (scrub_en),
       .rp_req     (rp_req),
       .rp_we      (rp_we),
@@ -713,7 +757,7 @@ module gsf_top #(
       .N (LINKS)
   ) u_back_arb (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n_reg[RESET_TOP]),
       .req       (back_req),
       .grant     (back_pick),
       .grant_idx (back_pick_idx),
@@ -721,7 +765,7 @@ module gsf_top #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n_reg[RESET_TOP]) begin
       back_grant_reg <= {LINKS{1'b0}};
       back_idx_reg   <= {$clog2(LINKS){1'b0}};
     end else if (!back_hold) begin
@@ -741,7 +785,7 @@ module gsf_top #(
           .LINK_ID (link)
       ) u_link_tx (
           .clk                (clk),
-          .rst_n              (rst_n),
+          .rst_n              (tx_rst_n_reg[link]),
           .link_state         (link_state[link*3+:3]),
           .train_state        (train_state[link*`GSF_IDLE_STATE_W+:`GSF_IDLE_STATE_W]),
           .cfg_node_id        (cfg_node_id),
@@ -797,7 +841,7 @@ module gsf_top #(
           .NODES   (NODES)
       ) u_link_rx (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (rx_rst_n_reg[link]),
           .link_state       (link_state[link*3+:3]),
           .cfg_ack_timer    (cfg_ack_timer),
           .drop_source      (drop_source),
@@ -855,7 +899,7 @@ module gsf_top #(
       .EBUF_CELLS (EBUF_CELLS)
   ) u_ebuf_arb (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n_reg[RESET_EBUF_ARB]),
       .scrub_en       (scrub_en),
       .rx_wr_valid    (rx_wr_valid),
       .rx_wr_ready    (rx_wr_ready),
@@ -894,7 +938,7 @@ module gsf_top #(
       .LINKS   (LINKS)
   ) u_reseq (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_RESEQ]),
       .init_done        (reseq_init_done),
       .scrub_en         (scrub_en),
       .cfg_loss_timeout (cfg_loss_timeout),
@@ -942,7 +986,7 @@ module gsf_top #(
       .EBUF_CELLS (EBUF_CELLS)
   ) u_reasm (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n_reg[RESET_REASM]),
       .init_done      (reasm_init_done),
       .scrub_en       (scrub_en),
       .cfg_enable     (cfg_enable),
@@ -1006,7 +1050,7 @@ module gsf_top #(
       .EBUF_CELLS (EBUF_CELLS)
   ) u_egr_sched (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_EGR_SCHED]),
       .init_done        (esched_init_done),
       .scrub_en         (scrub_en),
       .cfg_enable       (cfg_enable),
@@ -1073,7 +1117,7 @@ module gsf_top #(
           .DEPTH(CTRL_QUEUE_DEPTH)
       ) u_queue (
           .clk      (clk),
-          .rst_n    (rst_n),
+          .rst_n    (unit_rst_n_reg[RESET_PEER_CTL]),
           .push     (rx_ctrl_valid[queue] && !queue_full),
           .push_data(rx_ctrl_desc[queue*`GSF_ECDESC_W+:`GSF_ECDESC_W]),
           .full     (queue_full),
@@ -1116,7 +1160,7 @@ module gsf_top #(
   wire ctrl_drop_report = (ctrl_drop_backlog_reg != {CTRL_BACKLOG_W{1'b0}});
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n_reg[RESET_TOP]) begin
       ctrl_rx_backlog_reg   <= {CTRL_BACKLOG_W{1'b0}};
       ctrl_drop_backlog_reg <= {CTRL_BACKLOG_W{1'b0}};
     end else begin
@@ -1138,7 +1182,7 @@ module gsf_top #(
       .LINKS   (LINKS)
   ) u_peer_ctl (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n_reg[RESET_PEER_CTL]),
       .cfg_enable       (cfg_enable),
       .cfg_node_id      (cfg_node_id),
       .cfg_peer_present (cfg_peer_present),
@@ -1229,7 +1273,7 @@ module gsf_top #(
       .EBUF_CELLS (EBUF_CELLS)
   ) u_regs (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (unit_rst_n_reg[RESET_REGS]),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),

@@ -141,6 +141,8 @@ module gsf_credit_tbl_fv #(
       .ce_in_ready     (ce_in_ready),
       .ce_in           (ce_in),
       .dest_frozen     (dest_frozen),
+      .resync_req_valid(),
+      .resync_req_peer (),
       .ev_request      (ev_request),
       .ev_return       (ev_return),
       .ev_grant_late   (ev_grant_late),

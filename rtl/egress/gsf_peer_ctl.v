@@ -22,6 +22,7 @@ module gsf_peer_ctl #(
     input wire [            7:0] cfg_ctrl_gap,
     input wire [`GSF_MASK_W-1:0] local_mask,
     input wire                   resync_all,
+    input wire [      NODES-1:0] resync_ask,
 
     // Ingress credit entries (requests and returns out, grants in)
     input  wire                   s_ice_valid,
@@ -348,7 +349,7 @@ module gsf_peer_ctl #(
       .rst_n           (rst_n),
       .cfg_peer_present(cfg_peer_present),
       .tick            (tick),
-      .ask_start       (all_start),
+      .ask_start       (all_start | (resync_ask & ~frozen)),
       .header_take     (header_take),
       .item_opcode     (item_opcode),
       .src             (src),

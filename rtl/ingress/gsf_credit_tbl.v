@@ -49,6 +49,8 @@ module gsf_credit_tbl #(
     output wire                   ce_in_ready,
     input  wire [`GSF_CENT_W-1:0] ce_in,
     output wire [      NODES-1:0] dest_frozen,
+    output wire                   resync_req_valid,
+    output wire [`GSF_NODE_W-1:0] resync_req_peer,
     output wire                   ev_request,
     output wire                   ev_return,
     output wire                   ev_grant_late,
@@ -72,6 +74,21 @@ module gsf_credit_tbl #(
   localparam CNT_W = 4 * CW + FW + TW + 5;
   localparam [CUR_W-1:0] CUR_INIT = {{(CUR_W - 1) {1'b0}}, 1'b1};
   localparam N_IN_PACKET = CNT_W - 1;
+
+  // Fields of a count word, for rebuilding one lost to a double-bit error
+  localparam N_GRANTED = CW;
+  localparam N_FSEQ = 4 * CW;
+  localparam N_LAST_USE = N_FSEQ + FW;
+  localparam N_FROZEN = N_LAST_USE + TW;
+
+  // The cursor RAM also holds the count word's demand not yet used and its
+  // inside-a-packet bit. They fill spare macro columns and are read back
+  // only when the count word is uncorrectable.
+  localparam COVER_W = 9;
+  localparam BACKUP_W = COVER_W + 1;
+  localparam CUR_RAM_W = CUR_W + BACKUP_W;
+  localparam [CW-1:0] HALF_RANGE = 15'h4000;
+  localparam [CW-1:0] COVER_MAX = 15'd511;
 
   // Operations
   localparam OP_W = 4;
@@ -122,6 +139,7 @@ module gsf_credit_tbl #(
   reg s2_cur_tok_reg;
   reg [CUR_W-1:0] s2_cur_ram_reg;
   reg [CNT_W-1:0] s2_cnt_ram_reg;
+  reg [BACKUP_W-1:0] s2_backup_reg;
 
   reg s3_valid_reg;
   reg [VOQ_W-1:0] s3_voq_reg;
@@ -145,6 +163,7 @@ module gsf_credit_tbl #(
   reg s3_thaw_reg;
   reg s3_late_reg;
   reg s3_defer_reg;
+  reg s3_lost_reg;
 
   // Flush announcement
   reg flush_note_reg;
@@ -159,12 +178,14 @@ module gsf_credit_tbl #(
   reg [CUR_W-1:0] hist1_cur_reg;
   reg [CNT_W-1:0] hist1_cnt_reg;
 
-  // S2 operand source, one-hot
-  localparam SRC_W = 4;
+  // S2 operand source, one-hot. SRC_LOST is the RAM word with a count word
+  // that failed its SECDED check.
+  localparam SRC_W = 5;
   localparam SRC_S3 = 0;
   localparam SRC_HIST0 = 1;
   localparam SRC_HIST1 = 2;
   localparam SRC_RAM = 3;
+  localparam SRC_LOST = 4;
   reg [SRC_W-1:0] s2_source_reg;
 
   // ----------------------------------------------------------------------------
@@ -453,22 +474,34 @@ module gsf_credit_tbl #(
   // ----------------------------------------------------------------------------
   // RAMs
   // ----------------------------------------------------------------------------
-  wire             wr_req = init_active || s3_valid_reg;
+  // Backup of the count word written
+  wire [CW-1:0] s3_demand = s3_cnt_final[0+:CW];
+  wire [CW-1:0] s3_used = s3_cnt_final[2*CW+:CW];
+  wire [CW-1:0] s3_covered_diff = s3_demand - s3_used;
+  wire s3_covered_any = (s3_covered_diff != {CW{1'b0}}) && (s3_covered_diff < HALF_RANGE);
+  wire [CW-1:0] s3_covered = s3_covered_any ? s3_covered_diff : {CW{1'b0}};
+  wire [COVER_W-1:0] s3_cover_field = (s3_covered > COVER_MAX) ? {COVER_W{1'b1}} :
+      s3_covered[COVER_W-1:0];
+  wire [BACKUP_W-1:0] s3_backup = {s3_cnt_final[N_IN_PACKET], s3_cover_field};
+
+  wire wr_req = init_active || s3_valid_reg;
   wire [VOQ_W-1:0] wr_addr = init_active ? init_index : s3_voq_reg;
-  wire [CUR_W-1:0] wr_cur = init_active ? CUR_INIT : s3_cur_reg;
+  wire [CUR_RAM_W-1:0] wr_cur = init_active ? {{BACKUP_W{1'b0}}, CUR_INIT} :
+      {s3_backup, s3_cur_reg};
   wire [CNT_W-1:0] wr_cnt = init_active ? {CNT_W{1'b0}} : s3_cnt_final;
-  wire [CUR_W-1:0] rd_cur;
+  wire [CUR_RAM_W-1:0] rd_cur;
   wire [CNT_W-1:0] rd_cnt;
-  wire             cur_err_corr;
-  wire             cur_err_uncorr;
-  wire             cur_err_repair;
-  wire             cnt_err_corr;
-  wire             cnt_err_uncorr;
+  wire cur_err_corr;
+  wire cur_err_uncorr;
+  wire cur_err_repair;
+  wire cnt_rd_uncorr;
+  wire cnt_err_corr;
+  wire cnt_err_uncorr;
 
   /* verilator lint_off PINCONNECTEMPTY */
   gsf_ram_mirror_2p #(
       .DEPTH (VOQS),
-      .DATA_W(CUR_W)
+      .DATA_W(CUR_RAM_W)
   ) u_cur_ram (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -498,7 +531,7 @@ module gsf_credit_tbl #(
       .rvalid       (),
       .rdata        (rd_cnt),
       .rd_err_corr  (),
-      .rd_err_uncorr(),
+      .rd_err_uncorr(cnt_rd_uncorr),
       .wr_req       (wr_req),
       .wr_addr      (wr_addr),
       .wr_data      (wr_cnt),
@@ -550,8 +583,9 @@ module gsf_credit_tbl #(
     s2_track_reg   <= s1_track_reg;
     s2_flag_reg    <= s1_flag_reg;
     s2_visit_reg   <= s1_visit_reg;
-    s2_cur_ram_reg <= rd_cur;
+    s2_cur_ram_reg <= rd_cur[CUR_W-1:0];
     s2_cnt_ram_reg <= rd_cnt;
+    s2_backup_reg  <= rd_cur[CUR_RAM_W-1:CUR_W];
   end
 
   // ----------------------------------------------------------------------------
@@ -575,6 +609,8 @@ module gsf_credit_tbl #(
       s1_source[SRC_HIST0] = 1'b1;
     end else if (s1_hit_hist1) begin
       s1_source[SRC_HIST1] = 1'b1;
+    end else if (cnt_rd_uncorr) begin
+      s1_source[SRC_LOST] = 1'b1;
     end else begin
       s1_source[SRC_RAM] = 1'b1;
     end
@@ -584,14 +620,35 @@ module gsf_credit_tbl #(
     s2_source_reg <= s1_source;
   end
 
+  // Rebuilt count word
+  // A count word that failed its check is replaced by one that holds no
+  // balance, sends nothing and waits frozen for the resync that the table
+  // asks for. Its demand not yet used and inside-a-packet bit come from the
+  // cursor RAM. Counts restart from zero, because a resync zeroes them
+  // anyway. Granted is one cell, for the one pick of the VOQ that can
+  // already be on its way when the balance bit is cleared.
+  wire s2_lost = s2_source_reg[SRC_LOST];
+  reg [CNT_W-1:0] lost_cnt;
+
+  always @(*) begin
+    lost_cnt                 = {CNT_W{1'b0}};
+    lost_cnt[0+:COVER_W]     = s2_backup_reg[COVER_W-1:0];
+    lost_cnt[N_GRANTED]      = 1'b1;
+    lost_cnt[N_FSEQ+:FW]     = s2_cnt_ram_reg[N_FSEQ+:FW];
+    lost_cnt[N_LAST_USE+:TW] = s2_cnt_ram_reg[N_LAST_USE+:TW];
+    lost_cnt[N_FROZEN]       = 1'b1;
+    lost_cnt[N_IN_PACKET]    = s2_backup_reg[COVER_W];
+  end
+
   wire [CUR_W-1:0] op_cur = ({CUR_W{s2_source_reg[SRC_S3]}} & s3_cur_reg)
       | ({CUR_W{s2_source_reg[SRC_HIST0]}} & hist0_cur_reg)
       | ({CUR_W{s2_source_reg[SRC_HIST1]}} & hist1_cur_reg)
-      | ({CUR_W{s2_source_reg[SRC_RAM]}} & s2_cur_ram_reg);
+      | ({CUR_W{s2_source_reg[SRC_RAM] || s2_lost}} & s2_cur_ram_reg);
   wire [CNT_W-1:0] op_cnt = ({CNT_W{s2_source_reg[SRC_S3]}} & s3_cnt_final)
       | ({CNT_W{s2_source_reg[SRC_HIST0]}} & hist0_cnt_reg)
       | ({CNT_W{s2_source_reg[SRC_HIST1]}} & hist1_cnt_reg)
-      | ({CNT_W{s2_source_reg[SRC_RAM]}} & s2_cnt_ram_reg);
+      | ({CNT_W{s2_source_reg[SRC_RAM]}} & s2_cnt_ram_reg)
+      | ({CNT_W{s2_lost}} & lost_cnt);
 
   // ----------------------------------------------------------------------------
   // S2: modify
@@ -677,6 +734,7 @@ module gsf_credit_tbl #(
       s3_thaw_reg     <= 1'b0;
       s3_late_reg     <= 1'b0;
       s3_defer_reg    <= 1'b0;
+      s3_lost_reg     <= 1'b0;
     end else begin
       s3_valid_reg    <= s2_valid_reg;
       s3_ce_tok_reg   <= s2_valid_reg && s2_ce_tok_reg;
@@ -684,12 +742,13 @@ module gsf_credit_tbl #(
       s3_cdq_reg      <= s2_valid_reg && cdq_out;
       s3_deq_real_reg <= s2_valid_reg && cdq_out && cdq_real;
       s3_bal_reg      <= s2_valid_reg && bal_out;
-      s3_bal_clr_reg  <= s2_valid_reg && bal_clr_out;
+      s3_bal_clr_reg  <= s2_valid_reg && (bal_clr_out || s2_lost);
       s3_ce_push_reg  <= s2_valid_reg && ce_out_push;
       s3_cur_push_reg <= s2_valid_reg && cur_out_push;
       s3_thaw_reg     <= s2_valid_reg && thaw_out;
       s3_late_reg     <= s2_valid_reg && late_out;
       s3_defer_reg    <= s2_valid_reg && defer_out;
+      s3_lost_reg     <= s2_valid_reg && s2_lost;
     end
   end
 
@@ -733,6 +792,14 @@ module gsf_credit_tbl #(
     hist1_cnt_reg <= hist0_cnt_reg;
   end
 
+  // Resync request for a lost count word
+  reg [`GSF_NODE_W-1:0] lost_peer;
+
+  always @(*) begin
+    lost_peer              = {`GSF_NODE_W{1'b0}};
+    lost_peer[NODE_IW-1:0] = s3_voq_reg[VOQ_W-1:CLASS_IW];
+  end
+
   // Frozen destinations
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -758,7 +825,7 @@ module gsf_credit_tbl #(
   // pick that saw the bit set is ahead of it in the pipeline. The note waits
   // for a cycle in which S3 drives neither balance output.
   wire flush_head = evq_valid && evq_is_flush;
-  wire s3_bal_next = s2_valid_reg && (bal_out || bal_clr_out);
+  wire s3_bal_next = s2_valid_reg && (bal_out || bal_clr_out || s2_lost);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -781,17 +848,19 @@ module gsf_credit_tbl #(
   wire flush_s2_hit = s2_valid_reg && (s2_op_reg == OP_FLUSH) && (s2_voq_reg == s3_voq_reg);
   wire bal_held = flush_wait_hit || flush_s1_hit || flush_s2_hit;
 
-  assign dest_frozen   = frozen_reg;
-  assign cdq_rsp_valid = s3_cdq_reg;
-  assign cdq_rsp_voq   = s3_voq_reg;
-  assign cdq_rsp_fseq  = s3_fseq_reg;
-  assign cdq_rsp_more  = s3_more_reg;
-  assign bal_valid     = s3_bal_reg && !bal_held;
-  assign bal_voq       = s3_voq_reg;
-  assign bal_clr_valid = s3_bal_clr_reg || flush_note_reg;
-  assign bal_clr_voq   = flush_note_reg ? evq_voq : s3_voq_reg;
-  assign ev_request    = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
-  assign ev_return     = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
-  assign ev_grant_late = s3_late_reg;
+  assign dest_frozen      = frozen_reg;
+  assign resync_req_valid = s3_lost_reg;
+  assign resync_req_peer  = lost_peer;
+  assign cdq_rsp_valid    = s3_cdq_reg;
+  assign cdq_rsp_voq      = s3_voq_reg;
+  assign cdq_rsp_fseq     = s3_fseq_reg;
+  assign cdq_rsp_more     = s3_more_reg;
+  assign bal_valid        = s3_bal_reg && !bal_held;
+  assign bal_voq          = s3_voq_reg;
+  assign bal_clr_valid    = s3_bal_clr_reg || flush_note_reg;
+  assign bal_clr_voq      = flush_note_reg ? evq_voq : s3_voq_reg;
+  assign ev_request       = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
+  assign ev_return        = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
+  assign ev_grant_late    = s3_late_reg;
 
 endmodule

@@ -186,6 +186,10 @@ module gsf_top #(
   wire [`GSF_FSEQ_W-1:0]      cdq_rsp_fseq;
   wire                        cdq_rsp_more;
   wire [NODES-1:0]            dest_frozen;
+  wire                        credit_resync_valid;
+  wire [`GSF_NODE_W-1:0]      credit_resync_peer;
+  wire [NODES-1:0]            credit_resync_ask = {NODES{credit_resync_valid}} &
+      ({{(NODES - 1) {1'b0}}, 1'b1} << credit_resync_peer);
   wire [NODES-1:0]            dest_unreachable;
   wire                        sched_desc_valid;
   wire                        sched_desc_ready;
@@ -574,6 +578,8 @@ module gsf_top #(
       .ce_in_ready      (ice_in_ready),
       .ce_in            (ice_in),
       .dest_frozen      (dest_frozen),
+      .resync_req_valid (credit_resync_valid),
+      .resync_req_peer  (credit_resync_peer),
       .ev_request       (ev_node[`GSF_EV_REQUEST]),
       .ev_return        (ev_node[`GSF_EV_RETURN]),
       .ev_grant_late    (ev_node[`GSF_EV_GRANT_LATE]),
@@ -1147,6 +1153,7 @@ module gsf_top #(
       .cfg_ctrl_gap     (cfg_ctrl_gap),
       .local_mask       (local_mask),
       .resync_all       (resync_all),
+      .resync_ask       (credit_resync_ask),
       .s_ice_valid      (ice_out_valid),
       .s_ice_ready      (ice_out_ready),
       .s_ice            (ice_out),

@@ -58,6 +58,8 @@ module tb_credit_tbl;
   wire                   ce_in_ready;
   reg  [         EW-1:0] ce_in;
   wire [      NODES-1:0] dest_frozen;
+  wire                   resync_req_valid;
+  wire [`GSF_NODE_W-1:0] resync_req_peer;
   wire                   init_done;
   wire                   ev_request;
   wire                   ev_return;
@@ -110,6 +112,8 @@ module tb_credit_tbl;
       .ce_in_ready     (ce_in_ready),
       .ce_in           (ce_in),
       .dest_frozen     (dest_frozen),
+      .resync_req_valid(resync_req_valid),
+      .resync_req_peer (resync_req_peer),
       .ev_request      (ev_request),
       .ev_return       (ev_return),
       .ev_grant_late   (ev_grant_late),
@@ -217,6 +221,8 @@ module tb_credit_tbl;
   int last_pick[VOQS];
   int bal_clr_seen[VOQS];
   int late_seen;
+  int resync_seen;
+  int resync_peer_seen;
 
   // Expected pulses at a given cycle
   typedef struct {
@@ -285,6 +291,11 @@ module tb_credit_tbl;
       bal_clr_seen[bal_clr_voq]++;
     end
     if (ev_grant_late) late_seen++;
+    if (resync_req_valid) begin
+      if (scenario != "ded") fail("resync request with no uncorrectable count word");
+      resync_seen++;
+      resync_peer_seen = resync_req_peer;
+    end
 
     // Dequeue issued this cycle
     if (cdq_valid) begin
@@ -355,7 +366,7 @@ module tb_credit_tbl;
           $display("%0d REQUEST voq %0d count %0d seq %0d", cycle, v, count, entry[`GSF_CE_SEQ]);
         if (requests_seen[v] > 0 && newer(last_request[v], count)) fail("request count went back");
         foreach (voq_ends[v][i]) if ((voq_ends[v][i] & 32'h7FFF) == count) boundary = 1'b1;
-        if (!boundary && scenario != "resync" && scenario != "aging")
+        if (!boundary && scenario != "resync" && scenario != "aging" && scenario != "ded")
           fail($sformatf("request %0d for VOQ %0d not on a packet boundary", count, v));
         if (((count - r_granted[v]) & 32'h7FFF) > CAP && newer(count, r_granted[v]))
           fail($sformatf("request %0d beyond cap, granted %0d", count, r_granted[v]));
@@ -1085,6 +1096,101 @@ module tb_credit_tbl;
     end
   endtask
 
+  // Two data bits of a count word flipped while its VOQ holds balance and is
+  // inside a packet. The table must take no credit from the word, ask its
+  // peer for a resync, and report the true demand not yet used and inside
+  // bit in STATE, so that every cell leaves after DONE.
+  task automatic run_ded();
+    int peer = 3;
+    int v0 = peer * CLASSES;
+    int v = v0 + 1;
+    int unused;
+    int fseq_before;
+    int waited;
+    void'(enqueue(v, 20));
+    step(100);
+    void'(enqueue(v, 30));
+    settle();
+    if (last_request[v] != 50) fail($sformatf("request %0d before the error", last_request[v]));
+    grant_to(v, 20);
+    settle();
+    for (int i = 0; i < 5; i++) begin
+      @(negedge clk);
+      clear_pulses();
+      dequeue(v);
+      idle(4);
+    end
+    settle();
+    if (!sched_bal[v] || !voq_inside[v]) fail("setup: no balance or not inside a packet");
+    unused = (last_request[v] - r_used[v]) & 32'h7FFF;
+    fseq_before = r_fseq[v];
+
+    // Demand bits 1 and 4 of the word, so the word reads 32 instead of 50
+    @(negedge clk);
+    u_dut.u_cnt_ram.u_core.u_copy0.u_model.flip_bit(v, 1);
+    u_dut.u_cnt_ram.u_core.u_copy0.u_model.flip_bit(v, 4);
+    r_frozen[v] = 1'b1;
+    bal_clr_seen[v] = 0;
+
+    // A packet queued after the error reads the word
+    void'(enqueue(v, 10));
+    waited = 0;
+    while (resync_seen == 0 && waited < 40) begin
+      step(100);
+      waited++;
+    end
+    if (resync_seen != 1 || resync_peer_seen != peer)
+      fail($sformatf("resync request %0d times for peer %0d", resync_seen, resync_peer_seen));
+    if (bal_clr_seen[v] != 1) fail("balance of the lost word not cleared");
+    if (dest_frozen[peer]) fail("dest_frozen set by the error alone");
+    r_granted[v] = r_used[v];
+
+    // Grants before the freeze add nothing, and nothing is dequeued
+    grant_to(v, 40);
+    settle();
+    for (int i = 0; i < 100; i++) begin
+      step(100);
+      pick_random();
+    end
+    settle();
+    if (sched_bal[v]) fail("balance raised on the lost word");
+    if (voq_cells[v].size() != 55) fail($sformatf("%0d cells queued", voq_cells[v].size()));
+
+    // Resync as the peer runs it
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    for (int c = 0; c < CLASSES; c++) r_frozen[v0+c] = 1'b1;
+    if (states_seen[v] != 1) fail("STATE missing");
+    if (state_unused[v] != unused)
+      fail($sformatf("STATE unused demand %0d, expected %0d", state_unused[v], unused));
+    if (state_inside[v] != 1) fail("STATE inside bit clear");
+    if (last_state_seq[v] != fseq_before)
+      fail($sformatf("STATE seq %0d expected %0d", last_state_seq[v], fseq_before));
+    for (int c = 0; c < CLASSES; c++) begin
+      int w = v0 + c;
+      r_frozen[w]      = 1'b0;
+      r_fseq[w]        = 200 + c;
+      r_granted[w]     = 0;
+      r_used[w]        = 0;
+      e_demand[w]      = 0;
+      e_granted[w]     = 0;
+      requests_seen[w] = 0;
+      ce_queue.push_back(entry(`GSF_ET_DONE, w, 0, 200 + c));
+    end
+    settle();
+    if (requests_seen[v] != 1 || last_request[v] != voq_cells[v].size())
+      fail($sformatf("request after DONE %0d, cells %0d", last_request[v], voq_cells[v].size()));
+    grant_to(v, last_request[v]);
+    settle();
+    for (int i = 0; i < 600; i++) begin
+      step(100);
+      pick_random();
+    end
+    settle();
+    if (voq_cells[v].size() != 0) fail($sformatf("%0d cells left after resync", voq_cells[v].size()));
+    if (resync_seen != 1) fail("resync requested again");
+  endtask
+
   // A FREEZE right behind a DONE of the same peer: the DONE's thaw reaches
   // dest_frozen after the FREEZE was taken, and must not clear it
   task automatic run_done_freeze();
@@ -1203,6 +1309,8 @@ module tb_credit_tbl;
       bal_clr_seen[v] = 0;
     end
     late_seen = 0;
+    resync_seen = 0;
+    resync_peer_seen = -1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     while (!init_done) begin
@@ -1234,6 +1342,7 @@ module tb_credit_tbl;
       "flush_pick": run_flush_pick();
       "done_freeze": run_done_freeze();
       "resync":  run_resync();
+      "ded":     run_ded();
       "aging":   run_aging();
       "read_during_write": begin
         check_reads = 1'b1;

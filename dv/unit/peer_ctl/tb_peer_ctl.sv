@@ -112,6 +112,7 @@ module tb_peer_ctl;
       .cfg_ctrl_gap    (cfg_ctrl_gap),
       .local_mask      (local_mask),
       .resync_all      (resync_all),
+      .resync_ask      ({NODES{1'b0}}),
       .s_ice_valid     (s_ice_valid),
       .s_ice_ready     (s_ice_ready),
       .s_ice           (s_ice),

@@ -1478,8 +1478,10 @@ for a peer that is not present. A source sends a
 resync request to every present peer when its own link fails, when
 ``CTRL.ENABLE`` rises, when a peer becomes present, and when it receives a
 grant with a wrong epoch while not frozen, and it repeats the request every
-``RESYNC_TIMER`` cycles until it receives a freeze. A resync runs in these
-steps.
+``RESYNC_TIMER`` cycles until it receives a freeze. S also sends a resync
+request to D alone when the credit count word of one of its VOQs toward D
+reads with an uncorrectable error while S is not frozen toward D (section
+11.1). A resync runs in these steps.
 
 1. D counts ``RESYNC`` and raises the ``RESYNC`` interrupt. When D holds an
    epoch it advances it by one (255 wraps to 1) and takes it as the freeze
@@ -1554,6 +1556,20 @@ largest fabric latency of data cells and control entries alike, so no cell
 or entry from before the resync arrives after the done cell. The loss timer
 rules of section 8.3 apply to the marks.
 
+A VOQ whose count word was lost holds no balance from the read that found
+the error until the done cell, and its queued packets leave after it as
+after any resync. The read comes from the next operation on the VOQ, a
+packet queued on it included, and at the latest from the next scan pass
+(section 7.7). Six messages lie on the way: the resync request, the freeze,
+the state cell, the done cell, the fresh request and its first grant. Each
+reaches its peer within ``LOSS_TIMEOUT`` cycles, and the drain of step 3
+adds at most twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` cycles. With no
+control cell lost, the VOQ can therefore be dequeued again within 8 x
+``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` cycles of the read. Each lost resync
+request, freeze or state cell adds up to ``RESYNC_TIMER`` cycles, and each
+lost request or grant up to ``REFRESH_TIME`` cycles. Reservation waits for
+free egress space (section 7.3) are not included.
+
 7.9 Credit table pipeline
 -------------------------
 
@@ -1571,9 +1587,12 @@ two history entries, newest first, and only then the read data, and computes
 the new word. S3 writes the word. The history holds what S3 held in the last
 two cycles, whether or not it wrote. The read data is never used when a
 newer copy matches, because the RAM returns an undefined value for a read of
-the word written at the same edge. No unit keeps a copy of a credit word
-across cycles. The priority order is internal, and only the absence of a
-lost update is visible.
+the word written at the same edge. A count word read with an uncorrectable
+error is replaced in S2 by the rebuilt word of section 11.1, which holds one
+cell of granted count for the one pick of the VOQ that can already be in the
+pipeline, and S3 clears the VOQ's balance bit at the transmit scheduler.
+No unit keeps a copy of a credit word across cycles. The priority order is
+internal, and only the absence of a lost update is visible.
 
 8 Egress
 ========
@@ -2830,8 +2849,21 @@ and interrupts are ``INT_STATUS`` causes.
      - Counter used as read
      -
      - ``ECC_UNCORR``
-   * - SECDED double-bit error in any other state word (credit, grant,
-       flow state, reassembly, loss timer)
+   * - SECDED double-bit error in a credit count word, read by an
+       operation on its VOQ
+     - The word is rebuilt with zero counts, and with the demand not yet
+       used and the inside-a-packet bit from the cursor word. The VOQ
+       takes no further pick (a pick already made still sends its cell),
+       sends no request or return and takes no grant until the done cell
+       of a resync, which S asks D for (section 7.8). The queued packets
+       then leave and none is lost. The next flow sequence is
+       taken as read. If the error hit it, D declares the sequences up
+       to the reported one lost at the drain, which discards the packet
+       S was inside, if any.
+     - ``ECC_UNCORR``, ``RESYNC`` at D
+     - ``ECC_UNCORR``, ``RESYNC`` at D
+   * - SECDED double-bit error in any other state word (grant, flow
+       state, reassembly, loss timer)
      - Word used as read. Software can restore consistent state only by
        a reset, which peers see as a remote reset.
      - ``ECC_UNCORR``
@@ -2839,7 +2871,8 @@ and interrupts are ``INT_STATUS`` causes.
 
 The mirrored words are the free FIFO entries of both buffers, the next
 pointers of both link RAMs, the VOQ head, tail and counts, the request
-cursor and last-packet slot of the credit table, the reassembly head and
+cursor and last-packet slot of the credit table with its copy of the count
+word's demand not yet used and inside-a-packet bit, the reassembly head and
 tail, and the resequencer's ready queue, run starts and run ends. The
 running CRC-32 of a packet is not mirrored, so an error in it discards the
 packet as ``CRC_BAD``.

@@ -251,12 +251,15 @@
 
   // The credit count word of the VOQ (node 1, class 1) is found as the word
   // that one packet on that VOQ alone changes. At idle, the two lowest data
-  // bits that the packet changed are flipped, so a count of the VOQ is used as
-  // read. The specification fixes only the count and the interrupt, and a
-  // reset of node 0 as the way back. The test checks those, that no packet is
-  // delivered twice or out of order, and that every flow carries every packet
-  // after the reset. What the corrupt word does before the reset is printed.
+  // bits that the packet changed are flipped. Six packets are then queued on
+  // the VOQ beside one packet of every other flow. Node 0 must ask node 1 for
+  // a resync of the relation and send the six packets after it, all within
+  // RECOVERY_CREDIT_BOUND cycles plus the time every packet of this phase
+  // takes at one port. Nothing may be lost anywhere, and the node comes back
+  // idle with every slot free and no reset.
   localparam int RECOVERY_CREDIT_PACKETS = 6;
+  localparam int RECOVERY_CREDIT_LENGTH = 1000;
+  localparam logic [11:0] RECOVERY_REG_RESYNC_TIMER = 12'h0CC;
 
   task automatic test_ded_credit_data();
     int           dest;
@@ -273,6 +276,14 @@
     int           other_last;
     int           missing;
     int           cells;
+    int           loss_timeout;
+    int           resync_timer;
+    int           port_cycles;
+    int           bound;
+    int           waited;
+    int           resync_before [NODES];
+    int           resync_after;
+    longint       start;
     logic [511:0] snapshot        [];
     logic [511:0] difference;
     logic [ 31:0] status;
@@ -283,11 +294,15 @@
     voq = int'(u_env.id_of(dest)) * CLASSES + class_index;
     data_width = $bits(`GSF_RECOVERY_TOP.u_credit_tbl.u_cnt_ram.rdata);
     depth = $size(`GSF_RECOVERY_CREDIT.mem);
+    u_env.apb_read(0, u_env.REG_LOSS_TIMEOUT, status);
+    loss_timeout = int'(status[15:0]);
+    u_env.apb_read(0, RECOVERY_REG_RESYNC_TIMER, status);
+    resync_timer = int'(status[15:0]);
 
     // Word of the VOQ
     snapshot = new[depth];
     for (int index = 0; index < depth; index++) snapshot[index] = 512'(`GSF_RECOVERY_CREDIT.mem[index]);
-    u_env.send(0, dest, class_index, 1000);
+    u_env.send(0, dest, class_index, RECOVERY_CREDIT_LENGTH);
     u_env.drain(100000);
     address = -1;
     changed = 0;
@@ -308,16 +323,19 @@
     difference[position[0]] = 1'b0;
     position[1] = recovery_lowest_bit(difference);
     if (position[1] < 0) position[1] = position[0] == 0 ? 1 : 0;
+    for (int node = 0; node < NODES; node++)
+      recovery_counter(node, `GSF_EV_RESYNC, resync_before[node]);
     @(negedge clk);
     `GSF_RECOVERY_CREDIT.flip_bit(address, position[0]);
     `GSF_RECOVERY_CREDIT.flip_bit(address, position[1]);
     $display("ded: cycle %0d: data bits %0d and %0d of credit count word %0d of node 0 hit (VOQ %0d, %0d words changed by its packet)",
              u_env.cycle, position[0], position[1], address, voq, changed);
-    u_env.permit_loss("credit count word hit");
 
-    // Traffic while the word is used as read
+    // Traffic on the hit VOQ and on every other flow
+    start = u_env.cycle;
     hit_first = u_env.u_sb.packets;
-    for (int index = 0; index < RECOVERY_CREDIT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
+    for (int index = 0; index < RECOVERY_CREDIT_PACKETS; index++)
+      u_env.send(0, dest, class_index, RECOVERY_CREDIT_LENGTH);
     hit_last = u_env.u_sb.packets;
     other_first = u_env.u_sb.packets;
     for (int node = 0; node < NODES; node++) begin
@@ -327,52 +345,55 @@
       end
     end
     other_last = u_env.u_sb.packets;
-    for (int id = hit_first; id < other_last; id++) ded_allow_loss(id);
+
+    // Bound: the resync path of the specification, plus every byte of this
+    // phase once through one 8-byte port
+    port_cycles = 0;
+    for (int id = hit_first; id < other_last; id++)
+      port_cycles += (u_env.u_sb.packet_length[id] + 7) / 8;
+    bound = 8 * loss_timeout + resync_timer + port_cycles;
+    waited = 0;
+    do begin
+      ded_rq_missing(hit_first, hit_last, missing, cells);
+      if (missing == 0) break;
+      u_env.wait_cycles(16);
+      waited += 16;
+    end while (waited < 4 * bound);
+    $display("ded: hit VOQ: last packet delivered %0d cycles after it was offered, bound %0d (LOSS_TIMEOUT %0d, RESYNC_TIMER %0d, port %0d)",
+             u_env.cycle - start, bound, loss_timeout, resync_timer, port_cycles);
+    if (missing != 0)
+      u_env.fail($sformatf("hit VOQ: %0d of %0d packets not delivered after %0d cycles", missing,
+                           hit_last - hit_first, waited));
+    else if (u_env.cycle - start > bound)
+      u_env.fail($sformatf("hit VOQ: delivered after %0d cycles, bound %0d", u_env.cycle - start,
+                           bound));
     u_env.drain(300000);
-    ded_rq_missing(hit_first, hit_last, missing, cells);
-    $display("ded: hit VOQ: %0d of %0d packets not delivered", missing, hit_last - hit_first);
-    for (int id = hit_first; id < hit_last; id++)
-      if (u_env.u_sb.packet_state[id] != DED_STATE_DELIVERED)
-        $display("ded: packet %0d of the hit VOQ in state %0d", id, u_env.u_sb.packet_state[id]);
+
+    // Idle state of node 0
+    ded_rq_missing(other_first, other_last, missing, cells);
+    if (missing != 0)
+      u_env.fail($sformatf("other flows: %0d of %0d packets not delivered", missing,
+                           other_last - other_first));
     recovery_voq_command(voq, 32'd1, 32'd0);
     u_env.apb_read(0, u_env.REG_VOQ_OCC, status);
-    $display("ded: VOQ %0d of node 0 holds %0d cells", voq, status[15:0]);
-    u_env.apb_read(0, u_env.REG_IBUF_FREE, status);
-    $display("ded: node 0 IBUF_FREE %0d", status[11:0]);
-    ded_rq_missing(other_first, other_last, missing, cells);
-    $display("ded: other flows: %0d of %0d packets not delivered", missing,
-             other_last - other_first);
-    for (int node = 0; node < NODES; node++) recovery_show_events(node, "ded: before the reset");
+    if (status[15:0] != 16'd0)
+      u_env.fail($sformatf("VOQ %0d of node 0 holds %0d cells at idle", voq, status[15:0]));
+    u_env.check_idle_space(0);
 
-    // Count and interrupt, read before the reset clears them
-    ded_expect_ecc(0, ded_source(`GSF_ECC_CREDIT), '0);
-    u_env.apb_read(0, u_env.REG_INT_STATUS, status);
-    $display("ded: node 0 INT_STATUS 0x%08h", status);
-    if (!status[DED_INT_ECC_UNCORR]) u_env.fail("ECC_UNCORR interrupt cause of node 0 not set");
-
-    // Reset of node 0, the way back that the specification gives
-    u_env.u_sb.mark_in_flight_lossy(0);
-    u_env.reset_assert(0);
-    u_env.wait_cycles(5);
-    u_env.u_sb.mark_in_flight_lossy(0);
-    u_env.reset_release(0);
-    u_env.node_start(0);
+    // One resync, of the hit relation, owned by its destination
     for (int node = 0; node < NODES; node++) begin
-      u_env.wait_links_up(node, '1, 20000);
-      u_env.wait_resync_done(node, 60000);
+      recovery_counter(node, `GSF_EV_RESYNC, resync_after);
+      $display("ded: node %0d RESYNC %0d after the hit", node, resync_after - resync_before[node]);
+      if (resync_after - resync_before[node] != (node == dest ? 1 : 0))
+        u_env.fail($sformatf("node %0d counted %0d resyncs after the hit", node,
+                             resync_after - resync_before[node]));
     end
-    u_env.u_sb.mark_in_flight_lossy(0);
-    u_env.drain(100000);
+    ded_expect_ecc(0, ded_source(`GSF_ECC_CREDIT), '0);
+    ded_expect_interrupts(0, 32'(1) << DED_INT_ECC_UNCORR);
 
     // Every flow again
-    for (int index = 0; index < RECOVERY_CREDIT_PACKETS; index++) u_env.send(0, dest, class_index, 1000);
     ded_traffic_again();
-    u_env.u_sb.final_check();
-    u_env.check_fabric();
-    for (int node = 0; node < NODES; node++) begin
-      u_env.check_idle_space(node);
-      u_env.check_losses(node);
-    end
+    ded_end_checks(1'b1);
   endtask
 
   // ----------------------------------------------------------------------------

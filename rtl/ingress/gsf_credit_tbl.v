@@ -748,7 +748,7 @@ module gsf_credit_tbl #(
       s3_thaw_reg     <= s2_valid_reg && thaw_out;
       s3_late_reg     <= s2_valid_reg && late_out;
       s3_defer_reg    <= s2_valid_reg && defer_out;
-      s3_lost_reg     <= s2_valid_reg && s2_lost;
+      s3_lost_reg     <= s2_valid_reg && s2_lost && (s2_op_reg != OP_DONE);
     end
   end
 
@@ -792,7 +792,8 @@ module gsf_credit_tbl #(
     hist1_cnt_reg <= hist0_cnt_reg;
   end
 
-  // Resync request for a lost count word
+  // Resync request for a lost count word. A DONE that reads the word
+  // rebuilds all of it, so it asks for nothing.
   reg [`GSF_NODE_W-1:0] lost_peer;
 
   always @(*) begin

@@ -344,6 +344,13 @@ covers.
        The state entries carry the demand not yet used and the inside bit,
        one class inside a packet and one at a boundary
      - Section 7.8, S7, S8, S11, S12
+   * - ``credit_tbl_ded``
+     - Two demand bits of a count word flipped while its VOQ holds balance
+       inside a packet. The next packet event reads the word, its balance
+       bit is cleared and one resync request names the peer. Grants before
+       the freeze add nothing, the state entry carries the true demand not
+       yet used and inside bit, and every cell leaves after the done entries
+     - Sections 7.8, 7.9, 11.1
    * - ``credit_tbl_aging``
      - A balance left without cells is returned after the aging time
      - Section 7.7
@@ -1414,15 +1421,16 @@ table.
        found as the word that one 1,000-byte packet on that VOQ alone
        changes. At idle the two lowest data bits that the packet changed
        are flipped. Six packets of the VOQ and one packet of every other
-       class of every node follow. Node 0 is then reset, and after the
-       resync every node sends packets of every class again.
-     - ``ECC_UNCORR`` counts for the credit source only and its interrupt is
-       set, and no packet of any flow is delivered twice or out of order.
-       The packets sent before the reset may be lost, and what happened to
-       them is printed, because section 11.1 gives only "word used as
-       read" and a reset as the way back. After the reset every packet is
-       delivered and every node is idle with all slots and reservations
-       free.
+       class of every node follow, and then every node sends packets of
+       every class again. No node is reset.
+     - The six packets are delivered within 8 x ``LOSS_TIMEOUT`` +
+       ``RESYNC_TIMER`` cycles (section 7.8) plus one port time of every
+       byte sent with them. At idle ``VOQ_OCC`` of the VOQ is 0 and
+       ``IBUF_FREE`` of node 0 equals the data slots. Node 1 counts one
+       ``RESYNC`` and no other node any. ``ECC_UNCORR`` counts for the
+       credit source only and its interrupt is set, no packet of any flow
+       is lost, delivered twice or out of order, and every node is idle
+       with all slots and reservations free.
    * - ``top_ded_ebuf_output_data``
      - As ``top_ded_ebuf_output``, with data bits 9 and 100 of the half
        flipped after the reassembly read

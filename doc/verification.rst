@@ -1476,10 +1476,10 @@ its latency stays far below 256 cycles, as in ``top_ras_interrupts_cell``.
 The tests were run on Verilator on commit 9f0a4ce with ``make test
 TEST_FILTER='^(top_shaper_port_rate_8|top_ded_ebuf_output_data|top_ded_voq_threshold_data|top_ras_efree_unreserved_zero|top_ded_credit_data|top_shaper_port_rate_1|top_shaper_port_rate_9)$'
 JOBS=2 COVERAGE=0``, on a shared machine with a load average near 20.
-``top_ded_credit_data`` was run again alone on commit 9abf75c, which adds
-the print of the VOQ occupancy, with ``make test
-TEST_FILTER='^top_ded_credit_data$' JOBS=2 COVERAGE=0``, and its row gives
-that run. The results are given in this table, with the wall time of each
+``top_ded_credit_data`` was run again on commit cdd6c79, which gives a
+credit count word the outcome of section 11.1, with ``make test
+TEST_FILTER='^(top_ded_credit_data|top_ded_credit_counts|sys_quad_reset_peer|top_ras_.*)$'
+JOBS=1 COVERAGE=0``, and its row gives that run. The results are given in this table, with the wall time of each
 run. The failing tests are listed in ``dv/known_issues.list``.
 
 .. list-table::
@@ -1498,13 +1498,14 @@ run. The failing tests are listed in ``dv/known_issues.list``.
      - 131 s
    * - ``top_ded_credit_data``
      - Data bits 1 and 4 of credit count word 33 (VOQ 33) hit at cycle
-       9,051. The last of the six packets of the hit VOQ was accepted and
-       stayed queued until the reset (``VOQ_OCC`` 18, ``IBUF_FREE`` 974
-       at idle), the other flows lost nothing, and no node counted a drop,
-       discard, duplicate, stale, beyond-window, lost or ``NO_SLOT``
-       event. After the reset every packet was delivered
+       9,081. The last of the six packets of the hit VOQ was delivered
+       4,836 cycles after it was offered, against a bound of 13,081
+       (``LOSS_TIMEOUT`` 1,024, ``RESYNC_TIMER`` 2,048, 2,841 cycles of
+       port time). Node 1 counted one ``RESYNC`` and no other node any,
+       ``ECC_UNCORR`` counted once for the credit source, and no flow lost
+       a packet
      - Pass
-     - 150 s
+     - 141 s
    * - ``top_ded_ebuf_output_data``
      - Bank 2 word 16 (slot 33, flow sequence 4) hit at cycle 7,055 after
        its reassembly read. The packet came out at cycle 10,307 with

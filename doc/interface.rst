@@ -2582,12 +2582,15 @@ either register in the next cycle. The causes are given in this table.
 ``rst_n`` is sampled at the rising edge of ``clk`` and must be low for at
 least one cycle. The block has one reset and one clock domain, so a reset
 always resets the whole block. ``rst_n`` is taken into one flop per unit
-and per link direction, and each unit is reset from its own flop, so the
-block enters and leaves reset one cycle after ``rst_n``. Every register and
-every control flop takes its reset value, and RAM contents are not reset.
-Every output is driven from a register, so from the second rising edge
-that samples ``rst_n`` low until one cycle after reset ends the outputs are
-as given in this table, and no port accepts a transfer.
+and per link direction, and each unit is reset from its own flop, so these
+units enter and leave reset one cycle after ``rst_n``. The register file is
+reset by ``rst_n`` itself, so an APB transfer can start in the first cycle
+after reset. Every register and every control flop takes its reset value,
+and RAM contents are not reset. Every output is driven from a register, so
+the outputs are as given in this table from the first rising edge that
+samples ``rst_n`` low for the APB outputs and ``irq``, and from the second
+for the other outputs, until reset ends. The packet and link ports accept
+no transfer until one cycle after reset ends.
 
 .. list-table::
    :header-rows: 1

@@ -134,7 +134,9 @@ The synchronous reset ``rst_n`` goes from its port into one flop per unit
 and per link direction in ``gsf_top`` (section 10.1 of the interface
 specification). Each copy feeds only its own unit, so its net is buffered
 by ``repair_design`` inside the unit's region and has a whole period. The
-port itself drives only those flops and is timed as an input.
+port drives those flops and the register file, which takes it directly so
+that an APB write in the first cycle after reset needs no wait state, and
+is timed as an input.
 
 3 Flow settings
 

@@ -90,8 +90,9 @@ module gsf_top_port_chk #(
   end
 
   // ----------------------------------------------------------------------------
-  // Outputs held in reset, from the third reset cycle, because every unit
-  // takes rst_n through a flop and its reset is synchronous. The initial
+  // Outputs held in reset. The register file takes rst_n itself, so its
+  // outputs are checked from the second reset cycle. The other units take
+  // it through a flop, so theirs are checked from the third. The initial
   // values keep the first edges of a run unchecked.
   // ----------------------------------------------------------------------------
   reset_s_axis_quiet :
@@ -104,11 +105,11 @@ module gsf_top_port_chk #(
 
   reset_apb_quiet :
   assert property (@(posedge clk)
-      !rst_n && reset_held_reg |-> !s_apb_pready && !s_apb_pslverr && s_apb_prdata == 32'd0)
+      !rst_n && in_reset_reg |-> !s_apb_pready && !s_apb_pslverr && s_apb_prdata == 32'd0)
   else $error("gsf_top_port_chk: APB outputs active during reset");
 
   reset_irq_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !irq)
+  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !irq)
   else $error("gsf_top_port_chk: irq high during reset");
 
   reset_pcs_quiet :

@@ -385,9 +385,11 @@ module gsf_top #(
   // ----------------------------------------------------------------------------
   // Every unit, and every link's transmitter and receiver, takes its reset
   // from a flop of its own, which is placed beside it, so no reset net
-  // crosses the die in the cycle that uses it. The block therefore enters
-  // and leaves reset one cycle after rst_n. The keep attributes stop
-  // synthesis from merging the copies.
+  // crosses the die in the cycle that uses it. These units enter and leave
+  // reset one cycle after rst_n. The register file alone takes rst_n from
+  // the port, because an APB write in the first cycle after reset must
+  // complete without a wait state. The keep attributes stop synthesis from
+  // merging the copies.
   localparam RESET_SEG        = 0;
   localparam RESET_VOQ_MGR    = 1;
   localparam RESET_CREDIT_TBL = 2;
@@ -400,9 +402,8 @@ module gsf_top #(
   localparam RESET_REASM      = 9;
   localparam RESET_EGR_SCHED  = 10;
   localparam RESET_PEER_CTL   = 11;
-  localparam RESET_REGS       = 12;
-  localparam RESET_TOP        = 13;
-  localparam RESET_UNITS      = 14;
+  localparam RESET_TOP        = 12;
+  localparam RESET_UNITS      = 13;
 
   reg  [RESET_UNITS-1:0]      unit_rst_n_reg;
   reg  [LINKS-1:0]            tx_rst_n_reg;
@@ -1273,7 +1274,7 @@ module gsf_top #(
       .EBUF_CELLS (EBUF_CELLS)
   ) u_regs (
       .clk                (clk),
-      .rst_n              (unit_rst_n_reg[RESET_REGS]),
+      .rst_n              (rst_n),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),

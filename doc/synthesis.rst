@@ -593,6 +593,152 @@ read path from the counter RAM into ``s_apb_prdata`` has 73 levels
 resequencer changes that came after this commit (initialization of its
 RAMs, eight window banks in the large build) were not synthesized.
 
+4.5 Small build on commit fffe10a, placed
+-----------------------------------------
+
+``make synth BUILD=small`` ran to its end on commit fffe10a, whose RTL is
+that of the previous release, with ``FLOW_CORES=2``. It counted 24,959
+flop bits, 340,461 cells after synthesis and 227,080 after placement, with
+3,409,782 um2 of standard cells and 86 SRAM macros (9,738,967 um2). The
+placement-stage figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Check
+     - Worst slack (ns)
+     - Total (ns)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -13.121
+     - -34,320.631
+     - 7,915
+   * - Hold, slow corner
+     - -0.394
+     - -14.880
+     - 106
+   * - Setup, fast corner
+     - 2.612
+     - 0.000
+     - 0
+   * - Hold, fast corner
+     - -0.177
+     - -9.319
+     - 175
+
+The worst path into each failing unit is given in the next table, with
+the change this release makes to it. The report's unit is the one that
+holds the path's end point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 8 32 26
+
+   * - Unit
+     - Slack (ns)
+     - Failing
+     - Levels
+     - Worst setup path, slow corner
+     - This release
+   * - ``u_ebuf_arb``
+     - -13.121
+     - 2,659
+     - 43
+     - ``u_reasm.u_out.beat_reg`` to a macro data input of bank 0
+     - Reassembly's read request now leaves flops
+   * - ``u_peer_ctl``
+     - -12.671
+     - 1,346
+     - 44
+     - ``u_done.done_peer`` to the entry RAM's data input
+     - Not changed
+   * - ``u_seg``
+     - -12.568
+     - 873
+     - 47
+     - ``in_pkt_reg`` to ``spare_data_reg``
+     - Not changed
+   * - ``u_reseq``
+     - -8.342
+     - 325
+     - 48
+     - ``u_regs.cfg_loss_timeout`` to the flow state RAM's data input
+     - Loss timeout registered at the unit's input
+   * - ``u_regs``
+     - -8.027
+     - 901
+     - 36
+     - ``rst_n`` to the counter RAM's write-back register
+     - Not changed
+   * - ``u_reasm``
+     - -7.634
+     - 281
+     - 24
+     - Free FIFO macro read data to its write-back register
+     - Not changed
+   * - ``u_spray``
+     - -6.720
+     - 62
+     - 45
+     - ``u_link_tx.link_state_reg`` to ``out_link_reg``
+     - Not changed
+   * - ``u_egr_sched``
+     - -6.051
+     - 124
+     - 28
+     - Free FIFO macro read data to ``unreserved``
+     - ``free_lost`` leaves a flop
+   * - ``u_ibuf_arb``
+     - -3.790
+     - 804
+     - 21
+     - Macro read data to the read data register
+     - Answers from the RAM cores' read registers
+   * - ``u_voq_mgr``
+     - -3.713
+     - 204
+     - 49
+     - ``u_tx_sched.quantum_reg`` through the pick to a state RAM write-back register
+     - Scheduler pick shortened
+   * - ``u_link_tx``
+     - -2.977
+     - 218
+     - 46
+     - ``u_link_rx.in_data_reg`` to ``u_list.replay_left``
+     - ``replay_left`` removed, ``start_wait`` from a flop
+   * - ``u_link_rx``
+     - -1.497
+     - 65
+     - 20
+     - ``rst_n`` to ``lcw_tx_ack``
+     - Reset from a copy in ``gsf_top``
+   * - ``u_credit_tbl``
+     - -1.388
+     - 21
+     - 47
+     - ``s2_source_reg`` to ``s3_cur_slot_reg``
+     - Not changed
+   * - ``u_tx_sched``
+     - -0.118
+     - 25
+     - 14
+     - ``rst_n`` to ``bal_reg``
+     - Reset from a copy in ``gsf_top``
+
+The peer controller, the segmenter and the credit table fail inside one
+unit, from a flop through 44 to 47 levels, so their unit layouts with
+positive slack (section 6.9) rest on wire lengths that the whole die does
+not give them. ``repair_design`` sizes and buffers for slew and fanout only,
+so every figure is pessimistic against a timing-driven flow.
+
+The synthesis step alone was then run on commit afbffd3, the merged RTL of
+this release before its last reset change (``make -C $FLOW_HOME
+DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 GSF_BUILD=small
+WORK_HOME=... synth``). It counted 23,945 flop bits and 337,252 cells,
+within the 24,000 limit. The release has one reset copy fewer, because the
+register file takes ``rst_n`` from the port. That netlist was not placed.
+
 5 Where the cells go
 
 

@@ -470,6 +470,11 @@ covers.
        cells with arrivals, loss timeout, reset and a cell in the first
        cycle after it
      - Sections 8.2, 8.3, wraparound corner case
+   * - ``reseq_owed_entry``
+     - The ``reseq`` stimulus with seed 13: a cell beyond the window taken
+       after A has moved on must not replace an entry still owed to
+       release (listed as a known issue)
+     - Section 8.2
    * - ``reasm``, ``reasm_large_table``, ``reasm_large_broken``,
        ``reasm_large_uncorr``, ``reasm_large_drop``
      - Reassembly and output against an independent CRC-32: every size,
@@ -518,6 +523,13 @@ covers.
      - Two free entries lost in both copies with 990 of 992 data slots
        reserved and a 2-cell request waiting: reservations stay within the
        free slots in every cycle and nothing is owed
+     - Sections 7.2, 11.3
+   * - ``egr_sched_lost_twice``, ``egr_sched_lost_reserve``,
+       ``egr_sched_lost_late``
+     - Two free entries lost in both copies before any slot is freed, a
+       loss in the cycle of a reservation, and a cell past its flow's
+       reservation before any slot is freed: reservations stay within the
+       free slots in every cycle
      - Sections 7.2, 11.3
    * - ``egr_sched_reset``
      - Reset in mid-traffic, then a clean start
@@ -828,6 +840,24 @@ with the scoreboard's checks.
      - Four nodes. Both copies of an egress free FIFO entry of node 0 hit
        while ``EBUF_UNRESERVED`` is 0 and reserved cells are still to come
      - Sections 7.2, 11.3
+   * - ``top_ras_efree_owed``
+     - Four nodes. Node 0's egress buffer is filled so that one reservation
+       leaves one unreserved slot, then two free FIFO entries are lost in
+       both copies, the second at zero unreserved space. Granted cells must
+       find their slots (listed as a known issue, the fill no longer
+       reaches that state)
+     - Sections 7.2, 11.3
+   * - ``top_ded_credit_resync``
+     - Four nodes. Two data bits flipped in the credit count word of a VOQ
+       with packets queued and of an idle one: the relation resyncs, every
+       packet is delivered once within the bound of section 7.8, and
+       ``VOQ_OCC``, ``IBUF_FREE`` and ``EBUF_UNRESERVED`` return to idle
+     - Sections 7.8, 11.1
+   * - ``top_ded_reseq_ready_load``
+     - Four nodes under full load on every link. Both copies of a
+       resequencer ready queue word are hit: no cell lost, later packets
+       of the flow delivered, no slot leaked
+     - Sections 8.2, 11.3
 
 3.1 Targets
 -----------

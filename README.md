@@ -98,7 +98,10 @@ These work in the RTL and are covered by the tests named in the test plan
 - Credit table with the packet-aligned request cursor (demand capped at 192
   cells beyond granted), cumulative counts, refresh of requests and
   returns, aging, and the source side of resync (state entries with the
-  demand not yet used and the inside-a-packet bit).
+  demand not yet used and the inside-a-packet bit). A count word that fails
+  its SECDED check is rebuilt frozen with no balance from the mirrored
+  cursor word, and the relation is resynchronized, so its VOQ goes on
+  sending within the bound of the specification.
 - Transmit scheduler with strict priority, DWRR and destination round-robin
   over a log-depth search. A DWRR visit lasts while its class has an
   eligible VOQ, also one still in the dequeue pipeline, and a cycle the
@@ -116,9 +119,11 @@ These work in the RTL and are covered by the tests named in the test plan
   transmitter is registered on both sides and takes a second request while
   one is reported, and the transmitter keeps up to two buffer reads in
   flight from registered state.
-- Ingress buffer arbiter with registered read data and holding registers
-  for writes (two for the segmenter, one for the peer controller), so every
-  answer and every ready leaves a flop.
+- Ingress buffer arbiter with holding registers for writes (two for the
+  segmenter, one for the peer controller), from which every write goes to
+  its bank, and answers taken from the RAM cores' read registers, which
+  also hold the word of a write-back. Every answer, every ready and every
+  macro input leaves a flop.
 - CRC-8, CRC-16 and CRC-32 as XOR reductions over constant masks computed
   at elaboration, with no bit-serial chain.
 - Egress resequencer with 64-entry windows, a five-stage flow-state
@@ -128,15 +133,18 @@ These work in the RTL and are covered by the tests named in the test plan
   arrival never waits on the release side, and every resequencer RAM is
   written during initialization. A ready-queue word or a run end lost in
   both copies is rebuilt from a mirrored copy of each flow's run start, so
-  the flow goes on releasing in order with no cell lost.
+  the flow goes on releasing in order with no cell lost. A waiting repair
+  takes the next issue slot ahead of the ports, so it is made within 16
+  cycles.
 - A stage of free egress data slots shared by every link receiver, so a
   slot taken in advance never waits in an idle receiver while another
   receiver's granted cell finds none. Returned slots wait in holding
   registers, so the stage's readies come from flops.
 - Reassembly at up to one released cell per cycle, with the egress buffer
   in four banks by half and slot parity, queued buffer reads answered from
-  registered read data two cycles after the request, the CRC-32 check and discard of bad, incomplete and
-  headless packets, and AXI4-Stream output from a two-entry skid buffer
+  the RAM cores' read registers two cycles after the request, a read
+  request chosen a cycle ahead and driven from flops, the CRC-32 check and
+  discard of bad, incomplete and headless packets, and AXI4-Stream output from a two-entry skid buffer
   that never drops under backpressure.
 - Egress credit scheduler with whole-request reservation, unreserved
   free-space accounting, the window span rule, port shaper, class weights,
@@ -144,8 +152,9 @@ These work in the RTL and are covered by the tests named in the test plan
   grant refresh, and the opening reservation carried into a new epoch. A
   grant op takes its shaper tokens when it enters the pipeline and gives
   back what it does not use, so no token is lost at the bucket's cap, and a
-  reservation leaves one slot of unreserved space for a free FIFO entry
-  lost in both copies.
+  reservation leaves two slots of unreserved space for slots taken without
+  a reservation (a free FIFO entry lost in both copies, or a late cell).
+  No reservation is made while such a take is owed.
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, the waiting opcodes of each peer taken in turn
   so every message leaves within five cells to its peer, control cells
@@ -158,6 +167,9 @@ These work in the RTL and are covered by the tests named in the test plan
   small build, one in the large). A control cell that finds it full is
   discarded and counted as `CTRL_DROP`, and the protocol's refresh repairs
   its content, so data cells never wait behind control cells.
+- Every unit takes its reset from a flop of its own in `gsf_top`, so no
+  reset net crosses the die, and the register file takes `rst_n` itself,
+  so an APB write completes in the first cycle after reset.
 - APB4 register file with two wait states on every read, saturating counters
   in SECDED RAM, interrupts and link state machines. Every output port of
   the block (`s_axis_tready`, `m_axis_*`, the APB read data and response,
@@ -183,8 +195,8 @@ release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 24,959, over the limit (commit 8d3b4d3, the RTL of this release) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -13.007 ns after placement and `repair_design` on commit 18d16af, before this round's boundary changes; the release RTL was not placed as a whole | `make synth BUILD=small` |
+| Flop bits, small build | at most 24,000 | 23,945 (commit afbffd3, the merged RTL before its last reset change, which takes one reset copy away) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -13.121 ns after placement and `repair_design` on commit fffe10a, the previous release's RTL; this release's RTL was not placed as a whole | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.905 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.064 points | `make test`, `sys_quad_isolation` |
@@ -200,6 +212,38 @@ no control cell shed by the large build's one-cell control queues under the
 three-node jumbo fan-in or uniform traffic, and its longest gap inside a
 started packet stayed below the refresh-derived bound it prints.
 
+## Unit layouts
+
+`make pnr` lays out each unit alone from `syn/config.mk` and `syn/gsf.sdc`.
+A unit counts as clean when every net is routed with no DRC violation and
+no setup or hold slack is negative at either corner. The runs of this
+release and the clean runs of earlier commits are given in this table,
+with slack in ns as the flow's reports print it (slow corner unless
+marked). Section 6 of the synthesis document gives each run's paths.
+
+| Unit | Build | Commit | Stage reached | Worst setup slack | Result |
+|------|-------|--------|---------------|-------------------|--------|
+| `credit_tbl` | small | 18d16af | `make pnr` finished | 0.978 (0.11 under the present pick exception) | Clean |
+| `link_rx` | small | de8271c | `make pnr` finished | 1.577 | Clean |
+| `link_tx` | small | 8d3b4d3 | `make pnr` finished | 1.143 | Clean |
+| `spray` | small | 3299fe3 | `make pnr` finished | positive | Clean under the constraints of that commit |
+| `replay_ram`, `tx_sched` | small | 3299fe3, 3e2eb36 | `make pnr` finished | positive | Clean under the constraints of those commits |
+| `tx_sched` | large | b03e026 | Detailed routing, initial pass | 0.938 and 3.229 fast at placement | Stopped at 10% of the initial pass |
+| `tx_sched` | small | 950bbc6 | Placement | 1.899 and 3.331 fast | Not routed |
+| `link_tx` | small | 950bbc6 | Placement | 2.654 and 3.645 fast | Not routed |
+| `spray` | small | fa4581f | Placement | 3.173 and 3.865 fast | Not routed |
+| `seg` | small | fffe10a | Detailed routing, first optimization pass | 2.68 after global routing | Stopped, 14,079 violations after the initial pass |
+| `regs` | small | fffe10a | Detailed routing, second optimization pass | 1.41 after global routing | Stopped, 5,753 violations after the first optimization pass |
+| `credit_tbl` | small | 38e2eac | Detailed routing, first optimization pass | 0.13 after global routing | Stopped, 9,770 violations after the initial pass |
+| `reseq` | small | 05849c5 | Detailed routing, first optimization pass | 0.10 after global routing | Stopped, 15,769 violations after the initial pass |
+| `egr_sched` | small | ee0b481 | Global routing | 1.17 after clock tree synthesis | Router error GRT-0183 |
+| `egr_sched` | large | ee0b481 | Detailed routing, initial pass | 0.56 after clock tree synthesis | Stopped at 30% of the initial pass |
+| `ibuf_arb` | small | 5952748 | Placement | -0.104 and 2.280 fast | Fails at `tx_rsp_data[37]` |
+| `ebuf_arb` | small | 5952748 | Floorplan | 2.692 and 3.647 fast | Not placed |
+| `reasm` | small | f57e2ca | Placement | -6.502 and 0.202 fast | Fails on `space_lost`, since registered |
+| `voq_mgr`, `peer_ctl` | small, large | | | | Not laid out |
+| `regs` | large | | | | Not laid out |
+
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.list`, so `make test` reports
@@ -208,30 +252,29 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | The whole small build, placed and timed after `repair_design` by `make synth BUILD=small` on commit 18d16af (the RTL before this round's boundary changes), has -13.007 ns of setup slack at the slow corner (9,288 failing endpoints) and +2.343 ns at the fast corner. Section 4.1 of the synthesis document gives the worst path into each unit. They are the peer controller's control cell parse (50 levels), macro read data used in the same cycle (reassembly's CRC pass, the egress free FIFO into the egress scheduler, the VOQ manager's link RAM into its state RAM), the segmenter's chain update, the reset fanned out to 21,219 flops, and long wires across a 5.8 mm die. `repair_design` runs no timing repair, so these figures are pessimistic. The merged RTL of this round was not placed as a whole, because that run was stopped to leave memory to the CI run. Of those paths the RTL now registers the egress buffer's read data, the CRC pass's bank addresses, the VOQ manager's link RAM reads, the segmenter's buffer writes, the LCW handshake and the peer controller's cell start. Not changed: `free_lost` from the egress free FIFO macro into the scheduler, the loss timeout configuration into the resequencer's flow RAM, the transmitter's replay state into the spray choice, and the reset fanout. Alone, after placement, the ingress buffer arbiter misses setup by 3.165 ns (write data select into a macro) and the egress scheduler by 1.704 ns (`cfg_shaper_rate` through its compute stage into the grant RAM), and the large peer controller was not timed on its final RTL (-1.504 ns on commit 6b1e612). Four outputs still leave through logic after their flops against the unit rule of section 2 of the synthesis document: the transmitter's `start_wait` (about 12 gates), reassembly's `out_rd_*` (24 levels), the resequencer's `nxt_rsp_idle` (-0.91 ns after global routing) and `free_lost` (straight from the macro). The scheduler pick ports are the one named exception to the rule |
-| Large build timing | `make synth BUILD=large` ran on commit d92e96a (31,584 flop bits, 437,182 cells, 117 SRAM macros) through synthesis (43 minutes), macro placement (23 minutes) and both global placement passes (15 minutes each), and was stopped in `repair_design` to leave memory to the CI run, so the large build has no placement-stage timing. That commit differs from the release only in the transmit scheduler's strict-level mask, which was taken out again, and it has none of this round's boundary changes |
-| Layout | `make pnr` lays out each unit from the same configuration and constraints. Clean (every net routed, no DRC violation, no negative setup or hold slack at either corner): `small/credit_tbl` (commit 18d16af, 0.978 ns slow setup, and 0.11 ns when timed again with the present pick exception), `small/link_rx` (commit de8271c, 1.577 ns), `small/link_tx` (commit 8d3b4d3, the merged transmitter, 1.143 ns), and from earlier rounds `small/replay_ram`, `small/spray` (commit 3299fe3) and `small/tx_sched` (commit 3e2eb36), which were not laid out again under the present constraints. Stopped before the end: `large/tx_sched` (-0.08 ns after global routing, strict level through the pick to `deq_voq`), `small/reseq` (-0.91 ns after global routing, `nxt_rsp_idle`), `small/ebuf_arb` (global routing overflow after 16 of 30 extra iterations), and `small/seg` (2.68 ns) and `small/regs` (1.41 ns) in detailed routing with positive slack after global routing. Not laid out: `ibuf_arb`, `voq_mgr`, `egr_sched`, `peer_ctl` and `reasm` of the small build and `regs`, `egr_sched` and `peer_ctl` of the large build. Section 6.9 of the synthesis document gives the figures. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. Every registered boundary, the shaper change and the resequencer's repair came later and were not simulated at gate level |
-| Flop allocation | The small build has 24,959 flop bits on the release RTL, over the 24,000 limit, counted by Yosys in the synthesis step of `make synth BUILD=small` (340,461 cells, 86 SRAM macros), against 21,219 on commit 18d16af. The registered read data and write holding registers of the buffer arbiters add 2,165 of the 3,740 bits (ingress 1,169, egress 996), reassembly's queues and answer tracking 443, the VOQ manager's request buffers 289 and the segmenter's write register 235. The egress arbiter's answer registers (896 bits) and the RAM cores' write-back registers of both cell buffers (1,344 bits) hold the same decoded words, so one register per bank for both uses would bring the build under the limit, but that change was not made. `make synth BUILD=small` fails its report step on this count |
+| Timing not met | The whole small build of commit fffe10a (the previous release's RTL), placed and timed after `repair_design` by `make synth BUILD=small`, has -13.121 ns of setup slack at the slow corner (7,915 failing endpoints) and +2.612 ns at the fast corner, and -0.394 ns and -0.177 ns of hold before clock tree synthesis. Section 4.5 of the synthesis document gives the worst path into each unit and what this release changes on it. This release registers reassembly's read request into the egress buffer, the loss timeout into the resequencer, `free_lost` into the egress scheduler, the transmitter's `start_wait`, the scheduler pick's DWRR visit and the reset of every unit but the register file. Not changed: the peer controller's path into its entry RAM (44 levels), the segmenter's chain update (47 levels), the credit table's S2 to S3 path (47 levels), the transmitter's link state through spray's choice (45 levels), the free FIFO macro read data into its own write-back register, and the register file's counter RAM under reset. The merged RTL was synthesized (23,945 flop bits on commit afbffd3) but not placed as a whole, so it has no whole-design timing. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
+| Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
+| Layout | No unit finished `make pnr` on this release's RTL. The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. Every registered boundary, the shaper change, the resequencer's repair, the read registers of the buffer RAMs and the reset copies came later and were not simulated at gate level |
+| Flop allocation | The small build has 23,945 flop bits on commit afbffd3 (337,252 cells), within the 24,000 limit by 55 bits, counted by Yosys in the synthesis step of `make synth BUILD=small`. The release has one reset copy fewer. The buffer arbiters answer from the RAM cores' read registers, which also hold the write-back word, 1,286 bits fewer than on commit fffe10a (24,959). The egress scheduler's registered grant RAM write and configuration add 153 bits, the scheduler pick's registered visit 7, and the reset copies 20. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
-| Unreserved space after a dropped free entry | A reservation leaves at least one slot of unreserved space, which a free FIFO entry lost in both copies takes, so reservations stay within the free slots (`egr_sched_lost_free` loses two entries with 990 of 992 data slots reserved). A loss that finds the counter already at zero (after an earlier loss, or beside a reservation in its cycle, or a cell with no reservation, before any slot is freed) is still owed (up to seven) and taken later, and until then reservations can exceed the free slots by the cells owed. `top_ras_efree_unreserved_zero` waits for nothing unreserved with reserved cells to come, which no longer occurs, so it fails without placing its fault (listed), and no top-level test reaches the loss that is still owed |
-| Credit word double-bit error | `top_ded_credit_data` flips two data bits of a credit RAM count word. The error is counted and the word is used as read, as section 11.1 of the interface specification states, and no other flow loses a cell, but the last of six packets queued on that VOQ stays queued until the node is reset, with no counter at any node (`VOQ_OCC` 18, `IBUF_FREE` 974 at idle). The specification gives no bound on what a corrupt count may hold up, so this is a hang of one VOQ that no rule forbids or repairs |
-| Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt, and `top_ded_reseq_ready`, `top_ded_reseq_run_end` and the unit test `reseq_ded` pass with no cell lost. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A repair waits for a free issue slot, so under overdriven links in the unit test it waited hundreds of cycles, and no test checks the 16-cycle bound that section 8.2 states. The unit testbench's beyond-window injection (seeds 3 and 4 on commit 18d16af, seed 6 now) writes a cell over a window entry still owed to release, so its slot leaks and the owed cell is replaced, which the span rule prevents at system level. With seed 9 a 41-cell release run takes 51 cycles against the testbench's 49. The fixed seed of the suite passes |
-| Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests: `reseq_rate_half` measures 13 cycles and `reseq_rate` 15 against the 21-cycle bound, and no worst case has been derived |
+| Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (section 7.2 of the interface specification). A third take before any slot is freed leaves reservations above the free slots by the cells owed until a slot is freed, and a granted cell can then be dropped as `NO_SLOT`. Only a bound on the fault rate removes this. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written to reach a loss at zero unreserved space and no longer reach it on this design (listed) |
+| Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). The window check measures a cell from the next expected sequence, not from the oldest one still owed to release. A cell that a source sends past the window, against the span rule, can then be stored over an owed entry, which is replaced and whose slot leaks (`reseq_owed_entry`, listed, and seed 3 of `reseq_ded`). The fix needs the oldest owed start of the flow at the window check, and the unit testbench's model must allow for a release in flight |
+| Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests, and a waiting repair now goes first. Over seeds 1 to 12 `reseq_rate` measures 12 to 15 cycles and `reseq_rate_half` 12 to 16 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
-| Reassembly and output rate | With 64 interleaved flows reassembly takes 0.969 cells per cycle (`reasm_rate`, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. The registered egress buffer answers add one cycle from an empty output queue to the first beat, so the output's beats per cycle with a cell queued fell from 0.985 and 0.992 to 0.980 and 0.988 in a unit-level count that was not committed |
+| Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
 | Peer controller cell start | A control cell starts on readiness one cycle old. If the chosen peer stops being ready in exactly that cycle, a cell can start for it, possibly with no entries. No test reaches this case |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
-| Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes |
+| Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes. M23 (the strict class loop reading one bit past the class mask) is killed again, by the strict-level-0 case of `tx_sched_strict` |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
-| Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies. The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`) |
-| Formal | The proofs of the four units are bounded. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. Its SECDED RAM cores are proved, unbounded, to refine the error-free cores of those proofs, but no error is injected into a written word. In `make -C formal -j8 proofs` the resequencer `arrival` and `expiry` tasks, the VOQ proof and the egress scheduler proof took 575 to 614 s of their 1,500 s limit, more than the third that leaves room for CI load. That run checked RAM reads in the step of the read in every harness; only the resequencer proofs do so now. In the `.ci/run` of commits 494b707 and e2a4a11 the longest task was `gsf_voq_mgr.bmc` at 896 s and 1,025 s, 60% and 68% of its limit, so a heavier load could still end it on its limit. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. Their harness clears no window (`WINDOW_CLEAR` is 0), so the clear is not proved. The credit table proof passes to depth 22. With the scheduler's earlier pick rule it failed at step 21 (balance one below zero after a write of untraced source). The harness's Verilator run then found a flush clearing a balance that a pick had just seen, on three of four seeds, which is now fixed in the credit table. The VOQ lists are proved to depth 75 (9 steps of traffic) at 64 buffers (32 data), not 16, because of the count width and the free FIFO pointer wrap. The egress scheduler proof is bounded at depth 19, which ends before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The egress reach goals are still asserted in a clocked block, so each reported step is one after the event. The earlier, deeper results of every harness were asserted in clocked blocks, where the assumption that the properties held in earlier steps hid every failure, so they checked none of their properties. The proofs were not extended this round. The VOQ list harness now applies splices and flushes when the manager issues them, and every task passed on the release RTL in the `.ci/run` of commit cac512e, the longest being `gsf_voq_mgr.bmc` at 699 s of its 1,500 s limit, `gsf_reseq.reach_lost` at 677 s and the egress scheduler's proof at 588 s |
+| Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies, the ready queue also under full load (`top_ded_reseq_ready_load`). The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`). A corrupt credit count word now starts a resync of its relation, which `top_ded_credit_data` and `top_ded_credit_resync` check. A hit on the credit word's next flow sequence is used as read, and no test covers it |
+| Formal | The proofs are bounded. The VOQ lists are proved at 16 data slots (48 cells with the 32-slot control pool) to depth 61, 12 steps of traffic that include the first release, free FIFO return, flush and dequeue, with properties that a pushed slot is free and not already listed, that the free count equals the slots pushed and not popped, and that at idle the free count equals the free slots. Within that depth the free list never runs empty, which only the harness's Verilator run reaches (fill and drain at least ten times each). The egress scheduler proof ends at depth 19, before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The credit table proof at depth 22 reaches the first return, grant, balance and freeze, but not the first cell sent or any aging pass. Its harness ties the count RAM's uncorrectable flag to 0, so the credit word recovery is in no proof. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. A window clear task (`gsf_reseq.clear`, depth 132) proves that every window word is written with zero before `init_done` and that no bank is read before it, but it took 1,180 s of its 1,500 s limit once and is outside the CI list, and no proof runs traffic after a clear. No unbounded proof was found for any of the four units. Outside the CI list: `gsf_reseq.clear`, `gsf_voq_mgr.reach_empty`, `gsf_credit_tbl.reach_aging`, `gsf_reseq.reach_wrap_one` and `gsf_reseq.reach_lost_one`. The SECDED RAM cores are proved, unbounded, to refine the error-free cores of the resequencer proofs, but no error is injected into a written word, and the cores' read register option is not modelled. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. The egress reach goals are asserted in a clocked block, so each reported step is one after the event. |
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
-| File length | Eight RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,301 lines), `gsf_egr_sched.v` (996), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_reseq.v` (878), `gsf_regs.v` (861), `gsf_seg.v` (809) and `gsf_credit_tbl.v` (797). This round's boundary registers grew several of them, and none was split |
+| File length | Eleven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,353 lines), `gsf_egr_sched.v` (1,041), `gsf_reseq.v` (920), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_credit_tbl.v` (867), `gsf_regs.v` (861), `gsf_seg.v` (809), `gsf_reseq_rel.v` (744), `gsf_peer_ctl.v` (712) and `gsf_reasm_out.v` (661). None was split |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
 | CI time | `.ci/run` of commit cac512e took about 1,160 s on 8 cores, within the half-hour aim, on an otherwise idle machine. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |

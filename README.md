@@ -187,23 +187,27 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it. The simulation and coverage
-figures come from `make test` (229 tests, 228 passing and one listed as a
-known issue) and `make coverage` in the `.ci/run` of commit cac512e on a
-clean clone with an empty HOME, whose RTL and testbench are those of this
-release.
+The requirement's target is given beside it. The simulation figures come
+from `make test` in the `.ci/run` of commit aafbebe on a clean clone with
+an empty HOME (237 tests: 233 passing, three listed as known issues, and
+`top_ded_credit_resync`, which passed and has since left the list). Its
+RTL and testbench are those of this release. That run's coverage step
+failed because a line excluded from coverage was reached (Known issues,
+Coverage exclusion), and the coverage figures are those of
+`scripts/coverage.py` run again on the same run's data with that exclusion
+taken out, as in the release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
 | Flop bits, small build | at most 24,000 | 23,945 (commit afbffd3, the merged RTL before its last reset change, which takes one reset copy away) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
 | Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -13.121 ns after placement and `repair_design` on commit fffe10a, the previous release's RTL; this release's RTL was not placed as a whole | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.905 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.911 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.064 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.78% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.7% of lines (2,200 of 2,206), 98.4% of branches (1,875 of 1,906) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.5% of lines (2,174 of 2,206), 95.7% of branches (1,824 of 1,906) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,160 s for `.ci/run` of commit cac512e (mutants 1,164 s, formal 971 s, test 914 s, lint 319 s, elab 239 s, side by side, and coverage 11 s after the test) | `.ci/run` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
+| Isolation, traffic to the other egresses | at least 95% of offered | 99.758% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,270 of 2,275), 98.5% of branches (1,880 of 1,908) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.8% of lines (2,248 of 2,275), 96.0% of branches (1,832 of 1,908) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,320 s for `.ci/run` of commit aafbebe (mutants 1,306 s, formal 1,133 s, test 1,049 s, lint 394 s, elab 345 s, side by side, and coverage 13 s after the test) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -266,15 +270,16 @@ goals and cover points listed there as known misses.
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
 | Peer controller cell start | A control cell starts on readiness one cycle old. If the chosen peer stops being ready in exactly that cycle, a cell can start for it, possibly with no entries. No test reaches this case |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
+| Coverage exclusion | The default branch of the peer controller's mark state machine (`gsf_peer_mark.v` line 233) was excluded from coverage because its state register never holds codes 6 and 7 after reset. Every unit now takes its reset from a flop in `gsf_top`, so in the first simulated cycle a unit runs from its random initial state, and the `.ci/run` of commit aafbebe reached that branch in both builds. The exclusion is taken out, so the line counts as covered by that first cycle and not by any test of the state machine |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |
 | Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes. M23 (the strict class loop reading one bit past the class mask) is killed again, by the strict-level-0 case of `tx_sched_strict` |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies, the ready queue also under full load (`top_ded_reseq_ready_load`). The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`). A corrupt credit count word now starts a resync of its relation, which `top_ded_credit_data` and `top_ded_credit_resync` check. A hit on the credit word's next flow sequence is used as read, and no test covers it |
-| Formal | The proofs are bounded. The VOQ lists are proved at 16 data slots (48 cells with the 32-slot control pool) to depth 61, 12 steps of traffic that include the first release, free FIFO return, flush and dequeue, with properties that a pushed slot is free and not already listed, that the free count equals the slots pushed and not popped, and that at idle the free count equals the free slots. Within that depth the free list never runs empty, which only the harness's Verilator run reaches (fill and drain at least ten times each). The egress scheduler proof ends at depth 19, before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The credit table proof at depth 22 reaches the first return, grant, balance and freeze, but not the first cell sent or any aging pass. Its harness ties the count RAM's uncorrectable flag to 0, so the credit word recovery is in no proof. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. A window clear task (`gsf_reseq.clear`, depth 132) proves that every window word is written with zero before `init_done` and that no bank is read before it, but it took 1,180 s of its 1,500 s limit once and is outside the CI list, and no proof runs traffic after a clear. No unbounded proof was found for any of the four units. Outside the CI list: `gsf_reseq.clear`, `gsf_voq_mgr.reach_empty`, `gsf_credit_tbl.reach_aging`, `gsf_reseq.reach_wrap_one` and `gsf_reseq.reach_lost_one`. The SECDED RAM cores are proved, unbounded, to refine the error-free cores of the resequencer proofs, but no error is injected into a written word, and the cores' read register option is not modelled. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. The egress reach goals are asserted in a clocked block, so each reported step is one after the event. |
+| Formal | The proofs are bounded. The VOQ lists are proved at 16 data slots (48 cells with the 32-slot control pool) to depth 61, 12 steps of traffic that include the first release, free FIFO return, flush and dequeue, with properties that a pushed slot is free and not already listed, that the free count equals the slots pushed and not popped, and that at idle the free count equals the free slots. Within that depth the free list never runs empty, which only the harness's Verilator run reaches (fill and drain at least ten times each). The egress scheduler proof ends at depth 19, before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The credit table proof at depth 22 reaches the first return, grant, balance and freeze, but not the first cell sent or any aging pass. Its harness ties the count RAM's uncorrectable flag to 0, so the credit word recovery is in no proof. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. A window clear task (`gsf_reseq.clear`, depth 132) proves that every window word is written with zero before `init_done` and that no bank is read before it, but it took 1,180 s of its 1,500 s limit once and is outside the CI list, and no proof runs traffic after a clear. No unbounded proof was found for any of the four units. Outside the CI list: `gsf_reseq.clear`, `gsf_voq_mgr.reach_empty`, `gsf_credit_tbl.reach_aging`, `gsf_reseq.reach_wrap_one` and `gsf_reseq.reach_lost_one`. The SECDED RAM cores are proved, unbounded, to refine the error-free cores of the resequencer proofs, but no error is injected into a written word, and the cores' read register option is not modelled. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. The egress reach goals are asserted in a clocked block, so each reported step is one after the event. In the `.ci/run` of commit aafbebe every task of the CI list passed, the longest being `gsf_voq_mgr.bmc` at 840 s, more than half of its 1,500 s limit |
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
 | File length | Eleven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,353 lines), `gsf_egr_sched.v` (1,041), `gsf_reseq.v` (920), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_credit_tbl.v` (867), `gsf_regs.v` (861), `gsf_seg.v` (809), `gsf_reseq_rel.v` (744), `gsf_peer_ctl.v` (712) and `gsf_reasm_out.v` (661). None was split |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit cac512e took about 1,160 s on 8 cores, within the half-hour aim, on an otherwise idle machine. An earlier run of the same RTL beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s, most of it spent preparing the model), so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit aafbebe took about 1,320 s on 8 cores, within the half-hour aim, on a machine with nothing else running. Its longest formal task was `gsf_voq_mgr.bmc` at 840 s, more than half of its 1,500 s limit, followed by `gsf_egr_sched.bmc` (670 s), `gsf_egr_sched.reach_lost` (664 s) and `gsf_credit_tbl.bmc` (580 s). A run of the previous release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s), so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -726,6 +726,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_demand.svh"
 `include "gsf_tb_tests_recovery.svh"
 `include "gsf_tb_tests_owed.svh"
+`include "gsf_tb_tests_takes.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -821,6 +822,8 @@ module gsf_tb_top;
       "ras_efree_owed": test_ras_efree_owed();
       "ded_credit_resync": test_ded_credit_resync();
       "ded_reseq_ready_load": test_ded_reseq_ready_load();
+      "ras_efree_two_takes": test_ras_efree_takes(2);
+      "ras_efree_third_take": test_ras_efree_takes(3);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

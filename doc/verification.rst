@@ -847,6 +847,14 @@ with the scoreboard's checks.
        find their slots (listed as a known issue, the fill no longer
        reaches that state)
      - Sections 7.2, 11.3
+   * - ``top_ras_efree_two_takes``, ``top_ras_efree_third_take``
+     - Four nodes. Node 0's egress buffer is filled so that one reservation
+       leaves two unreserved slots, then two or three free FIFO entries are
+       lost in both copies before any slot is freed. After two losses every
+       granted cell finds its slot. The third loss leaves one cell owed, and
+       no reservation may be made until it is repaid (the three-loss test is
+       listed as a known issue)
+     - Sections 7.2, 7.3, 11.3
    * - ``top_ded_credit_resync``
      - Four nodes. Two data bits flipped in the credit count word of a VOQ
        with packets queued and of an idle one: the relation resyncs, every
@@ -1484,6 +1492,29 @@ table.
        resequencing space). The entry is read while cells are still to
        come. Every packet is delivered, and at idle ``EBUF_FREE`` and
        ``EBUF_UNRESERVED`` of node 0 read 991 or 992.
+   * - ``top_ras_efree_two_takes``, ``top_ras_efree_third_take``
+     - The output of node 0 is held, its shaper is off and its
+       ``LOSS_TIMEOUT`` is 4,096 cycles. Nodes 1 to 3 send 20 packets of
+       2,348 bytes (42 cells) in class 0 to node 0, which leaves 152 slots
+       free. Node 1 then sends one packet of 8,396 bytes (150 cells) in
+       class 1, whose data cells the fabric holds for 1,500 cycles, so it is
+       granted in bursts of 64, 64 and 22 cells with quiet gaps between
+       them. Both copies of the egress free FIFO entry 8 ahead of the read
+       pointer are hit before the packet is sent and in the first gap, and
+       in ``top_ras_efree_third_take`` also in the second gap. That test then
+       sends a 64-byte probe packet from node 2 in class 2 once every
+       granted cell is in. The output is released last.
+     - The reservation leaves ``EBUF_UNRESERVED`` at 2, and it reads 1 after
+       the first loss and 0 after the second and third. ``ECC_UNCORR`` of
+       the reassembly source counts each loss, and each time its cause is
+       set and ``irq`` rises. With every granted cell in, ``EBUF_FREE`` and
+       ``EBUF_UNRESERVED`` read 0. After two losses no cell is dropped as
+       ``NO_SLOT`` and the slot checker sees no fault. After three, one cell
+       is owed, and until a sequence of node 0 is declared lost
+       ``EBUF_UNRESERVED`` stays 0 and ``EBUF_FREE`` does not fall, so the
+       probe is not reserved. Every packet is delivered except, after three
+       losses, the one discarded for the owed cell. At idle ``EBUF_FREE`` is
+       short by at most the lost slots and equals ``EBUF_UNRESERVED``.
    * - ``top_shaper_port_rate_1``, ``_8``, ``_9``
      - ``SHAPER_RATE`` 0x2492 and ``SHAPER_BURST`` 1, 8 or 9 cells at node
        0, and ``LOSS_TIMEOUT`` 256 cycles there. Nodes 1 to 3 keep 24
@@ -1549,6 +1580,29 @@ run. The failing tests are listed in ``dv/known_issues.list``.
        570 free slots, 4 in receivers and 1 in windows
      - Fail
      - 32 s
+   * - ``top_ras_efree_two_takes``
+     - Run on commit f7f545a with ``make test
+       TEST_FILTER='^top_ras_efree_' JOBS=2 COVERAGE=0``. Reserved by
+       cycle 11,930 with ``EBUF_UNRESERVED`` 2. Entries 852 and 917 were
+       read by cycles 13,674 and 15,436, after which ``EBUF_UNRESERVED``
+       read 1 and 0. No ``NO_SLOT``, the 150-cell packet was delivered, and
+       990 slots were free at idle
+     - Pass
+     - 35 s
+   * - ``top_ras_efree_third_take``
+     - Same run. As above, then entry 982 was hit at cycle 16,091 with 22
+       cells held in the fabric and read by cycle 17,202. From cycle 17,170
+       to cycle 20,872 the slot checker saw one cell more reserved than the
+       free slots could hold (3,691 faults, from 19 cells against 12 free
+       slots, 4 in receivers and 2 handed off, to 1 against 0). One cell
+       was dropped as ``NO_SLOT``, sequence 149 was declared lost at cycle
+       20,873 and the 150-cell packet was discarded as ``INCOMPLETE``. Over
+       83 reads before that, ``EBUF_UNRESERVED`` and ``EBUF_FREE`` read 0.
+       Every other packet was delivered and 989 slots were free at idle.
+       The test sets ``+verilator+error+limit+100000``, so it runs on past
+       the checker's faults
+     - Fail
+     - 50 s
    * - ``top_shaper_port_rate_1``
      - 21,411 cells against 21,427.9 within 172.0 (-0.08%)
      - Pass

@@ -902,11 +902,13 @@ therefore held by a receiver that has no cell for it. The stage takes one
 slot per cycle from the free FIFO while no slot is being returned, and at
 least one in two cycles otherwise, so it refills faster than the receivers
 can start cells (one per receiver in 16 cycles). Staged slots count as free
-data slots. Because grants never exceed the free data slots, a granted data
-cell always finds a staged slot. A data cell is dropped as ``NO_SLOT`` only
-when it was sent without a grant or when it finds the hand-off full. A free
-FIFO entry lost to a double-bit error in both copies (section 11.3) takes a
-slot that no reservation holds (section 7.2). Control slots are taken from the
+data slots. While grants stay within the free data slots (section 7.2), a
+granted data cell always finds a staged slot. A data cell is dropped as
+``NO_SLOT`` only when it was sent without a grant, when it finds the
+hand-off full, or when more slots were taken without a reservation than
+section 11.3 allows. A free FIFO entry lost to a double-bit error in both
+copies (section 11.3) takes a slot that no reservation holds (section
+7.2). Control slots are taken from the
 control pool in advance, one for each receiver. A receiver reports the
 control slot it used from a register in the cycle after word 0, and the
 pool gives it the next one at least two cycles later.
@@ -2999,7 +3001,18 @@ flow's reservation. This table gives the cases that the bound covers.
 A third take needs a third entry upset in both copies, or a cell from
 before a reset of this node, before the egress frees a single slot. While
 any cell is owed no reservation is made, so the excess does not grow
-through reservations and ends with the next freed slot.
+through reservations and ends with the next freed slot. A granted cell that
+arrives during the excess and finds no staged slot is dropped as
+``NO_SLOT``. Its sequence is then declared lost by the loss timeout
+(section 8.3) and counted as ``LOST``, and its packet is discarded as
+``INCOMPLETE`` or ``HEADLESS``. The excess, the drop and the discard are
+the whole outcome, so nothing hangs and every later packet is delivered.
+
+No guard of fixed size removes this case. Cells already granted can't be
+recalled, so when every reserved cell has been granted, one lost entry more
+than the guard slots, before the first freed slot, leaves a granted cell
+without a slot. The reservation rule therefore rests on the bound of this
+section.
 
 12 Concurrency
 ==============

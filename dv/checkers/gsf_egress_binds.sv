@@ -50,9 +50,30 @@ bind gsf_reseq gsf_reseq_chk #(
     .store_wrapped   (s3_valid_reg && s3_store_reg && (s3_seq_reg < s3_next_seq_reg)),
     .repair_due      (u_rel.repair_busy_reg || (u_rel.settled && (u_rel.orphan_reg != '0))),
     .repair_done     (u_rel.repair_push || u_rel.repair_drop),
+    .win_write       (u_rel.win_we),
+    .win_write_flow  (u_rel.win_flow),
+    .win_write_index (u_rel.win_index),
+    .win_read        (u_rel.step_read),
+    .win_read_flow   (u_rel.run_flow_reg),
+    .win_read_index  (u_rel.run_seq_reg[5:0]),
+    .flow_let_go     (u_rel.repair_drop),
+    .let_go_flow     (u_rel.repair_flow_reg),
+    .owed_clash      (s2_valid_reg && s2_arrive_op && !s2_foreign_reg && s2_owed_clash),
     .ecc_corr        (ecc_corr),
     .ecc_uncorr      (ecc_uncorr),
     .ecc_repair      (ecc_repair)
+);
+
+bind gsf_reseq_rel gsf_fifo_chk #(
+    .DEPTH(STAGE_DEPTH)
+) u_gsf_reseq_stage_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (stage_push),
+    .full (stage_full),
+    .pop  (stage_pop),
+    .empty(stage_empty),
+    .count(stage_count)
 );
 
 bind gsf_ebuf_arb gsf_ebuf_arb_chk #(

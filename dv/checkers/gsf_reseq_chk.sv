@@ -51,6 +51,15 @@ module gsf_reseq_chk #(
     input logic                          store_wrapped,
     input logic                          repair_due,
     input logic                          repair_done,
+    input logic                          win_write,
+    input logic [            FLOW_W-1:0] win_write_flow,
+    input logic [                   5:0] win_write_index,
+    input logic                          win_read,
+    input logic [            FLOW_W-1:0] win_read_flow,
+    input logic [                   5:0] win_read_index,
+    input logic                          flow_let_go,
+    input logic [            FLOW_W-1:0] let_go_flow,
+    input logic                          owed_clash,
     input logic                          ecc_corr,
     input logic                          ecc_uncorr,
     input logic                          ecc_repair
@@ -272,6 +281,33 @@ module gsf_reseq_chk #(
 
   repair_made :
   cover property (@(posedge clk) disable iff (!rst_n) repair_done);
+
+  // ----------------------------------------------------------------------------
+  // Window entries owed to a release
+  // ----------------------------------------------------------------------------
+  // An entry is held from its write until a release run reads it. A write
+  // to a held entry would replace a cell still owed. A flow let go after
+  // its run start was lost keeps its entries, which leak, so they are
+  // forgotten here.
+  logic [63:0] held[FLOWS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < FLOWS; flow++) held[flow] <= '0;
+    end else begin
+      if (win_read) held[win_read_flow][win_read_index] <= 1'b0;
+      if (win_write) held[win_write_flow][win_write_index] <= 1'b1;
+      if (flow_let_go) held[let_go_flow] <= '0;
+    end
+  end
+
+  no_owed_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_write |-> !held[win_write_flow][win_write_index])
+  else $error("gsf_reseq_chk: flow %0d entry %0d written while owed", win_write_flow, win_write_index);
+
+  owed_entry_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) owed_clash);
 
   // ----------------------------------------------------------------------------
   // Resync of the next expected sequence

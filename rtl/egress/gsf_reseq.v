@@ -204,6 +204,7 @@ module gsf_reseq #(
   reg                s2_foreign_reg;
   reg  [   FS_W-1:0] s2_word_reg;
   reg                s2_late_reg;
+  reg                s2_far_reg;
 
   reg                s3_valid_reg;
   reg  [ FLOW_W-1:0] s3_flow_reg;
@@ -432,6 +433,7 @@ module gsf_reseq #(
   wire port_turn = (|turn_link_reg) || turn_seta_reg || turn_arm_reg || turn_next_reg;
   wire issue_open = rel_init_done && !s4_write;
   wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
+  wire rel_repair_soon;
   wire repair_valid;
   wire [FLOW_W-1:0] repair_flow;
   wire repair_clash = s1_valid_reg && (repair_flow == s1_flow_reg);
@@ -500,7 +502,7 @@ module gsf_reseq #(
   wire repair_next = open_next && repair_valid && !issue_repair &&
                      !(issue && (repair_flow == s0_flow));
 
-  wire link_open = arrive_open && !repair_next;
+  wire link_open = arrive_open && !repair_next && !rel_repair_soon;
 
   assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{link_open}};
 
@@ -628,6 +630,19 @@ module gsf_reseq #(
     end
   end
 
+  // An arrival is measured from the oldest sequence still owed to its flow,
+  // so that it never takes a window entry that a release has yet to read.
+  // Runs already pushed are searched in u_rel. The runs of the operations
+  // now in S3 and S4 are younger and are pushed before this one stores.
+  wire rel_owed_hit;
+  wire rel_owed_far;
+  wire s1_owed_s4 = s4_valid_reg && s4_run_reg && (s4_flow_reg == s1_flow_reg);
+  wire s1_owed_s3 = s3_valid_reg && (s3_release_reg || (s3_expire_reg && s3_reach_reg) ||
+                                     s3_repair_reg) && (s3_flow_reg == s1_flow_reg);
+  wire s1_far = rel_owed_hit ? rel_owed_far :
+                s1_owed_s4 ? ((s1_seq_reg - s4_first_reg) >= WINDOW) :
+                s1_owed_s3 && ((s1_seq_reg - s3_next_seq_reg) >= WINDOW);
+
   always @(posedge clk) begin
     if (issue) begin
       s1_op_reg      <= s0_op;
@@ -644,6 +659,7 @@ module gsf_reseq #(
       s2_foreign_reg <= s1_foreign_reg;
       s2_word_reg    <= s1_from_s4 ? s4_word_reg : fs_rdata;
       s2_late_reg    <= s1_from_s3;
+      s2_far_reg     <= s1_far;
     end
   end
 
@@ -671,6 +687,10 @@ module gsf_reseq #(
   wire s2_reach = !s2_in_order && !s2_behind;
   wire [TAIL_W-1:0] s2_hit = {{(TAIL_W - 1) {1'b0}}, 1'b1} << s2_dist[WIN_W-1:0];
   wire s2_present = |({s2_map, 1'b0} & s2_hit);
+
+  // A cell that would take the entry of one still owed to a release run
+  // is beyond the window as well
+  wire s2_owed_clash = s2_far_reg && (s2_in_order || (s2_ahead && !s2_present));
 
   // Span tail: map bits from the first sequence the span can end on. An
   // in-order cell starts the span at itself, a reaching expiry at the timer
@@ -705,12 +725,12 @@ module gsf_reseq #(
       s3_next_seq_reg <= s2_next;
       s3_armed_reg <= s2_armed;
       s3_tseq_reg <= s2_tseq;
-      s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order;
-      s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present;
+      s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order && !s2_far_reg;
+      s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present && !s2_far_reg;
       s3_dup_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && s2_present;
       s3_stale_reg <= s2_arrive_op && !s2_foreign_reg && !s2_in_order && s2_behind;
       s3_beyond_reg   <= s2_arrive_op && (s2_foreign_reg || (!s2_in_order && !s2_behind &&
-                                                             !s2_ahead));
+                                                             !s2_ahead) || s2_owed_clash);
       s3_expire_reg <= s2_expire_op;
       s3_reach_reg <= s2_reach;
       s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
@@ -857,6 +877,14 @@ module gsf_reseq #(
       .mask_data    ({s2_map, 1'b0}),
       .probe_flow   (seta_flow),
       .probe_queued (rel_queued),
+      .start_read   (issue_arrive),
+      .start_flow   (s0_flow),
+      .owed_check   (s1_arrive),
+      .owed_flow    (s1_flow_reg),
+      .owed_seq     (s1_seq_reg),
+      .owed_hit     (rel_owed_hit),
+      .owed_far     (rel_owed_far),
+      .repair_soon  (rel_repair_soon),
       .repair_valid (repair_valid),
       .repair_taken (issue_repair),
       .repair_flow  (repair_flow),

@@ -28,7 +28,17 @@ module gsf_reseq_rel #(
     input  wire [FLOW_W-1:0] probe_flow,
     output wire              probe_queued,
 
+    // Oldest sequence owed to the flow of an arrival
+    input  wire                   start_read,
+    input  wire [     FLOW_W-1:0] start_flow,
+    input  wire                   owed_check,
+    input  wire [     FLOW_W-1:0] owed_flow,
+    input  wire [`GSF_FSEQ_W-1:0] owed_seq,
+    output wire                   owed_hit,
+    output wire                   owed_far,
+
     // Flow to queue again after a lost queue word or run end
+    output wire              repair_soon,
     output wire              repair_valid,
     input  wire              repair_taken,
     output wire [FLOW_W-1:0] repair_flow,
@@ -79,11 +89,13 @@ module gsf_reseq_rel #(
   localparam STAGED_W = FLOW_W + 2 * SEQ_W;
   localparam STAGE_DEPTH = 3;
   localparam STAGE_CW = $clog2(STAGE_DEPTH + 1);
+  localparam QUEUE_W = STAGE_DEPTH * STAGED_W;
   localparam CLAIM_W = STAGE_CW + 1;
   localparam OUT_DEPTH = 4;
   localparam OUT_CW = $clog2(OUT_DEPTH + 1);
 
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
+  localparam [SEQ_W-1:0] WINDOW_SPAN = `GSF_WINDOW;
   localparam [LEN_W-1:0] LEN_ONE = 1;
   localparam [CLAIM_W-1:0] STAGE_LIMIT = STAGE_DEPTH;
   localparam INIT_W = FLOW_W + ROW_W;
@@ -105,6 +117,15 @@ module gsf_reseq_rel #(
       for (index = 0; index < FLOWS; index = index + 1) begin
         index_mask[index] = ((index >> index_bit) & 1) != 0;
       end
+    end
+  endfunction
+
+  // A sequence 64 or more past a start, so its window entry may still be owed
+  function far_from;
+    input [SEQ_W-1:0] seq;
+    input [SEQ_W-1:0] start;
+    begin
+      far_from = (seq - start) >= WINDOW_SPAN;
     end
   endfunction
 
@@ -256,22 +277,24 @@ module gsf_reseq_rel #(
   end
 
   // The start of every entry is also kept by flow, to queue the flow again
-  // when its entry is lost
+  // when its entry is lost and to measure arrivals from it. A repair run
+  // queues the start it read from here, so it leaves the word as it is and
+  // never meets an arrival's read of the same word.
   gsf_ram_mirror_2p #(
       .DEPTH (FLOWS),
       .DATA_W(SEQ_W)
   ) u_start_ram (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_req       (repair_read_reg),
-      .rd_addr      (repair_flow_reg),
+      .rd_req       (repair_read_reg || start_read),
+      .rd_addr      (repair_read_reg ? repair_flow_reg : start_flow),
       .rvalid       (start_rvalid),
       .rdata        (start_rdata),
       .rd_err_corr  (start_rd_corr),
       .rd_err_uncorr(start_rd_uncorr),
-      .wr_req       (init_busy || enqueue),
+      .wr_req       (init_busy || (enqueue && !run_repair)),
       .wr_addr      (init_busy ? init_flow : push_flow),
-      .wr_data      (init_busy ? {SEQ_W{1'b0}} : enqueue_start),
+      .wr_data      (init_busy ? {SEQ_W{1'b0}} : push_first),
       .scrub_en     (scrub_on),
       .err_corr     (start_err_corr),
       .err_uncorr   (start_err_uncorr),
@@ -381,11 +404,12 @@ module gsf_reseq_rel #(
   wire [ FLOWS-1:0] orphan_first = lowest_set(orphan_reg);
   wire              repair_pick = settled && !repair_busy_reg && (orphan_reg != {FLOWS{1'b0}});
   wire              repair_push = run_push && run_repair;
-  wire              start_good = start_rvalid && !start_rd_uncorr;
+  wire              repair_data = start_rvalid && !owed_check;
+  wire              start_good = repair_data && !start_rd_uncorr;
 
   // A start lost as well leaves nothing to release from, so the flow is
   // let go and its owed cells stay in the window
-  assign repair_drop = start_rvalid && start_rd_uncorr;
+  assign repair_drop = repair_data && start_rd_uncorr;
 
   genvar index_bit;
   generate
@@ -462,6 +486,9 @@ module gsf_reseq_rel #(
     end
   end
 
+  // The start RAM read of a repair takes the arrivals' port in the cycle
+  // after its pick, so no link is given that cycle
+  assign repair_soon  = repair_pick;
   assign repair_valid = repair_valid_reg;
   assign repair_flow  = repair_flow_reg;
 
@@ -485,20 +512,50 @@ module gsf_reseq_rel #(
   wire                stage_pop = run_take && !stage_empty;
   wire                stage_push = load_keep && !(run_take && stage_empty);
 
-  gsf_fifo #(
-      .WIDTH(STAGED_W),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (stage_push),
-      .push_data(load_run),
-      .full     (stage_full),
-      .pop      (stage_pop),
-      .pop_data (stage_head),
-      .empty    (stage_empty),
-      .count    (stage_count)
-  );
+  // Staged runs move down one entry on a pop, so entry 0 is the oldest
+  reg  [STAGE_CW-1:0] stage_count_reg;
+  wire [STAGE_CW-1:0] stage_fill = stage_count_reg - {{(STAGE_CW - 1) {1'b0}}, stage_pop};
+  wire [ QUEUE_W-1:0] stage_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_count_reg <= {STAGE_CW{1'b0}};
+    end else if (stage_push && !stage_pop) begin
+      stage_count_reg <= stage_count_reg + 1'b1;
+    end else if (stage_pop && !stage_push) begin
+      stage_count_reg <= stage_count_reg - 1'b1;
+    end
+  end
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < STAGE_DEPTH; entry = entry + 1) begin : g_stage
+      localparam [STAGE_CW-1:0] PLACE = entry;
+      reg  [STAGED_W-1:0] run_reg;
+      wire [STAGED_W-1:0] above;
+
+      if (entry + 1 < STAGE_DEPTH) begin : g_above
+        assign above = stage_data[(entry+1)*STAGED_W+:STAGED_W];
+      end else begin : g_top
+        assign above = run_reg;
+      end
+
+      always @(posedge clk) begin
+        if (stage_push && (stage_fill == PLACE)) begin
+          run_reg <= load_run;
+        end else if (stage_pop) begin
+          run_reg <= above;
+        end
+      end
+
+      assign stage_data[entry*STAGED_W+:STAGED_W] = run_reg;
+    end
+  endgenerate
+
+  assign stage_empty = (stage_count_reg == {STAGE_CW{1'b0}});
+  assign stage_full  = (stage_count_reg == STAGE_LIMIT[STAGE_CW-1:0]);
+  assign stage_count = stage_count_reg;
+  assign stage_head  = stage_data[STAGED_W-1:0];
 
   // Runs between the ready queue and the stage FIFO are counted so that the
   // RAM reads, which can't wait, always find a place. A run taken in this
@@ -510,7 +567,53 @@ module gsf_reseq_rel #(
       {1'b0, stage_count};
   assign ready_pop = (ready_count_reg != {(FLOW_W + 1) {1'b0}}) && (stage_claim < STAGE_LIMIT);
 
-  wire [STAGED_W-1:0] take_run = stage_empty ? load_run : stage_head;
+  wire [   STAGED_W-1:0] take_run = stage_empty ? load_run : stage_head;
+
+  // ----------------------------------------------------------------------------
+  // Oldest owed sequence
+  // ----------------------------------------------------------------------------
+  // Runs of one flow are released in the order they were pushed, so the
+  // oldest sequence still owed to it is the cursor of the run being read,
+  // else the start of its first staged run, the loaded run or the queue
+  // word. The queue word's start was read from the start RAM with the
+  // arrival's issue, and a queue word stays marked until its pick, so no
+  // entry on its way is missed. A start that fails in both copies counts
+  // as far.
+  wire [STAGE_DEPTH-1:0] stage_owes;
+  wire [STAGE_DEPTH-1:0] stage_far;
+  wire                   run_owes = run_valid_reg && (run_flow_reg == owed_flow);
+  wire                   load_owes = load_valid_reg && (load_flow_reg == owed_flow);
+  wire                   queue_owes = queued_reg[owed_flow];
+  wire                   run_far = far_from(owed_seq, run_seq_reg);
+  wire                   load_far = far_from(owed_seq, load_start_reg);
+  wire                   queue_far = start_rd_uncorr || far_from(owed_seq, start_rdata);
+
+  generate
+    for (entry = 0; entry < STAGE_DEPTH; entry = entry + 1) begin : g_stage_owed
+      localparam [STAGE_CW-1:0] PLACE = entry;
+      wire [FLOW_W-1:0] staged_flow = stage_data[entry*STAGED_W+:FLOW_W];
+      wire [ SEQ_W-1:0] staged_start = stage_data[entry*STAGED_W+FLOW_W+:SEQ_W];
+
+      assign stage_owes[entry] = (stage_count_reg > PLACE) && (staged_flow == owed_flow);
+      assign stage_far[entry]  = far_from(owed_seq, staged_start);
+    end
+  endgenerate
+
+  reg stage_first_far;
+
+  always @(*) begin : p_stage_first
+    integer index;
+    stage_first_far = 1'b0;
+    for (index = STAGE_DEPTH - 1; index >= 0; index = index - 1) begin
+      if (stage_owes[index]) begin
+        stage_first_far = stage_far[index];
+      end
+    end
+  end
+
+  assign owed_hit = run_owes || (|stage_owes) || load_owes || queue_owes;
+  assign owed_far = run_owes ? run_far : (|stage_owes) ? stage_first_far :
+                    load_owes ? load_far : queue_far;
 
   // ----------------------------------------------------------------------------
   // Lossy run

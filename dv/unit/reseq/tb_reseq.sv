@@ -133,9 +133,37 @@ module tb_reseq;
   int             seen_stale;
   int             seen_beyond;
   int             seen_lost;
+  int             count_clash;
+  int             count_clash_dropped;
   int             failures;
   int             cycle;
   int             lost_not_before;
+
+  // Requests taken, in the order their outcomes come back
+  typedef enum int {
+    OP_CELL,
+    OP_QUERY,
+    OP_SET
+  } op_kind_t;
+
+  typedef enum int {
+    OUT_TAKEN,
+    OUT_DUPLICATE,
+    OUT_STALE,
+    OUT_BEYOND
+  } outcome_t;
+
+  typedef struct {
+    op_kind_t kind;
+    int       flow;
+    int       seq;
+    int       slot;
+    bit       foreign;
+    int       released_at;
+    bit       check_idle;
+  } op_t;
+
+  op_t ops[$];
 
   // Generator
   int             gen_next        [FLOWS];
@@ -151,47 +179,71 @@ module tb_reseq;
   int             run_last;
   bit             idle_check;
   int             slot_counter;
-  int             nxt_expect_seq  [    $];
-  bit             nxt_check_idle  [    $];
-  bit             nxt_expect_idle [    $];
 
   task automatic fail(input string message);
     failures++;
     if (failures <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  // Classify one arrival as the design must, in handshake order
-  task automatic model_arrive(input int flow, input int seq11, input int slot);
+  // Classify one arrival as the design must, in handshake order. A cell
+  // that would take the window entry of a cell not yet released at the port
+  // can be stored or dropped as beyond, depending on how far the release
+  // has read, so the outcome seen decides.
+  task automatic model_arrive(input int flow, input int seq11, input int slot, input int owed,
+                              input outcome_t outcome);
     int distance;
     int seq;
+    outcome_t expected;
     distance = (seq11 - model_next[flow]) & (SEQ_MOD - 1);
-    if (distance == 0) begin
-      accepted[flow]++;
-      expect_slot[flow].push_back(slot);
-      model_next[flow]++;
-      while (stored_slot[flow].exists(
-          model_next[flow]
-      )) begin
-        expect_slot[flow].push_back(stored_slot[flow][model_next[flow]]);
-        stored_slot[flow].delete(model_next[flow]);
-        model_next[flow]++;
-      end
-    end else if (distance >= SEQ_MOD / 2) begin
-      count_stale++;
-      free_expect[slot]++;
-    end else if (distance >= WINDOW) begin
-      count_beyond++;
-      free_expect[slot]++;
-    end else begin
-      seq = model_next[flow] + distance;
-      if (stored_slot[flow].exists(seq)) begin
-        count_dup++;
-        free_expect[slot]++;
-      end else begin
-        accepted[flow]++;
-        stored_slot[flow][seq] = slot;
+    seq      = model_next[flow] + distance;
+    if (distance == 0) expected = OUT_TAKEN;
+    else if (distance >= SEQ_MOD / 2) expected = OUT_STALE;
+    else if (distance >= WINDOW) expected = OUT_BEYOND;
+    else if (stored_slot[flow].exists(seq)) expected = OUT_DUPLICATE;
+    else expected = OUT_TAKEN;
+
+    if ((expected == OUT_TAKEN) && (distance + owed >= WINDOW)) begin
+      count_clash++;
+      if (outcome == OUT_BEYOND) begin
+        count_clash_dropped++;
+        expected = OUT_BEYOND;
       end
     end
+    if (outcome != expected) begin
+      fail($sformatf("flow %0d sequence %0d slot %0d: outcome %s, expected %s", flow, seq11, slot,
+                     outcome.name(), expected.name()));
+    end
+
+    case (expected)
+      OUT_STALE: begin
+        count_stale++;
+        free_expect[slot]++;
+      end
+      OUT_BEYOND: begin
+        count_beyond++;
+        free_expect[slot]++;
+      end
+      OUT_DUPLICATE: begin
+        count_dup++;
+        free_expect[slot]++;
+      end
+      default: begin
+        accepted[flow]++;
+        if (distance != 0) begin
+          stored_slot[flow][seq] = slot;
+        end else begin
+          expect_slot[flow].push_back(slot);
+          model_next[flow]++;
+          while (stored_slot[flow].exists(
+              model_next[flow]
+          )) begin
+            expect_slot[flow].push_back(stored_slot[flow][model_next[flow]]);
+            stored_slot[flow].delete(model_next[flow]);
+            model_next[flow]++;
+          end
+        end
+      end
+    endcase
   endtask
 
   // Check one released cell against the model
@@ -330,14 +382,52 @@ module tb_reseq;
     if (rst_n) begin
       cycle <= cycle + 1;
 
+      // Outcome of the oldest arrival or query still open. The model
+      // follows the outcomes, so a request is classified on the state left
+      // by every request taken before it.
+      if ((acct_valid && !acct_lost) || ev_duplicate || ev_stale || ev_beyond || nxt_rsp_valid) begin
+        op_t      op;
+        outcome_t outcome;
+        if (ev_duplicate) outcome = OUT_DUPLICATE;
+        else if (ev_stale) outcome = OUT_STALE;
+        else if (ev_beyond) outcome = OUT_BEYOND;
+        else outcome = OUT_TAKEN;
+        if (ops.size() == 0) begin
+          fail("outcome without a request");
+        end else begin
+          op = ops.pop_front();
+          if (nxt_rsp_valid) begin
+            if (op.kind != OP_QUERY) begin
+              fail("next response without a request");
+            end else begin
+              if (int'(nxt_rsp_seq) != (model_next[op.flow] & (SEQ_MOD - 1))) begin
+                fail($sformatf("next sequence %0d, expected %0d", nxt_rsp_seq,
+                               model_next[op.flow] & (SEQ_MOD - 1)));
+              end
+              if (op.check_idle && (nxt_rsp_idle != (stored_slot[op.flow].num() == 0))) begin
+                fail($sformatf("idle flag %0d for flow %0d, expected %0d", nxt_rsp_idle, op.flow,
+                               stored_slot[op.flow].num() == 0));
+              end
+            end
+          end else if (op.kind != OP_CELL) begin
+            fail("arrival outcome in place of a next response");
+          end else if (op.foreign) begin
+            if (outcome != OUT_BEYOND) fail("cell of a foreign flow not dropped as beyond");
+            count_beyond++;
+            free_expect[op.slot]++;
+          end else begin
+            model_arrive(op.flow, op.seq, op.slot,
+                         expect_slot[op.flow].size() + released[op.flow] - op.released_at,
+                         outcome);
+          end
+        end
+      end
+
       for (int link = 0; link < LINKS; link++) begin
         if (s_data_valid[link] && s_data_ready[link]) begin
-          if (link_foreign[link]) begin
-            count_beyond++;
-            free_expect[link_slot[link]]++;
-          end else begin
-            model_arrive(link_flow[link], link_seq[link], link_slot[link]);
-          end
+          ops.push_back('{OP_CELL, link_flow[link], link_seq[link], link_slot[link],
+                          link_foreign[link], link_foreign[link] ? 0 : released[link_flow[link]],
+                          1'b0});
           s_data_valid[link] <= 1'b0;
         end
       end
@@ -370,35 +460,21 @@ module tb_reseq;
       if (ev_lost) seen_lost++;
 
       if (nxt_req_valid && nxt_req_ready) begin
-        nxt_expect_seq.push_back(model_next[nxt_req_flow] & (SEQ_MOD - 1));
-        nxt_expect_idle.push_back(stored_slot[nxt_req_flow].num() == 0);
-        nxt_check_idle.push_back(idle_check);
+        ops.push_back('{OP_QUERY, int'(nxt_req_flow), 0, 0, 1'b0, 0, idle_check});
         nxt_req_valid <= 1'b0;
-      end
-      if (nxt_rsp_valid) begin
-        if (nxt_expect_seq.size() == 0) begin
-          fail("next response without a request");
-        end else begin
-          if (int'(nxt_rsp_seq) != nxt_expect_seq[0]) begin
-            fail($sformatf("next sequence %0d, expected %0d", nxt_rsp_seq, nxt_expect_seq[0]));
-          end
-          if (nxt_check_idle[0] && (nxt_rsp_idle != nxt_expect_idle[0])) begin
-            fail($sformatf(
-                 "idle flag %0d for flow %0d, expected %0d",
-                 nxt_rsp_idle,
-                 u_dut.s4_flow_reg,
-                 nxt_expect_idle[0]
-                 ));
-          end
-          void'(nxt_expect_seq.pop_front());
-          void'(nxt_expect_idle.pop_front());
-          void'(nxt_check_idle.pop_front());
-        end
       end
       if (arm_valid && arm_ready) arm_valid <= 1'b0;
       if (seta_valid && seta_ready) begin
-        model_next[seta_flow] += (int'(seta_seq) - model_next[seta_flow]) & (SEQ_MOD - 1);
+        ops.push_back('{OP_SET, int'(seta_flow), int'(seta_seq), 0, 1'b0, 0, 1'b0});
         seta_valid <= 1'b0;
+      end
+
+      // A set has no outcome and takes effect once every request before it
+      // has been classified
+      while ((ops.size() != 0) && (ops[0].kind == OP_SET)) begin
+        op_t op;
+        op = ops.pop_front();
+        model_next[op.flow] += (op.seq - model_next[op.flow]) & (SEQ_MOD - 1);
       end
 
       // New cells on free links
@@ -441,16 +517,27 @@ module tb_reseq;
       pending_age[flow].delete();
     end
     free_expect.delete();
-    nxt_expect_seq.delete();
-    nxt_expect_idle.delete();
-    nxt_check_idle.delete();
+    ops.delete();
     count_dup    = 0;
     count_stale  = 0;
     count_beyond = 0;
+    count_clash  = 0;
+    count_clash_dropped = 0;
     seen_dup     = 0;
     seen_stale   = 0;
     seen_beyond  = 0;
     seen_lost    = 0;
+  endtask
+
+  // Outcomes come back a few cycles after their requests are taken
+  task automatic settle();
+    int waited;
+    waited = 0;
+    while ((ops.size() != 0) && (waited < 100)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ops.size() != 0) fail("outcomes not back within 100 cycles");
   endtask
 
   task automatic drain(input int cycles);
@@ -599,6 +686,7 @@ module tb_reseq;
         send_one(flow, order[pick]);
         order.delete(pick);
       end
+      settle();
       if (model_next[flow] != base + 60) fail($sformatf("flow %0d run incomplete", flow));
     end
     // Timers armed by the reordered cells run out before the flows are idle
@@ -627,7 +715,7 @@ module tb_reseq;
     if (seen_lost != lost_expect) begin
       fail($sformatf("lost events %0d, expected %0d", seen_lost, lost_expect));
     end
-    if (nxt_expect_seq.size() != 0) fail("next responses missing");
+    if (ops.size() != 0) fail($sformatf("%0d outcomes missing", ops.size()));
   endtask
 
   // ----------------------------------------------------------------------------
@@ -688,6 +776,8 @@ module tb_reseq;
     for (int flow = 0; flow < 16; flow ++) query(flow, 1'b0);
     $display("tb_reseq: %0d words hit, %0d queue words and %0d run ends found", ded_flips,
              ded_ready_found, ded_end_found);
+    $display("tb_reseq: %0d cells on an owed entry, %0d of them dropped", count_clash,
+             count_clash_dropped);
     if (ded_ready_found < 20) fail($sformatf("only %0d queue words found", ded_ready_found));
     if (ded_end_found < 5) fail($sformatf("only %0d run ends found", ded_end_found));
   endtask
@@ -714,6 +804,8 @@ module tb_reseq;
     count_dup       = 0;
     count_stale     = 0;
     count_beyond    = 0;
+    count_clash     = 0;
+    count_clash_dropped = 0;
     seen_dup        = 0;
     seen_stale      = 0;
     seen_beyond     = 0;
@@ -928,12 +1020,14 @@ module tb_reseq;
     if (seen_lost != 207) fail($sformatf("lost events %0d, expected 207", seen_lost));
     if (count_dup == 0 || count_stale == 0 || count_beyond == 0) fail("an error case was not hit");
     if (wraps < 4) fail($sformatf("only %0d sequence wraps", wraps));
-    if (nxt_expect_seq.size() != 0) fail("next responses missing");
+    if (ops.size() != 0) fail($sformatf("%0d outcomes missing", ops.size()));
 
     total = 0;
     for (int flow = 0; flow < FLOWS; flow ++) total += released[flow];
     $display("tb_reseq: %0d cells released, %0d wraps, dup %0d stale %0d beyond %0d lost %0d",
              total, wraps, count_dup, count_stale, count_beyond, seen_lost);
+    $display("tb_reseq: %0d cells on an owed entry, %0d of them dropped", count_clash,
+             count_clash_dropped);
     if (failures == 0) $display("TEST PASS tb_reseq");
     else $display("TEST FAIL tb_reseq: %0d check(s) failed", failures);
     $finish;

@@ -13,6 +13,7 @@ rtl/common/gsf_ram_1p.v
 rtl/common/gsf_ram_mirror_2p.v
 rtl/common/gsf_fifo.v
 rtl/common/gsf_rr_arb.v
+rtl/egress/gsf_reseq_timer.v
 rtl/egress/gsf_reseq_rel.v
 rtl/egress/gsf_reseq.v
 dv/checkers/gsf_fifo_chk.sv

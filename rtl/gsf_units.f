@@ -18,6 +18,7 @@ rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
 rtl/link/gsf_link_rx.v
 rtl/egress/gsf_ebuf_arb.v
+rtl/egress/gsf_reseq_timer.v
 rtl/egress/gsf_reseq_rel.v
 rtl/egress/gsf_reseq.v
 rtl/egress/gsf_reasm_crc.v

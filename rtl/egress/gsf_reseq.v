@@ -107,10 +107,6 @@ module gsf_reseq #(
   localparam [OP_W-1:0] OP_SETA = 3'd4;
   localparam [OP_W-1:0] OP_REPAIR = 3'd5;
 
-  // Loss timer entry {flow, arm time}
-  localparam TIME_W = 16;
-  localparam TM_W = FLOW_W + TIME_W;
-
   // Release run {lossy, length, first sequence, flow}. An expiry can span
   // up to 1,023 sequences.
   localparam LEN_W = 10;
@@ -170,19 +166,6 @@ module gsf_reseq #(
   wire              scrub_on = scrub_en && rel_init_done;
 
   assign init_done = rel_init_done;
-
-  // ----------------------------------------------------------------------------
-  // Free-running time
-  // ----------------------------------------------------------------------------
-  reg [TIME_W-1:0] now_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      now_reg <= {TIME_W{1'b0}};
-    end else begin
-      now_reg <= now_reg + 1'b1;
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Pipeline registers
@@ -281,96 +264,33 @@ module gsf_reseq #(
   assign free_valid = !drop_empty;
 
   // ----------------------------------------------------------------------------
-  // Loss timer FIFO
+  // Loss timers
   // ----------------------------------------------------------------------------
-  wire tm_push = s4_valid_reg && s4_timer_reg;
-  reg [FLOW_W:0] tm_count_reg;
-  reg [FLOW_W-1:0] tm_wr_reg;
-  reg [FLOW_W-1:0] tm_rd_reg;
-  reg tm_fetch_reg;
-  reg tm_head_valid_reg;
-  reg [TM_W-1:0] tm_head_reg;
-  wire tm_pop;
+  wire              tm_push = s4_valid_reg && s4_timer_reg;
+  wire              tm_pop;
+  wire              tm_expired;
+  wire [FLOW_W-1:0] tm_head_flow;
+  wire              tm_err_corr;
+  wire              tm_err_uncorr;
 
-  wire tm_fetch = !tm_push && !tm_head_valid_reg && !tm_fetch_reg && (tm_count_reg != 0);
-  wire tm_rvalid;
-  wire [TM_W-1:0] tm_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire tm_rd_corr;
-  wire tm_rd_uncorr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire tm_err_corr;
-  wire tm_err_uncorr;
-
-  gsf_ram_1p #(
-      .DEPTH (FLOWS),
-      .DATA_W(TM_W)
-  ) u_timer_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (!rel_init_done || tm_push || tm_fetch),
-      .we           (!rel_init_done || tm_push),
-      .addr         (!rel_init_done ? init_flow : tm_push ? tm_wr_reg : tm_rd_reg),
-      .wdata        (!rel_init_done ? {TM_W{1'b0}} : {s4_flow_reg, now_reg}),
-      .rvalid       (tm_rvalid),
-      .rdata        (tm_rdata),
-      .rd_err_corr  (tm_rd_corr),
-      .rd_err_uncorr(tm_rd_uncorr),
-      .scrub_en     (scrub_on),
-      .err_corr     (tm_err_corr),
-      .err_uncorr   (tm_err_uncorr)
+  gsf_reseq_timer #(
+      .FLOWS (FLOWS),
+      .FLOW_W(FLOW_W)
+  ) u_timer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_busy       (!rel_init_done),
+      .init_flow       (init_flow),
+      .scrub_en        (scrub_on),
+      .cfg_loss_timeout(cfg_loss_timeout),
+      .push            (tm_push),
+      .push_flow       (s4_flow_reg),
+      .pop             (tm_pop),
+      .expired         (tm_expired),
+      .head_flow       (tm_head_flow),
+      .ecc_corr        (tm_err_corr),
+      .ecc_uncorr      (tm_err_uncorr)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tm_count_reg      <= {(FLOW_W + 1) {1'b0}};
-      tm_wr_reg         <= {FLOW_W{1'b0}};
-      tm_rd_reg         <= {FLOW_W{1'b0}};
-      tm_fetch_reg      <= 1'b0;
-      tm_head_valid_reg <= 1'b0;
-    end else begin
-      tm_fetch_reg <= tm_fetch;
-      if (tm_push) begin
-        tm_wr_reg <= tm_wr_reg + 1'b1;
-      end
-      if (tm_fetch) begin
-        tm_rd_reg <= tm_rd_reg + 1'b1;
-      end
-      if (tm_push && !tm_fetch) begin
-        tm_count_reg <= tm_count_reg + 1'b1;
-      end else if (tm_fetch && !tm_push) begin
-        tm_count_reg <= tm_count_reg - 1'b1;
-      end
-      if (tm_rvalid) begin
-        tm_head_valid_reg <= 1'b1;
-      end else if (tm_pop) begin
-        tm_head_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tm_rvalid) begin
-      tm_head_reg <= tm_rdata;
-    end
-  end
-
-  wire [TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
-  wire [FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
-
-  // The loss timeout is registered here because it comes from the register
-  // file across the die and steers the issue choice and the flow state RAM
-  reg  [TIME_W-1:0] loss_timeout_reg;
-  wire [TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
-  wire              tm_expired = tm_head_valid_reg && (tm_elapsed >= loss_timeout_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      loss_timeout_reg <= {TIME_W{1'b1}};
-    end else begin
-      loss_timeout_reg <= cfg_loss_timeout;
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Issue

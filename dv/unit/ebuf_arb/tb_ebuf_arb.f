@@ -19,6 +19,7 @@ rtl/common/gsf_crc8.v
 rtl/common/gsf_crc16.v
 rtl/common/gsf_crc32.v
 rtl/egress/gsf_ebuf_arb.v
+rtl/egress/gsf_reseq_timer.v
 rtl/egress/gsf_reseq_rel.v
 rtl/egress/gsf_reseq.v
 rtl/egress/gsf_reasm_crc.v

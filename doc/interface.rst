@@ -1614,7 +1614,10 @@ reads it from the egress buffer and returns its slot to the control pool.
 
 The resequencer keeps per flow the next expected sequence A (11 bits, zero
 after initialization) and a window of 64 entries indexed by sequence modulo
-64. A data cell with flow sequence s is handled by d = (s - A) mod 2,048 as
+64. An entry stays owed from the moment A passes its sequence until a
+release run has read it, and the owed start O of a flow is the oldest
+sequence whose entry is still owed (A when none is). A data cell with flow
+sequence s is handled by d = (s - A) mod 2,048 and by (s - O) mod 2,048 as
 given in this table.
 
 .. list-table::
@@ -1624,21 +1627,35 @@ given in this table.
    * - d
      - Outcome
      - Counter
-   * - 0
+   * - 0, s - O below 64
      - Released at once, A increments
      -
-   * - 1 to 63, entry empty
+   * - 1 to 63, entry empty, s - O below 64
      - Stored in the window
      -
    * - 1 to 63, entry present
      - Dropped as a duplicate, slot freed
      - ``DUPLICATE``
+   * - 0 to 63, entry empty, s - O 64 or more
+     - Dropped beyond the window, slot freed, ``BEYOND`` interrupt
+     - ``BEYOND``
    * - 64 to 1,023
      - Dropped beyond the window, slot freed, ``BEYOND`` interrupt
      - ``BEYOND``
    * - 1,024 to 2,047
      - Dropped as stale (behind A), slot freed
      - ``STALE``
+
+A cell 64 or more past O would take the entry of a cell that is still to be
+released, so it is dropped instead and no stored cell is ever replaced. The
+span rule of section 7.4 keeps granted cells below O + 64, so only a source
+that breaks the rule reaches this row. The release reads an entry a few
+cycles before its cell appears on the release port, and O is taken when the
+cell is taken from its receiver. Seen from the ports, a cell with d below 64
+that would be released or stored is therefore released or stored when s is
+less than 64 past the oldest sequence of its flow not yet passed on the
+release port (lost markers included), and it may either be taken or dropped
+as beyond the window otherwise.
 
 A stored or released cell is counted in the flow's Af at the egress
 scheduler. After A's cell is released, the present entries that follow are

@@ -468,12 +468,16 @@ covers.
      - Resequencer against a window model: in order, wraparound under full
        reordering, duplicate, stale and beyond cells, a release run of 41
        cells with arrivals, loss timeout, reset and a cell in the first
-       cycle after it
+       cycle after it. The model classifies each request in the order its
+       outcome returns, and a cell 64 or more past the oldest sequence not
+       yet released at the port may be taken or dropped as beyond
      - Sections 8.2, 8.3, wraparound corner case
    * - ``reseq_owed_entry``
-     - The ``reseq`` stimulus with seed 13: a cell beyond the window taken
-       after A has moved on must not replace an entry still owed to
-       release (listed as a known issue)
+     - The ``reseq`` stimulus with seed 13: a cell picked beyond the window
+       and taken after A has moved on would land on an entry still owed to
+       release. It is dropped as beyond and the owed cell is released, and
+       the bound checker asserts in every resequencer test that no window
+       entry is written while still owed (``no_owed_overwrite``)
      - Section 8.2
    * - ``reasm``, ``reasm_large_table``, ``reasm_large_broken``,
        ``reasm_large_uncorr``, ``reasm_large_drop``
@@ -2005,6 +2009,10 @@ the RAMs of one unit.
    * - Sequence wrap under skew
      - ``seq_wrap_stored_ahead``, a cell stored ahead of A whose flow
        sequence has passed 2,047 to 0 while A has not
+     - ``gsf_reseq_chk``
+   * - Owed window entry
+     - ``owed_entry_kept``, a cell dropped as beyond because its window
+       entry is still owed to a release run
      - ``gsf_reseq_chk``
 
 7.2 Results

@@ -1636,7 +1636,7 @@ given in this table.
    * - 1 to 63, entry present
      - Dropped as a duplicate, slot freed
      - ``DUPLICATE``
-   * - 0 to 63, entry empty, s - O 64 or more
+   * - 0, or 1 to 63 with the entry empty, s - O 64 or more
      - Dropped beyond the window, slot freed, ``BEYOND`` interrupt
      - ``BEYOND``
    * - 64 to 1,023
@@ -1649,13 +1649,13 @@ given in this table.
 A cell 64 or more past O would take the entry of a cell that is still to be
 released, so it is dropped instead and no stored cell is ever replaced. The
 span rule of section 7.4 keeps granted cells below O + 64, so only a source
-that breaks the rule reaches this row. The release reads an entry a few
-cycles before its cell appears on the release port, and O is taken when the
-cell is taken from its receiver. Seen from the ports, a cell with d below 64
-that would be released or stored is therefore released or stored when s is
-less than 64 past the oldest sequence of its flow not yet passed on the
-release port (lost markers included), and it may either be taken or dropped
-as beyond the window otherwise.
+that breaks the rule reaches this row. O is read in the cycle after the cell
+is taken from its receiver, and the release reads an entry a few cycles
+before its cell leaves on the release port. Seen from the ports, a cell with
+d below 64 and no duplicate is therefore released or stored when s is less
+than 64 past the oldest sequence of its flow not yet passed on the release
+port (lost markers included). Otherwise it is either released or stored, or
+dropped beyond the window.
 
 A stored or released cell is counted in the flow's Af at the egress
 scheduler. After A's cell is released, the present entries that follow are

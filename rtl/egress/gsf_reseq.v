@@ -107,10 +107,6 @@ module gsf_reseq #(
   localparam [OP_W-1:0] OP_SETA = 3'd4;
   localparam [OP_W-1:0] OP_REPAIR = 3'd5;
 
-  // Loss timer entry {flow, arm time}
-  localparam TIME_W = 16;
-  localparam TM_W = FLOW_W + TIME_W;
-
   // Release run {lossy, length, first sequence, flow}. An expiry can span
   // up to 1,023 sequences.
   localparam LEN_W = 10;
@@ -172,19 +168,6 @@ module gsf_reseq #(
   assign init_done = rel_init_done;
 
   // ----------------------------------------------------------------------------
-  // Free-running time
-  // ----------------------------------------------------------------------------
-  reg [TIME_W-1:0] now_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      now_reg <= {TIME_W{1'b0}};
-    end else begin
-      now_reg <= now_reg + 1'b1;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
   // Pipeline registers
   // ----------------------------------------------------------------------------
   // S0 issues and reads, S1 takes the read word, S2 and S3 compute the new
@@ -204,6 +187,7 @@ module gsf_reseq #(
   reg                s2_foreign_reg;
   reg  [   FS_W-1:0] s2_word_reg;
   reg                s2_late_reg;
+  reg                s2_far_reg;
 
   reg                s3_valid_reg;
   reg  [ FLOW_W-1:0] s3_flow_reg;
@@ -280,96 +264,33 @@ module gsf_reseq #(
   assign free_valid = !drop_empty;
 
   // ----------------------------------------------------------------------------
-  // Loss timer FIFO
+  // Loss timers
   // ----------------------------------------------------------------------------
-  wire tm_push = s4_valid_reg && s4_timer_reg;
-  reg [FLOW_W:0] tm_count_reg;
-  reg [FLOW_W-1:0] tm_wr_reg;
-  reg [FLOW_W-1:0] tm_rd_reg;
-  reg tm_fetch_reg;
-  reg tm_head_valid_reg;
-  reg [TM_W-1:0] tm_head_reg;
-  wire tm_pop;
+  wire              tm_push = s4_valid_reg && s4_timer_reg;
+  wire              tm_pop;
+  wire              tm_expired;
+  wire [FLOW_W-1:0] tm_head_flow;
+  wire              tm_err_corr;
+  wire              tm_err_uncorr;
 
-  wire tm_fetch = !tm_push && !tm_head_valid_reg && !tm_fetch_reg && (tm_count_reg != 0);
-  wire tm_rvalid;
-  wire [TM_W-1:0] tm_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire tm_rd_corr;
-  wire tm_rd_uncorr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire tm_err_corr;
-  wire tm_err_uncorr;
-
-  gsf_ram_1p #(
-      .DEPTH (FLOWS),
-      .DATA_W(TM_W)
-  ) u_timer_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (!rel_init_done || tm_push || tm_fetch),
-      .we           (!rel_init_done || tm_push),
-      .addr         (!rel_init_done ? init_flow : tm_push ? tm_wr_reg : tm_rd_reg),
-      .wdata        (!rel_init_done ? {TM_W{1'b0}} : {s4_flow_reg, now_reg}),
-      .rvalid       (tm_rvalid),
-      .rdata        (tm_rdata),
-      .rd_err_corr  (tm_rd_corr),
-      .rd_err_uncorr(tm_rd_uncorr),
-      .scrub_en     (scrub_on),
-      .err_corr     (tm_err_corr),
-      .err_uncorr   (tm_err_uncorr)
+  gsf_reseq_timer #(
+      .FLOWS (FLOWS),
+      .FLOW_W(FLOW_W)
+  ) u_timer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_busy       (!rel_init_done),
+      .init_flow       (init_flow),
+      .scrub_en        (scrub_on),
+      .cfg_loss_timeout(cfg_loss_timeout),
+      .push            (tm_push),
+      .push_flow       (s4_flow_reg),
+      .pop             (tm_pop),
+      .expired         (tm_expired),
+      .head_flow       (tm_head_flow),
+      .ecc_corr        (tm_err_corr),
+      .ecc_uncorr      (tm_err_uncorr)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tm_count_reg      <= {(FLOW_W + 1) {1'b0}};
-      tm_wr_reg         <= {FLOW_W{1'b0}};
-      tm_rd_reg         <= {FLOW_W{1'b0}};
-      tm_fetch_reg      <= 1'b0;
-      tm_head_valid_reg <= 1'b0;
-    end else begin
-      tm_fetch_reg <= tm_fetch;
-      if (tm_push) begin
-        tm_wr_reg <= tm_wr_reg + 1'b1;
-      end
-      if (tm_fetch) begin
-        tm_rd_reg <= tm_rd_reg + 1'b1;
-      end
-      if (tm_push && !tm_fetch) begin
-        tm_count_reg <= tm_count_reg + 1'b1;
-      end else if (tm_fetch && !tm_push) begin
-        tm_count_reg <= tm_count_reg - 1'b1;
-      end
-      if (tm_rvalid) begin
-        tm_head_valid_reg <= 1'b1;
-      end else if (tm_pop) begin
-        tm_head_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tm_rvalid) begin
-      tm_head_reg <= tm_rdata;
-    end
-  end
-
-  wire [TIME_W-1:0] tm_head_time = tm_head_reg[TIME_W-1:0];
-  wire [FLOW_W-1:0] tm_head_flow = tm_head_reg[TIME_W+:FLOW_W];
-
-  // The loss timeout is registered here because it comes from the register
-  // file across the die and steers the issue choice and the flow state RAM
-  reg  [TIME_W-1:0] loss_timeout_reg;
-  wire [TIME_W-1:0] tm_elapsed = now_reg - tm_head_time;
-  wire              tm_expired = tm_head_valid_reg && (tm_elapsed >= loss_timeout_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      loss_timeout_reg <= {TIME_W{1'b1}};
-    end else begin
-      loss_timeout_reg <= cfg_loss_timeout;
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Issue
@@ -432,6 +353,7 @@ module gsf_reseq #(
   wire port_turn = (|turn_link_reg) || turn_seta_reg || turn_arm_reg || turn_next_reg;
   wire issue_open = rel_init_done && !s4_write;
   wire expire_clash = s1_valid_reg && (tm_head_flow == s1_flow_reg);
+  wire rel_repair_soon;
   wire repair_valid;
   wire [FLOW_W-1:0] repair_flow;
   wire repair_clash = s1_valid_reg && (repair_flow == s1_flow_reg);
@@ -500,7 +422,7 @@ module gsf_reseq #(
   wire repair_next = open_next && repair_valid && !issue_repair &&
                      !(issue && (repair_flow == s0_flow));
 
-  wire link_open = arrive_open && !repair_next;
+  wire link_open = arrive_open && !repair_next && !rel_repair_soon;
 
   assign in_req = s_data_valid & ~turn_link_reg & ~link_clash & {LINKS{link_open}};
 
@@ -628,6 +550,19 @@ module gsf_reseq #(
     end
   end
 
+  // An arrival is measured from the oldest sequence still owed to its flow,
+  // so that it never takes a window entry that a release has yet to read.
+  // Runs already pushed are searched in u_rel. The runs of the operations
+  // now in S3 and S4 are younger and are pushed before this one stores.
+  wire rel_owed_hit;
+  wire rel_owed_far;
+  wire s1_owed_s4 = s4_valid_reg && s4_run_reg && (s4_flow_reg == s1_flow_reg);
+  wire s1_owed_s3 = s3_valid_reg && (s3_release_reg || (s3_expire_reg && s3_reach_reg) ||
+                                     s3_repair_reg) && (s3_flow_reg == s1_flow_reg);
+  wire s1_far = rel_owed_hit ? rel_owed_far :
+                s1_owed_s4 ? ((s1_seq_reg - s4_first_reg) >= WINDOW) :
+                s1_owed_s3 && ((s1_seq_reg - s3_next_seq_reg) >= WINDOW);
+
   always @(posedge clk) begin
     if (issue) begin
       s1_op_reg      <= s0_op;
@@ -644,6 +579,7 @@ module gsf_reseq #(
       s2_foreign_reg <= s1_foreign_reg;
       s2_word_reg    <= s1_from_s4 ? s4_word_reg : fs_rdata;
       s2_late_reg    <= s1_from_s3;
+      s2_far_reg     <= s1_far;
     end
   end
 
@@ -671,6 +607,10 @@ module gsf_reseq #(
   wire s2_reach = !s2_in_order && !s2_behind;
   wire [TAIL_W-1:0] s2_hit = {{(TAIL_W - 1) {1'b0}}, 1'b1} << s2_dist[WIN_W-1:0];
   wire s2_present = |({s2_map, 1'b0} & s2_hit);
+
+  // A cell that would take the entry of one still owed to a release run
+  // is beyond the window as well
+  wire s2_owed_clash = s2_far_reg && (s2_in_order || (s2_ahead && !s2_present));
 
   // Span tail: map bits from the first sequence the span can end on. An
   // in-order cell starts the span at itself, a reaching expiry at the timer
@@ -705,12 +645,12 @@ module gsf_reseq #(
       s3_next_seq_reg <= s2_next;
       s3_armed_reg <= s2_armed;
       s3_tseq_reg <= s2_tseq;
-      s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order;
-      s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present;
+      s3_release_reg <= s2_arrive_op && !s2_foreign_reg && s2_in_order && !s2_far_reg;
+      s3_store_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && !s2_present && !s2_far_reg;
       s3_dup_reg <= s2_arrive_op && !s2_foreign_reg && s2_ahead && s2_present;
       s3_stale_reg <= s2_arrive_op && !s2_foreign_reg && !s2_in_order && s2_behind;
       s3_beyond_reg   <= s2_arrive_op && (s2_foreign_reg || (!s2_in_order && !s2_behind &&
-                                                             !s2_ahead));
+                                                             !s2_ahead) || s2_owed_clash);
       s3_expire_reg <= s2_expire_op;
       s3_reach_reg <= s2_reach;
       s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
@@ -857,6 +797,14 @@ module gsf_reseq #(
       .mask_data    ({s2_map, 1'b0}),
       .probe_flow   (seta_flow),
       .probe_queued (rel_queued),
+      .start_read   (issue_arrive),
+      .start_flow   (s0_flow),
+      .owed_check   (s1_arrive),
+      .owed_flow    (s1_flow_reg),
+      .owed_seq     (s1_seq_reg),
+      .owed_hit     (rel_owed_hit),
+      .owed_far     (rel_owed_far),
+      .repair_soon  (rel_repair_soon),
       .repair_valid (repair_valid),
       .repair_taken (issue_repair),
       .repair_flow  (repair_flow),

@@ -739,6 +739,123 @@ WORK_HOME=... synth``). It counted 23,945 flop bits and 337,252 cells,
 within the 24,000 limit. The release has one reset copy fewer, because the
 register file takes ``rst_n`` from the port. That netlist was not placed.
 
+4.6 Small build on commit a002a49, placed
+-----------------------------------------
+
+``make synth BUILD=small`` ran to its end on commit a002a49, the RTL of the
+previous release, with ``FLOW_CORES=2``. It counted 23,943 flop bits,
+332,673 cells after synthesis and 224,163 after placement, with 3,340,893
+um2 of standard cells and 86 SRAM macros (9,738,967 um2). The
+placement-stage figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Check
+     - Worst slack (ns)
+     - Total (ns)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -13.236
+     - -15,080.917
+     - 4,417
+   * - Hold, slow corner
+     - -0.360
+     - -8.552
+     - 93
+   * - Setup, fast corner
+     - 3.470
+     - 0.000
+     - 0
+   * - Hold, fast corner
+     - -0.163
+     - -6.282
+     - 140
+
+Against commit fffe10a (section 4.5) the failing endpoints fell from 7,915
+to 4,417 and the total negative slack from -34,321 ns to -15,081 ns. The
+worst slack stayed near -13 ns, because the peer controller's batch path,
+second on commit fffe10a, was not changed and is now the worst. The worst path into each
+failing unit is given in the next table. The units not listed
+(``u_link_rx``, ``u_tx_sched``, ``u_replay_ram``, the control queues and
+the ports) meet setup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 10 50
+
+   * - Unit
+     - Slack (ns)
+     - Failing
+     - Levels
+     - Worst setup path, slow corner
+   * - ``u_peer_ctl``
+     - -13.236
+     - 1,351
+     - 57
+     - ``u_batch.ice_skid_valid_reg`` through the batch's entry choice and the SECDED encoder to the entry RAM's data input
+   * - ``u_voq_mgr``
+     - -5.883
+     - 259
+     - 39
+     - Head RAM macro read data to the next-pointer RAM's read address register
+   * - ``u_regs``
+     - -5.864
+     - 601
+     - 32
+     - ``rst_n`` to the counter RAM's write-back register
+   * - ``u_seg``
+     - -5.601
+     - 741
+     - 36
+     - ``in_pkt_reg`` to ``fin_mask_reg``
+   * - ``u_ebuf_arb``
+     - -5.558
+     - 525
+     - 19
+     - Macro read data of bank 1 to the core's read register
+   * - ``u_reseq``
+     - -4.966
+     - 537
+     - 39
+     - ``now_reg`` to the flow state RAM's data input
+   * - ``u_credit_tbl``
+     - -3.362
+     - 61
+     - 43
+     - ``s2_source_reg`` to ``s3_ce_data_reg``
+   * - ``u_ibuf_arb``
+     - -2.613
+     - 113
+     - 21
+     - Macro read data of bank 0 to the core's write-back flag
+   * - ``u_reasm``
+     - -2.385
+     - 94
+     - 29
+     - Egress link RAM read data to ``out_rd_slot``
+   * - ``u_link_tx``
+     - -2.353
+     - 29
+     - 39
+     - ``u_link_rx.in_data_reg`` to ``start_wait``
+   * - ``u_egr_sched``
+     - -1.723
+     - 42
+     - 45
+     - ``s2_count_reg`` to ``unreserved``
+   * - ``u_spray``
+     - -1.627
+     - 62
+     - 27
+     - A link health state of the register file to ``m_tx_desc``
+
+The egress buffer arbiter's worst path fell from -13.121 ns to -5.558 ns,
+because reassembly's read request now leaves flops. The register file's
+path starts at the ``rst_n`` port, which the register file takes without a
+flop, and runs through the counter RAM's initialization select.
+
 5 Where the cells go
 
 
@@ -2821,9 +2938,13 @@ shared machine), with 293,011 cells, 20,999 flop bits and 84 SRAM macros.
      - Pass
      - Pass
 
-The registered boundaries of the resequencer, the credit table and the link
-units, and the shaper change, came after commit 52a0eb8 and were not
-simulated at gate level.
+The netlist of commit a002a49, from the synthesis step of the run of
+section 4.6 (332,673 cells, 23,943 flop bits and 86 SRAM macros), passed
+both runs: the reset check with 150 valid flops and 10 port bits known for
+3,014 cycles, and the looped one-packet test. It holds the registered
+boundaries, the shaper change, the read registers of the buffer RAMs and
+the reset copies. The RTL changed after commit a002a49 was not simulated
+at gate level.
 
 8 Limits
 

@@ -6,6 +6,7 @@
 bind gsf_voq_mgr gsf_voq_mgr_chk #(
     .LINKS     (LINKS),
     .IBUF_CELLS(IBUF_CELLS),
+    .CTRL_SLOTS(CTRL_SLOTS),
     .VOQ_W     (VOQ_W),
     .SIW       ($clog2(IBUF_CELLS))
 ) u_gsf_voq_mgr_chk (

@@ -7,6 +7,7 @@
 module gsf_voq_mgr_chk #(
     parameter LINKS      = 4,
     parameter IBUF_CELLS = 1024,
+    parameter CTRL_SLOTS = `GSF_CTRL_SLOTS,
     parameter VOQ_W      = 6,
     parameter SIW        = 10
 ) (
@@ -79,7 +80,7 @@ module gsf_voq_mgr_chk #(
     input logic [  SIW-1:0] push_slot
 );
 
-  localparam DATA_SLOTS = IBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
   localparam [2:0] OP_SPL = 3'd1;
   localparam [2:0] OP_DEQ = 3'd2;
 
@@ -149,7 +150,7 @@ module gsf_voq_mgr_chk #(
       rel_slot_pool :
       assert property (@(posedge clk) disable iff (!rst_n)
           rel_valid[link] |-> rel_ctrl[link] ==
-          (rel_slot[link*`GSF_SLOT_W+:`GSF_SLOT_W] < `GSF_CTRL_SLOTS))
+          (rel_slot[link*`GSF_SLOT_W+:`GSF_SLOT_W] < CTRL_SLOTS))
       else $error("gsf_voq_mgr_chk: rel %0d slot in the wrong pool", link);
 
       // A control slot comes back only while it is out of the pool
@@ -270,7 +271,7 @@ module gsf_voq_mgr_chk #(
 
   free_slot_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> (free_slot >= `GSF_CTRL_SLOTS) && (free_slot < IBUF_CELLS))
+      free_valid |-> (free_slot >= CTRL_SLOTS) && (free_slot < IBUF_CELLS))
   else $error("gsf_voq_mgr_chk: control slot in the data free FIFO");
 
   free_pop_valid :
@@ -292,7 +293,7 @@ module gsf_voq_mgr_chk #(
       init_seen <= 1'b0;
     end else if (init_done && !init_seen) begin
       init_seen <= 1'b1;
-      for (int slot = 0; slot < IBUF_CELLS; slot++) in_free[slot] <= (slot >= `GSF_CTRL_SLOTS);
+      for (int slot = 0; slot < IBUF_CELLS; slot++) in_free[slot] <= (slot >= CTRL_SLOTS);
     end else if (init_seen) begin
       if (push_go) in_free[push_slot] <= 1'b1;
       if (free_pop && free_valid) in_free[free_slot[SIW-1:0]] <= 1'b0;
@@ -309,7 +310,7 @@ module gsf_voq_mgr_chk #(
   else $error("gsf_voq_mgr_chk: free FIFO gave slot %0d that it does not hold", free_slot);
 
   free_push_data :
-  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> push_slot >= `GSF_CTRL_SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> push_slot >= CTRL_SLOTS)
   else $error("gsf_voq_mgr_chk: control slot pushed to the data free FIFO");
 
 endmodule

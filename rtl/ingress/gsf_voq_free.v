@@ -7,6 +7,7 @@
 module gsf_voq_free #(
     parameter LINKS      = 4,
     parameter IBUF_CELLS = 1024,
+    parameter CTRL_SLOTS = `GSF_CTRL_SLOTS,
     parameter SLOT_IW    = $clog2(IBUF_CELLS)
 ) (
     input wire clk,
@@ -48,7 +49,6 @@ module gsf_voq_free #(
     output wire             err_repair
 );
 
-  localparam CTRL_SLOTS = `GSF_CTRL_SLOTS;
   localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
   localparam CTRL_IW = $clog2(CTRL_SLOTS);
   localparam PF_DEPTH = 4;

@@ -9,6 +9,7 @@ module gsf_voq_mgr #(
     parameter CLASSES    = 4,
     parameter LINKS      = 4,
     parameter IBUF_CELLS = 1024,
+    parameter CTRL_SLOTS = `GSF_CTRL_SLOTS,
     parameter VOQ_W      = $clog2(NODES * CLASSES)
 ) (
     input  wire clk,
@@ -834,7 +835,8 @@ module gsf_voq_mgr #(
 
   gsf_voq_free #(
       .LINKS     (LINKS),
-      .IBUF_CELLS(IBUF_CELLS)
+      .IBUF_CELLS(IBUF_CELLS),
+      .CTRL_SLOTS(CTRL_SLOTS)
   ) u_free (
       .clk              (clk),
       .rst_n            (rst_n),

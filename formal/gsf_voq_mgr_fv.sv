@@ -8,7 +8,8 @@ module gsf_voq_mgr_fv #(
     parameter NODES      = 4,
     parameter CLASSES    = 2,
     parameter LINKS      = 2,
-    parameter IBUF_CELLS = 48,
+    parameter CTRL_SLOTS = 4,
+    parameter IBUF_CELLS = 20,
     parameter VOQ_W      = $clog2(NODES * CLASSES),
     parameter SIW        = $clog2(IBUF_CELLS)
 ) (
@@ -36,7 +37,6 @@ module gsf_voq_mgr_fv #(
   // ----------------------------------------------------------------------------
   localparam VOQS = NODES * CLASSES;
   localparam SW = `GSF_SLOT_W;
-  localparam CTRL_SLOTS = `GSF_CTRL_SLOTS;
   localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
   localparam QW = $clog2(DATA_SLOTS);
   localparam CNT_W = SIW + 1;
@@ -54,23 +54,68 @@ module gsf_voq_mgr_fv #(
   localparam [2:0] OWN_POOL = 3'd4;
   localparam [2:0] OWN_CONTROL = 3'd5;
 
-  // Segmenter steps for one packet of one or two cells
-  localparam [2:0] SEG_IDLE = 3'd0;
-  localparam [2:0] SEG_POP = 3'd1;
-  localparam [2:0] SEG_LINK0 = 3'd2;
-  localparam [2:0] SEG_LINK1 = 3'd3;
-  localparam [2:0] SEG_END = 3'd4;
+  // ----------------------------------------------------------------------------
+  // Load phase
+  // ----------------------------------------------------------------------------
+  // With FV_LOAD the first LOAD_SLOTS slots after initialization go into
+  // two-cell packets on VOQs 0, 1, 2, 0, 5, 1, 7 and 0 in turn, with no other
+  // traffic. The load is fixed, so the solver gets it as constants and its
+  // free steps start with most slots queued.
+`ifdef FV_LOAD
+  localparam LOAD_SLOTS = `FV_LOAD;
+`else
+  localparam LOAD_SLOTS = 0;
+`endif
+
+  reg  [      SIW:0] load_count_reg;
+  wire               init_done;
+  wire               free_pop;
+  wire               loading = (load_count_reg < LOAD_SLOTS);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_count_reg <= {(SIW + 1) {1'b0}};
+    end else if (free_pop && loading) begin
+      load_count_reg <= load_count_reg + 1'b1;
+    end
+  end
+
+  wire                 want_pop = loading || env_pop;
+  wire                 want_two_cells = loading || env_two_cells;
+  wire                 want_drop = !loading && env_drop;
+  reg  [    VOQ_W-1:0] load_voq;
+  wire [    VOQ_W-1:0] want_voq = loading ? load_voq : env_voq;
+  wire                 want_adm = !loading && env_adm;
+  wire                 want_deq = !loading && env_deq;
+  wire [    VOQ_W-1:0] want_deq_voq = env_deq_voq;
+  wire                 want_flush = !loading && env_flush;
+  wire [    VOQ_W-1:0] want_flush_voq = env_flush_voq;
+  wire [    LINKS-1:0] want_rel = loading ? {LINKS{1'b0}} : env_rel;
+  wire [LINKS*SIW-1:0] want_rel_slot = env_rel_slot;
+  wire                 want_cpool_pop = !loading && env_cpool_pop;
+  wire                 want_scrub = !loading && env_scrub;
+
+  always @(*) begin
+    case (load_count_reg[3:1])
+      3'd1:    load_voq = 1;
+      3'd2:    load_voq = 2;
+      3'd4:    load_voq = 5;
+      3'd5:    load_voq = 1;
+      3'd6:    load_voq = 7;
+      default: load_voq = 0;
+    endcase
+  end
 
   // ----------------------------------------------------------------------------
   // Device under test
   // ----------------------------------------------------------------------------
-  wire                    init_done;
   wire                    adm_req_ready;
   wire                    adm_rsp_valid;
   wire                    adm_rsp_accept;
   wire                    free_valid;
   wire [          SW-1:0] free_slot;
-  wire                    free_pop;
+  wire                    free_second_valid;
+  wire [          SW-1:0] free_second_slot;
   wire                    lnk_wr_valid;
   wire                    lnk_wr_ready;
   wire [          SW-1:0] lnk_wr_slot;
@@ -126,11 +171,20 @@ module gsf_voq_mgr_fv #(
   wire                    ecc_uncorr;
   wire                    ecc_repair;
 
-  reg  [         SIW-1:0] chain_slot_reg                                             [0:1];
-  reg                     chain_two_reg;
-  reg                     chain_drop_reg;
-  reg  [       VOQ_W-1:0] chain_voq_reg;
-  reg  [             2:0] seg_state_reg;
+  reg                     open_reg;
+  reg  [         SIW-1:0] open_head_reg;
+  reg                     open_drop_reg;
+  reg  [       VOQ_W-1:0] open_voq_reg;
+  reg                     entry_valid_reg;
+  reg  [         SIW-1:0] entry_slot_reg;
+  reg  [         SIW-1:0] entry_next_reg;
+  reg  [  `GSF_POS_W-1:0] entry_pos_reg;
+  reg                     end_valid_reg;
+  reg  [         SIW-1:0] end_head_reg;
+  reg  [         SIW-1:0] end_tail_reg;
+  reg                     end_two_reg;
+  reg                     end_drop_reg;
+  reg  [       VOQ_W-1:0] end_voq_reg;
 
   reg                     adm_hold_reg;
   reg  [       VOQ_W-1:0] adm_voq_reg;
@@ -140,20 +194,21 @@ module gsf_voq_mgr_fv #(
   reg  [       VOQ_W-1:0] deq_last_voq_reg;
 
   // Requests held until taken
-  wire                    adm_valid = adm_hold_reg || (env_adm && init_done);
-  wire [       VOQ_W-1:0] adm_voq = adm_hold_reg ? adm_voq_reg : env_voq;
-  wire [       VOQ_W-1:0] flush_voq = flush_hold_reg ? flush_voq_reg : env_flush_voq;
+  wire                    adm_valid = adm_hold_reg || (want_adm && init_done);
+  wire [       VOQ_W-1:0] adm_voq = adm_hold_reg ? adm_voq_reg : want_voq;
+  wire [       VOQ_W-1:0] flush_voq = flush_hold_reg ? flush_voq_reg : want_flush_voq;
 
   gsf_voq_mgr #(
       .NODES     (NODES),
       .CLASSES   (CLASSES),
       .LINKS     (LINKS),
-      .IBUF_CELLS(IBUF_CELLS)
+      .IBUF_CELLS(IBUF_CELLS),
+      .CTRL_SLOTS(CTRL_SLOTS)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .init_done        (init_done),
-      .scrub_en         (env_scrub),
+      .scrub_en         (want_scrub),
       .adm_req_valid    (adm_valid),
       .adm_req_ready    (adm_req_ready),
       .adm_req_voq      (adm_voq),
@@ -161,6 +216,8 @@ module gsf_voq_mgr_fv #(
       .adm_rsp_accept   (adm_rsp_accept),
       .free_valid       (free_valid),
       .free_slot        (free_slot),
+      .free_second_valid(free_second_valid),
+      .free_second_slot (free_second_slot),
       .free_pop         (free_pop),
       .lnk_wr_valid     (lnk_wr_valid),
       .lnk_wr_ready     (lnk_wr_ready),
@@ -171,7 +228,7 @@ module gsf_voq_mgr_fv #(
       .lnk_wr_crc       (16'd0),
       .spl_valid        (spl_valid),
       .spl_ready        (spl_ready),
-      .spl_voq          (chain_voq_reg),
+      .spl_voq          (end_voq_reg),
       .spl_head         (spl_head),
       .spl_tail         (spl_tail),
       .spl_cells        (spl_cells),
@@ -192,7 +249,7 @@ module gsf_voq_mgr_fv #(
       .cur_rsp_cells    (cur_rsp_cells),
       .cur_rsp_next     (cur_rsp_next),
       .deq_valid        (deq_valid),
-      .deq_voq          (env_deq_voq),
+      .deq_voq          (want_deq_voq),
       .deq_cnt_valid    (deq_cnt_valid),
       .deq_cnt_voq      (deq_cnt_voq),
       .deq_cnt_more     (deq_cnt_more),
@@ -253,71 +310,73 @@ module gsf_voq_mgr_fv #(
   // ----------------------------------------------------------------------------
   // Segmenter: packets of one or two cells, spliced or dropped
   // ----------------------------------------------------------------------------
+  // One slot is taken per cycle. Its link entry is offered in the next cycle
+  // and names the slot behind it in the free FIFO when the packet goes on.
+  // The finished packet waits in the end register for its splice or drop.
   wire [SIW-1:0] free_index = free_slot[SIW-1:0];
+  wire [SIW-1:0] free_second_index = free_second_slot[SIW-1:0];
   wire [SIW-1:0] cpool_index = cpool_slot[SIW-1:0];
 
-  assign free_pop = (seg_state_reg == SEG_POP) && free_valid;
-  assign lnk_wr_valid = (seg_state_reg == SEG_LINK0) || (seg_state_reg == SEG_LINK1);
-  assign lnk_wr_slot = {
-    {(SW - SIW) {1'b0}}, (seg_state_reg == SEG_LINK1) ? chain_slot_reg[1] : chain_slot_reg[0]
-  };
-  assign lnk_wr_next = {{(SW - SIW) {1'b0}}, chain_slot_reg[1]};
-  wire lnk_second = (seg_state_reg == SEG_LINK1);
-  assign lnk_wr_pos = {lnk_second || !chain_two_reg, !lnk_second};
-  assign spl_valid = (seg_state_reg == SEG_END) && !chain_drop_reg;
-  assign drop_valid = (seg_state_reg == SEG_END) && chain_drop_reg;
-  assign spl_head = {{(SW - SIW) {1'b0}}, chain_slot_reg[0]};
-  assign spl_tail = {{(SW - SIW) {1'b0}}, chain_two_reg ? chain_slot_reg[1] : chain_slot_reg[0]};
-  assign spl_cells = chain_two_reg ? 8'd2 : 8'd1;
+  wire end_taken = (spl_valid && spl_ready) || (drop_valid && drop_ready);
+  wire end_room = !end_valid_reg || end_taken;
+  wire entry_room = !entry_valid_reg || lnk_wr_ready;
+  wire cell_last = open_reg || !want_two_cells;
+  assign free_pop = want_pop && init_done && free_valid && entry_room &&
+                    (cell_last ? end_room : free_second_valid);
 
-  reg chain_second_reg;
+  assign lnk_wr_valid = entry_valid_reg;
+  assign lnk_wr_slot = {{(SW - SIW) {1'b0}}, entry_slot_reg};
+  assign lnk_wr_next = {{(SW - SIW) {1'b0}}, entry_next_reg};
+  assign lnk_wr_pos = entry_pos_reg;
+  assign spl_valid = end_valid_reg && !end_drop_reg;
+  assign drop_valid = end_valid_reg && end_drop_reg;
+  assign spl_head = {{(SW - SIW) {1'b0}}, end_head_reg};
+  assign spl_tail = {{(SW - SIW) {1'b0}}, end_tail_reg};
+  assign spl_cells = end_two_reg ? 8'd2 : 8'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      seg_state_reg    <= SEG_IDLE;
-      chain_second_reg <= 1'b0;
-      chain_two_reg    <= 1'b0;
-      chain_drop_reg   <= 1'b0;
-      chain_voq_reg    <= {VOQ_W{1'b0}};
-      chain_slot_reg[0] <= {SIW{1'b0}};
-      chain_slot_reg[1] <= {SIW{1'b0}};
+      open_reg        <= 1'b0;
+      entry_valid_reg <= 1'b0;
+      end_valid_reg   <= 1'b0;
     end else begin
-      case (seg_state_reg)
-        SEG_IDLE: begin
-          if (env_pop && init_done) begin
-            seg_state_reg    <= SEG_POP;
-            chain_second_reg <= 1'b0;
-            chain_two_reg    <= env_two_cells;
-            chain_drop_reg   <= env_drop;
-            chain_voq_reg    <= env_voq;
-          end
-        end
-        SEG_POP: begin
-          if (free_pop) begin
-            chain_slot_reg[chain_second_reg] <= free_index;
-            if (chain_two_reg && !chain_second_reg) begin
-              chain_second_reg <= 1'b1;
-            end else begin
-              seg_state_reg <= SEG_LINK0;
-            end
-          end
-        end
-        SEG_LINK0: begin
-          if (lnk_wr_ready) begin
-            seg_state_reg <= chain_two_reg ? SEG_LINK1 : SEG_END;
-          end
-        end
-        SEG_LINK1: begin
-          if (lnk_wr_ready) begin
-            seg_state_reg <= SEG_END;
-          end
-        end
-        default: begin
-          if ((spl_valid && spl_ready) || (drop_valid && drop_ready)) begin
-            seg_state_reg <= SEG_IDLE;
-          end
-        end
-      endcase
+      if (free_pop) begin
+        open_reg <= !cell_last;
+      end
+
+      if (free_pop) begin
+        entry_valid_reg <= 1'b1;
+      end else if (lnk_wr_ready) begin
+        entry_valid_reg <= 1'b0;
+      end
+
+      if (free_pop && cell_last) begin
+        end_valid_reg <= 1'b1;
+      end else if (end_taken) begin
+        end_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (free_pop) begin
+      entry_slot_reg <= free_index;
+      entry_next_reg <= cell_last ? {SIW{1'b0}} : free_second_index;
+      entry_pos_reg  <= {cell_last, !open_reg};
+    end
+
+    if (free_pop && !open_reg) begin
+      open_head_reg <= free_index;
+      open_drop_reg <= want_drop;
+      open_voq_reg  <= want_voq;
+    end
+
+    if (free_pop && cell_last) begin
+      end_head_reg <= open_reg ? open_head_reg : free_index;
+      end_tail_reg <= free_index;
+      end_two_reg  <= open_reg;
+      end_drop_reg <= open_reg ? open_drop_reg : want_drop;
+      end_voq_reg  <= open_reg ? open_voq_reg : want_voq;
     end
   end
 
@@ -325,9 +384,9 @@ module gsf_voq_mgr_fv #(
   // Scheduler, flush, link transmitters and peer controller
   // ----------------------------------------------------------------------------
   // The scheduler never picks one VOQ in two consecutive cycles
-  assign deq_valid   = env_deq && init_done && !(deq_last_reg && (deq_last_voq_reg == env_deq_voq));
-  assign flush_valid = flush_hold_reg || (env_flush && init_done);
-  assign cpool_pop   = env_cpool_pop && cpool_valid;
+  assign deq_valid   = want_deq && init_done && !(deq_last_reg && (deq_last_voq_reg == want_deq_voq));
+  assign flush_valid = flush_hold_reg || (want_flush && init_done);
+  assign cpool_pop   = want_cpool_pop && cpool_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,7 +402,7 @@ module gsf_voq_mgr_fv #(
       flush_hold_reg   <= flush_valid && !flush_ready;
       flush_voq_reg    <= flush_voq;
       deq_last_reg     <= deq_valid;
-      deq_last_voq_reg <= env_deq_voq;
+      deq_last_voq_reg <= want_deq_voq;
     end
   end
 
@@ -355,7 +414,7 @@ module gsf_voq_mgr_fv #(
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_rel
-      wire [SIW-1:0] offer = env_rel_slot[link*SIW+:SIW];
+      wire [SIW-1:0] offer = want_rel_slot[link*SIW+:SIW];
       wire [SIW-1:0] slot = rel_hold_reg[link] ? rel_hold_slot_reg[link] : offer;
       wire held = (offer < IBUF_CELLS) &&
                   ((owner_reg[offer] == OWN_SENT) || (owner_reg[offer] == OWN_CONTROL));
@@ -368,13 +427,13 @@ module gsf_voq_mgr_fv #(
           if ((peer != link) && rel_hold_reg[peer] && (rel_hold_slot_reg[peer] == offer)) begin
             other = 1'b1;
           end
-          if ((peer < link) && !rel_hold_reg[peer] && env_rel[peer] &&
-              (env_rel_slot[peer*SIW+:SIW] == offer)) begin
+          if ((peer < link) && !rel_hold_reg[peer] && want_rel[peer] &&
+              (want_rel_slot[peer*SIW+:SIW] == offer)) begin
             other = 1'b1;
           end
         end
       end
-      assign rel_valid[link] = rel_hold_reg[link] || (env_rel[link] && init_done && held && !other);
+      assign rel_valid[link] = rel_hold_reg[link] || (want_rel[link] && init_done && held && !other);
       assign rel_slot[link*SW+:SW] = {{(SW - SIW) {1'b0}}, slot};
       assign rel_ctrl[link] = (slot < CTRL_SLOTS);
 
@@ -401,7 +460,7 @@ module gsf_voq_mgr_fv #(
   wire [SIW-1:0] op_chain_first = u_dut.spl_q_head;
   wire [SIW-1:0] op_chain_last = u_dut.spl_q_tail;
   wire op_chain_two = (u_dut.spl_q_cells == 8'd2);
-  wire [VOQ_W-1:0] op_voq = op_deq ? env_deq_voq : op_spl ? u_dut.spl_q_voq : u_dut.flush_voq_held;
+  wire [VOQ_W-1:0] op_voq = op_deq ? want_deq_voq : op_spl ? u_dut.spl_q_voq : u_dut.flush_voq_held;
   wire op_deq_real = op_deq && (queue_count_reg[op_voq] != 0);
   wire op_writes = op_deq_real || op_spl || op_flush;
   wire op_mid = mid_reg[op_voq];
@@ -531,10 +590,8 @@ module gsf_voq_mgr_fv #(
         end
       end
       if (drop_valid && drop_ready) begin
-        owner_reg[chain_slot_reg[0]] <= OWN_FREE;
-        if (chain_two_reg) begin
-          owner_reg[chain_slot_reg[1]] <= OWN_FREE;
-        end
+        owner_reg[end_head_reg] <= OWN_FREE;
+        owner_reg[end_tail_reg] <= OWN_FREE;
       end
       if (op_spl) begin
         owner_reg[op_chain_first] <= OWN_QUEUED;
@@ -657,7 +714,19 @@ module gsf_voq_mgr_fv #(
   end
 
   // Reach goals, each run as its own task that must fail
-  wire [4:0] goal = {
+  reg emptied_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      emptied_reg <= 1'b0;
+    end else if (init_done && (free_count == 0)) begin
+      emptied_reg <= 1'b1;
+    end
+  end
+
+  wire [6:0] goal = {
+    emptied_reg && list_push && (u_dut.u_free.push_grant_idx == LINKS + 1),
+    emptied_reg && list_push,
     list_push,
     free_count == 0,
     rel_valid[0] && rel_ready[0] && !rel_ctrl[0],

@@ -9,8 +9,9 @@ module gsf_voq_mgr_fv_tb;
   localparam NODES = 4;
   localparam CLASSES = 2;
   localparam LINKS = 2;
-  localparam IBUF_CELLS = 48;
-  localparam DATA_SLOTS = IBUF_CELLS - `GSF_CTRL_SLOTS;
+  localparam CTRL_SLOTS = 4;
+  localparam IBUF_CELLS = 20;
+  localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
   localparam VOQ_W = $clog2(NODES * CLASSES);
   localparam SIW = $clog2(IBUF_CELLS);
   localparam CYCLES = 200000;
@@ -36,6 +37,7 @@ module gsf_voq_mgr_fv_tb;
       .NODES     (NODES),
       .CLASSES   (CLASSES),
       .LINKS     (LINKS),
+      .CTRL_SLOTS(CTRL_SLOTS),
       .IBUF_CELLS(IBUF_CELLS)
   ) u_fv (
       .clk          (clk),

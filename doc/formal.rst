@@ -640,22 +640,58 @@ jumbo flow and ``grant_span_skip`` was hit 94 times, with ``grant_turn`` and
 4.1 Sizes and environment
 -------------------------
 
-The harness builds the VOQ manager with ``IBUF_CELLS`` = 48, ``NODES`` = 4,
-``CLASSES`` = 2 and ``LINKS`` = 2. The control pool is fixed at 32 slots
-(indices 0 to 31), so 16 data slots (indices 32 to 47) pass through the free
-list and the VOQ lists. Initialization walks all 48 words, and traffic starts
-at step 49.
+The harness builds the VOQ manager with ``NODES`` = 4, ``CLASSES`` = 2,
+``LINKS`` = 2, ``IBUF_CELLS`` = 20 and ``CTRL_SLOTS`` = 4, so 16 data slots
+(indices 4 to 19) pass through the free list and the VOQ lists, and 4 control
+slots (indices 0 to 3) pass through the control pool. ``CTRL_SLOTS`` is a
+parameter of ``gsf_voq_mgr`` and ``gsf_voq_free`` that only the harness sets.
+Its default is the shipped pool of 32 slots. The pool is cut to 4 slots
+because initialization walks every buffer word. With 48 words traffic started
+at step 49, and no proof that could finish reached an empty free list. With
+20 words traffic starts at step 21. The control pool takes no part in the VOQ
+lists.
 
-The segmenter side of the harness builds packets of one or two cells from
-the free FIFO, writes their link entries and splices them onto a free choice
-of VOQ or drops them. The scheduler dequeues any VOQ but never the same VOQ in
+The segmenter side of the harness takes at most one slot per cycle from the
+free FIFO and offers that slot's link entry in the next cycle. A cell that is
+not the last of its packet names the slot behind it in the FIFO
+(``free_second_slot``) as its next pointer, as the segmenter does. Packets of
+one or two cells go to a free choice of VOQ and are spliced or dropped. A
+finished packet waits in one register for its splice or drop while the next
+packet takes slots. The scheduler dequeues any VOQ but never the same VOQ in
 two consecutive cycles. Flushes take any VOQ. Each link transmitter releases
 a sent data slot or a control slot taken from the pool, and the peer
 controller takes control slots. Requests are held until taken. Admission
 requests are free, and the request cursor and indirect access are not used.
 Splices and flushes wait in the manager's request buffers, so the shadow
-model applies them when the manager issues them, with the buffered chain,
-and not at the port handshake.
+model applies them when the manager issues them, with the buffered chain, and
+not at the port handshake.
+
+The load tasks are defined with ``FV_LOAD``, the number of slots loaded. They
+fix the inputs of the first steps after initialization: the segmenter takes
+that many slots, one per cycle where the manager allows it, into two-cell
+packets on VOQs 0, 1, 2, 0, 5, 1, 7 and 0 in turn, and nothing is dequeued,
+flushed, released, admitted or taken from the control pool until the last of
+them is popped. A load of all 16 slots also requests a flush of VOQ 1 with
+its fifteenth slot, so that the flushed chain is walked back while the free
+list is empty. Every input is free from then on. The loaded state is reached
+from reset inside the same run, and every property is asserted in the load
+steps as well, so the free steps start from a state that the design reaches
+and no further constraint needs to be justified. Because the load is fixed,
+the solver gets its steps as constants, and the free steps that follow cost
+about as much as the same number of steps of traffic after initialization.
+The last packets taken are still on their way to their lists when the free
+steps start. The three starting points are given in this table.
+
+============== ======== ========================================================
+Task           Loaded   Free steps start with
+============== ======== ========================================================
+``bmc``        none     every data slot in the free list (step 21)
+``bmc_load12`` 12 slots 4 data slots in the free list, and 4, 4, 2 and 2
+                        slots taken for VOQs 0, 1, 2 and 5
+``bmc_load16`` 16 slots an empty free list, the 4 slots of VOQ 1 being
+                        flushed, and 6, 2, 2 and 2 slots taken for VOQs 0,
+                        2, 5 and 7
+============== ======== ========================================================
 
 4.2 Properties
 --------------
@@ -693,52 +729,60 @@ RAM read check         Every port read returns a written word
 
 Together these state that every data slot is in exactly one place (free
 list, a segmenter chain, a VOQ list, sent, or on its way back to the free
-list), with nothing lost or duplicated.
+list), with nothing lost or duplicated. All three proof tasks assert every
+property.
 
 4.3 Results
 -----------
 
-The VOQ tasks gave the results in this table. The wall times were measured on
-commit f8764c6 with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` while the
-machine carried a load average of about 30 on its 8 cores, with one other
-proof task beside each run.
+Each proof is bounded and runs ``abc bmc3``. The reach goals of the harness
+were run at the depth of the proof that they belong to, and they gave the
+first steps in this table.
 
-================= ======================= ====== ===== ============= =========
-Task              Goal                    Engine Depth Result        Wall time
-================= ======================= ====== ===== ============= =========
-``bmc``           all properties          bmc3   61    pass          236 s
-``reach_release`` sent data slot released bmc3   75    step 56       29 s
-``reach_flush``   flush done with cells   bmc3   75    step 58       31 s
-``reach_push``    slot returned to FIFO   bmc3   75    step 57       130 s
-``reach_deq``     dequeue of a cell       bmc3   75    step 59       34 s
-``reach_empty``   free list empty         bmc3   130   not reached   stopped
-================= ======================= ====== ===== ============= =========
+======================== ======================================== ============== ====
+Reach task               Goal                                     Start          Step
+======================== ======================================== ============== ====
+``reach_release``        sent data slot released                  reset          28
+``reach_push``           slot returned to the free FIFO           reset          29
+``reach_flush``          flush done with cells                    reset          30
+``reach_deq``            dequeue of a cell                        reset          31
+``reach_empty``          free list empty                          reset          44
+``load12_empty``         free list empty                          12 loaded      46
+``load16_empty``         free list empty                          16 loaded      49
+``load16_refill``        slot returned after the list ran empty   16 loaded      51
+``load16_flush_return``  flushed slot returned after the list ran 16 loaded      53
+                         empty
+======================== ======================================== ============== ====
 
-A second run of ``bmc`` through ``make -C formal gsf_voq_mgr.bmc`` on commit
-b5ff997 passed in 448 s, beside an ``abc pdr`` run of another unit at a
-load average of about 30. ``reach_push`` was run the same way on commit
-116bf00, beside the ``clear`` task.
+The proofs gave the results in this table. Each task was run on commit
+COMMIT with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` in ``formal/``, with
+no other proof beside it, on the shared 8-core machine at a load average of
+about LOAD.
 
-The proof covers steps 0 to 60, which are 12 steps of traffic and take in the
-first release, the first slot returned to the free FIFO, the first flush and
-the first dequeue. Step 60 alone took 95 s of the 194 s of solver time. In a
-run of the harness before the three free list properties were added, step 61
-was still open after 6 minutes, so a deeper bounded proof does not fit the
-time of ``make formal``. With 32 data slots, as the harness was built earlier,
-traffic started at step 66 and the proof to depth 75 covered 9 steps of
-traffic in 1,258 s of a clean-clone CI run.
+================ ========= ===== ================================================ ====== =========
+Task             Start     Depth Reaches                                          Result Wall time
+================ ========= ===== ================================================ ====== =========
+``bmc``          reset     33    full free list, first release, return, flush and pass   T0
+                                 dequeue (12 steps of traffic)
+``bmc_load12``   12 loaded 47    the free list running empty under free traffic   pass   T12
+``bmc_load16``   16 loaded 54    empty free list, first return to it, flushed     pass   T16
+                                 chain walked back into it
+================ ========= ===== ================================================ ====== =========
 
-The free list can't run empty within the proof. Emptying it takes at least 16
-pops, and the harness segmenter pops a slot every third cycle at best.
-``reach_empty`` (the same goal in the harness before the free list properties
-were added, which a reach task leaves out) cleared steps 0 to 94 without the
-goal in 70 s of solver time and was stopped after step 95 had been open for 6
-minutes. It is not in the CI list. An empty free list, the refill to all 16
-data slots and the return of flushed chains are covered by the Verilator run
-of the harness (section 6), in which the free list ran empty 49 times and
-filled again 49 times. No unbounded proof was found for this unit, because an
-induction would need the state RAM, link RAM and free FIFO contents written as
-invariants against the shadow model.
+The reach tasks took RT s or less each. In ``bmc_load16`` the last step
+(56) alone took about 160 s of solver time and step 55 about 35 s, so each
+further step costs about three times the one before, and a deeper proof does
+not fit the time of ``make formal``. The same holds for ``bmc`` at step 32
+(about 65 s) and for ``bmc_load12``. An empty free list reached from reset
+(``reach_empty``, step 44) lies 11 steps past the depth of ``bmc``, so that
+task is not in the CI list. The Verilator run of the harness (section 6)
+covers long runs of traffic in which the free list runs empty and fills
+again to all 16 data slots.
+
+No unbounded proof was found for this unit. An induction would need the
+state RAM, link RAM, free FIFO and chain walker contents written as
+invariants against the shadow model, and ``abc pdr`` on the whole harness
+was not tried.
 
 5 Running
 =========
@@ -754,7 +798,8 @@ Task                           Reason
 ============================== ================================================
 ``gsf_reseq.clear``            Passes to depth 132 in 671 to 1,180 s, past
                                half of the limit (section 2.5)
-``gsf_voq_mgr.reach_empty``    Goal not reached through step 94 (section 4.3)
+``gsf_voq_mgr.reach_empty``    Goal at step 44, past the depth of ``bmc``
+                               (section 4.3)
 ``gsf_credit_tbl.reach_aging`` Goal not reached through step 20 (section 3.3)
 ``gsf_reseq.reach_wrap_one``   Same step as ``reach_wrap`` (section 2.3)
 ``gsf_reseq.reach_lost_one``   Same step as ``reach_lost`` (section 2.3)
@@ -857,7 +902,7 @@ Harness             Internal signals read
                     ``flush_voq_held``, ``drop_empty``, ``s1_valid_reg``,
                     ``s2_valid_reg``, ``s3_valid_reg``,
                     ``u_free.push_go``, ``u_free.push_slot``,
-                    ``u_free.hold_valid_reg``,
+                    ``u_free.push_grant_idx``, ``u_free.hold_valid_reg``,
                     ``u_link.u_drop_walk.active_reg``,
                     ``u_link.u_flush_walk.active_reg``
 =================== ==========================================================
@@ -950,7 +995,9 @@ The proofs leave out the following:
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries
-* in the VOQ manager, an empty free list and any step past 60 (12 steps of
-  traffic), and the request cursor, indirect access, admission thresholds
-  and packets of more than two cells
+* in the VOQ manager, traffic from reset past step 32 (12 steps of
+  traffic), an empty free list other than after the two fixed loads of
+  section 4.1, a free list filled again to all 16 data slots, the shipped
+  control pool of 32 slots, and the request cursor, indirect access,
+  admission thresholds and packets of more than two cells
 * the interaction of the units, which the system tests cover

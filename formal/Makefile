@@ -29,7 +29,7 @@ REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
 VOQ     := gsf_voq_mgr.bmc_load16 gsf_voq_mgr.bmc gsf_voq_mgr.bmc_load12 \
            gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush gsf_voq_mgr.reach_release \
            gsf_voq_mgr.reach_push gsf_voq_mgr.load12_empty gsf_voq_mgr.load16_empty \
-           gsf_voq_mgr.load16_refill gsf_voq_mgr.load16_flush_return
+           gsf_voq_mgr.load16_refill gsf_voq_mgr.load16_flush_return gsf_voq_mgr.load16_retake
 
 # Longest runs first, so that make -j starts them early
 PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT) $(REFINE)

@@ -16,21 +16,23 @@ load12_empty        reach
 load16_empty        reach
 load16_refill       reach
 load16_flush_return reach
+load16_retake       reach
 
 [options]
 mode bmc
 bmc: depth 33
 bmc_load12: depth 47
-bmc_load16: depth 57
+bmc_load16: depth 56
 reach_deq: depth 33
 reach_flush: depth 33
 reach_release: depth 33
 reach_push: depth 33
 reach_empty: depth 50
 load12_empty: depth 47
-load16_empty: depth 57
-load16_refill: depth 57
-load16_flush_return: depth 57
+load16_empty: depth 56
+load16_refill: depth 56
+load16_flush_return: depth 56
+load16_retake: depth 56
 reach: expect fail
 reach: aigsmt none
 timeout 1500
@@ -51,6 +53,7 @@ load12_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=12 -I. --to
 load16_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 load16_refill: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=5 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 load16_flush_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=6 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+load16_retake: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=7 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 prep -top gsf_voq_mgr_fv
 script bitlevel.ys
 

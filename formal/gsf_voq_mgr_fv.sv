@@ -59,8 +59,10 @@ module gsf_voq_mgr_fv #(
   // ----------------------------------------------------------------------------
   // With FV_LOAD the first LOAD_SLOTS slots after initialization go into
   // two-cell packets on VOQs 0, 1, 2, 0, 5, 1, 7 and 0 in turn, with no other
-  // traffic. The load is fixed, so the solver gets it as constants and its
-  // free steps start with most slots queued.
+  // traffic. A load of every data slot also flushes VOQ 1 at its fifteenth
+  // slot, so that the flushed chain comes back to an empty free list. The
+  // load is fixed, so the solver gets it as constants and its free steps
+  // start with most slots queued.
 `ifdef FV_LOAD
   localparam LOAD_SLOTS = `FV_LOAD;
 `else
@@ -88,8 +90,10 @@ module gsf_voq_mgr_fv #(
   wire                 want_adm = !loading && env_adm;
   wire                 want_deq = !loading && env_deq;
   wire [    VOQ_W-1:0] want_deq_voq = env_deq_voq;
-  wire                 want_flush = !loading && env_flush;
-  wire [    VOQ_W-1:0] want_flush_voq = env_flush_voq;
+  wire                 load_flush = (LOAD_SLOTS == DATA_SLOTS) && free_pop &&
+                                  (load_count_reg == LOAD_SLOTS - 2);
+  wire                 want_flush = loading ? load_flush : env_flush;
+  wire [    VOQ_W-1:0] want_flush_voq = loading ? 1 : env_flush_voq;
   wire [    LINKS-1:0] want_rel = loading ? {LINKS{1'b0}} : env_rel;
   wire [LINKS*SIW-1:0] want_rel_slot = env_rel_slot;
   wire                 want_cpool_pop = !loading && env_cpool_pop;
@@ -724,7 +728,8 @@ module gsf_voq_mgr_fv #(
     end
   end
 
-  wire [6:0] goal = {
+  wire [7:0] goal = {
+    emptied_reg && free_pop,
     emptied_reg && list_push && (u_dut.u_free.push_grant_idx == LINKS + 1),
     emptied_reg && list_push,
     list_push,

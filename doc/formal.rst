@@ -735,24 +735,26 @@ property.
 4.3 Results
 -----------
 
-Each proof is bounded and runs ``abc bmc3``. The reach goals of the harness
-were run at the depth of the proof that they belong to, and they gave the
-first steps in this table.
+Each proof is bounded and runs ``abc bmc3``. Each reach task runs to the
+depth of the proof with the same start, except ``reach_empty``, which runs to
+depth 50. The reach tasks gave the first steps in this table.
 
-======================== ======================================== ============== ====
-Reach task               Goal                                     Start          Step
-======================== ======================================== ============== ====
-``reach_release``        sent data slot released                  reset          28
-``reach_push``           slot returned to the free FIFO           reset          29
-``reach_flush``          flush done with cells                    reset          30
-``reach_deq``            dequeue of a cell                        reset          31
-``reach_empty``          free list empty                          reset          44
-``load12_empty``         free list empty                          12 loaded      46
-``load16_empty``         free list empty                          16 loaded      49
-``load16_refill``        slot returned after the list ran empty   16 loaded      51
-``load16_flush_return``  flushed slot returned after the list ran 16 loaded      53
-                         empty
-======================== ======================================== ============== ====
+============================= ====================================== ========= ====
+Reach task                    Goal                                   Start     Step
+============================= ====================================== ========= ====
+``reach_release``             sent data slot released                reset     28
+``reach_push``                slot returned to the free FIFO         reset     29
+``reach_flush``               flush done with cells                  reset     30
+``reach_deq``                 dequeue of a cell                      reset     31
+``reach_empty``               free list empty                        reset     44
+``reach_load12_empty``        free list empty                        12 loaded 46
+``reach_load16_empty``        free list empty                        16 loaded 49
+``reach_load16_refill``       slot returned after the list ran empty 16 loaded 51
+``reach_load16_flush_return`` flushed slot returned after the list   16 loaded 53
+                              ran empty
+``reach_load16_retake``       slot popped again after the list ran   16 loaded 54
+                              empty
+============================= ====================================== ========= ====
 
 The proofs gave the results in this table. Each task was run on commit
 COMMIT with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` in ``formal/``, with

@@ -26,10 +26,11 @@ EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant 
            gsf_esched_pick.reach_skip
 REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
            gsf_ram_refine.ready gsf_ram_refine.end gsf_ram_refine.code
-VOQ     := gsf_voq_mgr.bmc_load16 gsf_voq_mgr.bmc gsf_voq_mgr.bmc_load12 \
+VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.bmc_load16 gsf_voq_mgr.bmc_load12 \
            gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush gsf_voq_mgr.reach_release \
-           gsf_voq_mgr.reach_push gsf_voq_mgr.load12_empty gsf_voq_mgr.load16_empty \
-           gsf_voq_mgr.load16_refill gsf_voq_mgr.load16_flush_return gsf_voq_mgr.load16_retake
+           gsf_voq_mgr.reach_push gsf_voq_mgr.reach_load12_empty \
+           gsf_voq_mgr.reach_load16_empty gsf_voq_mgr.reach_load16_refill \
+           gsf_voq_mgr.reach_load16_flush_return gsf_voq_mgr.reach_load16_retake
 
 # Longest runs first, so that make -j starts them early
 PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT) $(REFINE)

@@ -4,19 +4,19 @@
 # ============================================================================
 
 [tasks]
-bmc                 proof
-bmc_load12          proof
-bmc_load16          proof
-reach_deq           reach
-reach_flush         reach
-reach_release       reach
-reach_push          reach
-reach_empty         reach
-load12_empty        reach
-load16_empty        reach
-load16_refill       reach
-load16_flush_return reach
-load16_retake       reach
+bmc                       proof
+bmc_load12                proof
+bmc_load16                proof
+reach_deq                 reach
+reach_flush               reach
+reach_release             reach
+reach_push                reach
+reach_empty               reach
+reach_load12_empty        reach
+reach_load16_empty        reach
+reach_load16_refill       reach
+reach_load16_flush_return reach
+reach_load16_retake       reach
 
 [options]
 mode bmc
@@ -28,11 +28,11 @@ reach_flush: depth 33
 reach_release: depth 33
 reach_push: depth 33
 reach_empty: depth 50
-load12_empty: depth 47
-load16_empty: depth 56
-load16_refill: depth 56
-load16_flush_return: depth 56
-load16_retake: depth 56
+reach_load12_empty: depth 47
+reach_load16_empty: depth 56
+reach_load16_refill: depth 56
+reach_load16_flush_return: depth 56
+reach_load16_retake: depth 56
 reach: expect fail
 reach: aigsmt none
 timeout 1500
@@ -49,11 +49,11 @@ reach_flush: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_voq_mgr_
 reach_release: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_push: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
-load12_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=12 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
-load16_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
-load16_refill: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=5 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
-load16_flush_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=6 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
-load16_retake: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=7 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load12_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=12 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load16_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load16_refill: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=5 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load16_flush_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=6 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load16_retake: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=7 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 prep -top gsf_voq_mgr_fv
 script bitlevel.ys
 

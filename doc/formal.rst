@@ -688,9 +688,9 @@ Task           Loaded   Free steps start with
 ``bmc``        none     every data slot in the free list (step 21)
 ``bmc_load12`` 12 slots 4 data slots in the free list, and 4, 4, 2 and 2
                         slots taken for VOQs 0, 1, 2 and 5
-``bmc_load16`` 16 slots an empty free list, the 4 slots of VOQ 1 being
-                        flushed, and 6, 2, 2 and 2 slots taken for VOQs 0,
-                        2, 5 and 7
+``bmc_load16`` 16 slots an empty free list, a flush of VOQ 1 requested, and
+                        6, 4, 2, 2 and 2 slots taken for VOQs 0, 1, 2, 5
+                        and 7
 ============== ======== ========================================================
 
 4.2 Properties
@@ -757,29 +757,44 @@ Reach task                    Goal                                   Start     S
 ============================= ====================================== ========= ====
 
 The proofs gave the results in this table. Each task was run on commit
-COMMIT with ``nice -n 10 sby -f gsf_voq_mgr.sby <task>`` in ``formal/``, with
-no other proof beside it, on the shared 8-core machine at a load average of
-about LOAD.
+a9fbb4a with ``nice -n 10 make -C formal gsf_voq_mgr.<task>``, one task at a
+time with no other proof beside it, on the shared 8-core machine at a load
+average of 6 to 11.
 
 ================ ========= ===== ================================================ ====== =========
 Task             Start     Depth Reaches                                          Result Wall time
 ================ ========= ===== ================================================ ====== =========
-``bmc``          reset     33    full free list, first release, return, flush and pass   T0
+``bmc``          reset     33    full free list, first release, return, flush and pass   67 s
                                  dequeue (12 steps of traffic)
-``bmc_load12``   12 loaded 47    the free list running empty under free traffic   pass   T12
-``bmc_load16``   16 loaded 54    empty free list, first return to it, flushed     pass   T16
-                                 chain walked back into it
+``bmc_load12``   12 loaded 47    the free list running empty under free traffic   pass   19 s
+``bmc_load16``   16 loaded 56    empty free list, first return to it, flushed     pass   46 s
+                                 chain walked back into it, slot taken again
 ================ ========= ===== ================================================ ====== =========
 
-The reach tasks took RT s or less each. In ``bmc_load16`` the last step
-(56) alone took about 160 s of solver time and step 55 about 35 s, so each
-further step costs about three times the one before, and a deeper proof does
-not fit the time of ``make formal``. The same holds for ``bmc`` at step 32
-(about 65 s) and for ``bmc_load12``. An empty free list reached from reset
-(``reach_empty``, step 44) lies 11 steps past the depth of ``bmc``, so that
-task is not in the CI list. The Verilator run of the harness (section 6)
-covers long runs of traffic in which the free list runs empty and fills
-again to all 16 data slots.
+The reach tasks took 8 to 16 s each in the same runs. The same three proofs
+on commit 5fa1e60, run the same way at a load average of about 12, took 96 s
+for ``bmc``, 37 s for ``bmc_load12`` and 69 s for ``bmc_load16``. Each further step of free
+traffic costs two to four times the one before. In ``bmc`` step 32 alone
+took 42 s of solver time and step 31 took 9 s, so a deeper proof from reset
+does not fit the time of ``make formal``, and the two loads reach the empty
+free list after fewer free steps. An empty free list
+reached from reset (``reach_empty``, step 44) lies 11 steps past the depth of
+``bmc``, so that task is not in the CI list.
+
+A load onto free VOQ choices was tried first. With 12 slots loaded its step
+46 alone took 75 s of solver time, against 2 s with the fixed load. Before
+the flush of VOQ 1 was added to the full load, a flushed chain came back to
+the empty list at step 56 at the earliest, and step 56 of ``bmc_load16``
+alone took 161 s of solver time.
+
+The proof assertions were checked for hiding as in section 1, with a false
+property added to a copy of the harness, both to the assumption and to the
+assertions. ``bmc`` with "no dequeue returns a cell" failed at step 31, and
+``bmc_load16`` with "no flushed slot comes back to an empty list" failed at
+step 53, the steps of ``reach_deq`` and ``reach_load16_flush_return``.
+
+The Verilator run of the harness (section 6) covers long runs of traffic in
+which the free list runs empty and fills again to all 16 data slots.
 
 No unbounded proof was found for this unit. An induction would need the
 state RAM, link RAM, free FIFO and chain walker contents written as
@@ -924,7 +939,8 @@ runs empty and fills again to all 16 data slots at least ten times each. The
 picker harness of section 3.4 has no run of its own, because its rule runs as
 ``grant_turn`` and ``reserve_turn`` of the bound checker. The runs gave the
 results in this table. They were made on the harnesses of commit b5ff997 with
-``make -C formal <harness>`` at ``nice -n 10``.
+``make -C formal <harness>`` at ``nice -n 10``, and the VOQ row the same way
+on commit a9fbb4a.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
@@ -932,7 +948,7 @@ Harness               Traffic seen                                          Resu
 ``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
 ``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
-``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
+``gsf_voq_mgr_fv``    18,808 dequeues, 1,276 flushes, 43 empty free lists   pass   14 s
 ===================== ===================================================== ====== =========
 
 7 Mutant equivalence

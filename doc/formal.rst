@@ -754,6 +754,8 @@ Reach task                    Goal                                   Start     S
                               ran empty
 ``reach_load16_retake``       slot popped again after the list ran   16 loaded 54
                               empty
+``reach_load16_deq_remove``   flush held inside a packet, done by    16 loaded 55
+                              the dequeue of its last cell
 ============================= ====================================== ========= ====
 
 The proofs gave the results in this table. Each task was run on commit
@@ -768,7 +770,8 @@ Task             Start     Depth Reaches                                        
                                  dequeue (12 steps of traffic)
 ``bmc_load12``   12 loaded 47    the free list running empty under free traffic   pass   19 s
 ``bmc_load16``   16 loaded 56    empty free list, first return to it, flushed     pass   46 s
-                                 chain walked back into it, slot taken again
+                                 chain walked back into it, slot taken again,
+                                 held flush done by a dequeue
 ================ ========= ===== ================================================ ====== =========
 
 The reach tasks took 8 to 16 s each in the same runs. The same three proofs
@@ -916,7 +919,8 @@ Harness             Internal signals read
 ``gsf_voq_mgr``     ``st_wr_req``, ``st_wr_addr``, ``st_wr_word``,
                     ``s0_spl``, ``s0_flush``, ``spl_q_head``,
                     ``spl_q_tail``, ``spl_q_cells``, ``spl_q_voq``,
-                    ``flush_voq_held``, ``drop_empty``, ``s1_valid_reg``,
+                    ``flush_voq_held``, ``drop_empty``, ``deq_remove``,
+                    ``s1_valid_reg``,
                     ``s2_valid_reg``, ``s3_valid_reg``,
                     ``u_free.push_go``, ``u_free.push_slot``,
                     ``u_free.push_grant_idx``, ``u_free.hold_valid_reg``,

@@ -30,7 +30,8 @@ VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.bmc_load16 gsf_voq_mgr.bmc_load12 \
            gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush gsf_voq_mgr.reach_release \
            gsf_voq_mgr.reach_push gsf_voq_mgr.reach_load12_empty \
            gsf_voq_mgr.reach_load16_empty gsf_voq_mgr.reach_load16_refill \
-           gsf_voq_mgr.reach_load16_flush_return gsf_voq_mgr.reach_load16_retake
+           gsf_voq_mgr.reach_load16_flush_return gsf_voq_mgr.reach_load16_retake \
+           gsf_voq_mgr.reach_load16_deq_remove
 
 # Longest runs first, so that make -j starts them early
 PROOFS  := $(RESEQ) $(VOQ) $(EGRESS) $(CREDIT) $(REFINE)

@@ -17,6 +17,7 @@ reach_load16_empty        reach
 reach_load16_refill       reach
 reach_load16_flush_return reach
 reach_load16_retake       reach
+reach_load16_deq_remove   reach
 
 [options]
 mode bmc
@@ -33,6 +34,7 @@ reach_load16_empty: depth 56
 reach_load16_refill: depth 56
 reach_load16_flush_return: depth 56
 reach_load16_retake: depth 56
+reach_load16_deq_remove: depth 56
 reach: expect fail
 reach: aigsmt none
 timeout 1500
@@ -54,6 +56,7 @@ reach_load16_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -DFV_LOAD=16 -I
 reach_load16_refill: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=5 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_load16_flush_return: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=6 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 reach_load16_retake: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=7 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
+reach_load16_deq_remove: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=8 -DFV_LOAD=16 -I. --top gsf_voq_mgr_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_2p.v gsf_ram_mirror_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_voq_free.v gsf_voq_walk.v gsf_voq_link.v gsf_voq_mgr.v gsf_voq_mgr_fv.sv
 prep -top gsf_voq_mgr_fv
 script bitlevel.ys
 

@@ -728,7 +728,8 @@ module gsf_voq_mgr_fv #(
     end
   end
 
-  wire [7:0] goal = {
+  wire [8:0] goal = {
+    u_dut.deq_remove,
     emptied_reg && free_pop,
     emptied_reg && list_push && (u_dut.u_free.push_grant_idx == LINKS + 1),
     emptied_reg && list_push,

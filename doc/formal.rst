@@ -759,30 +759,30 @@ Reach task                    Goal                                   Start     S
 ============================= ====================================== ========= ====
 
 The proofs gave the results in this table. Each task was run on commit
-a9fbb4a with ``nice -n 10 make -C formal gsf_voq_mgr.<task>``, one task at a
+d221a08 with ``nice -n 10 make -C formal gsf_voq_mgr.<task>``, one task at a
 time with no other proof beside it, on the shared 8-core machine at a load
-average of 6 to 11.
+average of 9 to 12.
 
 ================ ========= ===== ================================================ ====== =========
 Task             Start     Depth Reaches                                          Result Wall time
 ================ ========= ===== ================================================ ====== =========
-``bmc``          reset     33    full free list, first release, return, flush and pass   67 s
+``bmc``          reset     33    full free list, first release, return, flush and pass   101 s
                                  dequeue (12 steps of traffic)
 ``bmc_load12``   12 loaded 47    the free list running empty under free traffic   pass   19 s
-``bmc_load16``   16 loaded 56    empty free list, first return to it, flushed     pass   46 s
+``bmc_load16``   16 loaded 56    empty free list, first return to it, flushed     pass   35 s
                                  chain walked back into it, slot taken again,
                                  held flush done by a dequeue
 ================ ========= ===== ================================================ ====== =========
 
-The reach tasks took 8 to 16 s each in the same runs. The same three proofs
-on commit 5fa1e60, run the same way at a load average of about 12, took 96 s
-for ``bmc``, 37 s for ``bmc_load12`` and 69 s for ``bmc_load16``. Each further step of free
-traffic costs two to four times the one before. In ``bmc`` step 32 alone
-took 42 s of solver time and step 31 took 9 s, so a deeper proof from reset
-does not fit the time of ``make formal``, and the two loads reach the empty
-free list after fewer free steps. An empty free list
-reached from reset (``reach_empty``, step 44) lies 11 steps past the depth of
-``bmc``, so that task is not in the CI list.
+The reach tasks took 8 to 18 s each in the same runs. The same three proofs
+took 67 s, 19 s and 46 s on commit a9fbb4a at a load average of 6 to 11, and
+96 s, 37 s and 69 s on commit 5fa1e60 at about 12, run the same way with the
+same harness logic. Each further step of free traffic costs two to four times
+the one before. In ``bmc`` step 32 alone took 42 to 65 s of solver time and
+step 31 took 9 to 15 s, so a deeper proof from reset does not fit the time of
+``make formal``, and the two loads reach the empty free list after fewer free
+steps. An empty free list reached from reset (``reach_empty``, step 44) lies
+11 steps past the depth of ``bmc``, so that task is not in the CI list.
 
 A load onto free VOQ choices was tried first. With 12 slots loaded its step
 46 alone took 75 s of solver time, against 2 s with the fixed load. Before
@@ -799,10 +799,12 @@ step 53, the steps of ``reach_deq`` and ``reach_load16_flush_return``.
 The Verilator run of the harness (section 6) covers long runs of traffic in
 which the free list runs empty and fills again to all 16 data slots.
 
-No unbounded proof was found for this unit. An induction would need the
-state RAM, link RAM, free FIFO and chain walker contents written as
-invariants against the shadow model, and ``abc pdr`` on the whole harness
-was not tried.
+No unbounded proof was found for this unit. An ``abc pdr`` run of the
+harness from reset with the properties of ``bmc`` (commit be5cd5f, ``mode
+prove``, ``timeout 900``) was stopped undecided by its time limit at frame
+35. A k-induction would need the state RAM, link RAM, free FIFO and chain
+walker contents written as invariants against the shadow model, and none
+was written.
 
 5 Running
 =========
@@ -944,7 +946,7 @@ picker harness of section 3.4 has no run of its own, because its rule runs as
 ``grant_turn`` and ``reserve_turn`` of the bound checker. The runs gave the
 results in this table. They were made on the harnesses of commit b5ff997 with
 ``make -C formal <harness>`` at ``nice -n 10``, and the VOQ row the same way
-on commit a9fbb4a.
+on commit d221a08.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
@@ -1020,6 +1022,6 @@ The proofs leave out the following:
 * in the VOQ manager, traffic from reset past step 32 (12 steps of
   traffic), an empty free list other than after the two fixed loads of
   section 4.1, a free list filled again to all 16 data slots, the shipped
-  control pool of 32 slots, and the request cursor, indirect access,
-  admission thresholds and packets of more than two cells
+  control pool of 32 slots, any unbounded result, and the request cursor,
+  indirect access, admission thresholds and packets of more than two cells
 * the interaction of the units, which the system tests cover

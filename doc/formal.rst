@@ -791,8 +791,8 @@ the empty list at step 56 at the earliest, and step 56 of ``bmc_load16``
 alone took 161 s of solver time.
 
 The proof assertions were checked for hiding as in section 1, with a false
-property added to a copy of the harness, both to the assumption and to the
-assertions. ``bmc`` with "no dequeue returns a cell" failed at step 31, and
+property added to a copy of the harness of commit a9fbb4a, both to the
+assumption and to the assertions. ``bmc`` with "no dequeue returns a cell" failed at step 31, and
 ``bmc_load16`` with "no flushed slot comes back to an empty list" failed at
 step 53, the steps of ``reach_deq`` and ``reach_load16_flush_return``.
 

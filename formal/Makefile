@@ -16,7 +16,9 @@ export TMPDIR := /tmp
 # Tasks as <sby file>.<task>
 # ----------------------------------------------------------------------------
 RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
+           gsf_reseq.warm_arrival gsf_reseq.warm_order gsf_reseq.clear \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
+           gsf_reseq.warm_reach_lost gsf_reseq.warm_reach_behind gsf_reseq.warm_reach_wrap \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
@@ -74,3 +76,24 @@ $(SIMS):
 	line="formal: $@ simulation in $$(( $$(date +%s) - start )) s"; \
 	echo "$$line"; echo "$$line" >> build/formal/times.txt; \
 	grep -q "^TEST PASS $@" build/formal/sim/$@.log
+
+# ----------------------------------------------------------------------------
+# Resequencer harness after the prelude of the warm tasks
+# ----------------------------------------------------------------------------
+# Same parameters as the warm tasks, from reset, so that the prelude and the
+# traffic after the window clear also run with every concurrent assertion
+gsf_reseq_fv: gsf_reseq_fv_warm
+
+.PHONY: gsf_reseq_fv_warm
+
+gsf_reseq_fv_warm:
+	@mkdir -p $(BUILD)/sim
+	@start=$$(date +%s); \
+	cd $(ROOT) && $(VERILATOR) -f formal/gsf_reseq_fv.f --top-module gsf_reseq_fv_tb \
+	  -GLINKS=1 -GNEAR=1 -GTRAFFIC=1 -GCLEAR=1 -GPRELUDE=138 \
+	  --Mdir build/formal/sim/$@ -o sim > build/formal/sim/$@.build.log 2>&1 && \
+	build/formal/sim/$@/sim $(SIM_RUN) > build/formal/sim/$@.log 2>&1; \
+	grep "^TEST" build/formal/sim/$@.log; \
+	line="formal: $@ simulation in $$(( $$(date +%s) - start )) s"; \
+	echo "$$line"; echo "$$line" >> build/formal/times.txt; \
+	grep -q "^TEST PASS gsf_reseq_fv" build/formal/sim/$@.log

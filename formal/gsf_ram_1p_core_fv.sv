@@ -82,11 +82,13 @@ module gsf_ram_1p_core #(
   end
 
   // Every port read returns a word written since the proof started. Reach
-  // runs and the refinement miter leave it out, so that only their own
-  // assertions can fail. The resequencer proofs check it in the step of the
-  // read, so that it covers the last step of a bounded run. Elsewhere it is
-  // checked one step later, which costs less solver time.
+  // runs, the window clear proof and the refinement miter leave it out, so
+  // that only their own assertions can fail. The resequencer proofs check it
+  // in the step of the read, so that it covers the last step of a bounded
+  // run. Elsewhere it is checked one step later, which costs less solver
+  // time.
 `ifndef FV_REACH
+`ifndef FV_CLEAR
 `ifndef FV_REFINE
 `ifdef FV_READ_SAME_STEP
   always @(*) begin
@@ -97,6 +99,7 @@ module gsf_ram_1p_core #(
       assert (read_written_reg);
     end
   end
+`endif
 `endif
 `endif
 

@@ -15,20 +15,29 @@ reach_free    reach
 reach_ecc     reach
 reach_wrap_one reach
 reach_lost_one reach
+warm_arrival  proof warm
+warm_order    proof warm
+warm_reach_lost   reach warm
+warm_reach_behind reach warm
+warm_reach_wrap   reach warm
 
 [options]
-mode bmc
+~clear: mode bmc
+clear: mode prove
+clear: depth 2
 arrival: depth 17
 order: depth 17
 expiry: depth 19
-clear: depth 132
+warm_arrival: depth 16
+warm_order: depth 16
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
 timeout 1500
 
 [engines]
-abc bmc3
+~clear: abc bmc3
+clear: smtbmc yices
 
 [script]
 arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
@@ -42,8 +51,25 @@ reach_wrap_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq
 reach_lost_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_free: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_reach_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_reach_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 prep -top gsf_reseq_fv
-script bitlevel.ys
+~warm: script bitlevel.ys
+# The warm tasks run the prelude in simulation from reset and keep the state
+# it ends in as the initial state. The first sim cycle is the reset.
+warm: flatten
+warm: techmap
+warm: opt -fast
+warm: memory_map -formal
+warm: techmap
+warm: opt -fast
+warm: chformal -lower
+warm: sim -clock clk -resetn rst_n -rstlen 1 -n 139 -assert -w
+warm: setundef -undriven -anyseq
+warm: setundef -anyseq
 
 [files]
 ../rtl/include/gsf_defs.vh

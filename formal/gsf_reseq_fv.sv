@@ -13,6 +13,8 @@ module gsf_reseq_fv #(
     parameter TRAFFIC = {(NODES * CLASSES) {1'b1}},
     parameter NEAR    = 0,
     parameter CLEAR   = 0,
+    parameter PRELUDE = 0,
+    parameter START   = 2045,
     parameter FLOW_W  = $clog2(NODES * CLASSES),
     parameter SLOTS_W = $clog2(SLOTS)
 ) (
@@ -69,6 +71,58 @@ module gsf_reseq_fv #(
   localparam [1:0] SLOT_HELD = 2'd2;
   localparam [1:0] SLOT_DROPPED = 2'd3;
 
+  // Prelude steps
+  localparam [1:0] PRE_SETA = 2'd0;
+  localparam [1:0] PRE_FIRST = 2'd1;
+  localparam [1:0] PRE_SECOND = 2'd2;
+  localparam [1:0] PRE_WAIT = 2'd3;
+
+  // ----------------------------------------------------------------------------
+  // Inputs seen by the harness
+  // ----------------------------------------------------------------------------
+  // For the first PRELUDE cycles a fixed script replaces the free inputs.
+  // It starts flow 0 at START and offers the cells START + 2 and START + 3
+  // on link 0, so that they are held behind a gap with a loss timer armed.
+  // The warm tasks simulate the prelude from reset and start the proof from
+  // the state it leaves.
+  reg  [                   7:0] prelude_count_reg;
+  reg  [                   1:0] prelude_reg;
+  wire                          scripted = (prelude_count_reg != PRELUDE);
+  wire                          script_cell = (prelude_reg == PRE_FIRST) ||
+                                              (prelude_reg == PRE_SECOND);
+  wire [             SEQ_W-1:0] script_offset = (prelude_reg == PRE_FIRST) ? 11'd2 : 11'd3;
+  wire [           SLOTS_W-1:0] script_slot = (prelude_reg == PRE_FIRST) ? 0 : 1;
+
+  wire [             LINKS-1:0] drive_valid = scripted ? {{(LINKS - 1) {1'b0}}, script_cell} :
+                                                        env_valid;
+  wire [     LINKS*SLOTS_W-1:0] drive_slot = scripted ?
+                                             {{((LINKS - 1) * SLOTS_W) {1'b0}}, script_slot} :
+                                             env_slot;
+  wire [ LINKS*`GSF_NODE_W-1:0] drive_src = scripted ? {(LINKS * `GSF_NODE_W) {1'b0}} : env_src;
+  wire [LINKS*`GSF_CLASS_W-1:0] drive_class = scripted ? {(LINKS * `GSF_CLASS_W) {1'b0}} :
+                                                        env_class;
+  wire [           LINKS*2-1:0] drive_kind = scripted ? {(LINKS * 2) {1'b0}} : env_kind;
+  wire [ LINKS*`GSF_FSEQ_W-1:0] drive_offset = scripted ?
+                                               {{((LINKS - 1) * SEQ_W) {1'b0}}, script_offset} :
+                                               env_offset;
+  wire [  LINKS*`GSF_POS_W-1:0] drive_pos = scripted ? {(LINKS * `GSF_POS_W) {1'b1}} : env_pos;
+  wire [ LINKS*`GSF_BCNT_W-1:0] drive_bcnt = scripted ? {(LINKS * `GSF_BCNT_W) {1'b1}} : env_bcnt;
+  wire                          drive_rel_ready = scripted || env_rel_ready;
+  wire                          drive_free_ready = scripted || env_free_ready;
+  wire                          drive_arm_valid = !scripted && env_arm_valid;
+  wire [            FLOW_W-1:0] drive_arm_flow = env_arm_flow;
+  wire                          drive_arm_stale = env_arm_stale;
+  wire [       `GSF_FSEQ_W-1:0] drive_arm_offset = env_arm_offset;
+  wire                          drive_nxt_valid = !scripted && env_nxt_valid;
+  wire [            FLOW_W-1:0] drive_nxt_flow = env_nxt_flow;
+  wire                          drive_seta_valid = scripted ? (prelude_reg == PRE_SETA) :
+                                                             env_seta_valid;
+  wire [            FLOW_W-1:0] drive_seta_flow = scripted ? {FLOW_W{1'b0}} : env_seta_flow;
+  wire [       `GSF_FSEQ_W-1:0] drive_seta_seq = scripted ? START[SEQ_W-1:0] : env_seta_seq;
+  wire                          drive_scrub = !scripted && env_scrub;
+  wire [                  15:0] drive_loss_timeout = scripted ? LOSS_TIMEOUT[15:0] :
+                                                               env_loss_timeout;
+
   // ----------------------------------------------------------------------------
   // Device under test
   // ----------------------------------------------------------------------------
@@ -114,16 +168,16 @@ module gsf_reseq_fv #(
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done       (init_done),
-      .scrub_en        (env_scrub),
-      .cfg_loss_timeout(env_loss_timeout),
+      .scrub_en        (drive_scrub),
+      .cfg_loss_timeout(drive_loss_timeout),
       .s_data_valid    (s_data_valid),
       .s_data_ready    (s_data_ready),
       .s_data_desc     (s_data_desc),
       .m_rel_valid     (m_rel_valid),
-      .m_rel_ready     (env_rel_ready),
+      .m_rel_ready     (drive_rel_ready),
       .m_rel_desc      (m_rel_desc),
       .free_valid      (free_valid),
-      .free_ready      (env_free_ready),
+      .free_ready      (drive_free_ready),
       .free_slot       (free_slot),
       .acct_valid      (acct_valid),
       .acct_flow       (acct_flow),
@@ -132,18 +186,18 @@ module gsf_reseq_fv #(
       .leave_flow      (leave_flow),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
-      .arm_flow        (env_arm_flow),
+      .arm_flow        (drive_arm_flow),
       .arm_seq         (arm_seq),
-      .nxt_req_valid   (env_nxt_valid),
+      .nxt_req_valid   (drive_nxt_valid),
       .nxt_req_ready   (nxt_req_ready),
-      .nxt_req_flow    (env_nxt_flow),
+      .nxt_req_flow    (drive_nxt_flow),
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
       .seta_valid      (seta_valid),
       .seta_ready      (seta_ready),
-      .seta_flow       (env_seta_flow),
-      .seta_seq        (env_seta_seq),
+      .seta_flow       (drive_seta_flow),
+      .seta_seq        (drive_seta_seq),
       .ev_duplicate    (ev_duplicate),
       .ev_stale        (ev_stale),
       .ev_beyond       (ev_beyond),
@@ -187,6 +241,10 @@ module gsf_reseq_fv #(
   reg                     offer_foreign   [0:LINKS-1];
   reg     [          1:0] offer_kind      [0:LINKS-1];
 
+  // In the narrow environment a waiting cell keeps its sequence however far
+  // the window start has moved, so it may be offered at any distance
+  reg     [    LINKS-1:0] hold_data_reg = {LINKS{1'b0}};
+
   integer                 link;
   always @(*) begin
     offer_valid = {LINKS{1'b0}};
@@ -196,26 +254,27 @@ module gsf_reseq_fv #(
       reg [`GSF_CLASS_W-1:0] class_id;
       reg [SEQ_W-1:0] raw;
       reg [SEQ_W-1:0] distance;
-      src = env_src[link*`GSF_NODE_W+:`GSF_NODE_W];
-      class_id = env_class[link*`GSF_CLASS_W+:`GSF_CLASS_W];
-      raw = env_offset[link*SEQ_W+:SEQ_W];
-      offer_slot[link] = env_slot[link*SLOTS_W+:SLOTS_W];
+      src = drive_src[link*`GSF_NODE_W+:`GSF_NODE_W];
+      class_id = drive_class[link*`GSF_CLASS_W+:`GSF_CLASS_W];
+      raw = drive_offset[link*SEQ_W+:SEQ_W];
+      offer_slot[link] = drive_slot[link*SLOTS_W+:SLOTS_W];
       offer_flow[link] = {src[NODE_IW-1:0], class_id[CLASS_IW-1:0]};
-      offer_kind[link] = NEAR ? KIND_GRANTED : env_kind[link*2+:2];
+      offer_kind[link] = NEAR ? KIND_GRANTED : drive_kind[link*2+:2];
       if (offer_kind[link] == KIND_STALE) begin
         distance = {2'b11, raw[SEQ_W-3:0]};
       end else if (offer_kind[link] == KIND_BEYOND) begin
         distance = {2'b01, raw[SEQ_W-3:0]};
       end else begin
         offer_kind[link] = KIND_GRANTED;
-        distance = NEAR ? {{(SEQ_W - 2) {1'b0}}, raw[1:0]} : {{(SEQ_W - 6) {1'b0}}, raw[5:0]};
+        distance = (NEAR && hold_data_reg[link]) ? raw :
+                   NEAR ? {{(SEQ_W - 2) {1'b0}}, raw[1:0]} : {{(SEQ_W - 6) {1'b0}}, raw[5:0]};
       end
       offer_seq[link] = left_seq_reg[offer_flow[link]] + distance;
       offer_info[link] = {
-        env_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W], env_pos[link*`GSF_POS_W+:`GSF_POS_W]
+        drive_bcnt[link*`GSF_BCNT_W+:`GSF_BCNT_W], drive_pos[link*`GSF_POS_W+:`GSF_POS_W]
       };
       offer_foreign[link] = ({1'b0, src} >= NODES) || ({1'b0, class_id} >= CLASSES);
-      offer_valid[link] = env_valid[link] && (slot_state_reg[offer_slot[link]] == SLOT_FREE) &&
+      offer_valid[link] = drive_valid[link] && (slot_state_reg[offer_slot[link]] == SLOT_FREE) &&
                           ((offer_foreign[link] && !NEAR) || (!offer_foreign[link] && TRAFFIC[offer_flow[link]]));
       offer_desc[link*EDW+:EDW] = {
         offer_info[link], offer_seq[link], class_id, src, {(SW - SLOTS_W) {1'b0}}, offer_slot[link]
@@ -227,14 +286,14 @@ module gsf_reseq_fv #(
   assign s_data_desc  = offer_desc;
 
   // Loss timer arming: a source's next sequence is at most 64 ahead
-  wire [SEQ_W-1:0] arm_distance = env_arm_stale ? {2'b11, env_arm_offset[SEQ_W-3:0]} :
-                                  (env_arm_offset[6] ? WINDOW : {{(SEQ_W - 6) {1'b0}}, env_arm_offset[5:0]});
-  assign arm_valid = env_arm_valid && TRAFFIC[env_arm_flow] && !NEAR;
-  assign arm_seq   = left_seq_reg[env_arm_flow] + arm_distance;
+  wire [SEQ_W-1:0] arm_distance = drive_arm_stale ? {2'b11, drive_arm_offset[SEQ_W-3:0]} :
+                                  (drive_arm_offset[6] ? WINDOW : {{(SEQ_W - 6) {1'b0}}, drive_arm_offset[5:0]});
+  assign arm_valid = drive_arm_valid && TRAFFIC[drive_arm_flow] && !NEAR;
+  assign arm_seq   = left_seq_reg[drive_arm_flow] + arm_distance;
 
   // Start sequence of a flow: any value, set before the flow's first cell
   // or timer, so that flows can start just below the wrap point
-  assign seta_valid = env_seta_valid && !touched_reg[env_seta_flow] && TRAFFIC[env_seta_flow];
+  assign seta_valid = drive_seta_valid && !touched_reg[drive_seta_flow] && TRAFFIC[drive_seta_flow];
   wire seta_taken = seta_valid && seta_ready;
   wire arm_taken = arm_valid && arm_ready;
 
@@ -272,6 +331,20 @@ module gsf_reseq_fv #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prelude_count_reg <= 8'd0;
+      prelude_reg       <= PRE_SETA;
+    end else begin
+      if (scripted) begin
+        prelude_count_reg <= prelude_count_reg + 1'b1;
+      end
+      if (scripted && (((prelude_reg == PRE_SETA) && seta_taken) || (script_cell && take_valid))) begin
+        prelude_reg <= prelude_reg + 1'b1;
+      end
+    end
+  end
+
   reg [        STAGES-1:0] stage_valid_reg;
   reg [STAGES*SLOTS_W-1:0] stage_slot_reg;
 
@@ -293,8 +366,8 @@ module gsf_reseq_fv #(
   // ----------------------------------------------------------------------------
   wire                       accepted = acct_valid && !acct_lost;
   wire                       dropped = ev_duplicate || ev_stale || ev_beyond;
-  wire                       released = m_rel_valid && env_rel_ready;
-  wire                       freed = free_valid && env_free_ready;
+  wire                       released = m_rel_valid && drive_rel_ready;
+  wire                       freed = free_valid && drive_free_ready;
 
   wire    [ `GSF_NODE_W-1:0] rel_src = m_rel_desc[`GSF_RD_SRC];
   wire    [`GSF_CLASS_W-1:0] rel_class = m_rel_desc[`GSF_RD_CLASS];
@@ -325,13 +398,13 @@ module gsf_reseq_fv #(
         touched_reg[take_flow] <= 1'b1;
       end
       if (arm_taken) begin
-        touched_reg[env_arm_flow] <= 1'b1;
+        touched_reg[drive_arm_flow] <= 1'b1;
       end
       if (seta_taken) begin
-        touched_reg[env_seta_flow] <= 1'b1;
-        moved_reg[env_seta_flow]   <= (env_seta_seq != {SEQ_W{1'b0}});
-        left_seq_reg[env_seta_flow] <= env_seta_seq;
-        out_seq_reg[env_seta_flow]  <= env_seta_seq;
+        touched_reg[drive_seta_flow] <= 1'b1;
+        moved_reg[drive_seta_flow]   <= (drive_seta_seq != {SEQ_W{1'b0}});
+        left_seq_reg[drive_seta_flow] <= drive_seta_seq;
+        out_seq_reg[drive_seta_flow]  <= drive_seta_seq;
       end
       if (take_valid) begin
         slot_state_reg[take_slot]   <= SLOT_SENT;
@@ -395,6 +468,9 @@ module gsf_reseq_fv #(
   wire prop_release_flow = !released ||
                            (({1'b0, rel_src} < NODES) && ({1'b0, rel_class} < CLASSES));
 
+  // The prelude has run its whole script when the free inputs take over
+  wire prop_prelude = (PRELUDE == 0) || scripted || (prelude_reg == PRE_WAIT);
+
   // A dropped slot is freed once
   wire prop_free_dropped = !freed ||
                            (((free_slot >> SLOTS_W) == 0) &&
@@ -433,7 +509,6 @@ module gsf_reseq_fv #(
   end
 
   // Requests held until taken
-  reg [    LINKS-1:0] hold_data_reg = {LINKS{1'b0}};
   reg [LINKS*EDW-1:0] hold_desc_reg;
   reg                 hold_seta_reg = 1'b0;
   reg                 hold_arm_reg = 1'b0;
@@ -447,10 +522,10 @@ module gsf_reseq_fv #(
     hold_desc_reg      <= s_data_desc;
     hold_seta_reg      <= rst_n && seta_valid && !seta_ready;
     hold_arm_reg       <= rst_n && arm_valid && !arm_ready;
-    hold_nxt_reg       <= rst_n && env_nxt_valid && !nxt_req_ready;
-    hold_seta_word_reg <= {env_seta_flow, env_seta_seq};
-    hold_arm_word_reg  <= {env_arm_flow, arm_seq};
-    hold_nxt_flow_reg  <= env_nxt_flow;
+    hold_nxt_reg       <= rst_n && drive_nxt_valid && !nxt_req_ready;
+    hold_seta_word_reg <= {drive_seta_flow, drive_seta_seq};
+    hold_arm_word_reg  <= {drive_arm_flow, arm_seq};
+    hold_nxt_flow_reg  <= drive_nxt_flow;
   end
 
   // The random testbench drives its inputs after the clock edge, so its
@@ -467,9 +542,9 @@ module gsf_reseq_fv #(
                 (s_data_desc[hold_link*EDW+:EDW] == hold_desc_reg[hold_link*EDW+:EDW]));
       end
     end
-    if (hold_seta_reg) assume (seta_valid && ({env_seta_flow, env_seta_seq} == hold_seta_word_reg));
-    if (hold_arm_reg) assume (arm_valid && ({env_arm_flow, arm_seq} == hold_arm_word_reg));
-    if (hold_nxt_reg) assume (env_nxt_valid && (env_nxt_flow == hold_nxt_flow_reg));
+    if (hold_seta_reg) assume (seta_valid && ({drive_seta_flow, drive_seta_seq} == hold_seta_word_reg));
+    if (hold_arm_reg) assume (arm_valid && ({drive_arm_flow, arm_seq} == hold_arm_word_reg));
+    if (hold_nxt_reg) assume (drive_nxt_valid && (drive_nxt_flow == hold_nxt_flow_reg));
   end
 
   // ----------------------------------------------------------------------------
@@ -484,7 +559,13 @@ module gsf_reseq_fv #(
   wire [        BANKS-1:0] bank_zero_write;
   wire [        BANKS-1:0] bank_read;
   wire [        BANKS-1:0] bank_full;
+  wire [        BANKS-1:0] bank_walked;
   wire [BANKS*BANK_AW-1:0] bank_addr;
+
+  // Words below the walk position, which the unbounded proof needs as an
+  // invariant
+  wire [      BANK_AW-1:0] walk_index = u_dut.u_rel.init_index_reg;
+  wire [   BANK_DEPTH-1:0] walk_mask = ~({BANK_DEPTH{1'b1}} << walk_index);
 
   genvar bank;
   generate
@@ -496,6 +577,7 @@ module gsf_reseq_fv #(
                                !u_dut.u_rel.g_bank[bank].u_window_ram.we;
       assign bank_addr[bank*BANK_AW+:BANK_AW] = u_dut.u_rel.g_bank[bank].u_window_ram.addr;
       assign bank_full[bank] = &cleared_reg[bank];
+      assign bank_walked[bank] = (cleared_reg[bank] == walk_mask);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -518,6 +600,8 @@ module gsf_reseq_fv #(
   wire prop_clear_quiet = init_done || (bank_read == {BANKS{1'b0}});
   wire prop_clear_whole = (CLEAR == 0) || !init_done || init_seen_reg ||
                           (bank_full == {BANKS{1'b1}});
+  wire prop_clear_walk = (CLEAR == 0) || init_done || (bank_walked == {BANKS{1'b1}});
+  wire prop_clear_kept = (CLEAR == 0) || !init_done || (bank_full == {BANKS{1'b1}});
 
 `ifdef FORMAL
 
@@ -537,7 +621,7 @@ module gsf_reseq_fv #(
   // Short loss timeout, so that an expiry and the release behind it fall
   // within the proof depth
   always @(*) begin
-    assume (env_loss_timeout == LOSS_TIMEOUT);
+    assume (drive_loss_timeout == LOSS_TIMEOUT);
   end
 
   // Reach goals, each run as its own task that must fail
@@ -561,11 +645,14 @@ module gsf_reseq_fv #(
 `ifdef FV_CLEAR
 
   // Every window bank word is written with zero before init_done rises,
-  // and no bank is read before it
+  // and no bank is read before it. The walk and kept properties make the
+  // set inductive.
   always @(*) begin
     if (rst_n) begin
       assert (prop_clear_quiet);
       assert (prop_clear_whole);
+      assert (prop_clear_walk);
+      assert (prop_clear_kept);
     end
   end
 
@@ -583,6 +670,7 @@ module gsf_reseq_fv #(
   // taken as given in every step before it. This keeps the deeper steps
   // tractable for the solver.
   wire props_ok = prop_classified && prop_accept_flow && prop_drop_cause && prop_free_dropped &&
+                  prop_prelude &&
                   prop_window && prop_release_held && prop_release_order && prop_release_flow &&
                   prop_lost_absent && prop_held_ahead;
   reg  held_reg = 1'b1;
@@ -607,6 +695,7 @@ module gsf_reseq_fv #(
       assert (prop_drop_cause);
       assert (prop_free_dropped);
       assert (prop_window);
+      assert (prop_prelude);
 `endif
 `ifndef FV_GROUP_ARRIVAL
       assert (prop_release_held);
@@ -665,6 +754,10 @@ module gsf_reseq_fv #(
   assert property (@(posedge clk) disable iff (!rst_n) prop_window)
   else $error("gsf_reseq_fv: held cell outside the 64-entry window");
 
+  prelude :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_prelude)
+  else $error("gsf_reseq_fv: prelude script not finished");
+
   clear_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) prop_clear_quiet)
   else $error("gsf_reseq_fv: window bank read before init_done");
@@ -672,6 +765,14 @@ module gsf_reseq_fv #(
   clear_whole :
   assert property (@(posedge clk) disable iff (!rst_n) prop_clear_whole)
   else $error("gsf_reseq_fv: window bank word not cleared at init_done");
+
+  clear_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_clear_walk)
+  else $error("gsf_reseq_fv: cleared window words differ from the walk position");
+
+  clear_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_clear_kept)
+  else $error("gsf_reseq_fv: window bank not wholly cleared after init_done");
 
 `endif
 

@@ -4,11 +4,16 @@
 // ============================================================================
 `include "gsf_defs.vh"
 
-module gsf_reseq_fv_tb;
+module gsf_reseq_fv_tb #(
+    parameter LINKS   = 2,
+    parameter NEAR    = 0,
+    parameter TRAFFIC = 8'hff,
+    parameter CLEAR   = 0,
+    parameter PRELUDE = 0
+);
 
   localparam NODES = 4;
   localparam CLASSES = 2;
-  localparam LINKS = 2;
   localparam SLOTS = 16;
   localparam FLOW_W = $clog2(NODES * CLASSES);
   localparam SLOTS_W = $clog2(SLOTS);
@@ -46,7 +51,11 @@ module gsf_reseq_fv_tb;
       .NODES  (NODES),
       .CLASSES(CLASSES),
       .LINKS  (LINKS),
-      .SLOTS  (SLOTS)
+      .SLOTS  (SLOTS),
+      .NEAR   (NEAR),
+      .TRAFFIC(TRAFFIC),
+      .CLEAR  (CLEAR),
+      .PRELUDE(PRELUDE)
   ) u_fv (
       .clk             (clk),
       .rst_n           (rst_n),

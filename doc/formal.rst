@@ -105,13 +105,14 @@ Window                         64 entries per flow (fixed in the RTL)
 ``scrub_en``                   free
 ============================== ===========================================
 
-The harness sets the resequencer's ``WINDOW_CLEAR`` parameter to 0, so
-initialization writes only the 8 words of each flow-indexed RAM and leaves
-the window banks unwritten. In the shipped builds the clear walks every
-bank word and only makes its ECC consistent. Leaving it out keeps
-initialization at 8 cycles within the proof depth, and the RAM read check
-then also shows that a release never reads a window entry that no arrival
-wrote. The clear itself is proved in a task of its own (section 2.5).
+The tasks that start from reset set the resequencer's ``WINDOW_CLEAR``
+parameter to 0, so initialization writes only the 8 words of each
+flow-indexed RAM and leaves the window banks unwritten. In the shipped builds
+the clear walks every bank word and only makes its ECC consistent. Leaving it
+out keeps initialization at 8 cycles within the proof depth, and the RAM read
+check then also shows that a release never reads a window entry that no
+arrival wrote. The clear itself is proved in a task of its own (section 2.5),
+and the warm tasks run traffic after it (section 2.6).
 
 The loss timeout is shortened from the specified minimum of 64 cycles to 2,
 so that an expiry and the release behind it fall within a bounded run. A
@@ -137,7 +138,9 @@ The ``expiry`` task runs the same properties with a narrower environment,
 which reaches a loss expiry and its release in fewer steps. There only flow 0
 carries traffic, over one link, with granted cells 0 to 3 ahead and no
 foreign, stale or beyond-window cells and no arm requests. Its start sequence
-is still free.
+is still free. A cell that waits for its turn keeps its sequence, so in this
+environment a waiting cell may also lie behind the window start once a loss
+expiry has passed it.
 
 2.2 Properties
 --------------
@@ -167,6 +170,8 @@ Property                Meaning
 ``prop_lost_absent``    A lost marker never stands for a held cell
 ``prop_held_ahead``     No held cell is passed by the release point, so an
                         accepted cell is never skipped
+``prop_prelude``        The prelude of section 2.6 has run its whole script
+                        when the free inputs take over
 RAM read check          Every port read returns a written word
 ======================= =====================================================
 
@@ -176,54 +181,65 @@ sequences declared lost, which appear as lost markers in the release stream.
 2.3 Results
 -----------
 
-The proof tasks gave the results in this table. For ``arrival``, ``order``
-and ``expiry`` the depth is the last step that a run to the earlier depth
-(27, 27 and 29) had cleared when it was stopped after 940 to 958 s, with four
-tasks side by side on the shared machine. The next step was still open when
-each run was stopped, so a deeper proof does not fit the time of ``make
-formal``. The wall times of sections 2 to 4 are those of the stand-alone run
-in section 5.
+The proof tasks gave the results in this table. The tasks start either from
+reset or from the end of the prelude of section 2.6. The wall times come
+from ``nice -n 10 make -C formal -k -j2`` over the 14 resequencer tasks of
+the CI list on commit {C}, two at a time, on the 8-core machine shared with
+other work at a load average of about 13.
 
-=========== ====================================== ==================== ====== ===== ====== =========
-Task        Properties                             Traffic              Engine Depth Result Wall time
-=========== ====================================== ==================== ====== ===== ====== =========
-``arrival`` classified, accept, drop, free, window all flows, two links bmc3   17    pass   403 s
-``order``   release held, order, flow, lost, ahead all flows, two links bmc3   17    pass   215 s
-``expiry``  all                                    flow 0, one link     bmc3   19    pass   322 s
-=========== ====================================== ==================== ====== ===== ====== =========
+================ ============================= ================= ======= ============ ===== ========= =========
+Task             Properties                    Traffic           Start   Engine       Depth Result    Wall time
+================ ============================= ================= ======= ============ ===== ========= =========
+``arrival``      classified, accept, drop,     all flows, two    reset   bmc3         18    pass      {arrival}
+                 free, window                  links
+``order``        release held, order, flow,    all flows, two    reset   bmc3         18    pass      {order}
+                 lost, ahead                   links
+``expiry``       all                           flow 0, one link  reset   bmc3         20    pass      {expiry}
+``warm_arrival`` classified, accept, drop,     flow 0, one link  prelude bmc3         16    pass      {warm_arrival}
+                 free, window, prelude
+``warm_order``   release held, order, flow,    flow 0, one link  prelude bmc3         16    pass      {warm_order}
+                 lost, ahead
+``clear``        the four of section 2.5       all flows, two    reset   smtbmc yices none  unbounded {clear}
+                                               links
+================ ============================= ================= ======= ============ ===== ========= =========
 
 The reach runs gave the first step of each goal in this table.
 
-================== ================================================== ========= ==== =========
-Task               Goal                                               Traffic   Step Wall time
-================== ================================================== ========= ==== =========
-``reach_free``     A dropped cell's slot is freed                     all flows 15   65 s
-``reach_ecc``      The same with SECDED RAM cores                     all flows 15   109 s
-``reach_wrap``     Sequence 0 released after a start near the wrap    all flows 24   85 s
-``reach_lost``     A lost marker released after a loss expiry         all flows 27   124 s
-``reach_behind``   A held cell released behind its flow's lost marker flow 0    28   85 s
-``reach_wrap_one`` Sequence 0 released after a start near the wrap    flow 0    24   60 s
-``reach_lost_one`` A lost marker released after a loss expiry         flow 0    27   62 s
-================== ================================================== ========= ==== =========
+===================== ================================================== ========= ==== =========
+Task                  Goal                                               Traffic   Step Wall time
+===================== ================================================== ========= ==== =========
+``reach_free``        A dropped cell's slot is freed                     all flows 15   {reach_free}
+``reach_ecc``         The same with SECDED RAM cores                     all flows 15   {reach_ecc}
+``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   {reach_wrap}
+``reach_lost``        A lost marker released after a loss expiry         all flows 27   {reach_lost}
+``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   {reach_behind}
+``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   {reach_warm_lost}
+``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   {reach_warm_behind}
+``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   {reach_warm_wrap}
+===================== ================================================== ========= ==== =========
 
-The ``arrival`` and ``order`` proofs therefore cover initialization,
+The ``arrival`` and ``order`` proofs from reset cover initialization,
 arrivals of every class, stores, drops and the freeing of a dropped cell's
 slot. They end before the release of sequence 0 after wraparound and before
-the first lost marker. The ``expiry`` proof also ends before its first
-release behind a lost marker, so the loss expiry and the releases that
-follow it are reached by the reach runs but checked by no proof.
+the first lost marker, and the ``expiry`` proof ends before its first release
+behind a lost marker. The warm proofs take those events in, at steps 12 to
+15 of their depth of 16 (section 2.6).
 
-The two runs marked ``_one`` use the narrow environment of the ``expiry``
-task and were measured on commit b5ff997 with ``nice -n 10`` at a load
-average of about 30. They reach the wrap and the first lost marker at the
-same steps as the runs over all flows, so the depth is set by the pipeline
-latency and not by the traffic, and narrowing the environment brings
-neither event closer. A run of ``expiry`` to a greater depth on the same
-commit took 116 s of solver time for steps 0 to 19 and was stopped after
-step 20 had been open for 6 minutes. A bounded proof through the wrap
-(depth 25) or the first release behind a lost marker (depth 29) therefore
-does not fit the time of ``make formal``, and no unbounded proof or proof
-from a chosen initial state was made.
+The depths from reset are set by the solver time. Runs of ``arrival`` and
+``order`` to a greater depth on commit 3e0381e cleared step 17 after 71 s
+and 49 s of solver time, and step 18 was still open 200 s later when they
+were stopped, so both run to depth 18. A run of ``expiry`` to depth 23 on the same
+commit cleared step 19 after 44 s of solver time, and step 20 was still open
+229 s later when it was stopped, so it runs to depth 20.
+
+The runs ``reach_wrap_one`` and ``reach_lost_one``, which are outside the
+CI list, use the narrow environment of the ``expiry`` task. On commit
+b5ff997 they reached the wrap and the first lost marker at the same steps as
+the runs over all flows (24 and 27), so from reset the depth is set by the
+pipeline latency and not by the traffic. A bounded proof from reset through
+the wrap (depth 25) or the first release behind a lost marker (depth 29)
+therefore does not fit the time of ``make formal``, and those events are
+proved after a prelude instead.
 
 2.4 SECDED RAM cores
 --------------------
@@ -344,28 +360,103 @@ Property               Meaning
 ``prop_clear_quiet``   No window bank is read before ``init_done``
 ``prop_clear_whole``   When ``init_done`` rises, every word of every window
                        bank has been written with zero
-RAM read check         Every port read returns a written word
+``prop_clear_walk``    Before ``init_done``, the cleared words of every bank
+                       are exactly those below the walk position
+                       (``u_rel.init_index_reg``)
+``prop_clear_kept``    After ``init_done``, every word of every bank stays
+                       cleared
 ====================== ======================================================
 
-The task passes to depth 132, which covers initialization and the first three
-steps after it. The run on commit b5ff997 with both links took 671 s of wall
-time (``nice -n 10``, load average about 30), and a run with ``LINKS`` = 1
-took 687 s. An ``abc pdr`` run of the same task in prove mode was stopped by
-its 900 s limit, undecided. The flow-indexed RAMs are written by the same
-logic in either setting. At ``init_done`` the state therefore differs from
-that of the other proofs in the window contents, in the end value of the
-initialization counter and in the time counter (``now_reg``), which stands at
-128 instead of 8. The other proofs leave the window contents arbitrary and
-show that no unwritten window word is read, so the cleared contents are
-covered. They start the time counter at 8 only, so carrying their results over
-to a cleared start also rests on the loss timers using time differences alone,
-which is not proved. Traffic after a clear is not run in any proof, because it
-starts past step 129.
+The last two are invariants that make the set inductive. The task runs
+``smtbmc`` with yices in prove mode, which is k-induction at depth 2 and gives
+an unbounded result, so it covers the whole walk at the full window depth and
+every step after it. The RAM read check is left out of this task
+(``FV_CLEAR``), because it would need invariants over the whole pipeline to
+be inductive. Traffic after the clear, with the RAM read check, is proved in
+the warm tasks (section 2.6), which start after the clear has run.
 
-A third run through ``make -C formal gsf_reseq.clear`` on commit 17c006f,
-beside two other proofs at a load average of about 30, passed in 1,180 s. That
-is past half of the 1,500 s limit, so the task is not in the CI list and runs
-as ``sby -f gsf_reseq.sby clear`` in ``formal/``.
+Faults were planted in copies, which are not committed, to show that the
+task can fail. Without the ``prop_clear_walk`` assertion the induction step
+fails. With the walk stopped one word early (``INIT_LAST`` of
+``gsf_reseq_rel`` set to 126) the base case passes, because the fault shows
+only at step 128, and the induction step fails on ``prop_clear_whole`` and
+``prop_clear_kept``. Both copies were run once on the working tree before
+commit 3e0381e, and each took 17 to 18 s.
+
+The bounded ``clear`` task that this replaces ran to depth 132 in 671 to
+1,180 s and was outside the CI list.
+
+2.6 Proofs after a prelude
+--------------------------
+
+The warm tasks (``warm_arrival``, ``warm_order`` and the three
+``reach_warm`` runs) start from a state reached by a fixed prelude instead of
+from reset. With ``PRELUDE`` set, the harness replaces its free inputs by a
+script for the first ``PRELUDE`` cycles after reset. The script starts flow 0
+at sequence 2,045 (``START``) through ``seta`` and then offers the cells
+2,047 and 0 on link 0 in slots 0 and 1. Both are stored behind the missing
+sequences 2,045 and 2,046, and the first arms the flow's loss timer. The
+resequencer is built with ``WINDOW_CLEAR`` = 1, so the prelude includes the
+whole window clear. The harness parameters of the warm tasks are given in
+this table.
+
+============================== ===========================================
+Parameter                      Value
+============================== ===========================================
+``CLEAR``                      1
+``PRELUDE``                    138 cycles
+``START``                      2,045
+``LINKS``                      1
+``NEAR``, ``TRAFFIC``          1 and flow 0, as in the ``expiry`` task
+============================== ===========================================
+
+The SymbiYosys script simulates the prelude on the proof netlist with the
+Yosys ``sim`` command (``sim -n 139 -w``, of which the first cycle is the
+reset) and keeps the final state as the initial state of the proof. Step 0 of
+a warm task therefore stands for step 139 of a run from reset, and the free
+inputs take over there (``prop_prelude``). Every bit that the simulation leaves unknown, such
+as a RAM word never written or a register never loaded, becomes a free
+initial value, which only widens the set of start states. The simulation
+runs with ``-assert``, so the properties of the task also hold through the
+prelude.
+
+The start state is one that the design reaches from reset, so no constraint
+on it needs a proof of its own. The same prelude also runs from reset in the
+Verilator run ``gsf_reseq_fv_warm`` (section 6), with every concurrent
+assertion and 200,000 cycles of random traffic after it. Each warm task also
+assumes that the properties it leaves to the other held in earlier steps
+(section 1). A property of the other group that failed in the prelude would
+stop that task's simulation, so neither task can pass on a start state that
+violates the other's properties.
+
+At step 0 the loss timer of flow 0 is two cycles from issuing its expiry. A
+cell offered at step 0 takes the issue slot first, so the source can send
+2,045 or 2,046 before the expiry or after it, send 2,047 and 0 again as
+duplicates, and stall the release and free ports at any step. The depth of
+16 reaches the events in this table, which the reach runs measured.
+
+=================================================== ===================== ====
+Event                                               Reach task            Step
+=================================================== ===================== ====
+First lost marker released after the loss expiry    ``reach_warm_lost``   12
+Held cell released behind its flow's lost marker    ``reach_warm_behind`` 14
+Sequence 0 released after 2,047 (the wrap)          ``reach_warm_wrap``   15
+=================================================== ===================== ====
+
+The warm tasks fix the gap, the wrap and the timer at one place in sequence
+space and leave out other flows, the second link, stale, beyond-window and
+foreign cells, and the arm port. The tasks from reset start flows at any
+sequence and cover that traffic up to their own depth. In a trial on the
+harness before commit 3e0381e, with two links and flows 0 and 1 after the
+same prelude, the ``warm_order`` properties had cleared step 12 after 82 s of
+solver time, against 140 s for all 16 steps of the narrow environment. A
+wider warm task to depth 16 therefore does not fit the aim of 450 s.
+
+The cycle at which the prelude ends depends on the pipeline timing. The
+second cell is taken three cycles before the prelude ends. If an RTL change
+delays it further, ``prop_prelude`` fails at step 0, and ``PRELUDE`` in the
+task lines and the ``sim -n`` count must be moved together. The reach steps
+then move as well.
 
 3 Credit accounting
 ===================
@@ -752,8 +843,6 @@ a task outside the CI list as ``sby -f gsf_voq_mgr.sby reach_empty`` in
 ============================== ================================================
 Task                           Reason
 ============================== ================================================
-``gsf_reseq.clear``            Passes to depth 132 in 671 to 1,180 s, past
-                               half of the limit (section 2.5)
 ``gsf_voq_mgr.reach_empty``    Goal not reached through step 94 (section 4.3)
 ``gsf_credit_tbl.reach_aging`` Goal not reached through step 20 (section 3.3)
 ``gsf_reseq.reach_wrap_one``   Same step as ``reach_wrap`` (section 2.3)
@@ -869,8 +958,13 @@ Each harness also runs in Verilator from random initial state and random RAM
 contents, for 200,000 cycles on a fixed seed, with the properties as
 concurrent assertions and the unit's bound checker. The testbench fails when
 an assertion fires, when the watchdog expires, or when too little traffic was
-seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its ``clear_whole``
-assertion is never armed there, while ``clear_quiet`` runs. The VOQ run
+seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its ``clear_whole``,
+``clear_walk`` and ``clear_kept`` assertions are never armed there, while
+``clear_quiet`` runs. A second resequencer run, ``gsf_reseq_fv_warm``, takes
+the parameters of the warm tasks (section 2.6), so it runs the prelude and
+the whole window clear from reset with every assertion armed, followed by
+random traffic on flow 0 over one link. ``make -C formal gsf_reseq_fv`` runs
+both. The VOQ run
 alternates phases of 1,024 cycles (filling with few dequeues, two mixed
 phases, then draining with no new packets) and also fails unless its free list
 runs empty and fills again to all 16 data slots at least ten times each. The
@@ -919,9 +1013,13 @@ formal``.
 The proofs leave out the following:
 
 * the resequencer with every flow and both links active beyond step 16,
-  and in the ``expiry`` task beyond step 18. The release of sequence 0 after
-  the wrap, the loss expiry and every release behind a lost marker fall
-  later and are reached by the reach runs only (section 2.3)
+  and in the ``expiry`` task beyond step 18. From reset, the release of
+  sequence 0 after the wrap, the loss expiry and every release behind a
+  lost marker fall later and are reached by the reach runs only (section
+  2.3)
+* the wrap, the loss expiry and the release behind a lost marker with more
+  than one flow or link, or at any place in sequence space other than the
+  one the prelude sets up (section 2.6)
 * loss timeouts other than 2 cycles
 * a change of a flow's next expected sequence after its first cell (the
   resync case of ``seta``)
@@ -931,8 +1029,8 @@ The proofs leave out the following:
   the RAM configurations of the resequencer
 * the SRAM macro tiles (``GSF_SRAM_MACROS``), because the refinement proofs
   read the behavioral models
-* traffic after the clearing of the window banks, which starts at step 129,
-  and in CI the clearing itself, whose task runs outside the CI list
+* traffic after the clearing of the window banks from any start other than
+  the prelude of section 2.6, and the RAM read check during the clearing
   (section 2.5)
 * a second reset
 * resync (FREEZE, STATE, DONE), returns and aging in the egress credit

@@ -184,22 +184,24 @@ sequences declared lost, which appear as lost markers in the release stream.
 The proof tasks gave the results in this table. The tasks start either from
 reset or from the end of the prelude of section 2.6. The wall times come
 from ``nice -n 10 make -C formal -k -j2`` over the 14 resequencer tasks of
-the CI list on commit {C}, two at a time, on the 8-core machine shared with
-other work at a load average of about 13.
+the CI list on commit 4806aaf, two at a time, on the 8-core machine shared
+with other work at a load average of 7 to 10. The ``clear`` task is
+k-induction and has no depth, so its result holds for every step (section
+2.5).
 
 ================ ============================= ================= ======= ============ ===== ========= =========
 Task             Properties                    Traffic           Start   Engine       Depth Result    Wall time
 ================ ============================= ================= ======= ============ ===== ========= =========
-``arrival``      classified, accept, drop,     all flows, two    reset   bmc3         18    pass      {arrival}
+``arrival``      classified, accept, drop,     all flows, two    reset   bmc3         18    pass      86 s
                  free, window                  links
-``order``        release held, order, flow,    all flows, two    reset   bmc3         18    pass      {order}
+``order``        release held, order, flow,    all flows, two    reset   bmc3         18    pass      73 s
                  lost, ahead                   links
-``expiry``       all                           flow 0, one link  reset   bmc3         20    pass      {expiry}
-``warm_arrival`` classified, accept, drop,     flow 0, one link  prelude bmc3         16    pass      {warm_arrival}
+``expiry``       all                           flow 0, one link  reset   bmc3         20    pass      57 s
+``warm_arrival`` classified, accept, drop,     flow 0, one link  prelude bmc3         16    pass      167 s
                  free, window, prelude
-``warm_order``   release held, order, flow,    flow 0, one link  prelude bmc3         16    pass      {warm_order}
+``warm_order``   release held, order, flow,    flow 0, one link  prelude bmc3         16    pass      175 s
                  lost, ahead
-``clear``        the four of section 2.5       all flows, two    reset   smtbmc yices none  unbounded {clear}
+``clear``        the four of section 2.5       all flows, two    reset   smtbmc yices none  pass      23 s
                                                links
 ================ ============================= ================= ======= ============ ===== ========= =========
 
@@ -208,14 +210,14 @@ The reach runs gave the first step of each goal in this table.
 ===================== ================================================== ========= ==== =========
 Task                  Goal                                               Traffic   Step Wall time
 ===================== ================================================== ========= ==== =========
-``reach_free``        A dropped cell's slot is freed                     all flows 15   {reach_free}
-``reach_ecc``         The same with SECDED RAM cores                     all flows 15   {reach_ecc}
-``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   {reach_wrap}
-``reach_lost``        A lost marker released after a loss expiry         all flows 27   {reach_lost}
-``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   {reach_behind}
-``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   {reach_warm_lost}
-``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   {reach_warm_behind}
-``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   {reach_warm_wrap}
+``reach_free``        A dropped cell's slot is freed                     all flows 15   28 s
+``reach_ecc``         The same with SECDED RAM cores                     all flows 15   33 s
+``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   20 s
+``reach_lost``        A lost marker released after a loss expiry         all flows 27   42 s
+``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   25 s
+``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   24 s
+``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   31 s
+``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   38 s
 ===================== ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs from reset cover initialization,
@@ -228,9 +230,9 @@ behind a lost marker. The warm proofs take those events in, at steps 12 to
 The depths from reset are set by the solver time. Runs of ``arrival`` and
 ``order`` to a greater depth on commit 3e0381e cleared step 17 after 71 s
 and 49 s of solver time, and step 18 was still open 200 s later when they
-were stopped, so both run to depth 18. A run of ``expiry`` to depth 23 on the same
-commit cleared step 19 after 44 s of solver time, and step 20 was still open
-229 s later when it was stopped, so it runs to depth 20.
+were stopped, so both run to depth 18. A run of ``expiry`` to depth 23 on
+the same commit cleared step 19 after 44 s of solver time, and step 20 was
+still open 229 s later when it was stopped, so it runs to depth 20.
 
 The runs ``reach_wrap_one`` and ``reach_lost_one``, which are outside the
 CI list, use the narrow environment of the ``expiry`` task. On commit
@@ -306,9 +308,10 @@ core returns a written word, or the RAM read check fails. For those reads a
 SECDED core returns the same data in the same cycle with no read error, and
 for all other cycles the error-free core may return any data. Whatever the
 resequencer can see from the SECDED cores it can therefore see from the
-error-free cores, so ``arrival``, ``order`` and ``expiry`` hold with the
-SECDED cores at their depths in section 2.3. The error pulses drive only
-``ecc_corr``, ``ecc_uncorr`` and ``ecc_repair``, which no property reads.
+error-free cores, so ``arrival``, ``order``, ``expiry`` and the two warm
+tasks hold with the SECDED cores at their depths in section 2.3. The error
+pulses drive only ``ecc_corr``, ``ecc_uncorr`` and ``ecc_repair``, which no
+property reads.
 This replaces the ``ecc`` task, which ran every property on the SECDED cores
 with ``abc bmc3`` to depth 17. It took 431 s alone and reached its 1,500 s
 time limit in a CI run, where step 16 was still open. ``reach_ecc`` still
@@ -412,13 +415,13 @@ Parameter                      Value
 
 The SymbiYosys script simulates the prelude on the proof netlist with the
 Yosys ``sim`` command (``sim -n 139 -w``, of which the first cycle is the
-reset) and keeps the final state as the initial state of the proof. Step 0 of
-a warm task therefore stands for step 139 of a run from reset, and the free
-inputs take over there (``prop_prelude``). Every bit that the simulation leaves unknown, such
-as a RAM word never written or a register never loaded, becomes a free
-initial value, which only widens the set of start states. The simulation
-runs with ``-assert``, so the properties of the task also hold through the
-prelude.
+reset) and keeps the final state as the initial state of the proof. Step 0
+of a warm task therefore stands for step 139 of a run from reset, and the
+free inputs take over there (``prop_prelude``). Every bit that the
+simulation leaves unknown, such as a RAM word never written or a register
+never loaded, becomes a free initial value, which only widens the set of
+start states. The simulation runs with ``-assert``, so the properties of the
+task also hold through the prelude.
 
 The start state is one that the design reaches from reset, so no constraint
 on it needs a proof of its own. The same prelude also runs from reset in the
@@ -429,9 +432,9 @@ assumes that the properties it leaves to the other held in earlier steps
 stop that task's simulation, so neither task can pass on a start state that
 violates the other's properties.
 
-At step 0 the loss timer of flow 0 is two cycles from issuing its expiry. A
-cell offered at step 0 takes the issue slot first, so the source can send
-2,045 or 2,046 before the expiry or after it, send 2,047 and 0 again as
+At step 0 the loss timer of flow 0 has expired, and its expiry issues at
+step 1 unless a cell offered at step 0 takes that issue slot first. The
+source can therefore send 2,045 or 2,046 before the expiry or after it, send 2,047 and 0 again as
 duplicates, and stall the release and free ports at any step. The depth of
 16 reaches the events in this table, which the reach runs measured.
 
@@ -449,8 +452,21 @@ foreign cells, and the arm port. The tasks from reset start flows at any
 sequence and cover that traffic up to their own depth. In a trial on the
 harness before commit 3e0381e, with two links and flows 0 and 1 after the
 same prelude, the ``warm_order`` properties had cleared step 12 after 82 s of
-solver time, against 140 s for all 16 steps of the narrow environment. A
-wider warm task to depth 16 therefore does not fit the aim of 450 s.
+solver time, against 139 s for all 16 steps of the narrow environment on
+commit 4806aaf. In trials on the harness of commit 3e0381e, with two links
+and flow 0 alone they cleared step 14 after 197 s, and with flows 0 and 1
+over one link step 13 after 166 s. A wider warm task to depth 16 therefore
+does not fit the aim of 450 s.
+
+A fault was planted in a copy of ``gsf_reseq_rel``, which is not
+committed, to show that the warm tasks reach faults that the proofs from
+reset can't. With every release step inside a lossy stretch declared lost,
+whether or not its cell is held (``step_lost = lossy_here``),
+``warm_order`` on commit 3e0381e failed at step 14 on ``prop_lost_absent``
+in 116 s. In its trace the source sends 2,045 one cycle before the expiry
+is due, 2,045 is released in order, and the held 2,047 follows the lost
+marker of 2,046 as a lost marker. The proofs from reset end before any lost
+marker (``reach_lost`` at step 27).
 
 The cycle at which the prelude ends depends on the pipeline timing. The
 second cell is taken three cycles before the prelude ends. If an RTL change
@@ -871,19 +887,25 @@ every task. The results are given in this table.
 =============================== =========== ============= ==============
 Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
-``gsf_reseq.expiry``            322 s       614 s         563 s
-``gsf_reseq.arrival``           403 s       606 s         446 s
+``gsf_reseq.warm_order``        175 s       not run       not run
+``gsf_reseq.warm_arrival``      167 s       not run       not run
+``gsf_reseq.expiry``            57 s        not run       not run
+``gsf_reseq.arrival``           86 s        not run       not run
 ``gsf_egr_sched.bmc``           523 s       575 s         796 s
 ``gsf_credit_tbl.bmc``          316 s       474 s         567 s
-``gsf_reseq.order``             215 s       433 s         415 s
+``gsf_reseq.order``             73 s        not run       not run
 ``gsf_egr_sched.reach_lost``    321 s       431 s         524 s
 ``gsf_egr_sched.reach_large``   217 s       321 s         467 s
-``gsf_reseq.reach_lost``        124 s       319 s         595 s
-``gsf_reseq.reach_ecc``         109 s       244 s         373 s
-``gsf_reseq.reach_wrap``        85 s        240 s         298 s
-``gsf_reseq.reach_behind``      85 s        225 s         331 s
+``gsf_reseq.reach_lost``        42 s        not run       not run
+``gsf_reseq.reach_ecc``         33 s        not run       not run
+``gsf_reseq.reach_wrap``        20 s        not run       not run
+``gsf_reseq.reach_behind``      25 s        not run       not run
+``gsf_reseq.reach_warm_wrap``   38 s        not run       not run
+``gsf_reseq.reach_warm_behind`` 31 s        not run       not run
+``gsf_reseq.reach_warm_lost``   24 s        not run       not run
+``gsf_reseq.clear``             23 s        not run       not run
 ``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
-``gsf_reseq.reach_free``        65 s        168 s         262 s
+``gsf_reseq.reach_free``        28 s        not run       not run
 ``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
 ``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
 ``gsf_ram_refine.flow``         76 s        101 s         115 s
@@ -898,6 +920,13 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_esched_pick.pdr``         4 s         5 s           7 s
 ``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
 =============================== =========== ============= ==============
+
+The resequencer rows come from the run of section 2.3 on commit 4806aaf,
+after the depths of ``arrival``, ``order`` and ``expiry`` were raised and the
+warm tasks and the unbounded ``clear`` task were added. They have not been
+run under ``-j8`` or in ``.ci/run`` since, and their earlier times in those
+columns, at the lower depths and under more load, were 415 to 614 s for
+``expiry``, ``arrival`` and ``order`` and 225 to 595 s for the reach runs.
 
 Four tasks took more than a third of their time limit under ``-j8``:
 ``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at 32
@@ -933,7 +962,8 @@ Verilator run elaborate them, so a renamed window bank fails all of them.
 Harness             Internal signals read
 =================== ==========================================================
 ``gsf_reseq``       ``u_rel.g_bank[0..3].u_window_ram`` ports ``req``,
-                    ``we``, ``addr`` and ``wdata``
+                    ``we``, ``addr`` and ``wdata``, and
+                    ``u_rel.init_index_reg``
 ``gsf_credit_tbl``  ``wr_req``, ``wr_addr``, ``wr_cnt``,
                     ``u_src.evq_count_reg``
 ``gsf_egr_sched``   ``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``,
@@ -958,13 +988,8 @@ Each harness also runs in Verilator from random initial state and random RAM
 contents, for 200,000 cycles on a fixed seed, with the properties as
 concurrent assertions and the unit's bound checker. The testbench fails when
 an assertion fires, when the watchdog expires, or when too little traffic was
-seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its ``clear_whole``,
-``clear_walk`` and ``clear_kept`` assertions are never armed there, while
-``clear_quiet`` runs. A second resequencer run, ``gsf_reseq_fv_warm``, takes
-the parameters of the warm tasks (section 2.6), so it runs the prelude and
-the whole window clear from reset with every assertion armed, followed by
-random traffic on flow 0 over one link. ``make -C formal gsf_reseq_fv`` runs
-both. The VOQ run
+seen. The resequencer run keeps ``WINDOW_CLEAR`` at 0, so its clear
+assertions other than ``clear_quiet`` are never armed there. The VOQ run
 alternates phases of 1,024 cycles (filling with few dequeues, two mixed
 phases, then draining with no new packets) and also fails unless its free list
 runs empty and fills again to all 16 data slots at least ten times each. The
@@ -976,11 +1001,18 @@ results in this table. They were made on the harnesses of commit b5ff997 with
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
-``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
+``gsf_reseq_fv``      11,280 releases, 102,935 lost markers, 3,980 drops    pass   24 s
+``gsf_reseq_fv_warm`` 9,110 releases, 2,407 lost markers, 5,559 drops      pass   26 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
 ``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
 ===================== ===================================================== ====== =========
+
+The second resequencer run, ``gsf_reseq_fv_warm``, takes the parameters of
+the warm tasks (section 2.6). It runs the prelude and the whole window clear
+from reset with every assertion armed, followed by random traffic on flow 0
+over one link. ``make -C formal gsf_reseq_fv`` runs both, and the two
+resequencer rows come from that command on commit 4806aaf.
 
 7 Mutant equivalence
 ====================
@@ -1012,8 +1044,8 @@ formal``.
 
 The proofs leave out the following:
 
-* the resequencer with every flow and both links active beyond step 16,
-  and in the ``expiry`` task beyond step 18. From reset, the release of
+* the resequencer with every flow and both links active beyond step 17,
+  and in the ``expiry`` task beyond step 19. From reset, the release of
   sequence 0 after the wrap, the loss expiry and every release behind a
   lost marker fall later and are reached by the reach runs only (section
   2.3)

@@ -635,7 +635,9 @@ module gsf_reseq_fv #(
     end
   end
 
-  wire [3:0] goal = {
+  wire [4:0] goal = {
+    released && !rel_lost && moved_reg[rel_flow] && (rel_expected == {SEQ_W{1'b0}}) &&
+        lost_seen_reg[rel_flow],
     freed,
     released && !rel_lost && moved_reg[rel_flow] && (rel_expected == {SEQ_W{1'b0}}),
     released && !rel_lost && lost_seen_reg[rel_flow],

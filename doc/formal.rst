@@ -183,41 +183,45 @@ sequences declared lost, which appear as lost markers in the release stream.
 
 The proof tasks gave the results in this table. The tasks start either from
 reset or from the end of the prelude of section 2.6. The wall times come
-from ``nice -n 10 make -C formal -k -j2`` over the 14 resequencer tasks of
-the CI list on commit 4806aaf, two at a time, on the 8-core machine shared
+from ``nice -n 10 make -C formal -k -j2`` over the 17 resequencer tasks of
+the CI list on commit 55e6a25, two at a time, on the 8-core machine shared
 with other work at a load average of 7 to 10. The ``clear`` task is
 k-induction and has no depth, so its result holds for every step (section
 2.5).
 
-================ ============================= ================= ======= ============ ===== ========= =========
-Task             Properties                    Traffic           Start   Engine       Depth Result    Wall time
-================ ============================= ================= ======= ============ ===== ========= =========
-``arrival``      classified, accept, drop,     all flows, two    reset   bmc3         18    pass      86 s
-                 free, window                  links
-``order``        release held, order, flow,    all flows, two    reset   bmc3         18    pass      73 s
-                 lost, ahead                   links
-``expiry``       all                           flow 0, one link  reset   bmc3         20    pass      57 s
-``warm_arrival`` classified, accept, drop,     flow 0, one link  prelude bmc3         16    pass      167 s
-                 free, window, prelude
-``warm_order``   release held, order, flow,    flow 0, one link  prelude bmc3         16    pass      175 s
-                 lost, ahead
-``clear``        the four of section 2.5       all flows, two    reset   smtbmc yices none  pass      23 s
-                                               links
-================ ============================= ================= ======= ============ ===== ========= =========
+====================== ========================== ================ ======= ============ ===== ====== =========
+Task                   Properties                 Traffic          Start   Engine       Depth Result Wall time
+====================== ========================== ================ ======= ============ ===== ====== =========
+``arrival``            classified, accept, drop,  all flows, two   reset   bmc3         18    pass   85 s
+                       free, window               links
+``order``              release held, order, flow, all flows, two   reset   bmc3         18    pass   63 s
+                       lost, ahead                links
+``expiry``             all                        flow 0, one link reset   bmc3         20    pass   57 s
+``warm_arrival``       classified, accept, drop,  flow 0, one link prelude bmc3         16    pass   182 s
+                       free, window, prelude
+``warm_order``         release held, order, flow, flow 0, one link prelude bmc3         16    pass   185 s
+                       lost, ahead
+``cross_arrival`` as ``warm_arrival``        flow 0, one link prelude bmc3         16    pass   180 s
+``cross_order``   as ``warm_order``          flow 0, one link prelude bmc3         16    pass   174 s
+``clear``              the four of section 2.5    all flows, two   reset   smtbmc yices none  pass   22 s
+                                                  links
+====================== ========================== ================ ======= ============ ===== ====== =========
 
 The reach runs gave the first step of each goal in this table.
 
 ===================== ================================================== ========= ==== =========
 Task                  Goal                                               Traffic   Step Wall time
 ===================== ================================================== ========= ==== =========
-``reach_free``        A dropped cell's slot is freed                     all flows 15   28 s
-``reach_ecc``         The same with SECDED RAM cores                     all flows 15   33 s
-``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   20 s
-``reach_lost``        A lost marker released after a loss expiry         all flows 27   42 s
+``reach_free``        A dropped cell's slot is freed                     all flows 15   22 s
+``reach_ecc``         The same with SECDED RAM cores                     all flows 15   23 s
+``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   25 s
+``reach_lost``        A lost marker released after a loss expiry         all flows 27   32 s
 ``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   25 s
-``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   24 s
-``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   31 s
-``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   38 s
+``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   34 s
+``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   37 s
+``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   35 s
+``reach_cross``  Sequence 0 released behind a lost marker, after    flow 0    14   36 s
+                      the prelude with the gap ending at the wrap
 ===================== ================================================== ========= ==== =========
 
 The ``arrival`` and ``order`` proofs from reset cover initialization,
@@ -392,23 +396,24 @@ The bounded ``clear`` task that this replaces ran to depth 132 in 671 to
 2.6 Proofs after a prelude
 --------------------------
 
-The warm tasks (``warm_arrival``, ``warm_order`` and the three
-``reach_warm`` runs) start from a state reached by a fixed prelude instead of
-from reset. With ``PRELUDE`` set, the harness replaces its free inputs by a
+The warm tasks (``warm_arrival``, ``warm_order``, ``cross_arrival``,
+``cross_order``, the three ``reach_warm`` runs and ``reach_cross``) start
+from a state reached by a fixed prelude instead of from reset. With ``PRELUDE`` set, the harness replaces its free inputs by a
 script for the first ``PRELUDE`` cycles after reset. The script starts flow 0
 at sequence 2,045 (``START``) through ``seta`` and then offers the cells
 2,047 and 0 on link 0 in slots 0 and 1. Both are stored behind the missing
 sequences 2,045 and 2,046, and the first arms the flow's loss timer. The
 resequencer is built with ``WINDOW_CLEAR`` = 1, so the prelude includes the
-whole window clear. The harness parameters of the warm tasks are given in
-this table.
+whole window clear. The ``cross`` tasks start flow 0 at 2,046 instead,
+so the gap (2,046 and 2,047) ends at the wrap and the held cells are 0 and
+1. The harness parameters of the warm tasks are given in this table.
 
 ============================== ===========================================
 Parameter                      Value
 ============================== ===========================================
 ``CLEAR``                      1
 ``PRELUDE``                    138 cycles
-``START``                      2,045
+``START``                      2,045, and 2,046 in the ``cross`` tasks
 ``LINKS``                      1
 ``NEAR``, ``TRAFFIC``          1 and flow 0, as in the ``expiry`` task
 ============================== ===========================================
@@ -426,7 +431,8 @@ task also hold through the prelude.
 The start state is one that the design reaches from reset, so no constraint
 on it needs a proof of its own. The same prelude also runs from reset in the
 Verilator run ``gsf_reseq_fv_warm`` (section 6), with every concurrent
-assertion and 200,000 cycles of random traffic after it. Each warm task also
+assertion and 200,000 cycles of random traffic after it. That run uses the
+start of 2,045 only. Each warm task also
 assumes that the properties it leaves to the other held in earlier steps
 (section 1). A property of the other group that failed in the prelude would
 stop that task's simulation, so neither task can pass on a start state that
@@ -444,9 +450,14 @@ Event                                               Reach task            Step
 First lost marker released after the loss expiry    ``reach_warm_lost``   12
 Held cell released behind its flow's lost marker    ``reach_warm_behind`` 14
 Sequence 0 released after 2,047 (the wrap)          ``reach_warm_wrap``   15
+Sequence 0 released behind a lost marker (cross)    ``reach_cross``       14
 =================================================== ===================== ====
 
-The warm tasks fix the gap, the wrap and the timer at one place in sequence
+The last row is a run of the ``cross`` environment. Its goal is the
+release of sequence 0 as a cell, after a lost marker of the same flow, so the
+loss expiry and the wrap meet in one release run.
+
+The warm tasks fix the gap, the wrap and the timer at two places in sequence
 space and leave out other flows, the second link, stale, beyond-window and
 foreign cells, and the arm port. The tasks from reset start flows at any
 sequence and cover that traffic up to their own depth. In a trial on the
@@ -887,25 +898,28 @@ every task. The results are given in this table.
 =============================== =========== ============= ==============
 Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
-``gsf_reseq.warm_order``        175 s       not run       not run
-``gsf_reseq.warm_arrival``      167 s       not run       not run
+``gsf_reseq.warm_order``        185 s       not run       not run
+``gsf_reseq.warm_arrival``      182 s       not run       not run
+``gsf_reseq.cross_order``  174 s       not run       not run
+``gsf_reseq.cross_arrival`` 180 s       not run       not run
 ``gsf_reseq.expiry``            57 s        not run       not run
-``gsf_reseq.arrival``           86 s        not run       not run
+``gsf_reseq.arrival``           85 s        not run       not run
 ``gsf_egr_sched.bmc``           523 s       575 s         796 s
 ``gsf_credit_tbl.bmc``          316 s       474 s         567 s
-``gsf_reseq.order``             73 s        not run       not run
+``gsf_reseq.order``             63 s        not run       not run
 ``gsf_egr_sched.reach_lost``    321 s       431 s         524 s
 ``gsf_egr_sched.reach_large``   217 s       321 s         467 s
-``gsf_reseq.reach_lost``        42 s        not run       not run
-``gsf_reseq.reach_ecc``         33 s        not run       not run
-``gsf_reseq.reach_wrap``        20 s        not run       not run
+``gsf_reseq.reach_lost``        32 s        not run       not run
+``gsf_reseq.reach_ecc``         23 s        not run       not run
+``gsf_reseq.reach_wrap``        25 s        not run       not run
 ``gsf_reseq.reach_behind``      25 s        not run       not run
-``gsf_reseq.reach_warm_wrap``   38 s        not run       not run
-``gsf_reseq.reach_warm_behind`` 31 s        not run       not run
-``gsf_reseq.reach_warm_lost``   24 s        not run       not run
-``gsf_reseq.clear``             23 s        not run       not run
+``gsf_reseq.reach_warm_wrap``   35 s        not run       not run
+``gsf_reseq.reach_warm_behind`` 37 s        not run       not run
+``gsf_reseq.reach_warm_lost``   34 s        not run       not run
+``gsf_reseq.reach_cross``  36 s        not run       not run
+``gsf_reseq.clear``             22 s        not run       not run
 ``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
-``gsf_reseq.reach_free``        28 s        not run       not run
+``gsf_reseq.reach_free``        22 s        not run       not run
 ``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
 ``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
 ``gsf_ram_refine.flow``         76 s        101 s         115 s
@@ -921,7 +935,7 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
 =============================== =========== ============= ==============
 
-The resequencer rows come from the run of section 2.3 on commit 4806aaf,
+The resequencer rows come from the run of section 2.3 on commit 55e6a25,
 after the depths of ``arrival``, ``order`` and ``expiry`` were raised and the
 warm tasks and the unbounded ``clear`` task were added. They have not been
 run under ``-j8`` or in ``.ci/run`` since, and their earlier times in those
@@ -1001,8 +1015,8 @@ results in this table. They were made on the harnesses of commit b5ff997 with
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
-``gsf_reseq_fv``      11,280 releases, 102,935 lost markers, 3,980 drops    pass   24 s
-``gsf_reseq_fv_warm`` 9,110 releases, 2,407 lost markers, 5,559 drops      pass   26 s
+``gsf_reseq_fv``      11,280 releases, 102,935 lost markers, 3,980 drops    pass   25 s
+``gsf_reseq_fv_warm`` 9,110 releases, 2,407 lost markers, 5,559 drops      pass   23 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
 ``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
@@ -1012,7 +1026,7 @@ The second resequencer run, ``gsf_reseq_fv_warm``, takes the parameters of
 the warm tasks (section 2.6). It runs the prelude and the whole window clear
 from reset with every assertion armed, followed by random traffic on flow 0
 over one link. ``make -C formal gsf_reseq_fv`` runs both, and the two
-resequencer rows come from that command on commit 4806aaf.
+resequencer rows come from that command on commit 55e6a25.
 
 7 Mutant equivalence
 ====================
@@ -1051,7 +1065,7 @@ The proofs leave out the following:
   2.3)
 * the wrap, the loss expiry and the release behind a lost marker with more
   than one flow or link, or at any place in sequence space other than the
-  one the prelude sets up (section 2.6)
+  two that the preludes set up (section 2.6)
 * loss timeouts other than 2 cycles
 * a change of a flow's next expected sequence after its first cell (the
   resync case of ``seta``)

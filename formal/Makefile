@@ -15,12 +15,12 @@ export TMPDIR := /tmp
 # ----------------------------------------------------------------------------
 # Tasks as <sby file>.<task>
 # ----------------------------------------------------------------------------
-RESEQ   := gsf_reseq.warm_order gsf_reseq.warm_arrival gsf_reseq.warm_cross_order \
-           gsf_reseq.warm_cross_arrival gsf_reseq.arrival gsf_reseq.order \
+RESEQ   := gsf_reseq.warm_order gsf_reseq.warm_arrival gsf_reseq.cross_order \
+           gsf_reseq.cross_arrival gsf_reseq.arrival gsf_reseq.order \
            gsf_reseq.expiry gsf_reseq.clear \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
            gsf_reseq.reach_warm_lost gsf_reseq.reach_warm_behind gsf_reseq.reach_warm_wrap \
-           gsf_reseq.reach_warm_cross \
+           gsf_reseq.reach_cross \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \

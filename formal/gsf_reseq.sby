@@ -20,9 +20,9 @@ warm_order    proof warm
 reach_warm_lost   reach warm
 reach_warm_behind reach warm
 reach_warm_wrap   reach warm
-warm_cross_arrival proof warm
-warm_cross_order   proof warm
-reach_warm_cross   reach warm
+cross_arrival proof warm
+cross_order   proof warm
+reach_cross   reach warm
 
 [options]
 ~clear: mode bmc
@@ -33,8 +33,8 @@ order: depth 18
 expiry: depth 20
 warm_arrival: depth 16
 warm_order: depth 16
-warm_cross_arrival: depth 16
-warm_cross_order: depth 16
+cross_arrival: depth 16
+cross_order: depth 16
 reach: depth 40
 reach: expect fail
 reach: aigsmt none
@@ -61,9 +61,9 @@ warm_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER
 reach_warm_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_warm_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 reach_warm_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-warm_cross_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-warm_cross_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_warm_cross: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+cross_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+cross_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_cross: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 prep -top gsf_reseq_fv
 ~warm: script bitlevel.ys
 # The warm tasks run the prelude in simulation from reset and keep the state

@@ -135,8 +135,7 @@ source's next sequence is never further, or with a stale one. Next-sequence
 queries, release backpressure and free-slot backpressure are free.
 
 The ``expiry`` task runs the same properties with a narrower environment,
-which reaches a loss expiry and its release in fewer steps. There only flow 0
-carries traffic, over one link, with granted cells 0 to 3 ahead and no
+which the warm tasks of section 2.6 share. There only flow 0 carries traffic, over one link, with granted cells 0 to 3 ahead and no
 foreign, stale or beyond-window cells and no arm requests. Its start sequence
 is still free. A cell that waits for its turn keeps its sequence, so in this
 environment a waiting cell may also lie behind the window start once a loss
@@ -185,27 +184,28 @@ The proof tasks gave the results in this table. The tasks start either from
 reset or from the end of the prelude of section 2.6. The wall times come
 from ``nice -n 10 make -C formal -k -j2`` over the 17 resequencer tasks of
 the CI list on commit 55e6a25, two at a time, on the 8-core machine shared
-with other work at a load average of 7 to 10. The ``clear`` task is
-k-induction and has no depth, so its result holds for every step (section
-2.5).
+with other work at a load average of 7 to 10. The ``cross`` tasks were
+renamed after that run and were measured again the same way on commit
+dbe756a. The ``clear`` task is k-induction and has no depth, so its result
+holds for every step (section 2.5).
 
-====================== ========================== ================ ======= ============ ===== ====== =========
-Task                   Properties                 Traffic          Start   Engine       Depth Result Wall time
-====================== ========================== ================ ======= ============ ===== ====== =========
-``arrival``            classified, accept, drop,  all flows, two   reset   bmc3         18    pass   85 s
-                       free, window               links
-``order``              release held, order, flow, all flows, two   reset   bmc3         18    pass   63 s
-                       lost, ahead                links
-``expiry``             all                        flow 0, one link reset   bmc3         20    pass   57 s
-``warm_arrival``       classified, accept, drop,  flow 0, one link prelude bmc3         16    pass   182 s
-                       free, window, prelude
-``warm_order``         release held, order, flow, flow 0, one link prelude bmc3         16    pass   185 s
-                       lost, ahead
-``cross_arrival`` as ``warm_arrival``        flow 0, one link prelude bmc3         16    pass   180 s
-``cross_order``   as ``warm_order``          flow 0, one link prelude bmc3         16    pass   174 s
-``clear``              the four of section 2.5    all flows, two   reset   smtbmc yices none  pass   22 s
-                                                  links
-====================== ========================== ================ ======= ============ ===== ====== =========
+================= ========================== ================ ======= ============ ===== ====== =========
+Task              Properties                 Traffic          Start   Engine       Depth Result Wall time
+================= ========================== ================ ======= ============ ===== ====== =========
+``arrival``       classified, accept, drop,  all flows, two   reset   bmc3         18    pass   85 s
+                  free, window               links
+``order``         release held, order, flow, all flows, two   reset   bmc3         18    pass   63 s
+                  lost, ahead                links
+``expiry``        all                        flow 0, one link reset   bmc3         20    pass   57 s
+``warm_arrival``  classified, accept, drop,  flow 0, one link prelude bmc3         16    pass   182 s
+                  free, window, prelude
+``warm_order``    release held, order, flow, flow 0, one link prelude bmc3         16    pass   185 s
+                  lost, ahead
+``cross_arrival`` as ``warm_arrival``        flow 0, one link prelude bmc3         16    pass   183 s
+``cross_order``   as ``warm_order``          flow 0, one link prelude bmc3         16    pass   165 s
+``clear``         the four of section 2.5    all flows, two   reset   smtbmc yices none  pass   22 s
+                                             links
+================= ========================== ================ ======= ============ ===== ====== =========
 
 The reach runs gave the first step of each goal in this table.
 
@@ -220,7 +220,7 @@ Task                  Goal                                               Traffic
 ``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   34 s
 ``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   37 s
 ``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   35 s
-``reach_cross``  Sequence 0 released behind a lost marker, after    flow 0    14   36 s
+``reach_cross``       Sequence 0 released behind a lost marker, after    flow 0    14   26 s
                       the prelude with the gap ending at the wrap
 ===================== ================================================== ========= ==== =========
 
@@ -398,15 +398,16 @@ The bounded ``clear`` task that this replaces ran to depth 132 in 671 to
 
 The warm tasks (``warm_arrival``, ``warm_order``, ``cross_arrival``,
 ``cross_order``, the three ``reach_warm`` runs and ``reach_cross``) start
-from a state reached by a fixed prelude instead of from reset. With ``PRELUDE`` set, the harness replaces its free inputs by a
-script for the first ``PRELUDE`` cycles after reset. The script starts flow 0
-at sequence 2,045 (``START``) through ``seta`` and then offers the cells
-2,047 and 0 on link 0 in slots 0 and 1. Both are stored behind the missing
-sequences 2,045 and 2,046, and the first arms the flow's loss timer. The
-resequencer is built with ``WINDOW_CLEAR`` = 1, so the prelude includes the
-whole window clear. The ``cross`` tasks start flow 0 at 2,046 instead,
-so the gap (2,046 and 2,047) ends at the wrap and the held cells are 0 and
-1. The harness parameters of the warm tasks are given in this table.
+from a state reached by a fixed prelude instead of from reset. With
+``PRELUDE`` set, the harness replaces its free inputs by a script for the
+first ``PRELUDE`` cycles after reset. The script starts flow 0 at sequence
+2,045 (``START``) through ``seta`` and then offers the cells 2,047 and 0 on
+link 0 in slots 0 and 1. Both are stored behind the missing sequences 2,045
+and 2,046, and the first arms the flow's loss timer. The resequencer is
+built with ``WINDOW_CLEAR`` = 1, so the prelude includes the whole window
+clear. The ``cross`` tasks start flow 0 at 2,046 instead, so the gap (2,046
+and 2,047) ends at the wrap and the held cells are 0 and 1. The harness
+parameters of the warm tasks are given in this table.
 
 ============================== ===========================================
 Parameter                      Value
@@ -432,17 +433,18 @@ The start state is one that the design reaches from reset, so no constraint
 on it needs a proof of its own. The same prelude also runs from reset in the
 Verilator run ``gsf_reseq_fv_warm`` (section 6), with every concurrent
 assertion and 200,000 cycles of random traffic after it. That run uses the
-start of 2,045 only. Each warm task also
-assumes that the properties it leaves to the other held in earlier steps
-(section 1). A property of the other group that failed in the prelude would
-stop that task's simulation, so neither task can pass on a start state that
-violates the other's properties.
+start of 2,045 only. Each arrival task also assumes that the properties of
+its order task held in earlier steps, and the other way round (section 1).
+A property of either group that failed in the prelude would stop the
+simulation of the task that asserts it, so neither task of a pair can pass
+on a start state that violates the other's properties.
 
 At step 0 the loss timer of flow 0 has expired, and its expiry issues at
 step 1 unless a cell offered at step 0 takes that issue slot first. The
-source can therefore send 2,045 or 2,046 before the expiry or after it, send 2,047 and 0 again as
-duplicates, and stall the release and free ports at any step. The depth of
-16 reaches the events in this table, which the reach runs measured.
+source can therefore send a missing cell before the expiry or after it, send
+a held cell again as a duplicate, and stall the release and free ports at
+any step. The depth of 16 reaches the events in this table, which the reach
+runs measured.
 
 =================================================== ===================== ====
 Event                                               Reach task            Step
@@ -900,8 +902,8 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 ``gsf_reseq.warm_order``        185 s       not run       not run
 ``gsf_reseq.warm_arrival``      182 s       not run       not run
-``gsf_reseq.cross_order``  174 s       not run       not run
-``gsf_reseq.cross_arrival`` 180 s       not run       not run
+``gsf_reseq.cross_order``       165 s       not run       not run
+``gsf_reseq.cross_arrival``     183 s       not run       not run
 ``gsf_reseq.expiry``            57 s        not run       not run
 ``gsf_reseq.arrival``           85 s        not run       not run
 ``gsf_egr_sched.bmc``           523 s       575 s         796 s
@@ -916,7 +918,7 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_reseq.reach_warm_wrap``   35 s        not run       not run
 ``gsf_reseq.reach_warm_behind`` 37 s        not run       not run
 ``gsf_reseq.reach_warm_lost``   34 s        not run       not run
-``gsf_reseq.reach_cross``  36 s        not run       not run
+``gsf_reseq.reach_cross``       26 s        not run       not run
 ``gsf_reseq.clear``             22 s        not run       not run
 ``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
 ``gsf_reseq.reach_free``        22 s        not run       not run
@@ -935,12 +937,13 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
 =============================== =========== ============= ==============
 
-The resequencer rows come from the run of section 2.3 on commit 55e6a25,
-after the depths of ``arrival``, ``order`` and ``expiry`` were raised and the
-warm tasks and the unbounded ``clear`` task were added. They have not been
-run under ``-j8`` or in ``.ci/run`` since, and their earlier times in those
-columns, at the lower depths and under more load, were 415 to 614 s for
-``expiry``, ``arrival`` and ``order`` and 225 to 595 s for the reach runs.
+The resequencer rows come from the runs of section 2.3 (commits 55e6a25 and
+dbe756a), after the depths of ``arrival``, ``order`` and ``expiry`` were
+raised and the warm tasks and the unbounded ``clear`` task were added. They
+have not been run under ``-j8`` or in ``.ci/run`` since. Their earlier times
+in those columns, at the lower depths and under more load, were 415 to 614 s
+for ``expiry``, ``arrival`` and ``order`` and 225 to 595 s for the reach
+runs.
 
 Four tasks took more than a third of their time limit under ``-j8``:
 ``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at 32
@@ -1016,7 +1019,7 @@ results in this table. They were made on the harnesses of commit b5ff997 with
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,280 releases, 102,935 lost markers, 3,980 drops    pass   25 s
-``gsf_reseq_fv_warm`` 9,110 releases, 2,407 lost markers, 5,559 drops      pass   23 s
+``gsf_reseq_fv_warm`` 9,110 releases, 2,407 lost markers, 5,559 drops       pass   23 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
 ``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s

@@ -339,7 +339,8 @@ module gsf_reseq_fv #(
       if (scripted) begin
         prelude_count_reg <= prelude_count_reg + 1'b1;
       end
-      if (scripted && (((prelude_reg == PRE_SETA) && seta_taken) || (script_cell && take_valid))) begin
+      if (scripted &&
+          (((prelude_reg == PRE_SETA) && seta_taken) || (script_cell && take_valid))) begin
         prelude_reg <= prelude_reg + 1'b1;
       end
     end
@@ -401,8 +402,8 @@ module gsf_reseq_fv #(
         touched_reg[drive_arm_flow] <= 1'b1;
       end
       if (seta_taken) begin
-        touched_reg[drive_seta_flow] <= 1'b1;
-        moved_reg[drive_seta_flow]   <= (drive_seta_seq != {SEQ_W{1'b0}});
+        touched_reg[drive_seta_flow]  <= 1'b1;
+        moved_reg[drive_seta_flow]    <= (drive_seta_seq != {SEQ_W{1'b0}});
         left_seq_reg[drive_seta_flow] <= drive_seta_seq;
         out_seq_reg[drive_seta_flow]  <= drive_seta_seq;
       end
@@ -542,7 +543,8 @@ module gsf_reseq_fv #(
                 (s_data_desc[hold_link*EDW+:EDW] == hold_desc_reg[hold_link*EDW+:EDW]));
       end
     end
-    if (hold_seta_reg) assume (seta_valid && ({drive_seta_flow, drive_seta_seq} == hold_seta_word_reg));
+    if (hold_seta_reg)
+      assume (seta_valid && ({drive_seta_flow, drive_seta_seq} == hold_seta_word_reg));
     if (hold_arm_reg) assume (arm_valid && ({drive_arm_flow, arm_seq} == hold_arm_word_reg));
     if (hold_nxt_reg) assume (drive_nxt_valid && (drive_nxt_flow == hold_nxt_flow_reg));
   end
@@ -672,9 +674,8 @@ module gsf_reseq_fv #(
   // taken as given in every step before it. This keeps the deeper steps
   // tractable for the solver.
   wire props_ok = prop_classified && prop_accept_flow && prop_drop_cause && prop_free_dropped &&
-                  prop_prelude &&
                   prop_window && prop_release_held && prop_release_order && prop_release_flow &&
-                  prop_lost_absent && prop_held_ahead;
+                  prop_lost_absent && prop_held_ahead && prop_prelude;
   reg  held_reg = 1'b1;
 
   always @(posedge clk) begin

@@ -183,27 +183,26 @@ sequences declared lost, which appear as lost markers in the release stream.
 The proof tasks gave the results in this table. The tasks start either from
 reset or from the end of the prelude of section 2.6. The wall times come
 from ``nice -n 10 make -C formal -k -j2`` over the 17 resequencer tasks of
-the CI list on commit 55e6a25, two at a time, on the 8-core machine shared
-with other work at a load average of 7 to 10. The ``cross`` tasks were
-renamed after that run and were measured again the same way on commit
-dbe756a. The ``clear`` task is k-induction and has no depth, so its result
-holds for every step (section 2.5).
+the CI list on commit b925cf6, two at a time, on the 8-core machine shared
+with other work at a load average of 8 to 11. The ``clear`` task is
+k-induction and has no depth, so its result holds for every step (section
+2.5).
 
 ================= ========================== ================ ======= ============ ===== ====== =========
 Task              Properties                 Traffic          Start   Engine       Depth Result Wall time
 ================= ========================== ================ ======= ============ ===== ====== =========
-``arrival``       classified, accept, drop,  all flows, two   reset   bmc3         18    pass   85 s
+``arrival``       classified, accept, drop,  all flows, two   reset   bmc3         18    pass   106 s
                   free, window               links
-``order``         release held, order, flow, all flows, two   reset   bmc3         18    pass   63 s
+``order``         release held, order, flow, all flows, two   reset   bmc3         18    pass   84 s
                   lost, ahead                links
-``expiry``        all                        flow 0, one link reset   bmc3         20    pass   57 s
-``warm_arrival``  classified, accept, drop,  flow 0, one link prelude bmc3         16    pass   182 s
+``expiry``        all                        flow 0, one link reset   bmc3         20    pass   68 s
+``warm_arrival``  classified, accept, drop,  flow 0, one link prelude bmc3         16    pass   221 s
                   free, window, prelude
-``warm_order``    release held, order, flow, flow 0, one link prelude bmc3         16    pass   185 s
+``warm_order``    release held, order, flow, flow 0, one link prelude bmc3         16    pass   234 s
                   lost, ahead
-``cross_arrival`` as ``warm_arrival``        flow 0, one link prelude bmc3         16    pass   183 s
-``cross_order``   as ``warm_order``          flow 0, one link prelude bmc3         16    pass   165 s
-``clear``         the four of section 2.5    all flows, two   reset   smtbmc yices none  pass   22 s
+``cross_arrival`` as ``warm_arrival``        flow 0, one link prelude bmc3         16    pass   223 s
+``cross_order``   as ``warm_order``          flow 0, one link prelude bmc3         16    pass   200 s
+``clear``         the four of section 2.5    all flows, two   reset   smtbmc yices none  pass   23 s
                                              links
 ================= ========================== ================ ======= ============ ===== ====== =========
 
@@ -212,15 +211,15 @@ The reach runs gave the first step of each goal in this table.
 ===================== ================================================== ========= ==== =========
 Task                  Goal                                               Traffic   Step Wall time
 ===================== ================================================== ========= ==== =========
-``reach_free``        A dropped cell's slot is freed                     all flows 15   22 s
-``reach_ecc``         The same with SECDED RAM cores                     all flows 15   23 s
-``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   25 s
-``reach_lost``        A lost marker released after a loss expiry         all flows 27   32 s
-``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   25 s
-``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   34 s
-``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   37 s
-``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   35 s
-``reach_cross``       Sequence 0 released behind a lost marker, after    flow 0    14   26 s
+``reach_free``        A dropped cell's slot is freed                     all flows 15   19 s
+``reach_ecc``         The same with SECDED RAM cores                     all flows 15   27 s
+``reach_wrap``        Sequence 0 released after a start near the wrap    all flows 24   20 s
+``reach_lost``        A lost marker released after a loss expiry         all flows 27   44 s
+``reach_behind``      A held cell released behind its flow's lost marker flow 0    28   24 s
+``reach_warm_lost``   The same as ``reach_lost``, after the prelude      flow 0    12   29 s
+``reach_warm_behind`` The same as ``reach_behind``, after the prelude    flow 0    14   28 s
+``reach_warm_wrap``   The same as ``reach_wrap``, after the prelude      flow 0    15   28 s
+``reach_cross``       Sequence 0 released behind a lost marker, after    flow 0    14   27 s
                       the prelude with the gap ending at the wrap
 ===================== ================================================== ========= ==== =========
 
@@ -900,28 +899,28 @@ every task. The results are given in this table.
 =============================== =========== ============= ==============
 Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
-``gsf_reseq.warm_order``        185 s       not run       not run
-``gsf_reseq.warm_arrival``      182 s       not run       not run
-``gsf_reseq.cross_order``       165 s       not run       not run
-``gsf_reseq.cross_arrival``     183 s       not run       not run
-``gsf_reseq.expiry``            57 s        not run       not run
-``gsf_reseq.arrival``           85 s        not run       not run
+``gsf_reseq.warm_order``        234 s       not run       not run
+``gsf_reseq.warm_arrival``      221 s       not run       not run
+``gsf_reseq.cross_order``       200 s       not run       not run
+``gsf_reseq.cross_arrival``     223 s       not run       not run
+``gsf_reseq.expiry``            68 s        not run       not run
+``gsf_reseq.arrival``           106 s       not run       not run
 ``gsf_egr_sched.bmc``           523 s       575 s         796 s
 ``gsf_credit_tbl.bmc``          316 s       474 s         567 s
-``gsf_reseq.order``             63 s        not run       not run
+``gsf_reseq.order``             84 s        not run       not run
 ``gsf_egr_sched.reach_lost``    321 s       431 s         524 s
 ``gsf_egr_sched.reach_large``   217 s       321 s         467 s
-``gsf_reseq.reach_lost``        32 s        not run       not run
-``gsf_reseq.reach_ecc``         23 s        not run       not run
-``gsf_reseq.reach_wrap``        25 s        not run       not run
-``gsf_reseq.reach_behind``      25 s        not run       not run
-``gsf_reseq.reach_warm_wrap``   35 s        not run       not run
-``gsf_reseq.reach_warm_behind`` 37 s        not run       not run
-``gsf_reseq.reach_warm_lost``   34 s        not run       not run
-``gsf_reseq.reach_cross``       26 s        not run       not run
-``gsf_reseq.clear``             22 s        not run       not run
+``gsf_reseq.reach_lost``        44 s        not run       not run
+``gsf_reseq.reach_ecc``         27 s        not run       not run
+``gsf_reseq.reach_wrap``        20 s        not run       not run
+``gsf_reseq.reach_behind``      24 s        not run       not run
+``gsf_reseq.reach_warm_wrap``   28 s        not run       not run
+``gsf_reseq.reach_warm_behind`` 28 s        not run       not run
+``gsf_reseq.reach_warm_lost``   29 s        not run       not run
+``gsf_reseq.reach_cross``       27 s        not run       not run
+``gsf_reseq.clear``             23 s        not run       not run
 ``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
-``gsf_reseq.reach_free``        22 s        not run       not run
+``gsf_reseq.reach_free``        19 s        not run       not run
 ``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
 ``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
 ``gsf_ram_refine.flow``         76 s        101 s         115 s
@@ -937,10 +936,10 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 ``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
 =============================== =========== ============= ==============
 
-The resequencer rows come from the runs of section 2.3 (commits 55e6a25 and
-dbe756a), after the depths of ``arrival``, ``order`` and ``expiry`` were
-raised and the warm tasks and the unbounded ``clear`` task were added. They
-have not been run under ``-j8`` or in ``.ci/run`` since. Their earlier times
+The resequencer rows come from the run of section 2.3 on commit b925cf6,
+after the depths of ``arrival``, ``order`` and ``expiry`` were raised and
+the warm tasks and the unbounded ``clear`` task were added. They have not
+been run under ``-j8`` or in ``.ci/run`` since. Their earlier times
 in those columns, at the lower depths and under more load, were 415 to 614 s
 for ``expiry``, ``arrival`` and ``order`` and 225 to 595 s for the reach
 runs.

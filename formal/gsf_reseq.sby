@@ -45,25 +45,25 @@ timeout 1500
 clear: smtbmc yices
 
 [script]
-arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-clear: read_slang -DFORMAL -DSYNTHESIS -DFV_CLEAR -I. --top gsf_reseq_fv -G CLEAR=1 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-expiry: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_ecc: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_2p_model.v gsf_sram_1p.v gsf_sram_2p.v gsf_ram_1p_core.v gsf_ram_2p_core.v gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_wrap_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_lost_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_free: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-warm_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-warm_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_warm_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_warm_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_warm_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-cross_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-cross_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
-reach_cross: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+clear: read_slang -DFORMAL -DSYNTHESIS -DFV_CLEAR -I. --top gsf_reseq_fv -G CLEAR=1 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+expiry: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_ecc: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_secded_enc.v gsf_secded_dec.v gsf_sram_1p_model.v gsf_sram_2p_model.v gsf_sram_1p.v gsf_sram_2p.v gsf_ram_1p_core.v gsf_ram_2p_core.v gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_wrap_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_lost_one: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_free: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=3 -I. --top gsf_reseq_fv gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+warm_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_warm_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_warm_behind: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_warm_wrap: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+cross_arrival: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ARRIVAL -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+cross_order: read_slang -DFORMAL -DSYNTHESIS -DFV_READ_SAME_STEP -DFV_GROUP_ORDER -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
+reach_cross: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=4 -I. --top gsf_reseq_fv -G CLEAR=1 -G PRELUDE=138 -G START=2046 -G LINKS=1 -G NEAR=1 -G TRAFFIC=8'b00000001 gsf_ram_1p_core_fv.sv gsf_ram_2p_core_fv.sv gsf_ram_1p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_rr_arb.v gsf_reseq_timer.v gsf_reseq_rel.v gsf_reseq.v gsf_reseq_fv.sv
 prep -top gsf_reseq_fv
 ~warm: script bitlevel.ys
 # The warm tasks run the prelude in simulation from reset and keep the state
@@ -93,6 +93,7 @@ warm: setundef -anyseq
 ../rtl/common/gsf_ram_mirror_2p.v
 ../rtl/common/gsf_fifo.v
 ../rtl/common/gsf_rr_arb.v
+../rtl/egress/gsf_reseq_timer.v
 ../rtl/egress/gsf_reseq_rel.v
 ../rtl/egress/gsf_reseq.v
 gsf_ram_1p_core_fv.sv

@@ -39,6 +39,7 @@ bind gsf_link_tx gsf_link_tx_chk u_gsf_link_tx_chk (
     .ack_seq        (ack_seq),
     .rel_seq        (rel_seq),
     .releasing_all  (state_reg != 2'd1),
+    .waiting        (wait_valid_reg),
     .replay_active  (replay_active),
     .launch_replay  (launch_replay),
     .credit_ok      (credit_ok)

@@ -39,6 +39,7 @@ module gsf_link_tx_chk (
     input logic [ `GSF_LSEQ_W-1:0] ack_seq,
     input logic [ `GSF_LSEQ_W-1:0] rel_seq,
     input logic                    releasing_all,
+    input logic                    waiting,
     input logic                    replay_active,
     input logic                    launch_replay,
     input logic                    credit_ok
@@ -99,6 +100,13 @@ module gsf_link_tx_chk (
   accept_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready |-> link_state == `GSF_LINK_UP)
   else $error("gsf_link_tx_chk: descriptor accepted while the link is not up");
+
+  // The ready is loaded from next-state terms and must match the state it
+  // stands for in every cycle
+  ready_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_desc_ready == (!releasing_all && (link_state == `GSF_LINK_UP) && !waiting))
+  else $error("gsf_link_tx_chk: descriptor ready differs from the state");
 
   link_word_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -528,9 +528,26 @@ module gsf_link_tx #(
   assign start_wait = start_wait_reg;
 
   // ----------------------------------------------------------------------------
+  // Descriptor ready
+  // ----------------------------------------------------------------------------
+  // The ready is loaded from the next state, so it is high in exactly the
+  // cycles in which the transmitter runs, the link is up and no descriptor
+  // waits. It leaves a flop because the spray unit steers its link choice
+  // with it.
+  reg s_desc_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_desc_ready_reg <= 1'b0;
+    end else begin
+      s_desc_ready_reg <= state_run_next && new_ok_next && !wait_valid_next;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------
-  assign s_desc_ready = state_run && new_ok && !wait_valid_reg;
+  assign s_desc_ready = s_desc_ready_reg;
   assign m_back_valid = wait_valid_reg && back_open_reg;
   assign m_back_desc = wait_desc_reg;
 

@@ -136,11 +136,17 @@ module gsf_credit_upd #(
   wire [CW-1:0] in_used = cnt_in[N_USED+:CW];
   wire [CW-1:0] in_cells = {{(CW - 8) {1'b0}}, cur_in[C_CELLS+:8]};
   wire [CW-1:0] arg_cells_w = {{(CW - 8) {1'b0}}, arg_cells};
-  wire [CW-1:0] in_covered = newer(in_demand, in_used) ? in_demand - in_used : {CW{1'b0}};
+
+  // A newer difference is never zero, so these two tests stand for a
+  // nonzero covered count and balance. The covered cells and the cursor's
+  // cells are added in one sum beside the test, not after it.
+  wire in_outstanding = newer(in_demand, in_used);
+  wire in_balance = newer(in_granted, in_used);
+  wire [CW-1:0] outstanding_cells = in_demand - in_used + in_cells;
 
   wire [CW-1:0] demand_keep = in_demand + in_cells;
   wire [CW-1:0] demand_cells = in_demand + arg_cells_w;
-  wire [CW-1:0] demand_done = in_covered + in_cells;
+  wire [CW-1:0] demand_done = in_outstanding ? outstanding_cells : in_cells;
   wire [CW-1:0] demand_used = in_granted + in_cells;
   wire [CW-1:0] gap_keep = in_demand + in_cells - in_granted;
   wire [CW-1:0] gap_cells = in_demand + arg_cells_w - in_granted;
@@ -149,8 +155,13 @@ module gsf_credit_upd #(
   wire fit_keep = (gap_keep <= DEMAND_CAP);
   wire fit_cells = (gap_cells <= DEMAND_CAP);
   wire fit_grant = (gap_grant <= DEMAND_CAP);
-  wire fit_done = (demand_done <= DEMAND_CAP);
   wire fit_used = (in_cells <= DEMAND_CAP);
+  wire fit_done = in_outstanding ? (outstanding_cells <= DEMAND_CAP) : fit_used;
+
+  // Only a dequeue's answer carries the balance left, so it is formed from
+  // the operands and the dequeue's own step
+  wire [CW-1:0] used_after_deq = in_used + {{(CW - 1) {1'b0}}, deq_real};
+  wire more_after_deq = newer(in_granted, used_after_deq);
 
   // ----------------------------------------------------------------------------
   // Update
@@ -176,7 +187,6 @@ module gsf_credit_upd #(
   reg in_packet;
 
   reg [CW-1:0] bal_before;
-  reg [CW-1:0] bal_after;
   reg [CW-1:0] covered;
   reg [2:0] cover_sel;
   reg cover_fit;
@@ -250,7 +260,7 @@ module gsf_credit_upd #(
     cover_sel      = COVER_KEEP;
     idle_time      = now - last_use;
     aged           = (cfg_age_time != {TW{1'b0}}) && (idle_time >= cfg_age_time);
-    idle           = at_end && (covered == {CW{1'b0}});
+    idle           = at_end && !in_outstanding;
 
     case (op)
       // One cell of balance and the next flow sequence. A dequeue that
@@ -315,9 +325,8 @@ module gsf_credit_upd #(
         if (!frozen && newer(arg_count, granted)) begin
           granted   = arg_count;
           cover_sel = COVER_GRANT;
-          bal_after = balance(granted, used);
           last_use  = now;
-          if ((bal_after != {CW{1'b0}}) && ((bal_before == {CW{1'b0}}) || aging)) begin
+          if (newer(granted, used) && (!in_balance || aging)) begin
             bal_out = 1'b1;
             aging   = 1'b0;
           end
@@ -384,7 +393,7 @@ module gsf_credit_upd #(
       default: begin
         if (visit && aging) begin
           aging = 1'b0;
-          if (!frozen && idle && (bal_before != {CW{1'b0}})) begin
+          if (!frozen && idle && in_balance) begin
             returned    = returned + bal_before;
             used        = granted;
             want_return = 1'b1;
@@ -392,10 +401,10 @@ module gsf_credit_upd #(
               demand    = used;
               cover_sel = COVER_USED;
             end
-          end else if (bal_before != {CW{1'b0}}) begin
+          end else if (in_balance) begin
             bal_out = 1'b1;
           end
-        end else if (visit && !frozen && aged && idle && (bal_before != {CW{1'b0}})) begin
+        end else if (visit && !frozen && aged && idle && in_balance) begin
           aging       = 1'b1;
           bal_clr_out = 1'b1;
         end
@@ -408,6 +417,14 @@ module gsf_credit_upd #(
         may_read  = 1'b1;
       end
     endcase
+
+    // A cover needs a known packet at the cursor and a fetch needs an
+    // unknown one, so a fetch after a cover reads the next packet and any
+    // other fetch reads the cursor. The address is set here from the known
+    // bit, ahead of the cover arithmetic, and is used only with a push.
+    if (may_read) begin
+      cur_out_slot = known ? cur_next : cur_slot;
+    end
 
     // Cover the packet at the cursor when it fits under the cap
     case (cover_sel)
@@ -451,7 +468,6 @@ module gsf_credit_upd #(
       busy          = 1'b1;
       cur_out_push  = 1'b1;
       cur_out_write = 1'b0;
-      cur_out_slot  = cur_slot;
     end
 
     // One credit entry per op, the rest is deferred to the scan
@@ -472,7 +488,6 @@ module gsf_credit_upd #(
       ce_out_type = `GSF_ET_REQUEST;
       req_due     = !(ce_tok && !frozen);
     end
-    bal_after = balance(granted, used);
     defer_out = (op != OP_DEQ) && !frozen && (ret_due || req_due);
   end
 
@@ -517,7 +532,7 @@ module gsf_credit_upd #(
   assign bal_now = bal_before;
   assign cdq_pulse = cdq_out;
   assign cdq_fseq = fseq_out;
-  assign cdq_more = (bal_after != {CW{1'b0}});
+  assign cdq_more = more_after_deq;
   assign bal_pulse = bal_out;
   assign bal_clr_pulse = bal_clr_out;
   assign ce_valid = ce_out_push;

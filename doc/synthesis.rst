@@ -682,7 +682,7 @@ holds the path's end point.
      - 62
      - 45
      - ``u_link_tx.link_state_reg`` to ``out_link_reg``
-     - Not changed
+     - ``s_desc_ready`` leaves a flop (section 6.13)
    * - ``u_egr_sched``
      - -6.051
      - 124
@@ -718,7 +718,7 @@ holds the path's end point.
      - 21
      - 47
      - ``s2_source_reg`` to ``s3_cur_slot_reg``
-     - Not changed
+     - S2 shortened without a new stage (section 6.13)
    * - ``u_tx_sched``
      - -0.118
      - 25
@@ -2777,6 +2777,170 @@ finish and no routed figure is given. A full layout of the large unit
 from the same commit. After clock tree synthesis its report gave a worst
 setup slack of 0.56 ns and no failing setup endpoint, after 2,132 hold
 buffers. It was in global routing when this was written.
+
+6.13 Link state into spray and the credit table's S2
+----------------------------------------------------
+
+The placed small build of commit fffe10a (section 4.5) failed on two paths
+that the unit layouts do not show. One crosses from a flop of the link
+transmitter into the spray unit, where a unit laid out alone sees only an
+input with 30% of the period. The other stays inside the credit table,
+whose floorplan netlist has no wire delay. Both are shortened in the RTL
+with no change to what any port shows in any cycle.
+
+The first path ran from the transmitter's copy of the link state
+(``link_state_reg``) to the spray unit's ``out_link_reg`` through 45
+levels. On commit fffe10a the transmitter summed its start wait from that
+state without a flop, and the spray unit compared the waits of the four
+links in its tree of pairs. Since then ``start_wait`` leaves a flop
+(section 6.10). On commit a002a49 the path that is left from the link state
+into spray runs through ``s_desc_ready``, decoded from ``link_state_reg``,
+the run state and the waiting descriptor, and then through the source
+choice and the pick tree of the spray unit.
+
+The transmitter now drives ``s_desc_ready`` from a flop, which is loaded
+from the next run state, the next link state and the next waiting bit. It
+is high in exactly the cycles in which the decode was high, so the spray
+unit takes every descriptor in the same cycle as before and the link state
+rules of sections 5.5 and 6.8 of the interface specification are
+unchanged. The transmitter's bound checker asserts in every cycle that the
+ready equals the run state with the link up and no descriptor waiting
+(``ready_matches_state``). The flop adds one bit per link, 4 bits in the
+small build and 6 in the large build. The path from ``link_state_reg`` now
+ends inside the transmitter, and the longest path from a transmitter flop
+into the spray choice is the spray unit's own, counted from its input
+port. The spray RTL is not changed.
+
+Both units were synthesized alone at the small build's parameters with
+``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk
+NUM_CORES=1 GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=<dir> floorplan``,
+and ``2_1_floorplan.odb`` was timed in ``openroad`` with
+``find_timing_paths`` and ``report_checks`` at each corner, with ideal
+clocks and no wire parasitics. The runs of commit fdf0e00 stopped after
+that first floorplan step (target
+``<dir>/results/ihp-sg13g2/gsf_<unit>_small/base/2_1_floorplan.odb``).
+The paths of the link state into spray are given in this table. Levels
+count the cells after the start point, and slack is at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 46 10 20
+
+   * - Unit
+     - Commit
+     - Path
+     - Levels
+     - Slack (ns)
+   * - ``link_tx``
+     - fffe10a
+     - ``link_state_reg`` to the ``start_wait`` port
+     - 7
+     - 2.919
+   * - ``link_tx``
+     - a002a49
+     - ``link_state_reg`` to the ``s_desc_ready`` port
+     - 4
+     - 3.409
+   * - ``link_tx``
+     - fdf0e00
+     - ``s_desc_ready`` flop to its port
+     - 0
+     - 4.042
+   * - ``link_tx``
+     - fdf0e00
+     - ``link_state_reg`` to the ``s_desc_ready`` flop
+     - 14
+     - 12.779
+   * - ``spray``
+     - a002a49
+     - ``m_tx_ready`` port to ``rr_ptr_reg``
+     - 18
+     - 6.854
+   * - ``spray``
+     - a002a49
+     - ``tx_start_wait`` port to ``rr_ptr_reg``
+     - 19
+     - 6.786
+   * - ``spray``
+     - a002a49
+     - ``s_data_desc`` port to ``out_link_reg``
+     - 19
+     - 6.454
+
+The 45 levels of commit fffe10a were therefore the transmitter's wait sum
+(7 levels alone) followed by the spray unit's pick from ``tx_start_wait``
+(19 levels alone), together with the buffers and wires of the whole die.
+On commit fdf0e00 a path from a transmitter flop into the spray choice has
+at most the 18 or 19 levels of the spray unit alone.
+
+The second path ran inside the credit table from the S2 operand source
+(``s2_source_reg``) to the cursor request slot of S3 (``s3_cur_slot_reg``)
+through 47 levels. The S2 word passes the forwarding select, then the
+cover arithmetic of ``gsf_credit_upd`` (the demand after the packet at the
+cursor, and whether it stays within 192 cells of granted), then the cover,
+the fetch decision and the fetch address select. Alone on commit a002a49
+the path has 37 levels, and the count word, the credit entry, the cursor
+request and ``cdq_rsp_more`` of S3 are 36 or 37 levels from the same
+register. The table keeps its pipeline depth, because its forwarding is
+built on it, and S2 is shortened in three ways that add no flop:
+
+1. The fetch address is set from the known bit after the op, ahead of the
+   cover. A cover needs a known packet at the cursor and a fetch needs an
+   unknown one, so a fetch after a cover reads the next packet and any
+   other fetch reads the cursor. The slot differs from before only in
+   cycles with no cursor request, where it is not used.
+2. A newer modular difference is never zero, so the tests for a nonzero
+   covered count and a nonzero balance use the compare alone, without the
+   subtract and the zero test behind it. The covered cells and the
+   cursor's cells are added in one sum beside the compare, not after it.
+3. The ``more`` bit of the dequeue answer is formed from the operands and
+   the dequeue's own step, because only a dequeue's answer carries it.
+
+The credit table figures are given in this table, from the same kind of
+run. Slack is in ns at the slow corner unless marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - a002a49
+     - fdf0e00
+   * - ``s2_source_reg`` to ``s3_cur_slot_reg``, levels and slack
+     - 37, 9.023
+     - 24, 10.831
+   * - Longest path from an S2 register, levels and slack
+     - 37, 9.171 (``s3_cnt_reg[59]``)
+     - 31, 9.907 (``s3_cnt_reg[88]``)
+   * - Worst slack from an S2 register
+     - 8.948 (36 levels, ``s3_ce_data_reg[15]``)
+     - 9.692 (31 levels, ``s3_ce_data_reg[21]``)
+   * - Worst setup slack of the unit, slow and fast corner
+     - 2.268, 3.473 (``s2_op_reg`` to ``bal_valid``)
+     - 2.491, 3.575 (``u_src.evq_rd_reg`` to ``bal_valid``)
+   * - Worst hold slack before clock tree synthesis, slow and fast corner
+     - -0.529, -0.236
+     - -0.539, -0.239
+   * - Flops and cells after synthesis
+     - 1,453 and 10,012
+     - 1,453 and 10,288
+   * - Input-to-output paths
+     - none
+     - none
+
+The failing hold checks end at the cursor RAM's macro data inputs, from
+the RAM core's write-back register, as before, and are left to the hold
+repair after clock tree synthesis. The transmitter alone on commit fdf0e00
+has 800 flops against 799 on commit a002a49, a worst setup slack of 2.887
+ns slow and 3.738 ns fast (``u_list.next_seq`` to ``replay_empty``), and
+no input-to-output path.
+
+On commit fdf0e00 ``cd formal && nice -n 10 sby -f gsf_credit_tbl.sby
+bmc`` passed at its depth of 22 in 86 s. The unit tests ``link_*`` and
+``spray_*`` (28) and ``credit_tbl_*`` (13) passed with ``make test
+COVERAGE=0``, and ``sys_quad_throughput`` measured 3.911 Gb/s, as before.
+The whole design was not synthesized or placed on these commits, so the
+slack of the two paths after placement is not known.
 
 7 Gate-level runs
 

@@ -176,60 +176,53 @@ module gsf_spray #(
   // ----------------------------------------------------------------------------
   // Soonest start, round-robin among ties
   // ----------------------------------------------------------------------------
-  // Each usable link is keyed by its start wait and then by its distance
-  // from the round-robin pointer, so the smallest key is the soonest link
-  // and, among ties, the first at or after the pointer. The smallest key is
-  // found by a tree of pairs, whose depth grows with log2 of the links.
-  localparam PICK_N = 1 << LINK_IW;
-  localparam KEY_W = 5 + LINK_IW;
-
-  reg     [       LINK_IW-1:0] rr_ptr_reg;
-  wire    [        PICK_N-1:0] leaf_valid;
-  wire    [  PICK_N*KEY_W-1:0] leaf_key;
-  reg     [        PICK_N-1:0] node_valid;
-  reg     [  PICK_N*KEY_W-1:0] node_key;
-  reg     [PICK_N*LINK_IW-1:0] node_idx;
-  reg     [       LINK_IW-1:0] winner;
-  reg                          take_right;
-  integer                      width;
-  integer                      cand;
-
-  genvar leaf;
-  generate
-    for (leaf = 0; leaf < PICK_N; leaf = leaf + 1) begin : gen_leaf
-      if (leaf < LINKS) begin : gen_used
-        localparam [LINK_IW:0] LEAF_ID = leaf;
-        wire [  LINK_IW:0] ahead = LEAF_ID - {1'b0, rr_ptr_reg};
-        wire [LINK_IW-1:0] wrapped = ahead[LINK_IW-1:0] + LAST_LINK[LINK_IW-1:0] + 1'b1;
-        wire [LINK_IW-1:0] distance = ahead[LINK_IW] ? wrapped : ahead[LINK_IW-1:0];
-        assign leaf_valid[leaf] = choice_links[leaf];
-        assign leaf_key[leaf*KEY_W+:KEY_W] = {tx_start_wait[leaf*5+:5], distance};
-      end else begin : gen_empty
-        assign leaf_valid[leaf] = 1'b0;
-        assign leaf_key[leaf*KEY_W+:KEY_W] = {KEY_W{1'b1}};
-      end
-    end
-  endgenerate
+  // A link is ahead of another when it starts sooner, or as soon and comes
+  // first at or after the round-robin pointer. The order of every pair is
+  // formed from flops alone, so the usable links pass through two gates to
+  // the choice instead of a tree of compares.
+  reg     [    LINK_IW-1:0] rr_ptr_reg;
+  reg     [LINKS*LINKS-1:0] ahead;
+  reg     [      LINKS-1:0] winner;
+  reg     [    LINK_IW-1:0] rr_next;
+  integer                   row;
+  integer                   col;
+  integer                   link;
+  integer                   other;
+  integer                   index;
 
   always @(*) begin
-    node_valid = leaf_valid;
-    node_key   = leaf_key;
-    for (cand = 0; cand < PICK_N; cand = cand + 1) begin
-      node_idx[cand*LINK_IW+:LINK_IW] = cand[LINK_IW-1:0];
-    end
-    take_right = 1'b0;
-    for (width = PICK_N / 2; width >= 1; width = width / 2) begin
-      for (cand = 0; cand < width; cand = cand + 1) begin
-        take_right = node_valid[2*cand+1] && (!node_valid[2*cand] ||
-            (node_key[(2*cand+1)*KEY_W+:KEY_W] < node_key[2*cand*KEY_W+:KEY_W]));
-        node_valid[cand] = node_valid[2*cand] || node_valid[2*cand+1];
-        node_key[cand*KEY_W+:KEY_W] = take_right ? node_key[(2*cand+1)*KEY_W+:KEY_W] :
-            node_key[2*cand*KEY_W+:KEY_W];
-        node_idx[cand*LINK_IW+:LINK_IW] = take_right ?
-            node_idx[(2*cand+1)*LINK_IW+:LINK_IW] : node_idx[2*cand*LINK_IW+:LINK_IW];
+    ahead = {(LINKS * LINKS) {1'b0}};
+    for (row = 0; row < LINKS; row = row + 1) begin
+      for (col = 0; col < LINKS; col = col + 1) begin
+        if (row < col) begin
+          ahead[row*LINKS+col] = (tx_start_wait[row*5+:5] < tx_start_wait[col*5+:5])
+              || ((tx_start_wait[row*5+:5] == tx_start_wait[col*5+:5])
+              && !((rr_ptr_reg > row[LINK_IW-1:0]) && (rr_ptr_reg <= col[LINK_IW-1:0])));
+        end else if (row > col) begin
+          ahead[row*LINKS+col] = !ahead[col*LINKS+row];
+        end
       end
     end
-    winner = node_idx[0+:LINK_IW];
+  end
+
+  always @(*) begin
+    for (link = 0; link < LINKS; link = link + 1) begin
+      winner[link] = choice_links[link];
+      for (other = 0; other < LINKS; other = other + 1) begin
+        if (other != link) begin
+          winner[link] = winner[link] && (!choice_links[other] || ahead[link*LINKS+other]);
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    rr_next = {LINK_IW{1'b0}};
+    for (index = 0; index < LAST_LINK; index = index + 1) begin
+      if (winner[index]) begin
+        rr_next = index[LINK_IW-1:0] + 1'b1;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -242,8 +235,8 @@ module gsf_spray #(
       if (load) begin
         out_valid_reg  <= 1'b1;
         out_orphan_reg <= 1'b0;
-        out_link_reg   <= {{(LINKS - 1) {1'b0}}, 1'b1} << winner;
-        rr_ptr_reg     <= (winner == LAST_LINK[LINK_IW-1:0]) ? {LINK_IW{1'b0}} : winner + 1'b1;
+        out_link_reg   <= winner;
+        rr_ptr_reg     <= rr_next;
       end else if (handed) begin
         out_valid_reg <= 1'b0;
       end else if (withdraw) begin

@@ -183,7 +183,7 @@ module gsf_spray #(
   reg     [    LINK_IW-1:0] rr_ptr_reg;
   reg     [LINKS*LINKS-1:0] ahead;
   reg     [      LINKS-1:0] winner;
-  reg     [    LINK_IW-1:0] rr_next;
+  reg     [    LINK_IW-1:0] winner_index;
   integer                   row;
   integer                   col;
   integer                   link;
@@ -216,14 +216,18 @@ module gsf_spray #(
     end
   end
 
+  // The pointer is formed from the winner's index by gates and an add. A
+  // select of constants here is taken by Yosys for a state machine and
+  // recoded one-hot, which costs flops.
   always @(*) begin
-    rr_next = {LINK_IW{1'b0}};
-    for (index = 0; index < LAST_LINK; index = index + 1) begin
-      if (winner[index]) begin
-        rr_next = index[LINK_IW-1:0] + 1'b1;
-      end
+    winner_index = {LINK_IW{1'b0}};
+    for (index = 0; index < LINKS; index = index + 1) begin
+      winner_index = winner_index | ({LINK_IW{winner[index]}} & index[LINK_IW-1:0]);
     end
   end
+
+  wire [LINK_IW-1:0] rr_next = (winner_index == LAST_LINK[LINK_IW-1:0]) ? {LINK_IW{1'b0}} :
+      winner_index + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin

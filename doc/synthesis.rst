@@ -2786,7 +2786,8 @@ that the unit layouts do not show. One crosses from a flop of the link
 transmitter into the spray unit, where a unit laid out alone sees only an
 input with 30% of the period. The other stays inside the credit table,
 whose floorplan netlist has no wire delay. Both are shortened in the RTL
-with no change to what any port shows in any cycle.
+with no change to what any port shows in any cycle, and with 4 flop bits
+more in the small build.
 
 The first path ran from the transmitter's copy of the link state
 (``link_state_reg``) to the spray unit's ``out_link_reg`` through 45
@@ -2807,18 +2808,30 @@ unchanged. The transmitter's bound checker asserts in every cycle that the
 ready equals the run state with the link up and no descriptor waiting
 (``ready_matches_state``). The flop adds one bit per link, 4 bits in the
 small build and 6 in the large build. The path from ``link_state_reg`` now
-ends inside the transmitter, and the longest path from a transmitter flop
-into the spray choice is the spray unit's own, counted from its input
-port. The spray RTL is not changed.
+ends inside the transmitter.
 
-Both units were synthesized alone at the small build's parameters with
+The spray unit now forms the order of every pair of links from the start
+waits and the round-robin pointer, which all leave flops. A link is ahead
+of another when its start wait is smaller, or equal and the link comes
+first at or after the pointer, which is the order of the keys that the
+tree of pairs compared. A link wins when it is usable and ahead of every
+other usable link, so the usable links, which depend on ``m_tx_ready``,
+pass through two gates to the choice instead of through the tree. The
+choice is the same in every case. The pointer is loaded from the winner's
+index through gates and an add. A select of constants in its place
+(commit f294fc3) was taken by Yosys for a state machine and recoded
+one-hot, which gave the unit 253 flops instead of 251.
+
+Each unit was synthesized alone at the small build's parameters with
 ``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk
 NUM_CORES=1 GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=<dir> floorplan``,
 and ``2_1_floorplan.odb`` was timed in ``openroad`` with
 ``find_timing_paths`` and ``report_checks`` at each corner, with ideal
-clocks and no wire parasitics. The runs of commit fdf0e00 stopped after
-that first floorplan step (target
+clocks and no wire parasitics. The runs of ``link_tx`` and
+``credit_tbl`` on commit fdf0e00 stopped after that first floorplan step
+(target
 ``<dir>/results/ihp-sg13g2/gsf_<unit>_small/base/2_1_floorplan.odb``).
+The transmitter and the credit table are the same on commit 3205c83.
 The paths of the link state into spray are given in this table. Levels
 count the cells after the start point, and slack is at the slow corner.
 
@@ -2866,12 +2879,34 @@ count the cells after the start point, and slack is at the slow corner.
      - ``s_data_desc`` port to ``out_link_reg``
      - 19
      - 6.454
+   * - ``spray``
+     - 3205c83
+     - ``m_tx_ready`` port to ``out_link_reg``
+     - 13
+     - 8.022
+   * - ``spray``
+     - 3205c83
+     - ``tx_start_wait`` port to ``m_tx_desc``
+     - 15
+     - 7.653
+   * - ``spray``
+     - 3205c83
+     - ``s_ctrl_desc`` port to ``rr_ptr_reg``
+     - 16
+     - 7.655
 
 The 45 levels of commit fffe10a were therefore the transmitter's wait sum
 (7 levels alone) followed by the spray unit's pick from ``tx_start_wait``
 (19 levels alone), together with the buffers and wires of the whole die.
-On commit fdf0e00 a path from a transmitter flop into the spray choice has
-at most the 18 or 19 levels of the spray unit alone.
+On commit 3205c83 no path from a link state flop enters the spray unit,
+and a path from a transmitter flop into the spray choice has at most 13
+levels from ``m_tx_ready`` and 15 from ``tx_start_wait`` in the spray unit
+alone. The longest path into ``out_link_reg`` and ``rr_ptr_reg`` now
+starts at the destination of a descriptor, which selects the plane mask
+of its peer (14 and 16 levels). The spray unit alone on commit 3205c83
+has 251 flops and 1,327 cells (251 and 1,329 on commit a002a49), a worst
+setup slack of 3.176 ns slow and 3.849 ns fast (``ctrl_skid_valid_reg``
+to ``s_ctrl_ready``), and no input-to-output path.
 
 The second path ran inside the credit table from the S2 operand source
 (``s2_source_reg``) to the cursor request slot of S3 (``s3_cur_slot_reg``)
@@ -2935,12 +2970,50 @@ has 800 flops against 799 on commit a002a49, a worst setup slack of 2.887
 ns slow and 3.738 ns fast (``u_list.next_seq`` to ``replay_empty``), and
 no input-to-output path.
 
-On commit fdf0e00 ``cd formal && nice -n 10 sby -f gsf_credit_tbl.sby
-bmc`` passed at its depth of 22 in 86 s. The unit tests ``link_*`` and
-``spray_*`` (28) and ``credit_tbl_*`` (13) passed with ``make test
-COVERAGE=0``, and ``sys_quad_throughput`` measured 3.911 Gb/s, as before.
+The runs that check these changes are given in this table. The tests ran
+with ``make test TEST_FILTER=<regex> COVERAGE=0`` and the mutants with
+``python3 scripts/run_mutants.py --only 'M<nn>$' --jobs 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Run
+     - Commit
+     - Result
+   * - ``link_*``, ``spray_*`` and ``credit_tbl_*`` unit tests (41)
+     - 3205c83
+     - All pass
+   * - ``sys_quad_throughput``
+     - 3205c83
+     - Pass, 3.911 Gb/s against 3.891
+   * - ``sys_quad_isolation``
+     - 3205c83
+     - Pass, 0.191 points of share deviation and 99.758% on the other
+       egresses
+   * - ``sys_quad_link_death``, ``sys_tri_link_death``,
+       ``sys_quad_lane_loss_readmit``, ``top_link_remove_readmit``,
+       ``sys_tri_link_remove_readmit``, ``top_tx_all_links_start_small``,
+       ``top_demand_cap``
+     - 3205c83
+     - All pass
+   * - ``cd formal && nice -n 10 sby -f gsf_credit_tbl.sby bmc``
+     - fdf0e00
+     - Pass at depth 22 in 86 s, on the credit table RTL of 3205c83
+   * - Mutants M22, M27 (``gsf_credit_upd.v``) and M31
+       (``gsf_link_tx.v``)
+     - fdf0e00
+     - Killed
+   * - Mutant M32 (``gsf_credit_upd.v``)
+     - 3205c83
+     - Killed
+
 The whole design was not synthesized or placed on these commits, so the
-slack of the two paths after placement is not known.
+slack of the two paths after placement, and the flop count of the whole
+small build, were not measured. ``make lint``, ``make elab`` and ``make
+coverage`` were not run. Verilator ``-Wall`` and slang were run on both
+builds, Verible on the changed files, and the checks of ``make elab`` on
+the three units alone, all without a finding.
 
 7 Gate-level runs
 

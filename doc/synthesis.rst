@@ -682,7 +682,7 @@ holds the path's end point.
      - 62
      - 45
      - ``u_link_tx.link_state_reg`` to ``out_link_reg``
-     - Not changed
+     - ``s_desc_ready`` leaves a flop (section 6.13)
    * - ``u_egr_sched``
      - -6.051
      - 124
@@ -718,7 +718,7 @@ holds the path's end point.
      - 21
      - 47
      - ``s2_source_reg`` to ``s3_cur_slot_reg``
-     - Not changed
+     - S2 shortened without a new stage (section 6.13)
    * - ``u_tx_sched``
      - -0.118
      - 25
@@ -2894,6 +2894,243 @@ finish and no routed figure is given. A full layout of the large unit
 from the same commit. After clock tree synthesis its report gave a worst
 setup slack of 0.56 ns and no failing setup endpoint, after 2,132 hold
 buffers. It was in global routing when this was written.
+
+6.13 Link state into spray and the credit table's S2
+----------------------------------------------------
+
+The placed small build of commit fffe10a (section 4.5) failed on two paths
+that the unit layouts do not show. One crosses from a flop of the link
+transmitter into the spray unit, where a unit laid out alone sees only an
+input with 30% of the period. The other stays inside the credit table,
+whose floorplan netlist has no wire delay. Both are shortened in the RTL
+with no change to what any port shows in any cycle, and with 4 flop bits
+more in the small build.
+
+The first path ran from the transmitter's copy of the link state
+(``link_state_reg``) to the spray unit's ``out_link_reg`` through 45
+levels. On commit fffe10a the transmitter summed its start wait from that
+state without a flop, and the spray unit compared the waits of the four
+links in its tree of pairs. Since then ``start_wait`` leaves a flop
+(section 6.10). On commit a002a49 the path that is left from the link state
+into spray runs through ``s_desc_ready``, decoded from ``link_state_reg``,
+the run state and the waiting descriptor, and then through the source
+choice and the pick tree of the spray unit.
+
+The transmitter now drives ``s_desc_ready`` from a flop, which is loaded
+from the next run state, the next link state and the next waiting bit. It
+is high in exactly the cycles in which the decode was high, so the spray
+unit takes every descriptor in the same cycle as before and the link state
+rules of sections 5.5 and 6.8 of the interface specification are
+unchanged. The transmitter's bound checker asserts in every cycle that the
+ready equals the run state with the link up and no descriptor waiting
+(``ready_matches_state``). The flop adds one bit per link, 4 bits in the
+small build and 6 in the large build. The path from ``link_state_reg`` now
+ends inside the transmitter.
+
+The spray unit now forms the order of every pair of links from the start
+waits and the round-robin pointer, which all leave flops. A link is ahead
+of another when its start wait is smaller, or equal and the link comes
+first at or after the pointer, which is the order of the keys that the
+tree of pairs compared. A link wins when it is usable and ahead of every
+other usable link, so the usable links, which depend on ``m_tx_ready``,
+pass through two gates to the choice instead of through the tree. The
+choice is the same in every case. The pointer is loaded from the winner's
+index through gates and an add. A select of constants in its place
+(commit f294fc3) was taken by Yosys for a state machine and recoded
+one-hot, which gave the unit 253 flops instead of 251.
+
+Each unit was synthesized alone at the small build's parameters with
+``nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk
+NUM_CORES=1 GSF_BUILD=small GSF_UNIT=<unit> WORK_HOME=<dir> floorplan``,
+and ``2_1_floorplan.odb`` was timed in ``openroad`` with
+``find_timing_paths`` and ``report_checks`` at each corner, with ideal
+clocks and no wire parasitics. The runs of ``link_tx`` and
+``credit_tbl`` on commit fdf0e00 stopped after that first floorplan step
+(target
+``<dir>/results/ihp-sg13g2/gsf_<unit>_small/base/2_1_floorplan.odb``).
+The transmitter and the credit table are the same on commit 3205c83.
+The paths of the link state into spray are given in this table. Levels
+count the cells after the start point, and slack is at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 46 10 20
+
+   * - Unit
+     - Commit
+     - Path
+     - Levels
+     - Slack (ns)
+   * - ``link_tx``
+     - fffe10a
+     - ``link_state_reg`` to the ``start_wait`` port
+     - 7
+     - 2.919
+   * - ``link_tx``
+     - a002a49
+     - ``link_state_reg`` to the ``s_desc_ready`` port
+     - 4
+     - 3.409
+   * - ``link_tx``
+     - fdf0e00
+     - ``s_desc_ready`` flop to its port
+     - 0
+     - 4.042
+   * - ``link_tx``
+     - fdf0e00
+     - ``link_state_reg`` to the ``s_desc_ready`` flop
+     - 14
+     - 12.779
+   * - ``spray``
+     - a002a49
+     - ``m_tx_ready`` port to ``rr_ptr_reg``
+     - 18
+     - 6.854
+   * - ``spray``
+     - a002a49
+     - ``tx_start_wait`` port to ``rr_ptr_reg``
+     - 19
+     - 6.786
+   * - ``spray``
+     - a002a49
+     - ``s_data_desc`` port to ``out_link_reg``
+     - 19
+     - 6.454
+   * - ``spray``
+     - 3205c83
+     - ``m_tx_ready`` port to ``out_link_reg``
+     - 13
+     - 8.022
+   * - ``spray``
+     - 3205c83
+     - ``tx_start_wait`` port to ``m_tx_desc``
+     - 15
+     - 7.653
+   * - ``spray``
+     - 3205c83
+     - ``s_ctrl_desc`` port to ``rr_ptr_reg``
+     - 16
+     - 7.655
+
+The 45 levels of commit fffe10a were therefore the transmitter's wait sum
+(7 levels alone) followed by the spray unit's pick from ``tx_start_wait``
+(19 levels alone), together with the buffers and wires of the whole die.
+On commit 3205c83 no path from a link state flop enters the spray unit,
+and a path from a transmitter flop into the spray choice has at most 13
+levels from ``m_tx_ready`` and 15 from ``tx_start_wait`` in the spray unit
+alone. The longest path into ``out_link_reg`` and ``rr_ptr_reg`` now
+starts at the destination of a descriptor, which selects the plane mask
+of its peer (14 and 16 levels). The spray unit alone on commit 3205c83
+has 251 flops and 1,327 cells (251 and 1,329 on commit a002a49), a worst
+setup slack of 3.176 ns slow and 3.849 ns fast (``ctrl_skid_valid_reg``
+to ``s_ctrl_ready``), and no input-to-output path.
+
+The second path ran inside the credit table from the S2 operand source
+(``s2_source_reg``) to the cursor request slot of S3 (``s3_cur_slot_reg``)
+through 47 levels. The S2 word passes the forwarding select, then the
+cover arithmetic of ``gsf_credit_upd`` (the demand after the packet at the
+cursor, and whether it stays within 192 cells of granted), then the cover,
+the fetch decision and the fetch address select. Alone on commit a002a49
+the path has 37 levels, and the count word, the credit entry, the cursor
+request and ``cdq_rsp_more`` of S3 are 36 or 37 levels from the same
+register. The table keeps its pipeline depth, because its forwarding is
+built on it, and S2 is shortened in three ways that add no flop:
+
+1. The fetch address is set from the known bit after the op, ahead of the
+   cover. A cover needs a known packet at the cursor and a fetch needs an
+   unknown one, so a fetch after a cover reads the next packet and any
+   other fetch reads the cursor. The slot differs from before only in
+   cycles with no cursor request, where it is not used.
+2. A newer modular difference is never zero, so the tests for a nonzero
+   covered count and a nonzero balance use the compare alone, without the
+   subtract and the zero test behind it. The covered cells and the
+   cursor's cells are added in one sum beside the compare, not after it.
+3. The ``more`` bit of the dequeue answer is formed from the operands and
+   the dequeue's own step, because only a dequeue's answer carries it.
+
+The credit table figures are given in this table, from the same kind of
+run. Slack is in ns at the slow corner unless marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - a002a49
+     - fdf0e00
+   * - ``s2_source_reg`` to ``s3_cur_slot_reg``, levels and slack
+     - 37, 9.023
+     - 24, 10.831
+   * - Longest path from an S2 register, levels and slack
+     - 37, 9.171 (``s3_cnt_reg[59]``)
+     - 31, 9.907 (``s3_cnt_reg[88]``)
+   * - Worst slack from an S2 register
+     - 8.948 (36 levels, ``s3_ce_data_reg[15]``)
+     - 9.692 (31 levels, ``s3_ce_data_reg[21]``)
+   * - Worst setup slack of the unit, slow and fast corner
+     - 2.268, 3.473 (``s2_op_reg`` to ``bal_valid``)
+     - 2.491, 3.575 (``u_src.evq_rd_reg`` to ``bal_valid``)
+   * - Worst hold slack before clock tree synthesis, slow and fast corner
+     - -0.529, -0.236
+     - -0.539, -0.239
+   * - Flops and cells after synthesis
+     - 1,453 and 10,012
+     - 1,453 and 10,288
+   * - Input-to-output paths
+     - none
+     - none
+
+The failing hold checks end at the cursor RAM's macro data inputs, from
+the RAM core's write-back register, as before, and are left to the hold
+repair after clock tree synthesis. The transmitter alone on commit fdf0e00
+has 800 flops against 799 on commit a002a49, a worst setup slack of 2.887
+ns slow and 3.738 ns fast (``u_list.next_seq`` to ``replay_empty``), and
+no input-to-output path.
+
+The runs that check these changes are given in this table. The tests ran
+with ``make test TEST_FILTER=<regex> COVERAGE=0`` and the mutants with
+``python3 scripts/run_mutants.py --only 'M<nn>$' --jobs 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Run
+     - Commit
+     - Result
+   * - ``link_*``, ``spray_*`` and ``credit_tbl_*`` unit tests (41)
+     - 3205c83
+     - All pass
+   * - ``sys_quad_throughput``
+     - 3205c83
+     - Pass, 3.911 Gb/s against 3.891
+   * - ``sys_quad_isolation``
+     - 3205c83
+     - Pass, 0.191 points of share deviation and 99.758% on the other
+       egresses
+   * - ``sys_quad_link_death``, ``sys_tri_link_death``,
+       ``sys_quad_lane_loss_readmit``, ``top_link_remove_readmit``,
+       ``sys_tri_link_remove_readmit``, ``top_tx_all_links_start_small``,
+       ``top_demand_cap``
+     - 3205c83
+     - All pass
+   * - ``cd formal && nice -n 10 sby -f gsf_credit_tbl.sby bmc``
+     - fdf0e00
+     - Pass at depth 22 in 86 s, on the credit table RTL of 3205c83
+   * - Mutants M22, M27 (``gsf_credit_upd.v``) and M31
+       (``gsf_link_tx.v``)
+     - fdf0e00
+     - Killed
+   * - Mutant M32 (``gsf_credit_upd.v``)
+     - 3205c83
+     - Killed
+
+The whole design was not synthesized or placed on these commits, so the
+slack of the two paths after placement, and the flop count of the whole
+small build, were not measured. ``make lint``, ``make elab`` and ``make
+coverage`` were not run. Verilator ``-Wall`` and slang were run on both
+builds, Verible on the changed files, and the checks of ``make elab`` on
+the three units alone, all without a finding.
 
 7 Gate-level runs
 

@@ -93,7 +93,7 @@ bind gsf_top gsf_top_slots_chk #(
     .egress_source_slot    (u_reasm.u_free.source_slot),
     .egress_ctrl_free      (u_reasm.u_free.ctrl_free_reg),
     .ebuf_free             (ebuf_free),
-    .out_free_queued       (u_reasm.u_out.out_free_count),
+    .out_free_queued       (u_reasm.u_out.u_port.out_free_count),
     .disc_free_queued      (u_reasm.u_out.disc_free_count),
     .egress_fetch          (u_reasm.u_free.fetch_go),
     .egress_read           (u_reasm.u_free.ram_rvalid),

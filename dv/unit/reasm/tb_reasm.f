@@ -25,6 +25,7 @@ rtl/egress/gsf_reasm_crc.v
 rtl/egress/gsf_reasm_upd.v
 rtl/egress/gsf_reasm_free.v
 rtl/egress/gsf_reasm_skid.v
+rtl/egress/gsf_reasm_out_port.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
 dv/checkers/gsf_fifo_chk.sv

@@ -705,9 +705,9 @@ module tb_reasm;
       end
 
       // Output: beats against cycles with a cell at the head of the queue
-      if (out_counting && u_dut.u_out.queue_valid_reg[0]) begin
+      if (out_counting && u_dut.u_out.u_port.queue_valid_reg[0]) begin
         out_queued_cycles++;
-        if (u_dut.u_out.beat_valid && u_dut.u_out.beat_ready) out_beats++;
+        if (u_dut.u_out.u_port.beat_valid && u_dut.u_out.u_port.beat_ready) out_beats++;
       end
       // A release and a drop taken in one cycle apply in that order
       if (s_rel_valid && s_rel_ready) begin
@@ -968,7 +968,7 @@ module tb_reasm;
     quiet = 0;
     while (quiet < 200) begin
       @(posedge clk);
-      quiet = u_dut.u_out.queue_valid_reg[0] ? 0 : quiet + 1;
+      quiet = u_dut.u_out.u_port.queue_valid_reg[0] ? 0 : quiet + 1;
     end
     out_counting = 1'b0;
     $display("tb_reasm %s: output %0d beats in %0d cycles with a cell queued, %0.3f beats per cycle",

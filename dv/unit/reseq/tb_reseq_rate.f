@@ -24,6 +24,7 @@ rtl/egress/gsf_reseq.v
 rtl/egress/gsf_reasm_crc.v
 rtl/egress/gsf_reasm_free.v
 rtl/egress/gsf_reasm_skid.v
+rtl/egress/gsf_reasm_out_port.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
 dv/checkers/gsf_fifo_chk.sv

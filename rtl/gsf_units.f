@@ -40,6 +40,7 @@ rtl/egress/gsf_peer_mark.v
 rtl/egress/gsf_peer_done.v
 rtl/egress/gsf_peer_batch.v
 rtl/egress/gsf_peer_route.v
+rtl/egress/gsf_peer_ctl_items.v
 rtl/egress/gsf_peer_ctl.v
 rtl/top/gsf_link_health.v
 rtl/top/gsf_regs_counters.v

@@ -124,23 +124,6 @@ module gsf_peer_ctl #(
   localparam [1:0] JOB_CHECK = 2'd2;
 
   // ----------------------------------------------------------------------------
-  // Entry formats
-  // ----------------------------------------------------------------------------
-
-
-  function automatic [CENT_W-1:0] make_ce;
-    input [2:0] kind;
-    input [EW-1:0] epoch;
-    input [`GSF_FSEQ_W-1:0] seq;
-    input [`GSF_COUNT_W-1:0] count;
-    input [`GSF_CLASS_W-1:0] class_id;
-    input [`GSF_NODE_W-1:0] peer;
-    begin
-      make_ce = {kind, epoch, seq, count, class_id, peer};
-    end
-  endfunction
-
-  // ----------------------------------------------------------------------------
   // Timer period and triggers
   // ----------------------------------------------------------------------------
   reg  [     15:0] tick_timer_reg;
@@ -191,38 +174,15 @@ module gsf_peer_ctl #(
   wire                    item_class_ok = ({1'b0, item_class} < CLASS_LIMIT);
   wire [      FLOW_W-1:0] item_flow = {src, item_class[CLASS_IW-1:0]};
 
-  // Epoch checks are taken at the header so that an epoch change made by
-  // the header does not turn the entries of the same cell stale. Grants in
-  // an accepted DONE cell belong to the epoch it starts.
-  reg                     cell_fwd_ok_reg;
-  reg                     cell_rev_ok_reg;
-  reg                     cell_done_ok_reg;
-  reg                     cell_state_ok_reg;
-  reg                     cell_reset_reg;
-  reg                     cell_held_reg;
-  reg  [          EW-1:0] item_fwd_epoch_reg;
-  reg  [          EW-1:0] item_rev_epoch_reg;
-
-  // Output registers
-  reg                     m_ice_valid_reg;
-  reg  [      CENT_W-1:0] m_ice_reg;
-  reg                     m_ece_valid_reg;
-  reg  [      CENT_W-1:0] m_ece_reg;
-  wire                    ice_free = !m_ice_valid_reg || m_ice_ready;
-  wire                    ece_free = !m_ece_valid_reg || m_ece_ready;
-
-  // Internal m_ice and m_ece users
-  wire                    internal_ice;
-  wire [      CENT_W-1:0] internal_ice_entry;
-  wire                    internal_ece;
-  wire [      CENT_W-1:0] internal_ece_entry;
-
-  wire                    item_to_ice;
+  wire                    item_take;
+  wire                    header_take;
   wire                    item_to_ece;
-  wire                    item_stale;
   wire                    item_arm;
   wire [             1:0] item_arm_kind;
-  wire [      CENT_W-1:0] item_entry;
+  wire [          EW-1:0] item_fwd_epoch;
+  wire                    cell_reset;
+  wire                    cell_held;
+  wire                    ece_free;
   wire                    arm_idle;
   wire                    done_busy;
 
@@ -234,101 +194,71 @@ module gsf_peer_ctl #(
   wire                    src_idle;
   wire                    src_freezing;
   wire                    src_reset;
+  wire                    wrong_forward;
+  wire                    wrong_reverse;
+
+  wire                    refreeze_any;
+  wire [      PEER_W-1:0] refreeze_peer;
+  wire [          EW-1:0] refreeze_epoch;
+  wire                    internal_ice;
+  wire                    internal_ece;
+  wire [      CENT_W-1:0] internal_ece_entry;
 
   // The DONE sequence owns the job port while it runs
   wire                    arm_for_items = arm_idle && !done_busy;
 
-  gsf_peer_route u_route (
-      .item_header  (item_header),
-      .item_opcode  (item_opcode),
-      .item_src     (item_src),
-      .item_word    (item_word),
-      .fwd_epoch    (item_fwd_epoch_reg),
-      .rev_epoch    (item_rev_epoch_reg),
-      .cell_fwd_ok  (cell_fwd_ok_reg),
-      .cell_rev_ok  (cell_rev_ok_reg),
-      .cell_done_ok (cell_done_ok_reg),
-      .cell_state_ok(cell_state_ok_reg),
-      .cell_held    (cell_held_reg),
-      .freeze_new   (freeze_new),
-      .class_ok     (item_class_ok),
-      .frozen       (src_frozen),
-      .owner_idle   (src_idle),
-      .ice_free     (ice_free && !internal_ice),
-      .ece_free     (ece_free && !internal_ece),
-      .arm_free     (arm_for_items),
-      .ready        (item_ready),
-      .to_ice       (item_to_ice),
-      .to_ece       (item_to_ece),
-      .stale        (item_stale),
-      .arm          (item_arm),
-      .arm_kind     (item_arm_kind),
-      .entry        (item_entry)
+  gsf_peer_ctl_items #(
+      .PEER_W(PEER_W)
+  ) u_items (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .item_valid        (item_valid),
+      .item_ready        (item_ready),
+      .item_header       (item_header),
+      .item_src          (item_src),
+      .item_opcode       (item_opcode),
+      .item_word         (item_word),
+      .item_class_ok     (item_class_ok),
+      .item_take         (item_take),
+      .header_take       (header_take),
+      .fwd_ok            (fwd_ok),
+      .rev_ok            (rev_ok),
+      .done_accept       (done_accept),
+      .freeze_new        (freeze_new),
+      .src_frozen        (src_frozen),
+      .src_idle          (src_idle),
+      .src_freezing      (src_freezing),
+      .src_reset         (src_reset),
+      .arm_free          (arm_for_items),
+      .item_to_ece       (item_to_ece),
+      .item_arm          (item_arm),
+      .item_arm_kind     (item_arm_kind),
+      .wrong_forward     (wrong_forward),
+      .wrong_reverse     (wrong_reverse),
+      .fwd_epoch         (item_fwd_epoch),
+      .cell_reset        (cell_reset),
+      .cell_held         (cell_held),
+      .refreeze_any      (refreeze_any),
+      .refreeze_peer     (refreeze_peer),
+      .refreeze_epoch    (refreeze_epoch),
+      .internal_ice      (internal_ice),
+      .internal_ece      (internal_ece),
+      .internal_ece_entry(internal_ece_entry),
+      .ece_free          (ece_free),
+      .m_ice_valid       (m_ice_valid),
+      .m_ice_ready       (m_ice_ready),
+      .m_ice             (m_ice),
+      .m_ece_valid       (m_ece_valid),
+      .m_ece_ready       (m_ece_ready),
+      .m_ece             (m_ece),
+      .ev_stale_epoch    (ev_stale_epoch)
   );
 
-  wire item_take = item_valid && item_ready;
-  wire header_take = item_take && item_header;
-  wire ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
-
-  always @(posedge clk) begin
-    if (header_take) begin
-      item_fwd_epoch_reg <= item_fwd;
-      item_rev_epoch_reg <= item_rev;
-      cell_fwd_ok_reg    <= fwd_ok;
-      cell_rev_ok_reg    <= rev_ok || done_accept;
-      cell_done_ok_reg   <= done_accept;
-      cell_state_ok_reg  <= (item_opcode == `GSF_OP_STATE) && src_freezing && fwd_ok;
-      cell_reset_reg     <= src_reset;
-      cell_held_reg      <= item_held;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Outputs to the credit units
-  // ----------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_ice_valid_reg <= 1'b0;
-      m_ece_valid_reg <= 1'b0;
-    end else begin
-      if (internal_ice || (item_take && item_to_ice)) begin
-        m_ice_valid_reg <= 1'b1;
-      end else if (m_ice_ready) begin
-        m_ice_valid_reg <= 1'b0;
-      end
-      if (internal_ece || (item_take && item_to_ece)) begin
-        m_ece_valid_reg <= 1'b1;
-      end else if (m_ece_ready) begin
-        m_ece_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (internal_ice) begin
-      m_ice_reg <= internal_ice_entry;
-    end else if (item_take && item_to_ice) begin
-      m_ice_reg <= item_entry;
-    end
-    if (internal_ece) begin
-      m_ece_reg <= internal_ece_entry;
-    end else if (item_take && item_to_ece) begin
-      m_ece_reg <= item_entry;
-    end
-  end
-
-  assign m_ice_valid = m_ice_valid_reg;
-  assign m_ice       = m_ice_reg;
-  assign m_ece_valid = m_ece_valid_reg;
-  assign m_ece       = m_ece_reg;
+  wire              ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
 
   // ----------------------------------------------------------------------------
   // Source side
   // ----------------------------------------------------------------------------
-  wire              wrong_reverse;
-  wire              refreeze_any;
-  wire [PEER_W-1:0] refreeze_peer;
-  wire [    EW-1:0] refreeze_epoch;
   wire              state_last;
   wire [PEER_W-1:0] state_peer;
   wire              tx_start;
@@ -376,24 +306,10 @@ module gsf_peer_ctl #(
       .frozen          (frozen)
   );
 
-  // A frozen source repeats its STATE answer every timer period: the
-  // FREEZE goes to the credit table again, which answers it again
-  assign internal_ice = refreeze_any && ice_free && !(item_valid && item_to_ice);
-  assign internal_ice_entry = make_ce(
-      `GSF_ET_FREEZE,
-      refreeze_epoch,
-      {`GSF_FSEQ_W{1'b0}},
-      {`GSF_COUNT_W{1'b0}},
-      {`GSF_CLASS_W{1'b0}},
-      {
-        {(`GSF_NODE_W - PEER_W) {1'b0}}, refreeze_peer
-      }
-  );
 
   // ----------------------------------------------------------------------------
   // Owner side
   // ----------------------------------------------------------------------------
-  wire              wrong_forward;
   wire [ NODES-1:0] owner_start;
   wire              start_go;
   wire              freeze_any;
@@ -490,9 +406,9 @@ module gsf_peer_ctl #(
       .job_kind      (done_query ? JOB_CHECK : item_arm_kind),
       .job_flow      (done_query ? done_query_flow : item_flow),
       .job_seq       (item_seq),
-      .job_epoch     (done_query ? done_epoch : item_fwd_epoch_reg),
-      .job_reset     (cell_reset_reg),
-      .job_held      (cell_held_reg),
+      .job_epoch     (done_query ? done_epoch : item_fwd_epoch),
+      .job_reset     (cell_reset),
+      .job_held      (cell_held),
       .job_inside    (item_word[`GSF_ENT_INSIDE_BIT]),
       .idle          (arm_idle),
       .answer_valid  (done_answer),
@@ -637,15 +553,12 @@ module gsf_peer_ctl #(
   );
 
   reg ev_ctrl_tx_reg;
-  reg ev_stale_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_ctrl_tx_reg <= 1'b0;
-      ev_stale_reg   <= 1'b0;
     end else begin
       ev_ctrl_tx_reg <= m_cell_valid && m_cell_ready;
-      ev_stale_reg   <= item_take && item_stale;
     end
   end
 
@@ -689,21 +602,10 @@ module gsf_peer_ctl #(
   );
 
   // ----------------------------------------------------------------------------
-  // Credit entry epochs
-  // ----------------------------------------------------------------------------
-  wire entry_take = item_take && !item_header;
-  wire credit_entry = (item_type == `GSF_ET_REQUEST) || (item_type == `GSF_ET_RETURN);
-
-  assign wrong_forward = entry_take && credit_entry && !cell_fwd_ok_reg;
-  assign wrong_reverse = entry_take && (item_type == `GSF_ET_GRANT) && !cell_rev_ok_reg
-                       && !src_frozen;
-
-  // ----------------------------------------------------------------------------
   // Status
   // ----------------------------------------------------------------------------
   assign peer_resync = owner_busy | frozen;
-  assign ev_stale_epoch = ev_stale_reg;
-  assign ev_resync = start_go;
+  assign ev_resync   = start_go;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, cfg_node_id, mark_flow};

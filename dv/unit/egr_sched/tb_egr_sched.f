@@ -31,6 +31,7 @@ rtl/egress/gsf_peer_done.v
 rtl/egress/gsf_peer_batch.v
 rtl/egress/gsf_peer_route.v
 rtl/egress/gsf_peer_rx.v
+rtl/egress/gsf_peer_ctl_items.v
 rtl/egress/gsf_peer_ctl.v
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ram_chk.sv

@@ -77,17 +77,17 @@ bind gsf_link_rx gsf_link_rx_chk u_gsf_link_rx_chk (
     .ev_seq_err  (ev_seq_err),
     .ev_no_slot  (ev_no_slot),
     .ev_lcw_err  (ev_lcw_err),
-    .l_pend      (l_pend_reg),
-    .r_pend      (r_pend_reg),
-    .r_older     (r_older_reg),
-    .overrun     (overrun),
+    .l_pend      (u_store.l_pend_reg),
+    .r_pend      (u_store.r_pend_reg),
+    .r_older     (u_store.r_older_reg),
+    .overrun     (u_store.overrun),
     .cell_start  (start),
     .start_ctrl  (delim_ctrl),
     .start_fate  (start_fate),
     .hdr_free    (hdr_free),
     .slot_wait   (slot_wait_reg),
-    .fin_valid   (fin_valid_reg),
-    .fin_shed    (fin_shed_reg)
+    .fin_valid   (u_store.fin_valid_reg),
+    .fin_shed    (u_store.fin_shed_reg)
 );
 
 bind gsf_replay_ram gsf_replay_ram_chk #(

@@ -37,6 +37,8 @@ rtl/link/gsf_link_tx_list.v
 rtl/link/gsf_link_tx_fetch.v
 rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
+rtl/link/gsf_link_rx_store.v
+rtl/link/gsf_link_rx_lcw.v
 rtl/link/gsf_link_rx.v
 rtl/egress/gsf_ebuf_arb.v
 rtl/egress/gsf_reseq_rel.v

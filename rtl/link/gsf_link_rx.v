@@ -85,17 +85,12 @@ module gsf_link_rx #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SEQ_W = `GSF_LSEQ_W;
-  localparam HW = `GSF_HALF_W;
-  localparam SW = `GSF_SLOT_W;
   localparam CRC_W = `GSF_CRC16_W;
 
   localparam [3:0] WORD_HDR_HI = 4'd1;
-  localparam [3:0] WORD_L_FIRST = 4'd2;
-  localparam [3:0] WORD_L_LAST = 4'd8;
   localparam [3:0] WORD_LAST = 4'd15;
 
   localparam [SEQ_W-1:0] LIMIT_AHEAD = 6'd32;
-  localparam [2:0] ACK_CELLS = 3'd4;
 
   // What happens to the cell being received
   localparam [2:0] FATE_IGNORE = 3'd0;
@@ -107,9 +102,6 @@ module gsf_link_rx #(
   localparam SOURCE_W = (NODES > 1) ? $clog2(NODES) : 1;
   localparam integer NODE_COUNT = NODES;
   localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
-
-  // Keep-alive LCW after this many cycles without one
-  localparam [7:0] ALIVE_LAST = 8'hFF;
 
   // ----------------------------------------------------------------------------
   // Input register
@@ -193,73 +185,10 @@ module gsf_link_rx #(
   reg  [            SEQ_W-1:0] expect_reg;
   reg                          error_reg;
 
-  // Cell being stored
-  reg                          hdr_valid_reg;
-  reg                          hdr_done_reg;
-  reg                          hdr_good_reg;
-  reg                          hdr_bad_reg;
-  reg                          hdr_ctrl_reg;
-  reg  [                  1:0] hdr_tag_reg;
-  reg  [               SW-1:0] hdr_slot_reg;
-  reg  [      `GSF_NODE_W-1:0] hdr_src_reg;
-  reg  [     `GSF_CLASS_W-1:0] hdr_class_reg;
-  reg  [      `GSF_FSEQ_W-1:0] hdr_fseq_reg;
-  reg  [       `GSF_POS_W-1:0] hdr_pos_reg;
-  reg  [      `GSF_BCNT_W-1:0] hdr_bcnt_reg;
-  reg  [                  1:0] tag_reg;
-
   // Data slot request and its answer two cycles after the cell start
   reg                          slot_ask_reg;
   reg                          slot_wait_reg;
   reg                          cslot_pop_reg;
-
-  // Finished cell waiting for the hand-off stage
-  reg                          held_valid_reg;
-  reg                          held_good_reg;
-  reg                          held_ctrl_reg;
-  reg  [                  1:0] held_tag_reg;
-  reg  [               SW-1:0] held_slot_reg;
-  reg  [      `GSF_NODE_W-1:0] held_src_reg;
-  reg  [     `GSF_CLASS_W-1:0] held_class_reg;
-  reg  [      `GSF_FSEQ_W-1:0] held_fseq_reg;
-  reg  [       `GSF_POS_W-1:0] held_pos_reg;
-  reg  [      `GSF_BCNT_W-1:0] held_bcnt_reg;
-
-  // Finished cell waiting for its writes and hand-off
-  reg                          fin_valid_reg;
-  reg                          fin_good_reg;
-  reg                          fin_ctrl_reg;
-  reg  [                  1:0] fin_tag_reg;
-  reg  [               SW-1:0] fin_slot_reg;
-  reg  [      `GSF_NODE_W-1:0] fin_src_reg;
-  reg  [     `GSF_CLASS_W-1:0] fin_class_reg;
-  reg  [      `GSF_FSEQ_W-1:0] fin_fseq_reg;
-  reg  [       `GSF_POS_W-1:0] fin_pos_reg;
-  reg  [      `GSF_BCNT_W-1:0] fin_bcnt_reg;
-  reg                          fin_shed_reg;
-
-  // Half buffers and their writes
-  reg  [               HW-1:0] lbuf_reg;
-  reg  [               HW-1:0] rbuf_reg;
-  reg                          l_pend_reg;
-  reg                          r_pend_reg;
-  reg  [                  1:0] l_tag_reg;
-  reg  [                  1:0] r_tag_reg;
-  reg                          r_older_reg;
-  reg                          wr_sel_reg;
-  reg  [               SW-1:0] l_slot_reg;
-  reg  [               SW-1:0] r_slot_reg;
-
-  // Link control requests
-  reg                          lcw_req_reg;
-  reg  [                 15:0] ack_timer_reg;
-  reg  [                  7:0] alive_timer_reg;
-  reg  [                  2:0] ack_cells_reg;
-  reg                          nak_pending_reg;
-  reg                          running_reg;
-  reg                          raise_prev_reg;
-  reg                          nak_prev_reg;
-  reg                          take_prev_reg;
 
   // ----------------------------------------------------------------------------
   // Word decode
@@ -317,8 +246,6 @@ module gsf_link_rx #(
   wire [SEQ_W-1:0] start_seq;
   wire [SEQ_W-1:0] start_step;
   wire             slot_there;
-  wire             held_take;
-  wire             fin_take;
   wire             hdr_free;
   wire             start;
   wire             store_start;
@@ -331,12 +258,6 @@ module gsf_link_rx #(
   // A data cell is taken as stored until the stage answers. The control
   // slot just popped stays offered until the stage sees the pop.
   assign slot_there = !delim_ctrl || (cslot_valid && !cslot_pop_reg);
-  // Two finished cells can wait for the hand-off, so a consumer has about
-  // two cell times to take a descriptor before a new cell finds no room.
-  assign fin_take = held_valid_reg && !fin_valid_reg;
-  assign held_take = hdr_valid_reg && hdr_done_reg && !slot_ask_reg && !slot_wait_reg &&
-      (!held_valid_reg || fin_take);
-  assign hdr_free = !hdr_valid_reg || held_take;
   assign start = is_delim && running;
 
   // A dropped data cell still runs the link layer (sequence, CRC-16, ACK)
@@ -420,56 +341,57 @@ module gsf_link_rx #(
   // ----------------------------------------------------------------------------
   // Cell words
   // ----------------------------------------------------------------------------
-  wire       storing;
-  wire       last_word;
-  wire       crc_ok;
-  wire       in_l;
-  wire       in_r;
-  wire [2:0] l_index;
-  wire [2:0] r_index;
-  wire       wr_fire;
-  wire       l_fire;
-  wire       r_fire;
-  wire       l_put;
-  wire       r_put;
-  wire       overrun;
-  wire       hdr_bad_now;
-  wire       arm_l;
-  wire       cell_good;
-  wire       arm_r;
+  wire storing;
+  wire last_word;
+  wire crc_ok;
+  wire hdr_bad_now;
+  wire cell_good;
 
   assign storing = (fate_reg == FATE_STORE);
   assign last_word = cell_word && (word_index_reg == WORD_LAST);
   assign crc_ok = (crc_payload == crc_rx_reg);
-  assign in_l = (word_index_reg >= WORD_L_FIRST) && (word_index_reg <= WORD_L_LAST);
-  assign in_r = (word_index_reg > WORD_L_LAST);
-  assign l_index = word_index_reg[2:0] - 3'd2;
-  assign r_index = word_index_reg[2:0] - 3'd1;
 
-  assign wr_fire = buf_wr_valid && buf_wr_ready;
-  assign l_fire = wr_fire && !wr_sel_reg;
-  assign r_fire = wr_fire && wr_sel_reg;
-
-  // A half still waiting for its write when the next cell needs the buffer
-  // means the arbiter missed its deadline. The new cell is then dropped as
-  // if it had found no slot.
-  assign l_put = cell_word && storing && in_l;
-  assign r_put = cell_word && storing && in_r;
-  assign overrun = (l_put && l_pend_reg && !l_fire) || (r_put && r_pend_reg && !r_fire);
-  assign hdr_bad_now = hdr_bad_reg || overrun;
-
-  assign arm_l = l_put && (word_index_reg == WORD_L_LAST) && !hdr_bad_now;
-  assign cell_good = last_word && storing && crc_ok && !hdr_bad_now;
-  assign arm_r = cell_good;
-
-  always @(posedge clk) begin
-    if (l_put && !hdr_bad_now) begin
-      lbuf_reg[l_index*32+:32] <= in_data_reg;
-    end
-    if (r_put && !hdr_bad_now) begin
-      rbuf_reg[r_index*32+:32] <= in_data_reg;
-    end
-  end
+  // ----------------------------------------------------------------------------
+  // Cell header, half buffers and hand-off
+  // ----------------------------------------------------------------------------
+  gsf_link_rx_store u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_data     (in_data_reg),
+      .word_index  (word_index_reg),
+      .cell_word   (cell_word),
+      .storing     (storing),
+      .last_word   (last_word),
+      .crc_ok      (crc_ok),
+      .cut         (cut),
+      .lose        (lose),
+      .store_start (store_start),
+      .delim_ctrl  (delim_ctrl),
+      .slot_ask    (slot_ask_reg),
+      .slot_wait   (slot_wait_reg),
+      .slot_refused(slot_refused),
+      .dslot_valid (dslot_valid),
+      .dslot       (dslot),
+      .cslot       (cslot),
+      .hdr_free    (hdr_free),
+      .hdr_bad_now (hdr_bad_now),
+      .cell_good   (cell_good),
+      .buf_wr_valid(buf_wr_valid),
+      .buf_wr_ready(buf_wr_ready),
+      .buf_wr_slot (buf_wr_slot),
+      .buf_wr_half (buf_wr_half),
+      .buf_wr_data (buf_wr_data),
+      .ret_valid   (ret_valid),
+      .ret_ready   (ret_ready),
+      .ret_slot    (ret_slot),
+      .ret_ctrl    (ret_ctrl),
+      .m_data_valid(m_data_valid),
+      .m_data_ready(m_data_ready),
+      .m_data_desc (m_data_desc),
+      .m_ctrl_valid(m_ctrl_valid),
+      .m_ctrl_ready(m_ctrl_ready),
+      .m_ctrl_desc (m_ctrl_desc)
+  );
 
   // ----------------------------------------------------------------------------
   // Receive state
@@ -512,194 +434,6 @@ module gsf_link_rx #(
   end
 
   // ----------------------------------------------------------------------------
-  // Stored cell header
-  // ----------------------------------------------------------------------------
-  wire hdr_end;
-
-  assign hdr_end = hdr_valid_reg && !hdr_done_reg && (cut || lose || last_word);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hdr_valid_reg <= 1'b0;
-      hdr_done_reg  <= 1'b0;
-      hdr_good_reg  <= 1'b0;
-      hdr_bad_reg   <= 1'b0;
-      tag_reg       <= 2'd0;
-    end else begin
-      if (store_start) begin
-        hdr_valid_reg <= 1'b1;
-        hdr_done_reg  <= 1'b0;
-        hdr_good_reg  <= 1'b0;
-        hdr_bad_reg   <= 1'b0;
-        tag_reg       <= tag_reg + 2'd1;
-      end else if (held_take || slot_refused) begin
-        hdr_valid_reg <= 1'b0;
-      end
-      if (!store_start) begin
-        if (hdr_end) begin
-          hdr_done_reg <= 1'b1;
-          hdr_good_reg <= cell_good;
-        end
-        if (overrun) begin
-          hdr_bad_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (store_start && delim_ctrl) begin
-      hdr_slot_reg <= cslot;
-    end else if (slot_wait_reg && dslot_valid) begin
-      hdr_slot_reg <= dslot;
-    end
-    if (store_start) begin
-      hdr_ctrl_reg  <= delim_ctrl;
-      hdr_tag_reg   <= tag_reg;
-      hdr_src_reg   <= in_data_reg[`GSF_HDR_SRC];
-      hdr_class_reg <= in_data_reg[`GSF_HDR_CLASS];
-      hdr_fseq_reg  <= {{(`GSF_FSEQ_W - 3) {1'b0}}, in_data_reg[31:29]};
-    end else if (cell_word && storing && (word_index_reg == WORD_HDR_HI)) begin
-      hdr_fseq_reg[`GSF_FSEQ_W-1:3] <= in_data_reg[7:0];
-      hdr_pos_reg                   <= in_data_reg[9:8];
-      hdr_bcnt_reg                  <= in_data_reg[15:10];
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Finished cell
-  // ----------------------------------------------------------------------------
-  wire fin_writes_done;
-  wire fin_show;
-  wire fin_fire;
-
-  assign fin_writes_done = !(l_pend_reg && (l_tag_reg == fin_tag_reg)) &&
-      !(r_pend_reg && (r_tag_reg == fin_tag_reg));
-  assign fin_show = fin_valid_reg && fin_writes_done;
-  assign fin_fire = (m_data_valid && m_data_ready) || (m_ctrl_valid && m_ctrl_ready) ||
-      (ret_valid && ret_ready);
-
-  // A control cell is offered to its queue for one cycle only. If the queue
-  // is full it is shed and its slot returned, so the data cells behind it
-  // never wait for the peer controller.
-  wire ctrl_refused;
-
-  assign ctrl_refused = m_ctrl_valid && !m_ctrl_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fin_shed_reg <= 1'b0;
-    end else if (fin_take || fin_fire) begin
-      fin_shed_reg <= 1'b0;
-    end else if (ctrl_refused) begin
-      fin_shed_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid_reg <= 1'b0;
-    end else if (held_take) begin
-      held_valid_reg <= 1'b1;
-    end else if (fin_take) begin
-      held_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (held_take) begin
-      held_good_reg  <= hdr_good_reg;
-      held_ctrl_reg  <= hdr_ctrl_reg;
-      held_tag_reg   <= hdr_tag_reg;
-      held_slot_reg  <= hdr_slot_reg;
-      held_src_reg   <= hdr_src_reg;
-      held_class_reg <= hdr_class_reg;
-      held_fseq_reg  <= hdr_fseq_reg;
-      held_pos_reg   <= hdr_pos_reg;
-      held_bcnt_reg  <= hdr_bcnt_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fin_valid_reg <= 1'b0;
-    end else if (fin_take) begin
-      fin_valid_reg <= 1'b1;
-    end else if (fin_fire) begin
-      fin_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fin_take) begin
-      fin_good_reg  <= held_good_reg;
-      fin_ctrl_reg  <= held_ctrl_reg;
-      fin_tag_reg   <= held_tag_reg;
-      fin_slot_reg  <= held_slot_reg;
-      fin_src_reg   <= held_src_reg;
-      fin_class_reg <= held_class_reg;
-      fin_fseq_reg  <= held_fseq_reg;
-      fin_pos_reg   <= held_pos_reg;
-      fin_bcnt_reg  <= held_bcnt_reg;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Half writes, oldest first
-  // ----------------------------------------------------------------------------
-  // The half to write is chosen into a register from the next pending state,
-  // so the write port leaves the receiver through one flop-steered mux.
-  reg l_pend_next;
-  reg r_pend_next;
-  reg r_older_next;
-
-  always @(*) begin
-    l_pend_next  = l_pend_reg;
-    r_pend_next  = r_pend_reg;
-    r_older_next = r_older_reg;
-    if (arm_l) begin
-      l_pend_next = 1'b1;
-    end else if (l_fire) begin
-      l_pend_next = 1'b0;
-    end
-    if (arm_r) begin
-      r_pend_next = 1'b1;
-    end else if (r_fire) begin
-      r_pend_next = 1'b0;
-    end
-    if (arm_l) begin
-      r_older_next = 1'b1;
-    end else if (arm_r) begin
-      r_older_next = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l_pend_reg  <= 1'b0;
-      r_pend_reg  <= 1'b0;
-      r_older_reg <= 1'b0;
-      wr_sel_reg  <= 1'b0;
-    end else begin
-      l_pend_reg  <= l_pend_next;
-      r_pend_reg  <= r_pend_next;
-      r_older_reg <= r_older_next;
-      wr_sel_reg  <= r_pend_next && (!l_pend_next || r_older_next);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arm_l) begin
-      l_tag_reg  <= hdr_tag_reg;
-      l_slot_reg <= hdr_slot_reg;
-    end
-    if (arm_r) begin
-      r_tag_reg  <= hdr_tag_reg;
-      r_slot_reg <= hdr_slot_reg;
-    end
-  end
-
-  // ----------------------------------------------------------------------------
   // Expected sequence and error episode
   // ----------------------------------------------------------------------------
   wire ended_ok;
@@ -737,81 +471,17 @@ module gsf_link_rx #(
   // ----------------------------------------------------------------------------
   // Link control requests
   // ----------------------------------------------------------------------------
-  wire timer_due;
-  wire alive_due;
-  wire lcw_raise;
-  wire lcw_due;
-
-  // lcw_tx_done reports the word sent in the cycle before, which carried the
-  // ACK and NAK of that cycle. A NAK, an entry to up or a cell accepted in
-  // that cycle is therefore kept for the next word, so a second request
-  // stands while the first is still being reported. The cell count and the
-  // timers restart with lcw_tx_done and raise no request in that cycle.
-  assign timer_due = (ack_cells_reg != 3'd0) && (ack_timer_reg >= cfg_ack_timer);
-  assign alive_due = (alive_timer_reg == ALIVE_LAST);
-  assign lcw_raise = (running && !running_reg) || nak_start;
-  assign lcw_due = lcw_raise ||
-      (!lcw_tx_done && ((ack_cells_reg >= ACK_CELLS) || timer_due || alive_due));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      running_reg <= 1'b0;
-    end else begin
-      running_reg <= running;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || !running) begin
-      raise_prev_reg <= 1'b0;
-      nak_prev_reg   <= 1'b0;
-      take_prev_reg  <= 1'b0;
-    end else begin
-      raise_prev_reg <= lcw_raise;
-      nak_prev_reg   <= nak_start;
-      take_prev_reg  <= take_expected;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || !running) begin
-      lcw_req_reg     <= 1'b0;
-      nak_pending_reg <= 1'b0;
-      ack_timer_reg   <= 16'd0;
-      alive_timer_reg <= 8'd0;
-      ack_cells_reg   <= 3'd0;
-    end else begin
-      if (lcw_due) begin
-        lcw_req_reg <= 1'b1;
-      end else if (lcw_tx_done && !raise_prev_reg) begin
-        lcw_req_reg <= 1'b0;
-      end
-
-      if (nak_start) begin
-        nak_pending_reg <= 1'b1;
-      end else if (lcw_tx_done && !nak_prev_reg) begin
-        nak_pending_reg <= 1'b0;
-      end
-
-      // Both timers restart one cycle after the word went out, so they
-      // start from the count they would have reached by then
-      if (lcw_tx_done) begin
-        ack_timer_reg   <= {15'd0, take_prev_reg};
-        alive_timer_reg <= 8'd1;
-        ack_cells_reg   <= {2'b00, take_expected} + {2'b00, take_prev_reg};
-      end else begin
-        if ((ack_cells_reg != 3'd0) && (ack_timer_reg != 16'hFFFF)) begin
-          ack_timer_reg <= ack_timer_reg + 16'd1;
-        end
-        if (alive_timer_reg != ALIVE_LAST) begin
-          alive_timer_reg <= alive_timer_reg + 8'd1;
-        end
-        if (take_expected && (ack_cells_reg != 3'd7)) begin
-          ack_cells_reg <= ack_cells_reg + 3'd1;
-        end
-      end
-    end
-  end
+  gsf_link_rx_lcw u_lcw (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_ack_timer(cfg_ack_timer),
+      .running      (running),
+      .nak_start    (nak_start),
+      .take_expected(take_expected),
+      .lcw_tx_req   (lcw_tx_req),
+      .lcw_tx_nak   (lcw_tx_nak),
+      .lcw_tx_done  (lcw_tx_done)
+  );
 
   // ----------------------------------------------------------------------------
   // Outputs
@@ -825,31 +495,11 @@ module gsf_link_rx #(
   assign lcw_rx_nak = in_data_reg[`GSF_LCW_NAK_BIT];
   assign lcw_rx_limit = in_data_reg[`GSF_LCW_LIMIT_LSB+:SEQ_W];
 
-  assign lcw_tx_req = lcw_req_reg;
   assign lcw_tx_ack = expect_reg;
-  assign lcw_tx_nak = nak_pending_reg;
   assign lcw_tx_limit = expect_reg + LIMIT_AHEAD;
 
   assign dslot_req = slot_ask_reg;
   assign cslot_pop = cslot_pop_reg;
-
-  assign buf_wr_valid = l_pend_reg || r_pend_reg;
-  assign buf_wr_half = wr_sel_reg ? `GSF_HALF_R : `GSF_HALF_L;
-  assign buf_wr_data = wr_sel_reg ? rbuf_reg : lbuf_reg;
-  assign buf_wr_slot = wr_sel_reg ? r_slot_reg : l_slot_reg;
-
-  assign ret_valid = fin_show && (!fin_good_reg || fin_shed_reg);
-  assign ret_slot = fin_slot_reg;
-  assign ret_ctrl = fin_ctrl_reg;
-
-  assign m_data_valid = fin_show && fin_good_reg && !fin_ctrl_reg;
-  assign m_data_desc = {
-    fin_bcnt_reg, fin_pos_reg, fin_fseq_reg, fin_class_reg, fin_src_reg, fin_slot_reg
-  };
-  assign m_ctrl_valid = fin_show && fin_good_reg && fin_ctrl_reg && !fin_shed_reg;
-  assign m_ctrl_desc = {
-    fin_bcnt_reg[3:0], fin_fseq_reg[`GSF_MASK_W-1:0], fin_class_reg, fin_src_reg, fin_slot_reg
-  };
 
   // Events leave from flops, because a late buffer write reaches NO_SLOT
   // through the overrun check

@@ -20,6 +20,8 @@ rtl/link/gsf_link_tx_list.v
 rtl/link/gsf_link_tx_fetch.v
 rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
+rtl/link/gsf_link_rx_store.v
+rtl/link/gsf_link_rx_lcw.v
 rtl/link/gsf_link_rx.v
 dv/checkers/gsf_ram_chk.sv
 dv/checkers/gsf_fifo_chk.sv

@@ -379,8 +379,8 @@ module tb_link;
             .ev_underrun       (ev_underrun[K])
         );
 
-        assign pend_l[K] = u_rx.l_pend_reg;
-        assign pend_r[K] = u_rx.r_pend_reg;
+        assign pend_l[K] = u_rx.u_store.l_pend_reg;
+        assign pend_r[K] = u_rx.u_store.r_pend_reg;
 
         gsf_link_rx #(
             .LINK_ID(gl)

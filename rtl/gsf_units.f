@@ -1,4 +1,5 @@
 -f rtl/gsf_common.f
+rtl/ingress/gsf_seg_write.v
 rtl/ingress/gsf_seg.v
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v

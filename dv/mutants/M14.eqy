@@ -9,13 +9,13 @@
 # that read them are checked sequentially from that state.
 
 [gold]
-read_slang -Irtl/include rtl/common/gsf_crc16.v rtl/common/gsf_crc32.v rtl/ingress/gsf_seg.v --top gsf_seg
+read_slang -Irtl/include rtl/common/gsf_crc16.v rtl/common/gsf_crc32.v rtl/ingress/gsf_seg.v rtl/ingress/gsf_seg_write.v --top gsf_seg
 prep -flatten -top gsf_seg
 opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w gsf_seg
 
 [gate]
-read_slang -Irtl/include rtl/common/gsf_crc16.v rtl/common/gsf_crc32.v build/mutants/M14/rtl/ingress/gsf_seg.v --top gsf_seg
+read_slang -Irtl/include rtl/common/gsf_crc16.v rtl/common/gsf_crc32.v build/mutants/M14/rtl/ingress/gsf_seg.v build/mutants/M14/rtl/ingress/gsf_seg_write.v --top gsf_seg
 prep -flatten -top gsf_seg
 opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w gsf_seg

@@ -20,6 +20,7 @@ rtl/common/gsf_rr_arb.v
 rtl/common/gsf_crc8.v
 rtl/common/gsf_crc16.v
 rtl/common/gsf_crc32.v
+rtl/ingress/gsf_seg_write.v
 rtl/ingress/gsf_seg.v
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v

@@ -90,25 +90,9 @@ module gsf_seg #(
   localparam SPARE_W = 64;
   localparam LEN_W = 14;
   localparam CELLS_W = 8;
-  localparam BCNT_W = `GSF_BCNT_W;
-  localparam CRC16_W = `GSF_CRC16_W;
-  localparam ENTRY_W = 2 * SIW + `GSF_POS_W + BCNT_W + CRC16_W;
   localparam [LEN_W-1:0] MIN_BYTES = `GSF_PKT_MIN_BYTES;
   localparam [LEN_W-1:0] MAX_BYTES = `GSF_PKT_MAX_BYTES;
   localparam [5:0] HALF_FILL = HALF_BYTES;
-  localparam [BCNT_W-1:0] CELL_BYTES = `GSF_PAYLOAD_BYTES;
-
-  // Entry fields
-  localparam E_SLOT = 0;
-  localparam E_NEXT = SIW;
-  localparam E_POS = 2 * SIW;
-  localparam E_BCNT = E_POS + `GSF_POS_W;
-  localparam E_CRC = E_BCNT + BCNT_W;
-
-  // Write sources
-  localparam [1:0] SRC_FULL = 2'd0;
-  localparam [1:0] SRC_SPARE = 2'd1;
-  localparam [1:0] SRC_ZERO = 2'd2;
 
   // Drop causes counted after the admission answer
   localparam [1:0] CAUSE_NONE = 2'd0;
@@ -184,7 +168,6 @@ module gsf_seg #(
   reg     [        2:0] beat_pos_reg;
   reg     [  LEN_W-1:0] bytes_reg;
   reg     [       31:0] crc32_reg;
-  reg     [CRC16_W-1:0] crc16_reg;
   reg     [ HALF_W-1:0] asm_reg;
   reg     [    SIW-1:0] cur_slot_reg;
   reg     [    SIW-1:0] head_slot_reg;
@@ -204,36 +187,6 @@ module gsf_seg #(
   reg     [    SIW-1:0] out_tail_reg;
   reg     [CELLS_W-1:0] out_cells_reg;
   reg     [  VOQ_W-1:0] out_voq_reg;
-
-  // Pending half writes: one full half, one short half, one zero half
-  reg                   full_valid_reg;
-  reg     [    SIW-1:0] full_slot_reg;
-  reg                   full_half_reg;
-  reg     [ HALF_W-1:0] full_data_reg;
-  reg                   spare_valid_reg;
-  reg     [    SIW-1:0] spare_slot_reg;
-  reg                   spare_half_reg;
-  reg     [SPARE_W-1:0] spare_data_reg;
-  reg                   zero_valid_reg;
-  reg     [    SIW-1:0] zero_slot_reg;
-
-  // Buffer write register in front of the port
-  reg                   out_valid_reg;
-  reg     [    SIW-1:0] out_slot_reg;
-  reg                   out_half_reg;
-  reg     [ HALF_W-1:0] out_data_reg;
-  reg                   out_fin_reg;
-
-  // Entries waiting for their CRC-16, then the link entry queue, two deep
-  reg                   job_save_reg;
-  reg                   job_high_reg;
-  reg                   job_over_reg;
-  reg     [        1:0] job_count_reg;
-  reg     [  E_CRC-1:0] job_a_reg;
-  reg     [  E_CRC-1:0] job_b_reg;
-  reg     [        1:0] lq_count_reg;
-  reg     [ENTRY_W-1:0] lq0_reg;
-  reg     [ENTRY_W-1:0] lq1_reg;
 
   // ----------------------------------------------------------------------------
   // Beat decode
@@ -318,17 +271,14 @@ module gsf_seg #(
   // ----------------------------------------------------------------------------
   // Resources a beat needs
   // ----------------------------------------------------------------------------
-  // A pending half moves into the write register whenever that is free
-  wire [1:0] buf_src = full_valid_reg ? SRC_FULL : spare_valid_reg ? SRC_SPARE : SRC_ZERO;
-  wire buf_valid = full_valid_reg || spare_valid_reg || zero_valid_reg;
-  wire out_free = !out_valid_reg || buf_wr_ready;
-  wire buf_fire = buf_valid && out_free;
-  wire full_free = !full_valid_reg || (buf_fire && (buf_src == SRC_FULL));
-  wire spare_free = !spare_valid_reg || (buf_fire && (buf_src == SRC_SPARE));
-  wire zero_free = !zero_valid_reg || (buf_fire && (buf_src == SRC_ZERO));
-
-  wire lq_pop = (lq_count_reg != 2'd0) && lnk_wr_ready;
-  wire [1:0] lq_left = lq_count_reg - {1'b0, lq_pop};
+  wire full_free;
+  wire spare_free;
+  wire zero_free;
+  wire [2:0] write_next;
+  wire [2:0] write_fired;
+  wire out_fin;
+  wire [1:0] job_count;
+  wire [1:0] lq_left;
 
   wire spill = in_last && high_half && overflow;
   wire need_full = (pos == 3'd3) || (pos == 3'd6) || in_last;
@@ -338,7 +288,7 @@ module gsf_seg #(
 
   wire room = (!need_full || full_free) && (!need_spare || spare_free) &&
       (!need_zero || zero_free) &&
-      ({1'b0, lq_left} + {1'b0, job_count_reg} + {1'b0, need_entries} <= 3'd2);
+      ({1'b0, lq_left} + {1'b0, job_count} + {1'b0, need_entries} <= 3'd2);
 
   // A packet ends only into a free hand-over register, and a new one starts
   // only once the previous admission answer is in.
@@ -395,41 +345,11 @@ module gsf_seg #(
 
   // Hand-over once the answer is in and every half of the packet is written
   wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0) &&
-      !(out_valid_reg && out_fin_reg) && (job_count_reg == 2'd0);
+      !out_fin && (job_count == 2'd0);
 
   wire load_full = store && ((pos == 3'd3) || (pos == 3'd6) || in_last);
   wire load_spare = store && in_last && overflow && (!spill || slot_valid);
   wire load_zero = store && in_last && (high_half ? (overflow && slot_valid) : !overflow);
-
-  // ----------------------------------------------------------------------------
-  // Entries pushed by this beat
-  // ----------------------------------------------------------------------------
-  reg [E_CRC-1:0] entry_a;
-  reg [E_CRC-1:0] entry_b;
-  reg [1:0] push_count;
-
-  always @(*) begin
-    entry_a = {E_CRC{1'b0}};
-    entry_b = {E_CRC{1'b0}};
-    push_count = 2'd0;
-    entry_a[E_SLOT+:SIW] = cur_slot_reg;
-    entry_a[E_NEXT+:SIW] = new_slot;
-    entry_a[E_POS+`GSF_POS_FIRST] = first_cell;
-    if (store && !in_last && (pos == 3'd6)) begin
-      push_count = slot_valid ? 2'd1 : 2'd0;
-      entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
-    end else if (store && spill) begin
-      push_count = slot_valid ? 2'd2 : 2'd0;
-      entry_a[E_BCNT+:BCNT_W] = CELL_BYTES;
-      entry_b[E_SLOT+:SIW] = new_slot;
-      entry_b[E_POS+`GSF_POS_LAST] = 1'b1;
-      entry_b[E_BCNT+:BCNT_W] = fill - HALF_FILL;
-    end else if (store && in_last) begin
-      push_count = 2'd1;
-      entry_a[E_POS+`GSF_POS_LAST] = 1'b1;
-      entry_a[E_BCNT+:BCNT_W] = high_half ? (fill + HALF_FILL) : fill;
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Packet control
@@ -441,14 +361,6 @@ module gsf_seg #(
   reg ev_nobuf_reg;
   reg ev_dest_reg;
 
-  wire full_next = load_full || (full_valid_reg && !(buf_fire && (buf_src == SRC_FULL)));
-  wire spare_next = load_spare || (spare_valid_reg && !(buf_fire && (buf_src == SRC_SPARE)));
-  wire zero_next = load_zero || (zero_valid_reg && !(buf_fire && (buf_src == SRC_ZERO)));
-  wire [2:0] write_fired = {
-    buf_fire && (buf_src == SRC_ZERO),
-    buf_fire && (buf_src == SRC_SPARE),
-    buf_fire && (buf_src == SRC_FULL)
-  };
   wire last_beat = beat && in_last;
 
   always @(posedge clk) begin
@@ -529,7 +441,7 @@ module gsf_seg #(
             nobuf_now);
         fin_adm_wait_reg <= first_beat ? !dest_bad :
             ((adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid);
-        fin_mask_reg <= {zero_next, spare_next, full_next};
+        fin_mask_reg <= write_next;
       end
 
       // Beat position and packet boundaries
@@ -589,206 +501,67 @@ module gsf_seg #(
   assign drop_head     = {{PAD_W{1'b0}}, out_head_reg};
   assign drop_cells    = out_cells_reg;
 
-  // ----------------------------------------------------------------------------
-  // Half writes
-  // ----------------------------------------------------------------------------
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      full_valid_reg  <= 1'b0;
-      spare_valid_reg <= 1'b0;
-      zero_valid_reg  <= 1'b0;
-      out_valid_reg   <= 1'b0;
-      free_pop_reg    <= 1'b0;
+      free_pop_reg <= 1'b0;
     end else begin
       free_pop_reg <= take_slot;
-      if (buf_fire) begin
-        out_valid_reg <= 1'b1;
-      end else if (buf_wr_ready) begin
-        out_valid_reg <= 1'b0;
-      end
-      if (load_full) begin
-        full_valid_reg <= 1'b1;
-      end else if (buf_fire && (buf_src == SRC_FULL)) begin
-        full_valid_reg <= 1'b0;
-      end
-      if (load_spare) begin
-        spare_valid_reg <= 1'b1;
-      end else if (buf_fire && (buf_src == SRC_SPARE)) begin
-        spare_valid_reg <= 1'b0;
-      end
-      if (load_zero) begin
-        zero_valid_reg <= 1'b1;
-      end else if (buf_fire && (buf_src == SRC_ZERO)) begin
-        zero_valid_reg <= 1'b0;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    if (load_full) begin
-      full_slot_reg <= cur_slot_reg;
-      full_half_reg <= high_half;
-      full_data_reg <= half_data;
-    end
-    if (load_spare) begin
-      spare_slot_reg <= spill ? new_slot : cur_slot_reg;
-      spare_half_reg <= !high_half;
-      spare_data_reg <= over_data[SPARE_W-1:0];
-    end
-    if (load_zero) begin
-      zero_slot_reg <= spill ? new_slot : cur_slot_reg;
-    end
-  end
-
-  reg [   SIW-1:0] buf_slot;
-  reg              buf_half;
-  reg [HALF_W-1:0] buf_data;
-
-  always @(*) begin
-    case (buf_src)
-      SRC_FULL: begin
-        buf_slot = full_slot_reg;
-        buf_half = full_half_reg;
-        buf_data = full_data_reg;
-      end
-      SRC_SPARE: begin
-        buf_slot = spare_slot_reg;
-        buf_half = spare_half_reg;
-        buf_data = {{(HALF_W - SPARE_W) {1'b0}}, spare_data_reg};
-      end
-      default: begin
-        buf_slot = zero_slot_reg;
-        buf_half = `GSF_HALF_R;
-        buf_data = {HALF_W{1'b0}};
-      end
-    endcase
-  end
-
-  // A half of the finished packet still in the write register holds its
-  // hand-over, like one still pending
-  wire src_fin = |(fin_mask_reg & write_fired);
-
-  always @(posedge clk) begin
-    if (buf_fire) begin
-      out_slot_reg <= buf_slot;
-      out_half_reg <= buf_half;
-      out_data_reg <= buf_data;
-      out_fin_reg  <= last_beat || (fin_pending_reg && src_fin);
-    end else if (last_beat) begin
-      out_fin_reg <= 1'b1;
-    end
-  end
-
-  assign buf_wr_valid = out_valid_reg;
-  assign buf_wr_slot  = {{PAD_W{1'b0}}, out_slot_reg};
-  assign buf_wr_half  = out_half_reg;
-  assign buf_wr_data  = out_data_reg;
-  assign free_pop     = free_pop_reg;
+  assign free_pop = free_pop_reg;
 
   // ----------------------------------------------------------------------------
-  // Payload CRC-16 stage
+  // Half writes and link entries
   // ----------------------------------------------------------------------------
-  // The payload CRC-16 of a cell is taken a cycle after its beat, from the
-  // half registers that the beat loaded, and its link entries are pushed
-  // then. A beat in that cycle may load the half registers again, which
-  // takes effect only at the following edge.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      job_save_reg  <= 1'b0;
-      job_count_reg <= 2'd0;
-    end else begin
-      job_save_reg  <= beat && (pos == 3'd3);
-      job_count_reg <= push_count;
-    end
-  end
-
-  always @(posedge clk) begin
-    job_high_reg <= high_half;
-    job_over_reg <= overflow;
-    job_a_reg    <= entry_a;
-    job_b_reg    <= entry_b;
-  end
-
-  // Half, overflow bytes, then the zero tail of the cell
-  wire [CRC16_W-1:0] c16a;
-  wire [CRC16_W-1:0] c16b;
-  wire [CRC16_W-1:0] c16z;
-
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_half (
-      .crc_in (job_high_reg ? crc16_reg : `GSF_CRC16_INIT),
-      .data   (full_data_reg),
-      .crc_out(c16a)
+  gsf_seg_write #(
+      .IBUF_CELLS(IBUF_CELLS),
+      .SPARE_W   (SPARE_W)
+  ) u_write (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_full   (load_full),
+      .load_spare  (load_spare),
+      .load_zero   (load_zero),
+      .spill       (spill),
+      .high_half   (high_half),
+      .cur_slot    (cur_slot_reg),
+      .new_slot    (new_slot),
+      .half_data   (half_data),
+      .spare_data  (over_data[SPARE_W-1:0]),
+      .full_free   (full_free),
+      .spare_free  (spare_free),
+      .zero_free   (zero_free),
+      .write_next  (write_next),
+      .write_fired (write_fired),
+      .last_beat   (last_beat),
+      .fin_pending (fin_pending_reg),
+      .fin_mask    (fin_mask_reg),
+      .out_fin     (out_fin),
+      .crc_save    (beat && (pos == 3'd3)),
+      .overflow    (overflow),
+      .store       (store),
+      .in_last     (in_last),
+      .pos         (pos),
+      .slot_valid  (slot_valid),
+      .first_cell  (first_cell),
+      .fill        (fill),
+      .job_count   (job_count),
+      .lq_left     (lq_left),
+      .lnk_wr_valid(lnk_wr_valid),
+      .lnk_wr_ready(lnk_wr_ready),
+      .lnk_wr_slot (lnk_wr_slot),
+      .lnk_wr_next (lnk_wr_next),
+      .lnk_wr_pos  (lnk_wr_pos),
+      .lnk_wr_bcnt (lnk_wr_bcnt),
+      .lnk_wr_crc  (lnk_wr_crc),
+      .buf_wr_valid(buf_wr_valid),
+      .buf_wr_ready(buf_wr_ready),
+      .buf_wr_slot (buf_wr_slot),
+      .buf_wr_half (buf_wr_half),
+      .buf_wr_data (buf_wr_data)
   );
 
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_over (
-      .crc_in (job_high_reg ? `GSF_CRC16_INIT : c16a),
-      .data   ({{(HALF_W - SPARE_W) {1'b0}}, spare_data_reg}),
-      .crc_out(c16b)
-  );
-
-  gsf_crc16 #(
-      .DATA_W(HALF_W)
-  ) u_crc16_zero (
-      .crc_in (job_high_reg ? c16b : c16a),
-      .data   ({HALF_W{1'b0}}),
-      .crc_out(c16z)
-  );
-
-  always @(posedge clk) begin
-    if (job_save_reg) begin
-      crc16_reg <= c16a;
-    end
-  end
-
-  wire [CRC16_W-1:0] job_a_crc = job_high_reg ? c16a : job_over_reg ? c16b : c16z;
-  wire [ENTRY_W-1:0] push_a = {job_a_crc, job_a_reg};
-  wire [ENTRY_W-1:0] push_b = {c16z, job_b_reg};
-
-  // ----------------------------------------------------------------------------
-  // Link entry queue
-  // ----------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lq_count_reg <= 2'd0;
-    end else begin
-      lq_count_reg <= lq_left + job_count_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    case ({
-      lq_left, job_count_reg
-    })
-      {2'd0, 2'd1} : lq0_reg <= push_a;
-      {
-        2'd0, 2'd2
-      } : begin
-        lq0_reg <= push_a;
-        lq1_reg <= push_b;
-      end
-      {2'd1, 2'd0} : lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
-      {
-        2'd1, 2'd1
-      } : begin
-        lq0_reg <= lq_pop ? lq1_reg : lq0_reg;
-        lq1_reg <= push_a;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign lnk_wr_valid = (lq_count_reg != 2'd0);
-  assign lnk_wr_slot  = {{PAD_W{1'b0}}, lq0_reg[E_SLOT+:SIW]};
-  assign lnk_wr_next  = {{PAD_W{1'b0}}, lq0_reg[E_NEXT+:SIW]};
-  assign lnk_wr_pos   = lq0_reg[E_POS+:`GSF_POS_W];
-  assign lnk_wr_bcnt  = lq0_reg[E_BCNT+:BCNT_W];
-  assign lnk_wr_crc   = lq0_reg[E_CRC+:CRC16_W];
 
   generate
     if (PAD_W > 0) begin : gen_pad

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/gsf_common.f
+rtl/ingress/gsf_seg_write.v
 rtl/ingress/gsf_seg.v
 dv/checkers/gsf_fifo_chk.sv
 dv/checkers/gsf_ram_chk.sv

@@ -35,9 +35,9 @@ bind gsf_regs gsf_regs_chk #(
     .link_admit     (link_admit),
     .local_mask     (local_mask[LINKS-1:0]),
     .resync_all     (resync_all),
-    .voq_state      (voq_state_reg),
+    .voq_state      (u_voq.voq_state_reg),
     .int_status     (int_status_reg),
-    .int_enable     (int_enable_reg),
+    .int_enable     (int_enable),
     .pend           (u_counters.pend_reg),
     .cnt_rd_go      (cnt_rd_go),
     .cnt_clr_go     (cnt_clr_go)

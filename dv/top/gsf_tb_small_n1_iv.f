@@ -68,6 +68,9 @@ rtl/egress/gsf_peer_ctl_items.v
 rtl/egress/gsf_peer_ctl.v
 rtl/top/gsf_link_health.v
 rtl/top/gsf_regs_counters.v
+rtl/top/gsf_regs_config.v
+rtl/top/gsf_regs_health.v
+rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
 rtl/top/gsf_top.v
 rtl/top/gsf_top_small.v

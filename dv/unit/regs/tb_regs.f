@@ -8,5 +8,8 @@ rtl/common/gsf_ram_2p_core.v
 rtl/common/gsf_ram_2p.v
 rtl/top/gsf_link_health.v
 rtl/top/gsf_regs_counters.v
+rtl/top/gsf_regs_config.v
+rtl/top/gsf_regs_health.v
+rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
 dv/unit/regs/tb_regs.sv

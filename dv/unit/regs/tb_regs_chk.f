@@ -2,6 +2,9 @@
 -f rtl/gsf_common.f
 rtl/top/gsf_link_health.v
 rtl/top/gsf_regs_counters.v
+rtl/top/gsf_regs_config.v
+rtl/top/gsf_regs_health.v
+rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
 dv/checkers/gsf_ram_chk.sv
 dv/checkers/gsf_fifo_chk.sv

@@ -51,4 +51,5 @@ rtl/top/gsf_regs_config.v
 rtl/top/gsf_regs_health.v
 rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
+rtl/top/gsf_top_links.v
 rtl/top/gsf_top.v

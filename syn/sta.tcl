@@ -28,10 +28,13 @@ if {$layout} {
 # ----------------------------------------------------------------------------
 # Name helpers
 # ----------------------------------------------------------------------------
-# Unit of a hierarchical name, for example u_top.g_link[2].u_link_rx.state_reg
-# gives u_link_rx. Copies of a unit are counted together.
+# Unit of a hierarchical name, for example
+# u_top.u_links.g_link[2].u_link_rx.state_reg gives u_link_rx. Copies of a
+# unit are counted together. u_links only groups the link pairs, so it is
+# skipped and its own flops count as top.
 proc unit_of {name} {
   set name [string map {\\ {}} $name]
+  regsub {^u_top\.u_links\.} $name {u_top.} name
   if {[regexp {^u_top\.(?:[a-z_]+\[[0-9]+\]\.)?(u_[a-z0-9_]+)\.} $name -> unit]} {
     return $unit
   }

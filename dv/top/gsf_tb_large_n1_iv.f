@@ -73,6 +73,7 @@ rtl/top/gsf_regs_config.v
 rtl/top/gsf_regs_health.v
 rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
+rtl/top/gsf_top_links.v
 rtl/top/gsf_top.v
 rtl/top/gsf_top_large.v
 dv/top/gsf_tb_pkg.sv

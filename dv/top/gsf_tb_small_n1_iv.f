@@ -72,6 +72,7 @@ rtl/top/gsf_regs_config.v
 rtl/top/gsf_regs_health.v
 rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
+rtl/top/gsf_top_links.v
 rtl/top/gsf_top.v
 rtl/top/gsf_top_small.v
 dv/top/gsf_tb_pkg.sv

@@ -31,7 +31,7 @@
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_credit_tbl.u_cnt_ram.u_core.u_copy0.u_model, 3, -1)
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_credit_tbl.u_cur_ram.u_core.u_copy0.u_model, 1, 4)
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_ibuf_arb.gen_bank[0].u_ram.u_core.u_copy0.u_model, 9, -1)
-    `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model, 5, -1)
+    `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model, 5, -1)
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_ebuf_arb.g_bank[0].u_half_ram.u_core.u_copy0.u_model, 7, -1)
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_reseq.u_flow_ram.u_core.u_copy0.u_model, 0, -1)
     `GSF_COV_FLIP_ALL(`GSF_COV_TOP.u_reasm.u_upd.u_state_ram.u_core.u_copy0.u_model, 6, -1)
@@ -121,16 +121,16 @@
     address = -1;
     while (address < 0) begin
       @(negedge clk);
-      if (`GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model.en &&
-          `GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model.we) begin
+      if (`GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model.en &&
+          `GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model.we) begin
         writes++;
         if (writes == 3)
-          address = int'(`GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model.addr);
+          address = int'(`GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model.addr);
       end
     end
     @(negedge clk);
-    `GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model.flip_bit(address, 2);
-    `GSF_COV_TOP.u_replay_ram.u_ram.u_core.u_copy0.u_model.flip_bit(address, 7);
+    `GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model.flip_bit(address, 2);
+    `GSF_COV_TOP.u_links.u_replay_ram.u_ram.u_core.u_copy0.u_model.flip_bit(address, 7);
     $display("ded: replay entry %0d of node 0 hit", address);
 
     u_env.drain(200000);

@@ -16,7 +16,7 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNIT_DIRS = ["rtl/ingress", "rtl/link", "rtl/egress", "rtl/top"]
-SKIP_FILES = {"gsf_top.v", "gsf_top_small.v", "gsf_top_large.v"}
+SKIP_FILES = {"gsf_top.v", "gsf_top_links.v", "gsf_top_small.v", "gsf_top_large.v"}
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [

@@ -20,6 +20,7 @@ rtl/common/gsf_rr_arb.v
 rtl/common/gsf_crc8.v
 rtl/common/gsf_crc16.v
 rtl/common/gsf_crc32.v
+rtl/ingress/gsf_seg_write.v
 rtl/ingress/gsf_seg.v
 rtl/ingress/gsf_voq_free.v
 rtl/ingress/gsf_voq_walk.v
@@ -37,6 +38,8 @@ rtl/link/gsf_link_tx_list.v
 rtl/link/gsf_link_tx_fetch.v
 rtl/link/gsf_link_tx_frame.v
 rtl/link/gsf_link_tx.v
+rtl/link/gsf_link_rx_store.v
+rtl/link/gsf_link_rx_lcw.v
 rtl/link/gsf_link_rx.v
 rtl/egress/gsf_ebuf_arb.v
 rtl/egress/gsf_reseq_timer.v
@@ -46,6 +49,7 @@ rtl/egress/gsf_reasm_crc.v
 rtl/egress/gsf_reasm_upd.v
 rtl/egress/gsf_reasm_free.v
 rtl/egress/gsf_reasm_skid.v
+rtl/egress/gsf_reasm_out_port.v
 rtl/egress/gsf_reasm_out.v
 rtl/egress/gsf_reasm.v
 rtl/egress/gsf_esched_evq.v
@@ -61,10 +65,15 @@ rtl/egress/gsf_peer_mark.v
 rtl/egress/gsf_peer_done.v
 rtl/egress/gsf_peer_batch.v
 rtl/egress/gsf_peer_route.v
+rtl/egress/gsf_peer_ctl_items.v
 rtl/egress/gsf_peer_ctl.v
 rtl/top/gsf_link_health.v
 rtl/top/gsf_regs_counters.v
+rtl/top/gsf_regs_config.v
+rtl/top/gsf_regs_health.v
+rtl/top/gsf_regs_voq.v
 rtl/top/gsf_regs.v
+rtl/top/gsf_top_links.v
 rtl/top/gsf_top.v
 rtl/top/gsf_top_small.v
 dv/top/gsf_tb_pkg.sv

@@ -255,7 +255,14 @@ module gsf_peer_batch #(
   reg sel_ack;
   reg sel_ice;
   reg sel_ece;
-  wire ent_ready;
+  wire [NODES-1:0] peer_room;
+
+  // Room for each candidate is looked up from its own peer, beside the
+  // choice, so the take does not wait for the chosen peer
+  wire done_room = peer_room[done_peer];
+  wire ack_room = peer_room[ack_peer];
+  wire ice_room = peer_room[ice_index];
+  wire ece_room = peer_room[ece_index];
 
   always @(*) begin
     sel_done = done_entry_due && !done_hold;
@@ -287,12 +294,14 @@ module gsf_peer_batch #(
     end
   end
 
+  wire ent_ready = (sel_done && done_room) || (sel_ack && ack_room) || (sel_ice && ice_room)
+                 || (sel_ece && ece_room);
   wire ent_take = ent_valid && ent_ready;
 
-  wire ice_take = sel_ice && (!ice_keep || ent_ready);
-  wire ece_take = sel_ece && (!ece_keep || ent_ready);
+  wire ice_take = sel_ice && (!ice_keep || ice_room);
+  wire ece_take = sel_ece && (!ece_keep || ece_room);
 
-  assign done_entry_take = sel_done && ent_ready;
+  assign done_entry_take = sel_done && done_room;
   assign s_ice_ready = !ice_skid_valid_reg;
   assign s_ece_ready = !ece_skid_valid_reg;
 
@@ -407,10 +416,10 @@ module gsf_peer_batch #(
       .rst_n       (rst_n),
       .cfg_enable  (cfg_enable),
       .cfg_ctrl_gap(cfg_ctrl_gap),
-      .ent_valid   (ent_valid),
-      .ent_ready   (ent_ready),
+      .ent_write   (ent_take),
       .ent_peer    (ent_peer),
       .ent_word    (ent_word),
+      .peer_room   (peer_room),
       .force_cell  (force_cell),
       .hold_peer   (hold_peer),
       .peer_present(cfg_peer_present),
@@ -462,7 +471,7 @@ module gsf_peer_batch #(
       if (tx_start && (tx_opcode == `GSF_OP_MASK)) begin
         advert_due_reg[tx_peer] <= 1'b0;
       end
-      if (sel_ack && ent_ready) begin
+      if (sel_ack && ack_room) begin
         ack_due_reg[ack_peer] <= 1'b0;
       end
       if (header_take) begin

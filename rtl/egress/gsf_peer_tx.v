@@ -20,10 +20,10 @@ module gsf_peer_tx #(
     input wire [7:0] cfg_ctrl_gap,
 
     // Entry words into the batches
-    input  wire                   ent_valid,
-    output wire                   ent_ready,
+    input  wire                   ent_write,
     input  wire [`GSF_NODE_W-1:0] ent_peer,
     input  wire [           31:0] ent_word,
+    output wire [      NODES-1:0] peer_room,
 
     // Cell contents supplied by the controller for the peer being started
     input  wire [                          NODES-1:0] force_cell,
@@ -77,15 +77,14 @@ module gsf_peer_tx #(
   integer              p_seq;
 
   wire    [PEER_W-1:0] ent_index = ent_peer[PEER_W-1:0];
+  wire                 ent_take;
   wire    [ NODES-1:0] pick_grant;
   wire    [PEER_W-1:0] pick_index;
   wire                 pick_go;
-  wire                 ent_take = ent_valid && ent_ready;
   wire                 build_active = (state_reg != ST_IDLE);
   wire                 finish;
 
-  assign ent_ready = ({1'b0, ent_peer} < NODE_LIMIT) && (count_reg[ent_index] != MAX_ENTRIES)
-                   && !(build_active && (peer_reg == ent_index));
+  assign ent_take = ent_write && ({1'b0, ent_peer} < NODE_LIMIT);
 
   // Presence and the batch gap are taken from registered copies, so a cell
   // start and the control pool pop depend on no input of the block in the
@@ -148,6 +147,19 @@ module gsf_peer_tx #(
   wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
                                            : {NODES{1'b0}};
 
+  // Room per peer, from flops alone, so that the batcher can check each
+  // candidate entry beside its choice
+  reg [NODES-1:0] not_full;
+  integer p_room;
+
+  always @(*) begin
+    for (p_room = 0; p_room < NODES; p_room = p_room + 1) begin
+      not_full[p_room] = (count_reg[p_room] != MAX_ENTRIES);
+    end
+  end
+
+  assign peer_room = not_full & ~building;
+
   // Cells start after the first CTRL.ENABLE and carry on while it is low,
   // so a resync in progress when the enable is cleared still completes
   always @(posedge clk) begin
@@ -205,6 +217,33 @@ module gsf_peer_tx #(
   wire [ 3:0] entry_index = word_reg - 4'd1;
   assign ram_rd_req = issue && (word_reg != 4'd0) && (entry_index < entries_reg);
 
+  // The entry word is written a cycle after its batch count moves, from
+  // registers, so the choice of entry and the SECDED encoder are not in one
+  // cycle. The count then already includes the entry, so its word is the
+  // one below the count. No read can reach that word in the write's cycle,
+  // because a peer's cell reads its first entry three cycles after the
+  // pick, and entries for the picked peer are refused from the pick on.
+  reg              wr_valid_reg;
+  reg [PEER_W-1:0] wr_peer_reg;
+  reg [      31:0] wr_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= ent_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ent_take) begin
+      wr_peer_reg <= ent_index;
+      wr_word_reg <= ent_word;
+    end
+  end
+
+  wire [3:0] wr_entry = count_reg[wr_peer_reg] - 4'd1;
+
   gsf_ram_2p #(
       .DEPTH (RAM_DEPTH),
       .DATA_W(32)
@@ -217,9 +256,9 @@ module gsf_peer_tx #(
       .rdata        (ram_rdata),
       .rd_err_corr  (ram_rd_corr),
       .rd_err_uncorr(ram_rd_uncorr),
-      .wr_req       (ent_take),
-      .wr_addr      ({ent_index, count_reg[ent_index]}),
-      .wr_data      (ent_word),
+      .wr_req       (wr_valid_reg),
+      .wr_addr      ({wr_peer_reg, wr_entry}),
+      .wr_data      (wr_word_reg),
       .scrub_en     (1'b0),
       .err_corr     (ecc_corr),
       .err_uncorr   (ecc_uncorr)

@@ -277,6 +277,7 @@ module gsf_peer_tx #(
   reg half_sel_reg;
   reg capture_reg;
   reg capture_ram_reg;
+  reg crc_step_reg;
   reg [2:0] filled_reg;
   wire [15:0] crc_next;
   wire first_word = (filled_reg == 3'd0) && !half_sel_reg;
@@ -286,11 +287,14 @@ module gsf_peer_tx #(
   wire [31:0] capture_word = capture_ram_reg ? ram_word : first_word ? word0_reg : 32'd0;
   assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
 
+  // The CRC takes each word a cycle after its capture, from the top of the
+  // half register, to keep the SECDED decode and the CRC out of one cycle.
+  // The last word's step falls in the first write cycle, before ST_DESC.
   gsf_crc16 #(
       .DATA_W(32)
   ) u_crc (
       .crc_in (crc_reg),
-      .data   (capture_word),
+      .data   (half_reg[`GSF_HALF_W-1-:32]),
       .crc_out(crc_next)
   );
 
@@ -301,12 +305,14 @@ module gsf_peer_tx #(
       state_reg       <= ST_IDLE;
       capture_reg     <= 1'b0;
       capture_ram_reg <= 1'b0;
+      crc_step_reg    <= 1'b0;
       half_sel_reg    <= 1'b0;
       filled_reg      <= 3'd0;
       word_reg        <= 4'd0;
     end else begin
       capture_reg     <= issue;
       capture_ram_reg <= ram_rd_req;
+      crc_step_reg    <= capture_reg;
       if (capture_reg) begin
         filled_reg <= filled_reg + 3'd1;
       end
@@ -367,7 +373,7 @@ module gsf_peer_tx #(
       mask_reg    <= start_mask;
       slot_reg    <= cpool_slot;
       crc_reg     <= `GSF_CRC16_INIT;
-    end else if (capture_reg) begin
+    end else if (crc_step_reg) begin
       crc_reg <= crc_next;
     end
     if (capture_reg) begin

@@ -294,8 +294,7 @@ module gsf_peer_batch #(
     end
   end
 
-  wire ent_ready = (sel_done && done_room) || (sel_ack && ack_room) || (sel_ice && ice_room)
-                 || (sel_ece && ece_room);
+  wire ent_ready = sel_done ? done_room : sel_ack ? ack_room : sel_ice ? ice_room : ece_room;
   wire ent_take = ent_valid && ent_ready;
 
   wire ice_take = sel_ice && (!ice_keep || ice_room);

@@ -113,5 +113,12 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .trigger_request(request_take && src_idle && cfg_peer_present[src]),
     .trigger_epoch  (wrong_forward && src_idle),
     .ev_ctrl_drop   (ev_ctrl_drop),
-    .ev_stale_epoch (ev_stale_epoch)
+    .ev_stale_epoch (ev_stale_epoch),
+    .entry_take     (u_batch.u_tx.ent_take),
+    .entry_peer     (u_batch.u_tx.ent_index),
+    .entry_room     (u_batch.u_tx.peer_room),
+    .entry_wr_valid (u_batch.u_tx.wr_valid_reg),
+    .entry_wr_addr  ({u_batch.u_tx.wr_peer_reg, u_batch.u_tx.wr_entry}),
+    .entry_rd_req   (u_batch.u_tx.ram_rd_req),
+    .entry_rd_addr  ({u_batch.u_tx.peer_reg, u_batch.u_tx.entry_index})
 );

@@ -73,7 +73,14 @@ module gsf_peer_ctl_chk #(
     input logic                    trigger_request,
     input logic                    trigger_epoch,
     input logic                    ev_ctrl_drop,
-    input logic                    ev_stale_epoch
+    input logic                    ev_stale_epoch,
+    input logic                    entry_take,
+    input logic [      PEER_W-1:0] entry_peer,
+    input logic [       NODES-1:0] entry_room,
+    input logic                    entry_wr_valid,
+    input logic [      PEER_W+3:0] entry_wr_addr,
+    input logic                    entry_rd_req,
+    input logic [      PEER_W+3:0] entry_rd_addr
 );
 
   // ----------------------------------------------------------------------------
@@ -261,6 +268,23 @@ module gsf_peer_ctl_chk #(
   one_link_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_ctrl_ready & s_ctrl_valid))
   else $error("gsf_peer_ctl_chk: two control descriptors taken at once");
+
+  // ----------------------------------------------------------------------------
+  // Entry RAM write register
+  // ----------------------------------------------------------------------------
+  entry_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> entry_room[entry_peer])
+  else $error("gsf_peer_ctl_chk: entry taken for a full batch or the peer being built");
+
+  entry_write_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr_valid |-> (entry_wr_addr[3:0] < `GSF_CTRL_ENTRIES))
+  else $error("gsf_peer_ctl_chk: entry word written past the batch");
+
+  entry_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(entry_wr_valid && entry_rd_req && (entry_rd_addr == entry_wr_addr)))
+  else $error("gsf_peer_ctl_chk: entry word read in the cycle of its write");
 
   // ----------------------------------------------------------------------------
   // Dropped control cells and entries

@@ -2778,6 +2778,141 @@ from the same commit. After clock tree synthesis its report gave a worst
 setup slack of 0.56 ns and no failing setup endpoint, after 2,132 hold
 buffers. It was in global routing when this was written.
 
+6.13 Peer controller entry path
+-------------------------------
+
+The batcher of the peer controller now writes each entry word into the entry
+RAM one cycle after the entry is taken, from a write register in
+``gsf_peer_tx`` (``wr_valid_reg``, ``wr_peer_reg`` and ``wr_word_reg``). The
+batch count still moves in the cycle of the take, so the word is written at
+the count less one, and the SECDED encoder of the RAM wrapper starts from
+flops. The cell builder gives the batcher a room flag per peer
+(``peer_room``), computed from the batch counts and the peer being built
+alone. The batcher looks up the room of each candidate entry (done entry,
+mask acknowledgement, ingress and egress credit entry) from that entry's
+own peer, beside the choice among them, so the take no longer waits for the
+count of the chosen peer. The CRC-16 of a control cell takes each captured
+word a cycle after its capture, from the top of the half register
+(``crc_step_reg``), which keeps the entry RAM's SECDED decode and the CRC in
+separate cycles. The last step falls in the first cycle of the write of the
+second half, before the descriptor is offered.
+
+Entries enter the batches in the same cycles as before, so control cell
+content, order and the ``CTRL_GAP`` timing of section 4.5 of the interface
+specification are unchanged, and no cell starts later. A word in the write
+register is never read in its write cycle, because a cell reads its first
+entry three cycles after its peer is picked and entries for the picked peer
+are refused from the pick on. No forwarding is therefore needed. The bound
+checker asserts this (``entry_read_apart``), that the written word lies
+inside the batch (``entry_write_in_batch``) and that every take finds room
+(``entry_take_room``).
+
+The added registers are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Register
+     - Bits, small
+     - Bits, large
+   * - ``wr_valid_reg``
+     - 1
+     - 1
+   * - ``wr_peer_reg``
+     - 4
+     - 6
+   * - ``wr_word_reg``
+     - 32
+     - 32
+   * - ``crc_step_reg``
+     - 1
+     - 1
+   * - Total
+     - 38
+     - 40
+
+None of them is per peer, so the large build adds only the two bits of its
+wider peer index. The unit's ``synth_stat.txt`` at the small build's
+parameters counts 2,261 flops on commit a002a49 and 2,303 on
+commit 7bdcad3. The four beyond the 38 are copies of
+``wr_peer_reg``, which selects a batch count, made by synthesis as it makes
+them of other select registers (``u_rx.item_src``, ``u_done.done_peer``).
+
+In the whole small build placed on commit a002a49 (``make synth
+BUILD=small``, placement and ``repair_design``, slow corner) the worst path
+of the block ran from ``u_batch.ice_skid_valid_reg`` through the entry
+choice, the batch count lookup of the chosen peer and the SECDED encoder to
+the entry RAM's ``B_DIN[6]``, with -13.236 ns of slack over 57 levels, and
+1,351 endpoints of the peer controller failed. The unit alone was then
+timed at the floorplan stage before and after the change with
+
+.. code-block:: none
+
+   nice -n 5 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk NUM_CORES=1 \
+     GSF_BUILD=small GSF_UNIT=peer_ctl WORK_HOME=$PWD/build/pnr/small/peer_ctl floorplan
+
+and ``report_checks -path_delay max -group_path_count 5`` per corner on
+``2_1_floorplan.odb`` in OpenROAD. Levels count every cell after the
+launching register, the buffers of synthesis included, and each endpoint
+is counted once on its path of least slack. The results are given in this
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - a002a49
+     - 7bdcad3
+   * - Worst setup slack, slow and fast (ns)
+     - 2.301, 3.486
+     - 2.796, 3.693
+   * - Worst path, slow corner
+     - ``u_tx.state_reg`` to ``cpool_pop``, 9 levels
+     - ``u_tx.state_reg`` to ``cpool_pop``, 7 levels
+   * - Entry RAM write data, most levels
+     - 33, from ``s_ice``
+     - 11, from ``u_tx.wr_valid_reg``
+   * - Entry RAM write address, most levels
+     - 30, from ``s_ice``
+     - 7, from a copy of ``u_tx.wr_peer_reg``
+   * - Entry RAM enables, most levels
+     - 30, from ``s_ice``
+     - 11, from ``u_tx.word_reg``
+   * - Most levels on any path
+     - 35, ``s_ice`` to ``u_tx.age_reg``
+     - 21, ``s_ice`` to ``u_tx.age_reg``
+   * - Endpoints with more than 20 levels
+     - 829
+     - 10
+
+Floorplan timing has no wires and no repair buffers, so its slack says
+little about the placed block, and the level counts are the figure to
+compare.
+
+The ten endpoints left above 20 levels are batch ages and counts in
+``u_tx``, reached from ``s_ice`` through the entry choice. The entry RAM's
+read data reached ``crc_reg`` over 24 levels on commit a002a49. It now
+reaches the half register over 17, and the CRC takes 10 from there. The
+path from ``nxt_rsp_seq`` to the mark RAM's write data fell from 26 to 17
+levels with no change to ``gsf_peer_mark.v``, because synthesis maps the
+unit differently, so a difference of a few levels on one path is not
+significant.
+
+Every test of ``dv/unit/peer_ctl`` and ``dv/unit/egr_sched`` passed on
+commit 7bdcad3 with ``make test COVERAGE=0``, and so did these system tests:
+``sys_quad_reset_peer``, ``sys_quad_reset_peer_access``,
+``sys_quad_ctrl_burst``, ``sys_hex_reset_peer``, ``sys_tri_reset_peer``,
+``sys_tri_ctrl_shed``, the six ``gsf_credit_*`` tests,
+``top_ded_peer_ctl``, ``top_ded_credit_counts``, ``top_ded_credit_data``,
+``top_ded_credit_resync`` and ``sys_quad_throughput`` (3.911 Gb/s against
+3.891). The mutants of ``gsf_peer_batch.v`` (M10 and M26) are killed by
+their tests on that commit. The whole design was not synthesized or placed
+again on these commits, the large build of the unit was not timed, and no
+layout was run. The other system tests, coverage and the proofs were not
+run.
+
 7 Gate-level runs
 
 

@@ -242,7 +242,19 @@ module gsf_peer_tx #(
     end
   end
 
-  wire [3:0] wr_entry = count_reg[wr_peer_reg] - 4'd1;
+  // The count is selected as an AND-OR over the peers, not by indexing,
+  // because synthesis copies a register that indexes the count array
+  reg     [3:0] wr_count;
+  integer       p_write;
+
+  always @(*) begin
+    wr_count = 4'd0;
+    for (p_write = 0; p_write < NODES; p_write = p_write + 1) begin
+      wr_count = wr_count | ({4{wr_peer_reg == p_write[PEER_W-1:0]}} & count_reg[p_write]);
+    end
+  end
+
+  wire [3:0] wr_entry = wr_count - 4'd1;
 
   gsf_ram_2p #(
       .DEPTH (RAM_DEPTH),
@@ -277,7 +289,6 @@ module gsf_peer_tx #(
   reg half_sel_reg;
   reg capture_reg;
   reg capture_ram_reg;
-  reg crc_step_reg;
   reg [2:0] filled_reg;
   wire [15:0] crc_next;
   wire first_word = (filled_reg == 3'd0) && !half_sel_reg;
@@ -287,9 +298,12 @@ module gsf_peer_tx #(
   wire [31:0] capture_word = capture_ram_reg ? ram_word : first_word ? word0_reg : 32'd0;
   assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
 
-  // The CRC takes each word a cycle after its capture, from the top of the
-  // half register, to keep the SECDED decode and the CRC out of one cycle.
-  // The last word's step falls in the first write cycle, before ST_DESC.
+  // The CRC takes each word at the next capture, from the top of the half
+  // register, and the last word as the second half is written, to keep the
+  // SECDED decode and the CRC out of one cycle
+  wire crc_step = (capture_reg && !first_word)
+                || ((state_reg == ST_WRITE) && half_sel_reg && buf_wr_ready);
+
   gsf_crc16 #(
       .DATA_W(32)
   ) u_crc (
@@ -305,14 +319,12 @@ module gsf_peer_tx #(
       state_reg       <= ST_IDLE;
       capture_reg     <= 1'b0;
       capture_ram_reg <= 1'b0;
-      crc_step_reg    <= 1'b0;
       half_sel_reg    <= 1'b0;
       filled_reg      <= 3'd0;
       word_reg        <= 4'd0;
     end else begin
       capture_reg     <= issue;
       capture_ram_reg <= ram_rd_req;
-      crc_step_reg    <= capture_reg;
       if (capture_reg) begin
         filled_reg <= filled_reg + 3'd1;
       end
@@ -373,7 +385,7 @@ module gsf_peer_tx #(
       mask_reg    <= start_mask;
       slot_reg    <= cpool_slot;
       crc_reg     <= `GSF_CRC16_INIT;
-    end else if (crc_step_reg) begin
+    end else if (crc_step) begin
       crc_reg <= crc_next;
     end
     if (capture_reg) begin

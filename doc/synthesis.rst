@@ -2792,10 +2792,10 @@ alone. The batcher looks up the room of each candidate entry (done entry,
 mask acknowledgement, ingress and egress credit entry) from that entry's
 own peer, beside the choice among them, so the take no longer waits for the
 count of the chosen peer. The CRC-16 of a control cell takes each captured
-word a cycle after its capture, from the top of the half register
-(``crc_step_reg``), which keeps the entry RAM's SECDED decode and the CRC in
-separate cycles. The last step falls in the first cycle of the write of the
-second half, before the descriptor is offered.
+word at the next capture, from the top of the half register, and the last
+word in the cycle that the second half is written, before the descriptor
+is offered. The entry RAM's SECDED decode and the CRC are therefore in
+separate cycles, with no register added.
 
 Entries enter the batches in the same cycles as before, so control cell
 content, order and the ``CTRL_GAP`` timing of section 4.5 of the interface
@@ -2825,19 +2825,16 @@ The added registers are given in this table.
    * - ``wr_word_reg``
      - 32
      - 32
-   * - ``crc_step_reg``
-     - 1
-     - 1
    * - Total
-     - 38
-     - 40
+     - 37
+     - 39
 
 None of them is per peer, so the large build adds only the two bits of its
 wider peer index. The unit's ``synth_stat.txt`` at the small build's
-parameters counts 2,261 flops on commit a002a49 and 2,303 on
-commit 7bdcad3. The four beyond the 38 are copies of
-``wr_peer_reg``, which selects a batch count, made by synthesis as it makes
-them of other select registers (``u_rx.item_src``, ``u_done.done_peer``).
+parameters counts 2,261 flops on commit a002a49 and 2,298 on commit
+bcdd396. The batch count of the written peer is selected as an AND-OR over
+the peers, because synthesis adds a copy of any register that indexes the
+count array, as it does for ``u_rx.item_src`` and ``u_done.done_peer``.
 
 In the whole small build placed on commit a002a49 (``make synth
 BUILD=small``, placement and ``repair_design``, slow corner) the worst path
@@ -2864,54 +2861,55 @@ table.
 
    * - Figure
      - a002a49
-     - 7bdcad3
+     - bcdd396
    * - Worst setup slack, slow and fast (ns)
      - 2.301, 3.486
-     - 2.796, 3.693
+     - 2.607, 3.618
    * - Worst path, slow corner
      - ``u_tx.state_reg`` to ``cpool_pop``, 9 levels
-     - ``u_tx.state_reg`` to ``cpool_pop``, 7 levels
+     - ``u_tx.state_reg`` to ``cpool_pop``, 9 levels
    * - Entry RAM write data, most levels
      - 33, from ``s_ice``
      - 11, from ``u_tx.wr_valid_reg``
    * - Entry RAM write address, most levels
      - 30, from ``s_ice``
-     - 7, from a copy of ``u_tx.wr_peer_reg``
+     - 10, from ``u_tx.wr_peer_reg``
    * - Entry RAM enables, most levels
      - 30, from ``s_ice``
-     - 11, from ``u_tx.word_reg``
+     - 13, from ``u_tx.word_reg``
    * - Most levels on any path
      - 35, ``s_ice`` to ``u_tx.age_reg``
      - 21, ``s_ice`` to ``u_tx.age_reg``
    * - Endpoints with more than 20 levels
      - 829
-     - 10
+     - 44
 
 Floorplan timing has no wires and no repair buffers, so its slack says
 little about the placed block, and the level counts are the figure to
 compare.
 
-The ten endpoints left above 20 levels are batch ages and counts in
+The 44 endpoints left above 20 levels are batch ages and counts in
 ``u_tx``, reached from ``s_ice`` through the entry choice. The entry RAM's
 read data reached ``crc_reg`` over 24 levels on commit a002a49. It now
-reaches the half register over 17, and the CRC takes 10 from there. The
-path from ``nxt_rsp_seq`` to the mark RAM's write data fell from 26 to 17
-levels with no change to ``gsf_peer_mark.v``, because synthesis maps the
-unit differently, so a difference of a few levels on one path is not
-significant.
+reaches the half register over 18, and the worst path into ``crc_reg``
+starts at ``buf_wr_ready`` with 8 levels. The path from ``nxt_rsp_seq`` to
+the mark RAM's write data fell from 26 to 15 levels with no change to
+``gsf_peer_mark.v``, because synthesis maps the unit differently, so a
+difference of a few levels on one path is not significant.
 
 Every test of ``dv/unit/peer_ctl`` and ``dv/unit/egr_sched`` passed on
-commit 7bdcad3 with ``make test COVERAGE=0``, and so did these system tests:
+commit bcdd396 with ``make test COVERAGE=0``, and so did these system tests:
 ``sys_quad_reset_peer``, ``sys_quad_reset_peer_access``,
 ``sys_quad_ctrl_burst``, ``sys_hex_reset_peer``, ``sys_tri_reset_peer``,
 ``sys_tri_ctrl_shed``, the six ``gsf_credit_*`` tests,
 ``top_ded_peer_ctl``, ``top_ded_credit_counts``, ``top_ded_credit_data``,
 ``top_ded_credit_resync`` and ``sys_quad_throughput`` (3.911 Gb/s against
 3.891). The mutants of ``gsf_peer_batch.v`` (M10 and M26) are killed by
-their tests on that commit. The whole design was not synthesized or placed
-again on these commits, the large build of the unit was not timed, and no
-layout was run. The other system tests, coverage and the proofs were not
-run.
+their tests on that commit, and Verilator lint and slang pass on both
+builds. The whole design was not synthesized or placed again on these
+commits, the large build of the unit was not timed, and no layout was run.
+The other system tests, Verible lint of the whole tree, coverage and the
+proofs were not run.
 
 7 Gate-level runs
 

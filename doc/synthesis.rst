@@ -652,7 +652,7 @@ holds the path's end point.
      - 1,346
      - 44
      - ``u_done.done_peer`` to the entry RAM's data input
-     - Not changed
+     - Entry RAM write from registers (section 6.15)
    * - ``u_seg``
      - -12.568
      - 873

@@ -245,7 +245,13 @@ marked). Section 6 of the synthesis document gives each run's paths.
 | `ibuf_arb` | small | 5952748 | Placement | -0.104 and 2.280 fast | Fails at `tx_rsp_data[37]` |
 | `ebuf_arb` | small | 5952748 | Floorplan | 2.692 and 3.647 fast | Not placed |
 | `reasm` | small | f57e2ca | Placement | -6.502 and 0.202 fast | Fails on `space_lost`, since registered |
-| `voq_mgr`, `peer_ctl` | small, large | | | | Not laid out |
+| `peer_ctl` | small | bcdd396 | Floorplan | 2.607 and 3.618 fast | Not placed; most levels on any path 21, on the entry RAM's write 13 |
+| `spray` | small | 3205c83 | Floorplan | 3.176 and 3.849 fast | Not placed |
+| `link_tx` | small | fdf0e00 | Floorplan | 2.887 and 3.738 fast | Not placed |
+| `credit_tbl` | small | fdf0e00 | Floorplan | 2.491 and 3.575 fast | Not placed |
+| `reseq` | small | 60a603e | Floorplan | 2.580 and 3.606 fast | Not placed |
+| `voq_mgr` | small, large | | | | Not laid out |
+| `peer_ctl` | large | | | | Not laid out |
 | `regs` | large | | | | Not laid out |
 
 ## Known issues
@@ -256,14 +262,14 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | The whole small build of commit fffe10a (the previous release's RTL), placed and timed after `repair_design` by `make synth BUILD=small`, has -13.121 ns of setup slack at the slow corner (7,915 failing endpoints) and +2.612 ns at the fast corner, and -0.394 ns and -0.177 ns of hold before clock tree synthesis. Section 4.5 of the synthesis document gives the worst path into each unit and what this release changes on it. This release registers reassembly's read request into the egress buffer, the loss timeout into the resequencer, `free_lost` into the egress scheduler, the transmitter's `start_wait`, the scheduler pick's DWRR visit and the reset of every unit but the register file. Not changed: the peer controller's path into its entry RAM (44 levels), the segmenter's chain update (47 levels), the credit table's S2 to S3 path (47 levels), the transmitter's link state through spray's choice (45 levels), the free FIFO macro read data into its own write-back register, and the register file's counter RAM under reset. The merged RTL was synthesized (23,945 flop bits on commit afbffd3) but not placed as a whole, so it has no whole-design timing. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
+| Timing not met | The whole small build of commit a002a49 (the previous release's RTL), placed and timed after `repair_design` by `make synth BUILD=small`, has -13.236 ns of setup slack at the slow corner (4,417 failing endpoints, down from 7,915 on commit fffe10a) and +3.470 ns at the fast corner, and -0.360 ns and -0.163 ns of hold before clock tree synthesis. Section 4.6 of the synthesis document gives the worst path into each unit. This release changes three of them: the peer controller writes its entry RAM from registers, so no path into that RAM passes 13 levels in the unit alone (it was the worst path, 57 levels in the whole build), spray chooses its link from a pairwise order of flops and the transmitter's `s_desc_ready` leaves a flop, and the credit table's S2 logic is shortened from 37 to 24 levels. Not changed: the VOQ manager's head RAM read data into the next-pointer read address (-5.883 ns), the register file's `rst_n` into its counter RAM (-5.864 ns), the segmenter's `in_pkt_reg` to `fin_mask_reg` (-5.601 ns), the egress buffer's macro read data into its read register (-5.558 ns), the resequencer's `now_reg` into its flow state RAM (-4.966 ns), and smaller misses in the ingress buffer, reassembly, the transmitter and the egress scheduler. This release's RTL was not placed as a whole, so it has no whole-design timing. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, the peer controller's `cpool_pop` through 9 levels, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
 | Layout | No unit finished `make pnr` on this release's RTL. The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed (the X-start reset check, with 124 valid flops and 10 port bits known after reset, and the looped one-packet test) on the netlist of commit 52a0eb8, synthesized by the synthesis step of `make synth BUILD=small`. Every registered boundary, the shaper change, the resequencer's repair, the read registers of the buffer RAMs and the reset copies came later and were not simulated at gate level |
+| Gate level | `make gate` passed on the netlist of commit a002a49 from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 150 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. That netlist holds the registered boundaries, the shaper change, the resequencer's repair, the buffer RAMs' read registers and the reset copies. The changes of this release (the peer controller's entry write, spray's choice, the credit table's S2 logic, the resequencer's window check and the file splits) were not simulated at gate level |
 | Flop allocation | The small build has 23,945 flop bits on commit afbffd3 (337,252 cells), within the 24,000 limit by 55 bits, counted by Yosys in the synthesis step of `make synth BUILD=small`. The release has one reset copy fewer. The buffer arbiters answer from the RAM cores' read registers, which also hold the write-back word, 1,286 bits fewer than on commit fffe10a (24,959). The egress scheduler's registered grant RAM write and configuration add 153 bits, and the reset copies 22 on that commit (21 in the release). Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
-| Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (section 7.2 of the interface specification). A third take before any slot is freed leaves reservations above the free slots by the cells owed until a slot is freed, and a granted cell can then be dropped as `NO_SLOT`. Only a bound on the fault rate removes this. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written to reach a loss at zero unreserved space and no longer reach it on this design (listed) |
-| Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). The window check measures a cell from the next expected sequence, not from the oldest one still owed to release. A cell that a source sends past the window, against the span rule, can then be stored over an owed entry, which is replaced and whose slot leaks (`reseq_owed_entry`, listed, and seed 3 of `reseq_ded`). The fix needs the oldest owed start of the flow at the window check, and the unit testbench's model must allow for a release in flight |
+| Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
+| Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests, and a waiting repair now goes first. Over seeds 1 to 12 `reseq_rate` measures 12 to 15 cycles and `reseq_rate_half` 12 to 16 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
@@ -279,7 +285,7 @@ goals and cover points listed there as known misses.
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |
-| File length | Eleven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,353 lines), `gsf_egr_sched.v` (1,041), `gsf_reseq.v` (920), `gsf_voq_mgr.v` (889), `gsf_link_rx.v` (888), `gsf_credit_tbl.v` (867), `gsf_regs.v` (861), `gsf_seg.v` (809), `gsf_reseq_rel.v` (744), `gsf_peer_ctl.v` (712) and `gsf_reasm_out.v` (661). None was split |
+| File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
 | CI time | `.ci/run` of commit aafbebe took about 1,320 s on 8 cores, within the half-hour aim, on a machine with nothing else running. Its longest formal task was `gsf_voq_mgr.bmc` at 840 s, more than half of its 1,500 s limit, followed by `gsf_egr_sched.bmc` (670 s), `gsf_egr_sched.reach_lost` (664 s) and `gsf_credit_tbl.bmc` (580 s). A run of the previous release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s), so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -22,10 +22,8 @@ CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
            gsf_credit_tbl.reach_freeze
 EGRESS  := gsf_egr_sched.init gsf_egr_sched.reserved_fit gsf_egr_sched.unreserved_fit \
-           gsf_egr_sched.unreserved_whole gsf_egr_sched.no_floor gsf_egr_sched.order \
-           gsf_egr_sched.span gsf_egr_sched.agree gsf_egr_sched.grant_demand \
-           gsf_egr_sched.reserve_whole gsf_egr_sched.no_overflow gsf_egr_sched.grant_turn \
-           gsf_egr_sched.reserve_turn gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
+           gsf_egr_sched.unreserved_whole gsf_egr_sched.no_floor gsf_egr_sched.ghost \
+           gsf_egr_sched.flows gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
            gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_egr_sched.reach_return \
            gsf_egr_sched.reach_resync gsf_egr_sched.reach_refresh gsf_egr_sched.reach_regrant \
            gsf_esched_pick.pdr gsf_esched_pick.reach_skip

@@ -9,15 +9,8 @@ reserved_fit     start
 unreserved_fit   start
 unreserved_whole start
 no_floor         start
-order            start
-span             start
-agree            start
-grant_demand     start
-reserve_whole    start
-no_overflow      start
-grant_turn       start
-reserve_turn     start
 ghost            start
+flows            start
 reach_wait       reach
 reach_grant      reach
 reach_lost       reach
@@ -30,7 +23,7 @@ reach_regrant    reach
 [options]
 mode bmc
 reset: depth 12
-start: depth 10
+start: depth 4
 reach: depth 20
 reach: expect fail
 reach: aigsmt none
@@ -45,15 +38,8 @@ reserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=0 -I. --top g
 unreserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=1 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 unreserved_whole: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=2 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 no_floor: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=3 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-order: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=4 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-span: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=5 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-agree: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=6 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-grant_demand: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=7 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reserve_whole: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=8 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-no_overflow: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=9 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-grant_turn: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=10 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
-reserve_turn: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=11 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 ghost: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=12 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+flows: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=13 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 reach_wait: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_REACH=0 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 reach_grant: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_REACH=1 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 reach_lost: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_REACH=2 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv

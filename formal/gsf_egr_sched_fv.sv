@@ -941,10 +941,24 @@ module gsf_egr_sched_fv #(
     end
   end
 
+  // A settled start has no flow waiting for a reservation, so returns and
+  // resync entries reach the space counts before any reservation does
+  reg start_settled;
+  always @(*) begin
+    start_settled = 1'b1;
+`ifdef FV_SETTLED
+    for (index = 0; index < FLOWS; index = index + 1) begin
+      if (ram_demand[index] != ram_reserved[index]) begin
+        start_settled = 1'b0;
+      end
+    end
+`endif
+  end
+
   always @(*) begin
     assume (rst_n);
     if (!started_reg) begin
-      assume (quiet && start_state && start_turns && start_ram && start_small);
+      assume (quiet && start_state && start_turns && start_ram && start_small && start_settled);
     end
   end
 
@@ -1005,9 +1019,16 @@ module gsf_egr_sched_fv #(
     prop_reserved_fit
   };
 
+  // Index 13 takes every property that reads no sum over flows
+  wire [13:0] props_all = {
+    prop_order && prop_span && prop_agree && prop_grant_demand && prop_reserve_whole &&
+    prop_no_overflow && prop_grant_turn && prop_reserve_turn,
+    props_vec
+  };
+
   always @(*) begin
     if (rst_n && init_done) begin
-      assert (props_vec[`FV_PROP]);
+      assert (props_all[`FV_PROP]);
     end
   end
 `else

@@ -4,7 +4,8 @@
 # ============================================================================
 
 [tasks]
-init             reset
+init_space       reset
+init_flows       reset
 reserved_fit     start
 unreserved_fit   start
 unreserved_whole start
@@ -22,7 +23,7 @@ reach_regrant    reach
 
 [options]
 mode bmc
-reset: depth 12
+reset: depth 19
 start: depth 4
 reach: depth 20
 reach: expect fail
@@ -33,7 +34,8 @@ timeout 1500
 abc bmc3
 
 [script]
-init: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+init_space: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=14 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+init_flows: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=15 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 reserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=0 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 unreserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=1 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 unreserved_whole: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=2 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv

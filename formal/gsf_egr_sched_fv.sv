@@ -281,6 +281,13 @@ module gsf_egr_sched_fv #(
     env_state_held, {(CW - 1 - UNUSED_W) {1'b0}}, 1'b0, env_request_ahead
   };
 
+  // The proof from reset keeps to requests, as its depth reaches no grant
+`ifdef FV_REQUESTS
+  wire [2:0] entry_kind = KIND_REQUEST;
+`else
+  wire [2:0] entry_kind = env_request_kind;
+`endif
+
   reg [2:0] entry_type;
   reg entry_ok;
   reg [CW-1:0] entry_count;
@@ -293,7 +300,7 @@ module gsf_egr_sched_fv #(
     entry_count = request_count;
     entry_seq   = {XW{1'b0}};
     entry_epoch = env_request_epoch;
-    case (env_request_kind)
+    case (entry_kind)
       KIND_RETURN: begin
         entry_type  = `GSF_ET_RETURN;
         entry_count = return_count;
@@ -1019,12 +1026,15 @@ module gsf_egr_sched_fv #(
     prop_reserved_fit
   };
 
-  // Index 13 takes every property that reads no sum over flows
-  wire [13:0] props_all = {
-    prop_order && prop_span && prop_agree && prop_grant_demand && prop_reserve_whole &&
-    prop_no_overflow && prop_grant_turn && prop_reserve_turn,
-    props_vec
-  };
+  // Index 13 takes every property that reads no sum over flows, index 14
+  // those that do, and index 15 the first with the start relations
+  wire props_flows = prop_order && prop_span && prop_agree && prop_grant_demand &&
+                     prop_reserve_whole && prop_no_overflow && prop_grant_turn &&
+                     prop_reserve_turn;
+  wire props_space = prop_reserved_fit && prop_unreserved_fit && prop_unreserved_whole &&
+                     prop_no_floor && prop_ghost;
+  wire [15:0] props_all = {props_flows && (!quiet || start_state), props_space, props_flows,
+                           props_vec};
 
   always @(*) begin
     if (rst_n && init_done) begin

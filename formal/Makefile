@@ -21,12 +21,13 @@ RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
 CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
            gsf_credit_tbl.reach_freeze
-EGRESS  := gsf_egr_sched.init gsf_egr_sched.reserved_fit gsf_egr_sched.unreserved_fit \
-           gsf_egr_sched.unreserved_whole gsf_egr_sched.no_floor gsf_egr_sched.ghost \
-           gsf_egr_sched.flows gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
-           gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_egr_sched.reach_return \
-           gsf_egr_sched.reach_resync gsf_egr_sched.reach_refresh gsf_egr_sched.reach_regrant \
-           gsf_esched_pick.pdr gsf_esched_pick.reach_skip
+EGRESS  := gsf_egr_sched.init_space gsf_egr_sched.init_flows gsf_egr_sched.reserved_fit \
+           gsf_egr_sched.unreserved_fit gsf_egr_sched.unreserved_whole \
+           gsf_egr_sched.no_floor gsf_egr_sched.ghost gsf_egr_sched.flows \
+           gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant gsf_egr_sched.reach_lost \
+           gsf_egr_sched.reach_large gsf_egr_sched.reach_return gsf_egr_sched.reach_resync \
+           gsf_egr_sched.reach_refresh gsf_egr_sched.reach_regrant gsf_esched_pick.pdr \
+           gsf_esched_pick.reach_skip
 REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
            gsf_ram_refine.ready gsf_ram_refine.end gsf_ram_refine.code
 VOQ     := gsf_voq_mgr.bmc gsf_voq_mgr.reach_deq gsf_voq_mgr.reach_flush \

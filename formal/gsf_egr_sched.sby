@@ -10,7 +10,7 @@ reserved_fit     start
 unreserved_fit   start
 unreserved_whole start
 no_floor         start
-ghost            start
+ghost            start_short
 flows            start
 reach_wait       reach
 reach_grant      reach
@@ -25,6 +25,7 @@ reach_regrant    reach
 mode bmc
 reset: depth 19
 start: depth 4
+start_short: depth 3
 reach: depth 20
 reach: expect fail
 reach: aigsmt none

@@ -77,9 +77,7 @@ Each harness names its reach goals (``goal`` vector). A reach task asserts
 that one goal never occurs, with all properties and the RAM read check left
 out, and is expected to fail (``expect fail``). The step at which it fails is
 the first step at which the goal can occur, and it shows what a proof of that
-depth reaches. The egress scheduler harness still checks its goals in a
-clocked block, which holds no assumption in a reach task, so its reach steps
-are one step later than the goal. ``smtbmc`` cover runs were not used,
+depth reaches. ``smtbmc`` cover runs were not used,
 because the resequencer cover run had not passed step 21 after 10 minutes.
 
 A task passes only with its expected result. A failed property, a reach goal
@@ -419,18 +417,35 @@ The egress scheduler runs with ``NODES`` = 4, ``CLASSES`` = 2 and
 The shaper rate and burst, the class weights and the refresh time are free
 constants, and ``cfg_enable`` is free.
 
-The environment sends request entries only. A request asks for at most 192
-cells beyond the grants seen at ``ce_out``, with a free epoch. A cell arrives
-or is declared lost only against a grant already seen, and an arrival only
-while a data slot is free. A declared loss leaves the window in the same
-cycle, as the resequencer signals it. A cell leaves the window only after it
-was accounted, and ``space_cells`` frees only slots of cells that left.
-Returns, FREEZE, STATE and DONE entries are not sent.
+The environment plays the sources and the resequencer. It sends request,
+return, FREEZE, STATE and DONE entries. A request asks for at most 192 cells
+beyond the later of the grants taken and the cells used, with a free epoch.
+A return gives up cells of the demand sent that were not yet used, so it
+stands for the return of an aged balance as well as for that of a flush. It
+carries the new used count and the given-up count modulo 2,048, and no cell
+of its flow is sent in the same cycle. A cell arrives or is declared lost
+only against balance, and an arrival only while a data slot is free. A
+declared loss leaves the window in the same cycle, as the resequencer
+signals it. A cell leaves the window only after it was accounted, and
+``space_cells`` frees only slots of cells that left. ``space_lost`` is tied
+to 0.
 
-The harness keeps its own counts of grants seen, demand sent, arrivals,
-losses, departures and occupied slots, and a copy of the demand, reserved,
-granted and accounted fields of every grant RAM write. Free data slots are 16
-less the occupied slots. The properties are given in this table.
+FREEZE is sent for a peer with no flow in resync. From then on the source
+sends no cell, request or return for that peer and drops every grant entry
+to it. STATE entries follow, each with a free held flag and up to 255 cells
+of demand not used. DONE goes to a flow that has sent STATE once its window
+is empty, with the next epoch, and no STATE follows it. The drain of the
+Interface Specification, section 7.8, is therefore complete when DONE is
+sent. When the DONE is applied the harness starts the flow's counts from
+zero, with the demand sent set to the demand that the last STATE reported as
+not used, and from then on the source takes only grant entries of the new
+epoch.
+
+The harness keeps per flow the grants taken, the demand sent, the cells
+arrived, lost, left and given up, and the return point as the scheduler
+applied it. It also keeps the occupied slots and a copy of every grant RAM
+word written. Free data slots are 16 less the occupied slots. The
+properties are given in this table.
 
 ========================== ==================================================
 Property                   Meaning
@@ -450,11 +465,14 @@ Property                   Meaning
                            overflows, so the space never goes negative
 ``prop_order``             Demand, reserved, granted and accounted stay in
                            that order in modular order
-``prop_span``              Grants seen never run more than 64 cells past the
-                           cells that left the window
-``prop_grant_demand``      No grant entry passes the demand sent
-``prop_reserve_whole``     The reserved count moves only to the demand, so a
-                           reservation is whole
+``prop_span``              Grants taken never run more than 64 cells past the
+                           cells that left the window or were given up
+``prop_agree``             The granted count is never older than the grants
+                           the source took, and the accounted count never
+                           newer than the cells the source used
+``prop_grant_demand``      No grant entry taken passes the demand sent
+``prop_reserve_whole``     Outside a return, the reserved count moves only
+                           to the demand, so a reservation is whole
 ``prop_no_overflow``       No accounting pulse is lost in the event queues
 ``prop_grant_turn``        No source is granted twice ahead of another flow
                            of its class while that flow can be granted
@@ -462,24 +480,84 @@ Property                   Meaning
 ``prop_reserve_turn``      No source reserves twice ahead of another flow of
                            its class while that flow needs a reservation
                            (section 3.4)
-RAM read check             Every port read returns a written word
+``prop_ghost``             The running sums equal the sums over flows
+RAM read check             Every port read returns a written word (tasks
+                           from reset only)
 ========================== ==================================================
+
+The first three properties read two running sums (``ghost_seen_reg`` and
+``ghost_ram_reg``) in place of the sums over the eight flows. Each moves by
+the change of one flow's term in the cycle, and ``prop_ghost`` checks them
+against the sums. From a constrained start a sum over eight free counts kept
+the solver in step 1 for minutes.
+
+The three tasks from reset (``init_space``, ``init_counts`` and
+``init_turns``) assert every property between them. The other tasks start
+from a constrained state (``FV_START``), in which no reset is
+applied and the grant RAM core is ``formal/gsf_egr_sched_fv_ram.sv``, whose
+words start equal to the harness copy. The first step is a quiet state: no
+op in the scheduler pipeline, no accounting event, credit entry or grant
+queued, no freed slot on its way, no reservation blocked and no DONE
+waiting. Flows can be in resync, with or without a STATE applied. The start
+state meets the relations in this table.
+
+================ ============================================================
+Group            Relations
+================ ============================================================
+Pipeline         FIFO pointers equal, no RAM read, S3 space counts zero, the
+                 shaper registers equal to their inputs
+Space            Unreserved space plus the sum of reserved less accounted
+                 equals the free data slots, the output copy equals the
+                 counter, the running sums equal the sums
+Control          Want bits equal those that ``gsf_esched_status`` gives for
+                 each word, the bucket between 8 cells below zero (a bucket
+                 below one credit only) and ``SHAPER_BURST`` + 8 cells, the
+                 refresh timer at most ``REFRESH_TIME``, picker credits at
+                 most the weight of the class served
+Flow counts      Accounted equals cells arrived, lost and given up, demand not
+                 newer than the demand sent, the given-up count and epoch
+                 those of the harness, left less the harness count of cells
+                 left between zero and the cells given up, granted at most
+                 64 past left
+Open flows       Granted is the later of the grants taken and the return
+                 point, which is the last one applied
+Frozen flows     Frozen in the word, the no-state mark and return point those
+                 of the last STATE, or of FREEZE when none was sent
+Occupancy        Occupied slots equal the cells in windows plus the freed
+                 cells not yet counted
+Properties       ``prop_order``, ``prop_span`` and ``prop_agree`` hold
+================ ============================================================
+
+The Verilator run of the harness asserts ``start_reached``, that every
+quiet cycle meets these relations, and ``init_turns`` asserts the same in
+every step from reset to its depth, which includes the state that
+initialization leaves (step 9). These checks support, but do not prove, that
+every quiet state the design reaches meets the relations. The converse is
+not proved either, so a failure from the start could be one that the design
+never reaches. None was found. The proof tasks narrow
+the start further: every count is below 64 and the demand sent below 256,
+and the turn history is empty, which only lets the turn properties forget
+passes made before the start.
+
+Properties that read a sum over flows run as tasks of their own
+(``FV_PROP``), and the eight that read none run together in ``flows``. With
+every property asserted in one task, step 1 had not finished after two
+minutes, because the solver takes the sums together with everything else.
 
 3.3 Results
 -----------
 
-The credit accounting tasks gave the results in this table.
+The credit table task gave the result in this table.
 
-====================== ================ ====== ===== =================== =========
-Task                   Unit             Engine Depth Result              Wall time
-====================== ================ ====== ===== =================== =========
-``gsf_credit_tbl.bmc`` credit table     bmc3   22    pass                316 s
-``gsf_egr_sched.bmc``  egress scheduler bmc3   19    pass                523 s
-====================== ================ ====== ===== =================== =========
+====================== ====== ===== ====== =========
+Task                   Engine Depth Result Wall time
+====================== ====== ===== ====== =========
+``gsf_credit_tbl.bmc`` bmc3   22    pass   316 s
+====================== ====== ===== ====== =========
 
-The reach runs gave the first step of each goal in this table. The
-``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured on
-commit b5ff997 with ``nice -n 10`` at a load average of about 30, the
+The credit table reach runs gave the first step of each goal in this table.
+The ``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured
+on commit b5ff997 with ``nice -n 10`` at a load average of about 30, the
 others as described in section 5.
 
 =============================== ================================== ==== =========
@@ -492,10 +570,6 @@ Task                            Goal                               Step Wall tim
 ``gsf_credit_tbl.reach_grant``  A grant raises a granted count     16   16 s
 ``gsf_credit_tbl.reach_freeze`` A FREEZE written to a count word   19   20 s
 ``gsf_credit_tbl.reach_aging``  First aging pass written           --   stopped
-``gsf_egr_sched.reach_wait``    A reservation waits for space      18   38 s
-``gsf_egr_sched.reach_grant``   A grant entry leaves the unit      23   135 s
-``gsf_egr_sched.reach_large``   A grant entry of more than 8 cells 23   217 s
-``gsf_egr_sched.reach_lost``    A declared loss accounted          24   321 s
 =============================== ================================== ==== =========
 
 ``gsf_credit_tbl.bmc`` passes to depth 22 with the scheduler's registered
@@ -532,7 +606,9 @@ first return entry (step 14), the first grant taken into a count word (step
 16), the first ``bal`` (step 18) and the first FREEZE (step 19). It ends
 before the first cell sent against balance (step 22), so in CI the send rules
 (``prop_send_balance``, ``prop_more`` on a sent cell) are checked in Verilator
-only. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
+only. The error-free RAM core never flags an uncorrectable read, so the
+rebuilt count word of the Interface Specification, section 11.1, and the
+resync request it sends are not in the traffic either. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
 was stopped after 1,021 s, and it is not in the CI list. An aging pass needs a
 grant, then the cells it covers sent or flushed, then the age time and a scan
 visit, so aging lies beyond the proof as well. DONE and the resync state
@@ -545,23 +621,82 @@ time in all. The ``.ci/run`` of commit 494b707 took 567 s for depth 22, so
 depth 23 would take about twice that under CI load, past half of the 1,500 s
 limit, and the CI task stays at depth 22.
 
-The egress scheduler proof at depth 19 covers initialization, requests and
-reservations, including one that waits for space (step 18), and ends before
-the first grant entry leaves the unit (step 23). The solver time grows about
-fourfold with each step past 15 (21 s, 74 s and 306 s for steps 16 to 18 in
-the stand-alone run), so a deeper run does not fit the time of ``make
-formal``. A run to depth 26 with the assertions in a
-clocked block passed in 148 s, but none of its properties could fail there
-(section 1).
+The egress scheduler tasks gave the results in this table. They were run
+with ``nice -n 10 sby -f gsf_egr_sched.sby <task>`` in ``formal/``, two at a
+time on the shared machine, on commit 5a4785a, except ``ghost`` on commit
+2fda950 and ``init_counts`` and ``init_turns`` on commit c41836a. The
+harness is the same for each task on these commits. The wall time includes
+up to a minute of Yosys elaboration.
 
-A run to a greater depth on commit f8764c6 (``nice -n 10``, load average about
-30) took 108 s of solver time for steps 0 to 18 and 129 s for step 19 alone,
-so a bounded proof through the first grant entry (depth 23 or more) was not
-attempted. The environment sends request entries only, so returns, resync and
-aging are not in its traffic either. The rule that grants outstanding toward
-an egress never exceed its free resequencing space is therefore proved only
-over the reservations ahead of the first grant. For grant entries, returns and
-resync it rests on the Verilator run of section 6 and on the system tests.
+==================== =============================== ====== ====== ===== ====== =========
+Task                 Properties                      Start  Engine Depth Result Wall time
+==================== =============================== ====== ====== ===== ====== =========
+``init_space``       the five that read sums         reset  bmc3   19    pass   356 s
+``init_counts``      six that read counts            reset  bmc3   19    R_IC   T_IC
+``init_turns``       the two turns, start relations  reset  bmc3   19    R_IT   T_IT
+``reserved_fit``     ``prop_reserved_fit``           start  bmc3   4     pass   188 s
+``unreserved_fit``   ``prop_unreserved_fit``         start  bmc3   4     pass   133 s
+``unreserved_whole`` ``prop_unreserved_whole``       start  bmc3   4     pass   37 s
+``no_floor``         ``prop_no_floor``               start  bmc3   4     pass   36 s
+``ghost``            ``prop_ghost``                  start  bmc3   3     pass   282 s
+``flows``            the other eight                 start  bmc3   4     pass   104 s
+==================== =============================== ====== ====== ===== ====== =========
+
+The three tasks from reset keep the depth and the traffic of the earlier
+proof (``FV_REQUESTS``). The environment sends request entries only, and
+depth 19 covers initialization (``init_done`` rises at step 9) and ten steps
+of requests and reservations. The earlier reach runs placed the first
+reservation wait at step 17 and the first grant entry at step 22, so these
+tasks check the wait and no grant entry. In runs with the whole environment
+of section 3.2 (the harness of commit 5a4785a without ``FV_REQUESTS``), step
+17 was still open after two minutes. In a run of the eight properties that
+read no sum together with the start relations, on commit 5a4785a, step 18
+was still open after 11 minutes, so they are split in two. ``init_turns``
+also asserts the start relations in every quiet step.
+
+The tasks from the constrained start reach the events in this table, which
+gives the first step of each reach goal.
+
+================= =========================================== ==== =========
+Task              Goal                                        Step Wall time
+================= =========================================== ==== =========
+``reach_lost``    A declared loss accounted                   0    28 s
+``reach_refresh`` A refresh op sends a grant entry            2    26 s
+``reach_wait``    A reservation waits for space               3    30 s
+``reach_grant``   A grant entry taken by its source           3    30 s
+``reach_large``   A grant entry of more than one credit       3    28 s
+``reach_return``  A return that gives up cells is applied     3    32 s
+``reach_resync``  A DONE is applied, which ends a resync      3    33 s
+``reach_regrant`` A grant entry of the new epoch after a DONE 8    38 s
+================= =========================================== ==== =========
+
+Depth 4 covers steps 0 to 3 from any start state, so the proof takes in a
+declared loss, a refresh grant, a reservation that waits for space, the
+first grant entry, a return and the DONE that ends a resync. A return or DONE applied
+in step 3 reaches the grant RAM copy and the running sums in step 4 and
+unreserved space in step 5, so its effect on the space counts, and every
+grant of the new epoch (step 8), lie past the depth. They are checked by the
+Verilator run (section 6), where 2,008 returns and 1,000 resyncs passed every
+property. In runs to depth 6 on the uncommitted harness between commits
+8a5ee74 and f029a56, step 4 of ``unreserved_whole`` was still open after
+five minutes and step 5 of ``prop_order`` alone after 90 s, so a depth of 5
+does not fit half of the task time limit under CI load.
+
+``ghost`` stops at depth 3, because step 2 alone took about 200 s of solver
+time. The running sums that the space tasks read in step 3 are therefore
+checked against the sums over flows only by ``init_space`` (from reset) and
+by the Verilator run.
+
+Aging is a source event. The egress sees it as a return of the balance,
+which the returns of the environment include, and its own periodic pass is
+the refresh scan that ``reach_refresh`` reaches. The aging pass of the source
+is not reached by the credit table proof (above).
+
+The start tasks check the first four steps after any start state, and a
+quiet state can fall anywhere in a run, as the 23,824 quiet cycles of the
+Verilator run show. Steps that lie further from a quiet state are checked
+only by the tasks from reset, within their depth and their traffic of
+requests.
 
 3.4 Turn order
 --------------
@@ -575,9 +710,10 @@ reservation) is skipped at its grant turn (Interface Specification, sections
 They are checked in three places:
 
 * ``prop_grant_turn`` and ``prop_reserve_turn`` of the egress scheduler
-  harness, proved with the other properties (section 3.3) and run in its
-  Verilator run (section 6). A flow can be granted, or needs a reservation,
-  by the counts last written to the grant RAM for it.
+  harness, proved in ``init_turns`` and ``flows`` (section 3.3) and run in
+  its Verilator run (section 6). A flow can be granted, or needs a
+  reservation, by the counts and frozen mark last written to the grant RAM
+  for it, and only a grant or reservation op counts as a turn.
 * The same rules as the concurrent assertions ``grant_turn`` and
   ``reserve_turn`` of the bound checker ``gsf_egr_sched_chk``, so they run in
   every unit and system test. Its cover point ``grant_span_skip`` is hit
@@ -774,7 +910,10 @@ wall time for all 30 tasks, with a load average of 10 to 27 (19 on average).
 Both runs came before the resequencer's issue turn change and the assumption
 that requests are held until taken, which moved the resequencer's reach goals
 one step later. The VOQ tasks are left out of this table, because they now run
-at 16 data slots, and their times are those of section 4.3. The last column
+at 16 data slots, and their times are those of section 4.3. The egress
+scheduler tasks are left out as well, because they were replaced. Their
+stand-alone times are those of section 3.3, and they have not been run under
+``-j8`` or in a ``.ci/run``. The last column
 comes from the ``.ci/run`` of commit 494b707 on a clean clone, beside the
 other CI parts, where ``make formal`` took 1,243 s of wall time and passed
 every task. The results are given in this table.
@@ -784,22 +923,17 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 ``gsf_reseq.expiry``            322 s       614 s         563 s
 ``gsf_reseq.arrival``           403 s       606 s         446 s
-``gsf_egr_sched.bmc``           523 s       575 s         796 s
 ``gsf_credit_tbl.bmc``          316 s       474 s         567 s
 ``gsf_reseq.order``             215 s       433 s         415 s
-``gsf_egr_sched.reach_lost``    321 s       431 s         524 s
-``gsf_egr_sched.reach_large``   217 s       321 s         467 s
 ``gsf_reseq.reach_lost``        124 s       319 s         595 s
 ``gsf_reseq.reach_ecc``         109 s       244 s         373 s
 ``gsf_reseq.reach_wrap``        85 s        240 s         298 s
 ``gsf_reseq.reach_behind``      85 s        225 s         331 s
-``gsf_egr_sched.reach_grant``   135 s       176 s         356 s
 ``gsf_reseq.reach_free``        65 s        168 s         262 s
 ``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
 ``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
 ``gsf_ram_refine.flow``         76 s        101 s         115 s
 ``gsf_credit_tbl.reach_bal``    55 s        57 s          143 s
-``gsf_egr_sched.reach_wait``    38 s        56 s          143 s
 ``gsf_credit_tbl.reach_return`` 23 s        51 s          83 s
 ``gsf_ram_refine.timer``        22 s        33 s          50 s
 ``gsf_ram_refine.window``       12 s        19 s          25 s
@@ -823,7 +957,8 @@ for them. In the ``.ci/run`` of commit 494b707 the longest task was
 CaDiCaL (``-c``) or Glucose (``-g``) was slower than its default solver on
 ``gsf_voq_mgr.bmc``. An egress scheduler task that asserted only the five
 space properties took 288 s to the end of step 17, against 148 s for the whole
-task, so splitting was not adopted either.
+task, so splitting was not adopted then. From the constrained start of
+section 3.2 it is the other way round, and the egress tasks are split there.
 
 The RAM read check became unclocked with the refinement proofs, so that it
 also covers the last step of each bounded run. That costs time. Run side by
@@ -847,10 +982,15 @@ Harness             Internal signals read
                     ``we``, ``addr`` and ``wdata``
 ``gsf_credit_tbl``  ``wr_req``, ``wr_addr``, ``wr_cnt``,
                     ``u_src.evq_count_reg``
-``gsf_egr_sched``   ``ram_wr_req``, ``ram_wr_addr``, ``ram_wr_data``,
-                    ``unreserved_floor``, ``unreserved_sum``,
-                    ``space_cells``, ``last_release_reg``,
-                    ``queue_overflow``
+``gsf_egr_sched``   ``write_req``, ``write_flow``, ``write_word``,
+                    ``grant_out``, ``s2_valid_reg`` and the other S2 op
+                    registers, ``unreserved_floor``, ``unreserved_sum``,
+                    ``space_cells``, ``space_cells_reg``,
+                    ``last_release_reg``, ``queue_overflow``, and for the
+                    start relations every register named in section 3.2,
+                    the FIFO and event queue registers, the picker
+                    ``cur_reg`` and ``credits_reg``, and the grant RAM core
+                    array
 ``gsf_voq_mgr``     ``st_wr_req``, ``st_wr_addr``, ``st_wr_word``,
                     ``s0_spl``, ``s0_flush``, ``spl_q_head``,
                     ``spl_q_tail``, ``spl_q_cells``, ``spl_q_voq``,
@@ -875,16 +1015,24 @@ alternates phases of 1,024 cycles (filling with few dequeues, two mixed
 phases, then draining with no new packets) and also fails unless its free list
 runs empty and fills again to all 16 data slots at least ten times each. The
 picker harness of section 3.4 has no run of its own, because its rule runs as
-``grant_turn`` and ``reserve_turn`` of the bound checker. The runs gave the
-results in this table. They were made on the harnesses of commit b5ff997 with
-``make -C formal <harness>`` at ``nice -n 10``.
+``grant_turn`` and ``reserve_turn`` of the bound checker. The egress
+scheduler run alternates 1,536 cycles of traffic with 512 cycles that bring
+no new demand, return or FREEZE, in which resyncs end and the unit drains.
+It fails unless it sees at least 100 returns and 100 resyncs, 10 refresh
+grants and 1,000 quiet cycles, and ``start_reached`` checks every quiet cycle
+against the start relations of section 3.2. The runs gave the results in this
+table. They were made on the harnesses of commit b5ff997, and the egress
+scheduler run on commit SIMCOMMIT, with ``make -C formal <harness>`` at
+``nice -n 10``.
 
 ===================== ===================================================== ====== =========
 Harness               Traffic seen                                          Result Wall time
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
-``gsf_egr_sched_fv``  2,183 grant entries, 1,456 reservation waits          pass   68 s
+``gsf_egr_sched_fv``  2,312 grant entries, 1,646 reservation waits,         pass   SIMTIME
+                      2,008 returns, 1,000 resyncs, 287 refresh grants,
+                      23,824 quiet cycles
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s
 ===================== ===================================================== ====== =========
 
@@ -935,18 +1083,28 @@ The proofs leave out the following:
   and in CI the clearing itself, whose task runs outside the CI list
   (section 2.5)
 * a second reset
-* resync (FREEZE, STATE, DONE), returns and aging in the egress credit
-  scheduler, which is proved to depth 19 only
-* in the egress credit scheduler, any grant entry at ``ce_out`` (the first
-  can leave at step 23, past the depth of 19) and the window span rule,
-  which 16 data slots never bring into play. The turn rules rest there on
-  the picker proof and on the Verilator assertions (section 3.4)
+* in the egress credit scheduler, any step more than three past a quiet
+  state, and so the effect of a return or DONE on the space counts and every
+  grant of a new epoch, the running sums in step 3 of the start tasks, which
+  ``ghost`` checks to step 2 only, and any traffic other than requests in
+  the proof from reset (section 3.3)
+* in the egress credit scheduler, cells in flight. A cell arrives or is
+  declared lost in the cycle that its source sends it, so no return
+  overtakes a cell and the drain of a resync has ended when the source
+  freezes
+* in the egress credit scheduler, ``space_lost`` and cells accepted past
+  their reservation, so the two guard slots of the Interface Specification,
+  section 11.3, are never drawn on, and a state reached only with a count of
+  64 or more
+* in the egress credit scheduler, the window span rule, which 16 data slots
+  never bring into play. The turn rules rest there on the picker proof and on
+  the Verilator assertions (section 3.4)
 * a shaper bucket below 8 cells, in which a flow with more cells left than
   the bucket holds is never granted. The turn properties leave that setting
   out, and no test uses it
 * the credit table beyond step 21, and so every cell sent against
-  balance and every aging pass (section 3.3), and any unbounded result
-  for that unit
+  balance and every aging pass (section 3.3), any unbounded result for that
+  unit, and the count word rebuilt after an uncorrectable read
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries

@@ -498,8 +498,8 @@ applied and the grant RAM core is ``formal/gsf_egr_sched_fv_ram.sv``, whose
 words start equal to the harness copy. The first step is a quiet state: no
 op in the scheduler pipeline, no accounting event, credit entry or grant
 queued, no freed slot on its way, no reservation blocked and no DONE
-waiting. Flows can be in resync, with or without a STATE applied. The start
-state meets the relations in this table.
+waiting. Flows can be in resync, with or without a STATE applied. Step 0 of
+these tasks is the start state, which meets the relations in this table.
 
 ================ ============================================================
 Group            Relations
@@ -632,7 +632,7 @@ up to a minute of Yosys elaboration.
 Task                 Properties                      Start  Engine Depth Result Wall time
 ==================== =============================== ====== ====== ===== ====== =========
 ``init_space``       the five that read sums         reset  bmc3   19    pass   356 s
-``init_counts``      six that read counts            reset  bmc3   19    R_IC   T_IC
+``init_counts``      six that read counts            reset  bmc3   19    pass   256 s
 ``init_turns``       the two turns, start relations  reset  bmc3   19    R_IT   T_IT
 ``reserved_fit``     ``prop_reserved_fit``           start  bmc3   4     pass   188 s
 ``unreserved_fit``   ``prop_unreserved_fit``         start  bmc3   4     pass   133 s
@@ -1022,7 +1022,7 @@ It fails unless it sees at least 100 returns and 100 resyncs, 10 refresh
 grants and 1,000 quiet cycles, and ``start_reached`` checks every quiet cycle
 against the start relations of section 3.2. The runs gave the results in this
 table. They were made on the harnesses of commit b5ff997, and the egress
-scheduler run on commit SIMCOMMIT, with ``make -C formal <harness>`` at
+scheduler run on commit 0d8b81a, with ``make -C formal <harness>`` at
 ``nice -n 10``.
 
 ===================== ===================================================== ====== =========
@@ -1030,7 +1030,7 @@ Harness               Traffic seen                                          Resu
 ===================== ===================================================== ====== =========
 ``gsf_reseq_fv``      11,339 releases, 103,055 lost markers, 4,095 drops    pass   72 s
 ``gsf_credit_tbl_fv`` 30,108 cells sent, 72 balances emptied, 2,330 returns pass   41 s
-``gsf_egr_sched_fv``  2,312 grant entries, 1,646 reservation waits,         pass   SIMTIME
+``gsf_egr_sched_fv``  2,312 grant entries, 1,646 reservation waits,         pass   26 s
                       2,008 returns, 1,000 resyncs, 287 refresh grants,
                       23,824 quiet cycles
 ``gsf_voq_mgr_fv``    15,675 dequeues, 955 flushes, 49 empty free lists     pass   71 s

@@ -22,7 +22,7 @@ CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send
            gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
            gsf_credit_tbl.reach_freeze
 EGRESS  := gsf_egr_sched.init_space gsf_egr_sched.init_counts gsf_egr_sched.init_turns \
-           gsf_egr_sched.reserved_fit \
+           gsf_egr_sched.init_start gsf_egr_sched.reserved_fit \
            gsf_egr_sched.unreserved_fit gsf_egr_sched.unreserved_whole \
            gsf_egr_sched.no_floor gsf_egr_sched.ghost gsf_egr_sched.flows \
            gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant gsf_egr_sched.reach_lost \

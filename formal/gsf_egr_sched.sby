@@ -7,6 +7,7 @@
 init_space       reset
 init_counts      reset
 init_turns       reset
+init_start       reset_short
 reserved_fit     start
 unreserved_fit   start
 unreserved_whole start
@@ -25,6 +26,7 @@ reach_regrant    reach
 [options]
 mode bmc
 reset: depth 19
+reset_short: depth 12
 start: depth 4
 start_short: depth 3
 reach: depth 20
@@ -39,6 +41,7 @@ abc bmc3
 init_space: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=14 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 init_counts: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=15 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 init_turns: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=16 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
+init_start: read_slang -DFORMAL -DSYNTHESIS -DFV_INIT -DFV_REQUESTS -DFV_PROP=17 -I. --top gsf_egr_sched_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 reserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=0 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 unreserved_fit: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=1 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv
 unreserved_whole: read_slang -DFORMAL -DSYNTHESIS -DFV_START -DFV_PROP=2 -I. --top gsf_egr_sched_fv gsf_egr_sched_fv_ram.sv gsf_ram_2p.v gsf_fifo.v gsf_esched_evq.v gsf_esched_pick.v gsf_esched_update.v gsf_esched_status.v gsf_egr_sched.v gsf_egr_sched_fv.sv

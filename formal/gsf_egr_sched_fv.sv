@@ -1028,14 +1028,14 @@ module gsf_egr_sched_fv #(
 
   // Index 13 takes every property that reads no sum over flows and index 14
   // those that do. Indices 15 and 16 split the first group for the proof
-  // from reset, the turns going with the start relations.
+  // from reset, and index 17 checks the start relations in quiet steps.
   wire props_counts = prop_order && prop_span && prop_agree && prop_grant_demand &&
                       prop_reserve_whole && prop_no_overflow;
   wire props_turns = prop_grant_turn && prop_reserve_turn;
   wire props_flows = props_counts && props_turns;
   wire props_space = prop_reserved_fit && prop_unreserved_fit && prop_unreserved_whole &&
                      prop_no_floor && prop_ghost;
-  wire [16:0] props_all = {props_turns && (!quiet || start_state), props_counts, props_space,
+  wire [17:0] props_all = {!quiet || start_state, props_turns, props_counts, props_space,
                            props_flows, props_vec};
 
   always @(*) begin

@@ -491,8 +491,9 @@ the change of one flow's term in the cycle, and ``prop_ghost`` checks them
 against the sums. From a constrained start a sum over eight free counts kept
 the solver in step 1 for minutes.
 
-The three tasks from reset (``init_space``, ``init_counts`` and
-``init_turns``) assert every property between them. The other tasks start
+The tasks from reset (``init_space``, ``init_counts``, ``init_turns`` and
+``init_start``) assert every property and the start relations between
+them. The other tasks start
 from a constrained state (``FV_START``), in which no reset is
 applied and the grant RAM core is ``formal/gsf_egr_sched_fv_ram.sv``, whose
 words start equal to the harness copy. The first step is a quiet state: no
@@ -529,7 +530,7 @@ Properties       ``prop_order``, ``prop_span`` and ``prop_agree`` hold
 ================ ============================================================
 
 The Verilator run of the harness asserts ``start_reached``, that every
-quiet cycle meets these relations, and ``init_turns`` asserts the same in
+quiet cycle meets these relations, and ``init_start`` asserts the same in
 every step from reset to its depth, which includes the state that
 initialization leaves (step 9). These checks support, but do not prove, that
 every quiet state the design reaches meets the relations. The converse is
@@ -624,8 +625,9 @@ limit, and the CI task stays at depth 22.
 The egress scheduler tasks gave the results in this table. They were run
 with ``nice -n 10 sby -f gsf_egr_sched.sby <task>`` in ``formal/``, two at a
 time on the shared machine, on commit 5a4785a, except ``ghost`` on commit
-2fda950 and ``init_counts`` and ``init_turns`` on commit c41836a. The
-harness is the same for each task on these commits. The wall time includes
+2fda950, ``init_counts`` on commit c41836a, and ``init_turns`` and
+``init_start`` on commit d76cbab. The harness is the same for each task on
+these commits. The wall time includes
 up to a minute of Yosys elaboration.
 
 ==================== =============================== ====== ====== ===== ====== =========
@@ -633,7 +635,8 @@ Task                 Properties                      Start  Engine Depth Result 
 ==================== =============================== ====== ====== ===== ====== =========
 ``init_space``       the five that read sums         reset  bmc3   19    pass   356 s
 ``init_counts``      six that read counts            reset  bmc3   19    pass   256 s
-``init_turns``       the two turns, start relations  reset  bmc3   19    R_IT   T_IT
+``init_turns``       the two turns                   reset  bmc3   19    pass   25 s
+``init_start``       the start relations             reset  bmc3   12    pass   41 s
 ``reserved_fit``     ``prop_reserved_fit``           start  bmc3   4     pass   188 s
 ``unreserved_fit``   ``prop_unreserved_fit``         start  bmc3   4     pass   133 s
 ``unreserved_whole`` ``prop_unreserved_whole``       start  bmc3   4     pass   37 s
@@ -642,8 +645,8 @@ Task                 Properties                      Start  Engine Depth Result 
 ``flows``            the other eight                 start  bmc3   4     pass   104 s
 ==================== =============================== ====== ====== ===== ====== =========
 
-The three tasks from reset keep the depth and the traffic of the earlier
-proof (``FV_REQUESTS``). The environment sends request entries only, and
+The tasks from reset keep the depth and the traffic of the earlier proof
+(``FV_REQUESTS``), except ``init_start``, which is new. The environment sends request entries only, and
 depth 19 covers initialization (``init_done`` rises at step 9) and ten steps
 of requests and reservations. The earlier reach runs placed the first
 reservation wait at step 17 and the first grant entry at step 22, so these
@@ -651,8 +654,11 @@ tasks check the wait and no grant entry. In runs with the whole environment
 of section 3.2 (the harness of commit 5a4785a without ``FV_REQUESTS``), step
 17 was still open after two minutes. In a run of the eight properties that
 read no sum together with the start relations, on commit 5a4785a, step 18
-was still open after 11 minutes, so they are split in two. ``init_turns``
-also asserts the start relations in every quiet step.
+was still open after 11 minutes, and with the two turns and the start
+relations, on commit c41836a, after 5 minutes, so they are split in three.
+``init_start`` asserts the start relations in every quiet step to depth 12,
+which includes the state that initialization leaves (step 9). A run of it to
+depth 19 on commit d76cbab had step 18 still open after four minutes.
 
 The tasks from the constrained start reach the events in this table, which
 gives the first step of each reach goal.

@@ -18,9 +18,10 @@ export TMPDIR := /tmp
 RESEQ   := gsf_reseq.expiry gsf_reseq.arrival gsf_reseq.order \
            gsf_reseq.reach_lost gsf_reseq.reach_behind gsf_reseq.reach_wrap \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
-CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
-           gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
-           gsf_credit_tbl.reach_freeze
+CREDIT  := gsf_credit_tbl.balance_sign gsf_credit_tbl.send_balance gsf_credit_tbl.send_none \
+           gsf_credit_tbl.more gsf_credit_tbl.bal_set gsf_credit_tbl.answered \
+           gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send gsf_credit_tbl.reach_empty \
+           gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant gsf_credit_tbl.reach_freeze
 EGRESS  := gsf_egr_sched.init_space gsf_egr_sched.init_counts gsf_egr_sched.init_turns \
            gsf_egr_sched.init_start gsf_egr_sched.reserved_fit \
            gsf_egr_sched.unreserved_fit gsf_egr_sched.unreserved_whole \

@@ -4,7 +4,12 @@
 # ============================================================================
 
 [tasks]
-bmc           proof
+balance_sign  proof
+send_balance  proof
+send_none     proof
+more          proof
+bal_set       proof
+answered      proof
 reach_bal     reach
 reach_send    reach
 reach_empty   reach
@@ -15,7 +20,7 @@ reach_aging   reach
 
 [options]
 proof: mode bmc
-proof: depth 22
+proof: depth 23
 reach: mode bmc
 reach: depth 40
 reach: expect fail
@@ -26,7 +31,12 @@ timeout 1500
 abc bmc3
 
 [script]
-bmc: read_slang -DFORMAL -DSYNTHESIS -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+balance_sign: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=0 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+send_balance: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=1 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+send_none: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=2 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+more: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=3 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+bal_set: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=4 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
+answered: read_slang -DFORMAL -DSYNTHESIS -DFV_PROP=5 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_bal: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=0 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_send: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=1 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv
 reach_empty: read_slang -DFORMAL -DSYNTHESIS -DFV_REACH=2 -I. --top gsf_credit_tbl_fv gsf_ram_2p_core_fv.sv gsf_ram_2p.v gsf_ram_mirror_2p.v gsf_fifo.v gsf_credit_io.v gsf_credit_src.v gsf_credit_upd.v gsf_credit_tbl.v gsf_credit_tbl_fv.sv

@@ -450,6 +450,18 @@ module gsf_credit_tbl_fv #(
   // The assertions are not clocked. A clocked assertion is checked one step
   // late, where the assumption above already covers its step and hides
   // every failure.
+`ifdef FV_PROP
+  // One property per task
+  wire [5:0] props_vec = {
+    prop_answered, prop_bal_set, prop_more, prop_send_none, prop_send_balance, prop_balance_sign
+  };
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (props_vec[`FV_PROP]);
+    end
+  end
+`else
   always @(*) begin
     if (rst_n) begin
       assert (prop_balance_sign);
@@ -460,6 +472,7 @@ module gsf_credit_tbl_fv #(
       assert (prop_answered);
     end
   end
+`endif
 
 `endif
 

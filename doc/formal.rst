@@ -548,13 +548,26 @@ minutes, because the solver takes the sums together with everything else.
 3.3 Results
 -----------
 
-The credit table task gave the result in this table.
+Each credit table property runs as a task of its own. The tasks gave the
+results in this table, run on commit 8924285 with ``nice -n 10 sby -f
+gsf_credit_tbl.sby <task>`` in ``formal/``, two at a time on the shared
+machine.
 
-====================== ====== ===== ====== =========
-Task                   Engine Depth Result Wall time
-====================== ====== ===== ====== =========
-``gsf_credit_tbl.bmc`` bmc3   22    pass   316 s
-====================== ====== ===== ====== =========
+================ ========================= ====== ===== ====== =========
+Task             Property                  Engine Depth Result Wall time
+================ ========================= ====== ===== ====== =========
+``balance_sign`` ``prop_balance_sign``     bmc3   23    pass   215 s
+``send_balance`` ``prop_send_balance``     bmc3   23    pass   25 s
+``send_none``    ``prop_send_none``        bmc3   23    pass   46 s
+``more``         ``prop_more``             bmc3   23    pass   31 s
+``bal_set``      ``prop_bal_set``          bmc3   23    pass   6 s
+``answered``     ``prop_answered``         bmc3   23    pass   6 s
+================ ========================= ====== ===== ====== =========
+
+They replace ``gsf_credit_tbl.bmc``, which asserted the six together to depth
+22 in 316 s. In these tasks steps 0 to 22 took 210 s of solver time
+at most (``balance_sign``), against 364 s for step 22 alone with all six
+together (below).
 
 The credit table reach runs gave the first step of each goal in this table.
 The ``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured
@@ -573,8 +586,8 @@ Task                            Goal                               Step Wall tim
 ``gsf_credit_tbl.reach_aging``  First aging pass written           --   stopped
 =============================== ================================== ==== =========
 
-``gsf_credit_tbl.bmc`` passes to depth 22 with the scheduler's registered
-pick rule of section 3.1. With the earlier rule, in which a pick saw the
+The credit table proof passes with the scheduler's registered pick rule of
+section 3.1. With the earlier rule, in which a pick saw the
 balance bitmap and frozen destinations of its own cycle and a VOQ could be
 picked again after two cycles, the same task failed ``prop_balance_sign``,
 ``prop_send_balance`` and ``prop_more`` at step 21, the first step at
@@ -596,21 +609,22 @@ The pick found a cell (``cdq_real``, no flush of the VOQ after it), so the
 dequeue added one to a used count that the write of step 19 had already
 raised to the granted count. The source of the write at step 19 was not
 traced, so whether a deeper sequence under the registered rule leads to the
-same state is open beyond depth 22. The earlier unbounded pass of this
+same state is open beyond depth 23. The earlier unbounded pass of this
 harness did not check the property (section 1), and an ``abc pdr`` run was
 stopped undecided after 940 s, so the task is bounded. The reach runs of
 this table were made with the registered pick rule, which moves the first
 cell sent from step 21 to step 22.
 
-Depth 22 covers steps 0 to 21. The credit table proof therefore takes in the
+Depth 23 covers steps 0 to 22. The credit table proof therefore takes in the
 first return entry (step 14), the first grant taken into a count word (step
-16), the first ``bal`` (step 18) and the first FREEZE (step 19). It ends
-before the first cell sent against balance (step 22), so in CI the send rules
-(``prop_send_balance``, ``prop_more`` on a sent cell) are checked in Verilator
-only. The error-free RAM core never flags an uncorrectable read, so the
-rebuilt count word of the Interface Specification, section 11.1, and the
-resync request it sends are not in the traffic either. ``reach_aging`` had cleared steps 0 to 20 without an aging pass when it
-was stopped after 1,021 s, and it is not in the CI list. An aging pass needs a
+16), the first ``bal`` (step 18), the first FREEZE (step 19) and the first
+cell sent against balance, including one that leaves no balance (step 22),
+so the send rules (``prop_send_balance``, ``prop_more`` on a sent cell) are
+proved for the first cell sent. The error-free RAM core never flags an
+uncorrectable read, so the rebuilt count word of the Interface
+Specification, section 11.1, and the resync request it sends are not in the
+traffic. ``reach_aging`` had cleared steps 0 to 20 without an aging pass
+when it was stopped after 1,021 s, and it is not in the CI list. An aging pass needs a
 grant, then the cells it covers sent or flushed, then the age time and a scan
 visit, so aging lies beyond the proof as well. DONE and the resync state
 entries are offered by the environment but no reach run measures them. A run
@@ -620,7 +634,7 @@ through the first cell sent, and was stopped in step 23. Steps 0 to 20 took
 125 s of solver time, step 21 took 168 s and step 22 took 364 s, 684 s of wall
 time in all. The ``.ci/run`` of commit 494b707 took 567 s for depth 22, so
 depth 23 would take about twice that under CI load, past half of the 1,500 s
-limit, and the CI task stays at depth 22.
+limit, so the combined task stayed at depth 22 until it was split.
 
 The egress scheduler tasks gave the results in this table. They were run
 with ``nice -n 10 sby -f gsf_egr_sched.sby <task>`` in ``formal/``, two at a
@@ -917,9 +931,10 @@ Both runs came before the resequencer's issue turn change and the assumption
 that requests are held until taken, which moved the resequencer's reach goals
 one step later. The VOQ tasks are left out of this table, because they now run
 at 16 data slots, and their times are those of section 4.3. The egress
-scheduler tasks are left out as well, because they were replaced. Their
-stand-alone times are those of section 3.3, and they have not been run under
-``-j8`` or in a ``.ci/run``. The last column
+scheduler tasks and ``gsf_credit_tbl.bmc`` are left out as well, because
+they were replaced. The stand-alone times of the tasks that replace them are
+those of section 3.3, and those tasks have not been run under ``-j8`` or in
+a ``.ci/run``. The last column
 comes from the ``.ci/run`` of commit 494b707 on a clean clone, beside the
 other CI parts, where ``make formal`` took 1,243 s of wall time and passed
 every task. The results are given in this table.
@@ -929,7 +944,6 @@ Task                            Stand-alone Under ``-j8`` ``.ci/run``
 =============================== =========== ============= ==============
 ``gsf_reseq.expiry``            322 s       614 s         563 s
 ``gsf_reseq.arrival``           403 s       606 s         446 s
-``gsf_credit_tbl.bmc``          316 s       474 s         567 s
 ``gsf_reseq.order``             215 s       433 s         415 s
 ``gsf_reseq.reach_lost``        124 s       319 s         595 s
 ``gsf_reseq.reach_ecc``         109 s       244 s         373 s
@@ -1108,9 +1122,9 @@ The proofs leave out the following:
 * a shaper bucket below 8 cells, in which a flow with more cells left than
   the bucket holds is never granted. The turn properties leave that setting
   out, and no test uses it
-* the credit table beyond step 21, and so every cell sent against
-  balance and every aging pass (section 3.3), any unbounded result for that
-  unit, and the count word rebuilt after an uncorrectable read
+* the credit table beyond step 22, and so every aging pass (section 3.3),
+  any unbounded result for that unit, and the count word rebuilt after an
+  uncorrectable read
 * in the credit table, the contents of requests and returns and the demand
   computed by the request cursor, because cursor answers are free, and the
   epochs of credit entries

@@ -432,14 +432,15 @@ to 0.
 
 FREEZE is sent for a peer with no flow in resync. From then on the source
 sends no cell, request or return for that peer and drops every grant entry
-to it. STATE entries follow, each with a free held flag and up to 255 cells
-of demand not used. DONE goes to a flow that has sent STATE once its window
-is empty, with the next epoch, and no STATE follows it. The drain of the
+of its flows. STATE entries follow, each with a free held flag and up to 255
+cells of demand not used. DONE goes to a flow whose source has sent STATE,
+once the flow's window is empty, with the next epoch, and no STATE follows
+it. The drain of the
 Interface Specification, section 7.8, is therefore complete when DONE is
 sent. When the DONE is applied the harness starts the flow's counts from
 zero, with the demand sent set to the demand that the last STATE reported as
-not used, and from then on the source takes only grant entries of the new
-epoch.
+not used (zero when it reported no state), and from then on the source takes
+only grant entries of the new epoch.
 
 The harness keeps per flow the grants taken, the demand sent, the cells
 arrived, lost, left and given up, and the return point as the scheduler

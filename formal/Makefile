@@ -22,11 +22,17 @@ RESEQ   := gsf_reseq.warm_order gsf_reseq.warm_arrival gsf_reseq.cross_order \
            gsf_reseq.reach_warm_lost gsf_reseq.reach_warm_behind gsf_reseq.reach_warm_wrap \
            gsf_reseq.reach_cross \
            gsf_reseq.reach_free gsf_reseq.reach_ecc
-CREDIT  := gsf_credit_tbl.bmc gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send \
-           gsf_credit_tbl.reach_empty gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant \
-           gsf_credit_tbl.reach_freeze
-EGRESS  := gsf_egr_sched.bmc gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant \
-           gsf_egr_sched.reach_lost gsf_egr_sched.reach_large gsf_esched_pick.pdr \
+CREDIT  := gsf_credit_tbl.balance_sign gsf_credit_tbl.send_balance gsf_credit_tbl.send_none \
+           gsf_credit_tbl.more gsf_credit_tbl.bal_set gsf_credit_tbl.answered \
+           gsf_credit_tbl.reach_bal gsf_credit_tbl.reach_send gsf_credit_tbl.reach_empty \
+           gsf_credit_tbl.reach_return gsf_credit_tbl.reach_grant gsf_credit_tbl.reach_freeze
+EGRESS  := gsf_egr_sched.init_space gsf_egr_sched.init_counts gsf_egr_sched.init_turns \
+           gsf_egr_sched.init_start gsf_egr_sched.reserved_fit \
+           gsf_egr_sched.unreserved_fit gsf_egr_sched.unreserved_whole \
+           gsf_egr_sched.no_floor gsf_egr_sched.ghost gsf_egr_sched.flows \
+           gsf_egr_sched.reach_wait gsf_egr_sched.reach_grant gsf_egr_sched.reach_lost \
+           gsf_egr_sched.reach_large gsf_egr_sched.reach_return gsf_egr_sched.reach_resync \
+           gsf_egr_sched.reach_refresh gsf_egr_sched.reach_regrant gsf_esched_pick.pdr \
            gsf_esched_pick.reach_skip
 REFINE  := gsf_ram_refine.timer gsf_ram_refine.flow gsf_ram_refine.window \
            gsf_ram_refine.ready gsf_ram_refine.end gsf_ram_refine.code

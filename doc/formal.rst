@@ -69,9 +69,11 @@ first found those events. The VOQ row was measured at 32 data slots, before
 the harness moved to 16 (section 4).
 
 An ``abc pdr`` run of the credit table harness was stopped undecided after
-940 s, and one of the egress scheduler harness after 15 minutes, so every
-unit has a bounded proof only. The picker of the egress scheduler is proved
-unbounded in a harness of its own (section 3.4).
+940 s, one of the egress scheduler harness after 15 minutes and one of the
+VOQ harness at frame 35 after 900 s, so the traffic proofs of every unit are
+bounded. Two parts are proved unbounded: the resequencer's window clear by
+k-induction (section 2.5) and the picker of the egress scheduler in a
+harness of its own (section 3.4).
 
 Each harness names its reach goals (``goal`` vector). A reach task asserts
 that one goal never occurs, with all properties and the RAM read check left

@@ -281,7 +281,7 @@ goals and cover points listed there as known misses.
 | Mutants | M04 changes the reset value of `s3_cur_tok_reg` in the credit table, which is written in the first cycle after reset while the table initializes and takes no operation. No test can see it, and eqy can't match the register, so it is the one waived row. M32 (the credit table's cover step, `next_ok` set instead of cleared) is killed by the four-node test `top_demand_cap` and by no credit table unit test, so the unit tests do not check the request cursor's packet alignment. M08 left the table because its line in the peer controller's batcher is gone, so the table has 30 rows. M03's equivalence proof was run again on the new fetch and passes. M23 (the strict class loop reading one bit past the class mask) is killed again, by the strict-level-0 case of `tx_sched_strict` |
 | Slot checker | The slot checker's two deliberate test bugs (`dv/planted/planted.tsv`, each run on its own with `scripts/run_planted.py`, both caught) are outside CI. It compares cells reserved and not accounted with the free data slots in every cycle, counting as cover only the slots that cells already hold in receivers or in the resequencer before their accounting event. It cannot tell directly that a cell dropped as `NO_SLOT` had a grant. It now tracks the shared data slot stage in order. After the free FIFO has been empty, a receiver's request can be refused for a cycle or two while a returned slot is loaded into the stage, which it allows and no test shows |
 | Double-bit errors at system level | The `top_ded_*` and `top_ras_ded_*` tests run on the four-node small build only. Of the mirrored words the free FIFO entries and the resequencer's ready queue and run ends are hit in both copies, the ready queue also under full load (`top_ded_reseq_ready_load`). The VOQ state, credit and egress output tests each have a form that flips two data bits (`top_ded_voq_threshold_data`, `top_ded_credit_data`, `top_ded_ebuf_output_data`). A corrupt credit count word now starts a resync of its relation, which `top_ded_credit_data` and `top_ded_credit_resync` check. A hit on the credit word's next flow sequence is used as read, and no test covers it |
-| Formal | The proofs are bounded. The VOQ lists are proved at 16 data slots (48 cells with the 32-slot control pool) to depth 61, 12 steps of traffic that include the first release, free FIFO return, flush and dequeue, with properties that a pushed slot is free and not already listed, that the free count equals the slots pushed and not popped, and that at idle the free count equals the free slots. Within that depth the free list never runs empty, which only the harness's Verilator run reaches (fill and drain at least ten times each). The egress scheduler proof ends at depth 19, before the first grant entry, with no returns, resync or aging in its traffic, and its reservation turn order rests on an unbounded proof of its picker. The credit table proof at depth 22 reaches the first return, grant, balance and freeze, but not the first cell sent or any aging pass. Its harness ties the count RAM's uncorrectable flag to 0, so the credit word recovery is in no proof. The resequencer proofs reach depth 17 (expiry 19), which ends before the release after a sequence wrap, the first loss expiry and every release behind a lost marker, so those are reached by reach runs only. A window clear task (`gsf_reseq.clear`, depth 132) proves that every window word is written with zero before `init_done` and that no bank is read before it, but it took 1,180 s of its 1,500 s limit once and is outside the CI list, and no proof runs traffic after a clear. No unbounded proof was found for any of the four units. Outside the CI list: `gsf_reseq.clear`, `gsf_voq_mgr.reach_empty`, `gsf_credit_tbl.reach_aging`, `gsf_reseq.reach_wrap_one` and `gsf_reseq.reach_lost_one`. The SECDED RAM cores are proved, unbounded, to refine the error-free cores of the resequencer proofs, but no error is injected into a written word, and the cores' read register option is not modelled. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. The egress reach goals are asserted in a clocked block, so each reported step is one after the event. In the `.ci/run` of commit aafbebe every task of the CI list passed, the longest being `gsf_voq_mgr.bmc` at 840 s, more than half of its 1,500 s limit |
+| Formal | The traffic proofs are bounded. The VOQ lists are proved at 16 data slots with a control pool of 4 set by the harness (the RTL keeps 32), from reset to depth 33 and from two fixed loads reached from reset in the same run, to depths 47 and 56. Within those depths the free list fills, runs empty and refills, a flushed slot returns to an empty list and a held flush completes, with properties that a pushed slot is free and not already listed, that the free count equals the slots pushed and not popped, and that at idle the free count equals the free slots. Depths past 33 from reset, and a refill to all 16 slots, are in no proof. The egress scheduler is proved from reset to depth 19 with requests only, and from a constrained start with returns, FREEZE, STATE and DONE in the traffic to depth 4 (3 for the running sums), which reaches the first grant entry, a return, the end of a resync and a refresh grant by step 3. The start state's relations are proved from reset only to depth 12 and are asserted in every quiet cycle of the harness's Verilator run, so they are not proved for every reachable state. The effect of a return or a resync on the space counts, which falls at steps 4 and 5, and grants of a new epoch (step 8) are checked in that Verilator run only. The proof ties `space_lost` to 0 and delivers each cell in the cycle it is sent, so the two-guard-slot bound is in no proof. The credit table proof at depth 23 reaches the first return, grant, balance, freeze and cell sent, but no aging pass, and its harness ties the count RAM's uncorrectable flag to 0. The resequencer is proved from reset to depths 18 (arrival and order) and 20 (expiry), and from states after the window clear and a fixed prelude that places a flow's sequence at 2045 or 2046 (warm and cross tasks, depth 16, flow 0 over one link), which reach the release after the sequence wrap, the first loss expiry and a release behind a lost marker. The window clear is proved unbounded by k-induction and is in the CI list. The SECDED RAM cores are proved, unbounded, to refine the error-free cores of the resequencer proofs, but no error is injected into a written word, and the cores' read register option is not modelled. The resequencer proofs assume that every request is held until taken, as the resequencer requires and its bound checker asserts. No unbounded proof was found for the traffic of any of the four units (`abc pdr` was stopped undecided on the credit table, egress scheduler and VOQ harnesses). Outside the CI list: `gsf_voq_mgr.reach_empty`, `gsf_credit_tbl.reach_aging`, `gsf_reseq.reach_wrap_one` and `gsf_reseq.reach_lost_one` |
 | Six-link buffer read deadline | The SymbiYosys proof of the ingress buffer arbiter's read deadline in dv/unit/ibuf_arb/formal passes with four links (`prove4`) on the new arbiter, and the six-link task (`prove6`) was stopped unfinished after 13 minutes. Neither runs in CI |
 | Model run time | The link-failure credit model run took 465 s at a load average near 30 and 140 s at 10 to 15, so it exceeds the five-minute limit on a loaded machine |
 | Credit table dequeue check | The bound checker asserts a balance on every dequeue. A flush now clears the VOQ's balance bit before it enters the credit table pipeline, FREEZE waits behind DONE, and the first aging pass keeps the balance, so no clear depends on the transmit scheduler's timing. The one case left is a dequeue that drains its own VOQ, which relies on the scheduler's spacing of four cycles between picks of one VOQ (asserted in its checker). After a flush the balance is zero only while the grants stay at or below the demand, which the egress scheduler ensures |

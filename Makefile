@@ -24,11 +24,11 @@ all: ci
 ci:
 	@$(MAKE) --no-print-directory -j $(words $(CI_PARTS)) --output-sync=target $(CI_PARTS:%=ci-%)
 
-# The tests hold the longest path, so the other parts run at nice 10 and
-# take the cores that the test runner leaves idle
+# The tests and the proofs run under time limits, so the other parts run at
+# nice 10 and take the cores that those two leave idle
 $(CI_PARTS:%=ci-%): ci-%:
 	@start=$$(date +%s); \
-	$(if $(filter test,$*),,nice -n 10) $(MAKE) --no-print-directory $*; \
+	$(if $(filter test formal,$*),,nice -n 10) $(MAKE) --no-print-directory $*; \
 	status=$$?; \
 	echo "ci: $* took $$(( $$(date +%s) - start )) s"; \
 	exit $$status

@@ -53,7 +53,8 @@ make ci        # lint, test, elab, mutants, coverage and formal
 ```
 
 `make ci` runs every part at once and prints the wall time of each. `make
-test` runs at normal priority and the other parts at nice 10, and
+test` and `make formal` run at normal priority and the other parts at nice
+10, and
 `coverage` starts when `test` has finished because it reads the coverage
 data that the test run leaves. `make test` verilates each testbench with
 line, branch and cover point coverage and then compiles it: the four-node

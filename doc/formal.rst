@@ -1107,82 +1107,99 @@ Outputs go to ``build/formal``, and every task appends its result and wall
 time to ``build/formal/times.txt``.
 
 Every task has a time limit of 1,500 s, and its wall time counts the Yosys
-elaboration, which takes one to three minutes of it. The wall times were
-measured twice on an 8-core machine shared with other builds, with a load
-average of about 17 before either run. The stand-alone times come from ``make
--C formal -k -j2`` over every task except those of section 2.4, two at a time,
-and ``make -C formal -j1`` over the six tasks of section 2.4 beside them. The
-loaded times come from ``make -C formal -k -j8 proofs``, which took 916 s of
-wall time for all 30 tasks, with a load average of 10 to 27 (19 on average).
-Both runs came before the resequencer's issue turn change and the assumption
-that requests are held until taken, which moved the resequencer's reach goals
-one step later. The VOQ tasks are left out of this table, because they now run
-at 16 data slots, and their times are those of section 4.3. The egress
-scheduler tasks and ``gsf_credit_tbl.bmc`` are left out as well, because
-they were replaced. The stand-alone times of the tasks that replace them are
-those of section 3.3, and those tasks have not been run under ``-j8`` or in
-a ``.ci/run``. The last column
-comes from the ``.ci/run`` of commit 494b707 on a clean clone, beside the
-other CI parts, where ``make formal`` took 1,243 s of wall time and passed
-every task. The results are given in this table.
+elaboration. The task times of this release were measured twice on an
+8-core machine. The first column comes from ``make formal`` on commit
+9fe11b6, which took about 15 minutes with one job per core while a few unit
+tests ran beside it. The second comes from the ``.ci/run`` of commit
+3f947dc on a clean clone, beside the tests, the mutants, lint and
+elaboration, at a load average of 18 to 25, where ``make formal`` took
+963 s and passed every task. ``make ci`` runs the proofs at the priority of
+the test runner and the other parts at nice 10. The results are given in
+this table, with the longest task in CI first.
 
-=============================== =========== ============= ==============
-Task                            Stand-alone Under ``-j8`` ``.ci/run``
-=============================== =========== ============= ==============
-``gsf_reseq.warm_order``        234 s       not run       not run
-``gsf_reseq.warm_arrival``      221 s       not run       not run
-``gsf_reseq.cross_order``       200 s       not run       not run
-``gsf_reseq.cross_arrival``     223 s       not run       not run
-``gsf_reseq.expiry``            68 s        not run       not run
-``gsf_reseq.arrival``           106 s       not run       not run
-``gsf_reseq.order``             84 s        not run       not run
-``gsf_reseq.reach_lost``        44 s        not run       not run
-``gsf_reseq.reach_ecc``         27 s        not run       not run
-``gsf_reseq.reach_wrap``        20 s        not run       not run
-``gsf_reseq.reach_behind``      24 s        not run       not run
-``gsf_reseq.reach_warm_wrap``   28 s        not run       not run
-``gsf_reseq.reach_warm_behind`` 28 s        not run       not run
-``gsf_reseq.reach_warm_lost``   29 s        not run       not run
-``gsf_reseq.reach_cross``       27 s        not run       not run
-``gsf_reseq.clear``             23 s        not run       not run
-``gsf_reseq.reach_free``        19 s        not run       not run
-``gsf_credit_tbl.reach_empty``  48 s        150 s         258 s
-``gsf_credit_tbl.reach_send``   60 s        127 s         222 s
-``gsf_ram_refine.flow``         76 s        101 s         115 s
-``gsf_credit_tbl.reach_bal``    55 s        57 s          143 s
-``gsf_credit_tbl.reach_return`` 23 s        51 s          83 s
-``gsf_ram_refine.timer``        22 s        33 s          50 s
-``gsf_ram_refine.window``       12 s        19 s          25 s
-``gsf_ram_refine.ready``        8 s         15 s          19 s
-``gsf_ram_refine.end``          10 s        11 s          14 s
-``gsf_ram_refine.code``         4 s         8 s           9 s
-``gsf_esched_pick.pdr``         4 s         5 s           7 s
-``gsf_esched_pick.reach_skip``  4 s         4 s           9 s
-=============================== =========== ============= ==============
+========================================= ============= ===========
+Task                                      ``-j8`` alone ``.ci/run``
+========================================= ============= ===========
+``gsf_egr_sched.init_space``              470 s         652 s
+``gsf_egr_sched.ghost``                   374 s         533 s
+``gsf_egr_sched.init_counts``             324 s         497 s
+``gsf_reseq.warm_order``                  292 s         429 s
+``gsf_egr_sched.reserved_fit``            261 s         384 s
+``gsf_reseq.cross_arrival``               262 s         360 s
+``gsf_reseq.warm_arrival``                250 s         352 s
+``gsf_reseq.cross_order``                 226 s         311 s
+``gsf_egr_sched.unreserved_fit``          228 s         289 s
+``gsf_credit_tbl.balance_sign``           128 s         244 s
+``gsf_voq_mgr.bmc``                       126 s         219 s
+``gsf_egr_sched.flows``                   176 s         218 s
+``gsf_reseq.arrival``                     122 s         188 s
+``gsf_reseq.order``                       120 s         175 s
+``gsf_reseq.expiry``                      75 s          103 s
+``gsf_credit_tbl.send_none``              41 s          101 s
+``gsf_egr_sched.unreserved_whole``        68 s          85 s
+``gsf_egr_sched.reach_regrant``           42 s          76 s
+``gsf_egr_sched.init_start``              46 s          75 s
+``gsf_reseq.reach_lost``                  45 s          74 s
+``gsf_credit_tbl.send_balance``           39 s          74 s
+``gsf_voq_mgr.bmc_load16``                47 s          72 s
+``gsf_egr_sched.no_floor``                63 s          71 s
+``gsf_egr_sched.reach_large``             49 s          70 s
+``gsf_egr_sched.reach_lost``              52 s          65 s
+``gsf_egr_sched.reach_wait``              56 s          60 s
+``gsf_egr_sched.reach_grant``             49 s          58 s
+``gsf_egr_sched.reach_resync``            43 s          58 s
+``gsf_egr_sched.reach_return``            45 s          56 s
+``gsf_reseq.reach_cross``                 42 s          53 s
+``gsf_egr_sched.reach_refresh``           40 s          50 s
+``gsf_reseq.reach_warm_wrap``             42 s          49 s
+``gsf_egr_sched.init_turns``              33 s          47 s
+``gsf_reseq.reach_warm_behind``           38 s          46 s
+``gsf_reseq.reach_ecc``                   38 s          46 s
+``gsf_reseq.reach_warm_lost``             33 s          44 s
+``gsf_credit_tbl.more``                   20 s          44 s
+``gsf_reseq.reach_behind``                27 s          40 s
+``gsf_credit_tbl.reach_send``             18 s          40 s
+``gsf_reseq.reach_wrap``                  26 s          38 s
+``gsf_voq_mgr.bmc_load12``                28 s          38 s
+``gsf_reseq.clear``                       39 s          37 s
+``gsf_credit_tbl.reach_empty``            16 s          32 s
+``gsf_reseq.reach_free``                  28 s          30 s
+``gsf_credit_tbl.reach_bal``              13 s          23 s
+``gsf_ram_refine.flow``                   12 s          21 s
+``gsf_voq_mgr.reach_push``                11 s          18 s
+``gsf_voq_mgr.reach_load12_empty``        11 s          17 s
+``gsf_credit_tbl.answered``               7 s           17 s
+``gsf_voq_mgr.reach_flush``               13 s          16 s
+``gsf_voq_mgr.reach_release``             11 s          16 s
+``gsf_credit_tbl.bal_set``                7 s           16 s
+``gsf_voq_mgr.reach_deq``                 11 s          15 s
+``gsf_voq_mgr.reach_load16_empty``        10 s          15 s
+``gsf_voq_mgr.reach_load16_refill``       10 s          15 s
+``gsf_voq_mgr.reach_load16_deq_remove``   10 s          15 s
+``gsf_voq_mgr.reach_load16_flush_return`` 9 s           14 s
+``gsf_voq_mgr.reach_load16_retake``       10 s          14 s
+``gsf_credit_tbl.reach_return``           6 s           14 s
+``gsf_credit_tbl.reach_freeze``           8 s           12 s
+``gsf_credit_tbl.reach_grant``            7 s           11 s
+``gsf_ram_refine.timer``                  3 s           4 s
+``gsf_ram_refine.window``                 2 s           3 s
+``gsf_ram_refine.ready``                  2 s           2 s
+``gsf_ram_refine.code``                   1 s           2 s
+``gsf_ram_refine.end``                    1 s           2 s
+``gsf_esched_pick.pdr``                   1 s           1 s
+``gsf_esched_pick.reach_skip``            0 s           1 s
+========================================= ============= ===========
 
-The resequencer rows come from the run of section 2.3 on commit b925cf6,
-after the depths of ``arrival``, ``order`` and ``expiry`` were raised and
-the warm tasks and the unbounded ``clear`` task were added. They have not
-been run under ``-j8`` or in ``.ci/run`` since. Their earlier times
-in those columns, at the lower depths and under more load, were 415 to 614 s
-for ``expiry``, ``arrival`` and ``order`` and 225 to 595 s for the reach
-runs.
-
-Four tasks took more than a third of their time limit under ``-j8``:
-``gsf_reseq.expiry``, ``gsf_reseq.arrival``, ``gsf_voq_mgr.bmc`` (then at 32
-data slots) and ``gsf_egr_sched.bmc``. CI runs the tasks with one job per core
-beside its other parts, where a task runs at about a third of its stand-alone
-speed (``gsf_reseq.ecc`` took 431 s alone and 1,418 s in the ``.ci/run`` of
-commit e94f002). These four tasks therefore have less than the intended margin
-of two to three times under CI load, and no depth or time limit was changed
-for them. In the ``.ci/run`` of commit 494b707 the longest task was
-``gsf_voq_mgr.bmc`` at 896 s, 60% of its limit, and in that of commit e2a4a11
-(same RTL and proofs) it took 1,025 s, 68% of its limit. ``abc bmc3`` with
+Every task stayed under half of its limit in that run, the longest being
+``gsf_egr_sched.init_space`` at 652 s. In the
+``.ci/run`` of commit a4fea53, the same proofs with the formal part at nice
+10 beside the mutants, six resequencer tasks took 755 to 891 s
+(``warm_order`` the longest), more than half of their limit, which is why
+the proofs now run at the test runner's priority. ``abc bmc3`` with
 CaDiCaL (``-c``) or Glucose (``-g``) was slower than its default solver on
-``gsf_voq_mgr.bmc``. An egress scheduler task that asserted only the five
-space properties took 288 s to the end of step 17, against 148 s for the whole
-task, so splitting was not adopted then. From the constrained start of
-section 3.2 it is the other way round, and the egress tasks are split there.
+the VOQ proof of an earlier release. From the constrained start of section
+3.2 the egress properties are far cheaper one at a time than together, so
+each runs as a task of its own.
 
 The RAM read check became unclocked with the refinement proofs, so that it
 also covers the last step of each bounded run. That costs time. Run side by

@@ -2072,14 +2072,10 @@ the RAMs of one unit.
 7.2 Results
 -----------
 
-The figures of this section come from the coverage data of the
-``.ci/run`` of commit 494b707, in which every test ran with coverage.
-That run's ``make coverage`` stopped at once because
-``top_ded_reseq_run_end`` (a listed failing test, stopped by the order
-checker) left no data, so ``scripts/coverage.py``, changed to name and
-leave out such a test, was run on its data. The totals are given in this
-table, and the lines and branches of every RTL file are written to
-``build/coverage/report.txt``.
+The figures of this section come from ``make coverage`` in the
+``.ci/run`` of commit 3f947dc, in which every test ran with coverage. The
+totals are given in this table, and the lines and branches of every RTL
+file are written to ``build/coverage/report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -2090,13 +2086,13 @@ table, and the lines and branches of every RTL file are written to
      - Lines
      - Branches
    * - Small
-     - 167
-     - 2,087 of 2,091 (99.8%)
-     - 1,671 of 1,696 (98.5%)
+     - 187
+     - 2,300 of 2,305 (99.8%)
+     - 1,917 of 1,944 (98.6%)
    * - Large
      - 35
-     - 2,069 of 2,091 (98.9%)
-     - 1,631 of 1,696 (96.2%)
+     - 2,280 of 2,305 (98.9%)
+     - 1,869 of 1,944 (96.1%)
 
 No excluded line was reached by a test.
 

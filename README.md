@@ -188,15 +188,11 @@ These work in the RTL and are covered by the tests named in the test plan
 ## Measured results
 
 Each figure names the make target and the test or report that measured it.
-The requirement's target is given beside it. The simulation figures come
-from `make test` in the `.ci/run` of commit aafbebe on a clean clone with
-an empty HOME (237 tests: 233 passing, three listed as known issues, and
-`top_ded_credit_resync`, which passed and has since left the list). Its
-RTL and testbench are those of this release. That run's coverage step
-failed because a line excluded from coverage was reached (Known issues,
-Coverage exclusion), and the coverage figures are those of
-`scripts/coverage.py` run again on the same run's data with that exclusion
-taken out, as in the release.
+The requirement's target is given beside it. The simulation and coverage
+figures come from `make test` and `make coverage` in the `.ci/run` of
+commit 3f947dc on a clean clone with an empty HOME (239 tests: 236 passing
+and three listed as known issues). Its RTL and testbench are those of this
+release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
@@ -206,9 +202,9 @@ taken out, as in the release.
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
 | Isolation, traffic to the other egresses | at least 95% of offered | 99.758% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,270 of 2,275), 98.5% of branches (1,880 of 1,908) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.8% of lines (2,248 of 2,275), 96.0% of branches (1,832 of 1,908) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,320 s for `.ci/run` of commit aafbebe (mutants 1,306 s, formal 1,133 s, test 1,049 s, lint 394 s, elab 345 s, side by side, and coverage 13 s after the test) | `.ci/run` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,300 of 2,305), 98.6% of branches (1,917 of 1,944) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,280 of 2,305), 96.1% of branches (1,869 of 1,944) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,310 s for `.ci/run` of commit 3f947dc (mutants 1,310 s, test 1,147 s, formal 963 s, lint 392 s, elab 316 s, side by side, and coverage 4 s after the test) | `.ci/run` |
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -289,4 +285,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit aafbebe took about 1,320 s on 8 cores, within the half-hour aim, on a machine with nothing else running. Its longest formal task was `gsf_voq_mgr.bmc` at 840 s, more than half of its 1,500 s limit, followed by `gsf_egr_sched.bmc` (670 s), `gsf_egr_sched.reach_lost` (664 s) and `gsf_credit_tbl.bmc` (580 s). A run of the previous release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof (1,500 s), so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit 3f947dc took about 1,310 s on 8 cores, within the half-hour aim, on a machine with nothing else running. Every formal task took under half of its 1,500 s limit, the longest being `gsf_egr_sched.init_space` at 652 s, followed by `gsf_egr_sched.ghost` (533 s) and `gsf_egr_sched.init_counts` (497 s). The proofs run at the test runner's priority: in the run of commit a4fea53, with the proofs at nice 10 beside the mutants, six resequencer tasks took 755 to 891 s. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |

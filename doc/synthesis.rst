@@ -856,6 +856,122 @@ because reassembly's read request now leaves flops. The register file's
 path starts at the ``rst_n`` port, which the register file takes without a
 flop, and runs through the counter RAM's initialization select.
 
+4.7 Small build on commit 9c04d36, placed
+-----------------------------------------
+
+``make synth BUILD=small`` ran to its end on commit 9c04d36, the RTL of
+this release, with ``FLOW_CORES=4``. It counted 23,979 flop bits, 334,545
+cells after synthesis and 224,004 after placement, with 3,327,430 um2 of
+standard cells and 86 SRAM macros. The placement-stage figures are given
+in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Check
+     - Worst slack (ns)
+     - Total (ns)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -11.666
+     - -15,913.444
+     - 4,665
+   * - Hold, slow corner
+     - -0.284
+     - -9.200
+     - 72
+   * - Setup, fast corner
+     - 2.669
+     - 0.000
+     - 0
+   * - Hold, fast corner
+     - -0.162
+     - -7.430
+     - 114
+
+The peer controller's entry path is gone from the failing paths, and its
+worst path fell from -13.236 ns (57 levels) to -7.030 ns (42 levels, from
+its receiver into the owner's epoch registers). Spray's worst path fell
+from -1.627 ns to -0.884 ns and the transmitter's from -2.353 ns to
+-0.956 ns. The credit table's worst path now runs from its cursor RAM's
+read data, and its S2 path no longer leads. Other units moved between the
+two runs with no change to their logic (reassembly from -2.385 ns to
+-10.972 ns, the ingress buffer from -2.613 ns to -6.438 ns), so the
+placement-stage figures of a unit vary by several nanoseconds from one
+placement to the next. The worst path into each failing unit is given in
+the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 10 50
+
+   * - Unit
+     - Slack (ns)
+     - Failing
+     - Levels
+     - Worst setup path, slow corner
+   * - ``u_reseq``
+     - -11.666
+     - 534
+     - 43
+     - ``u_timer.now_reg`` to the flow state RAM's data input
+   * - ``u_reasm``
+     - -10.972
+     - 146
+     - 26
+     - Egress link RAM read data to ``u_port.out_rd_slot``
+   * - ``u_regs``
+     - -8.475
+     - 817
+     - 41
+     - ``s_apb_paddr`` to the counter RAM's write-back register
+   * - ``u_peer_ctl``
+     - -7.030
+     - 942
+     - 42
+     - ``u_rx.buf_rd_half`` to ``u_owner.own_epoch_reg``
+   * - ``u_seg``
+     - -7.005
+     - 867
+     - 44
+     - ``in_pkt_reg`` to ``u_write.spare_data_reg``
+   * - ``u_ibuf_arb``
+     - -6.438
+     - 326
+     - 16
+     - Macro read data of bank 0 to the core's write-back flag
+   * - ``u_credit_tbl``
+     - -5.278
+     - 264
+     - 24
+     - Cursor RAM read data to its write-back register
+   * - ``u_voq_mgr``
+     - -4.815
+     - 367
+     - 32
+     - Head RAM read data to the next-pointer RAM
+   * - ``u_ebuf_arb``
+     - -2.122
+     - 253
+     - 26
+     - Macro read data of bank 0 to the core's write-back flag
+   * - ``u_egr_sched``
+     - -1.008
+     - 107
+     - 36
+     - ``last_valid_reg`` to the grant RAM's write-back register
+   * - ``u_link_tx``
+     - -0.956
+     - 10
+     - 42
+     - ``u_link_rx.in_data_reg`` to ``start_wait``
+   * - ``u_spray``
+     - -0.884
+     - 32
+     - 36
+     - ``ctrl_skid_valid_reg`` to ``m_tx_desc``
+
 5 Where the cells go
 
 

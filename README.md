@@ -197,7 +197,7 @@ release.
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
 | Flop bits, small build | at most 24,000 | 23,979 (commit 8af072c, the RTL of this release) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -13.236 ns after placement and `repair_design` on commit a002a49, the previous release's RTL; this release's RTL was not placed as a whole | `make synth BUILD=small` |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -11.666 ns after placement and `repair_design` on commit 9c04d36, the RTL of this release (4,665 failing endpoints) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.911 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
@@ -259,7 +259,7 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | The whole small build of commit a002a49 (the previous release's RTL), placed and timed after `repair_design` by `make synth BUILD=small`, has -13.236 ns of setup slack at the slow corner (4,417 failing endpoints, down from 7,915 on commit fffe10a) and +3.470 ns at the fast corner, and -0.360 ns and -0.163 ns of hold before clock tree synthesis. Section 4.6 of the synthesis document gives the worst path into each unit. This release changes three of them: the peer controller writes its entry RAM from registers, so no path into that RAM passes 13 levels in the unit alone (it was the worst path, 57 levels in the whole build), spray chooses its link from a pairwise order of flops and the transmitter's `s_desc_ready` leaves a flop, and the credit table's S2 logic is shortened from 37 to 24 levels. Not changed: the VOQ manager's head RAM read data into the next-pointer read address (-5.883 ns), the register file's `rst_n` into its counter RAM (-5.864 ns), the segmenter's `in_pkt_reg` to `fin_mask_reg` (-5.601 ns), the egress buffer's macro read data into its read register (-5.558 ns), the resequencer's `now_reg` into its flow state RAM (-4.966 ns), and smaller misses in the ingress buffer, reassembly, the transmitter and the egress scheduler. This release's RTL was not placed as a whole, so it has no whole-design timing. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, the peer controller's `cpool_pop` through 9 levels, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
+| Timing not met | The whole small build of this release (commit 9c04d36), placed and timed after `repair_design` by `make synth BUILD=small`, has -11.666 ns of setup slack at the slow corner (4,665 failing endpoints) and +2.669 ns at the fast corner, and -0.284 ns and -0.162 ns of hold before clock tree synthesis. On commit a002a49, the previous release, it had -13.236 ns (4,417 failing endpoints). Sections 4.6 and 4.7 of the synthesis document give the worst path into each unit. The peer controller now writes its entry RAM from registers, so that path, the worst of the previous release at 57 levels, no longer fails, and the peer controller's worst path is -7.030 ns. Spray chooses its link from a pairwise order of flops and the transmitter's `s_desc_ready` leaves a flop (-0.884 ns and -0.956 ns left), and the credit table's S2 logic is shortened from 37 to 24 levels. Not changed and failing: the resequencer's `now_reg` into its flow state RAM (-11.666 ns, 43 levels), reassembly's link RAM read data into `out_rd_slot` (-10.972 ns), the register file's APB address into its counter RAM (-8.475 ns), the segmenter's `in_pkt_reg` to `spare_data_reg` (-7.005 ns), the buffer arbiters' macro read data into their write-back flags, the credit table's cursor RAM read data into its write-back register, the VOQ manager's head RAM read data into its next-pointer RAM and the egress scheduler's grant RAM write-back. Units with no change to their logic moved by up to 8.6 ns between the two placements, so a unit's placement-stage figure is not stable to a few nanoseconds. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, the peer controller's `cpool_pop` through 9 levels, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
 | Layout | No unit finished `make pnr` on this release's RTL. The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of commit a002a49 from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 150 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. That netlist holds the registered boundaries, the shaper change, the resequencer's repair, the buffer RAMs' read registers and the reset copies. The changes of this release (the peer controller's entry write, spray's choice, the credit table's S2 logic, the resequencer's window check and the file splits) were not simulated at gate level |

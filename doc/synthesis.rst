@@ -3429,8 +3429,9 @@ section 4.6 (332,673 cells, 23,943 flop bits and 86 SRAM macros), passed
 both runs: the reset check with 150 valid flops and 10 port bits known for
 3,014 cycles, and the looped one-packet test. It holds the registered
 boundaries, the shaper change, the read registers of the buffer RAMs and
-the reset copies. The RTL changed after commit a002a49 was not simulated
-at gate level.
+the reset copies. The netlist of this release (commit 9c04d36, section
+4.7, 334,545 cells and 23,979 flop bits) passed both runs as well, the
+reset check with 151 valid flops and 10 port bits known for 3,014 cycles.
 
 8 Limits
 

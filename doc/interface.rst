@@ -584,8 +584,9 @@ with three fields reused as given in this table.
      - Resync or mask message (section 4.4)
    * - 34:29
      - Plane mask
-     - Sender's reachable planes (``STATUS.LOCAL_MASK``). Bits 39:35 are
-       zero.
+     - Sender's reachable planes (``STATUS.LOCAL_MASK``), taken when the
+       cell is built, so a cell built while no link is up carries zero.
+       Bits 39:35 are zero.
    * - 41:40
      - Position
      - Both bits set
@@ -702,7 +703,7 @@ cyclic order done, state, freeze, resync request, mask. After a cell with an
 opcode, the next turn for that peer goes to the first waiting opcode that
 follows it in this order, wrapping from mask to done. An opcode that is due
 again before the others have had their turn, such as a freeze repeated every
-``RESYNC_TIMER`` cycles, therefore waits for them.
+``RESYNC_TIMER`` + 1 cycles, therefore waits for them.
 
 Done and state entries count only in a cell of their own opcode. A state
 entry is held back until the state opcode has the turn for its peer and
@@ -774,8 +775,9 @@ covers every class of the relation. A received control cell is discarded whole a
 ``CTRL_DROP`` when its source is not below NODES or not present, when its
 destination is not the own ``NODE_ID``, when its opcode is reserved, when its
 entry count exceeds 13, or when reading it from the egress buffer reports an
-uncorrectable error. Every control cell received with a good CRC-16 is counted
-as ``CTRL_RX``, and every one handed to a link as ``CTRL_TX``.
+uncorrectable error. Every control cell accepted by its link receiver
+(section 5.3) is counted as ``CTRL_RX``, and every one handed to a link as
+``CTRL_TX``.
 
 Each link receiver hands its control cells to a queue of its own, and the
 peer controller takes cells from the queues round-robin. A control cell that
@@ -785,7 +787,7 @@ the receiver, because a data cell behind it would then find no room and be
 dropped. Nothing is lost for good, because every control cell content is
 repaired when a cell is lost. Counts are cumulative and refreshed (sections
 4.3 and 7.6), and freeze, state and mask cells are repeated every
-``RESYNC_TIMER`` cycles until answered (section 7.8).
+``RESYNC_TIMER`` + 1 cycles until answered (section 7.8).
 
 No queue depth can absorb the worst case, since every link can deliver a
 control cell in every 16 cycles while the peer controller reads a cell in
@@ -884,11 +886,11 @@ The receiver claims an egress slot at word 0 of a cell, from the data pool
 for a data cell and from the control pool for a control cell, and holds it
 by word 2. A cell that finds no slot in its pool, and would have been
 accepted, is dropped but counted in E as if accepted, so the link does not
-stall. It is counted as
-``NO_SLOT`` and raises the ``NO_SLOT`` interrupt. A cell whose buffer write
-misses the ten-cycle deadline is handled in the same way and also counts
-``WRITE_LATE``. A cell is handed to the resequencer or the peer controller
-only after both of its halves are written.
+stall. It is not counted as ``CELL_RX``, but as ``NO_SLOT``, and it raises
+the ``NO_SLOT`` interrupt. A cell whose buffer write misses the ten-cycle
+deadline is handled in the same way and also counts ``WRITE_LATE``. A cell
+is handed to the resequencer or the peer controller only after both of its
+halves are written.
 
 Data slots are taken from a stage of LINKS free slots that the egress fills
 from its free FIFO and that all receivers of the node share. A receiver
@@ -1028,7 +1030,7 @@ then trains.
 Clearing the enable bit of an up link removes it without loss. The link
 leaves the spray choice at once and its plane leaves the local mask. The
 new mask is sent to every present peer with the mask opcode, every
-``RESYNC_TIMER`` cycles until each has acknowledged it, and peers stop
+``RESYNC_TIMER`` + 1 cycles until each has acknowledged it, and peers stop
 spraying toward this node on that plane. The link keeps receiving, so cells
 already in the fabric on that plane still arrive, and it keeps replaying
 until its own cells are acknowledged. It is disabled once its replay list has
@@ -1075,13 +1077,14 @@ several occur in one cycle the lowest code is recorded.
        or draining
 
 On failure the link enters down and raises its ``LINK_DOWN`` interrupt. Its
-transmitter stops at once, so a cell in progress is cut. Its waiting
-descriptor, if any, is sprayed again on another link. Every cell on its
-replay list is freed, and each data cell among them is counted as
-``CELL_LOST``. Its receiver drops any partial cell. Its plane leaves the
-local mask, and the node starts a resync with every present peer in both
-directions (section 7.8). Every entry to down does so, lane loss in
-training included.
+transmitter stops at once. Its waiting descriptor, if any, is sprayed again
+on another link. Every cell on its replay list is freed, and each data cell
+among them is counted as ``CELL_LOST``. A cell in progress, one whose buffer
+reads have started whether or not a word of it has been sent, is cut, freed
+with the replay list and counted as ``CELL_LOST`` when it is a data cell.
+Its receiver drops any partial cell. Its plane leaves the local mask, and
+the node starts a resync with every present peer in both directions
+(section 7.8). Every entry to down does so, lane loss in training included.
 
 6 Ingress
 =========
@@ -1359,6 +1362,10 @@ reservation (a cell sent before a reset of this node). It is not counted in
 Af and takes one from unreserved free space, owed when the counter is at
 zero, and its output or discard gives it back.
 
+A source that sends data cells without grants is outside this protocol.
+After it, ``EBUF_FREE`` and ``EBUF_UNRESERVED`` can stay wrong until reset,
+and the egress can then grant cells it has no slot for.
+
 7.3 Reservation
 ---------------
 
@@ -1481,7 +1488,7 @@ for a peer that is not present. A source sends a
 resync request to every present peer when its own link fails, when
 ``CTRL.ENABLE`` rises, when a peer becomes present, and when it receives a
 grant with a wrong epoch while not frozen, and it repeats the request every
-``RESYNC_TIMER`` cycles until it receives a freeze. S also sends a resync
+``RESYNC_TIMER`` + 1 cycles until it receives a freeze. S also sends a resync
 request to D alone when the credit count word of one of its VOQs toward D
 reads with an uncorrectable error while S is not frozen toward D (section
 11.1). A resync runs in these steps.
@@ -1489,11 +1496,12 @@ reads with an uncorrectable error while S is not frozen toward D (section
 1. D counts ``RESYNC`` and raises the ``RESYNC`` interrupt. When D holds an
    epoch it advances it by one (255 wraps to 1) and takes it as the freeze
    epoch F. When D was reset, F is 0. D stops granting to S (a grant already
-   made and not yet in a cell is discarded), ignores every request and
-   return from S (counting them as ``STALE_EPOCH``), and sends a freeze with
-   reverse epoch F every ``RESYNC_TIMER`` cycles until it receives a state
-   cell whose forward epoch is F. A state cell with any other forward epoch
-   is ignored, and so are the state cells that repeat it during the drain.
+   made and not yet in a cell is discarded, and stays counted in Gf),
+   ignores every request and return from S (counting them as
+   ``STALE_EPOCH``), and sends a freeze with reverse epoch F every
+   ``RESYNC_TIMER`` + 1 cycles until it receives a state cell whose forward
+   epoch is F. A state cell with any other forward epoch is ignored, and so
+   are the state cells that repeat it during the drain.
 2. S on a freeze whose epoch is not its own current epoch becomes frozen
    toward D. It stops dequeuing data for D and sets Gv to Uv in every VOQ
    toward D, so no balance remains and the granted cells not yet sent stay
@@ -1502,29 +1510,31 @@ reads with an uncorrectable error while S is not frozen toward D (section
    held epoch in word 0 (held bit clear when it holds none), and holds one
    state entry per class with the demand not yet used, the inside-a-packet
    bit and the next flow sequence. It repeats the state cell every
-   ``RESYNC_TIMER`` cycles while frozen, echoing the latest freeze, and
-   answers a repeated freeze with the state cell again. A freeze whose epoch
-   equals S's current epoch is a late copy and is ignored. Epoch 0 means no
-   epoch and no relation ever runs in it, so a freeze with epoch 0 from a
-   reset owner is always answered.
+   ``RESYNC_TIMER`` + 1 cycles while frozen, echoing the latest freeze, and
+   answers a repeated freeze with the state cell again. A state cell already
+   queued when the done is taken can still leave, and the done that answers
+   it is ignored. A freeze whose epoch equals S's current epoch is a late
+   copy and is ignored. Epoch 0 means no epoch and no relation ever runs in
+   it, so a freeze with epoch 0 from a reset owner is always answered.
 3. When F is 0, D on the state cell sets F to one past the epoch S reported
    (1 when S reported none), sends a freeze with the new F, and repeats
-   steps 1 and 2 for it. The state entries of that first cell are not used.
-   A D that was reset takes the next flow sequence of each state entry as
-   the flow's A and its mark, arms no timers, and until the resync with S is
-   done drops every data cell from S at the header without taking a slot.
+   steps 1 and 2 for it without counting ``RESYNC`` again. The state
+   entries of that first cell are not used. A D that was reset takes the
+   next flow sequence of each state entry as the flow's A and its mark,
+   arms no timers, and until the resync with S is done drops every data
+   cell from S at the header without taking a slot.
    Any other D records a mark for each flow of S and arms its loss timer up
    to it. The mark is the reported next sequence when S holds an epoch, and
    A + (Gf - Af), taken when the state entry is handled, when S reported
    none. A class without a state entry in the cell has no mark and is
-   carried as if S had reported no epoch. D checks every ``RESYNC_TIMER``
-   cycles, once at least ``LOSS_TIMEOUT`` cycles have passed since it took
-   the state cell, whether every flow of S has reached its mark with no cell
-   stored and no timer running. A flow that is idle short of its mark has
-   its timer armed again up to the mark. When every flow has reached its
-   mark D goes on with step 4. The drain therefore lasts at least
-   ``LOSS_TIMEOUT`` cycles and, for flows that reach their marks, at most
-   twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` cycles.
+   carried as if S had reported no epoch. D checks every
+   ``RESYNC_TIMER`` + 1 cycles, once at least ``LOSS_TIMEOUT`` cycles have
+   passed since it took the state cell, whether every flow of S has reached
+   its mark with no cell stored and no timer running. A flow that is idle
+   short of its mark has its timer armed again up to the mark. When every
+   flow has reached its mark D goes on with step 4. The drain therefore
+   lasts at least ``LOSS_TIMEOUT`` cycles and, for flows that reach their
+   marks, at most twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` + 1 cycles.
 4. D carries each flow of S into the new epoch. When S holds an epoch, the
    opening reservation of the flow is the smaller of its Rf - Af at this
    point and the demand not yet used that S reported, and the rest returns
@@ -1551,8 +1561,8 @@ reads with an uncorrectable error while S is not frozen toward D (section
    belongs to the new epoch and is taken.
 
 D answers a state cell that echoes its current epoch or epoch 0, received
-after the done cell, with the same done cell again, which repairs a lost
-done cell.
+after the done cell, with a done cell of the same epoch again, each entry
+holding the flow's A as it then stands, which repairs a lost done cell.
 ``PEER_RESYNC`` shows a peer while either direction with it is in resync.
 The drain in step 3 lasts at least the loss timeout, which must exceed the
 largest fabric latency of data cells and control entries alike, so no cell
@@ -1566,12 +1576,12 @@ packet queued on it included, and at the latest from the next scan pass
 (section 7.7). Six messages lie on the way: the resync request, the freeze,
 the state cell, the done cell, the fresh request and its first grant. Each
 reaches its peer within ``LOSS_TIMEOUT`` cycles, and the drain of step 3
-adds at most twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` cycles. With no
-control cell lost, the VOQ can therefore be dequeued again within 8 x
-``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` cycles of the read. Each lost resync
-request, freeze or state cell adds up to ``RESYNC_TIMER`` cycles, and each
-lost request or grant up to ``REFRESH_TIME`` cycles. Reservation waits for
-free egress space (section 7.3) are not included.
+adds at most twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` + 1 cycles. With
+no control cell lost, the VOQ can therefore be dequeued again within 8 x
+``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` + 1 cycles of the read. Each lost resync
+request, freeze or state cell adds up to ``RESYNC_TIMER`` + 1 cycles, and
+each lost request or grant up to ``REFRESH_TIME`` cycles. Reservation waits
+for free egress space (section 7.3) are not included.
 
 7.9 Credit table pipeline
 -------------------------
@@ -1982,7 +1992,7 @@ the stride shown, and the counter blocks are listed in section 9.7.
      - ``RESYNC_TIMER``
      - RW
      - 0x0000_0800
-     - Resync and mask retry interval, cycles
+     - Resync and mask retry interval less one, cycles
    * - 0x0D0
      - ``CTRL_GAP``
      - RW
@@ -2252,7 +2262,9 @@ Class c has its 8-bit field in ``QUANTUM0`` (c below 4) or ``QUANTUM1``
        the largest fabric latency. Minimum 64.
    * - ``RESYNC_TIMER``
      - 15:0
-     - Repeat interval of FREEZE, STATE and mask advertisements. Minimum 64.
+     - Repeat interval of FREEZE, STATE, resync request and mask
+       advertisements, and of the drain check of section 7.8, less one.
+       The period is ``RESYNC_TIMER`` + 1 cycles. Minimum 64.
    * - ``CTRL_GAP``
      - 7:0
      - Longest time an entry waits for others to the same peer before its
@@ -2428,11 +2440,12 @@ table.
    * - 15
      - 0x43C
      - ``CTRL_RX``
-     - Control cells received with a good CRC
+     - Control cells accepted in sequence with a good CRC-16
    * - 16
      - 0x440
      - ``STALE_EPOCH``
-     - Credit entries ignored for a wrong epoch or during a resync
+     - Credit entries ignored for a wrong epoch or during a resync, and the
+       done entries of a done cell that is ignored (section 7.8 step 5)
    * - 17
      - 0x444
      - ``RESYNC``
@@ -2494,7 +2507,7 @@ events given in this table.
    * - 3
      - 0x0C
      - ``CELL_LOST``
-     - Unacknowledged data cells freed when the link failed
+     - Data cells unacknowledged or in progress, freed when the link failed
    * - 4
      - 0x10
      - ``UNDERRUN``
@@ -2769,8 +2782,8 @@ and interrupts are ``INT_STATUS`` causes.
      - ``WRITE_LATE``, ``NO_SLOT`` (link)
      - ``WRITE_LATE``, ``NO_SLOT``
    * - Link failure
-     - Link down, replay list freed, waiting descriptor sprayed again,
-       resync with every present peer
+     - Link down, replay list and cell in progress freed, waiting
+       descriptor sprayed again, resync with every present peer
      - ``CELL_LOST`` and, for the replay limit, ``REPLAY_LIM`` (link)
      - ``LINK_DOWN``
    * - Duplicate cell
@@ -2787,7 +2800,7 @@ and interrupts are ``INT_STATUS`` causes.
      - ``BEYOND``
      - ``BEYOND``
    * - No free egress slot
-     - Cell dropped, counted as accepted on the link
+     - Cell dropped, counted in E but not as ``CELL_RX``
      - ``NO_SLOT`` (link)
      - ``NO_SLOT``
    * - Sequence missing past the loss timeout
@@ -3186,13 +3199,13 @@ table.
    * - Freeze, state or done repeated, or crossing a finished resync
      - A freeze with the source's current epoch is ignored. A repeated
        freeze while frozen is answered with the state cell again. A state
-       cell for the owner's current epoch is answered with the done cell
-       again. A done cell is taken only while frozen and only for the
-       epoch answered. A resync request during a resync with that source
-       is ignored.
+       cell for the owner's current epoch is answered with a done cell of
+       the same epoch again. A done cell is taken only while frozen and
+       only for the epoch answered. A resync request during a resync with
+       that source is ignored.
    * - Several opcodes waiting for one peer
-     - One per cell, in the order done, freeze, resync request, state,
-       mask. Entries waiting for that peer go with the next cell.
+     - One per cell, in the cyclic order of section 4.4. Entries waiting
+       for that peer go with the next cell.
    * - Grant entry while the source is frozen toward its sender
      - Ignored.
    * - Freeze entry right behind a done entry for the same peer at the

@@ -192,7 +192,7 @@ Every four-node run drops one control cell this way at cycle 1,100.
 first freeze to node 3 (identifier 2) on plane 0 before the link of node 3
 on that plane is up. The cell is framed correctly and the link layer of the
 fabric element accepts it. The owner repeats a freeze every
-``RESYNC_TIMER`` cycles until it is answered (section 7.8), and the
+``RESYNC_TIMER`` + 1 cycles until it is answered (section 7.8), and the
 bring-up of every test waits until all resyncs have completed.
 
 Icarus runs (test names ending in ``_iv``) compile with ``GSF_TB_NO_BIND``
@@ -580,7 +580,8 @@ covers.
        epoch afterwards does
      - Section 7.8, S10, C6
    * - ``peer_ctl_resync_redone``
-     - A state cell after done, echoing the epoch or 0, gets the same done
+     - A state cell after done, echoing the epoch or 0, gets a done cell
+       of the same epoch again
      - Section 7.8, S9
    * - ``peer_ctl_resync_stale_freeze``
      - Source side: a late freeze is ignored, a freeze with epoch 0 is

@@ -200,11 +200,21 @@ release.
 | Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -11.666 ns after placement and `repair_design` on commit 9c04d36, the RTL of this release (4,665 failing endpoints) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.911 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation from a 25% share | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
-| Isolation, traffic to the other egresses | at least 95% of offered | 99.758% | `make test`, `sys_quad_isolation` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
+| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.758% | `make test`, `sys_quad_isolation` |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,300 of 2,305), 98.6% of branches (1,917 of 1,944) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,280 of 2,305), 96.1% of branches (1,869 of 1,944) | `make coverage` |
 | CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,310 s for `.ci/run` of commit 3f947dc (mutants 1,310 s, test 1,147 s, formal 963 s, lint 392 s, elab 316 s, side by side, and coverage 4 s after the test) | `.ci/run` |
+
+In `sys_quad_isolation` the output of the oversubscribed egress runs
+without backpressure, so its shaper is the limit that the test sets, and the
+packets are 64 to 1,518 bytes. The test does not read `RESERVE_WAIT`, so it
+does not show whether egress space also held reservations back during the
+window. Reservations are whole requests picked round-robin over the sources
+(section 7.3 of the interface specification). When egress space rather than
+the shaper limits the grants, each source therefore gets equal picks, not
+equal cells, and with packets of mixed size up to 9,216 bytes the shares
+settle only over many reservations.
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -269,7 +279,7 @@ goals and cover points listed there as known misses.
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
 | Resequencer hand-off margin | Release no longer holds up arrivals. The wait is set by the resequencer's issue turn, given one cycle ahead to one waiting request, round-robin over the links, the start, arm and next-expected requests, and a waiting repair now goes first. Over seeds 1 to 12 `reseq_rate` measures 12 to 15 cycles and `reseq_rate_half` 12 to 16 against the 21-cycle bound, and no worst case has been derived |
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
-| Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
+| Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` + 1 cycles (2,049), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
 | Peer controller cell start | A control cell starts on readiness one cycle old. If the chosen peer stops being ready in exactly that cycle, a cell can start for it, possibly with no entries. No test reaches this case |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |

@@ -188,10 +188,18 @@ module gsf_reseq_chk #(
       !(ecc_corr || ecc_uncorr || ecc_repair))
   else $error("gsf_reseq_chk: SECDED error reported without injection");
 
+  // A reset of any length between a request and its answer cancels the
+  // answer, so the latencies count only cycles out of reset
+  logic [2:0] since_reset = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
+  end
+
   next_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) nxt_rsp_valid == $past(
-      nxt_req_valid && nxt_req_ready, 4
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_rsp_valid == ($past(nxt_req_valid && nxt_req_ready, 4) && since_reset >= 3'd4))
   else $error("gsf_reseq_chk: next response not four cycles after its request");
 
   // ----------------------------------------------------------------------------
@@ -319,9 +327,8 @@ module gsf_reseq_chk #(
   else $error("gsf_reseq_chk: next sequence set on a flow with a cell held or a timer running");
 
   seta_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) seta_update == $past(
-      seta_valid && seta_ready, 3
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seta_update == ($past(seta_valid && seta_ready, 3) && since_reset >= 3'd3))
   else $error("gsf_reseq_chk: next sequence update not three cycles after its request");
 
   // ----------------------------------------------------------------------------

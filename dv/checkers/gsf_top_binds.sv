@@ -52,13 +52,15 @@ bind gsf_reseq gsf_top_order_chk #(
     .m_rel_desc  (m_rel_desc)
 );
 
+// The slot places follow the units' own reset, which is a cycle behind
+// rst_n, so a reset of one cycle restarts the count where the units restart
 bind gsf_top gsf_top_slots_chk #(
     .LINKS     (LINKS),
     .IBUF_CELLS(IBUF_CELLS),
     .EBUF_CELLS(EBUF_CELLS)
 ) u_gsf_top_slots_chk (
     .clk                   (clk),
-    .rst_n                 (rst_n),
+    .rst_n                 (u_egr_sched.rst_n),
     .ingress_init_done     (u_voq_mgr.u_free.init_done),
     .ingress_pop           (u_voq_mgr.u_free.free_pop && u_voq_mgr.u_free.free_valid),
     .ingress_pop_slot      (u_voq_mgr.u_free.free_slot),

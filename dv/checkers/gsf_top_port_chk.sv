@@ -46,7 +46,6 @@ module gsf_top_port_chk #(
   // State seen at the ports
   // ----------------------------------------------------------------------------
   logic             in_reset_reg = 1'b0;
-  logic             reset_held_reg = 1'b0;
   logic             enable_reg;
   logic             s_packet_reg;
   logic             m_packet_reg;
@@ -65,7 +64,6 @@ module gsf_top_port_chk #(
 
   always_ff @(posedge clk) begin
     in_reset_reg <= !rst_n;
-    reset_held_reg <= !rst_n && in_reset_reg;
     if (!rst_n) begin
       enable_reg <= 1'b0;
       s_packet_reg <= 1'b0;
@@ -90,18 +88,20 @@ module gsf_top_port_chk #(
   end
 
   // ----------------------------------------------------------------------------
-  // Outputs held in reset. The register file takes rst_n itself, so its
-  // outputs are checked from the second reset cycle. The other units take
-  // it through a flop, so theirs are checked from the third. The initial
-  // values keep the first edges of a run unchecked.
+  // Outputs held in reset
   // ----------------------------------------------------------------------------
+  // Every output flop takes rst_n itself, so the outputs are checked at
+  // every edge after one that samples rst_n low. The packet and link
+  // outputs are checked at the first edge after reset as well, because their
+  // units are still in reset there. The initial value keeps the first edge
+  // of a run unchecked.
   reset_s_axis_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !s_axis_tready)
-  else $error("gsf_top_port_chk: s_axis_tready high during reset");
+  assert property (@(posedge clk) in_reset_reg |-> !s_axis_tready)
+  else $error("gsf_top_port_chk: s_axis_tready high during reset or at its end");
 
   reset_m_axis_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> !m_axis_tvalid)
-  else $error("gsf_top_port_chk: m_axis_tvalid high during reset");
+  assert property (@(posedge clk) in_reset_reg |-> !m_axis_tvalid)
+  else $error("gsf_top_port_chk: m_axis_tvalid high during reset or at its end");
 
   reset_apb_quiet :
   assert property (@(posedge clk)
@@ -113,10 +113,10 @@ module gsf_top_port_chk #(
   else $error("gsf_top_port_chk: irq high during reset");
 
   reset_pcs_quiet :
-  assert property (@(posedge clk) !rst_n && reset_held_reg |-> pcs_tx_data == '0 && pcs_tx_ctl == '0)
+  assert property (@(posedge clk) in_reset_reg |-> pcs_tx_data == '0 && pcs_tx_ctl == '0)
   else
     $error(
-        "gsf_top_port_chk: pcs transmit word not zero during reset (ctl %b data %h)",
+        "gsf_top_port_chk: pcs transmit word not zero during reset or at its end (ctl %b data %h)",
         pcs_tx_ctl,
         pcs_tx_data
     );

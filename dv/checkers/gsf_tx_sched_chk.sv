@@ -73,20 +73,23 @@ module gsf_tx_sched_chk #(
       (deq_valid == cdq_valid) && (!deq_valid || (deq_voq == cdq_voq)))
   else $error("gsf_tx_sched_chk: deq and cdq differ");
 
+  // A reset of any length between a request and its answer cancels the
+  // answer, so the latencies count only cycles out of reset
+  logic [2:0] since_reset = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
+  end
+
   deq_cnt_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 2
-  ) |-> deq_cnt_valid == $past(
-      deq_valid, 2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_cnt_valid == ($past(deq_valid, 2) && since_reset >= 3'd2))
   else $error("gsf_tx_sched_chk: deq_cnt not exactly 2 cycles after deq");
 
   cdq_rsp_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 3
-  ) |-> cdq_rsp_valid == $past(
-      cdq_valid, 3
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cdq_rsp_valid == ($past(cdq_valid, 3) && since_reset >= 3'd3))
   else $error("gsf_tx_sched_chk: cdq_rsp not exactly 3 cycles after cdq");
 
   // ----------------------------------------------------------------------------

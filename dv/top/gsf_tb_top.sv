@@ -49,12 +49,12 @@ module gsf_tb_top;
   end
 
   // Packet input must stay closed in reset, in initialization and until
-  // enabled. The block takes reset one cycle after rst_n, so tready may
-  // still be high at the second edge that samples rst_n low.
+  // enabled. The ready flop takes rst_n itself, so tready may still be high
+  // only at the first edge that samples rst_n low.
   always @(posedge clk) begin
     for (int node = 0; node < NODES; node++) begin
       if (u_env.s_axis_tready[node] === 1'b1 &&
-          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 2 : !enabled[node]))
+          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 1 : !enabled[node]))
         stray_ready++;
       reset_cycles[node] = u_env.node_rst_n[node] ? 0 : reset_cycles[node] + 1;
       if (!u_env.node_rst_n[node]) enabled[node] = 1'b0;
@@ -279,6 +279,50 @@ module gsf_tb_top;
     u_env.send(0, 0, 1, 64);
     u_env.drain(40000);
     end_checks(1'b1);
+  endtask
+
+  // Resets of one to five cycles while cells are still in flight inside the
+  // node, each with a packet offered at the first edge after it. At that
+  // edge the packet and link outputs must be at their reset values, and the
+  // packet must wait for the node to be enabled again. With peers, packets
+  // that meet the victim before its resyncs end may be lost.
+  task automatic test_short_resets();
+    int victim;
+    victim = NODES > 2 ? 2 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int length = 1; length <= 5; length++) begin
+      random_traffic(packet_count(12), 64, 3000, 1'b1);
+      while (u_env.src_queued[victim] != 0) @(posedge clk);
+      u_env.wait_cycles(random_range(0, 40));
+
+      // Reset, with the next packet pushed at its first edge
+      u_env.u_sb.mark_in_flight_lossy(victim);
+      u_env.reset_assert(victim);
+      u_env.send(victim, victim, 0, 200);
+      u_env.wait_cycles(length - 1);
+      u_env.reset_release(victim);
+
+      // Outputs seen by the first edge that samples rst_n high
+      @(negedge clk);
+      if (u_env.s_axis_tready[victim] !== 1'b0)
+        u_env.fail($sformatf("s_axis_tready high at the end of a %0d-cycle reset", length));
+      if (u_env.m_axis_tvalid[victim] !== 1'b0)
+        u_env.fail($sformatf("m_axis_tvalid high at the end of a %0d-cycle reset", length));
+      if (u_env.pcs_tx_data[victim] !== '0 || u_env.pcs_tx_ctl[victim] !== '0)
+        u_env.fail($sformatf("link word not zero at the end of a %0d-cycle reset", length));
+
+      // Restart
+      u_env.node_start(victim);
+      for (int node = 0; node < NODES; node++) begin
+        u_env.wait_links_up(node, '1, 20000);
+        u_env.wait_resync_done(node, 60000);
+      end
+      if (NODES > 1) u_env.u_sb.mark_in_flight_lossy(victim);
+    end
+    random_traffic(packet_count(12), 64, 3000, 1'b1);
+    u_env.drain(600000);
+    end_checks_lossy();
   endtask
 
   // Every drop cause that the ports can provoke, between good packets
@@ -762,6 +806,7 @@ module gsf_tb_top;
       "reset_looped": test_reset_node(0);
       "reset_peer": test_reset_node(NODES > 2 ? 2 : 0);
       "first_cycle": test_first_cycle();
+      "short_resets": test_short_resets();
       "drops": test_drops();
       "admission": test_admission();
       "link_death": test_link_death();

@@ -13,6 +13,7 @@ module gsf_reasm #(
 ) (
     input  wire clk,
     input  wire rst_n,
+    input  wire port_rst_n,
     output wire init_done,
     input  wire scrub_en,
     input  wire cfg_enable,
@@ -242,6 +243,7 @@ module gsf_reasm #(
   ) u_out (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_rst_n       (port_rst_n),
       .scrub_en         (init_scrub_en),
       .init_valid       (!state_init_done_reg),
       .init_slot        ({{(SW - ADDR_W) {1'b0}}, init_index_reg}),

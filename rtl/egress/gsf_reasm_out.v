@@ -11,6 +11,7 @@ module gsf_reasm_out #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
     input wire scrub_en,
 
     // Link RAM initialization, one slot a cycle
@@ -259,6 +260,7 @@ module gsf_reasm_out #(
   ) u_port (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_rst_n      (port_rst_n),
       .walk_busy       (walk_busy_reg),
       .queue_room      (queue_room),
       .queue_push      (queue_push),

@@ -10,6 +10,7 @@ module gsf_reasm_out_port #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
 
     // Cells from the output list
     input  wire                            walk_busy,
@@ -266,11 +267,13 @@ module gsf_reasm_out_port #(
   };
   wire [BEAT_W-1:0] axis_word;
 
+  // The skid also takes rst_n itself, a cycle ahead of this unit's reset, so
+  // m_axis_tvalid is low at the end of a reset of one cycle.
   gsf_reasm_skid #(
       .WIDTH(BEAT_W)
   ) u_out_skid (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n && port_rst_n),
       .s_valid     (beat_valid),
       .s_ready     (beat_ready),
       .s_ready_next(beat_ready_next),

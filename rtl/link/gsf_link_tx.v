@@ -9,6 +9,7 @@ module gsf_link_tx #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
 
     // Link state and identity
     input wire [                  2:0] link_state,
@@ -445,6 +446,7 @@ module gsf_link_tx #(
   ) u_frame (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_rst_n  (port_rst_n),
       .train_state (train_state),
       .cfg_node_id (cfg_node_id),
       .launch_desc (launch_desc),

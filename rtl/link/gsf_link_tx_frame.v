@@ -9,6 +9,7 @@ module gsf_link_tx_frame #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
 
     // Identity and training
     input wire [`GSF_IDLE_STATE_W-1:0] train_state,
@@ -197,8 +198,10 @@ module gsf_link_tx_frame #(
   reg [31:0] word_reg;
   reg        word_ctl_reg;
 
+  // The word also takes rst_n itself, a cycle ahead of the transmitter's
+  // reset, so a reset of one cycle still leaves a zero word at its end.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !port_rst_n) begin
       word_reg     <= 32'd0;
       word_ctl_reg <= 1'b0;
     end else if (pcs_tx_ready) begin

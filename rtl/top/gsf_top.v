@@ -373,6 +373,12 @@ module gsf_top #(
   // complete without a wait state. The keep attributes stop synthesis from
   // merging the copies. The copies of the link pairs are made in
   // gsf_top_links.
+  //
+  // The flops behind s_axis_tready, m_axis_tvalid and the transmit words
+  // also take rst_n itself. Otherwise a reset of one cycle would leave them
+  // at their old values at the first edge after it, while their units are
+  // still in reset. The segmenter has no separate input for its ready flop,
+  // so the whole unit takes rst_n as well and enters reset with it.
   localparam RESET_SEG        = 0;
   localparam RESET_VOQ_MGR    = 1;
   localparam RESET_CREDIT_TBL = 2;
@@ -398,6 +404,8 @@ module gsf_top #(
     end
   endgenerate
 
+  wire                        seg_rst_n = unit_rst_n_reg[RESET_SEG] && rst_n;
+
   // ----------------------------------------------------------------------------
   // Ingress path
   // ----------------------------------------------------------------------------
@@ -407,7 +415,7 @@ module gsf_top #(
       .IBUF_CELLS (IBUF_CELLS)
   ) u_seg (
       .clk               (clk),
-      .rst_n             (unit_rst_n_reg[RESET_SEG]),
+      .rst_n             (seg_rst_n),
       .cfg_enable_next   (cfg_enable_next),
       .init_done         (init_done),
       .s_axis_tvalid     (s_axis_tvalid),
@@ -863,6 +871,7 @@ module gsf_top #(
   ) u_reasm (
       .clk            (clk),
       .rst_n          (unit_rst_n_reg[RESET_REASM]),
+      .port_rst_n     (rst_n),
       .init_done      (reasm_init_done),
       .scrub_en       (scrub_en),
       .cfg_enable     (cfg_enable),

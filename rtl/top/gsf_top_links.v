@@ -105,7 +105,7 @@ module gsf_top_links #(
   // ----------------------------------------------------------------------------
   // Every link's transmitter and receiver takes its reset from a flop of its
   // own, placed beside it. The keep attributes stop synthesis from merging
-  // the copies.
+  // the copies. Only the transmit word flops take rst_n itself.
   reg [LINKS-1:0] tx_rst_n_reg;
   reg [LINKS-1:0] rx_rst_n_reg;
 
@@ -217,6 +217,7 @@ module gsf_top_links #(
       ) u_link_tx (
           .clk               (clk),
           .rst_n             (tx_rst_n_reg[link]),
+          .port_rst_n        (rst_n),
           .link_state        (link_state[link*3+:3]),
           .train_state       (train_state[link*`GSF_IDLE_STATE_W+:`GSF_IDLE_STATE_W]),
           .cfg_node_id       (cfg_node_id),

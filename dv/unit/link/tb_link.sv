@@ -329,6 +329,7 @@ module tb_link;
         ) u_tx (
             .clk               (clk),
             .rst_n             (rst_n),
+            .port_rst_n        (rst_n),
             .link_state        (link_state[K]),
             .train_state       (train_state[K]),
             .cfg_node_id       (gn == 0 ? 6'd5 : 6'd9),

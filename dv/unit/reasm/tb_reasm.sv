@@ -149,6 +149,7 @@ module tb_reasm;
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .port_rst_n    (rst_n),
       .init_done     (init_done),
       .scrub_en      (1'b1),
       .cfg_enable    (cfg_enable),

@@ -14,6 +14,9 @@ module gsf_link_rx #(
     input wire clk,
     input wire rst_n,
 
+    // Own node
+    input wire [`GSF_NODE_W-1:0] cfg_node_id,
+
     // Link state
     input wire [ 2:0] link_state,
     input wire [15:0] cfg_ack_timer,
@@ -357,6 +360,7 @@ module gsf_link_rx #(
   gsf_link_rx_store u_store (
       .clk         (clk),
       .rst_n       (rst_n),
+      .cfg_node_id (cfg_node_id),
       .in_data     (in_data_reg),
       .word_index  (word_index_reg),
       .cell_word   (cell_word),

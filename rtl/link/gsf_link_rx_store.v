@@ -8,6 +8,9 @@ module gsf_link_rx_store (
     input wire clk,
     input wire rst_n,
 
+    // Own node, for the destination of control cells
+    input wire [`GSF_NODE_W-1:0] cfg_node_id,
+
     // Cell words from the input register
     input wire [31:0] in_data,
     input wire [ 3:0] word_index,
@@ -61,6 +64,9 @@ module gsf_link_rx_store (
   localparam [3:0] WORD_HDR_HI = 4'd1;
   localparam [3:0] WORD_L_FIRST = 4'd2;
   localparam [3:0] WORD_L_LAST = 4'd8;
+
+  localparam [`GSF_BCNT_W-1:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
+  localparam [`GSF_BCNT_W-1:0] MALFORMED = {`GSF_BCNT_W{1'b1}};
 
   // ----------------------------------------------------------------------------
   // Registers
@@ -208,6 +214,15 @@ module gsf_link_rx_store (
     end
   end
 
+  // A control cell for another node, or with more than 13 entries, keeps
+  // the count MALFORMED, which reaches the peer controller as an entry
+  // count of 15 so that the cell is discarded and counted there. The
+  // destination is seen in word 0 and the count in word 1, so the count
+  // register itself carries the destination check between the two.
+  wire hdr_foreign = delim_ctrl && (in_data[`GSF_HDR_DEST] != cfg_node_id);
+  wire [`GSF_BCNT_W-1:0] in_bcnt = in_data[15:10];
+  wire hdr_malformed = hdr_ctrl_reg && ((hdr_bcnt_reg == MALFORMED) || (in_bcnt > MAX_ENTRIES));
+
   always @(posedge clk) begin
     if (store_start && delim_ctrl) begin
       hdr_slot_reg <= cslot;
@@ -220,10 +235,11 @@ module gsf_link_rx_store (
       hdr_src_reg   <= in_data[`GSF_HDR_SRC];
       hdr_class_reg <= in_data[`GSF_HDR_CLASS];
       hdr_fseq_reg  <= {{(`GSF_FSEQ_W - 3) {1'b0}}, in_data[31:29]};
+      hdr_bcnt_reg  <= hdr_foreign ? MALFORMED : {`GSF_BCNT_W{1'b0}};
     end else if (cell_word && storing && (word_index == WORD_HDR_HI)) begin
       hdr_fseq_reg[`GSF_FSEQ_W-1:3] <= in_data[7:0];
       hdr_pos_reg                   <= in_data[9:8];
-      hdr_bcnt_reg                  <= in_data[15:10];
+      hdr_bcnt_reg                  <= hdr_malformed ? MALFORMED : in_bcnt;
     end
   end
 

@@ -274,6 +274,7 @@ module gsf_top_links #(
       ) u_link_rx (
           .clk             (clk),
           .rst_n           (rx_rst_n_reg[link]),
+          .cfg_node_id     (cfg_node_id),
           .link_state      (link_state[link*3+:3]),
           .cfg_ack_timer   (cfg_ack_timer),
           .drop_source     (drop_source),

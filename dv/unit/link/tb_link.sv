@@ -56,6 +56,8 @@ module tb_link;
   bit            drain_test;
   bit            reset_test;
   bit            reserved_bits;
+  integer        malformed_rate;
+  integer        malformed_sent;
   integer        drain_cycle;
   bit            slot_starve;
   bit            credit_replay;
@@ -84,6 +86,8 @@ module tb_link;
     drain_test         = 0;
     reset_test         = 0;
     reserved_bits      = 0;
+    malformed_rate     = 0;
+    malformed_sent     = 0;
     drain_cycle        = 1 << 30;
     slot_starve        = 0;
     credit_replay      = 0;
@@ -138,6 +142,8 @@ module tb_link;
       // Idle words and LCWs carry random reserved bits, which a receiver
       // ignores
       "reserved": reserved_bits = 1;
+      // Control cells for another node or with more than 13 entries
+      "malformed": malformed_rate = 30;
       // Double-bit errors in replay RAM entries of link 0 of node 0
       "entry_ecc": entry_errors = 1;
       "wrap": begin
@@ -388,6 +394,7 @@ module tb_link;
         ) u_rx (
             .clk             (clk),
             .rst_n           (rst_n),
+            .cfg_node_id     (gn == 0 ? 6'd5 : 6'd9),
             .link_state      (link_state[K]),
             .cfg_ack_timer   (cfg_ack_timer),
             .pcs_rx_valid    (pcs_rx_valid[K]),
@@ -596,6 +603,11 @@ module tb_link;
     if (ctrl) begin
       d[`GSF_ID_FSEQ] = $urandom % 64;
       d[`GSF_ID_BCNT] = 1 + $urandom % 13;
+      if ($urandom % 100 < malformed_rate) begin
+        malformed_sent++;
+        if ($urandom % 2 == 0) d[`GSF_ID_BCNT] = 14 + $urandom % 50;
+        else d[`GSF_ID_DEST] = node_id(1 - node) ^ (1 + $urandom % 63);
+      end
     end
     return d;
   endfunction
@@ -1095,6 +1107,13 @@ module tb_link;
     end
   endfunction
 
+  // A control cell for another node or with more than 13 entries is handed
+  // on with an entry count of 15, which the peer controller discards
+  function automatic [3:0] expected_entries(input integer node, input [DW-1:0] d);
+    if (d[`GSF_ID_DEST] != node_id(node) || d[`GSF_ID_BCNT] > 6'd13) return 4'd15;
+    return 4'(d[`GSF_ID_BCNT]);
+  endfunction
+
   // Cells reach receiver k in the order its peer transmitter accepted them
   // A shed control cell is checked like a delivered one, and its slot then
   // comes back through the return port
@@ -1121,7 +1140,7 @@ module tb_link;
     end else if (ctrl) begin
       same = ctrl_desc[`GSF_EC_SRC] == node_id(node_of(t)) && ctrl_desc[`GSF_EC_OP] ==
           d[`GSF_ID_CLASS] && ctrl_desc[`GSF_EC_MASK] == 6'(d[`GSF_ID_FSEQ]) &&
-          ctrl_desc[`GSF_EC_ENTRIES] == 4'(d[`GSF_ID_BCNT]);
+          ctrl_desc[`GSF_EC_ENTRIES] == expected_entries(n, d);
       if (!same)
         fail($sformatf("rx %0d: control descriptor differs from sent entry %0d", k, entry));
     end else begin
@@ -1547,6 +1566,8 @@ module tb_link;
       $display("tb_link_%0s: %0d cells sent, %0d received, %0d replays, %0d control cells shed, %0d cycles",
                test_name, total_tx, total_rx, total_replay, total_shed, cycle);
     end
+    if (malformed_rate > 0 && malformed_sent < 20)
+      fail($sformatf("only %0d malformed control cells sent", malformed_sent));
     if (failures == 0) $display("TEST PASS tb_link_%0s", test_name);
     else $display("TEST FAIL tb_link_%0s: %0d check(s) failed", test_name, failures);
     $finish;

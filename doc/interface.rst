@@ -2620,17 +2620,23 @@ either register in the next cycle. The causes are given in this table.
 ----------
 
 ``rst_n`` is sampled at the rising edge of ``clk`` and must be low for at
-least one cycle. The block has one reset and one clock domain, so a reset
-always resets the whole block. ``rst_n`` is taken into one flop per unit
-and per link direction, and each unit is reset from its own flop, so these
-units enter and leave reset one cycle after ``rst_n``. The register file is
-reset by ``rst_n`` itself, so an APB transfer can start in the first cycle
-after reset. Every register and every control flop takes its reset value,
-and RAM contents are not reset. Every output is driven from a register, so
-the outputs are as given in this table from the first rising edge that
-samples ``rst_n`` low for the APB outputs and ``irq``, and from the second
-for the other outputs, until reset ends. The packet and link ports accept
-no transfer until one cycle after reset ends.
+least one cycle. Any longer reset is also legal. The block has one reset
+and one clock domain, so a reset always resets the whole block. ``rst_n``
+is taken into one flop per unit and per link direction, and each unit is
+reset from its own flop, so these units enter and leave reset one cycle
+after ``rst_n``. The register file is reset by ``rst_n`` itself, so an APB
+transfer can start in the first cycle after reset. The segmenter and the
+flops that drive ``s_axis_tready``, ``m_axis`` and ``pcs_tx_data`` and
+``pcs_tx_ctl`` are reset by ``rst_n`` as well as by their unit's flop.
+Every register and every control flop takes its reset value, and RAM
+contents are not reset.
+
+Every output is driven from a register. At every rising edge that follows
+one that samples ``rst_n`` low, the outputs are as given in this table,
+whatever the length of the reset. This includes the first edge that
+samples ``rst_n`` high again, so the packet and link ports accept no
+transfer there. The packet and link outputs keep these values at the edge
+after it as well, because their units are still in reset at that edge.
 
 .. list-table::
    :header-rows: 1

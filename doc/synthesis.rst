@@ -136,7 +136,10 @@ specification). Each copy feeds only its own unit, so its net is buffered
 by ``repair_design`` inside the unit's region and has a whole period. The
 port drives those flops and the register file, which takes it directly so
 that an APB write in the first cycle after reset needs no wait state, and
-is timed as an input.
+is timed as an input. It also reaches the segmenter's reset, through an
+AND with the segmenter's copy, and the output flops of ``m_axis`` and of
+every link's transmit word, so that these outputs are at their reset
+values at the end of a reset of one cycle. These loads sit at their ports.
 
 3 Flow settings
 

@@ -459,6 +459,10 @@ covers.
      - Idle words and LCWs with random reserved bits, training and traffic
        as in ``link_basic``
      - Sections 3.2, 3.3
+   * - ``link_malformed``
+     - Control cells for another node or with 14 to 63 entries, handed on
+       with an entry count of 15
+     - Section 4.5
    * - ``ebuf_arb``
      - Egress buffer writes within ten cycles with every link writing
        together, read answers one cycle after the grant, reset in
@@ -679,6 +683,10 @@ with the scoreboard's checks.
      - APB and AXI transfers in the first cycle after reset and after
        initialization, build and space registers
      - Sections 9.1, 10.1, 10.2
+   * - ``sys_loop_short_resets``, ``sys_quad_short_resets``
+     - Resets of one to five cycles with cells in flight, a packet offered
+       at the first edge after each, outputs at their reset values there
+     - Section 10.1
    * - ``sys_loop_replay_backpressure``
      - CRC errors while ``pcs_tx_ready`` and link credit hold the links back
      - Sections 5.2, 12, replay corner case

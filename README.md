@@ -170,7 +170,12 @@ These work in the RTL and are covered by the tests named in the test plan
   its content, so data cells never wait behind control cells.
 - Every unit takes its reset from a flop of its own in `gsf_top`, so no
   reset net crosses the die, and the register file takes `rst_n` itself,
-  so an APB write completes in the first cycle after reset.
+  so an APB write completes in the first cycle after reset. The segmenter
+  and the output flops of the packet and link ports take `rst_n` as well,
+  so a reset of one cycle leaves every output at its reset value at the
+  first edge after it.
+- A received control cell for another node or with more than 13 entries is
+  discarded whole and counted as `CTRL_DROP`.
 - APB4 register file with two wait states on every read, saturating counters
   in SECDED RAM, interrupts and link state machines. Every output port of
   the block (`s_axis_tready`, `m_axis_*`, the APB read data and response,

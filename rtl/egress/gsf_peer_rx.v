@@ -121,7 +121,9 @@ module gsf_peer_rx #(
   wire [3:0] desc_entries = desc[`GSF_EC_ENTRIES];
   wire [2:0] desc_opcode = desc[`GSF_EC_OP];
 
-  // Reserved opcodes and entry counts above 13 discard the cell whole
+  // Reserved opcodes and entry counts above 13 discard the cell whole. The
+  // link receiver gives a cell for another node, or with more than 15
+  // entries, a count of 15.
   wire desc_sane = (desc_opcode <= `GSF_OP_MASK) && (desc_entries <= MAX_ENTRIES);
   wire [PEER_W-1:0] desc_peer = desc_src[PEER_W-1:0];
   wire desc_known = desc_sane && ({1'b0, desc_src} < NODE_LIMIT) && cfg_peer_present[desc_peer];

@@ -26,7 +26,8 @@ design.
   through one fabric-element model per plane. The fabric-element model runs
   the link layer of the far end and has per-link delay, CRC error injection
   on either direction, LCW corruption, NAK loss, link-credit hold and link
-  drop. The transaction-level reference model and scoreboard
+  drop. It can also give every mask cell of one node a destination that no
+  node holds, or 14 to 63 entries. The transaction-level reference model and scoreboard
   (``gsf_tb_sb``) predicts which packets leave each node and in which order
   per flow, and allows loss only for flows that a test marks as exposed to
   it.
@@ -687,6 +688,12 @@ with the scoreboard's checks.
      - Resets of one to five cycles with cells in flight, a packet offered
        at the first edge after each, outputs at their reset values there
      - Section 10.1
+   * - ``sys_quad_malformed_ctrl``
+     - The fabric elements give every mask cell of one node another
+       destination, then 14 to 63 entries, during a link removal and
+       re-admission under traffic: ``CTRL_DROP`` counts each one and the
+       mask is acknowledged only after the rewrite stops
+     - Section 4.5
    * - ``sys_loop_replay_backpressure``
      - CRC errors while ``pcs_tx_ready`` and link credit hold the links back
      - Sections 5.2, 12, replay corner case

@@ -106,6 +106,8 @@ module gsf_tb_env #(
   logic   [     PORTS-1:0] fe_ctrl_discard;
   logic   [     PORTS-1:0] fe_ctrl_seen;
   logic   [     PORTS-1:0] fe_ctrl_discarded;
+  logic   [          31:0] fe_ctrl_mangle;
+  logic   [  32*LINKS-1:0] fe_ctrl_mangled;
   logic   [     PORTS-1:0] tx_hold;
   logic   [     PORTS-1:0] tx_held;
   logic   [FC_W*PORTS-1:0] fe_counters;
@@ -439,6 +441,8 @@ module gsf_tb_env #(
         .ctrl_discard       (fe_ctrl_discard[NODES*link+:NODES]),
         .ctrl_seen          (fe_ctrl_seen[NODES*link+:NODES]),
         .ctrl_discarded     (fe_ctrl_discarded[NODES*link+:NODES]),
+        .ctrl_mangle        (fe_ctrl_mangle),
+        .ctrl_mangled       (fe_ctrl_mangled[32*link+:32]),
         .counters           (fe_counters[FC_W*NODES*link+:FC_W*NODES]),
         .overflow           (fe_overflow[link])
     );
@@ -500,6 +504,7 @@ module gsf_tb_env #(
     fe_hook_entry = 64'd0;
     fe_ctrl_match = 32'd0;
     fe_ctrl_discard = '0;
+    fe_ctrl_mangle = 32'd0;
     tx_hold = '0;
     for (int node = 0; node < NODES; node++) begin
       apb_psel[node] = 1'b0;
@@ -929,6 +934,13 @@ module gsf_tb_env #(
   endfunction
 
   // Hook hits and held cells summed over the planes
+  function automatic int ctrl_mangled_total();
+    int total;
+    total = 0;
+    for (int link = 0; link < LINKS; link++) total += int'(fe_ctrl_mangled[32*link+:32]);
+    return total;
+  endfunction
+
   function automatic int hook_data_hits();
     int total;
     total = 0;

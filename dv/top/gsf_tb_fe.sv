@@ -39,6 +39,8 @@ module gsf_tb_fe #(
     input  logic [                 PORTS-1:0] ctrl_discard,
     output logic [                 PORTS-1:0] ctrl_seen,
     output logic [                 PORTS-1:0] ctrl_discarded,
+    input  logic [                      31:0] ctrl_mangle,
+    output logic [                      31:0] ctrl_mangled,
     output logic [gsf_tb_pkg::FC_W*PORTS-1:0] counters,
     output logic                              overflow
 );
@@ -117,6 +119,7 @@ module gsf_tb_fe #(
     overflow = 1'b0;
     hook_hits = 64'd0;
     hook_held = 32'd0;
+    ctrl_mangled = 32'd0;
     hold_head = 0;
     hold_fill = 0;
     now = 0;
@@ -190,6 +193,20 @@ module gsf_tb_fe #(
         word[`GSF_ENT_CLASS] == hook_entry[HOOK_CLASS_LSB+:3];
   endfunction
 
+  // A mask cell of the chosen source leaves, after routing, with a
+  // destination no node holds or with 14 to 63 entries
+  task automatic mangle_mask_cell(inout logic [511:0] frame);
+    int mode;
+    mode = int'(ctrl_mangle[MANGLE_MODE_LSB+:2]);
+    if (mode == MANGLE_OFF || frame[`GSF_HDR_DELIM] != `GSF_K_CTRL ||
+        frame[`GSF_HDR_CLASS] != `GSF_OP_MASK ||
+        frame[`GSF_HDR_SRC] != ctrl_mangle[MANGLE_SOURCE_LSB+:6])
+      return;
+    if (mode == MANGLE_DEST) frame[`GSF_HDR_DEST] = frame[`GSF_HDR_DEST] ^ 6'h20;
+    else frame[`GSF_HDR_BCNT] = 6'(14 + (ctrl_mangled * 7) % 50);
+    ctrl_mangled = ctrl_mangled + 32'd1;
+  endtask
+
   // Forward is cleared when the hook drops or holds the cell
   task automatic apply_hooks(inout logic [511:0] frame, input int source, input int target,
                              output logic forward);
@@ -251,7 +268,10 @@ module gsf_tb_fe #(
         frame  = cell_out[512*port+:512];
         target = route(frame[`GSF_HDR_DEST]);
         apply_hooks(frame, port, target, forward);
-        if (forward) enqueue(frame, port, target);
+        if (forward) begin
+          mangle_mask_cell(frame);
+          enqueue(frame, port, target);
+        end
       end
     end
     hook_held = 32'(hold_fill);

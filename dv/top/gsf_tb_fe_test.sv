@@ -96,6 +96,8 @@ module gsf_tb_fe_test;
       .ctrl_discard       ('0),
       .ctrl_seen          (),
       .ctrl_discarded     (),
+      .ctrl_mangle        (32'd0),
+      .ctrl_mangled       (),
       .counters           (fe_counters),
       .overflow           (fe_overflow)
   );

@@ -53,6 +53,24 @@ package gsf_tb_pkg;
   localparam int HOOK_TYPE_LSB = 18;
   localparam int HOOK_DELAY_LSB = 32;
 
+  // ----------------------------------------------------------------------------
+  // Fabric-element rewrite of mask cells from one source
+  // ----------------------------------------------------------------------------
+  localparam int MANGLE_OFF = 0;
+  localparam int MANGLE_DEST = 1;
+  localparam int MANGLE_COUNT = 2;
+
+  localparam int MANGLE_MODE_LSB = 0;
+  localparam int MANGLE_SOURCE_LSB = 2;
+
+  function automatic logic [31:0] mangle_build(input int mode, input logic [5:0] source);
+    logic [31:0] setting;
+    setting = 32'd0;
+    setting[MANGLE_MODE_LSB+:2] = 2'(mode);
+    setting[MANGLE_SOURCE_LSB+:6] = source;
+    return setting;
+  endfunction
+
   // Data cells of one flow, all of them or only last cells
   function automatic logic [63:0] hook_data_build(
       input int mode, input logic [5:0] source, input logic [5:0] dest,

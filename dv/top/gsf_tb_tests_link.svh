@@ -499,3 +499,76 @@
                            expected));
     end_checks(1'b1);
   endtask
+
+  // ----------------------------------------------------------------------------
+  // Malformed control cells
+  // ----------------------------------------------------------------------------
+  localparam logic [11:0] LINK_REG_RESYNC_TIMER = 12'h0CC;
+
+  task automatic ctrl_drops(output int total);
+    int value;
+    total = 0;
+    for (int node = 0; node < NODES; node++) begin
+      u_env.read_counter(node, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_CTRL_DROP), value);
+      total += value;
+    end
+  endtask
+
+  // The fabric elements rewrite every mask cell of one node, first to a
+  // destination that no node holds and then to 14 to 63 entries, while a
+  // link of that node is removed and re-admitted under traffic. Every such
+  // cell must be discarded whole and counted as CTRL_DROP, so the new mask
+  // is acknowledged only after the rewrite stops.
+  task automatic test_malformed_ctrl();
+    int          source;
+    int          link;
+    int          drops_before;
+    int          drops_after;
+    int          mangled;
+    logic [31:0] status;
+    source = NODES > 1 ? 1 : 0;
+    link = LINKS - 1;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int node = 0; node < NODES; node++) begin
+      u_env.apb_write(node, LINK_REG_RESYNC_TIMER, 32'd256);
+      u_env.src_gap[16*node+:16] = 16'd300;
+    end
+    traffic_run = 1'b1;
+    fork
+      background_traffic(3000);
+      begin
+        u_env.wait_cycles(3000);
+        for (int mode = MANGLE_DEST; mode <= MANGLE_COUNT; mode++) begin
+          ctrl_drops(drops_before);
+          mangled = u_env.ctrl_mangled_total();
+          u_env.fe_ctrl_mangle = mangle_build(mode, u_env.id_of(source));
+          set_link_enable(source, link, mode == MANGLE_COUNT);
+          if (mode == MANGLE_COUNT) u_env.wait_links_up(source, '1, 20000);
+          u_env.wait_cycles(1500);
+          u_env.apb_read(source, u_env.REG_STATUS, status);
+          if (status[1])
+            u_env.fail($sformatf("node %0d: mask acknowledged while its mask cells were malformed",
+                                 source));
+          u_env.fe_ctrl_mangle = 32'd0;
+          mangled = u_env.ctrl_mangled_total() - mangled;
+          wait_mask_acked(source, 20000);
+          if (mode == MANGLE_DEST)
+            wait_link_state(source, link, `GSF_LINK_DISABLED, 40000);
+          u_env.wait_cycles(500);
+          ctrl_drops(drops_after);
+          $display("malformed_ctrl: mode %0d: %0d mask cells rewritten, CTRL_DROP rose by %0d", mode,
+                   mangled, drops_after - drops_before);
+          if (mangled < 2 * NODES)
+            u_env.fail($sformatf("only %0d mask cells rewritten in mode %0d", mangled, mode));
+          if (drops_after - drops_before != mangled)
+            u_env.fail($sformatf("CTRL_DROP rose by %0d for %0d malformed control cells",
+                                 drops_after - drops_before, mangled));
+        end
+        traffic_run = 1'b0;
+      end
+    join
+    every_flow_traffic();
+    u_env.drain(800000);
+    end_checks(1'b1);
+  endtask

@@ -829,6 +829,7 @@ module gsf_tb_top;
       "link_remove_readmit": test_link_remove_readmit();
       "lane_loss_readmit": test_lane_loss_readmit();
       "reset_peer_access": test_reset_peer_access();
+      "malformed_ctrl": test_malformed_ctrl();
       "tx_all_links_start": test_tx_all_links_start();
       "lost_control_cell": test_lost_control_cell();
       "reserve_order": test_reserve_order();

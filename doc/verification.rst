@@ -684,7 +684,8 @@ with the scoreboard's checks.
      - APB and AXI transfers in the first cycle after reset and after
        initialization, build and space registers
      - Sections 9.1, 10.1, 10.2
-   * - ``sys_loop_short_resets``, ``sys_quad_short_resets``
+   * - ``sys_loop_short_resets``, ``sys_large_short_resets``,
+       ``sys_quad_short_resets``
      - Resets of one to five cycles with cells in flight, a packet offered
        at the first edge after each, outputs at their reset values there
      - Section 10.1

@@ -933,14 +933,13 @@ module gsf_tb_env #(
     return fe_counters[FC_W*port+32*index+:32];
   endfunction
 
-  // Hook hits and held cells summed over the planes
-  function automatic int ctrl_mangled_total();
-    int total;
+  // Mask cells rewritten, summed over the planes
+  task automatic ctrl_mangled_total(output int total);
     total = 0;
     for (int link = 0; link < LINKS; link++) total += int'(fe_ctrl_mangled[32*link+:32]);
-    return total;
-  endfunction
+  endtask
 
+  // Hook hits and held cells summed over the planes
   function automatic int hook_data_hits();
     int total;
     total = 0;

@@ -524,6 +524,7 @@
     int          link;
     int          drops_before;
     int          drops_after;
+    int          mangled_before;
     int          mangled;
     logic [31:0] status;
     source = NODES > 1 ? 1 : 0;
@@ -541,7 +542,7 @@
         u_env.wait_cycles(3000);
         for (int mode = MANGLE_DEST; mode <= MANGLE_COUNT; mode++) begin
           ctrl_drops(drops_before);
-          mangled = u_env.ctrl_mangled_total();
+          u_env.ctrl_mangled_total(mangled_before);
           u_env.fe_ctrl_mangle = mangle_build(mode, u_env.id_of(source));
           set_link_enable(source, link, mode == MANGLE_COUNT);
           if (mode == MANGLE_COUNT) u_env.wait_links_up(source, '1, 20000);
@@ -551,7 +552,8 @@
             u_env.fail($sformatf("node %0d: mask acknowledged while its mask cells were malformed",
                                  source));
           u_env.fe_ctrl_mangle = 32'd0;
-          mangled = u_env.ctrl_mangled_total() - mangled;
+          u_env.ctrl_mangled_total(mangled);
+          mangled -= mangled_before;
           wait_mask_acked(source, 20000);
           if (mode == MANGLE_DEST)
             wait_link_state(source, link, `GSF_LINK_DISABLED, 40000);

@@ -2625,10 +2625,10 @@ and one clock domain, so a reset always resets the whole block. ``rst_n``
 is taken into one flop per unit and per link direction, and each unit is
 reset from its own flop, so these units enter and leave reset one cycle
 after ``rst_n``. The register file is reset by ``rst_n`` itself, so an APB
-transfer can start in the first cycle after reset. The segmenter and the
-flops that drive ``s_axis_tready``, ``m_axis`` and ``pcs_tx_data`` and
-``pcs_tx_ctl`` are reset by ``rst_n`` as well as by their unit's flop.
-Every register and every control flop takes its reset value, and RAM
+transfer can start in the first cycle after reset. The segmenter, which
+drives ``s_axis_tready``, and the flops that drive ``m_axis``,
+``pcs_tx_data`` and ``pcs_tx_ctl`` are reset by ``rst_n`` as well as by
+their unit's flop. Every register and every control flop takes its reset value, and RAM
 contents are not reset.
 
 Every output is driven from a register. At every rising edge that follows

@@ -26,7 +26,8 @@ design.
   through one fabric-element model per plane. The fabric-element model runs
   the link layer of the far end and has per-link delay, CRC error injection
   on either direction, LCW corruption, NAK loss, link-credit hold and link
-  drop. The transaction-level reference model and scoreboard
+  drop. It can also give every mask cell of one node a destination that no
+  node holds, or 14 to 63 entries. The transaction-level reference model and scoreboard
   (``gsf_tb_sb``) predicts which packets leave each node and in which order
   per flow, and allows loss only for flows that a test marks as exposed to
   it.
@@ -459,6 +460,10 @@ covers.
      - Idle words and LCWs with random reserved bits, training and traffic
        as in ``link_basic``
      - Sections 3.2, 3.3
+   * - ``link_malformed``
+     - Control cells for another node or with 14 to 63 entries, handed on
+       with an entry count of 15
+     - Section 4.5
    * - ``ebuf_arb``
      - Egress buffer writes within ten cycles with every link writing
        together, read answers one cycle after the grant, reset in
@@ -680,6 +685,17 @@ with the scoreboard's checks.
      - APB and AXI transfers in the first cycle after reset and after
        initialization, build and space registers
      - Sections 9.1, 10.1, 10.2
+   * - ``sys_loop_short_resets``, ``sys_large_short_resets``,
+       ``sys_quad_short_resets``
+     - Resets of one to five cycles with cells in flight, a packet offered
+       at the first edge after each, outputs at their reset values there
+     - Section 10.1
+   * - ``sys_quad_malformed_ctrl``
+     - The fabric elements give every mask cell of one node another
+       destination, then 14 to 63 entries, during a link removal and
+       re-admission under traffic: ``CTRL_DROP`` counts each one and the
+       mask is acknowledged only after the rewrite stops
+     - Section 4.5
    * - ``sys_loop_replay_backpressure``
      - CRC errors while ``pcs_tx_ready`` and link credit hold the links back
      - Sections 5.2, 12, replay corner case

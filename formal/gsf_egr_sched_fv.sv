@@ -97,6 +97,7 @@ module gsf_egr_sched_fv #(
   wire                   acct_lost;
   wire                   leave_valid;
   wire [     FLOW_W-1:0] leave_flow;
+  wire                   leave_ready;
   wire [            1:0] space_cells;
   wire                   mark_valid;
   wire [     FLOW_W-1:0] mark_flow;
@@ -133,6 +134,7 @@ module gsf_egr_sched_fv #(
       .acct_lost       (acct_lost),
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
+      .leave_ready     (leave_ready),
       .space_cells     (space_cells),
       .space_lost      (1'b0),
       .mark_valid      (mark_valid),
@@ -351,11 +353,22 @@ module gsf_egr_sched_fv #(
                    (ahead(seen_granted_reg[env_acct_flow], acct_used) != {CW{1'b0}});
   wire slot_room = occupied_reg < DATA_CELLS;
   wire arrive_go = (env_acct == ACCT_ARRIVE) && acct_room && slot_room;
-  wire lost_go = (env_acct == ACCT_LOST) && acct_room;
 
   // A declared loss leaves the window in the same cycle, as the
-  // resequencer signals it
-  wire leave_go = env_leave && !lost_go &&
+  // resequencer signals it. Both are decided a cycle ahead, while
+  // leave_ready is high, and arrivals have no backpressure.
+  reg leave_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_open_reg <= 1'b1;
+    end else begin
+      leave_open_reg <= leave_ready;
+    end
+  end
+
+  wire lost_go = (env_acct == ACCT_LOST) && acct_room && leave_open_reg;
+  wire leave_go = env_leave && !lost_go && leave_open_reg &&
                   (left_cells_reg[env_leave_flow] != arrived_reg[env_leave_flow]);
 
   assign acct_valid = arrive_go || lost_go;
@@ -743,15 +756,15 @@ module gsf_egr_sched_fv #(
 
   wire quiet = u_dut.init_done_reg && !u_dut.s1_valid_reg && !u_dut.s2_valid_reg &&
                !u_dut.last_valid_reg && !u_dut.prev_valid_reg &&
-               !u_dut.u_acct_q.acc_valid_reg && (u_dut.u_acct_q.u_fifo.count_reg == 0) &&
+               !u_dut.arrive_valid_reg &&
                !u_dut.u_leave_q.acc_valid_reg && (u_dut.u_leave_q.u_fifo.count_reg == 0) &&
                (u_dut.u_ce_fifo.count_reg == 0) && (u_dut.u_out_fifo.count_reg == 0) &&
                (u_dut.space_cells_reg == 2'd0) && (u_dut.lost_owed_reg == 0) &&
                !u_dut.blocked_reg && (u_dut.expand_class_reg == 0) && !u_dut.mark_valid_reg;
 
   // Pipeline remains and configuration copies
-  wire start_pipe = (u_dut.u_acct_q.u_fifo.wr_ptr_reg == u_dut.u_acct_q.u_fifo.rd_ptr_reg) &&
-                    (u_dut.u_leave_q.u_fifo.wr_ptr_reg == u_dut.u_leave_q.u_fifo.rd_ptr_reg) &&
+  wire start_pipe = (u_dut.u_leave_q.u_fifo.wr_ptr_reg == u_dut.u_leave_q.u_fifo.rd_ptr_reg) &&
+                    u_dut.u_leave_q.ready_reg && leave_open_reg &&
                     (u_dut.u_ce_fifo.wr_ptr_reg == u_dut.u_ce_fifo.rd_ptr_reg) &&
                     (u_dut.u_out_fifo.wr_ptr_reg == u_dut.u_out_fifo.rd_ptr_reg) &&
                     !u_dut.ram_rvalid && !u_dut.last_grant_reg && !u_dut.last_reserve_op_reg &&

@@ -184,6 +184,7 @@ module gsf_reseq_fv #(
       .acct_lost       (acct_lost),
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
+      .leave_ready     (1'b1),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm_flow        (drive_arm_flow),

@@ -20,7 +20,11 @@ module gsf_egr_sched_chk #(
     input logic                   ce_out_ready,
     input logic [`GSF_CENT_W-1:0] ce_out,
     input logic                   acct_valid,
+    input logic [     FLOW_W-1:0] acct_flow,
+    input logic                   acct_lost,
     input logic                   leave_valid,
+    input logic [     FLOW_W-1:0] leave_flow,
+    input logic                   leave_ready,
     input logic [  `GSF_SLOT_W:0] unreserved,
     input logic                   unreserved_wrap,
     input logic                   queue_overflow,
@@ -95,7 +99,9 @@ module gsf_egr_sched_chk #(
   else $error("gsf_egr_sched_chk: ce_out entry is not a grant");
 
   events_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({acct_valid, leave_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {acct_valid, leave_valid, leave_ready}
+  ))
   else $error("gsf_egr_sched_chk: accounting pulse X");
 
   // ----------------------------------------------------------------------------
@@ -120,6 +126,20 @@ module gsf_egr_sched_chk #(
   no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
   else $error("gsf_egr_sched_chk: accounting event lost");
+
+  // The loss is counted in the leave entry of its flow
+  lost_with_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acct_valid && acct_lost |-> leave_valid && (leave_flow == acct_flow))
+  else $error("gsf_egr_sched_chk: declared loss without the leave of its flow");
+
+  leave_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> $past(leave_ready))
+  else $error("gsf_egr_sched_chk: leave pulse decided while leave_ready was low");
+
+  events_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acct_valid && !leave_valid)
+  else $error("gsf_egr_sched_chk: accounting pulse before init_done");
 
   // ----------------------------------------------------------------------------
   // Reservation order and grant limits

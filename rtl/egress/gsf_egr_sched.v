@@ -31,11 +31,12 @@ module gsf_egr_sched #(
     output wire [`GSF_CENT_W-1:0] ce_out,
 
     // Accounting events from the resequencer
-    input wire              acct_valid,
-    input wire [FLOW_W-1:0] acct_flow,
-    input wire              acct_lost,
-    input wire              leave_valid,
-    input wire [FLOW_W-1:0] leave_flow,
+    input  wire              acct_valid,
+    input  wire [FLOW_W-1:0] acct_flow,
+    input  wire              acct_lost,
+    input  wire              leave_valid,
+    input  wire [FLOW_W-1:0] leave_flow,
+    output wire              leave_ready,
 
     // Data slots freed by output or discard, and a free entry lost to ECC
     input wire [1:0] space_cells,
@@ -186,39 +187,41 @@ module gsf_egr_sched #(
   end
 
   // ----------------------------------------------------------------------------
-  // Accounting event queues
+  // Accounting events
   // ----------------------------------------------------------------------------
-  wire                   acct_head_valid;
-  wire [     FLOW_W-1:0] acct_head_flow;
-  wire                   acct_head_lost;
-  wire [EVQ_COUNT_W-1:0] acct_head_count;
+  // An arrival takes the pipeline slot of the next cycle ahead of every
+  // other op, so one register holds it. A declared loss comes with the leave
+  // pulse of its flow and is counted in that flow's leave entry.
+  wire                   arrive_valid = acct_valid && !acct_lost;
+  wire                   leave_lost = acct_valid && acct_lost;
+  reg                    arrive_valid_reg;
+  reg  [     FLOW_W-1:0] arrive_flow_reg;
   wire                   acct_take;
-  wire                   acct_overflow;
   wire                   leave_head_valid;
   wire [     FLOW_W-1:0] leave_head_flow;
   wire [EVQ_COUNT_W-1:0] leave_head_count;
+  wire [EVQ_COUNT_W-1:0] leave_head_lost;
   wire                   leave_take;
   wire                   leave_overflow;
 
-  gsf_esched_evq #(
-      .FLOW_W (FLOW_W),
-      .COUNT_W(EVQ_COUNT_W),
-      .DEPTH  (EVQ_DEPTH)
-  ) u_acct_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ev_valid  (acct_valid),
-      .ev_flow   (acct_flow),
-      .ev_flag   (acct_lost),
-      .head_valid(acct_head_valid),
-      .head_flow (acct_head_flow),
-      .head_flag (acct_head_lost),
-      .head_count(acct_head_count),
-      .take      (acct_take),
-      .overflow  (acct_overflow)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_valid_reg <= 1'b0;
+    end else if (arrive_valid) begin
+      arrive_valid_reg <= 1'b1;
+    end else if (acct_take) begin
+      arrive_valid_reg <= 1'b0;
+    end
+  end
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  always @(posedge clk) begin
+    if (arrive_valid) begin
+      arrive_flow_reg <= acct_flow;
+    end
+  end
+
+  wire arrive_overflow = arrive_valid && arrive_valid_reg && !acct_take;
+
   gsf_esched_evq #(
       .FLOW_W (FLOW_W),
       .COUNT_W(EVQ_COUNT_W),
@@ -228,15 +231,15 @@ module gsf_egr_sched #(
       .rst_n     (rst_n),
       .ev_valid  (leave_valid),
       .ev_flow   (leave_flow),
-      .ev_flag   (1'b0),
+      .ev_lost   (leave_lost),
+      .ev_ready  (leave_ready),
       .head_valid(leave_head_valid),
       .head_flow (leave_head_flow),
-      .head_flag (),
       .head_count(leave_head_count),
+      .head_lost (leave_head_lost),
       .take      (leave_take),
       .overflow  (leave_overflow)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ----------------------------------------------------------------------------
   // Credit entry input buffer
@@ -279,7 +282,6 @@ module gsf_egr_sched #(
   reg [FLOW_W-1:0] blocked_flow_reg;
   reg [7:0] blocked_need_reg;
   reg [CLASS_IW-1:0] expand_class_reg;
-  reg event_turn_reg;
   reg [15:0] refresh_timer_reg;
   reg scan_active_reg;
   reg [FLOW_W-1:0] scan_flow_reg;
@@ -397,8 +399,8 @@ module gsf_egr_sched #(
   reg reserve_charge;
   reg grant_charge;
 
-  wire events_pending = acct_head_valid || leave_head_valid;
-  wire take_acct = acct_head_valid && (!leave_head_valid || !event_turn_reg);
+  wire events_pending = arrive_valid_reg || leave_head_valid;
+  wire take_acct = arrive_valid_reg;
   wire take_leave = leave_head_valid && !take_acct;
   wire take_ce = init_done_reg && !events_pending && ce_head_valid;
   wire slot_free = init_done_reg && !events_pending && !ce_head_valid;
@@ -475,14 +477,15 @@ module gsf_egr_sched #(
       if (take_acct) begin
         s0_valid = 1'b1;
         s0_op    = OP_ACCT;
-        s0_flow  = acct_head_flow;
-        s0_count = {{(CW - EVQ_COUNT_W) {1'b0}}, acct_head_count};
-        s0_flag  = acct_head_lost;
+        s0_flow  = arrive_flow_reg;
+        s0_count = {{(CW - 1) {1'b0}}, 1'b1};
       end else if (take_leave) begin
         s0_valid = 1'b1;
         s0_op    = OP_LEAVE;
         s0_flow  = leave_head_flow;
         s0_count = {{(CW - EVQ_COUNT_W) {1'b0}}, leave_head_count};
+        // The lost cells of a leave entry ride in the sequence field
+        s0_seq   = {{(SEQ_W - EVQ_COUNT_W) {1'b0}}, leave_head_lost};
       end else if (take_ce) begin
         s0_valid = (in_op != OP_NONE);
         s0_op    = in_op;
@@ -959,14 +962,8 @@ module gsf_egr_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       expand_class_reg <= {CLASS_IW{1'b0}};
-      event_turn_reg   <= 1'b0;
-    end else begin
-      if (take_ce && in_freeze) begin
-        expand_class_reg <= in_last ? {CLASS_IW{1'b0}} : expand_class_reg + 1'b1;
-      end
-      if (take_acct || take_leave) begin
-        event_turn_reg <= take_acct;
-      end
+    end else if (take_ce && in_freeze) begin
+      expand_class_reg <= in_last ? {CLASS_IW{1'b0}} : expand_class_reg + 1'b1;
     end
   end
 
@@ -1017,7 +1014,7 @@ module gsf_egr_sched #(
 
   // Kept for the bound checker
   wire ram_read_error = ram_rvalid && ram_rd_uncorr;
-  wire queue_overflow = acct_overflow || leave_overflow;
+  wire queue_overflow = arrive_overflow || leave_overflow;
   wire unreserved_wrap = (unreserved_up < {{(CW - 7) {1'b0}}, last_reserve_reg}) ||
       (|unreserved_sum[CW:UNRES_W]);
 

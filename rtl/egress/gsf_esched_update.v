@@ -135,8 +135,15 @@ module gsf_esched_update #(
   wire [     CW-1:0] owed = ahead(old_granted, old_accounted);
   assign owed_cells = (owed > {{(CW - XW) {1'b0}}, {XW{1'b1}}}) ? {XW{1'b1}} : owed[XW-1:0];
 
-  // Cells of an accounting op that the reservation covers
+  // Cells of an arrival, or lost cells of a leave, that the reservation
+  // covers
   wire [CW-1:0] covered = minimum(count, held);
+  wire [CW-1:0] lost_cells = {{(CW - XW) {1'b0}}, seq};
+  wire [CW-1:0] lost_covered = minimum(lost_cells, held);
+
+  // Cells accounted and not yet out of the window
+  wire [CW-1:0] unreleased = ahead(old_accounted, old_left);
+  wire [CW-1:0] carried = minimum(unreleased, WINDOW);
 
   // Return: used point in count, given-up count modulo 2,048 in seq
   wire          return_new = newer(count, old_point);
@@ -197,14 +204,12 @@ module gsf_esched_update #(
       // It is not counted and takes its slot from unreserved space.
       OP_ACCT: begin
         new_accounted = old_accounted + covered;
-        if (flag) begin
-          release_cells = covered;
-        end else begin
-          taken_cells = count - covered;
-        end
+        taken_cells   = count - covered;
       end
       OP_LEAVE: begin
-        new_left = old_left + count;
+        new_left      = old_left + count;
+        new_accounted = old_accounted + lost_covered;
+        release_cells = lost_covered;
       end
       // Credit entries of a frozen flow belong to the old epoch
       OP_REQUEST: begin
@@ -268,12 +273,15 @@ module gsf_esched_update #(
       end
       // The smaller of the reservation left after the drain and the demand
       // the source has not used opens the new epoch. The rest is released.
+      // Cells of the old epoch still owed to release keep their window
+      // entries, so the left count starts that many below zero and the span
+      // holds them until they leave.
       OP_DONE: begin
         new_reserved  = opening;
         new_demand    = opening;
         new_granted   = {CW{1'b0}};
         new_accounted = {CW{1'b0}};
-        new_left      = {CW{1'b0}};
+        new_left      = {CW{1'b0}} - carried;
         new_point     = {CW{1'b0}};
         new_given     = {XW{1'b0}};
         new_epoch     = epoch;

@@ -40,6 +40,7 @@ module gsf_reseq #(
     output wire              acct_lost,
     output wire              leave_valid,
     output wire [FLOW_W-1:0] leave_flow,
+    input  wire              leave_ready,
 
     // Loss timer arming and next-expected query from the peer controller
     input  wire                   arm_valid,
@@ -818,6 +819,7 @@ module gsf_reseq #(
       .m_rel_desc   (m_rel_desc),
       .leave_valid  (leave_valid),
       .leave_flow   (leave_flow),
+      .leave_ready  (leave_ready),
       .declared     (rel_declared),
       .lossy_done   (rel_lossy_done),
       .ecc_corr     (rel_corr),

@@ -58,6 +58,7 @@ module gsf_reseq_rel #(
     // Cells leaving the window
     output wire              leave_valid,
     output wire [FLOW_W-1:0] leave_flow,
+    input  wire              leave_ready,
     output wire              declared,
     output wire              lossy_done,
 
@@ -655,8 +656,10 @@ module gsf_reseq_rel #(
 
   // A lost step raises acct one cycle later, so it waits while the next
   // update is an arrival that may raise acct in the same cycle. Only a
-  // parked window write goes before a release read of its bank.
-  wire step = run_valid_reg && out_room && (step_lost ? !hold_lost : !step_bank_busy);
+  // parked window write goes before a release read of its bank. Every step
+  // raises leave one cycle later, so it also waits for leave_ready.
+  wire step = run_valid_reg && out_room && leave_ready &&
+              (step_lost ? !hold_lost : !step_bank_busy);
   wire step_read = step && !step_lost;
   assign run_last = step && (run_seq_reg + SEQ_ONE == run_end_reg);
 

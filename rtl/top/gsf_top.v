@@ -298,6 +298,7 @@ module gsf_top #(
   wire                        acct_lost;
   wire                        leave_valid;
   wire [FLOW_W-1:0]           leave_flow;
+  wire                        leave_ready;
   wire                        arm_valid;
   wire                        arm_ready;
   wire [FLOW_W-1:0]           arm_flow;
@@ -832,6 +833,7 @@ module gsf_top #(
       .acct_lost        (acct_lost),
       .leave_valid      (leave_valid),
       .leave_flow       (leave_flow),
+      .leave_ready      (leave_ready),
       .arm_valid        (arm_valid),
       .arm_ready        (arm_ready),
       .arm_flow         (arm_flow),
@@ -945,6 +947,7 @@ module gsf_top #(
       .acct_lost        (acct_lost),
       .leave_valid      (leave_valid),
       .leave_flow       (leave_flow),
+      .leave_ready      (leave_ready),
       .space_cells      (space_cells),
       .space_lost       (space_lost),
       .mark_valid       (mark_valid),

@@ -38,6 +38,7 @@ module tb_egr_sched;
   reg                    acct_lost;
   reg                    leave_valid;
   reg  [     FLOW_W-1:0] leave_flow;
+  wire                   leave_ready;
   reg  [            1:0] space_cells;
   reg                    space_lost;
   wire [  `GSF_SLOT_W:0] unreserved;
@@ -76,6 +77,7 @@ module tb_egr_sched;
       .acct_lost       (acct_lost),
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
+      .leave_ready     (leave_ready),
       .space_cells     (space_cells),
       .space_lost      (space_lost),
       .mark_valid      (mark_valid),
@@ -206,6 +208,11 @@ module tb_egr_sched;
   int     sends_per_cycle;
   int     acct_tokens;
   int     leave_tokens;
+  int     acct_burst;
+  int     leave_spread;
+  int     leave_burst;
+  bit     leave_open;
+  bit     hold_leave        [  FLOWS];
 
   // ----------------------------------------------------------------------------
   // Reference model of the grant accounting
@@ -247,6 +254,7 @@ module tb_egr_sched;
     int new_g;
     int left_add;
     int opening;
+    int unreleased;
     if (kind == 3) begin
       for (int c = 0; c < CLASSES; c++) begin
         m_frozen[f/CLASSES*CLASSES+c] = 1;
@@ -257,6 +265,8 @@ module tb_egr_sched;
       no_state[f] = !count[14];
       m_unused[f] = count & 511;
     end else if (kind == 5) begin
+      unreleased = m_accounted[f] - m_left[f] - m_span_left[f];
+      if (unreleased < 0) unreleased = 0;
       opening = held_of(f) < m_unused[f] ? held_of(f) : m_unused[f];
       if (no_state[f]) m_reserved[f] = 0;
       else m_reserved[f] = opening;
@@ -266,8 +276,7 @@ module tb_egr_sched;
       m_accounted[f] = 0;
       m_returned[f] = 0;
       m_point[f] = 0;
-      m_point[f] = 0;
-      m_left[f] = 0;
+      m_left[f] = -unreleased;
       m_span_left[f] = 0;
       no_state[f] = 0;
     end else
@@ -573,33 +582,45 @@ module tb_egr_sched;
       update_demand(j);
     end
 
-    // Accounting pulses
+    // Accounting pulses. A lost cell raises no arrival, and its loss is
+    // declared with its leave pulse.
     acct_valid  = 0;
+    acct_lost   = 0;
     leave_valid = 0;
     space_cells = 0;
-    // Pulses at most at the rate of six links, 6 per 16 cycles
     if (cycle % 16 == 0) begin
-      acct_tokens  = 6;
-      leave_tokens = 6;
+      acct_tokens  = acct_burst;
+      leave_tokens = leave_burst;
     end
     if (acct_tokens > 0 && arrive_q.size() > 0 && arrive_q[0].when <= cycle) begin
       acct_tokens = acct_tokens - 1;
       e = arrive_q.pop_front();
-      acct_valid = 1;
-      acct_flow = e.flow;
-      acct_lost = e.lost;
-      m_accounted[e.flow] = m_accounted[e.flow] + 1;
-      if (!e.lost) free_model = free_model - 1;
-      e.when = cycle + $urandom_range(12);
+      if (!e.lost) begin
+        acct_valid = 1;
+        acct_flow = e.flow;
+        m_accounted[e.flow] = m_accounted[e.flow] + 1;
+        free_model = free_model - 1;
+      end
+      e.when = cycle + $urandom_range(leave_spread);
       if (e.when < last_leave) e.when = last_leave;
       last_leave = e.when;
       leave_q.push_back(e);
     end
-    if (leave_tokens > 0 && leave_q.size() > 0 && leave_q[0].when <= cycle) begin
+
+    // Leaves are decided in the cycle before their pulse, while leave_ready
+    // is high, and a loss waits for a cycle with no arrival pulse
+    if (leave_open && leave_tokens > 0 && leave_q.size() > 0 && leave_q[0].when <= cycle &&
+        !hold_leave[leave_q[0].flow] && !(leave_q[0].lost && acct_valid)) begin
       leave_tokens = leave_tokens - 1;
       e = leave_q.pop_front();
       leave_valid = 1;
       leave_flow = e.flow;
+      if (e.lost) begin
+        acct_valid = 1;
+        acct_lost = 1;
+        acct_flow = e.flow;
+        m_accounted[e.flow] = m_accounted[e.flow] + 1;
+      end
       m_left[e.flow] = m_left[e.flow] + 1;
       // With whole packets held, a packet leaves only once it is complete
       if (!hold_packets) begin
@@ -655,6 +676,7 @@ module tb_egr_sched;
       m_unused[f] = 0;
       send_limit[f] = -1;
       pkt_fill[f] = 0;
+      hold_leave[f] = 0;
       m_demand[f] = 0;
       m_reserved[f] = 0;
       m_granted[f] = 0;
@@ -684,6 +706,8 @@ module tb_egr_sched;
     last_arrive = 0;
     last_leave = 0;
   endtask
+
+  always @(posedge clk) leave_open <= leave_ready;
 
   task automatic run_cycles(int n);
     repeat (n) begin
@@ -732,7 +756,7 @@ module tb_egr_sched;
           );
       end
       $display("INFO ce_in %0d/%0d ce_out %0d/%0d events %0d%0d init %0d enable %0d", ce_in_valid,
-               ce_in_ready, ce_out_valid, ce_out_ready, dut.acct_head_valid, dut.leave_head_valid,
+               ce_in_ready, ce_out_valid, ce_out_ready, dut.arrive_valid_reg, dut.leave_head_valid,
                init_done, cfg_enable);
       if (arrive_q.size() > 0)
         $display(
@@ -1307,6 +1331,102 @@ module tb_egr_sched;
     drain(20000);
   endtask
 
+  // Arrivals at the resequencer's limit of one write-back every two cycles,
+  // in bursts of eight, and leaves that bunch into runs of one pulse per
+  // cycle for as long as leave_ready allows. Flows alternate and a third of
+  // the cells are lost, so nearly every leave pulse starts a new entry.
+  task automatic scenario_event_rate();
+    int stalls;
+    int leaves;
+    int both;
+    int deepest;
+    both = 0;
+    deepest = 0;
+    acct_burst = 8;
+    leave_burst = 16;
+    leave_spread = 300;
+    sends_per_cycle = 2;
+    fabric_delay = 4;
+    loss_permille = 330;
+    stalls = 0;
+    leaves = 0;
+    repeat (30000) begin
+      for (int k = 0; k < 4; k++) begin
+        int f;
+        f = $urandom_range(FLOWS - 1);
+        if (queued(f) < 24) enqueue(f, 1 + $urandom_range(7));
+      end
+      run_cycles(1);
+      if (leave_valid) leaves++;
+      if (leave_valid && acct_valid && !acct_lost) both++;
+      if (dut.u_leave_q.fifo_count > deepest) deepest = dut.u_leave_q.fifo_count;
+      if (!leave_open && leave_q.size() > 0 && leave_q[0].when <= cycle) stalls++;
+    end
+    $display(
+        "INFO %0d leave pulses, %0d with an arrival, %0d cycles with a leave held back, FIFO up to %0d",
+        leaves, both, stalls, deepest);
+    if (leaves < 5000) fail($sformatf("only %0d leave pulses", leaves));
+    drain(60000);
+  endtask
+
+  // A flow still has 56 cells in its window, owed to release, when its
+  // resync ends. The grants of the new epoch must leave their entries
+  // free, so the cells in the window, in flight and granted but not sent
+  // never pass 64 while those cells are held.
+  task automatic scenario_done_owed();
+    int f;
+    int src;
+    int start;
+    int span;
+    int worst;
+    src = 3;
+    f = src * CLASSES + 1;
+    hold_leave[f] = 1;
+    enqueue(f, 56);
+    start = cycle;
+    while (m_accounted[f] != 56 && cycle - start < 4000) run_cycles(1);
+    if (m_accounted[f] != 56) fail("cells not accounted before the resync");
+    hold_send[f] = 1;
+    send_special(3, f, 0, 0, 1);
+    run_cycles(20);
+    gsrc[f] = consumed[f];
+    send_special(4, f, 15'h4000, 56, 0);
+    run_cycles(20);
+    for (int c = 0; c < CLASSES; c++) send_special(5, src * CLASSES + c, 0, 56, 2);
+    run_cycles(20);
+    gsrc[f] = 0;
+    dsrc[f] = 0;
+    sent[f] = 0;
+    returned[f] = 0;
+    consumed[f] = 0;
+    pkt_end[f].delete();
+    enq_end[f] = 0;
+    enqueue(f, 64);
+    hold_send[f] = 0;
+    worst = 0;
+    repeat (3000) begin
+      run_cycles(1);
+      if (dut.out_push && (dut.s2_op_reg == 4'd5) && (dut.s2_flow_reg == f)) begin
+        span = dut.new_granted - consumed[f];
+        foreach (leave_q[i]) if (leave_q[i].flow == f) span++;
+        foreach (arrive_q[i]) if (arrive_q[i].flow == f) span++;
+        if (span > worst) worst = span;
+        if (span > 64)
+          fail($sformatf(
+               "grant to %0d with %0d cells in the window, in flight or not sent",
+               dut.new_granted,
+               span
+               ));
+      end
+    end
+    $display("INFO %0d cells granted in the new epoch while 56 were owed, widest span %0d",
+             m_granted[f], worst);
+    if (m_granted[f] == 0) fail("no grant in the new epoch");
+    hold_leave[f] = 0;
+    drain(40000);
+    if (m_granted[f] != 64) fail($sformatf("new epoch granted %0d of 64 cells", m_granted[f]));
+  endtask
+
   // Reset in mid-traffic: the scheduler initializes again, takes no entry
   // until init_done, and then works from a clean state.
   task automatic scenario_reset();
@@ -1387,6 +1507,9 @@ module tb_egr_sched;
     send_turn = 0;
     acct_tokens = 0;
     leave_tokens = 0;
+    acct_burst = 6;
+    leave_burst = 6;
+    leave_spread = 12;
     sends_per_cycle = 1;
     age_time = 0;
     loss_permille = 0;
@@ -1410,6 +1533,8 @@ module tb_egr_sched;
       "lost_free": scenario_lost_free();
       "lost_zero": scenario_lost_zero();
       "reset":   scenario_reset();
+      "event_rate": scenario_event_rate();
+      "done_owed": scenario_done_owed();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS egr_sched_%s", scenario);

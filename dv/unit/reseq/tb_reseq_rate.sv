@@ -100,6 +100,7 @@ module tb_reseq_rate;
       .acct_lost       (acct_lost),
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
+      .leave_ready     (1'b1),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm_flow        (arm_flow),

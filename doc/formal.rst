@@ -547,7 +547,9 @@ carries the new used count and the given-up count modulo 2,048, and no cell
 of its flow is sent in the same cycle. A cell arrives or is declared lost
 only against balance, and an arrival only while a data slot is free. A
 declared loss leaves the window in the same cycle, as the resequencer
-signals it. A cell leaves the window only after it was accounted, and
+signals it. Leaves and declared losses are raised only when ``leave_ready``
+was high in the cycle before, as a release step is decided, and arrivals
+have no backpressure. A cell leaves the window only after it was accounted, and
 ``space_cells`` frees only slots of cells that left. ``space_lost`` is tied
 to 0.
 
@@ -595,7 +597,8 @@ Property                   Meaning
 ``prop_grant_demand``      No grant entry taken passes the demand sent
 ``prop_reserve_whole``     Outside a return, the reserved count moves only
                            to the demand, so a reservation is whole
-``prop_no_overflow``       No accounting pulse is lost in the event queues
+``prop_no_overflow``       No accounting pulse is lost in the arrival
+                           register or the leave queue
 ``prop_grant_turn``        No source is granted twice ahead of another flow
                            of its class while that flow can be granted
                            (section 3.4)
@@ -628,7 +631,8 @@ these tasks is the start state, which meets the relations in this table.
 Group            Relations
 ================ ============================================================
 Pipeline         FIFO pointers equal, no RAM read, S3 space counts zero, the
-                 shaper registers equal to their inputs
+                 shaper registers equal to their inputs, ``leave_ready``
+                 high in this step and the one before
 Space            Unreserved space plus the sum of reserved less accounted
                  equals the free data slots, the output copy equals the
                  counter, the running sums equal the sums

@@ -1387,7 +1387,10 @@ last grant of a reservation stops at Rf, so the cells added are
 min(8k, Rf - Gf) for k credits. A grant of g cells is issued only when the
 span of the flow (the cells present in its window plus Gf - Af) plus g is at
 most 64, when the port shaper allows a grant, and when the class has k
-credits of weight left in its current visit.
+credits of weight left in its current visit. A cell is present from its
+arrival until a release run has passed it, in whichever epoch that happens,
+so cells of the old epoch still owed to release after a done count in the
+span of the new one.
 
 One grant entry covers the largest k that these allow, and one grant is
 decided at a time. The shaper is a token bucket that adds ``SHAPER_RATE`` /
@@ -1661,8 +1664,11 @@ dropped beyond the window.
 
 A stored or released cell is counted in the flow's Af at the egress
 scheduler. After A's cell is released, the present entries that follow are
-released in sequence order, one per cycle, and A moves past each. Arrivals
-and a release run proceed together. A cell is taken from its receiver
+released in sequence order, at most one per cycle, and A moves past each.
+A release step, lost markers included, waits while the egress scheduler
+has fewer than three free places for the counts of earlier steps, so no
+accounting event is lost whatever the mix of flows. Arrivals and a release
+run proceed together. A cell is taken from its receiver
 within the hand-off bound of section 5.3 whatever the release side is doing,
 because the releases owed to a flow are merged into one queue entry per
 flow and never wait for room. Release backpressure, loss expiries and

@@ -30,7 +30,6 @@ module gsf_esched_evq #(
   localparam ENTRY_W = FLOW_W + 2 * COUNT_W;
   localparam COUNT_FW = $clog2(DEPTH + 1);
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
-  localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam integer ROOM_LIMIT = DEPTH - 3;
 
   reg                 acc_valid_reg;
@@ -75,7 +74,7 @@ module gsf_esched_evq #(
   always @(posedge clk) begin
     if (ev_valid) begin
       acc_flow_reg  <= ev_flow;
-      acc_count_reg <= match ? acc_count_reg + 1'b1 : COUNT_ONE;
+      acc_count_reg <= match ? acc_count_reg + 1'b1 : {{(COUNT_W - 1) {1'b0}}, 1'b1};
       acc_lost_reg  <= (match ? acc_lost_reg : {COUNT_W{1'b0}}) + {{(COUNT_W - 1) {1'b0}}, ev_lost};
     end
   end

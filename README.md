@@ -155,7 +155,10 @@ These work in the RTL and are covered by the tests named in the test plan
   back what it does not use, so no token is lost at the bucket's cap, and a
   reservation leaves two slots of unreserved space for slots taken without
   a reservation (a free FIFO entry lost in both copies, or a late cell).
-  No reservation is made while such a take is owed.
+  No reservation is made while such a take is owed. Arrivals take the
+  pipeline slot ahead of every other op, and the resequencer's release
+  steps wait for room in the scheduler's leave queue, so no accounting
+  event is lost at any rate.
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, the waiting opcodes of each peer taken in turn
   so every message leaves within five cells to its peer, control cells

@@ -30,6 +30,8 @@ module tb_reseq;
   logic [  LINKS*EDW-1:0] s_data_desc;
   logic                   m_rel_valid;
   logic                   m_rel_ready;
+  logic                   leave_ready;
+  logic                   leave_ready_last;
   logic [        RDW-1:0] m_rel_desc;
   logic                   free_valid;
   logic                   free_ready;
@@ -85,7 +87,7 @@ module tb_reseq;
       .acct_lost       (acct_lost),
       .leave_valid     (leave_valid),
       .leave_flow      (leave_flow),
-      .leave_ready     (1'b1),
+      .leave_ready     (leave_ready),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm_flow        (arm_flow),
@@ -174,6 +176,7 @@ module tb_reseq;
   int             link_percent;
   int             inject_percent;
   int             ready_percent;
+  int             leave_percent;
   bit             traffic_on;
   bit [LINKS-1:0] traffic_mask;
   int             run_first;
@@ -455,6 +458,7 @@ module tb_reseq;
         else acct_seen[acct_flow]++;
       end
       if (leave_valid) leave_seen[leave_flow]++;
+      if (leave_valid && !leave_ready_last) fail("release step taken while leave_ready was low");
       if (ev_duplicate) seen_dup++;
       if (ev_stale) seen_stale++;
       if (ev_beyond) seen_beyond++;
@@ -492,8 +496,12 @@ module tb_reseq;
         end
       end
 
-      m_rel_ready <= ($urandom % 100) < ready_percent;
-      free_ready  <= ($urandom % 100) < ready_percent;
+      m_rel_ready      <= ($urandom % 100) < ready_percent;
+      free_ready       <= ($urandom % 100) < ready_percent;
+      // Leave backpressure comes only with release backpressure, because
+      // the phases at full release rate time their runs
+      leave_ready      <= (ready_percent >= 100) || (($urandom % 100) < leave_percent);
+      leave_ready_last <= leave_ready;
     end
   end
 
@@ -826,6 +834,9 @@ module tb_reseq;
     s_data_desc   = '0;
     m_rel_ready   = 1'b1;
     free_ready    = 1'b1;
+    leave_ready   = 1'b1;
+    leave_ready_last = 1'b1;
+    if (!$value$plusargs("leave_ready=%d", leave_percent)) leave_percent = 100;
     arm_valid     = 1'b0;
     arm_flow      = '0;
     arm_seq       = '0;

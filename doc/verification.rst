@@ -479,6 +479,11 @@ covers.
        the bound checker asserts in every resequencer test that no window
        entry is written while still owed (``no_owed_overwrite``)
      - Section 8.2
+   * - ``reseq_leave_hold``
+     - The ``reseq`` stimulus with ``leave_ready`` low in 40% of the cycles
+       of the phases with release backpressure: no leave pulse follows a
+       cycle with ``leave_ready`` low
+     - Section 8.2
    * - ``reasm``, ``reasm_large_table``, ``reasm_large_broken``,
        ``reasm_large_uncorr``, ``reasm_large_drop``
      - Reassembly and output against an independent CRC-32: every size,
@@ -538,6 +543,17 @@ covers.
    * - ``egr_sched_reset``
      - Reset in mid-traffic, then a clean start
      - Section 10.1
+   * - ``egr_sched_event_rate``
+     - Arrivals in bursts at one per two cycles and leave pulses at one per
+       cycle whenever ``leave_ready`` allows, flows alternating and a third
+       of the cells lost: no accounting event is lost and every count
+       returns at the drain
+     - Sections 7.2, 8.2
+   * - ``egr_sched_done_owed``
+     - A resync ends with 56 cells of the flow still owed to release: no
+       grant of the new epoch lets the cells in the window, in flight and
+       granted but not sent pass 64
+     - Sections 7.4, 7.8
    * - ``peer_ctl_compose``
      - Entries batched per peer up to 13 per cell
      - Section 4.5

@@ -121,6 +121,7 @@ module gsf_peer_ctl #(
   localparam CENT_W = `GSF_CENT_W;
   localparam FLOWS = NODES * CLASSES;
 
+  localparam [1:0] JOB_STATE = 2'd1;
   localparam [1:0] JOB_CHECK = 2'd2;
 
   // ----------------------------------------------------------------------------
@@ -157,6 +158,7 @@ module gsf_peer_ctl #(
   // ----------------------------------------------------------------------------
   wire                    item_valid;
   wire                    item_header;
+  wire                    item_last;
   wire [ `GSF_NODE_W-1:0] item_src;
   wire [             2:0] item_opcode;
   wire [          MW-1:0] item_mask;
@@ -182,6 +184,11 @@ module gsf_peer_ctl #(
   wire [          EW-1:0] item_fwd_epoch;
   wire                    cell_reset;
   wire                    cell_held;
+  wire                    cell_done;
+  wire [     CLASSES-1:0] class_seen;
+  wire                    fill_go;
+  wire [    CLASS_IW-1:0] fill_class;
+  wire [          EW-1:0] fill_epoch;
   wire                    ece_free;
   wire                    arm_idle;
   wire                    done_busy;
@@ -190,6 +197,7 @@ module gsf_peer_ctl #(
   wire                    done_accept;
   wire                    rev_ok;
   wire                    src_frozen;
+  wire                    src_thawing;
   wire                    fwd_ok;
   wire                    src_idle;
   wire                    src_freezing;
@@ -208,13 +216,16 @@ module gsf_peer_ctl #(
   wire                    arm_for_items = arm_idle && !done_busy;
 
   gsf_peer_ctl_items #(
-      .PEER_W(PEER_W)
+      .CLASSES (CLASSES),
+      .PEER_W  (PEER_W),
+      .CLASS_IW(CLASS_IW)
   ) u_items (
       .clk               (clk),
       .rst_n             (rst_n),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
       .item_header       (item_header),
+      .item_last         (item_last),
       .item_src          (item_src),
       .item_opcode       (item_opcode),
       .item_word         (item_word),
@@ -226,6 +237,7 @@ module gsf_peer_ctl #(
       .done_accept       (done_accept),
       .freeze_new        (freeze_new),
       .src_frozen        (src_frozen),
+      .src_thawing       (src_thawing),
       .src_idle          (src_idle),
       .src_freezing      (src_freezing),
       .src_reset         (src_reset),
@@ -238,6 +250,11 @@ module gsf_peer_ctl #(
       .fwd_epoch         (item_fwd_epoch),
       .cell_reset        (cell_reset),
       .cell_held         (cell_held),
+      .cell_done         (cell_done),
+      .class_seen        (class_seen),
+      .fill_go           (fill_go),
+      .fill_class        (fill_class),
+      .fill_epoch        (fill_epoch),
       .refreeze_any      (refreeze_any),
       .refreeze_peer     (refreeze_peer),
       .refreeze_epoch    (refreeze_epoch),
@@ -254,32 +271,40 @@ module gsf_peer_ctl #(
       .ev_stale_epoch    (ev_stale_epoch)
   );
 
-  wire              ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
+  wire ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
 
   // ----------------------------------------------------------------------------
   // Source side
   // ----------------------------------------------------------------------------
-  wire              state_last;
+  wire state_last;
   wire [PEER_W-1:0] state_peer;
-  wire              tx_start;
+  wire tx_start;
   wire [PEER_W-1:0] tx_peer;
-  reg  [       2:0] tx_opcode;
-  wire [    EW-1:0] tx_fwd_epoch;
-  wire [    EW-1:0] tx_held_epoch;
-  wire              tx_held;
-  wire [ NODES-1:0] ask_due;
-  wire [ NODES-1:0] state_due;
-  wire [ NODES-1:0] frozen;
+  reg [2:0] tx_opcode;
+  wire [EW-1:0] tx_fwd_epoch;
+  wire [EW-1:0] tx_held_epoch;
+  wire tx_held;
+  wire [NODES-1:0] ask_due;
+  wire [NODES-1:0] state_due;
+  wire [NODES-1:0] frozen;
+  wire [NODES-1:0] thawing;
+
+  // Requests, returns and resync requests stop only until the DONE cell
+  wire [NODES-1:0] frozen_whole = frozen & ~thawing;
+  wire              thaw_take = item_take && !item_header && cell_done
+                              && (item_type == `GSF_ET_DONE) && item_class_ok;
 
   gsf_peer_source #(
-      .NODES (NODES),
-      .PEER_W(PEER_W)
+      .NODES   (NODES),
+      .CLASSES (CLASSES),
+      .PEER_W  (PEER_W),
+      .CLASS_IW(CLASS_IW)
   ) u_source (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_peer_present(cfg_peer_present),
       .tick            (tick),
-      .ask_start       (all_start | (resync_ask & ~frozen)),
+      .ask_start       (all_start | (resync_ask & ~frozen_whole)),
       .header_take     (header_take),
       .item_opcode     (item_opcode),
       .src             (src),
@@ -288,6 +313,10 @@ module gsf_peer_ctl #(
       .done_accept     (done_accept),
       .rev_ok          (rev_ok),
       .src_frozen      (src_frozen),
+      .src_thawing     (src_thawing),
+      .thaw_take       (thaw_take),
+      .thaw_class      (item_class[CLASS_IW-1:0]),
+      .class_seen      (class_seen),
       .wrong_reverse   (wrong_reverse),
       .refreeze_any    (refreeze_any),
       .refreeze_peer   (refreeze_peer),
@@ -303,7 +332,8 @@ module gsf_peer_ctl #(
       .tx_held         (tx_held),
       .ask_due         (ask_due),
       .state_due       (state_due),
-      .frozen          (frozen)
+      .frozen          (frozen),
+      .thawing         (thawing)
   );
 
 
@@ -368,6 +398,7 @@ module gsf_peer_ctl #(
       .done_finish     (done_finish),
       .done_resend     (done_resend),
       .done_abort      (done_abort),
+      .done_busy       (done_busy),
       .done_epoch      (done_epoch),
       .done_no_state   (done_no_state),
       .check_due       (check_due),
@@ -391,7 +422,8 @@ module gsf_peer_ctl #(
   wire [`GSF_FSEQ_W-1:0] answer_seq;
   wire                   answer_reached;
   wire                   answer_discard;
-  wire                   job_load = done_query || (item_take && item_arm);
+  wire                   job_load = done_query || fill_go || (item_take && item_arm);
+  wire [     FLOW_W-1:0] fill_flow = {src, fill_class};
   wire                   mark_ecc_corr;
   wire                   mark_ecc_uncorr;
 
@@ -403,13 +435,13 @@ module gsf_peer_ctl #(
       .rst_n         (rst_n),
       .init_done     (init_done),
       .job_load      (job_load),
-      .job_kind      (done_query ? JOB_CHECK : item_arm_kind),
-      .job_flow      (done_query ? done_query_flow : item_flow),
+      .job_kind      (done_query ? JOB_CHECK : fill_go ? JOB_STATE : item_arm_kind),
+      .job_flow      (done_query ? done_query_flow : fill_go ? fill_flow : item_flow),
       .job_seq       (item_seq),
-      .job_epoch     (done_query ? done_epoch : item_fwd_epoch),
-      .job_reset     (cell_reset),
-      .job_held      (cell_held),
-      .job_inside    (item_word[`GSF_ENT_INSIDE_BIT]),
+      .job_epoch     (done_query ? done_epoch : fill_go ? fill_epoch : item_fwd_epoch),
+      .job_reset     (cell_reset && !fill_go),
+      .job_held      (cell_held && !fill_go),
+      .job_inside    (item_word[`GSF_ENT_INSIDE_BIT] && !fill_go),
       .idle          (arm_idle),
       .answer_valid  (done_answer),
       .answer_seq    (answer_seq),
@@ -514,7 +546,7 @@ module gsf_peer_ctl #(
       .done_peer       (done_peer),
       .done_word       (done_word),
       .done_entry_take (done_entry_take),
-      .frozen          (frozen),
+      .frozen          (frozen_whole),
       .owner_busy      (owner_busy),
       .done_cell_due   (done_cell_due),
       .freeze_cell_due (freeze_cell_due),
@@ -593,6 +625,7 @@ module gsf_peer_ctl #(
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item_header     (item_header),
+      .item_last       (item_last),
       .item_src        (item_src),
       .item_opcode     (item_opcode),
       .item_mask       (item_mask),

@@ -5,7 +5,9 @@
 `include "gsf_defs.vh"
 
 module gsf_peer_ctl_items #(
-    parameter PEER_W = 4
+    parameter CLASSES  = 4,
+    parameter PEER_W   = 4,
+    parameter CLASS_IW = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,6 +16,7 @@ module gsf_peer_ctl_items #(
     input  wire                   item_valid,
     output wire                   item_ready,
     input  wire                   item_header,
+    input  wire                   item_last,
     input  wire [`GSF_NODE_W-1:0] item_src,
     input  wire [            2:0] item_opcode,
     input  wire [           31:0] item_word,
@@ -27,6 +30,7 @@ module gsf_peer_ctl_items #(
     input wire done_accept,
     input wire freeze_new,
     input wire src_frozen,
+    input wire src_thawing,
     input wire src_idle,
     input wire src_freezing,
     input wire src_reset,
@@ -43,6 +47,13 @@ module gsf_peer_ctl_items #(
     output wire [`GSF_EPOCH_W-1:0] fwd_epoch,
     output wire                    cell_reset,
     output wire                    cell_held,
+    output wire                    cell_done,
+    output wire [     CLASSES-1:0] class_seen,
+
+    // Classes missing from a first state cell, carried as with no epoch
+    output wire                    fill_go,
+    output wire [    CLASS_IW-1:0] fill_class,
+    output wire [`GSF_EPOCH_W-1:0] fill_epoch,
 
     // Repeated FREEZE of a frozen source
     input  wire                    refreeze_any,
@@ -68,6 +79,7 @@ module gsf_peer_ctl_items #(
 
   localparam EW = `GSF_EPOCH_W;
   localparam CENT_W = `GSF_CENT_W;
+  localparam [CENT_W-1:0] REPEAT_FLAG = {{(CENT_W - 1) {1'b0}}, 1'b1} << `GSF_CE_REPEAT_BIT;
 
   // ----------------------------------------------------------------------------
   // Entry formats
@@ -88,6 +100,10 @@ module gsf_peer_ctl_items #(
   // Received items
   // ----------------------------------------------------------------------------
   wire [2:0] item_type = item_word[`GSF_ENT_TYPE];
+  // Only the low class bits are used in the small build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GSF_CLASS_W-1:0] item_class = item_word[`GSF_ENT_CLASS];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [EW-1:0] item_fwd = item_word[`GSF_CC_EPOCH_FWD];
   wire [EW-1:0] item_rev = item_word[`GSF_CC_EPOCH_REV];
   wire item_held = item_word[`GSF_CC_HELD_BIT];
@@ -116,6 +132,9 @@ module gsf_peer_ctl_items #(
   wire item_to_ice;
   wire item_stale;
   wire [CENT_W-1:0] item_entry;
+  wire route_ready;
+  wire fill_want;
+  wire [CENT_W-1:0] fill_entry;
 
   gsf_peer_route u_route (
       .item_header  (item_header),
@@ -131,12 +150,12 @@ module gsf_peer_ctl_items #(
       .cell_held    (cell_held_reg),
       .freeze_new   (freeze_new),
       .class_ok     (item_class_ok),
-      .frozen       (src_frozen),
+      .frozen       (src_frozen && !src_thawing),
       .owner_idle   (src_idle),
       .ice_free     (ice_free && !internal_ice),
       .ece_free     (ece_free && !internal_ece),
       .arm_free     (arm_free),
-      .ready        (item_ready),
+      .ready        (route_ready),
       .to_ice       (item_to_ice),
       .to_ece       (item_to_ece),
       .stale        (item_stale),
@@ -145,6 +164,7 @@ module gsf_peer_ctl_items #(
       .entry        (item_entry)
   );
 
+  assign item_ready  = route_ready && !fill_want;
   assign item_take   = item_valid && item_ready;
   assign header_take = item_take && item_header;
 
@@ -164,6 +184,65 @@ module gsf_peer_ctl_items #(
   assign fwd_epoch  = item_fwd_epoch_reg;
   assign cell_reset = cell_reset_reg;
   assign cell_held  = cell_held_reg;
+  assign cell_done  = cell_done_ok_reg;
+
+  // ----------------------------------------------------------------------------
+  // Classes of the cell
+  // ----------------------------------------------------------------------------
+  // Done entries of an accepted DONE cell and state entries of a first STATE
+  // cell, by class, cleared at the end of the cell. A class that the last
+  // item of a first STATE cell leaves without an entry gets a STATE entry
+  // with no epoch of its own, so it has a mark, before that item is taken.
+  reg [CLASSES-1:0] class_seen_reg;
+  reg [CLASS_IW-1:0] fill_pick;
+  integer c_pick;
+
+  wire [CLASSES-1:0] item_bit = {{(CLASSES - 1) {1'b0}}, 1'b1} << item_class[CLASS_IW-1:0];
+  wire seen_done = cell_done_ok_reg && (item_type == `GSF_ET_DONE);
+  wire seen_state = cell_state_ok_reg && (item_type == `GSF_ET_STATE);
+  wire seen_here = !item_header && item_class_ok && (seen_done || seen_state);
+  wire header_state = (item_opcode == `GSF_OP_STATE) && src_freezing && fwd_ok;
+  wire fill_cell = item_header ? header_state : cell_state_ok_reg;
+  wire [CLASSES-1:0] fill_seen = class_seen_reg | (item_bit & {CLASSES{seen_here}});
+  wire [CLASSES-1:0] fill_missing = ~fill_seen;
+
+  always @(*) begin
+    fill_pick = {CLASS_IW{1'b0}};
+    for (c_pick = CLASSES - 1; c_pick >= 0; c_pick = c_pick - 1) begin
+      if (fill_missing[c_pick]) begin
+        fill_pick = c_pick[CLASS_IW-1:0];
+      end
+    end
+  end
+
+  assign fill_want = item_valid && item_last && fill_cell && (fill_missing != {CLASSES{1'b0}});
+  assign fill_go = fill_want && ece_free && !internal_ece && arm_free;
+  assign fill_class = fill_pick;
+  assign fill_epoch = item_header ? item_fwd : item_fwd_epoch_reg;
+  assign fill_entry = make_ce(
+      `GSF_ET_STATE,
+      fill_epoch,
+      {`GSF_FSEQ_W{1'b0}},
+      {`GSF_COUNT_W{1'b0}},
+      {
+        {(`GSF_CLASS_W - CLASS_IW) {1'b0}}, fill_pick
+      },
+      item_src
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_seen_reg <= {CLASSES{1'b0}};
+    end else if (item_take && (item_last || item_header)) begin
+      class_seen_reg <= {CLASSES{1'b0}};
+    end else if (fill_go) begin
+      class_seen_reg <= fill_seen | ({{(CLASSES - 1) {1'b0}}, 1'b1} << fill_pick);
+    end else if (item_take && seen_here) begin
+      class_seen_reg <= class_seen_reg | item_bit;
+    end
+  end
+
+  assign class_seen = class_seen_reg;
 
   // ----------------------------------------------------------------------------
   // Credit entry epochs
@@ -181,15 +260,13 @@ module gsf_peer_ctl_items #(
   // A frozen source repeats its STATE answer every timer period: the
   // FREEZE goes to the credit table again, which answers it again
   assign internal_ice = refreeze_any && ice_free && !(item_valid && item_to_ice);
-  assign internal_ice_entry = make_ce(
+  assign internal_ice_entry = REPEAT_FLAG | make_ce(
       `GSF_ET_FREEZE,
       refreeze_epoch,
       {`GSF_FSEQ_W{1'b0}},
       {`GSF_COUNT_W{1'b0}},
       {`GSF_CLASS_W{1'b0}},
-      {
-        {(`GSF_NODE_W - PEER_W) {1'b0}}, refreeze_peer
-      }
+      {{(`GSF_NODE_W - PEER_W) {1'b0}}, refreeze_peer}
   );
 
   // ----------------------------------------------------------------------------
@@ -205,7 +282,7 @@ module gsf_peer_ctl_items #(
       end else if (m_ice_ready) begin
         m_ice_valid_reg <= 1'b0;
       end
-      if (internal_ece || (item_take && item_to_ece)) begin
+      if (internal_ece || fill_go || (item_take && item_to_ece)) begin
         m_ece_valid_reg <= 1'b1;
       end else if (m_ece_ready) begin
         m_ece_valid_reg <= 1'b0;
@@ -221,6 +298,8 @@ module gsf_peer_ctl_items #(
     end
     if (internal_ece) begin
       m_ece_reg <= internal_ece_entry;
+    end else if (fill_go) begin
+      m_ece_reg <= fill_entry;
     end else if (item_take && item_to_ece) begin
       m_ece_reg <= item_entry;
     end

@@ -145,7 +145,7 @@ module gsf_peer_mark #(
   );
 
   // An uncorrectable mark reads as no mark, so the check waits only for
-  // the flow to go idle
+  // the flow to go idle, and the flow is carried as with no epoch
   always @(posedge clk) begin
     if (ram_rvalid) begin
       mark_word_reg <= ram_rd_uncorr ? {MARK_W{1'b0}} : ram_rdata;
@@ -260,7 +260,7 @@ module gsf_peer_mark #(
   assign answer_valid   = answer_now && (kind_reg == JOB_CHECK);
   assign answer_seq     = nxt_rsp_seq;
   assign answer_reached = nxt_rsp_idle && !check_short;
-  assign answer_discard = word_valid && word_discard;
+  assign answer_discard = !word_valid || word_discard;
 
   assign nxt_req_valid  = (state_reg == ST_QUERY);
   assign nxt_req_flow   = flow_reg;

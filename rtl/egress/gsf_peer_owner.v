@@ -45,6 +45,7 @@ module gsf_peer_owner #(
     input  wire                    done_finish,
     input  wire                    done_resend,
     input  wire                    done_abort,
+    input  wire                    done_busy,
     output wire [`GSF_EPOCH_W-1:0] done_epoch,
     output wire                    done_no_state,
     output wire [       NODES-1:0] check_due,
@@ -138,11 +139,19 @@ module gsf_peer_owner #(
   // ----------------------------------------------------------------------------
   // Start and FREEZE picks, lowest peer first
   // ----------------------------------------------------------------------------
+  // A start waits while a DONE of the relation is being resent or its cell
+  // has not started, so that cell leaves under its own epoch ahead of the
+  // FREEZE. No repair is taken for a relation with a start waiting.
+  wire [NODES-1:0] done_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << done_peer;
+  wire [NODES-1:0] done_owed = redone_due_reg | done_cell_due_reg
+                             | (done_onehot & {NODES{done_busy}});
+  wire [NODES-1:0] start_ready = start_due_reg & ~done_owed;
+
   always @(*) begin
     start_peer  = {PEER_W{1'b0}};
     freeze_peer = {PEER_W{1'b0}};
     for (p_pick = NODES - 1; p_pick >= 0; p_pick = p_pick - 1) begin
-      if (start_due_reg[p_pick]) begin
+      if (start_ready[p_pick]) begin
         start_peer = p_pick[PEER_W-1:0];
       end
       if (freeze_ece_due_reg[p_pick]) begin
@@ -151,7 +160,7 @@ module gsf_peer_owner #(
     end
   end
 
-  assign start_go     = (start_due_reg != {NODES{1'b0}});
+  assign start_go     = (start_ready != {NODES{1'b0}});
   assign freeze_any   = (freeze_ece_due_reg != {NODES{1'b0}});
   assign freeze_epoch = own_epoch_reg[freeze_peer];
 
@@ -222,7 +231,7 @@ module gsf_peer_owner #(
           no_state_reg[src]      <= !item_held;
         end
       end
-      if (state_header && redone_ok) begin
+      if (state_header && redone_ok && !start_due_reg[src]) begin
         redone_due_reg[src] <= 1'b1;
       end
 

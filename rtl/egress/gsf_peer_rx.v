@@ -36,6 +36,7 @@ module gsf_peer_rx #(
     output wire                   item_valid,
     input  wire                   item_ready,
     output wire                   item_header,
+    output wire                   item_last,
     output wire [`GSF_NODE_W-1:0] item_src,
     output wire [            2:0] item_opcode,
     output wire [`GSF_MASK_W-1:0] item_mask,
@@ -138,6 +139,7 @@ module gsf_peer_rx #(
 
   assign item_valid  = (state_reg == ST_ITEMS) && !items_done && !need_right;
   assign item_header = (word_reg == 4'd0);
+  assign item_last   = (word_reg == last_word);
   assign item_src    = src_reg;
   assign item_opcode = opcode_reg;
   assign item_mask   = mask_reg;

@@ -5,8 +5,10 @@
 `include "gsf_defs.vh"
 
 module gsf_peer_source #(
-    parameter NODES  = 16,
-    parameter PEER_W = 4
+    parameter NODES    = 16,
+    parameter CLASSES  = 4,
+    parameter PEER_W   = 4,
+    parameter CLASS_IW = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +26,12 @@ module gsf_peer_source #(
     output wire                    done_accept,
     output wire                    rev_ok,
     output wire                    src_frozen,
+    output wire                    src_thawing,
+
+    // Done entries of an accepted DONE cell
+    input wire                thaw_take,
+    input wire [CLASS_IW-1:0] thaw_class,
+    input wire [ CLASSES-1:0] class_seen,
 
     // A grant with a wrong epoch while not frozen
     input wire wrong_reverse,
@@ -46,10 +54,12 @@ module gsf_peer_source #(
 
     output wire [NODES-1:0] ask_due,
     output wire [NODES-1:0] state_due,
-    output wire [NODES-1:0] frozen
+    output wire [NODES-1:0] frozen,
+    output wire [NODES-1:0] thawing
 );
 
   localparam EW = `GSF_EPOCH_W;
+  localparam [CLASSES-1:0] ALL_CLASSES = {CLASSES{1'b1}};
 
   // 255 wraps to 1, and none (0) is followed by 1
   function automatic [EW-1:0] next_epoch;
@@ -69,8 +79,27 @@ module gsf_peer_source #(
   reg [NODES-1:0] ask_due_reg;
   reg [NODES-1:0] state_due_reg;
   reg [NODES-1:0] refreeze_due_reg;
+  reg [NODES-1:0] thawing_vec;
   integer p_pick;
   integer p_seq;
+
+  // ----------------------------------------------------------------------------
+  // Classes still frozen after a DONE cell
+  // ----------------------------------------------------------------------------
+  // An accepted DONE cell moves both epochs of the relation to the new one
+  // at once, which no FREEZE can do, so equal non-zero epochs mark a
+  // relation whose DONE has been taken. It stays frozen until one DONE cell
+  // has carried the entry of every class. The credit table keeps which
+  // classes are still frozen.
+  always @(*) begin
+    for (p_pick = 0; p_pick < NODES; p_pick = p_pick + 1) begin
+      thawing_vec[p_pick] = frozen_reg[p_pick] && (held_epoch_reg[p_pick] != {EW{1'b0}})
+          && (held_epoch_reg[p_pick] == freeze_epoch_reg[p_pick]);
+    end
+  end
+
+  wire [CLASSES-1:0] class_bit = {{(CLASSES - 1) {1'b0}}, 1'b1} << thaw_class;
+  wire               done_whole = thaw_take && ((class_seen | class_bit) == ALL_CLASSES);
 
   // ----------------------------------------------------------------------------
   // Header checks
@@ -78,14 +107,15 @@ module gsf_peer_source #(
   // held_epoch_reg is the epoch in which the relation runs, or ran before the
   // freeze. A FREEZE with that epoch is a late copy, but epoch 0 never names
   // a running relation, so a reset owner's FREEZE is always answered.
-  wire [EW-1:0] src_held = held_epoch_reg[src];
-  wire [EW-1:0] src_freeze = freeze_epoch_reg[src];
-  wire [EW-1:0] src_end = (src_freeze != {EW{1'b0}}) ? src_freeze : next_epoch(src_held);
+  wire [     EW-1:0] src_held = held_epoch_reg[src];
+  wire [     EW-1:0] src_freeze = freeze_epoch_reg[src];
+  wire [     EW-1:0] src_end = (src_freeze != {EW{1'b0}}) ? src_freeze : next_epoch(src_held);
 
   assign freeze_new  = (item_rev == {EW{1'b0}}) || (item_rev != src_held);
   assign done_accept = frozen_reg[src] && (item_opcode == `GSF_OP_DONE) && (item_rev == src_end);
   assign rev_ok      = (item_rev == src_held) && (src_held != {EW{1'b0}});
   assign src_frozen  = frozen_reg[src];
+  assign src_thawing = thawing_vec[src];
 
   wire freeze_take = header_take && (item_opcode == `GSF_OP_FREEZE) && freeze_new;
   wire done_take = header_take && done_accept;
@@ -158,8 +188,11 @@ module gsf_peer_source #(
         ask_due_reg[src]      <= 1'b0;
       end
       if (done_take) begin
-        frozen_reg[src]       <= 1'b0;
         held_epoch_reg[src]   <= item_rev;
+        freeze_epoch_reg[src] <= item_rev;
+      end
+      if (done_whole) begin
+        frozen_reg[src]       <= 1'b0;
         refreeze_due_reg[src] <= 1'b0;
       end
     end
@@ -177,5 +210,6 @@ module gsf_peer_source #(
   assign ask_due       = ask_due_reg;
   assign state_due     = state_due_reg;
   assign frozen        = frozen_reg;
+  assign thawing       = thawing_vec;
 
 endmodule

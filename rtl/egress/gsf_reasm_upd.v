@@ -392,12 +392,16 @@ module gsf_reasm_upd #(
     crc_bad           = 1'b0;
     incomplete        = 1'b0;
     headless          = 1'b0;
+    // A flow that is discarding stays so, as lost markers of its run can
+    // still follow
     if (p2_valid_reg && op_drop) begin
       if (is_open) begin
         disc_go    = 1'b1;
         incomplete = 1'b1;
       end
-      new_state = ST_IDLE;
+      if (!is_drop) begin
+        new_state = ST_IDLE;
+      end
     end else if (p2_valid_reg && op_lost) begin
       if (is_open) begin
         disc_go = 1'b1;

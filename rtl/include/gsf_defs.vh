@@ -191,6 +191,9 @@
 // the top count bit and the demand not yet used (Dv - Uv) below it
 `define GSF_CE_INSIDE_BIT   23
 `define GSF_CE_UNUSED       22:9
+// A FREEZE that repeats a state cell sets the low count bit, so the credit
+// table leaves every VOQ that has had its done entry as it is
+`define GSF_CE_REPEAT_BIT   9
 
 // ----------------------------------------------------------------------------
 // Buffer halves and arbiter ports

@@ -39,8 +39,10 @@ module gsf_credit_src #(
     // Freeze sequencer, one class at a time
     input  wire               fz_accept,
     input  wire [NODE_IW-1:0] fz_peer,
+    input  wire               fz_repeat,
     input  wire               fz_issue,
     output wire               fz_active,
+    output wire               fz_again,
     output wire               fz_ready,
     output wire [  VOQ_W-1:0] fz_voq,
 
@@ -165,6 +167,7 @@ module gsf_credit_src #(
   reg [ NODE_IW-1:0] fz_peer_reg;
   reg [CLASS_IW-1:0] fz_class_reg;
   reg [         2:0] fz_wait_reg;
+  reg                fz_repeat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,9 +175,11 @@ module gsf_credit_src #(
       fz_peer_reg   <= {NODE_IW{1'b0}};
       fz_class_reg  <= {CLASS_IW{1'b0}};
       fz_wait_reg   <= 3'd0;
+      fz_repeat_reg <= 1'b0;
     end else if (fz_accept) begin
       fz_active_reg <= 1'b1;
       fz_peer_reg   <= fz_peer;
+      fz_repeat_reg <= fz_repeat;
       fz_class_reg  <= {CLASS_IW{1'b0}};
       fz_wait_reg   <= FREEZE_WAIT[2:0];
     end else if (fz_active_reg) begin
@@ -190,6 +195,7 @@ module gsf_credit_src #(
   end
 
   assign fz_active = fz_active_reg;
+  assign fz_again  = fz_repeat_reg;
   assign fz_ready  = fz_active_reg && (fz_wait_reg == 3'd0);
   assign fz_voq    = {fz_peer_reg, fz_class_reg};
 

@@ -309,6 +309,7 @@ module gsf_credit_tbl #(
   wire fz_issue;
   wire fz_active;
   wire fz_ready;
+  wire fz_again;
   wire [VOQ_W-1:0] fz_voq;
   wire scan_issue;
   wire scan_want;
@@ -344,6 +345,8 @@ module gsf_credit_tbl #(
       .evq_pop         (evq_pop),
       .fz_accept       (fz_accept),
       .fz_peer         (ce_peer),
+      .fz_repeat       (ce_head[`GSF_CE_REPEAT_BIT]),
+      .fz_again        (fz_again),
       .fz_issue        (fz_issue),
       .fz_active       (fz_active),
       .fz_ready        (fz_ready),
@@ -417,6 +420,7 @@ module gsf_credit_tbl #(
       s0_valid    = 1'b1;
       s0_op       = OP_FREEZE;
       s0_voq      = fz_voq;
+      s0_flag     = fz_again;
       s0_ce_tok   = 1'b1;
       s0_fz_issue = 1'b1;
     end else if (ce_head_valid && !fz_active && (ce_is_grant || (ce_is_done && ce_tok_free))) begin
@@ -809,7 +813,7 @@ module gsf_credit_tbl #(
       if (s3_thaw_reg) begin
         frozen_reg[s3_voq_reg[VOQ_W-1:CLASS_IW]] <= 1'b0;
       end
-      if (fz_accept) begin
+      if (fz_accept && !ce_head[`GSF_CE_REPEAT_BIT]) begin
         frozen_reg[ce_peer] <= 1'b1;
       end
     end

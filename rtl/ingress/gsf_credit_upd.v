@@ -341,13 +341,16 @@ module gsf_credit_upd #(
         may_read  = 1'b1;
       end
 
-      // Resync step 2: zero the balance and report the next sequence
+      // Resync step 2: zero the balance and report the next sequence. A
+      // repeat leaves a VOQ that has had its done entry running.
       OP_FREEZE: begin
-        bal_clr_out = (bal_before != {CW{1'b0}});
-        granted     = used;
-        frozen      = 1'b1;
-        aging       = 1'b0;
-        want_state  = 1'b1;
+        if (frozen || !refresh) begin
+          bal_clr_out = (bal_before != {CW{1'b0}});
+          granted     = used;
+          frozen      = 1'b1;
+          aging       = 1'b0;
+        end
+        want_state = 1'b1;
       end
 
       // Resync step 4: restart the counts, keep the covered cells requested

@@ -79,6 +79,7 @@ module gsf_peer_ctl #(
     input  wire                   nxt_rsp_valid,
     input  wire [`GSF_FSEQ_W-1:0] nxt_rsp_seq,
     input  wire                   nxt_rsp_idle,
+    input  wire                   nxt_rsp_owed,
 
     // Set-A at the resequencer, open packet discard at reassembly
     output wire                   seta_valid,
@@ -455,6 +456,7 @@ module gsf_peer_ctl #(
       .nxt_rsp_valid (nxt_rsp_valid),
       .nxt_rsp_seq   (nxt_rsp_seq),
       .nxt_rsp_idle  (nxt_rsp_idle),
+      .nxt_rsp_owed  (nxt_rsp_owed),
       .arm_valid     (arm_valid),
       .arm_ready     (arm_ready),
       .arm_flow      (arm_flow),

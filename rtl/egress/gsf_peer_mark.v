@@ -46,6 +46,7 @@ module gsf_peer_mark #(
     input  wire                   nxt_rsp_valid,
     input  wire [`GSF_FSEQ_W-1:0] nxt_rsp_seq,
     input  wire                   nxt_rsp_idle,
+    input  wire                   nxt_rsp_owed,
     output wire                   arm_valid,
     input  wire                   arm_ready,
     output wire [     FLOW_W-1:0] arm_flow,
@@ -259,7 +260,9 @@ module gsf_peer_mark #(
 
   assign answer_valid   = answer_now && (kind_reg == JOB_CHECK);
   assign answer_seq     = nxt_rsp_seq;
-  assign answer_reached = nxt_rsp_idle && !check_short;
+  // A flow with a release still owed has not reached its mark, so its
+  // discard at the DONE can't overtake its lost markers
+  assign answer_reached = nxt_rsp_idle && !nxt_rsp_owed && !check_short;
   assign answer_discard = !word_valid || word_discard;
 
   assign nxt_req_valid  = (state_reg == ST_QUERY);

@@ -47,6 +47,9 @@ module gsf_reasm_crc #(
   localparam QUEUE_DEPTH = 8;
   localparam INDEX_W = 3;
   localparam PTR_W = INDEX_W + 1;
+  // Releases that can still be ahead of a drop in the resequencer's E1
+  // register and output FIFO once its query found nothing owed to the flow
+  localparam [2:0] RELEASES_AHEAD = 3'd5;
   localparam ENTRY_W = RDW + 1;
   localparam TAG_W = INDEX_W + BW;
 
@@ -96,14 +99,27 @@ module gsf_reasm_crc #(
 
   reg                           room_reg;
 
-  // A release and a drop of the same cycle both enter, the release first, so
-  // neither ready depends on the other request. Room is worked out from the
-  // next pointers, so both readies come from a flop.
-  assign drop_ready  = open && room_reg;
+  // A release and a drop of the same cycle both enter, the release first.
+  // Room is worked out from the next pointers. A drop also waits until no
+  // release is offered or RELEASES_AHEAD releases have entered since it
+  // was offered, so it never overtakes a lost marker of its flow.
+  reg [                    2:0] fence_reg;
+
+  assign drop_ready  = open && room_reg && (!s_rel_valid || (fence_reg == RELEASES_AHEAD));
   assign s_rel_ready = open && room_reg;
 
   wire drop_load = drop_valid && drop_ready;
   wire rel_load = s_rel_valid && s_rel_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_reg <= 3'd0;
+    end else if (!drop_valid || drop_load) begin
+      fence_reg <= 3'd0;
+    end else if (rel_load && (fence_reg != RELEASES_AHEAD)) begin
+      fence_reg <= fence_reg + 3'd1;
+    end
+  end
 
   wire [`GSF_NODE_W-1:0] drop_src = {
     {(`GSF_NODE_W - NODE_IW) {1'b0}}, drop_flow[FLOW_W-1:CLASS_IW]

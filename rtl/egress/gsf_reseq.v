@@ -52,6 +52,7 @@ module gsf_reseq #(
     output wire                   nxt_rsp_valid,
     output wire [`GSF_FSEQ_W-1:0] nxt_rsp_seq,
     output wire                   nxt_rsp_idle,
+    output wire                   nxt_rsp_owed,
 
     // Next expected sequence set by resync
     input  wire                   seta_valid,
@@ -188,6 +189,7 @@ module gsf_reseq #(
   reg  [   FS_W-1:0] s2_word_reg;
   reg                s2_late_reg;
   reg                s2_far_reg;
+  reg                s2_owed_reg;
 
   reg                s3_valid_reg;
   reg  [ FLOW_W-1:0] s3_flow_reg;
@@ -206,6 +208,7 @@ module gsf_reseq #(
   reg                s3_arm_reg;
   reg                s3_seta_reg;
   reg                s3_query_reg;
+  reg                s3_owed_reg;
   reg                s3_repair_reg;
   reg  [  WIN_W-1:0] s3_bit_reg;
   reg  [ TAIL_W-1:0] s3_tail_reg;
@@ -234,6 +237,7 @@ module gsf_reseq #(
   reg  [  LEN_W-1:0] s4_len_reg;
   reg  [  SEQ_W-1:0] s4_first_reg;
   reg                s4_idle_reg;
+  reg                s4_owed_reg;
 
   wire               s4_write = s4_valid_reg && s4_write_reg;
 
@@ -559,6 +563,12 @@ module gsf_reseq #(
   wire s1_owed_s4 = s4_valid_reg && s4_run_reg && (s4_flow_reg == s1_flow_reg);
   wire s1_owed_s3 = s3_valid_reg && (s3_release_reg || (s3_expire_reg && s3_reach_reg) ||
                                      s3_repair_reg) && (s3_flow_reg == s1_flow_reg);
+  // A query also reports a release still owed to its flow, the runs of S2
+  // included, so a resync discard can wait for the flow's lost markers
+  wire s1_owed_s2 = s2_valid_reg && (s2_flow_reg == s1_flow_reg) &&
+                    ((s2_op_reg == OP_ARRIVE) || (s2_op_reg == OP_EXPIRE) ||
+                     (s2_op_reg == OP_REPAIR));
+  wire s1_owed = rel_owed_hit || s1_owed_s4 || s1_owed_s3 || s1_owed_s2;
   wire s1_far = rel_owed_hit ? rel_owed_far :
                 s1_owed_s4 ? ((s1_seq_reg - s4_first_reg) >= WINDOW) :
                 s1_owed_s3 && ((s1_seq_reg - s3_next_seq_reg) >= WINDOW);
@@ -580,6 +590,7 @@ module gsf_reseq #(
       s2_word_reg    <= s1_from_s4 ? s4_word_reg : fs_rdata;
       s2_late_reg    <= s1_from_s3;
       s2_far_reg     <= s1_far;
+      s2_owed_reg    <= s1_owed;
     end
   end
 
@@ -656,6 +667,7 @@ module gsf_reseq #(
       s3_arm_reg <= (s2_op_reg == OP_ARM) && s2_reach && !s2_armed;
       s3_seta_reg <= (s2_op_reg == OP_SETA);
       s3_query_reg <= (s2_op_reg == OP_NEXT);
+      s3_owed_reg <= s2_owed_reg;
       s3_repair_reg <= (s2_op_reg == OP_REPAIR);
       s3_bit_reg <= s2_dist[WIN_W-1:0];
       s3_tail_reg <= s2_tail;
@@ -753,6 +765,7 @@ module gsf_reseq #(
       s4_len_reg <= s3_repair_reg ? {LEN_W{1'b0}} : s3_span_len;
       s4_first_reg <= s3_next;
       s4_idle_reg <= (s3_tail_reg[MAP_W-1:0] == {MAP_W{1'b0}}) && !s3_armed_reg;
+      s4_owed_reg <= s3_owed_reg;
     end
   end
 
@@ -766,6 +779,7 @@ module gsf_reseq #(
   assign nxt_rsp_valid = s4_valid_reg && s4_next_reg;
   assign nxt_rsp_seq = s4_word_reg[FS_NEXT_LSB+:SEQ_W];
   assign nxt_rsp_idle = s4_idle_reg;
+  assign nxt_rsp_owed = s4_owed_reg;
 
   wire s4_acct = s4_valid_reg && s4_acct_reg;
 

@@ -308,6 +308,7 @@ module gsf_top #(
   wire                        nxt_rsp_valid;
   wire [`GSF_FSEQ_W-1:0]      nxt_rsp_seq;
   wire                        nxt_rsp_idle;
+  wire                        nxt_rsp_owed;
   wire                        seta_valid;
   wire                        seta_ready;
   wire [FLOW_W-1:0]           seta_flow;
@@ -842,6 +843,7 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .nxt_rsp_owed     (nxt_rsp_owed),
       .seta_valid       (seta_valid),
       .seta_ready       (seta_ready),
       .seta_flow        (seta_flow),
@@ -1114,6 +1116,7 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .nxt_rsp_owed     (nxt_rsp_owed),
       .seta_valid       (seta_valid),
       .seta_ready       (seta_ready),
       .seta_flow        (seta_flow),

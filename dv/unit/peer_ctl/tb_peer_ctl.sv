@@ -159,6 +159,7 @@ module tb_peer_ctl;
       .nxt_rsp_valid   (nxt_rsp_valid),
       .nxt_rsp_seq     (nxt_rsp_seq),
       .nxt_rsp_idle    (nxt_rsp_idle),
+      .nxt_rsp_owed    (1'b0),
       .seta_valid      (seta_valid),
       .seta_ready      (seta_ready),
       .seta_flow       (seta_flow),
@@ -284,6 +285,8 @@ module tb_peer_ctl;
   int state_word0[NODES];
   int ask_cells[NODES];
   int done_seq_out[NODES][8];
+  int done_ev_epoch[NODES][$];
+  int done_ev_cycle[NODES][$];
 
   task automatic check_cell(reg [`GSF_IDESC_W-1:0] d);
     int slot;
@@ -317,6 +320,8 @@ module tb_peer_ctl;
       `GSF_OP_DONE: begin
         done_cells[peer]++;
         done_rev[peer] = payload[15:8];
+        done_ev_epoch[peer].push_back(payload[15:8]);
+        done_ev_cycle[peer].push_back(cycle);
       end
       `GSF_OP_STATE: begin
         state_cells[peer]++;
@@ -386,6 +391,7 @@ module tb_peer_ctl;
   int idle_pct;
   int ice_freeze_seen[NODES];
   int ice_freeze_epoch[NODES];
+  int ice_freeze_repeat[NODES];
   int ece_freeze_seen[NODES];
   int ece_freeze_epoch[NODES];
   bit owner_busy[NODES];
@@ -489,6 +495,7 @@ module tb_peer_ctl;
       if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
         ice_freeze_seen[m_ice[`GSF_CE_PEER]]++;
         ice_freeze_epoch[m_ice[`GSF_CE_PEER]] = m_ice[`GSF_CE_EPOCH];
+        if (m_ice[`GSF_CE_REPEAT_BIT]) ice_freeze_repeat[m_ice[`GSF_CE_PEER]]++;
         // The credit table model answers with one state entry per class
         if (credit_model)
           for (int c = 0; c < CLASSES; c++)
@@ -1168,6 +1175,125 @@ module tb_peer_ctl;
     if (ask_cells[peer] != asks) fail("grant in the DONE cell asked for a resync");
   endtask
 
+  // Source side: a DONE cell without the entries of classes 2 and 3 thaws
+  // classes 0 and 1 only. The relation stays frozen, grants of the thawed
+  // classes are taken, the state cell is repeated with FREEZE entries that
+  // leave thawed VOQs running, and a later whole DONE ends the resync.
+  task automatic scenario_partial_done();
+    reg [31:0] words[$];
+    int peer;
+    int states;
+    int repeats;
+    int dones;
+    peer = 8;
+    establish_all();
+    send_op(peer, `GSF_OP_FREEZE, 0, 2);
+    run_cycles(400);
+    if (!peer_resync[peer]) fail("FREEZE not taken");
+    dones = ice_done_q.size();
+    words.delete();
+    words.push_back({`GSF_ET_DONE, 3'd0, 15'd0, 11'd80});
+    words.push_back({`GSF_ET_DONE, 3'd1, 15'd0, 11'd81});
+    words.push_back(32'd0);
+    words.push_back(32'd0);
+    receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, 2, words);
+    run_cycles(50);
+    if (ice_done_q.size() != dones + 2) fail("done entries of the split DONE cell not taken");
+    if (!peer_resync[peer]) fail("relation left frozen with classes 2 and 3 missing");
+    // A grant of thawed class 0 in the new epoch is taken, not counted stale
+    words.delete();
+    words.push_back({`GSF_ET_GRANT, 3'd0, 15'd16, 11'd0});
+    stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, 0, 16, 0, 2));
+    receive_cell(peer, `GSF_OP_NONE, 6'h0F, 1, 2, words);
+    run_cycles(100);
+    if (exp_ice_ce.size() != 0) fail("grant of a thawed class not taken");
+    states  = state_cells[peer];
+    repeats = ice_freeze_repeat[peer];
+    run_cycles(4 * cfg_resync_timer);
+    if (state_cells[peer] < states + 2) fail("state cell not repeated while classes are frozen");
+    if (ice_freeze_repeat[peer] < repeats + 2) fail("repeat FREEZE entries without the repeat flag");
+    if (state_word0[peer][7:0] != 2) fail("repeated state cell does not echo epoch 2");
+    send_done(peer, 2, 90);
+    run_cycles(400);
+    if (ice_done_q.size() != dones + 2 + CLASSES) fail("later whole DONE cell not taken");
+    if (peer_resync[peer]) fail("relation still frozen after every class had its done entry");
+    states = state_cells[peer];
+    run_cycles(4 * cfg_resync_timer);
+    if (state_cells[peer] != states) fail("state cell repeated after the resync ended");
+    settle(2000);
+  endtask
+
+  // Owner side: a resync request that arrives while a lost DONE is being
+  // resent starts the new resync only after that DONE cell has left with its
+  // own epoch, and the DONE of the new epoch waits for its own drain
+  task automatic scenario_start_during_redone();
+    int peer;
+    int at;
+    int epoch_3_state;
+    peer = 7;
+    establish_all();
+    owner_round(peer, 2, 1, 1, 70, 'hF, at);
+    wait_done_cell(peer, 1, 4000);
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = 70 + c;
+    done_ev_epoch[peer].delete();
+    done_ev_cycle[peer].delete();
+    send_state(peer, 2, 1, 1, 70);
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_freeze(peer, 3, freeze_cells[peer], 4000);
+    run_cycles(200);
+    foreach (done_ev_epoch[peer][k])
+      if (done_ev_epoch[peer][k] != 2)
+        fail($sformatf("DONE with epoch %0d before the state cell of epoch 3",
+                       done_ev_epoch[peer][k]));
+    send_state(peer, 3, 1, 2, 70);
+    epoch_3_state = cycle;
+    run_cycles(4 * cfg_loss_timeout + 2 * cfg_resync_timer);
+    foreach (done_ev_epoch[peer][k]) begin
+      if (done_ev_epoch[peer][k] == 3 && done_ev_cycle[peer][k] - epoch_3_state < cfg_loss_timeout)
+        fail($sformatf("DONE 3 %0d cycles after its state cell",
+                       done_ev_cycle[peer][k] - epoch_3_state));
+    end
+    if (done_rev[peer] != 3) fail($sformatf("last DONE epoch %0d, not 3", done_rev[peer]));
+    if (peer_resync[peer]) fail("resync 3 not finished");
+    settle(2000);
+  endtask
+
+  // Owner side: a class without a state entry gets the mark of a source
+  // with no epoch, A + (Gf - Af), and its open packet is discarded
+  task automatic scenario_missing_state();
+    reg [31:0] words[$];
+    int peer;
+    int freezes;
+    int dones;
+    bit armed;
+    peer = 9;
+    establish_all();
+    for (int c = 0; c < CLASSES; c++) begin
+      a_of_flow[peer*CLASSES+c] = 300 + c;
+      owed_of[peer*CLASSES+c]   = 4;
+    end
+    dones = done_cells[peer];
+    freezes = freeze_cells[peer];
+    send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+    wait_freeze(peer, 2, freezes, 4000);
+    // Classes 0, 1 and 3 report, inside a packet, class 2 is missing
+    words.delete();
+    for (int c = 0; c < CLASSES; c++)
+      if (c != 2) words.push_back({`GSF_ET_STATE, c[2:0], 1'b1, 9'd0, 5'd0, 11'(310 + c)});
+    receive_cell(peer, `GSF_OP_STATE, 6'h0F, 2, 0, words, 1, 1);
+    run_cycles(200);
+    armed = 0;
+    foreach (arm_log[k]) if (arm_log[k] == {6'(peer * CLASSES + 2), 11'(302 + 4)}) armed = 1;
+    if (!armed) fail("class without a state entry has no mark A + (Gf - Af)");
+    for (int c = 0; c < CLASSES; c++)
+      a_of_flow[peer*CLASSES+c] = (c == 2) ? 306 : 310 + c;
+    wait_done_cell(peer, dones, 4000);
+    if (drop_log.size() != 1 || drop_log[0] != peer * CLASSES + 2)
+      fail("open packet of the class without a state entry not discarded");
+    if (done_seq_out[peer][2] != 306) fail("DONE entry A of the class without a state entry");
+    settle(2000);
+  endtask
+
   // Every trigger of the specification starts both directions
   task automatic scenario_triggers();
     int freezes_before[NODES];
@@ -1369,6 +1495,7 @@ module tb_peer_ctl;
     resyncs_expected = 0;
     for (int p = 0; p < NODES; p++) begin
       ice_freeze_seen[p] = 0;
+      ice_freeze_repeat[p] = 0;
       ece_freeze_seen[p] = 0;
       owner_busy[p] = 0;
     end
@@ -1417,6 +1544,9 @@ module tb_peer_ctl;
       "resync_epoch_wrap": scenario_epoch_wrap();
       "resync_carry_before_request": scenario_carry_before_request();
       "resync_triggers": scenario_triggers();
+      "resync_partial_done": scenario_partial_done();
+      "resync_start_during_redone": scenario_start_during_redone();
+      "resync_missing_state": scenario_missing_state();
       "first_outputs": scenario_first_outputs();
       "enable_low": scenario_enable_low();
       default:   fail({"unknown scenario ", scenario});

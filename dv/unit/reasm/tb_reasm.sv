@@ -381,7 +381,7 @@ module tb_reasm;
       if (piece.drop) begin
         if (state[flow] == M_OPEN) incomplete++;
         cells[flow].delete();
-        state[flow] = M_IDLE;
+        if (state[flow] != M_DROP) state[flow] = M_IDLE;
       end else if (piece.lost) begin
         if (state[flow] != M_DROP) incomplete++;
         cells[flow].delete();
@@ -1196,6 +1196,23 @@ module tb_reasm;
     check_settled("backpressure");
   endtask
 
+  // A resync discard of a flow that is discarding after a lost run keeps it
+  // discarding, so a lost marker of the same run behind the discard counts
+  // nothing, and the next first cell opens a packet
+  task automatic scenario_drop_discarding();
+    active_flows = 8;
+    add_packet(5, 300, F_TRUNCATED);
+    add_marker(5, 1'b0);
+    add_marker(5, 1'b0);
+    add_marker(5, 1'b1);
+    add_marker(5, 1'b0);
+    add_packet(5, 100, F_NONE);
+    drain();
+    check_settled("drop while discarding");
+    if (model.incomplete != 1 || model.headless != 0 || model.pkt_out != 1)
+      fail("counts of a discard while discarding");
+  endtask
+
   // Drops against every flow state, in order with releases of the flow
   task automatic scenario_drop();
     active_flows = 8;
@@ -1302,6 +1319,7 @@ module tb_reasm;
       "uncorr":       scenario_uncorr();
       "backpressure": scenario_backpressure();
       "drop":         scenario_drop();
+      "drop_discarding": scenario_drop_discarding();
       default:        fail($sformatf("unknown scenario %s", scenario));
     endcase
     check_slots();

@@ -1414,7 +1414,9 @@ beyond the window in correct operation.
 -----------------
 
 A source accepts a grant entry when the reverse epoch matches its copy of the
-relation's epoch and it is not frozen toward the sender. A grant count newer
+relation's epoch and it is not frozen toward the sender, or has taken the
+done cell of the resync (section 7.8 step 5). A grant for a class that is
+still frozen is then ignored and not counted. A grant count newer
 than Gv replaces Gv. A grant at or below Gv, as after a flush or a return,
 is ignored and adds no balance. The source answers it with its current
 request and, when Xv is not zero, its current return, so a lost return is
@@ -1516,11 +1518,13 @@ reads with an uncorrectable error while S is not frozen toward D (section
    Any other D records a mark for each flow of S and arms its loss timer up
    to it. The mark is the reported next sequence when S holds an epoch, and
    A + (Gf - Af), taken when the state entry is handled, when S reported
-   none. A class without a state entry in the cell has no mark and is
-   carried as if S had reported no epoch. D checks every ``RESYNC_TIMER``
+   none. A class without a state entry in the cell is carried as if S had
+   reported no epoch, and gets the mark A + (Gf - Af), taken at the end of
+   the cell. D checks every ``RESYNC_TIMER``
    cycles, once at least ``LOSS_TIMEOUT`` cycles have passed since it took
    the state cell, whether every flow of S has reached its mark with no cell
-   stored and no timer running. A flow that is idle short of its mark has
+   stored, no timer running and no cell or lost marker still to be released
+   to reassembly. A flow that is idle short of its mark has
    its timer armed again up to the mark. When every flow has reached its
    mark D goes on with step 4. The drain therefore lasts at least
    ``LOSS_TIMEOUT`` cycles and, for flows that reach their marks, at most
@@ -1547,12 +1551,18 @@ reads with an uncorrectable error while S is not frozen toward D (section
    the frozen state. In the same step it computes its new demand and queues
    its request, before it accepts any grant of the new epoch. A done cell at
    any other time is ignored. Each class leaves the frozen state at its own
-   done entry. A grant that follows the done entries in the same cell
-   belongs to the new epoch and is taken.
+   done entry. S stays frozen toward D, repeats the state cell and accepts
+   a later done cell of the same epoch until one done cell has held the
+   entries of every class. Meanwhile the classes that have left the frozen
+   state send and take credit entries, a repeated freeze leaves them running
+   and a later done entry for them is ignored. A grant that follows the done
+   entries in the same cell belongs to the new epoch and is taken.
 
 D answers a state cell that echoes its current epoch or epoch 0, received
 after the done cell, with the same done cell again, which repairs a lost
-done cell.
+done cell. A trigger that comes while such a done cell is being built or
+has not yet left starts the resync once that cell has left, and no state
+cell is answered again while the start waits.
 ``PEER_RESYNC`` shows a peer while either direction with it is in resync.
 The drain in step 3 lasts at least the loss timeout, which must exceed the
 largest fabric latency of data cells and control entries alike, so no cell
@@ -1742,6 +1752,10 @@ handles each released cell or lost marker in order as given in this table.
      - Counts ``INCOMPLETE``, starts discarding
    * - Lost marker, discarding
      - No further count
+   * - Resync discard (section 7.8), packet open
+     - Discards the open packet (``INCOMPLETE``)
+   * - Resync discard, no packet open
+     - No effect. A flow that is discarding goes on discarding.
    * - Broken first cell (see below), packet open
      - Chained onto the open packet and discarded with it, counting
        ``INCOMPLETE`` and ``CRC_BAD``
@@ -3189,12 +3203,17 @@ table.
        cell for the owner's current epoch is answered with the done cell
        again. A done cell is taken only while frozen and only for the
        epoch answered. A resync request during a resync with that source
-       is ignored.
+       is ignored. A trigger while a done cell of the relation is being
+       resent or waits to leave starts the resync after that cell.
    * - Several opcodes waiting for one peer
      - One per cell, in the order done, freeze, resync request, state,
        mask. Entries waiting for that peer go with the next cell.
    * - Grant entry while the source is frozen toward its sender
-     - Ignored.
+     - Ignored, until the done cell of the resync is taken. After it a
+       grant for a class that has had its done entry is taken.
+   * - Resync discard of a flow and its lost markers
+     - The discard reaches reassembly after every cell and lost marker
+       released to the flow before the drain ended.
    * - Freeze entry right behind a done entry for the same peer at the
        credit table
      - The freeze is taken once the done has left S2, so the done's thaw

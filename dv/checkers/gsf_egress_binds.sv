@@ -150,5 +150,6 @@ bind gsf_reasm gsf_reasm_chk #(
     .row_drop     (u_upd.op_drop),
     .row_first    (u_upd.op_first),
     .row_state    (u_upd.old_state),
+    .row_new_state(u_upd.new_state),
     .row_merge    (u_upd.merge)
 );

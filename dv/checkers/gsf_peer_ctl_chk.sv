@@ -67,6 +67,9 @@ module gsf_peer_ctl_chk #(
     input logic [      PEER_W-1:0] tx_peer,
     input logic [             2:0] tx_opcode,
     input logic [       NODES-1:0] idle_present,
+    input logic [       NODES-1:0] owner_idle,
+    input logic [       NODES-1:0] frozen,
+    input logic                    done_whole,
     input logic                    trigger_link,
     input logic                    trigger_enable,
     input logic [       NODES-1:0] trigger_present,
@@ -196,6 +199,20 @@ module gsf_peer_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ($past(rst_n) && init_done) |-> ((~drop_source & $past(drop_source) & ~$past(peer_resync)) == '0))
   else $error("gsf_peer_ctl_chk: a drop mark cleared outside a resync");
+
+  // A DONE cell leaves only for a relation whose resync has ended, so none
+  // of an earlier resync follows the start of the next
+  done_cell_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_start && (tx_opcode == `GSF_OP_DONE) |-> owner_idle[tx_peer])
+  else $error("gsf_peer_ctl_chk: DONE cell started for a relation in resync");
+
+  // A source leaves the frozen state only at the done entry that completes
+  // the classes of its DONE cell
+  frozen_ends_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && ((~frozen & $past(frozen)) != '0) |-> $past(done_whole))
+  else $error("gsf_peer_ctl_chk: a relation left the frozen state without every done entry");
 
   no_jobs_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -60,6 +60,7 @@ module gsf_reasm_chk #(
     input logic                         row_drop,
     input logic                         row_first,
     input logic [                  1:0] row_state,
+    input logic [                  1:0] row_new_state,
     input logic                         row_merge
 );
 
@@ -364,5 +365,14 @@ module gsf_reasm_chk #(
 
   reasm_broken_first_packet_open :
   cover property (@(posedge clk) disable iff (!rst_n) row_merge);
+
+  reasm_drop_discarding :
+  cover property (@(posedge clk) disable iff (!rst_n) row_valid && row_drop && flow_discard);
+
+  // A lost marker behind a resync discard of its run must count nothing
+  drop_keeps_discarding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_drop && flow_discard |-> (row_new_state == FLOW_DISCARD))
+  else $error("gsf_reasm_chk: a resync discard ended the discard of a lost run");
 
 endmodule

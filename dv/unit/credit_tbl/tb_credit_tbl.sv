@@ -1222,6 +1222,40 @@ module tb_credit_tbl;
     if (dest_frozen[peer]) fail("peer not thawed after the second DONE");
   endtask
 
+  // A FREEZE that repeats the state cell after a DONE cell that thawed
+  // classes 0 and 1 only: those keep running with their sequences, every
+  // class answers with a state entry, and a later done entry for a running
+  // class is ignored
+  task automatic run_repeat_freeze();
+    int peer = 6;
+    int v0 = peer * CLASSES;
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    settle();
+    if (!dest_frozen[peer]) fail("first freeze not taken");
+    for (int c = 0; c < 2; c++) begin
+      r_fseq[v0+c] = 40 + c;
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 40 + c));
+    end
+    settle();
+    if (dest_frozen[peer]) fail("peer not thawed by the done entries of classes 0 and 1");
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 1 << (`GSF_CE_REPEAT_BIT - 9), 0));
+    settle();
+    if (dest_frozen[peer]) fail("repeat FREEZE froze the peer again");
+    for (int c = 0; c < CLASSES; c++)
+      if (states_seen[v0+c] != 2) fail($sformatf("repeat STATE missing for class %0d", c));
+    for (int c = 0; c < 2; c++)
+      if (last_state_seq[v0+c] != 40 + c) fail("repeat STATE sequence of a running class");
+    // A repeated DONE reaches the running class 0 and the frozen class 2
+    r_fseq[v0+2] = 52;
+    ce_queue.push_back(entry(`GSF_ET_DONE, v0, 0, 50));
+    ce_queue.push_back(entry(`GSF_ET_DONE, v0 + 2, 0, 52));
+    settle();
+    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 1 << (`GSF_CE_REPEAT_BIT - 9), 0));
+    settle();
+    if (last_state_seq[v0] != 40) fail("done entry taken by a class already running");
+    if (last_state_seq[v0+2] != 52) fail("done entry of a frozen class not taken");
+  endtask
+
   // A grant beyond demand leaves balance with no cell, which ages out
   task automatic run_aging();
     int v = 30;
@@ -1341,6 +1375,7 @@ module tb_credit_tbl;
       "flush":   run_flush();
       "flush_pick": run_flush_pick();
       "done_freeze": run_done_freeze();
+      "repeat_freeze": run_repeat_freeze();
       "resync":  run_resync();
       "ded":     run_ded();
       "aging":   run_aging();

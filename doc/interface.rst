@@ -1560,9 +1560,9 @@ reads with an uncorrectable error while S is not frozen toward D (section
 
 D answers a state cell that echoes its current epoch or epoch 0, received
 after the done cell, with the same done cell again, which repairs a lost
-done cell. A trigger that comes while such a done cell is being built or
-has not yet left starts the resync once that cell has left, and no state
-cell is answered again while the start waits.
+done cell. A trigger that comes while a done cell of the relation waits to
+leave, or is being built again for a repair, starts the resync once that
+cell has left, and no state cell is answered again while the start waits.
 ``PEER_RESYNC`` shows a peer while either direction with it is in resync.
 The drain in step 3 lasts at least the loss timeout, which must exceed the
 largest fabric latency of data cells and control entries alike, so no cell

@@ -339,6 +339,11 @@ covers.
      - A freeze entry right behind the done entries of the same peer leaves
        the destination frozen, and a second set of done entries thaws it
      - Sections 7.8, 12
+   * - ``credit_tbl_repeat_freeze``
+     - A repeated freeze after done entries for two classes: the thawed
+       classes keep their sequences and ignore a later done entry, every
+       class answers with a state entry, the frozen class takes its done
+     - Sections 7.8, 12
    * - ``credit_tbl_resync``
      - Freeze, state and done toward one peer while dequeues are in flight.
        The state entries carry the demand not yet used and the inside bit,
@@ -485,6 +490,11 @@ covers.
        faults per packet, interleaved flows, backpressure, reset in
        mid-traffic
      - Sections 8.4, 8.5, 2.3
+   * - ``reasm_drop_discarding``
+     - A resync discard between lost markers of one run: one
+       ``INCOMPLETE``, the flow goes on discarding, the next packet is
+       delivered
+     - Section 8.4
    * - ``egr_sched_random``
      - Random requests and arrivals against a grant accounting model, space
        invariants
@@ -575,6 +585,21 @@ covers.
      - Marks at A plus the cells granted and not accounted, every open
        packet discarded
      - Section 7.8, S14
+   * - ``peer_ctl_resync_missing_state``
+     - A first state cell without the entry of one class: that class gets
+       the mark A plus the cells granted and not accounted, and its open
+       packet is discarded
+     - Section 7.8
+   * - ``peer_ctl_resync_partial_done``
+     - Source side: a done cell without two classes keeps the relation
+       frozen and the state cell repeated with repeat freezes, a grant of a
+       thawed class is taken, a later whole done ends the resync
+     - Section 7.8
+   * - ``peer_ctl_resync_start_during_redone``
+     - A resync request behind a state cell that asks for the done again:
+       the done leaves with its own epoch before the next freeze, and the
+       next done waits for its own drain
+     - Sections 7.8, 12
    * - ``peer_ctl_resync_double_ask``
      - A repeated request during a resync starts none, a wrong forward
        epoch afterwards does
@@ -2049,7 +2074,7 @@ the RAMs of one unit.
        ``reasm_other_no_packet``, ``reasm_other_discarding``,
        ``reasm_first_discarding``, ``reasm_lost_packet_open``,
        ``reasm_lost_no_packet``, ``reasm_lost_discarding``,
-       ``reasm_broken_first_packet_open``
+       ``reasm_drop_discarding``, ``reasm_broken_first_packet_open``
      - ``gsf_reasm_chk``
    * - Link states
      - ``link_disabled``, ``link_training``, ``link_up``,

@@ -309,6 +309,7 @@ module gsf_top #(
   wire                        nxt_rsp_valid;
   wire [`GSF_FSEQ_W-1:0]      nxt_rsp_seq;
   wire                        nxt_rsp_idle;
+  wire                        nxt_rsp_owed;
   wire                        seta_valid;
   wire                        seta_ready;
   wire [FLOW_W-1:0]           seta_flow;
@@ -852,6 +853,7 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .nxt_rsp_owed     (nxt_rsp_owed),
       .seta_valid       (seta_valid),
       .seta_ready       (seta_ready),
       .seta_flow        (seta_flow),
@@ -1126,6 +1128,7 @@ module gsf_top #(
       .nxt_rsp_valid    (nxt_rsp_valid),
       .nxt_rsp_seq      (nxt_rsp_seq),
       .nxt_rsp_idle     (nxt_rsp_idle),
+      .nxt_rsp_owed     (nxt_rsp_owed),
       .seta_valid       (seta_valid),
       .seta_ready       (seta_ready),
       .seta_flow        (seta_flow),

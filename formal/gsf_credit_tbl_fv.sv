@@ -90,8 +90,6 @@ module gsf_credit_tbl_fv #(
   wire                   ce_in_ready;
   wire [         EW-1:0] ce_in;
   wire [      NODES-1:0] dest_frozen;
-  wire                   ev_request;
-  wire                   ev_return;
   wire                   ev_grant_late;
   wire                   ecc_corr;
   wire                   ecc_uncorr;
@@ -145,8 +143,6 @@ module gsf_credit_tbl_fv #(
       .dest_frozen     (dest_frozen),
       .resync_req_valid(),
       .resync_req_peer (),
-      .ev_request      (ev_request),
-      .ev_return       (ev_return),
       .ev_grant_late   (ev_grant_late),
       .ecc_corr        (ecc_corr),
       .ecc_uncorr      (ecc_uncorr),
@@ -297,6 +293,7 @@ module gsf_credit_tbl_fv #(
   wire [`GSF_NODE_W-1:0] out_peer = ce_out[`GSF_CE_PEER];
   wire [`GSF_CLASS_W-1:0] out_class = ce_out[`GSF_CE_CLASS];
   wire [VOQ_W-1:0] out_voq = {out_peer[NODE_IW-1:0], out_class[CLASS_IW-1:0]};
+  wire return_sent = ce_out_taken && (ce_out[`GSF_CE_TYPE] == `GSF_ET_RETURN);
 
   always @(*) begin
     ce_offer = {EW{1'b0}};
@@ -416,7 +413,7 @@ module gsf_credit_tbl_fv #(
     word_write && word_data[N_AGING],
     word_write && word_data[N_FROZEN],
     word_write && (word_granted != prior_granted),
-    ev_return,
+    return_sent,
     sent && !cdq_rsp_more,
     sent,
     bal_valid

@@ -142,7 +142,7 @@ module gsf_credit_tbl_fv_tb;
       @(posedge clk);
       if (u_fv.sent) sends = sends + 1;
       if (u_fv.sent && !u_fv.cdq_rsp_more) empties = empties + 1;
-      if (u_fv.ev_return) returns = returns + 1;
+      if (u_fv.return_sent) returns = returns + 1;
       #1 drive();
     end
     if (sends < 1000 || empties < 50 || returns < 10) begin

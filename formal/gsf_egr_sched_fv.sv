@@ -102,7 +102,6 @@ module gsf_egr_sched_fv #(
   wire [     FLOW_W-1:0] mark_flow;
   wire [    `GSF_FSEQ_W-1:0] mark_cells;
   wire [  `GSF_SLOT_W:0] unreserved;
-  wire                   ev_grant;
   wire                   ev_reserve_wait;
   wire                   ecc_corr;
   wire                   ecc_uncorr;
@@ -139,7 +138,6 @@ module gsf_egr_sched_fv #(
       .mark_flow       (mark_flow),
       .mark_cells      (mark_cells),
       .unreserved      (unreserved),
-      .ev_grant        (ev_grant),
       .ev_reserve_wait (ev_reserve_wait),
       .ecc_corr        (ecc_corr),
       .ecc_uncorr      (ecc_uncorr),

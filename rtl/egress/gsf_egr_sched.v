@@ -48,7 +48,6 @@ module gsf_egr_sched #(
 
     // Status and events
     output wire [`GSF_SLOT_W:0] unreserved,
-    output wire                 ev_grant,
     output wire                 ev_reserve_wait,
     output wire                 ecc_corr,
     output wire                 ecc_uncorr,
@@ -1002,17 +1001,6 @@ module gsf_egr_sched #(
     {{(`GSF_NODE_W - NODE_IW) {1'b0}}, out_source}
   };
 
-  reg ev_grant_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_grant_reg <= 1'b0;
-    end else begin
-      ev_grant_reg <= ce_out_valid && ce_out_ready;
-    end
-  end
-
-  assign ev_grant = ev_grant_reg;
   assign ev_reserve_wait = block_start;
 
   // Kept for the bound checker

@@ -76,6 +76,9 @@ module gsf_peer_batch #(
 
     output wire [NODES*`GSF_MASK_W-1:0] peer_mask,
     output wire                         mask_acked,
+    output wire                         ev_request,
+    output wire                         ev_return,
+    output wire                         ev_grant,
     output wire                         ecc_corr,
     output wire                         ecc_uncorr
 );
@@ -219,33 +222,65 @@ module gsf_peer_batch #(
   wire [PEER_W-1:0] ece_index = ece_peer[PEER_W-1:0];
   wire [2:0] ice_type = ice_entry[`GSF_CE_TYPE];
   wire [2:0] ece_type = ece_entry[`GSF_CE_TYPE];
-  wire same_peer = ice_valid && ece_valid && (ice_peer == ece_peer);
-  wire ice_behind = same_peer && !ice_older;
-  wire ece_behind = same_peer && ice_older;
   wire ice_state = (ice_type == `GSF_ET_STATE);
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
+  // A state entry does not wait behind an older grant for its peer. The
+  // grant can be waiting for the room kept for the rest of the state set,
+  // and the two belong to different relations.
+  wire same_peer = ice_valid && ece_valid && (ice_peer == ece_peer);
+  wire ice_behind = same_peer && !ice_older && !ice_state;
+  wire ece_behind = same_peer && ice_older;
+
   // Requests and returns stop while frozen, and grants while the relation
-  // is in resync. State entries wait for their turn and while the peer's
-  // DONE sequence runs, and done entries for their turn and while a state
-  // cell is due, so each rides in a cell of its own opcode.
+  // is in resync
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
                 && ((ice_credit && !frozen[ice_index]) || ice_state);
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
+
+  // ----------------------------------------------------------------------------
+  // State and done sets
+  // ----------------------------------------------------------------------------
+  // A batch holds at most one state or done set, and the set enters whole
+  // before the cell starts. A set starts only on its opcode's turn and in a
+  // batch with room for all of it and no other set. While it is partly in,
+  // the peer is held and other entries for the peer take only room the set
+  // does not need. The DONE sequence serves one peer at a time, so one flag
+  // marks its set as partly in.
   reg [NODES-1:0] state_open_reg;
   reg [NODES-1:0] done_open_reg;
+  reg done_partial_reg;
+  wire [NODES-1:0] peer_room;
+  wire [NODES-1:0] set_room;
+
   wire [NODES-1:0] done_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << done_peer;
   wire [NODES-1:0] done_here = done_busy ? done_onehot : {NODES{1'b0}};
-  wire [NODES-1:0] state_wait = done_cell_due | done_here | ~state_turn;
-  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_open_reg[ice_index]
-                && state_wait[ice_index];
-  wire done_hold = state_due[done_peer] || state_open_reg[done_peer]
-                 || (!done_open_reg[done_peer] && !done_turn[done_peer]);
+  wire [NODES-1:0] state_partial = state_open_reg & ~state_due;
+  wire [NODES-1:0] done_partial = done_partial_reg ? done_here : {NODES{1'b0}};
+  wire [NODES-1:0] set_partial = state_partial | done_partial;
+  wire [NODES-1:0] set_held = state_open_reg | state_due | done_open_reg;
+  wire [NODES-1:0] set_start = peer_room & set_room & ~set_held;
 
-  // A peer's cell waits while its state or done entries are only partly in
-  // the batch, unless the batch is full
-  wire [NODES-1:0] hold_peer = (state_open_reg & ~state_due) | (done_open_reg & ~done_cell_due);
+  // Room for other entries, and admission of state entries per peer
+  wire [NODES-1:0] other_room = peer_room & (set_room | ~set_partial);
+  wire [NODES-1:0] state_wait = done_cell_due | done_here | ~state_turn;
+  wire [NODES-1:0] state_admit = state_partial | (set_start & ~state_wait);
+
+  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_admit[ice_index];
+  wire done_room = done_partial_reg ? peer_room[done_peer]
+                                    : (set_start[done_peer] && done_turn[done_peer]);
+
+  // A set that finds no room for itself makes its peer's batch leave
+  // first. The state entry waits in the ingress skid register.
+  wire [NODES-1:0] skid_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << ice_skid_reg[`GSF_CE_PEER];
+  wire skid_state = ice_skid_valid_reg && (ice_skid_reg[`GSF_CE_TYPE] == `GSF_ET_STATE);
+  wire [NODES-1:0] state_waiting = skid_state ? (skid_onehot & ~state_partial) : {NODES{1'b0}};
+  wire [NODES-1:0] done_waiting = (done_entry_due && !done_partial_reg) ? done_here : {NODES{1'b0}};
+  wire [NODES-1:0] set_blocked = (state_waiting | done_waiting) & ~set_room;
+
+  // A peer's cell waits while its state or done set is only partly in
+  wire [NODES-1:0] hold_peer = set_partial;
 
   reg turn_reg;
   reg ent_valid;
@@ -255,18 +290,17 @@ module gsf_peer_batch #(
   reg sel_ack;
   reg sel_ice;
   reg sel_ece;
-  wire [NODES-1:0] peer_room;
 
   // Room for each candidate is looked up from its own peer, beside the
-  // choice, so the take does not wait for the chosen peer
-  wire done_room = peer_room[done_peer];
-  wire ack_room = peer_room[ack_peer];
-  wire ice_room = peer_room[ice_index];
-  wire ece_room = peer_room[ece_index];
+  // choice, so the take does not wait for the chosen peer. A done entry or
+  // a mask acknowledgement without room does not block the other ports.
+  wire ack_room = other_room[ack_peer];
+  wire ice_room = ice_state ? peer_room[ice_index] : other_room[ice_index];
+  wire ece_room = other_room[ece_index];
 
   always @(*) begin
-    sel_done = done_entry_due && !done_hold;
-    sel_ack = !sel_done && ack_any;
+    sel_done = done_entry_due && done_room;
+    sel_ack = !sel_done && ack_any && ack_room;
     sel_ice = !sel_done && !sel_ack && ice_valid && !ice_hold && !ice_behind
             && (!ece_valid || ece_behind || !turn_reg);
     sel_ece = !sel_done && !sel_ack && !sel_ice && ece_valid && !ece_behind;
@@ -294,13 +328,13 @@ module gsf_peer_batch #(
     end
   end
 
-  wire ent_ready = sel_done ? done_room : sel_ack ? ack_room : sel_ice ? ice_room : ece_room;
+  wire ent_ready = sel_done || sel_ack || (sel_ice ? ice_room : ece_room);
   wire ent_take = ent_valid && ent_ready;
 
   wire ice_take = sel_ice && (!ice_keep || ice_room);
   wire ece_take = sel_ece && (!ece_keep || ece_room);
 
-  assign done_entry_take = sel_done && done_room;
+  assign done_entry_take = sel_done;
   assign s_ice_ready = !ice_skid_valid_reg;
   assign s_ece_ready = !ece_skid_valid_reg;
 
@@ -326,8 +360,10 @@ module gsf_peer_batch #(
   end
 
   // The STATE cell leaves once the answer for the last class is in
-  assign state_last = sel_ice && ent_take && ice_state
-                    && (ice_entry[`GSF_CE_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
+  wire last_class = (ice_entry[`GSF_CE_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
+  wire done_last = (done_word[`GSF_ENT_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
+
+  assign state_last = sel_ice && ent_take && ice_state && last_class;
   assign state_peer = ice_index;
 
   always @(posedge clk) begin
@@ -338,12 +374,12 @@ module gsf_peer_batch #(
     end
   end
 
-  // State and done entries in the batch of a peer, until its next cell
-  // starts
+  // Sets in the batch of a peer, until its next cell starts
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_open_reg <= {NODES{1'b0}};
-      done_open_reg  <= {NODES{1'b0}};
+      state_open_reg   <= {NODES{1'b0}};
+      done_open_reg    <= {NODES{1'b0}};
+      done_partial_reg <= 1'b0;
     end else begin
       if (tx_start) begin
         state_open_reg[tx_peer] <= 1'b0;
@@ -352,8 +388,11 @@ module gsf_peer_batch #(
       if (sel_ice && ent_take && ice_state) begin
         state_open_reg[ice_index] <= 1'b1;
       end
-      if (sel_done && ent_take) begin
+      if (sel_done) begin
         done_open_reg[done_peer] <= 1'b1;
+        done_partial_reg         <= !done_last;
+      end else if (!done_busy) begin
+        done_partial_reg <= 1'b0;
       end
     end
   end
@@ -361,8 +400,11 @@ module gsf_peer_batch #(
   // ----------------------------------------------------------------------------
   // Cell composition
   // ----------------------------------------------------------------------------
-  wire [NODES-1:0] force_cell = advert_due_reg | freeze_cell_due | done_cell_due | ask_due
-                              | state_due;
+  // A DONE cell due while its relation is in resync again belongs to the
+  // earlier resync, so it neither forces a cell nor sets the opcode
+  wire [NODES-1:0] done_due = (done_cell_due | done_open_reg) & ~owner_busy;
+  wire [NODES-1:0] force_cell = advert_due_reg | freeze_cell_due | done_due | ask_due | state_due
+                              | set_blocked;
   wire tx_state = (tx_opcode == `GSF_OP_STATE);
 
   // One opcode per cell. Done and state entries in the batch fix the
@@ -377,7 +419,7 @@ module gsf_peer_batch #(
 
   always @(*) begin
     tx_turn = TURN_DONE;
-    if (done_cell_due[tx_peer]) begin
+    if (done_due[tx_peer]) begin
       tx_opcode = `GSF_OP_DONE;
     end else if (state_due[tx_peer] || state_open_reg[tx_peer]) begin
       tx_opcode = `GSF_OP_STATE;
@@ -409,37 +451,43 @@ module gsf_peer_batch #(
   };
 
   gsf_peer_tx #(
-      .NODES(NODES)
+      .NODES  (NODES),
+      .CLASSES(CLASSES)
   ) u_tx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_enable  (cfg_enable),
-      .cfg_ctrl_gap(cfg_ctrl_gap),
-      .ent_write   (ent_take),
-      .ent_peer    (ent_peer),
-      .ent_word    (ent_word),
-      .peer_room   (peer_room),
-      .force_cell  (force_cell),
-      .hold_peer   (hold_peer),
-      .peer_present(cfg_peer_present),
-      .start       (tx_start),
-      .start_peer  (tx_peer),
-      .start_opcode(tx_opcode),
-      .start_word0 (tx_word0),
-      .start_mask  (local_mask),
-      .cpool_valid (cpool_valid),
-      .cpool_slot  (cpool_slot),
-      .cpool_pop   (cpool_pop),
-      .buf_wr_valid(buf_wr_valid),
-      .buf_wr_ready(buf_wr_ready),
-      .buf_wr_slot (buf_wr_slot),
-      .buf_wr_half (buf_wr_half),
-      .buf_wr_data (buf_wr_data),
-      .m_cell_valid(m_cell_valid),
-      .m_cell_ready(m_cell_ready),
-      .m_cell_desc (m_cell_desc),
-      .ecc_corr    (ecc_corr),
-      .ecc_uncorr  (ecc_uncorr)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .cfg_ctrl_gap     (cfg_ctrl_gap),
+      .ent_write        (ent_take),
+      .ent_peer         (ent_peer),
+      .ent_word         (ent_word),
+      .peer_room        (peer_room),
+      .set_room         (set_room),
+      .force_cell       (force_cell),
+      .hold_peer        (hold_peer),
+      .peer_present     (cfg_peer_present),
+      .start            (tx_start),
+      .start_peer       (tx_peer),
+      .start_opcode     (tx_opcode),
+      .start_word0      (tx_word0),
+      .start_mask       (local_mask),
+      .start_grant_stale(owner_busy[tx_peer]),
+      .cpool_valid      (cpool_valid),
+      .cpool_slot       (cpool_slot),
+      .cpool_pop        (cpool_pop),
+      .buf_wr_valid     (buf_wr_valid),
+      .buf_wr_ready     (buf_wr_ready),
+      .buf_wr_slot      (buf_wr_slot),
+      .buf_wr_half      (buf_wr_half),
+      .buf_wr_data      (buf_wr_data),
+      .m_cell_valid     (m_cell_valid),
+      .m_cell_ready     (m_cell_ready),
+      .m_cell_desc      (m_cell_desc),
+      .ev_request       (ev_request),
+      .ev_return        (ev_return),
+      .ev_grant         (ev_grant),
+      .ecc_corr         (ecc_corr),
+      .ecc_uncorr       (ecc_uncorr)
   );
 
 

@@ -107,6 +107,9 @@ module gsf_peer_ctl #(
     output wire             ev_stale_epoch,
     output wire             ev_resync,
     output wire             ev_ctrl_drop,
+    output wire             ev_request,
+    output wire             ev_return,
+    output wire             ev_grant,
     output wire             ecc_corr,
     output wire             ecc_uncorr,
     output wire             ecc_repair
@@ -548,6 +551,9 @@ module gsf_peer_ctl #(
       .m_cell_desc     (m_cell_desc),
       .peer_mask       (peer_mask),
       .mask_acked      (mask_acked),
+      .ev_request      (ev_request),
+      .ev_return       (ev_return),
+      .ev_grant        (ev_grant),
       .ecc_corr        (tx_ecc_corr),
       .ecc_uncorr      (tx_ecc_uncorr)
   );

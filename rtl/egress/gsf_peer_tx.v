@@ -4,15 +4,9 @@
 // ============================================================================
 `include "gsf_defs.vh"
 
-// Entries wait in a RAM with sixteen words per peer. A peer's batch is
-// built into a cell when it holds 13 entries, when its oldest entry has
-// waited cfg_ctrl_gap cycles, or when the controller forces a cell, and
-// only while the peer is present. A held peer waits for a full batch. One
-// cell is built at a time, which also bounds the control cell rate. Entries
-// for the peer being built are held off until the build ends, because they
-// would land on the words being read.
 module gsf_peer_tx #(
-    parameter NODES = 16
+    parameter NODES   = 16,
+    parameter CLASSES = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -24,6 +18,7 @@ module gsf_peer_tx #(
     input  wire [`GSF_NODE_W-1:0] ent_peer,
     input  wire [           31:0] ent_word,
     output wire [      NODES-1:0] peer_room,
+    output wire [      NODES-1:0] set_room,
 
     // Cell contents supplied by the controller for the peer being started
     input  wire [                          NODES-1:0] force_cell,
@@ -34,6 +29,7 @@ module gsf_peer_tx #(
     input  wire [                                2:0] start_opcode,
     input  wire [                               31:0] start_word0,
     input  wire [                    `GSF_MASK_W-1:0] start_mask,
+    input  wire                                       start_grant_stale,
 
     // Control pool, ingress buffer and spray
     input  wire                    cpool_valid,
@@ -48,6 +44,11 @@ module gsf_peer_tx #(
     input  wire                    m_cell_ready,
     output wire [`GSF_IDESC_W-1:0] m_cell_desc,
 
+    // Credit entries placed in cells
+    output wire ev_request,
+    output wire ev_return,
+    output wire ev_grant,
+
     output wire ecc_corr,
     output wire ecc_uncorr
 );
@@ -56,6 +57,8 @@ module gsf_peer_tx #(
   localparam integer NODE_COUNT = NODES;
   localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
   localparam [3:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
+  localparam integer SET_LIMIT = `GSF_CTRL_ENTRIES - CLASSES;
+  localparam [3:0] SET_ROOM_MAX = SET_LIMIT[3:0];
   localparam HALF_WORDS = 7;
   localparam RAM_DEPTH = NODES * 16;
 
@@ -102,12 +105,14 @@ module gsf_peer_tx #(
     end
   end
 
+  // A peer is held while a state or done set is only partly in its batch.
+  // The batcher keeps room for the rest of the set, so a held batch never
+  // holds 13 entries.
   always @(*) begin
     for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
-      ready_vec[p_ready] = present_reg[p_ready]
-          && ((count_reg[p_ready] == MAX_ENTRIES)
-              || (!hold_peer[p_ready] && (force_cell[p_ready]
-                  || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= gap_reg)))));
+      ready_vec[p_ready] = present_reg[p_ready] && !hold_peer[p_ready]
+          && ((count_reg[p_ready] == MAX_ENTRIES) || force_cell[p_ready]
+              || ((count_reg[p_ready] != 4'd0) && (age_reg[p_ready] >= gap_reg)));
     end
   end
 
@@ -134,14 +139,14 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   // Peer choice
   // ----------------------------------------------------------------------------
-  // The choice is split over three cycles to keep the arbiter off the cell
-  // start: ready peers are registered, the arbiter picks one of them, and
-  // the picked peer starts only if it was still ready in the cycle before.
-  // A pick that went stale in between is dropped and the arbiter runs again.
+  // Ready peers are registered and the arbiter picks one of them. The picked
+  // peer starts in the next cycle only if it is still ready then. Its entries
+  // are refused from that cycle on, so its batch and its holds are final when
+  // the start is decided. A pick that went stale is dropped and the arbiter
+  // runs again.
   reg [NODES-1:0] ready_reg;
   reg opened_reg;
   reg pool_valid_reg;
-  reg live_reg;
   wire start_go;
 
   wire [NODES-1:0] building = build_active ? ({{(NODES - 1) {1'b0}}, 1'b1} << peer_reg)
@@ -150,15 +155,18 @@ module gsf_peer_tx #(
   // Room per peer, from flops alone, so that the batcher can check each
   // candidate entry beside its choice
   reg [NODES-1:0] not_full;
+  reg [NODES-1:0] whole_set_fits;
   integer p_room;
 
   always @(*) begin
     for (p_room = 0; p_room < NODES; p_room = p_room + 1) begin
-      not_full[p_room] = (count_reg[p_room] != MAX_ENTRIES);
+      not_full[p_room]       = (count_reg[p_room] != MAX_ENTRIES);
+      whole_set_fits[p_room] = (count_reg[p_room] <= SET_ROOM_MAX);
     end
   end
 
   assign peer_room = not_full & ~building;
+  assign set_room  = whole_set_fits;
 
   // Cells start after the first CTRL.ENABLE and carry on while it is low,
   // so a resync in progress when the enable is cleared still completes
@@ -167,11 +175,9 @@ module gsf_peer_tx #(
       ready_reg      <= {NODES{1'b0}};
       opened_reg     <= 1'b0;
       pool_valid_reg <= 1'b0;
-      live_reg       <= 1'b0;
     end else begin
       ready_reg      <= ready_vec & ~building;
       pool_valid_reg <= cpool_valid && !cpool_pop;
-      live_reg       <= pick_go ? ready_vec[pick_index] : ready_vec[peer_reg];
       if (cfg_enable) begin
         opened_reg <= 1'b1;
       end
@@ -191,12 +197,14 @@ module gsf_peer_tx #(
       .accept   (pick_go)
   );
 
-  // The picked peer is checked a cycle ahead (live_reg), and only this unit
-  // pops the control pool, so a slot seen in the cycle before is still
-  // there. The start and the pool pop then depend on flops alone. The pool
-  // picks among its free slots afresh when one is returned, so the pop must
-  // fall in the cycle that takes the slot.
-  assign start_go   = (state_reg == ST_PICK) && live_reg && pool_valid_reg;
+  // Only this unit pops the control pool, so a slot seen in the cycle before
+  // is still there. The pool picks among its free slots afresh when one is
+  // returned, so the pop must fall in the cycle that takes the slot. The
+  // readiness of the picked peer is taken as an AND-OR over the one-hot
+  // building vector, from flops alone.
+  wire picked_ready = |(ready_vec & building);
+
+  assign start_go   = (state_reg == ST_PICK) && picked_ready && pool_valid_reg;
   assign start      = start_go;
   assign start_peer = peer_reg;
   assign cpool_pop  = start_go;
@@ -290,11 +298,20 @@ module gsf_peer_tx #(
   reg capture_reg;
   reg capture_ram_reg;
   reg [2:0] filled_reg;
+  reg grant_stale_reg;
   wire [15:0] crc_next;
   wire first_word = (filled_reg == 3'd0) && !half_sel_reg;
+
   // An entry word read with an uncorrectable error goes out empty, which the
   // receiver ignores. Refresh and resync retries repair the lost entry.
-  wire [31:0] ram_word = ram_rd_uncorr ? 32'd0 : ram_rdata;
+  // Grants are emptied in the same way when their relation was in resync as
+  // the cell started, because they were made before the resync, and so are
+  // done entries in a cell of another opcode, which belong to an earlier
+  // resync. Grant and done are the two entry types that end in 2'b10.
+  wire [2:0] ram_type = ram_rdata[`GSF_ENT_TYPE];
+  wire done_cell = (opcode_reg == `GSF_OP_DONE);
+  wire ram_stale = (ram_type[1:0] == 2'b10) && (ram_type[2] ? !done_cell : grant_stale_reg);
+  wire [31:0] ram_word = (ram_rd_uncorr || ram_stale) ? 32'd0 : ram_rdata;
   wire [31:0] capture_word = capture_ram_reg ? ram_word : first_word ? word0_reg : 32'd0;
   assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
 
@@ -338,7 +355,7 @@ module gsf_peer_tx #(
           end
         end
         ST_PICK: begin
-          if (!live_reg) begin
+          if (!picked_ready) begin
             state_reg <= ST_IDLE;
           end else if (pool_valid_reg) begin
             state_reg    <= ST_FILL;
@@ -378,13 +395,14 @@ module gsf_peer_tx #(
       peer_reg <= pick_index;
     end
     if (start_go) begin
-      entries_reg <= count_reg[peer_reg];
-      opcode_reg  <= start_opcode;
-      dest_reg    <= peer_reg;
-      word0_reg   <= start_word0;
-      mask_reg    <= start_mask;
-      slot_reg    <= cpool_slot;
-      crc_reg     <= `GSF_CRC16_INIT;
+      entries_reg     <= count_reg[peer_reg];
+      opcode_reg      <= start_opcode;
+      grant_stale_reg <= start_grant_stale;
+      dest_reg        <= peer_reg;
+      word0_reg       <= start_word0;
+      mask_reg        <= start_mask;
+      slot_reg        <= cpool_slot;
+      crc_reg         <= `GSF_CRC16_INIT;
     end else if (crc_step) begin
       crc_reg <= crc_next;
     end
@@ -419,6 +437,30 @@ module gsf_peer_tx #(
 
   assign m_cell_valid = (state_reg == ST_DESC);
   assign m_cell_desc  = desc;
+
+  // ----------------------------------------------------------------------------
+  // Entries sent
+  // ----------------------------------------------------------------------------
+  wire ram_sent = capture_ram_reg && !ram_rd_uncorr;
+  reg  ev_request_reg;
+  reg  ev_return_reg;
+  reg  ev_grant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_request_reg <= 1'b0;
+      ev_return_reg  <= 1'b0;
+      ev_grant_reg   <= 1'b0;
+    end else begin
+      ev_request_reg <= ram_sent && (ram_type == `GSF_ET_REQUEST);
+      ev_return_reg  <= ram_sent && (ram_type == `GSF_ET_RETURN);
+      ev_grant_reg   <= ram_sent && (ram_type == `GSF_ET_GRANT) && !grant_stale_reg;
+    end
+  end
+
+  assign ev_request = ev_request_reg;
+  assign ev_return  = ev_return_reg;
+  assign ev_grant   = ev_grant_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, pick_grant, ram_rvalid, ram_rd_corr};

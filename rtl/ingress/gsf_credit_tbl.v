@@ -51,8 +51,6 @@ module gsf_credit_tbl #(
     output wire [      NODES-1:0] dest_frozen,
     output wire                   resync_req_valid,
     output wire [`GSF_NODE_W-1:0] resync_req_peer,
-    output wire                   ev_request,
-    output wire                   ev_return,
     output wire                   ev_grant_late,
     output wire                   ecc_corr,
     output wire                   ecc_uncorr,
@@ -860,8 +858,6 @@ module gsf_credit_tbl #(
   assign bal_voq          = s3_voq_reg;
   assign bal_clr_valid    = s3_bal_clr_reg || flush_note_reg;
   assign bal_clr_voq      = flush_note_reg ? evq_voq : s3_voq_reg;
-  assign ev_request       = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_REQUEST);
-  assign ev_return        = s3_ce_push_reg && (s3_ce_data_reg[`GSF_CE_TYPE] == `GSF_ET_RETURN);
   assign ev_grant_late    = s3_late_reg;
 
 endmodule

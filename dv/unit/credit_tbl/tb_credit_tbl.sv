@@ -61,8 +61,6 @@ module tb_credit_tbl;
   wire                   resync_req_valid;
   wire [`GSF_NODE_W-1:0] resync_req_peer;
   wire                   init_done;
-  wire                   ev_request;
-  wire                   ev_return;
   wire                   ev_grant_late;
   wire                   ecc_corr;
   wire                   ecc_uncorr;
@@ -114,8 +112,6 @@ module tb_credit_tbl;
       .dest_frozen     (dest_frozen),
       .resync_req_valid(resync_req_valid),
       .resync_req_peer (resync_req_peer),
-      .ev_request      (ev_request),
-      .ev_return       (ev_return),
       .ev_grant_late   (ev_grant_late),
       .ecc_corr        (ecc_corr),
       .ecc_uncorr      (ecc_uncorr),
@@ -1316,7 +1312,7 @@ module tb_credit_tbl;
     while (!init_done) begin
       @(negedge clk);
       if (!init_done && (cdq_rsp_valid || bal_valid || bal_clr_valid || ce_out_valid || cur_req_valid ||
-          ce_in_ready || ev_request || ev_return || ev_grant_late || (dest_frozen != '0)))
+          ce_in_ready || ev_grant_late || (dest_frozen != '0)))
         fail("output active during initialization");
     end
     if (cycle > 5 + VOQS + 4) fail("initialization too slow");

@@ -45,7 +45,6 @@ module tb_egr_sched;
   wire [     FLOW_W-1:0] mark_flow;
   wire [`GSF_FSEQ_W-1:0] mark_cells;
   wire                   init_done;
-  wire                   ev_grant;
   wire                   ev_reserve_wait;
   wire                   ecc_corr;
   wire                   ecc_uncorr;
@@ -82,7 +81,6 @@ module tb_egr_sched;
       .mark_flow       (mark_flow),
       .mark_cells      (mark_cells),
       .unreserved      (unreserved),
-      .ev_grant        (ev_grant),
       .ev_reserve_wait (ev_reserve_wait),
       .ecc_corr        (ecc_corr),
       .ecc_uncorr      (ecc_uncorr),

@@ -1008,6 +1008,9 @@ module tb_peer_ctl;
     for (int f = 0; f < 64; f++) a_of_flow[f] = 20 * 5 + (f % CLASSES);
     dones = done_cells[peer];
     owner_round(peer, 2, 1, 1, 700, 'b1101, at);
+    // The arms follow the resequencer model's random answers, so the check
+    // waits for them and then for any extra arm
+    while (arm_log.size() < CLASSES && cycle - at < 400) run_cycles(1);
     run_cycles(50);
     if (arm_log.size() != CLASSES) fail($sformatf("%0d timers armed", arm_log.size()));
     foreach (arm_log[k])

@@ -225,19 +225,20 @@ module gsf_peer_batch #(
   wire ice_state = (ice_type == `GSF_ET_STATE);
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
-  // A state entry does not wait behind an older grant for its peer. The
-  // grant can be waiting for the room kept for the rest of the state set,
-  // and the two belong to different relations.
-  wire same_peer = ice_valid && ece_valid && (ice_peer == ece_peer);
-  wire ice_behind = same_peer && !ice_older && !ice_state;
-  wire ece_behind = same_peer && ice_older;
-
   // Requests and returns stop while frozen, and grants while the relation
   // is in resync
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
                 && ((ice_credit && !frozen[ice_index]) || ice_state);
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
+
+  // A state entry does not wait behind an older grant for its peer, and a
+  // dropped entry waits behind nothing. The grant can be waiting for room
+  // that the rest of the state set needs, and the two belong to different
+  // relations.
+  wire same_peer = ice_valid && ece_valid && (ice_peer == ece_peer);
+  wire ice_behind = same_peer && !ice_older && !ice_state && ice_keep;
+  wire ece_behind = same_peer && ice_older && ece_keep;
 
   // ----------------------------------------------------------------------------
   // State and done sets
@@ -298,12 +299,16 @@ module gsf_peer_batch #(
   wire ice_room = ice_state ? peer_room[ice_index] : other_room[ice_index];
   wire ece_room = other_room[ece_index];
 
+  // The two credit ports take turns only while both can go, so a port that
+  // waits for room never blocks the other
+  wire ice_go = ice_valid && !ice_hold && !ice_behind && (!ice_keep || ice_room);
+  wire ece_go = ece_valid && !ece_behind && (!ece_keep || ece_room);
+
   always @(*) begin
     sel_done = done_entry_due && done_room;
     sel_ack = !sel_done && ack_any && ack_room;
-    sel_ice = !sel_done && !sel_ack && ice_valid && !ice_hold && !ice_behind
-            && (!ece_valid || ece_behind || !turn_reg);
-    sel_ece = !sel_done && !sel_ack && !sel_ice && ece_valid && !ece_behind;
+    sel_ice = !sel_done && !sel_ack && ice_go && (!ece_go || !turn_reg);
+    sel_ece = !sel_done && !sel_ack && ece_go && !sel_ice;
     ent_valid = 1'b0;
     ent_peer = {`GSF_NODE_W{1'b0}};
     ent_word = 32'd0;
@@ -328,11 +333,9 @@ module gsf_peer_batch #(
     end
   end
 
-  wire ent_ready = sel_done || sel_ack || (sel_ice ? ice_room : ece_room);
-  wire ent_take = ent_valid && ent_ready;
-
-  wire ice_take = sel_ice && (!ice_keep || ice_room);
-  wire ece_take = sel_ece && (!ece_keep || ece_room);
+  wire ent_take = ent_valid;
+  wire ice_take = sel_ice;
+  wire ece_take = sel_ece;
 
   assign done_entry_take = sel_done;
   assign s_ice_ready = !ice_skid_valid_reg;

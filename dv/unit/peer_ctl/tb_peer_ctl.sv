@@ -265,6 +265,7 @@ module tb_peer_ctl;
 
   // Expected entries per peer and the cycle each was accepted
   int exp_word[NODES][$];
+  int exp_state[NODES][$];
   int exp_time[NODES][$];
   int max_wait;
   int cells_out;
@@ -284,11 +285,26 @@ module tb_peer_ctl;
   int state_word0[NODES];
   int ask_cells[NODES];
   int done_seq_out[NODES][8];
+  int set_errors;
+  int sets_whole_out;
+
+  // Grants that may be emptied or dropped: from the start of a resync of
+  // their relation until its DONE cell, no grant may leave
+  bit grant_free[NODES];
+  reg [31:0] free_grant_q[NODES][$];
+  int start_cycle[int];
+  int resync_cycle[NODES];
+  bit resync_open[NODES];
+  int empties_out[NODES];
+  int grants_late[NODES];
 
   task automatic check_cell(reg [`GSF_IDESC_W-1:0] d);
     int slot;
     int peer;
     int n;
+    int state_n;
+    int done_n;
+    bit done_seen;
     reg [447:0] payload;
     reg [31:0] w;
     slot = d[`GSF_ID_SLOT];
@@ -328,6 +344,9 @@ module tb_peer_ctl;
     last_cell_entries[peer] = n;
     last_rev[peer] = payload[15:8];
     last_fwd[peer] = payload[7:0];
+    state_n = 0;
+    done_n = 0;
+    done_seen = 0;
     for (int k = 1; k <= 13; k++) begin
       w = payload[k*32+:32];
       if (k > n) begin
@@ -335,10 +354,37 @@ module tb_peer_ctl;
       end else if (w[31:29] == `GSF_ET_MASK_ACK) begin
         mask_acks_out[peer].push_back(w[5:0]);
       end else if (w[31:29] == `GSF_ET_DONE) begin
+        if (w[28:26] != done_n) set_fail(peer, d[`GSF_ID_CLASS], "done entry out of class order");
+        done_n++;
+        done_seen = 1;
         done_entries_out[peer]++;
         done_seq_out[peer][w[28:26]] = w[10:0];
         if (d[`GSF_ID_CLASS] != `GSF_OP_DONE) fail("done entry outside a DONE cell");
+      end else if (w == 0 && grant_free[peer]) begin
+        empties_out[peer]++;
+      end else if (w[31:29] == `GSF_ET_GRANT && grant_free[peer]) begin
+        // A grant leaves only from a cell started before the resync began,
+        // or after the done entries of the resync
+        if (resync_open[peer] && !done_seen && start_cycle[slot] > resync_cycle[peer])
+          grants_late[peer]++;
+        while (free_grant_q[peer].size() > 0 && free_grant_q[peer][0] != w)
+          void'(free_grant_q[peer].pop_front());
+        if (free_grant_q[peer].size() == 0) fail($sformatf("grant %h to peer %0d never offered", w, peer));
+        else void'(free_grant_q[peer].pop_front());
       end else begin
+        if (w[31:29] == `GSF_ET_STATE) begin
+          if (w[28:26] != state_n) set_fail(peer, d[`GSF_ID_CLASS], "state entry out of class order");
+          state_n++;
+        end
+        // State entries keep their own order, because they can pass an
+        // older grant for the same peer
+        if (w[31:29] == `GSF_ET_STATE) begin
+          entries_out++;
+          if (exp_state[peer].size() == 0) fail($sformatf("unexpected state entry %h to peer %0d", w, peer));
+          else if (w != exp_state[peer].pop_front())
+            fail($sformatf("peer %0d state entry %h out of order", peer, w));
+          continue;
+        end
         entries_out++;
         if (exp_word[peer].size() == 0) begin
           fail($sformatf("unexpected entry %h to peer %0d", w, peer));
@@ -351,8 +397,25 @@ module tb_peer_ctl;
         end
       end
     end
+    // A cell of the state or done opcode holds exactly one whole set of
+    // its own entries, and no cell holds entries of the other opcode
+    if (d[`GSF_ID_CLASS] == `GSF_OP_STATE && state_n != CLASSES)
+      set_fail(peer, d[`GSF_ID_CLASS], $sformatf("state cell with %0d state entries", state_n));
+    if (d[`GSF_ID_CLASS] != `GSF_OP_STATE && state_n != 0)
+      set_fail(peer, d[`GSF_ID_CLASS], $sformatf("%0d state entries in another cell", state_n));
+    if (d[`GSF_ID_CLASS] == `GSF_OP_DONE && done_n != CLASSES)
+      set_fail(peer, d[`GSF_ID_CLASS], $sformatf("DONE cell with %0d done entries", done_n));
+    if (d[`GSF_ID_CLASS] != `GSF_OP_DONE && done_n != 0)
+      set_fail(peer, d[`GSF_ID_CLASS], $sformatf("%0d done entries in another cell", done_n));
+    if (state_n == CLASSES || done_n == CLASSES) sets_whole_out++;
+    if (d[`GSF_ID_CLASS] == `GSF_OP_DONE && grant_free[peer]) resync_open[peer] = 0;
     ibuf_l.delete(slot);
     ibuf_r.delete(slot);
+  endtask
+
+  task automatic set_fail(int peer, int opcode, string what);
+    set_errors++;
+    fail($sformatf("peer %0d, opcode %0d: %s", peer, opcode, what));
   endtask
 
   // ----------------------------------------------------------------------------
@@ -442,21 +505,31 @@ module tb_peer_ctl;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (s_ice_valid && s_ice_ready) begin
+      if (s_ice_valid && s_ice_ready && s_ice[`GSF_CE_TYPE] == `GSF_ET_STATE) begin
+        ice_taken = 1;
+        if (s_ice[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ice[`GSF_CE_PEER]])
+          exp_state[s_ice[`GSF_CE_PEER]].push_back(word_of(s_ice));
+      end else if (s_ice_valid && s_ice_ready) begin
         ice_taken = 1;
         if (s_ice[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ice[`GSF_CE_PEER]]) begin
           exp_word[s_ice[`GSF_CE_PEER]].push_back(word_of(s_ice));
           exp_time[s_ice[`GSF_CE_PEER]].push_back(cycle);
         end
       end
-      if (s_ece_valid && s_ece_ready) begin
+      if (s_ece_valid && s_ece_ready && s_ece[`GSF_CE_PEER] < NODES && grant_free[s_ece[`GSF_CE_PEER]]) begin
+        ece_taken = 1;
+        free_grant_q[s_ece[`GSF_CE_PEER]].push_back(word_of(s_ece));
+      end else if (s_ece_valid && s_ece_ready) begin
         ece_taken = 1;
         if (s_ece[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ece[`GSF_CE_PEER]]) begin
           exp_word[s_ece[`GSF_CE_PEER]].push_back(word_of(s_ece));
           exp_time[s_ece[`GSF_CE_PEER]].push_back(cycle);
         end
       end
-      if (cpool_pop) next_slot = next_slot + 1;
+      if (cpool_pop) begin
+        start_cycle[cpool_slot] = cycle;
+        next_slot = next_slot + 1;
+      end
       if (buf_wr_valid && buf_wr_ready) begin
         if (buf_wr_half) ibuf_r[buf_wr_slot] = buf_wr_data;
         else ibuf_l[buf_wr_slot] = buf_wr_data;
@@ -525,7 +598,15 @@ module tb_peer_ctl;
         end
       end
       if (ev_stale_epoch) stale_seen++;
-      if (ev_resync) resync_events++;
+      if (ev_resync) begin
+        resync_events++;
+        for (int p = 0; p < NODES; p++) begin
+          if (grant_free[p] && !resync_open[p]) begin
+            resync_open[p]  = 1;
+            resync_cycle[p] = cycle;
+          end
+        end
+      end
       if (m_ice_valid && m_ice_ready) m_ice_count++;
       if (m_ece_valid && m_ece_ready) m_ece_count++;
       if (nxt_req_valid && nxt_req_ready) nxt_flow_q.push_back(nxt_req_flow);
@@ -649,7 +730,7 @@ module tb_peer_ctl;
     if (ice_q.size() != 0 || ece_q.size() != 0 || s_ice_valid || s_ece_valid) return 0;
     for (int l = 0; l < LINKS; l++) if (rx_q[l].size() != 0) return 0;
     if (slot_busy.size() != 0 || exp_ice_ce.size() != 0 || exp_ece_ce.size() != 0) return 0;
-    for (int p = 0; p < NODES; p++) if (exp_word[p].size() != 0) return 0;
+    for (int p = 0; p < NODES; p++) if (exp_word[p].size() != 0 || exp_state[p].size() != 0) return 0;
     return 1;
   endfunction
 
@@ -1171,6 +1252,98 @@ module tb_peer_ctl;
     if (ask_cells[peer] != asks) fail("grant in the DONE cell asked for a resync");
   endtask
 
+  // Grants in the batch, in the skid register and on their way when a
+  // resync of their relation starts: none leaves in a cell started after
+  // the start until the done entries, and later grants leave again
+  task automatic scenario_stale_grants();
+    int peer;
+    int freezes;
+    int dones;
+    int empties;
+    peer = 13;
+    establish_all();
+    for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = 130 + c;
+    grant_free[peer] = 1;
+    freezes = freeze_cells[peer];
+    dones = done_cells[peer];
+    for (int k = 0; k < 40; k++) begin
+      if (k == 20) send_op(peer, `GSF_OP_RESYNC_REQ, 0, 0);
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 500 + k, 0, 1));
+      run_cycles(2);
+    end
+    wait_freeze(peer, 2, freezes, 4000);
+    send_state(peer, 2, 1, 1, 130);
+    wait_done_cell(peer, dones, 4000);
+    run_cycles(100);
+    empties = empties_out[peer];
+    grant_free[peer] = 0;
+    for (int k = 0; k < 6; k++) begin
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 900 + k, 0, 2));
+      run_cycles(3);
+    end
+    settle(3000);
+    $display("INFO %0d grants emptied, %0d left after the resync started", empties,
+             grants_late[peer]);
+    if (grants_late[peer] != 0)
+      fail($sformatf("%0d grants left after the resync started", grants_late[peer]));
+    if (resync_open[peer]) fail("no DONE cell seen");
+  endtask
+
+  // State and done sets arrive while the batch of their peer fills with
+  // other entries and mask acknowledgements. Each leaves whole, once, in a
+  // cell of its own opcode.
+  task automatic scenario_sets_whole();
+    int peer;
+    int at;
+    int dones;
+    int states;
+    int epoch;
+    int base;
+    int sets_before;
+    peer = 6;
+    establish_all();
+    cfg_ctrl_gap = 8'd200;
+    sets_before = sets_whole_out;
+    for (int round = 0; round < 6; round++) begin
+      // Owner side: requests and returns fill the batch during the drain
+      epoch = 2 + round;
+      base  = 64 * round;
+      for (int c = 0; c < CLASSES; c++) a_of_flow[peer*CLASSES+c] = base + c;
+      dones = done_cells[peer];
+      owner_round(peer, epoch, 1, 1, base, 'hF, at);
+      while (done_cells[peer] == dones && cycle - at < 4000) begin
+        if ($urandom_range(9) == 0)
+          ice_q.push_back(make_ce(
+                          ($urandom_range(1) ? `GSF_ET_REQUEST : `GSF_ET_RETURN), peer,
+                          $urandom_range(CLASSES - 1), $urandom_range(32767),
+                          $urandom_range(2047), 0));
+        if ($urandom_range(299) == 0) send_op(peer, `GSF_OP_MASK, 0, 0);
+        run_cycles(1);
+      end
+      if (done_cells[peer] == dones) fail($sformatf("round %0d: no DONE cell", round));
+      settle(3000);
+
+      // Source side: grants fill the batch while the state cell repeats
+      states = state_cells[peer];
+      send_op(peer, `GSF_OP_FREEZE, 0, 100 + round);
+      at = cycle;
+      while (cycle - at < 5 * cfg_resync_timer) begin
+        if ($urandom_range(5) == 0)
+          ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, $urandom_range(CLASSES - 1),
+                                  $urandom_range(32767), 0, 0));
+        if ($urandom_range(299) == 0) send_op(peer, `GSF_OP_MASK, 0, 0);
+        run_cycles(1);
+      end
+      while (ece_q.size() != 0 || s_ece_valid) run_cycles(1);
+      if (state_cells[peer] < states + 3)
+        fail($sformatf("round %0d: %0d state cells", round, state_cells[peer] - states));
+      send_done(peer, 100 + round, 40);
+      settle(3000);
+      if (peer_resync[peer]) fail($sformatf("round %0d: still in resync", round));
+    end
+    $display("INFO %0d whole sets sent, %0d set errors", sets_whole_out - sets_before, set_errors);
+  endtask
+
   // Every trigger of the specification starts both directions
   task automatic scenario_triggers();
     int freezes_before[NODES];
@@ -1269,6 +1442,7 @@ module tb_peer_ctl;
     for (int k = 0; k < NODES; k++) begin
       exp_word[k].delete();
       exp_time[k].delete();
+      exp_state[k].delete();
     end
     for (int l = 0; l < LINKS; l++) rx_q[l].delete();
     ibuf_l.delete();
@@ -1384,6 +1558,15 @@ module tb_peer_ctl;
       done_entries_out[p] = 0;
     end
     for (int k = 0; k < 8; k++) opcode_count[k] = 0;
+    set_errors = 0;
+    sets_whole_out = 0;
+    for (int p = 0; p < NODES; p++) begin
+      grant_free[p]   = 0;
+      resync_open[p]  = 0;
+      resync_cycle[p] = 0;
+      empties_out[p]  = 0;
+      grants_late[p]  = 0;
+    end
     for (int f = 0; f < 64; f++) begin
       a_of_flow[f] = 0;
       flow_idle[f] = 0;
@@ -1422,6 +1605,8 @@ module tb_peer_ctl;
       "resync_triggers": scenario_triggers();
       "first_outputs": scenario_first_outputs();
       "enable_low": scenario_enable_low();
+      "sets_whole": scenario_sets_whole();
+      "resync_stale_grants": scenario_stale_grants();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

@@ -46,9 +46,10 @@ bind gsf_egr_sched gsf_egr_sched_chk #(
 );
 
 bind gsf_peer_ctl gsf_peer_ctl_chk #(
-    .NODES (NODES),
-    .LINKS (LINKS),
-    .FLOW_W(FLOW_W)
+    .NODES  (NODES),
+    .CLASSES(CLASSES),
+    .LINKS  (LINKS),
+    .FLOW_W (FLOW_W)
 ) u_gsf_peer_ctl_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -106,6 +107,7 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .tx_start       (tx_start),
     .tx_peer        (tx_peer),
     .tx_opcode      (tx_opcode),
+    .owner_busy     (owner_busy),
     .idle_present   (u_owner.idle_vec & cfg_peer_present),
     .trigger_link   (resync_all),
     .trigger_enable (enable_rise),

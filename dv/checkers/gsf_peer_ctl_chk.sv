@@ -5,10 +5,11 @@
 `include "gsf_defs.vh"
 
 module gsf_peer_ctl_chk #(
-    parameter NODES  = 16,
-    parameter LINKS  = 4,
-    parameter FLOW_W = 6,
-    parameter PEER_W = (NODES > 1) ? $clog2(NODES) : 1
+    parameter NODES   = 16,
+    parameter CLASSES = 4,
+    parameter LINKS   = 4,
+    parameter FLOW_W  = 6,
+    parameter PEER_W  = (NODES > 1) ? $clog2(NODES) : 1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -66,6 +67,7 @@ module gsf_peer_ctl_chk #(
     input logic                    tx_start,
     input logic [      PEER_W-1:0] tx_peer,
     input logic [             2:0] tx_opcode,
+    input logic [       NODES-1:0] owner_busy,
     input logic [       NODES-1:0] idle_present,
     input logic                    trigger_link,
     input logic                    trigger_enable,
@@ -268,6 +270,87 @@ module gsf_peer_ctl_chk #(
   one_link_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_ctrl_ready & s_ctrl_valid))
   else $error("gsf_peer_ctl_chk: two control descriptors taken at once");
+
+  // ----------------------------------------------------------------------------
+  // Cell contents
+  // ----------------------------------------------------------------------------
+  // The entries are read from the two halves written to the ingress buffer.
+  // A state or done cell holds exactly one whole set of its own entries,
+  // and no other cell holds any. A cell started while its relation is in
+  // resync carries no grant.
+  localparam int HALF_WORDS = `GSF_HALF_W / 32;
+  localparam logic [7:0] ALL_CLASSES = 8'((1 << CLASSES) - 1);
+
+  int unsigned state_count;
+  int unsigned done_count;
+  logic [7:0] state_classes;
+  logic [7:0] done_classes;
+  logic grant_seen;
+  logic busy_at_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (m_cell_valid && m_cell_ready)) begin
+      state_count   <= 0;
+      done_count    <= 0;
+      state_classes <= '0;
+      done_classes  <= '0;
+      grant_seen    <= 1'b0;
+    end else if (buf_wr_valid && buf_wr_ready) begin
+      automatic int unsigned states = state_count;
+      automatic int unsigned dones = done_count;
+      automatic logic [7:0] state_mask = state_classes;
+      automatic logic [7:0] done_mask = done_classes;
+      automatic logic grant = grant_seen;
+      for (int w = (buf_wr_half ? 0 : 1); w < HALF_WORDS; w++) begin
+        automatic logic [31:0] word = buf_wr_data[w*32+:32];
+        case (word[`GSF_ENT_TYPE])
+          `GSF_ET_STATE: begin
+            states++;
+            state_mask[word[`GSF_ENT_CLASS]] = 1'b1;
+          end
+          `GSF_ET_DONE: begin
+            dones++;
+            done_mask[word[`GSF_ENT_CLASS]] = 1'b1;
+          end
+          `GSF_ET_GRANT: grant = 1'b1;
+          default: ;
+        endcase
+      end
+      state_count   <= states;
+      done_count    <= dones;
+      state_classes <= state_mask;
+      done_classes  <= done_mask;
+      grant_seen    <= grant;
+    end
+    if (!rst_n) begin
+      busy_at_start <= 1'b0;
+    end else if (tx_start) begin
+      busy_at_start <= owner_busy[tx_peer];
+    end
+  end
+
+  wire [2:0] cell_opcode = m_cell_desc[`GSF_ID_CLASS];
+  wire state_whole = (state_count == CLASSES) && (state_classes == ALL_CLASSES);
+  wire done_whole = (done_count == CLASSES) && (done_classes == ALL_CLASSES);
+
+  state_set_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid && m_cell_ready |->
+      ((cell_opcode == `GSF_OP_STATE) ? state_whole : (state_count == 0)))
+  else $error("gsf_peer_ctl_chk: opcode %0d cell with %0d state entries (classes %b)",
+              cell_opcode, state_count, state_classes);
+
+  done_set_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid && m_cell_ready |->
+      ((cell_opcode == `GSF_OP_DONE) ? done_whole : (done_count == 0)))
+  else $error("gsf_peer_ctl_chk: opcode %0d cell with %0d done entries (classes %b)",
+              cell_opcode, done_count, done_classes);
+
+  no_grant_in_resync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid && m_cell_ready |-> !(busy_at_start && grant_seen))
+  else $error("gsf_peer_ctl_chk: grant sent in a cell started during a resync of its relation");
 
   // ----------------------------------------------------------------------------
   // Entry RAM write register

@@ -704,11 +704,14 @@ follows it in this order, wrapping from mask to done. An opcode that is due
 again before the others have had their turn, such as a freeze repeated every
 ``RESYNC_TIMER`` cycles, therefore waits for them.
 
-Done and state entries count only in a cell of their own opcode. A state
-entry is held back until the state opcode has the turn for its peer and
-while the done sequence for that peer runs. A done entry is held back until
-the done opcode has the turn and while a state cell is due. A cell that
-holds done or state entries carries their opcode.
+Done and state entries count only in a cell of their own opcode. They
+travel in sets of one entry per class, and a cell holds at most one set,
+whole. A state entry is held back until the state opcode has the turn for
+its peer and while the done sequence for that peer runs. A done entry is
+held back until the done opcode has the turn and while a state cell is due.
+A set also waits while the batch of its peer holds another set, and a batch
+without room for the whole set is sent first. A cell that holds done or
+state entries carries their opcode.
 
 A message that is due for a peer leaves in one of the next five cells to
 that peer, because at most one cell of each other opcode goes first. Peers
@@ -763,11 +766,17 @@ within 5 x NODES control cells. The opcodes are given in this table.
 
 A node sends control cells only to present peers, and entries for a peer that
 is not present are discarded. An entry word read from the batch RAM with an
-uncorrectable error is sent as an empty entry. It holds the entries for one peer for up to
+uncorrectable error is sent as an empty entry, and so is a grant in a cell
+that starts after a resync of its relation has started (section 7.8 step 1).
+It holds the entries for one peer for up to
 ``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
 it holds 13 entries. Entries for both directions of a pair go into the same
-cell. A cell with an opcode other than 0 does not wait for ``CTRL_GAP``,
-and a state cell leaves when it holds the entry of the last class. No
+cell, in the order they were made, except that a state entry can pass an
+older grant. While a state or done set is only partly in the batch, the cell
+waits for the rest of it, and other entries for that peer use only the room
+the set does not need. A cell with an opcode other than 0 does not wait for
+``CTRL_GAP``, and a state cell leaves when it holds the entry of the last
+class. No
 control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
 After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze
 covers every class of the relation. A received control cell is discarded whole and counted as
@@ -2445,11 +2454,11 @@ table.
    * - 19
      - 0x44C
      - ``REQUEST``
-     - Request entries sent
+     - Request entries sent in control cells
    * - 20
      - 0x450
      - ``RETURN``
-     - Return entries sent
+     - Return entries sent in control cells
    * - 21
      - 0x454
      - ``GRANT_LATE``
@@ -2457,7 +2466,7 @@ table.
    * - 22
      - 0x458
      - ``GRANT``
-     - Grant entries sent
+     - Grant entries sent in control cells
    * - 23
      - 0x45C
      - ``RESERVE_WAIT``
@@ -3195,6 +3204,13 @@ table.
        mask. Entries waiting for that peer go with the next cell.
    * - Grant entry while the source is frozen toward its sender
      - Ignored.
+   * - State set for a peer whose batch holds a set or lacks room for one
+     - The set waits, and the batch leaves first. A state repeat therefore
+       leaves in a cell of its own after the state cell that waits.
+   * - Resync start with grants of the relation in the batch or on their
+       way to it
+     - Each is dropped or sent as an empty entry, except in a cell that
+       started before the resync.
    * - Freeze entry right behind a done entry for the same peer at the
        credit table
      - The freeze is taken once the done has left S2, so the done's thaw

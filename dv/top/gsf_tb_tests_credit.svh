@@ -395,3 +395,54 @@
     $display("credit: node 1 sent %0d return entries", returns);
     end_checks(1'b1);
   endtask
+
+  // ----------------------------------------------------------------------------
+  // Entry counters
+  // ----------------------------------------------------------------------------
+
+  // Entries for a peer that is not present never leave, so queued packets and
+  // a flush toward it count no request or return. On its own traffic the
+  // looped node counts exactly the request entries that reach its links.
+  task automatic test_counts_sent();
+    int         events[3];
+    int         counts_before[3];
+    int         counts_after[3];
+    int         hits;
+    logic [5:0] absent;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+
+    events = '{`GSF_EV_REQUEST, `GSF_EV_RETURN, `GSF_EV_GRANT};
+
+    absent = 6'((int'(u_env.id_of(0)) + 1) % u_env.BUILD_NODES);
+    for (int k = 0; k < 3; k++) credit_counter(0, events[k], counts_before[k]);
+    for (int packet = 0; packet < 5; packet++) u_env.send_to_id(0, absent, 3'd0, 300);
+    u_env.wait_cycles(3000);
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(int'(absent) * CLASSES));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, 32'd4);
+    u_env.wait_voq_idle(0);
+    u_env.wait_cycles(1000);
+    for (int k = 0; k < 3; k++) begin
+      credit_counter(0, events[k], counts_after[k]);
+      if (counts_after[k] != counts_before[k])
+        u_env.fail($sformatf("node event %0d moved from %0d to %0d toward a peer not present",
+                             events[k], counts_before[k], counts_after[k]));
+    end
+
+    u_env.fe_hook_entry = hook_entry_build(HOOK_COUNT, u_env.id_of(0), u_env.id_of(0), 3'd1,
+                                           3'(`GSF_ET_REQUEST), 0);
+    hits = u_env.hook_entry_hits();
+    for (int packet = 0; packet < 4; packet++) u_env.send(0, 0, 1, 1500);
+    u_env.drain(200000);
+    u_env.wait_cycles(2000);
+    hits = u_env.hook_entry_hits() - hits;
+    credit_hooks_off();
+    credit_counter(0, `GSF_EV_REQUEST, counts_after[0]);
+    $display("credit: %0d request entries on the links, REQUEST moved by %0d", hits,
+             counts_after[0] - counts_before[0]);
+    if (hits == 0) u_env.fail("no request entry reached the links");
+    if (counts_after[0] - counts_before[0] != hits)
+      u_env.fail($sformatf("REQUEST moved by %0d for %0d request entries sent",
+                           counts_after[0] - counts_before[0], hits));
+    end_checks(1'b1);
+  endtask

@@ -780,6 +780,7 @@ module gsf_tb_top;
       "credit_return_cell_in_flight": test_credit_return_cell_in_flight();
       "credit_flush_mid_packet": test_credit_flush_mid_packet();
       "credit_return_lost_large_demand": test_credit_return_lost_large_demand();
+      "counts_sent": test_counts_sent();
       "ctrl_burst": test_ctrl_burst();
       "link_remove_readmit": test_link_remove_readmit();
       "lane_loss_readmit": test_lane_loss_readmit();

@@ -694,12 +694,14 @@ together (below).
 The credit table reach runs gave the first step of each goal in this table.
 The ``reach_grant``, ``reach_freeze`` and ``reach_aging`` rows were measured
 on commit b5ff997 with ``nice -n 10`` at a load average of about 30, the
+``reach_return`` row on commit 5753fe6 at a load average of about 22, where
+the goal watches a return entry taken from the table's output, and the
 others as described in section 5.
 
 =============================== ================================== ==== =========
 Task                            Goal                               Step Wall time
 =============================== ================================== ==== =========
-``gsf_credit_tbl.reach_return`` A return entry sent                14   23 s
+``gsf_credit_tbl.reach_return`` A return entry leaves the table   18   28 s
 ``gsf_credit_tbl.reach_bal``    ``bal`` raised for a VOQ           18   55 s
 ``gsf_credit_tbl.reach_send``   A cell sent against balance        22   60 s
 ``gsf_credit_tbl.reach_empty``  A cell sent that leaves no balance 22   48 s

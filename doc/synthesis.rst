@@ -1693,9 +1693,10 @@ not finished when this was written, so its routed figures are not given.
 The egress scheduler now has a registered boundary too. Credit entries
 from the peer controller (``ce_in``) wait in a two-entry buffer, so
 ``ce_in_ready`` comes from the buffer's count flops and the initialization
-flag, where it was decoded from the entry's type bits. ``ev_grant``, the state mark (``mark_valid``,
+flag, where it was decoded from the entry's type bits. The state mark (``mark_valid``,
 ``mark_flow``, ``mark_cells``) and ``unreserved`` leave from flops, one
-cycle later than before for the event and the mark. ``unreserved`` holds
+cycle later than before for the mark. The ``GRANT`` event now comes from
+the peer controller, which counts grant entries as they are placed in cells. ``unreserved`` holds
 the space that the next cycle's reservation sees, so a free entry lost in
 the current cycle no longer reaches it through logic. The shaper's grant
 op takes its tokens into a register in S1, so the compute stage reads the

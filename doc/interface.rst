@@ -1113,7 +1113,8 @@ threshold by less than one packet.
 ---------------
 
 A dropped packet has its chain returned to the free FIFO and increments one
-counter. The causes are given in this table, in order of priority when
+counter. The chains of dropped packets are joined into one list that is
+returned a slot at a time, so a dropped packet never holds the input. The causes are given in this table, in order of priority when
 several are detected at the same beat.
 
 .. list-table::
@@ -1140,7 +1141,8 @@ several are detected at the same beat.
      - ``DROP_RUNT``
 
 The first cause detected decides the counter, and the rest of the packet is
-accepted and discarded. Clearing ``CTRL.ENABLE`` drops nothing, because a
+accepted and discarded. A packet of one beat asks for no admission check and
+counts as ``DROP_RUNT`` whatever the occupancy. Clearing ``CTRL.ENABLE`` drops nothing, because a
 packet in progress is completed.
 
 6.4 VOQ lists and request cursor

@@ -41,12 +41,14 @@ module gsf_seg_chk #(
     input logic                                 drop_valid,
     input logic                                 drop_ready,
     input logic [              `GSF_SLOT_W-1:0] drop_head,
+    input logic [              `GSF_SLOT_W-1:0] drop_tail,
     input logic [                          7:0] drop_cells,
     input logic                                 adm_wait,
     input logic                                 in_pkt,
     input logic                                 in_valid,
     input logic                                 skid_valid,
     input logic                                 core_ready,
+    input logic                                 adm_hold,
     input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat,
     input logic                                 ev_drop_runt,
     input logic                                 ev_drop_giant,
@@ -86,6 +88,18 @@ module gsf_seg_chk #(
   // ----------------------------------------------------------------------------
   // Input skid buffer
   // ----------------------------------------------------------------------------
+  // Inside a packet the input is held for single cycles only, unless one of
+  // the segmenter's own requests was held by its port, or a first beat
+  // waits for the admission answer of the packet before it
+  wire port_held = (adm_req_valid && !adm_req_ready) || (lnk_wr_valid && !lnk_wr_ready) ||
+      (buf_wr_valid && !buf_wr_ready) || (spl_valid && !spl_ready) ||
+      (drop_valid && !drop_ready) || adm_hold;
+
+  ready_low_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_pkt && !s_axis_tready && !port_held |=> s_axis_tready)
+  else $error("gsf_seg_chk: tready low two cycles in a row inside a packet");
+
   skid_ready_empty :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !skid_valid)
   else $error("gsf_seg_chk: tready with the skid register full");
@@ -137,7 +151,7 @@ module gsf_seg_chk #(
   drop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid && !drop_ready |=> drop_valid && $stable(
-      {drop_head, drop_cells}
+      {drop_head, drop_tail, drop_cells}
   ))
   else $error("gsf_seg_chk: drop changed before ready");
 

@@ -34,7 +34,8 @@ bind gsf_top gsf_top_port_chk #(
     .irq          (irq),
     .pcs_tx_data  (pcs_tx_data),
     .pcs_tx_ctl   (pcs_tx_ctl),
-    .pcs_tx_ready (pcs_tx_ready)
+    .pcs_tx_ready (pcs_tx_ready),
+    .adm_hold     (u_seg.in_valid_reg && !u_seg.in_pkt_reg && !u_seg.adm_settled)
 );
 
 bind gsf_reseq gsf_top_order_chk #(

@@ -35,6 +35,7 @@ module gsf_voq_mgr_chk #(
     input logic                         drop_valid,
     input logic                         drop_ready,
     input logic [      `GSF_SLOT_W-1:0] drop_head,
+    input logic [      `GSF_SLOT_W-1:0] drop_tail,
     input logic [                  7:0] drop_cells,
     input logic                         cur_req_valid,
     input logic                         cur_req_ready,
@@ -71,6 +72,8 @@ module gsf_voq_mgr_chk #(
     input logic             flush_load,
     input logic             flush_link_push,
     input logic             flush_link_full,
+    input logic             drop_append_link,
+    input logic             drop_link_write,
     input logic             deq_real,
     input logic             deq_last,
     input logic             flush_done_valid,
@@ -111,7 +114,7 @@ module gsf_voq_mgr_chk #(
   drop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid && !drop_ready |=> drop_valid && $stable(
-      {drop_head, drop_cells}
+      {drop_head, drop_tail, drop_cells}
   ))
   else $error("gsf_voq_mgr_chk: drop changed before ready");
 
@@ -252,6 +255,15 @@ module gsf_voq_mgr_chk #(
   flush_link_room :
   assert property (@(posedge clk) disable iff (!rst_n) flush_link_push |-> !flush_link_full)
   else $error("gsf_voq_mgr_chk: flush walker link queue overflow");
+
+  // A chain appended to a running walk is linked from its tail in the same
+  // cycle, before the walk can read that tail's pointer
+  drop_append_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_append_link |-> drop_link_write)
+  else $error("gsf_voq_mgr_chk: dropped chain appended without its link");
+
+  drop_append :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_append_link);
 
   flush_done_walk :
   assert property (@(posedge clk) disable iff (!rst_n) flush_done_valid == flush_load)

@@ -68,7 +68,13 @@ module gsf_seg #(
     output wire                   drop_valid,
     input  wire                   drop_ready,
     output wire [`GSF_SLOT_W-1:0] drop_head,
+    output wire [`GSF_SLOT_W-1:0] drop_tail,
     output wire [            7:0] drop_cells,
+
+    // Accepted packet not yet handed over, counted by the admission check
+    output wire             held_valid,
+    output wire [VOQ_W-1:0] held_voq,
+    output wire [      7:0] held_cells,
 
     // Events
     output wire ev_pkt_in,
@@ -330,14 +336,16 @@ module gsf_seg #(
   // Drop counters
   // ----------------------------------------------------------------------------
   // A refusal outranks the causes found later in the packet, so those are
-  // counted only once the admission answer is an accept.
+  // counted only once the admission answer is an accept. A packet of one
+  // beat is a runt and asks for no admission, so it never holds the next
+  // packet's first beat.
   reg [1:0] cause_pend_reg;
   reg adm_acc_reg;
   wire [1:0] cause_now = giant_now ? CAUSE_GIANT : nobuf_now ? CAUSE_NOBUF :
       runt_now ? CAUSE_RUNT : CAUSE_NONE;
   wire rsp_this = adm_rsp_valid && !first_beat;
   wire       cause_count_now = (cause_now != CAUSE_NONE) &&
-      (adm_acc_reg || (rsp_this && adm_rsp_accept)) && !first_beat;
+      (first_beat ? in_last : (adm_acc_reg || (rsp_this && adm_rsp_accept)));
   wire cause_hold = (cause_now != CAUSE_NONE) && !cause_count_now && !(rsp_this && !adm_rsp_accept);
   wire cause_release = adm_rsp_valid && adm_rsp_accept && (cause_pend_reg != CAUSE_NONE);
   wire [1:0] cause_counted = cause_count_now ? cause_now : cause_release ? cause_pend_reg :
@@ -439,8 +447,7 @@ module gsf_seg #(
         fin_pending_reg <= 1'b1;
         fin_drop_reg     <= first_beat ? 1'b1 : (drop_reg || refused_cur || giant_now || runt_now ||
             nobuf_now);
-        fin_adm_wait_reg <= first_beat ? !dest_bad :
-            ((adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid);
+        fin_adm_wait_reg <= !first_beat && (adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid;
         fin_mask_reg <= write_next;
       end
 
@@ -451,7 +458,7 @@ module gsf_seg #(
         if (first_beat) begin
           drop_reg    <= dest_bad || !slot_valid || runt_now;
           adm_acc_reg <= 1'b0;
-          if (!dest_bad) begin
+          if (!dest_bad && !in_last) begin
             adm_req_valid_reg <= 1'b1;
           end
         end
@@ -499,7 +506,14 @@ module gsf_seg #(
   assign spl_cells     = out_cells_reg;
   assign drop_valid    = drop_valid_reg;
   assign drop_head     = {{PAD_W{1'b0}}, out_head_reg};
+  assign drop_tail     = {{PAD_W{1'b0}}, out_tail_reg};
   assign drop_cells    = out_cells_reg;
+
+  // A finished packet counts as accepted until it is refused. The next
+  // packet's check is issued only after that answer.
+  assign held_valid    = spl_valid_reg || (fin_pending_reg && !fin_drop_reg);
+  assign held_voq      = out_voq_reg;
+  assign held_cells    = out_cells_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -54,10 +54,11 @@ module gsf_voq_link #(
     output wire [SIW-1:0] cur_rsp_next,
 
     // Dropped packets and flushed lists
-    input  wire             drop_load,
+    input  wire             drop_valid,
+    output wire             drop_take,
     input  wire [  SIW-1:0] drop_head,
+    input  wire [  SIW-1:0] drop_tail,
     input  wire [      7:0] drop_cells,
-    output wire             drop_busy,
     input  wire             flush_load,
     input  wire [  SIW-1:0] flush_head,
     input  wire [  SIW-1:0] flush_tail,
@@ -95,6 +96,9 @@ module gsf_voq_link #(
   // ----------------------------------------------------------------------------
   wire           drop_rd_req;
   wire [SIW-1:0] drop_rd_addr;
+  wire           drop_link_need;
+  wire [SIW-1:0] drop_link_addr;
+  wire [SIW-1:0] drop_link_data;
   wire           flush_rd_req;
   wire [SIW-1:0] flush_rd_addr;
   wire [SIW-1:0] flush_link_addr;
@@ -105,15 +109,22 @@ module gsf_voq_link #(
   wire           s1_link_use = deq_rd || spl_use;
   wire           port_free = init_done && !s1_link_use;
   wire           flush_link_go = port_free && flush_link_pending;
-  wire           lnk_go = port_free && !flush_link_pending && lnk_wr_valid;
-  wire           walk_free = port_free && !flush_link_pending && !lnk_wr_valid;
+  wire           drop_link_go = port_free && !flush_link_pending && drop_valid && drop_link_need;
+  wire           links_done = !flush_link_pending && !drop_link_go;
+  wire           lnk_go = port_free && links_done && lnk_wr_valid;
+  wire           walk_free = port_free && links_done && !lnk_wr_valid;
   wire           drop_rd_go = walk_free && drop_rd_req;
   wire           flush_rd_go = walk_free && !drop_rd_req && flush_rd_req;
 
   assign lnk_wr_ready = lnk_go;
 
-  wire nxt_req = init_active || s1_link_use || lnk_go || flush_link_go || drop_rd_go || flush_rd_go;
-  wire nxt_we = init_active || spl_link || lnk_go || flush_link_go;
+  // A dropped chain joins a running walk by a link from the walk's tail,
+  // written in the cycle it is taken, unless the walk stands on that tail
+  assign drop_take    = drop_valid && (!drop_link_need || drop_link_go);
+
+  wire nxt_req = init_active || s1_link_use || lnk_go || flush_link_go || drop_link_go ||
+      drop_rd_go || flush_rd_go;
+  wire nxt_we = init_active || spl_link || lnk_go || flush_link_go || drop_link_go;
   reg [SIW-1:0] nxt_addr;
   reg [SIW-1:0] nxt_wdata;
 
@@ -131,6 +142,9 @@ module gsf_voq_link #(
     end else if (flush_link_go) begin
       nxt_addr  = flush_link_addr;
       nxt_wdata = flush_link_data;
+    end else if (drop_link_go) begin
+      nxt_addr  = drop_link_addr;
+      nxt_wdata = drop_link_data;
     end else if (lnk_go) begin
       nxt_addr = lnk_wr_slot;
     end else if (drop_rd_go) begin
@@ -280,32 +294,34 @@ module gsf_voq_link #(
   // ----------------------------------------------------------------------------
   // Chain walkers
   // ----------------------------------------------------------------------------
-  wire           unused_flush_busy;
-  wire           unused_drop_link_req;
-  wire           unused_drop_link_full;
-  wire [SIW-1:0] unused_drop_link_addr;
-  wire [SIW-1:0] unused_drop_link_data;
+  wire unused_flush_busy;
+  wire unused_flush_need;
+  wire unused_drop_busy;
+  wire unused_drop_link_req;
+  wire unused_drop_link_full;
 
   gsf_voq_walk #(
-      .SIW  (SIW),
-      .CNT_W(CNT_W)
+      .SIW       (SIW),
+      .CNT_W     (CNT_W),
+      .LINK_DEPTH(0)
   ) u_drop_walk (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_valid(drop_load),
+      .load_valid(drop_take),
       .load_head (drop_head),
-      .load_tail (drop_head),
+      .load_tail (drop_tail),
       .load_cells({{(CNT_W - PCELL_W) {1'b0}}, drop_cells}),
-      .busy      (drop_busy),
+      .busy      (unused_drop_busy),
       .rd_req    (drop_rd_req),
       .rd_addr   (drop_rd_addr),
       .rd_go     (drop_rd_go),
       .rd_data   (nxt_rdata),
+      .link_need (drop_link_need),
       .link_req  (unused_drop_link_req),
       .link_full (unused_drop_link_full),
-      .link_addr (unused_drop_link_addr),
-      .link_data (unused_drop_link_data),
-      .link_go   (1'b0),
+      .link_addr (drop_link_addr),
+      .link_data (drop_link_data),
+      .link_go   (drop_link_go),
       .push_valid(push_valid[0]),
       .push_slot (push_slot[0+:SIW]),
       .push_ready(push_ready[0])
@@ -323,6 +339,7 @@ module gsf_voq_link #(
       .load_tail (flush_tail),
       .load_cells(flush_cells),
       .busy      (unused_flush_busy),
+      .link_need (unused_flush_need),
       .rd_req    (flush_rd_req),
       .rd_addr   (flush_rd_addr),
       .rd_go     (flush_rd_go),

@@ -50,7 +50,11 @@ module gsf_voq_mgr #(
     input  wire                   drop_valid,
     output wire                   drop_ready,
     input  wire [`GSF_SLOT_W-1:0] drop_head,
+    input  wire [`GSF_SLOT_W-1:0] drop_tail,
     input  wire [            7:0] drop_cells,
+    input  wire                   held_valid,
+    input  wire [      VOQ_W-1:0] held_voq,
+    input  wire [            7:0] held_cells,
 
     // Packet queued, to the credit table
     output wire                   pkt_valid,
@@ -184,7 +188,7 @@ module gsf_voq_mgr #(
   // ready is a flop and the issue choice below reads registered requests.
   localparam SPL_W = VOQ_W + 2 * SIW + PCELL_W;
   localparam LNK_W = 2 * SIW + DESC_W;
-  localparam DROP_W = SIW + PCELL_W;
+  localparam DROP_W = 2 * SIW + PCELL_W;
   localparam IND_W = 1 + VOQ_W + THR_W;
 
   wire              spl_full;
@@ -212,21 +216,44 @@ module gsf_voq_mgr #(
   wire              ind_pop;
   wire [ IND_W-1:0] ind_head_word;
 
+  // Splices wait in a two-entry queue whose entries are both visible, because
+  // an admission check counts the cells of buffered splices of its VOQ
+  reg               spl_first_valid_reg;
+  reg               spl_second_valid_reg;
+  reg  [ SPL_W-1:0] spl_first_reg;
+  reg  [ SPL_W-1:0] spl_second_reg;
+  wire              spl_push = spl_valid && spl_ready;
+  wire [ SPL_W-1:0] spl_word = {spl_voq, spl_tail[SIW-1:0], spl_head[SIW-1:0], spl_cells};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spl_first_valid_reg  <= 1'b0;
+      spl_second_valid_reg <= 1'b0;
+    end else if (spl_pop) begin
+      spl_first_valid_reg  <= spl_second_valid_reg || spl_push;
+      spl_second_valid_reg <= spl_second_valid_reg && spl_push;
+    end else if (spl_push) begin
+      spl_first_valid_reg  <= 1'b1;
+      spl_second_valid_reg <= spl_first_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spl_pop) begin
+      spl_first_reg <= spl_second_valid_reg ? spl_second_reg : spl_word;
+    end else if (spl_push && !spl_first_valid_reg) begin
+      spl_first_reg <= spl_word;
+    end
+    if (spl_push && (spl_pop ? spl_second_valid_reg : spl_first_valid_reg)) begin
+      spl_second_reg <= spl_word;
+    end
+  end
+
+  assign spl_full      = spl_second_valid_reg;
+  assign spl_empty     = !spl_first_valid_reg;
+  assign spl_head_word = spl_first_reg;
+
   /* verilator lint_off PINCONNECTEMPTY */
-  gsf_fifo #(
-      .WIDTH(SPL_W),
-      .DEPTH(2)
-  ) u_spl_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (spl_valid && spl_ready),
-      .push_data({spl_voq, spl_tail[SIW-1:0], spl_head[SIW-1:0], spl_cells}),
-      .full     (spl_full),
-      .pop      (spl_pop),
-      .pop_data (spl_head_word),
-      .empty    (spl_empty),
-      .count    ()
-  );
 
   gsf_fifo #(
       .WIDTH(VOQ_W),
@@ -265,7 +292,7 @@ module gsf_voq_mgr #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (drop_valid && drop_ready),
-      .push_data({drop_head[SIW-1:0], drop_cells}),
+      .push_data({drop_tail[SIW-1:0], drop_head[SIW-1:0], drop_cells}),
       .full     (drop_full),
       .pop      (drop_pop),
       .pop_data (drop_head_word),
@@ -316,6 +343,7 @@ module gsf_voq_mgr #(
   wire [    SIW-1:0] spl_q_head = spl_head_word[PCELL_W+:SIW];
   wire [PCELL_W-1:0] spl_q_cells = spl_head_word[0+:PCELL_W];
   wire [    SIW-1:0] drop_q_head = drop_head_word[PCELL_W+:SIW];
+  wire [    SIW-1:0] drop_q_tail = drop_head_word[PCELL_W+SIW+:SIW];
   wire [PCELL_W-1:0] drop_q_cells = drop_head_word[0+:PCELL_W];
   wire               ind_q_write = ind_head_word[VOQ_W+THR_W];
   wire [  VOQ_W-1:0] ind_q_voq = ind_head_word[THR_W+:VOQ_W];
@@ -324,7 +352,7 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   // Operation choice (S0)
   // ----------------------------------------------------------------------------
-  wire               drop_busy;
+  wire               drop_take;
   wire               flush_link_pending;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -345,7 +373,7 @@ module gsf_voq_mgr #(
   wire               ind_behind = s1_deq && (s1_voq_reg == ind_q_voq);
   wire               entries_out = !lnk_empty || lnk_wr_valid;
 
-  wire               drop_take = init_done_reg && !drop_empty && !drop_busy && !entries_out;
+  wire               drop_offer = init_done_reg && !drop_empty && !entries_out;
   wire               s0_open = init_done_reg && !deq_valid;
   wire               spl_want = !spl_empty && !entries_out && !spl_behind;
   wire               adm_want = !adm_empty && !adm_behind;
@@ -542,20 +570,33 @@ module gsf_voq_mgr #(
   // ----------------------------------------------------------------------------
   // Operation in S1
   // ----------------------------------------------------------------------------
-  wire [    SIW-1:0] s1_tail = s1_word[TAIL_LSB+:SIW];
-  wire [  CNT_W-1:0] s1_cnt = s1_word[CNT_LSB+:CNT_W];
-  wire [  THR_W-1:0] s1_thr = s1_word[THR_LSB+:THR_W];
-  wire               s1_mid = s1_word[MID_BIT];
-  wire               s1_pend = s1_word[PEND_BIT];
-  wire               s1_empty = (s1_cnt == {CNT_W{1'b0}});
+  wire [SIW-1:0] s1_tail = s1_word[TAIL_LSB+:SIW];
+  wire [CNT_W-1:0] s1_cnt = s1_word[CNT_LSB+:CNT_W];
+  wire [THR_W-1:0] s1_thr = s1_word[THR_LSB+:THR_W];
+  wire s1_mid = s1_word[MID_BIT];
+  wire s1_pend = s1_word[PEND_BIT];
+  wire s1_empty = (s1_cnt == {CNT_W{1'b0}});
   wire [PCELL_W-1:0] s1_cells = s1_arg_reg[0+:PCELL_W];
-  wire [    SIW-1:0] s1_spl_head = s1_arg_reg[PCELL_W+:SIW];
-  wire [    SIW-1:0] s1_spl_tail = s1_arg_reg[PCELL_W+SIW+:SIW];
+  wire [SIW-1:0] s1_spl_head = s1_arg_reg[PCELL_W+:SIW];
+  wire [SIW-1:0] s1_spl_tail = s1_arg_reg[PCELL_W+SIW+:SIW];
 
-  reg  [ WORD_W-1:0] s1_next;
-  reg                s1_real;
-  reg                s1_more;
-  reg  [  CNT_W-1:0] s1_aux;
+  // Cells accepted ahead of the check and not yet on the list: splices still
+  // buffered and the segmenter's packet not yet handed over
+  wire [PCELL_W-1:0] ahead_first = (spl_first_valid_reg &&
+      (spl_first_reg[PCELL_W+2*SIW+:VOQ_W] == s1_voq_reg)) ? spl_first_reg[0+:PCELL_W] :
+      {PCELL_W{1'b0}};
+  wire [PCELL_W-1:0] ahead_second = (spl_second_valid_reg &&
+      (spl_second_reg[PCELL_W+2*SIW+:VOQ_W] == s1_voq_reg)) ? spl_second_reg[0+:PCELL_W] :
+      {PCELL_W{1'b0}};
+  wire [PCELL_W-1:0] ahead_held = (held_valid && (held_voq == s1_voq_reg)) ? held_cells :
+      {PCELL_W{1'b0}};
+  wire [CNT_W:0] adm_ahead = {{(CNT_W + 1 - PCELL_W) {1'b0}}, ahead_first} +
+      {{(CNT_W + 1 - PCELL_W) {1'b0}}, ahead_second} + {{(CNT_W + 1 - PCELL_W) {1'b0}}, ahead_held};
+
+  reg [WORD_W-1:0] s1_next;
+  reg s1_real;
+  reg s1_more;
+  reg [CNT_W-1:0] s1_aux;
 
   always @(*) begin
     s1_next = s1_word;
@@ -564,7 +605,8 @@ module gsf_voq_mgr #(
     s1_aux  = s1_cnt;
     case (s1_op_reg)
       OP_ADM: begin
-        s1_real = {{(THR_W - CNT_W) {1'b0}}, s1_cnt} < s1_thr;
+        s1_real = {{(THR_W - CNT_W) {1'b0}}, s1_cnt} + {{(THR_W - CNT_W - 1) {1'b0}}, adm_ahead} <
+            s1_thr;
       end
       OP_SPL: begin
         s1_real = !s1_empty;
@@ -727,10 +769,11 @@ module gsf_voq_mgr #(
       .cur_rsp_valid     (cur_rsp_valid),
       .cur_rsp_cells     (cur_rsp_cells),
       .cur_rsp_next      (cur_rsp_next_short),
-      .drop_load         (drop_take),
+      .drop_valid        (drop_offer),
+      .drop_take         (drop_take),
       .drop_head         (drop_q_head),
+      .drop_tail         (drop_q_tail),
       .drop_cells        (drop_q_cells),
-      .drop_busy         (drop_busy),
       .flush_load        (remove),
       .flush_head        (s3_final[HEAD_LSB+:SIW]),
       .flush_tail        (s3_final[TAIL_LSB+:SIW]),
@@ -875,6 +918,7 @@ module gsf_voq_mgr #(
     if (PAD_W > 0) begin : gen_pad
       wire unused_slot_bits = ^{lnk_wr_slot[`GSF_SLOT_W-1:SIW], lnk_wr_next[`GSF_SLOT_W-1:SIW],
           spl_head[`GSF_SLOT_W-1:SIW], spl_tail[`GSF_SLOT_W-1:SIW], drop_head[`GSF_SLOT_W-1:SIW],
+          drop_tail[`GSF_SLOT_W-1:SIW],
           cur_req_slot[`GSF_SLOT_W-1:SIW], cur_req_next[`GSF_SLOT_W-1:SIW]};
     end
   endgenerate

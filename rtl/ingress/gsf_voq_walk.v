@@ -24,7 +24,9 @@ module gsf_voq_walk #(
     input  wire           rd_go,
     input  wire [SIW-1:0] rd_data,
 
-    // Links from the old tails to appended chains, in order
+    // Links from the old tails to appended chains, in order. With LINK_DEPTH
+    // 0 the caller writes the link in the cycle of the append instead.
+    output wire           link_need,
     output wire           link_req,
     output wire           link_full,
     output wire [SIW-1:0] link_addr,
@@ -133,24 +135,36 @@ module gsf_voq_walk #(
   // ----------------------------------------------------------------------------
   // Reads wait until every queued link is written, so the walk never follows
   // a stale pointer out of an old tail.
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsf_fifo #(
-      .WIDTH(2 * SIW),
-      .DEPTH(LINK_DEPTH)
-  ) u_link_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (load_append && !at_tail),
-      .push_data({tail_reg, load_head}),
-      .full     (link_full),
-      .pop      (link_go),
-      .pop_data ({link_addr, link_data}),
-      .empty    (link_empty),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  generate
+    if (LINK_DEPTH > 0) begin : gen_link_fifo
+      /* verilator lint_off PINCONNECTEMPTY */
+      gsf_fifo #(
+          .WIDTH(2 * SIW),
+          .DEPTH(LINK_DEPTH)
+      ) u_link_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (load_append && !at_tail),
+          .push_data({tail_reg, load_head}),
+          .full     (link_full),
+          .pop      (link_go),
+          .pop_data ({link_addr, link_data}),
+          .empty    (link_empty),
+          .count    ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end else begin : gen_link_direct
+      wire unused_link_go = link_go;
+
+      assign link_full  = 1'b0;
+      assign link_empty = 1'b1;
+      assign link_addr  = tail_reg;
+      assign link_data  = load_head;
+    end
+  endgenerate
 
   assign busy       = active_reg;
+  assign link_need  = stays && !at_tail;
   assign rd_req     = active_reg && (state_reg == ST_READ) && !next_fixed_reg && link_empty;
   assign rd_addr    = cur_reg;
   assign link_req   = !link_empty;

@@ -136,7 +136,11 @@ module gsf_top #(
   wire                        drop_valid;
   wire                        drop_ready;
   wire [SW-1:0]               drop_head;
+  wire [SW-1:0]               drop_tail;
   wire [7:0]                  drop_cells;
+  wire                        held_valid;
+  wire [VOQ_W-1:0]            held_voq;
+  wire [7:0]                  held_cells;
 
   // VOQ manager and credit table
   wire                        pkt_valid;
@@ -448,7 +452,11 @@ module gsf_top #(
       .drop_valid        (drop_valid),
       .drop_ready        (drop_ready),
       .drop_head         (drop_head),
+      .drop_tail         (drop_tail),
       .drop_cells        (drop_cells),
+      .held_valid        (held_valid),
+      .held_voq          (held_voq),
+      .held_cells        (held_cells),
       .ev_pkt_in         (ev_node[`GSF_EV_PKT_IN]),
       .ev_drop_runt      (ev_node[`GSF_EV_DROP_RUNT]),
       .ev_drop_giant     (ev_node[`GSF_EV_DROP_GIANT]),
@@ -493,7 +501,11 @@ module gsf_top #(
       .drop_valid        (drop_valid),
       .drop_ready        (drop_ready),
       .drop_head         (drop_head),
+      .drop_tail         (drop_tail),
       .drop_cells        (drop_cells),
+      .held_valid        (held_valid),
+      .held_voq          (held_voq),
+      .held_cells        (held_cells),
       .pkt_valid         (pkt_valid),
       .pkt_voq           (pkt_voq),
       .pkt_first         (pkt_first),

@@ -72,6 +72,7 @@ module tb_seg #(
   logic                    drop_valid;
   logic                    drop_ready;
   logic [          SW-1:0] drop_head;
+  logic [          SW-1:0] drop_tail;
   logic [             7:0] drop_cells;
   logic                    ev_pkt_in;
   logic                    ev_drop_runt;
@@ -127,7 +128,11 @@ module tb_seg #(
       .drop_valid       (drop_valid),
       .drop_ready       (drop_ready),
       .drop_head        (drop_head),
+      .drop_tail        (drop_tail),
       .drop_cells       (drop_cells),
+      .held_valid       (),
+      .held_voq         (),
+      .held_cells       (),
       .ev_pkt_in        (ev_pkt_in),
       .ev_drop_runt     (ev_drop_runt),
       .ev_drop_giant    (ev_drop_giant),
@@ -448,6 +453,9 @@ module tb_seg #(
     if (drop_valid && drop_ready) begin
       int slots[$];
       release_chain(drop_head, drop_cells, 1'b1, slots);
+      if (slots.size() != 0 && slots[slots.size()-1] != int'(drop_tail))
+        fail($sformatf("dropped chain ends at slot %0d, drop_tail %0d", slots[slots.size()-1],
+                       drop_tail));
     end
   endtask
 

@@ -67,6 +67,7 @@ module tb_voq_mgr #(
   logic                    drop_valid;
   logic                    drop_ready;
   logic [          SW-1:0] drop_head;
+  logic [          SW-1:0] drop_tail;
   logic [             7:0] drop_cells;
   logic                    pkt_valid;
   logic [       VOQ_W-1:0] pkt_voq;
@@ -155,7 +156,11 @@ module tb_voq_mgr #(
       .drop_valid       (drop_valid),
       .drop_ready       (drop_ready),
       .drop_head        (drop_head),
+      .drop_tail        (drop_tail),
       .drop_cells       (drop_cells),
+      .held_valid       (1'b0),
+      .held_voq         ({VOQ_W{1'b0}}),
+      .held_cells       (8'd0),
       .pkt_valid        (pkt_valid),
       .pkt_voq          (pkt_voq),
       .pkt_first        (pkt_first),
@@ -314,6 +319,7 @@ module tb_voq_mgr #(
   int spl_chain                                                  [$];
   // Chains of splices taken by the port and not yet issued, flattened
   int spl_wait_cells                                             [$];
+  int spl_wait_voq                                               [$];
   int spl_wait_slots                                             [$];
   int prep                                                       [3] [$];
   int prep_count;
@@ -357,6 +363,7 @@ module tb_voq_mgr #(
         if (seg_drop) begin
           drop_valid = 1'b1;
           drop_head  = SW'(seg_chain[0]);
+          drop_tail  = SW'(seg_chain[seg_n-1]);
           drop_cells = 8'(seg_n);
         end else begin
           spl_chain = seg_chain;
@@ -586,6 +593,7 @@ module tb_voq_mgr #(
     if (spl_valid && spl_ready) begin
       if (spl_chain.size() != spl_cells || spl_chain[0] != spl_head) fail("test splice mismatch");
       spl_wait_cells.push_back(spl_chain.size());
+      spl_wait_voq.push_back(int'(spl_voq));
       foreach (spl_chain[i]) spl_wait_slots.push_back(spl_chain[i]);
       done_spl = 1'b1;
       if (seg_state == SEG_FIN) seg_state = SEG_IDLE;
@@ -600,6 +608,7 @@ module tb_voq_mgr #(
       if (spl_wait_cells.size() == 0) fail("splice issued without one taken");
       else begin
         n = spl_wait_cells.pop_front();
+        void'(spl_wait_voq.pop_front());
         repeat (n) chain.push_back(spl_wait_slots.pop_front());
         if (vlist[v].size() == 0) begin
           exp_ne.push_back(v);
@@ -620,10 +629,15 @@ module tb_voq_mgr #(
     if (adm_req_valid && adm_req_ready) done_adm_req = 1'b1;
     if (dut.s0_adm) begin
       int v;
+      int ahead;
       fires++;
       v = dut.adm_voq;
-      exp_adm.push_back(vlist[v].size() < thr[v]);
-      if (vlist[v].size() >= thr[v]) ops_refused++;
+
+      // Splices taken and not yet issued count toward the check
+      ahead = 0;
+      foreach (spl_wait_voq[i]) if (spl_wait_voq[i] == v) ahead += spl_wait_cells[i];
+      exp_adm.push_back(vlist[v].size() + ahead < thr[v]);
+      if (vlist[v].size() + ahead >= thr[v]) ops_refused++;
     end
     if (flush_valid && flush_ready) done_flush = 1'b1;
     if (dut.s0_flush) begin
@@ -1165,6 +1179,7 @@ module tb_voq_mgr #(
     spl_tail = '0;
     spl_cells = '0;
     drop_head = '0;
+    drop_tail = '0;
     drop_cells = '0;
     cur_req_write = 1'b0;
     cur_req_slot = '0;

@@ -1076,7 +1076,8 @@ several occur in one cycle the lowest code is recorded.
 
 On failure the link enters down and raises its ``LINK_DOWN`` interrupt. Its
 transmitter stops at once, so a cell in progress is cut. Its waiting
-descriptor, if any, is sprayed again on another link. Every cell on its
+descriptor, if any, is sprayed again on another link, or discarded when no
+up link may carry it (section 6.8). Every cell on its
 replay list is freed, and each data cell among them is counted as
 ``CELL_LOST``. Its receiver drops any partial cell. Its plane leaves the
 local mask, and the node starts a resync with every present peer in both
@@ -1210,7 +1211,9 @@ below that the rules above select.
 
 The scheduler registers the destination states and its configuration before
 they reach a pick. A destination that becomes frozen or unreachable in cycle
-t can still be picked in cycle t, and not after it. A write to
+t can still be picked in cycle t, and not after it. A cell picked for a
+destination that is unreachable when it reaches the spray unit is
+discarded there (section 6.8). A write to
 ``CTRL.ENABLE``, ``STRICT_LEVEL`` or ``QUANTUMn`` reaches the picks one cycle
 after the other units see it.
 
@@ -1251,12 +1254,27 @@ takes, only that the rules of sections 5 and 8 hold.
 The spray unit places at most one descriptor per cycle. It has three
 sources: control cells, descriptors handed back by links that left up, and
 data cells. Each source has a one-entry holding register in front of the
-choice, so a descriptor that finds no qualifying link is taken and held
-there, and the next descriptor of that source waits until it is placed. A
-link that leaves up offers its waiting descriptor back from the second
-cycle after it leaves up. The offers of several links are granted one at
-a time, round-robin, from a grant registered in the cycle before, so the
-spray unit sees a descriptor handed back from the third cycle.
+choice. A descriptor that finds no qualifying link while a link that is up
+may carry it is held there, and the next descriptor of that source waits
+until it is placed. A link that leaves up offers its waiting descriptor
+back from the second cycle after it leaves up. The offers of several links
+are granted one at a time, round-robin, from a grant registered in the
+cycle before, so the spray unit sees a descriptor handed back from the
+third cycle.
+
+A descriptor that no up link may carry is discarded when it reaches the
+choice, so a held descriptor waits only for a busy link of its own
+destination and never holds up another destination. This covers a data
+cell whose destination is unreachable and a control cell whose
+destination's mask is not zero and holds no up link. A discarded data cell
+has its slot returned to the free FIFO and is not counted at the source.
+Its flow sequence is never sent, so the egress declares it lost after the
+loss timeout (section 8.3) and the credit it used is accounted there. A
+discarded control cell has its slot returned to the control pool, and its
+content is repaired by the refresh and repeats of section 4.5. While no
+link is up at all, a control cell waits instead, so the cells of a resync
+started before training ends are not lost. The slots of discards share
+the release port of link 0 and wait while link 0 releases.
 
 6.9 Flush
 ---------
@@ -2775,6 +2793,11 @@ and interrupts are ``INT_STATUS`` causes.
        resync with every present peer
      - ``CELL_LOST`` and, for the replay limit, ``REPLAY_LIM`` (link)
      - ``LINK_DOWN``
+   * - Cell for a destination that no up link reaches, at the spray unit
+     - Cell discarded, slot freed, its sequence declared lost at the
+       egress (section 6.8)
+     - ``LOST`` at the egress
+     -
    * - Duplicate cell
      - Cell dropped, slot freed
      - ``DUPLICATE``
@@ -3202,8 +3225,10 @@ table.
      - The freeze is taken once the done has left S2, so the done's thaw
        never clears the destination's frozen state that the freeze set.
    * - Descriptor offered to a link that stops qualifying
-     - Withdrawn and placed again on another link.
+     - Withdrawn and placed again on another link, or discarded when no up
+       link may carry it (section 6.8).
    * - Link failure with descriptors waiting
      - The waiting descriptor is sprayed again on another link with its
-       flow sequence unchanged. When several links hand descriptors back
-       at once, the order in which they are placed again is free.
+       flow sequence unchanged, or discarded when no up link may carry it.
+       When several links hand descriptors back at once, the order in
+       which they are placed again is free.

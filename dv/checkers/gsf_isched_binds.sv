@@ -91,5 +91,15 @@ bind gsf_spray gsf_spray_chk #(
     .m_tx_valid   (m_tx_valid),
     .m_tx_ready   (m_tx_ready),
     .m_tx_desc    (m_tx_desc),
-    .tx_start_wait(tx_start_wait)
+    .m_free_valid (m_free_valid),
+    .m_free_ready (m_free_ready),
+    .m_free_slot  (m_free_slot),
+    .m_free_ctrl  (m_free_ctrl),
+    .tx_start_wait(tx_start_wait),
+    .out_desc     (out_desc_reg),
+    .out_valid    (out_valid_reg),
+    .data_held    (data_skid_valid_reg),
+    .data_held_desc(data_skid_desc_reg),
+    .ctrl_waiting (ctrl_valid),
+    .back_waiting (back_valid)
 );

@@ -24,7 +24,17 @@ module gsf_spray_chk #(
     input logic [            LINKS-1:0] m_tx_valid,
     input logic [            LINKS-1:0] m_tx_ready,
     input logic [     `GSF_IDESC_W-1:0] m_tx_desc,
-    input logic [          LINKS*5-1:0] tx_start_wait
+    input logic                         m_free_valid,
+    input logic                         m_free_ready,
+    input logic [      `GSF_SLOT_W-1:0] m_free_slot,
+    input logic                         m_free_ctrl,
+    input logic [          LINKS*5-1:0] tx_start_wait,
+    input logic [     `GSF_IDESC_W-1:0] out_desc,
+    input logic                         out_valid,
+    input logic                         data_held,
+    input logic [     `GSF_IDESC_W-1:0] data_held_desc,
+    input logic                         ctrl_waiting,
+    input logic                         back_waiting
 );
 
   localparam MW = `GSF_MASK_W;
@@ -91,6 +101,74 @@ module gsf_spray_chk #(
       s_back_desc
   ))
   else $error("gsf_spray_chk: s_back dropped or changed before ready");
+
+  free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_free_valid && !m_free_ready |=> m_free_valid && $stable(
+      {m_free_slot, m_free_ctrl}
+  ))
+  else $error("gsf_spray_chk: m_free dropped or changed before ready");
+
+  free_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_free_valid, m_free_ready}))
+  else $error("gsf_spray_chk: m_free handshake is X");
+
+  // ----------------------------------------------------------------------------
+  // Discards
+  // ----------------------------------------------------------------------------
+  // A descriptor may use the planes of its destination's mask, and a control
+  // cell every plane while that mask is zero
+  function automatic logic [LINKS-1:0] planes_of(input logic [NODES*MW-1:0] masks,
+                                                 input logic [`GSF_IDESC_W-1:0] desc);
+    logic [MW-1:0] row;
+    row = masks[desc[`GSF_ID_DEST]*MW+:MW];
+    if (desc[`GSF_ID_CTRL] && row[LINKS-1:0] == '0) return '1;
+    return row[LINKS-1:0];
+  endfunction
+
+  function automatic logic dead(input logic [NODES*MW-1:0] masks, input logic [LINKS-1:0] admit,
+                                input logic [`GSF_IDESC_W-1:0] desc);
+    return ((planes_of(masks, desc) & admit) == '0) && (!desc[`GSF_ID_CTRL] || admit != '0);
+  endfunction
+
+  // A discard follows a cycle in which no admitted link could carry the cell
+  logic [LINKS-1:0] admit_before;
+  logic             free_before;
+  logic             freed_before;
+
+  always_ff @(posedge clk) begin
+    admit_before <= link_admit;
+    free_before  <= m_free_valid;
+    freed_before <= m_free_valid && m_free_ready;
+  end
+
+  free_only_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_free_valid && (!free_before || freed_before) |-> dead(
+      mask_before, admit_before, out_desc
+  ))
+  else $error("gsf_spray_chk: descriptor discarded while a link could carry it");
+
+  free_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_free_valid |-> out_valid && (m_free_slot == out_desc[`GSF_ID_SLOT]) &&
+      (m_free_ctrl == out_desc[`GSF_ID_CTRL]))
+  else $error("gsf_spray_chk: discarded slot is not the held descriptor's");
+
+  // A held data cell whose destination no link reaches never waits while the
+  // choice is free, so the data cells behind it are not held up
+  dead_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_held && dead(
+      peer_mask, link_admit, data_held_desc
+  ) && !out_valid && !ctrl_waiting && !back_waiting |=> !data_held)
+  else $error("gsf_spray_chk: data cell for an unreachable destination held");
+
+  discard_data :
+  cover property (@(posedge clk) disable iff (!rst_n) m_free_valid && !m_free_ctrl);
+
+  discard_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n) m_free_valid && m_free_ctrl);
 
   // ----------------------------------------------------------------------------
   // Link choice

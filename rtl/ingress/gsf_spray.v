@@ -24,6 +24,10 @@ module gsf_spray #(
     output wire [            LINKS-1:0] m_tx_valid,
     input  wire [            LINKS-1:0] m_tx_ready,
     output wire [     `GSF_IDESC_W-1:0] m_tx_desc,
+    output wire                         m_free_valid,
+    input  wire                         m_free_ready,
+    output wire [      `GSF_SLOT_W-1:0] m_free_slot,
+    output wire                         m_free_ctrl,
     input  wire [          LINKS*5-1:0] tx_start_wait,
     output wire [            NODES-1:0] dest_unreachable
 );
@@ -39,7 +43,9 @@ module gsf_spray #(
   // Output register
   // ----------------------------------------------------------------------------
   // A descriptor whose link leaves admission before taking it is withdrawn
-  // and placed again, because that link may never take it.
+  // and placed again, because that link may never take it. A descriptor
+  // held with no link chosen is discarded, and its slot goes back to the
+  // free FIFO or the control pool.
   reg              out_valid_reg;
   reg              out_orphan_reg;
   reg  [LINKS-1:0] out_link_reg;
@@ -48,9 +54,14 @@ module gsf_spray #(
   wire [LINKS-1:0] handing = out_link_reg & {LINKS{out_valid_reg && !out_orphan_reg}};
   wire             handed = |(handing & m_tx_ready);
   wire             withdraw = |(handing & ~link_admit) && !handed;
+  wire             discard = out_valid_reg && !out_orphan_reg && (out_link_reg == {LINKS{1'b0}});
+  wire             freed = discard && m_free_ready;
 
-  assign m_tx_valid = handing;
-  assign m_tx_desc  = out_desc_reg;
+  assign m_tx_valid   = handing;
+  assign m_tx_desc    = out_desc_reg;
+  assign m_free_valid = discard;
+  assign m_free_slot  = out_desc_reg[`GSF_ID_SLOT];
+  assign m_free_ctrl  = out_desc_reg[`GSF_ID_CTRL];
 
   // ----------------------------------------------------------------------------
   // Input skid registers
@@ -112,22 +123,49 @@ module gsf_spray #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [LINKS-1:0] orphan_links = free_links & plane_mask(peer_mask, out_desc_reg);
-  wire [LINKS-1:0] ctrl_links = free_links & plane_mask(peer_mask, ctrl_desc);
-  wire [LINKS-1:0] back_links = free_links & plane_mask(peer_mask, back_desc);
-  wire [LINKS-1:0] data_links = free_links & plane_mask(peer_mask, data_desc);
+  wire [LINKS-1:0] orphan_planes = plane_mask(peer_mask, out_desc_reg);
+  wire [LINKS-1:0] ctrl_planes = plane_mask(peer_mask, ctrl_desc);
+  wire [LINKS-1:0] back_planes = plane_mask(peer_mask, back_desc);
+  wire [LINKS-1:0] data_planes = plane_mask(peer_mask, data_desc);
+
+  wire [LINKS-1:0] orphan_links = free_links & orphan_planes;
+  wire [LINKS-1:0] ctrl_links = free_links & ctrl_planes;
+  wire [LINKS-1:0] back_links = free_links & back_planes;
+  wire [LINKS-1:0] data_links = free_links & data_planes;
+
+  // A descriptor is dead when no admitted link may carry it. A control cell
+  // waits instead while no link is admitted at all, so the first cells after
+  // enable are not lost to training.
+  function dead;
+    input [LINKS-1:0] planes;
+    input [LINKS-1:0] admit;
+    input ctrl;
+    begin
+      dead = ((planes & admit) == {LINKS{1'b0}}) && (!ctrl || (admit != {LINKS{1'b0}}));
+    end
+  endfunction
+
+  wire orphan_dead = dead(orphan_planes, link_admit, out_desc_reg[`GSF_ID_CTRL]);
+  wire ctrl_dead = dead(ctrl_planes, link_admit, 1'b1);
+  wire back_dead = dead(back_planes, link_admit, back_desc[`GSF_ID_CTRL]);
+  wire data_dead = dead(data_planes, link_admit, 1'b0);
 
   // ----------------------------------------------------------------------------
   // Source choice
   // ----------------------------------------------------------------------------
-  // The output register takes a new descriptor when it is empty or hands its
-  // own over this cycle. Order: withdrawn, control, handed back, data.
-  wire reg_free = !out_valid_reg || handed;
-  wire take_orphan = out_valid_reg && out_orphan_reg && (orphan_links != {LINKS{1'b0}});
-  wire take_ctrl = reg_free && ctrl_valid && (ctrl_links != {LINKS{1'b0}});
-  wire take_back = reg_free && !take_ctrl && back_valid && (back_links != {LINKS{1'b0}});
-  wire take_data = reg_free && !take_ctrl && !take_back && data_valid
-      && (data_links != {LINKS{1'b0}});
+  // The output register takes a new descriptor when it is empty or passes
+  // its own on this cycle. Order: withdrawn, control, handed back, data. A
+  // dead descriptor is taken with no link, so it never holds up the
+  // descriptors of its source behind it.
+  wire reg_free = !out_valid_reg || handed || freed;
+  wire orphan_go = out_valid_reg && out_orphan_reg;
+  wire take_orphan = orphan_go && (orphan_links != {LINKS{1'b0}});
+  wire drop_orphan = orphan_go && !take_orphan && orphan_dead;
+  wire take_ctrl = reg_free && ctrl_valid && ((ctrl_links != {LINKS{1'b0}}) || ctrl_dead);
+  wire take_back = reg_free && !take_ctrl && back_valid &&
+      ((back_links != {LINKS{1'b0}}) || back_dead);
+  wire take_data = reg_free && !take_ctrl && !take_back && data_valid &&
+      ((data_links != {LINKS{1'b0}}) || data_dead);
   wire load = take_orphan || take_ctrl || take_back || take_data;
 
   reg [LINKS-1:0] choice_links;
@@ -240,11 +278,16 @@ module gsf_spray #(
         out_valid_reg  <= 1'b1;
         out_orphan_reg <= 1'b0;
         out_link_reg   <= winner;
-        rr_ptr_reg     <= rr_next;
-      end else if (handed) begin
+        if (winner != {LINKS{1'b0}}) begin
+          rr_ptr_reg <= rr_next;
+        end
+      end else if (handed || freed) begin
         out_valid_reg <= 1'b0;
       end else if (withdraw) begin
         out_orphan_reg <= 1'b1;
+      end else if (drop_orphan) begin
+        out_orphan_reg <= 1'b0;
+        out_link_reg   <= {LINKS{1'b0}};
       end
     end
   end

@@ -231,6 +231,13 @@ module gsf_top #(
   wire [LINKS-1:0]            rel_ready;
   wire [LINKS*SW-1:0]         rel_slot;
   wire [LINKS-1:0]            rel_ctrl;
+  wire [LINKS-1:0]            tx_rel_valid;
+  wire [LINKS*SW-1:0]         tx_rel_slot;
+  wire [LINKS-1:0]            tx_rel_ctrl;
+  wire                        spray_free_valid;
+  wire                        spray_free_ready;
+  wire [SW-1:0]               spray_free_slot;
+  wire                        spray_free_ctrl;
   wire                        cpool_valid;
   wire [SW-1:0]               cpool_slot;
   wire                        cpool_pop;
@@ -671,9 +678,21 @@ module gsf_top #(
       .m_tx_valid       (tx_desc_valid),
       .m_tx_ready       (tx_desc_ready),
       .m_tx_desc        (tx_desc),
+      .m_free_valid     (spray_free_valid),
+      .m_free_ready     (spray_free_ready),
+      .m_free_slot      (spray_free_slot),
+      .m_free_ctrl      (spray_free_ctrl),
       .tx_start_wait    (tx_start_wait),
       .dest_unreachable (dest_unreachable)
   );
+
+  // Slots of descriptors that the spray unit discards share the release
+  // port of link 0, which goes first
+  assign rel_valid = {tx_rel_valid[LINKS-1:1], tx_rel_valid[0] || spray_free_valid};
+  assign rel_slot = {tx_rel_slot[LINKS*SW-1:SW], tx_rel_valid[0] ? tx_rel_slot[0+:SW] :
+      spray_free_slot};
+  assign rel_ctrl = {tx_rel_ctrl[LINKS-1:1], tx_rel_valid[0] ? tx_rel_ctrl[0] : spray_free_ctrl};
+  assign spray_free_ready = rel_ready[0] && !tx_rel_valid[0];
 
   gsf_ibuf_arb #(
       .LINKS      (LINKS),
@@ -738,10 +757,10 @@ module gsf_top #(
       .tx_rsp_valid       (tx_rsp_valid),
       .tx_rsp_uncorr      (tx_rsp_uncorr),
       .tx_rsp_data        (tx_rsp_data),
-      .rel_valid          (rel_valid),
+      .rel_valid          (tx_rel_valid),
       .rel_ready          (rel_ready),
-      .rel_slot           (rel_slot),
-      .rel_ctrl           (rel_ctrl),
+      .rel_slot           (tx_rel_slot),
+      .rel_ctrl           (tx_rel_ctrl),
       .pcs_tx_data        (pcs_tx_data),
       .pcs_tx_ctl         (pcs_tx_ctl),
       .pcs_tx_ready       (pcs_tx_ready),

@@ -38,6 +38,10 @@ module tb_spray;
   wire [   LINKS-1:0] m_tx_valid;
   reg  [   LINKS-1:0] m_tx_ready;
   wire [      DW-1:0] m_tx_desc;
+  wire                m_free_valid;
+  reg                 m_free_ready;
+  wire [        10:0] m_free_slot;
+  wire                m_free_ctrl;
   reg  [ LINKS*5-1:0] tx_start_wait;
   wire [   NODES-1:0] dest_unreachable;
 
@@ -61,6 +65,10 @@ module tb_spray;
       .m_tx_valid      (m_tx_valid),
       .m_tx_ready      (m_tx_ready),
       .m_tx_desc       (m_tx_desc),
+      .m_free_valid    (m_free_valid),
+      .m_free_ready    (m_free_ready),
+      .m_free_slot     (m_free_slot),
+      .m_free_ctrl     (m_free_ctrl),
       .tx_start_wait   (tx_start_wait),
       .dest_unreachable(dest_unreachable)
   );
@@ -101,6 +109,7 @@ module tb_spray;
   int jitter;
   bit force_ready;
   int ready_drop;
+  int free_drop;
   int sent_on[LINKS];
   int ctrl_zero_mask[LINKS];
 
@@ -144,6 +153,12 @@ module tb_spray;
   bit [DW-1:0] orphan_desc;
   bit          last_unreachable[NODES];
 
+  // Discarded descriptor waiting for the release port
+  bit          discard;
+  bit [DW-1:0] discard_desc;
+  int          discards;
+  int          discards_ctrl;
+
   // Input skid registers, by source: control, handed back, data
   bit          skid_valid[3];
   bit [DW-1:0] skid_desc [3];
@@ -158,6 +173,18 @@ module tb_spray;
           && (peer_mask[dest*MW+i] || (d[`GSF_ID_CTRL] && !any_plane));
     end
     return u;
+  endfunction
+
+  // No admitted link may carry the cell. A control cell waits instead while
+  // no link is admitted at all.
+  function automatic bit dead(input bit [DW-1:0] d);
+    int dest = d[`GSF_ID_DEST];
+    bit any_plane = 1'b0;
+    bit reach = 1'b0;
+    for (int i = 0; i < LINKS; i++) if (peer_mask[dest*MW+i]) any_plane = 1'b1;
+    for (int i = 0; i < LINKS; i++)
+      if (link_admit[i] && (peer_mask[dest*MW+i] || (d[`GSF_ID_CTRL] && !any_plane))) reach = 1'b1;
+    return !reach && (!d[`GSF_ID_CTRL] || link_admit != 0);
   endfunction
 
   function automatic int choose(input bit [LINKS-1:0] u);
@@ -192,6 +219,21 @@ module tb_spray;
     bit cand_valid[3];
     bit [DW-1:0] cand_desc[3];
     bit withdrawing;
+    bit freed;
+    bit new_discard;
+
+    // The discard made earlier, until the release port takes it
+    if (m_free_valid != discard) fail($sformatf("m_free_valid %0b, expected %0b", m_free_valid,
+                                                discard));
+    if (discard && (m_free_slot != discard_desc[`GSF_ID_SLOT] ||
+                    m_free_ctrl != discard_desc[`GSF_ID_CTRL]))
+      fail("discarded descriptor differs");
+    freed = discard && m_free_ready;
+    if (freed) begin
+      discards++;
+      if (discard_desc[`GSF_ID_CTRL]) discards_ctrl++;
+    end
+    new_discard = 1'b0;
 
     // The offer made by the last choice
     if (expect_offer) begin
@@ -248,7 +290,7 @@ module tb_spray;
     end
 
     // Expected choice this cycle
-    reg_free = (handing == 0 && !orphan) || handed;
+    reg_free = (handing == 0 && !orphan && !discard) || handed || freed;
     u_orphan = usable(orphan_desc, handing);
     u_ctrl   = usable(cand_desc[0], handing);
     u_back   = usable(cand_desc[1], handing);
@@ -257,12 +299,24 @@ module tb_spray;
       src = -1;
     end else if (orphan) begin
       if (u_orphan != 0) src = 3;
+      else if (dead(orphan_desc)) begin
+        foreach (offered[k]) if (offered[k] == orphan_desc) begin
+          offered.delete(k);
+          break;
+        end
+        orphan = 1'b0;
+        new_discard = 1'b1;
+        discard_desc = orphan_desc;
+      end
     end else if (reg_free) begin
-      if (cand_valid[0] && u_ctrl != 0) src = 0;
-      else if (cand_valid[1] && u_back != 0) src = 1;
-      else if (cand_valid[2] && u_data != 0) src = 2;
+      if (cand_valid[0] && (u_ctrl != 0 || dead(cand_desc[0]))) src = 0;
+      else if (cand_valid[1] && (u_back != 0 || dead(cand_desc[1]))) src = 1;
+      else if (cand_valid[2] && (u_data != 0 || dead(cand_desc[2]))) src = 2;
     end
-    if (src >= 0) begin
+    if (src >= 0 && src < 3 && (src == 0 ? u_ctrl : src == 1 ? u_back : u_data) == 0) begin
+      new_discard = 1'b1;
+      discard_desc = cand_desc[src];
+    end else if (src >= 0) begin
       bit [LINKS-1:0] u = src == 0 ? u_ctrl : src == 1 ? u_back : src == 2 ? u_data : u_orphan;
       d = src == 3 ? orphan_desc : cand_desc[src];
       expect_link = choose(u);
@@ -273,6 +327,8 @@ module tb_spray;
       if (src != 3) offered.push_back(d);
       orphan = 1'b0;
     end
+
+    discard = (discard && !freed) || new_discard;
 
     // A source taken but not placed waits in its skid register
     for (int x = 0; x < 3; x++) begin
@@ -296,6 +352,7 @@ module tb_spray;
       m_tx_ready[i] = !waiting[i] && (link_admit[i] || force_ready)
           && (($urandom % 100) >= ready_drop);
     end
+    m_free_ready = ($urandom % 100) >= free_drop;
     s_ctrl_valid = ctrl_q.size() > 0;
     if (s_ctrl_valid) s_ctrl_desc = ctrl_q[0];
     s_back_valid = back_q.size() > 0;
@@ -311,7 +368,7 @@ module tb_spray;
   task automatic drain(input int limit);
     int n = 0;
     while ((data_q.size() > 0 || ctrl_q.size() > 0 || back_q.size() > 0 || offered.size() > 0 ||
-            skid_valid[0] || skid_valid[1] || skid_valid[2]) && n < limit) begin
+            skid_valid[0] || skid_valid[1] || skid_valid[2] || discard) && n < limit) begin
       drive();
       n++;
     end
@@ -394,6 +451,67 @@ module tb_spray;
     drain(20000);
   endtask
 
+  // A destination that no admitted link reaches: its cells are discarded at
+  // once and the cells of other destinations behind them go on
+  task automatic run_unreachable();
+    int expected;
+    int expected_ctrl;
+    free_drop = 30;
+    peer_mask[1*MW+:MW] = 6'b000001;
+    peer_mask[2*MW+:MW] = 6'b0;
+    link_admit[0] = 1'b0;
+    run(3);
+    expected = 0;
+    expected_ctrl = 0;
+    for (int k = 0; k < 120; k++) begin
+      data_q.push_back(make_desc((k % 2) ? 1 : 3 + k % (NODES - 3), 1'b0));
+      expected += k % 2;
+      if (k % 4 == 0) begin
+        ctrl_q.push_back(make_desc(1, 1'b1));
+        ctrl_q.push_back(make_desc(2, 1'b1));
+        expected += 1;
+        expected_ctrl += 1;
+      end
+      if (k % 10 == 0) begin
+        back_q.push_back(make_desc(1, 1'b0));
+        expected += 1;
+      end
+    end
+    drain(20000);
+    if (discards != expected || discards_ctrl != expected_ctrl)
+      fail($sformatf("%0d discards (%0d control), expected %0d (%0d)", discards, discards_ctrl,
+                     expected, expected_ctrl));
+
+    // With no link admitted a control cell waits and a data cell goes
+    link_admit = '0;
+    run(3);
+    ctrl_q.push_back(make_desc(4, 1'b1));
+    data_q.push_back(make_desc(4, 1'b0));
+    run(40);
+    if (discards != expected + 1) fail("data cell kept with no link admitted");
+    if (!skid_valid[0] && ctrl_q.size() == 0 && offered.size() == 0)
+      fail("control cell lost with no link admitted");
+    link_admit[2] = 1'b1;
+    drain(2000);
+    if (discards != expected + 1) fail("control cell discarded once a link was admitted");
+
+    // A descriptor withdrawn from the last link of its destination
+    link_admit = '1;
+    force_ready = 1'b0;
+    peer_mask[1*MW+:MW] = 6'b000010;
+    for (int k = 0; k < 400; k++) begin
+      if (data_q.size() < 4) data_q.push_back(make_desc(k % 3, 1'b0));
+      if (k % 50 == 10) link_admit[1] = 1'b0;
+      if (k % 50 == 30) link_admit[1] = 1'b1;
+      ready_drop = (k % 50 >= 5 && k % 50 < 12) ? 100 : 0;
+      drive();
+    end
+    ready_drop = 0;
+    link_admit = '1;
+    drain(20000);
+    free_drop = 0;
+  endtask
+
   // Random load, masks, admission and jitter
   task automatic run_random();
     jitter = 3;
@@ -430,6 +548,12 @@ module tb_spray;
     jitter = 0;
     force_ready = 1'b0;
     ready_drop = 0;
+    free_drop = 0;
+    discard = 1'b0;
+    discard_desc = '0;
+    discards = 0;
+    discards_ctrl = 0;
+    m_free_ready = 1'b1;
     rst_n = 1'b0;
     link_admit = '1;
     peer_mask = '1;
@@ -459,6 +583,7 @@ module tb_spray;
       "priority": run_priority();
       "withdraw": run_withdraw();
       "random":   run_random();
+      "unreachable": run_unreachable();
       default:    fail("unknown scenario");
     endcase
     if (scenario == "withdraw" && withdrawals == 0) fail("no offer was withdrawn");

@@ -401,6 +401,12 @@ covers.
    * - ``spray_random``, ``spray_large_random``
      - Random load, masks, admission and jitter against the reference choice
      - Section 6.8
+   * - ``spray_unreachable``, ``spray_large_unreachable``
+     - Cells and control cells that no admitted link may carry are discarded
+       at once and the descriptors behind them placed, a control cell waits
+       while no link is admitted, a withdrawn offer for a destination left
+       unreachable is discarded
+     - Sections 6.8, 12
    * - ``ibuf_arb``, ``ibuf_arb_large``
      - Transmitter reads within the 7-cycle deadline with every link
        requesting together, writers held behind reads, reset during
@@ -698,6 +704,15 @@ with the scoreboard's checks.
    * - ``sys_loop_admission``
      - Refusal against a small threshold, then normal service
      - Sections 6.2, 9.6
+   * - ``sys_loop_admission_b2b``, ``sys_large_admission_b2b``
+     - Packets of 64 and 9,216 bytes back to back into the VOQ of an absent
+       destination: the check counts the packet accepted just before
+       (``VOQ_OCC`` 12 and ``DROP_REFUSED`` 14 at threshold 11)
+     - Sections 6.2, 12
+   * - ``sys_loop_drop_handover``, ``sys_large_drop_handover``
+     - Giants, runts of one to eight beats and good packets back to back:
+       ``s_axis_tready`` is never low two cycles in a row inside a packet
+     - Sections 2.2, 6.3
    * - ``sys_quad_uniform``, ``sys_hex_uniform``
      - Uniform random traffic between four or six nodes
      - Sections 6, 7, 8
@@ -715,6 +730,10 @@ with the scoreboard's checks.
    * - ``sys_quad_link_death``, ``sys_tri_link_death``
      - A link dies under traffic, resync, the link returns
      - Section 5.7, R-d, link-death corner case
+   * - ``sys_quad_unreachable_peer``
+     - A peer reachable on one plane loses it: every other relation ends
+       its resync and carries traffic while that peer stays unreachable
+     - Sections 5.7, 6.8, 7.8
    * - ``sys_quad_flush_grant``, ``sys_tri_flush_grant``
      - Flush of a VOQ inside a 9,216-byte packet while the destination's
        shaper holds its grants back, small packets queued while the flush

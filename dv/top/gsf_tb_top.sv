@@ -727,6 +727,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_recovery.svh"
 `include "gsf_tb_tests_owed.svh"
 `include "gsf_tb_tests_takes.svh"
+`include "gsf_tb_tests_ingress.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -824,6 +825,10 @@ module gsf_tb_top;
       "ded_reseq_ready_load": test_ded_reseq_ready_load();
       "ras_efree_two_takes": test_ras_efree_takes(2);
       "ras_efree_third_take": test_ras_efree_takes(3);
+      "admission_back_to_back": test_admission_back_to_back();
+      "drop_handover": test_drop_handover();
+      "drop_handover_short": test_drop_handover_short();
+      "unreachable_peer": test_unreachable_peer();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -772,6 +772,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_owed.svh"
 `include "gsf_tb_tests_takes.svh"
 `include "gsf_tb_tests_resync.svh"
+`include "gsf_tb_tests_ingress.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -881,6 +882,10 @@ module gsf_tb_top;
       "peer_no_state_entry": test_peer_no_state_entry();
       "peer_resync_repeat": test_peer_resync_repeat();
       "peer_reset_open_packet": test_peer_reset_open_packet();
+      "admission_back_to_back": test_admission_back_to_back();
+      "drop_handover": test_drop_handover();
+      "drop_handover_short": test_drop_handover_short();
+      "unreachable_peer": test_unreachable_peer();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -136,7 +136,11 @@ module gsf_top #(
   wire                        drop_valid;
   wire                        drop_ready;
   wire [SW-1:0]               drop_head;
+  wire [SW-1:0]               drop_tail;
   wire [7:0]                  drop_cells;
+  wire                        held_valid;
+  wire [VOQ_W-1:0]            held_voq;
+  wire [7:0]                  held_cells;
 
   // VOQ manager and credit table
   wire                        pkt_valid;
@@ -227,6 +231,13 @@ module gsf_top #(
   wire [LINKS-1:0]            rel_ready;
   wire [LINKS*SW-1:0]         rel_slot;
   wire [LINKS-1:0]            rel_ctrl;
+  wire [LINKS-1:0]            tx_rel_valid;
+  wire [LINKS*SW-1:0]         tx_rel_slot;
+  wire [LINKS-1:0]            tx_rel_ctrl;
+  wire                        spray_free_valid;
+  wire                        spray_free_ready;
+  wire [SW-1:0]               spray_free_slot;
+  wire                        spray_free_ctrl;
   wire                        cpool_valid;
   wire [SW-1:0]               cpool_slot;
   wire                        cpool_pop;
@@ -458,7 +469,11 @@ module gsf_top #(
       .drop_valid        (drop_valid),
       .drop_ready        (drop_ready),
       .drop_head         (drop_head),
+      .drop_tail         (drop_tail),
       .drop_cells        (drop_cells),
+      .held_valid        (held_valid),
+      .held_voq          (held_voq),
+      .held_cells        (held_cells),
       .ev_pkt_in         (ev_node[`GSF_EV_PKT_IN]),
       .ev_drop_runt      (ev_node[`GSF_EV_DROP_RUNT]),
       .ev_drop_giant     (ev_node[`GSF_EV_DROP_GIANT]),
@@ -503,7 +518,11 @@ module gsf_top #(
       .drop_valid        (drop_valid),
       .drop_ready        (drop_ready),
       .drop_head         (drop_head),
+      .drop_tail         (drop_tail),
       .drop_cells        (drop_cells),
+      .held_valid        (held_valid),
+      .held_voq          (held_voq),
+      .held_cells        (held_cells),
       .pkt_valid         (pkt_valid),
       .pkt_voq           (pkt_voq),
       .pkt_first         (pkt_first),
@@ -667,9 +686,21 @@ module gsf_top #(
       .m_tx_valid       (tx_desc_valid),
       .m_tx_ready       (tx_desc_ready),
       .m_tx_desc        (tx_desc),
+      .m_free_valid     (spray_free_valid),
+      .m_free_ready     (spray_free_ready),
+      .m_free_slot      (spray_free_slot),
+      .m_free_ctrl      (spray_free_ctrl),
       .tx_start_wait    (tx_start_wait),
       .dest_unreachable (dest_unreachable)
   );
+
+  // Slots of descriptors that the spray unit discards share the release
+  // port of link 0, which goes first
+  assign rel_valid = {tx_rel_valid[LINKS-1:1], tx_rel_valid[0] || spray_free_valid};
+  assign rel_slot = {tx_rel_slot[LINKS*SW-1:SW], tx_rel_valid[0] ? tx_rel_slot[0+:SW] :
+      spray_free_slot};
+  assign rel_ctrl = {tx_rel_ctrl[LINKS-1:1], tx_rel_valid[0] ? tx_rel_ctrl[0] : spray_free_ctrl};
+  assign spray_free_ready = rel_ready[0] && !tx_rel_valid[0];
 
   gsf_ibuf_arb #(
       .LINKS      (LINKS),
@@ -734,10 +765,10 @@ module gsf_top #(
       .tx_rsp_valid       (tx_rsp_valid),
       .tx_rsp_uncorr      (tx_rsp_uncorr),
       .tx_rsp_data        (tx_rsp_data),
-      .rel_valid          (rel_valid),
+      .rel_valid          (tx_rel_valid),
       .rel_ready          (rel_ready),
-      .rel_slot           (rel_slot),
-      .rel_ctrl           (rel_ctrl),
+      .rel_slot           (tx_rel_slot),
+      .rel_ctrl           (tx_rel_ctrl),
       .pcs_tx_data        (pcs_tx_data),
       .pcs_tx_ctl         (pcs_tx_ctl),
       .pcs_tx_ready       (pcs_tx_ready),

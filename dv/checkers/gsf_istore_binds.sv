@@ -122,7 +122,6 @@ bind gsf_seg gsf_seg_chk #(
     .in_valid       (in_valid_reg),
     .skid_valid     (skid_valid_reg),
     .core_ready     (core_ready),
-    .adm_hold       (in_valid_reg && !in_pkt_reg && !adm_settled),
     .skid_beat      (skid_beat_reg),
     .ev_drop_runt   (ev_drop_runt),
     .ev_drop_giant  (ev_drop_giant),

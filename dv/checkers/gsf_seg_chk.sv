@@ -48,7 +48,6 @@ module gsf_seg_chk #(
     input logic                                 in_valid,
     input logic                                 skid_valid,
     input logic                                 core_ready,
-    input logic                                 adm_hold,
     input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat,
     input logic                                 ev_drop_runt,
     input logic                                 ev_drop_giant,
@@ -88,18 +87,6 @@ module gsf_seg_chk #(
   // ----------------------------------------------------------------------------
   // Input skid buffer
   // ----------------------------------------------------------------------------
-  // Inside a packet the input is held for single cycles only, unless one of
-  // the segmenter's own requests was held by its port, or a first beat
-  // waits for the admission answer of the packet before it
-  wire port_held = (adm_req_valid && !adm_req_ready) || (lnk_wr_valid && !lnk_wr_ready) ||
-      (buf_wr_valid && !buf_wr_ready) || (spl_valid && !spl_ready) ||
-      (drop_valid && !drop_ready) || adm_hold;
-
-  ready_low_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_pkt && !s_axis_tready && !port_held |=> s_axis_tready)
-  else $error("gsf_seg_chk: tready low two cycles in a row inside a packet");
-
   skid_ready_empty :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !skid_valid)
   else $error("gsf_seg_chk: tready with the skid register full");

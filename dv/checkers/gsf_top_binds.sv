@@ -34,8 +34,7 @@ bind gsf_top gsf_top_port_chk #(
     .irq          (irq),
     .pcs_tx_data  (pcs_tx_data),
     .pcs_tx_ctl   (pcs_tx_ctl),
-    .pcs_tx_ready (pcs_tx_ready),
-    .adm_hold     (u_seg.in_valid_reg && !u_seg.in_pkt_reg && !u_seg.adm_settled)
+    .pcs_tx_ready (pcs_tx_ready)
 );
 
 bind gsf_reseq gsf_top_order_chk #(

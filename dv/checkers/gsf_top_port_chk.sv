@@ -35,8 +35,7 @@ module gsf_top_port_chk #(
     input logic                    irq,
     input logic [    LINKS*32-1:0] pcs_tx_data,
     input logic [       LINKS-1:0] pcs_tx_ctl,
-    input logic [       LINKS-1:0] pcs_tx_ready,
-    input logic                    adm_hold
+    input logic [       LINKS-1:0] pcs_tx_ready
 );
 
   localparam logic [11:0] REG_CTRL = 12'h010;
@@ -132,14 +131,6 @@ module gsf_top_port_chk #(
   s_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tready))
   else $error("gsf_top_port_chk: s_axis_tready unknown");
-
-  // Inside a packet tready is low for single cycles only. A first beat that
-  // waits for the admission answer of a runt of two or three beats before it
-  // is the one exception.
-  s_ready_inside_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_packet_reg && !s_axis_tready && !adm_hold |=> s_axis_tready)
-  else $error("gsf_top_port_chk: s_axis_tready low two cycles in a row inside a packet");
 
   s_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -410,7 +410,9 @@ module tb_seg #(
       rsp_accept.push_back(accept);
     end
     if (s_axis_tvalid && s_axis_tready) begin
-      if (send_byte == 0 && pkts[send_pkt].dest < NODES && pkts[send_pkt].cls < CLASSES)
+      // A packet of one beat asks for no admission
+      if (send_byte == 0 && !s_axis_tlast && pkts[send_pkt].dest < NODES &&
+          pkts[send_pkt].cls < CLASSES)
         adm_queue.push_back(send_pkt);
       send_byte += 8;
       if (s_axis_tlast) begin

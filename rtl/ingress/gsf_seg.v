@@ -181,6 +181,7 @@ module gsf_seg #(
   reg     [  VOQ_W-1:0] voq_reg;
 
   reg                   adm_req_valid_reg;
+  reg     [        1:0] cause_pend_reg;
   reg                   adm_wait_reg;
   reg                   fin_pending_reg;
   reg                   fin_drop_reg;
@@ -300,9 +301,13 @@ module gsf_seg #(
   // only once the previous admission answer is in.
   wire fin_free = !fin_pending_reg && !spl_valid_reg && !drop_valid_reg;
   wire adm_settled = !adm_req_valid_reg && (!adm_wait_reg || adm_rsp_valid);
-  wire room_all = room && (!in_last || fin_free);
+  wire room_all = room && (!in_last || first_beat || fin_free);
 
-  assign core_ready = room_all && (in_pkt_reg || adm_settled);
+  // A packet of one beat is counted at its beat, so it waits a cycle when
+  // the count of the packet before is released by that cycle's answer
+  wire count_clash = in_last && adm_rsp_valid && adm_rsp_accept && (cause_pend_reg != CAUSE_NONE);
+
+  assign core_ready = room_all && (in_pkt_reg || (adm_settled && !count_clash));
 
   wire beat = in_valid_reg && core_ready;
 
@@ -339,7 +344,6 @@ module gsf_seg #(
   // counted only once the admission answer is an accept. A packet of one
   // beat is a runt and asks for no admission, so it never holds the next
   // packet's first beat.
-  reg [1:0] cause_pend_reg;
   reg adm_acc_reg;
   wire [1:0] cause_now = giant_now ? CAUSE_GIANT : nobuf_now ? CAUSE_NOBUF :
       runt_now ? CAUSE_RUNT : CAUSE_NONE;
@@ -370,6 +374,10 @@ module gsf_seg #(
   reg ev_dest_reg;
 
   wire last_beat = beat && in_last;
+
+  // A packet of one beat holds no cell and is counted at that beat, so it
+  // takes no hand-over and never waits for the one before
+  wire fin_beat = last_beat && !first_beat;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -443,12 +451,11 @@ module gsf_seg #(
           drop_valid_reg <= 1'b1;
         end
       end
-      if (last_beat) begin
-        fin_pending_reg <= 1'b1;
-        fin_drop_reg     <= first_beat ? 1'b1 : (drop_reg || refused_cur || giant_now || runt_now ||
-            nobuf_now);
-        fin_adm_wait_reg <= !first_beat && (adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid;
-        fin_mask_reg <= write_next;
+      if (fin_beat) begin
+        fin_pending_reg  <= 1'b1;
+        fin_drop_reg     <= drop_reg || refused_cur || giant_now || runt_now || nobuf_now;
+        fin_adm_wait_reg <= (adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid;
+        fin_mask_reg     <= write_next;
       end
 
       // Beat position and packet boundaries
@@ -467,12 +474,11 @@ module gsf_seg #(
   end
 
   always @(posedge clk) begin
-    if (last_beat) begin
-      out_head_reg <= first_beat ? new_slot : head_slot_reg;
-      out_tail_reg <= (spill && take_slot) ? new_slot : cur_slot_reg;
-      out_cells_reg <= first_beat ? {CELLS_W{1'b0}} :
-          cells_reg + {{(CELLS_W - 1) {1'b0}}, take_slot};
-      out_voq_reg <= voq_reg;
+    if (fin_beat) begin
+      out_head_reg  <= head_slot_reg;
+      out_tail_reg  <= (spill && take_slot) ? new_slot : cur_slot_reg;
+      out_cells_reg <= cells_reg + {{(CELLS_W - 1) {1'b0}}, take_slot};
+      out_voq_reg   <= voq_reg;
     end
     if (beat) begin
       bytes_reg <= bytes_next;
@@ -548,7 +554,7 @@ module gsf_seg #(
       .zero_free   (zero_free),
       .write_next  (write_next),
       .write_fired (write_fired),
-      .last_beat   (last_beat),
+      .last_beat   (fin_beat),
       .fin_pending (fin_pending_reg),
       .fin_mask    (fin_mask_reg),
       .out_fin     (out_fin),

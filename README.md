@@ -276,6 +276,7 @@ goals and cover points listed there as known misses.
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` (2,048 cycles), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
+| Input ready after a short runt | A dropped packet no longer holds the input, and a runt of one beat asks for no admission check. A runt of two or three beats still asks for one, and the first beat of the next packet waits for that answer, because it decides whether the runt counts as `DROP_RUNT` or `DROP_REFUSED`. `s_axis_tready` is then low for up to five cycles in a row inside the next packet (`sys_loop_drop_handover_short`, listed), where section 2.2 of the specification allows single cycles |
 | Peer controller cell start | A control cell starts on readiness one cycle old. If the chosen peer stops being ready in exactly that cycle, a cell can start for it, possibly with no entries. No test reaches this case |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Coverage exclusion | The default branch of the peer controller's mark state machine (`gsf_peer_mark.v` line 233) was excluded from coverage because its state register never holds codes 6 and 7 after reset. Every unit now takes its reset from a flop in `gsf_top`, so in the first simulated cycle a unit runs from its random initial state, and the `.ci/run` of commit aafbebe reached that branch in both builds. The exclusion is taken out, so the line counts as covered by that first cycle and not by any test of the state machine |

@@ -266,7 +266,7 @@ goals and cover points listed there as known misses.
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
 | Layout | No unit finished `make pnr` on this release's RTL. The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of this release (commit 9c04d36) from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 151 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. It also passed on the netlist of commit a002a49 (150 valid flops). The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build has 23,979 flop bits on commit 8af072c (334,545 cells), within the 24,000 limit by 21 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The previous release had 23,943 (commit a002a49). The peer controller's registered entry write adds 37 bits, the transmitters' registered `s_desc_ready` 4, and the resequencer's window check saves 3 net. Any further register must be paid for elsewhere |
+| Flop allocation | The small build has 23,979 flop bits on commit 8af072c (334,545 cells), within the 24,000 limit by 21 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The previous release had 23,943 (commit a002a49). The peer controller's registered entry write adds 37 bits, the transmitters' registered `s_desc_ready` 4, and the resequencer's window check saves 3 net. The later control cell repair adds 4 bits to the peer controller (`done_partial_reg`, `grant_stale_reg` and three entry event flops, less `live_reg`) and removes the egress scheduler's `ev_grant_reg`, 3 net, which Yosys confirms on the peer controller alone. The whole build was not synthesized again, so 23,982 is a sum, not a count. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |

@@ -594,6 +594,17 @@ covers.
      - Source side: a grant in the done cell belongs to the new epoch and
        reaches the credit table after the done entries
      - Section 7.8, S12, C7
+   * - ``peer_ctl_sets_whole``
+     - Owner resyncs with requests and returns filling the batch during the
+       drain, source freezes with grants filling it while the state cell
+       repeats, and mask cells between: every state and done set leaves
+       whole, once, in a cell of its own opcode, and none leaves elsewhere
+     - Sections 4.4, 4.5
+   * - ``peer_ctl_resync_stale_grants``
+     - Grants every other cycle around a resync request: no grant leaves in
+       a cell started after the resync started until the done entries, and
+       later grants leave again
+     - Sections 4.5, 7.8
    * - ``peer_ctl_first_outputs``
      - From random initial state, no entry and no resync without an input
      - Section 10.1
@@ -796,6 +807,11 @@ with the scoreboard's checks.
        another, is discarded at the destination. The refresh sends the
        count again within its bound and every packet is delivered.
      - Sections 4.5, 7.6, R-b
+   * - ``top_counts_sent``
+     - Looped node. Packets queued for a peer that is not present, and their
+       flush, move no ``REQUEST``, ``RETURN`` or ``GRANT`` count. On its own
+       traffic ``REQUEST`` moves by the request entries seen on the links.
+     - Sections 4.5, 9.7
    * - ``top_reserve_order``
      - Four nodes. Three sources stream 2- to 4-cell packets into a slowed
        egress and a fourth sends one 9,216-byte packet in the same class.

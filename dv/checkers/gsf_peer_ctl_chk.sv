@@ -347,20 +347,20 @@ module gsf_peer_ctl_chk #(
   end
 
   wire [2:0] cell_opcode = m_cell_desc[`GSF_ID_CLASS];
-  wire state_whole = (state_count == CLASSES) && (state_classes == ALL_CLASSES);
-  wire done_whole = (done_count == CLASSES) && (done_classes == ALL_CLASSES);
+  wire cell_state_whole = (state_count == CLASSES) && (state_classes == ALL_CLASSES);
+  wire cell_done_whole = (done_count == CLASSES) && (done_classes == ALL_CLASSES);
 
   state_set_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cell_valid && m_cell_ready |->
-      ((cell_opcode == `GSF_OP_STATE) ? state_whole : (state_count == 0)))
+      ((cell_opcode == `GSF_OP_STATE) ? cell_state_whole : (state_count == 0)))
   else $error("gsf_peer_ctl_chk: opcode %0d cell with %0d state entries (classes %b)",
               cell_opcode, state_count, state_classes);
 
   done_set_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cell_valid && m_cell_ready |->
-      ((cell_opcode == `GSF_OP_DONE) ? done_whole : (done_count == 0)))
+      ((cell_opcode == `GSF_OP_DONE) ? cell_done_whole : (done_count == 0)))
   else $error("gsf_peer_ctl_chk: opcode %0d cell with %0d done entries (classes %b)",
               cell_opcode, done_count, done_classes);
 

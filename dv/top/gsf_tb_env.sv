@@ -127,6 +127,11 @@ module gsf_tb_env #(
   logic   [     NODES-1:0] idle_request;
   int                      window_leak   [NODES];
 
+  // Output packets of sources that the testbench plays, kept from the scoreboard
+  logic   [          63:0] scripted_sources;
+  int                      scripted_out  [NODES];
+  int                      scripted_bad  [NODES];
+
   // One output packet per node may carry bit errors that a test placed
   int                      corrupt_id    [NODES];
   int                      corrupt_bits  [NODES];
@@ -306,7 +311,10 @@ module gsf_tb_env #(
     always @(posedge clk) begin
       if (src_done[node]) u_sb.accepted(src_done_id[node]);
       if (src_abort[node]) u_sb.aborted(src_abort_id[node]);
-      if (sink_valid[node] && !sink_ok[node] && int'(sink_id[node]) == corrupt_id[node] &&
+      if (sink_valid[node] && scripted_sources[sink_tid[node]]) begin
+        scripted_out[node]++;
+        if (!sink_ok[node]) scripted_bad[node]++;
+      end else if (sink_valid[node] && !sink_ok[node] && int'(sink_id[node]) == corrupt_id[node] &&
           int'(sink_bit_errors[node]) == corrupt_bits[node]) begin
         $display("env: cycle %0d: node %0d packet %0d out with its %0d expected bit errors", cycle,
                  node, corrupt_id[node], corrupt_bits[node]);
@@ -477,6 +485,7 @@ module gsf_tb_env #(
     end
     latency_sample = 1'b0;
     idle_request = '0;
+    scripted_sources = 64'd0;
     if (!$value$plusargs("seed=%d", payload_seed)) payload_seed = 32'd1;
     if (!$value$plusargs("link_delay_step=%d", delay_step)) delay_step = 0;
     node_rst_n = '0;
@@ -514,6 +523,8 @@ module gsf_tb_env #(
       src_push_dest[node] = 6'd0;
       src_push_class[node] = 3'd0;
       window_leak[node] = 0;
+      scripted_out[node] = 0;
+      scripted_bad[node] = 0;
       corrupt_id[node] = -1;
       corrupt_bits[node] = 0;
       corrupt_seen[node] = 0;

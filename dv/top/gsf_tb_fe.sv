@@ -66,6 +66,9 @@ module gsf_tb_fe #(
   int                      hold_fill;
   longint                  now;
 
+  // Nodes played by the testbench, whose cells end at the plane
+  logic   [          63:0] scripted_nodes;
+
   // ----------------------------------------------------------------------------
   // Ports
   // ----------------------------------------------------------------------------
@@ -115,6 +118,7 @@ module gsf_tb_fe #(
   // ----------------------------------------------------------------------------
   initial begin
     overflow = 1'b0;
+    scripted_nodes = 64'd0;
     hook_hits = 64'd0;
     hook_held = 32'd0;
     hold_head = 0;
@@ -251,6 +255,7 @@ module gsf_tb_fe #(
         frame  = cell_out[512*port+:512];
         target = route(frame[`GSF_HDR_DEST]);
         apply_hooks(frame, port, target, forward);
+        if (target < 0 && scripted_nodes[frame[`GSF_HDR_DEST]]) forward = 1'b0;
         if (forward) enqueue(frame, port, target);
       end
     end

@@ -727,6 +727,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_recovery.svh"
 `include "gsf_tb_tests_owed.svh"
 `include "gsf_tb_tests_takes.svh"
+`include "gsf_tb_tests_resync.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -824,6 +825,15 @@ module gsf_tb_top;
       "ded_reseq_ready_load": test_ded_reseq_ready_load();
       "ras_efree_two_takes": test_ras_efree_takes(2);
       "ras_efree_third_take": test_ras_efree_takes(3);
+      "resync_cells_enable": test_resync_cells_enable();
+      "resync_cells_lane_loss": test_resync_cells_lane_loss(0);
+      "resync_cells_cross_freeze": test_resync_cells_lane_loss(128);
+      "counted_entries_absent": test_counted_entries_absent();
+      "counted_entries_toggle": test_counted_entries_toggle();
+      "peer_partial_done": test_peer_partial_done();
+      "peer_no_state_entry": test_peer_no_state_entry();
+      "peer_resync_repeat": test_peer_resync_repeat();
+      "peer_reset_open_packet": test_peer_reset_open_packet();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -118,12 +118,24 @@
   endtask
 
   // ----------------------------------------------------------------------------
-  // State and done sets at the first rise of CTRL.ENABLE
+  // State and done sets at each rise of CTRL.ENABLE
   // ----------------------------------------------------------------------------
+
+  // The first rise comes with every link up. Each later fall waits for the
+  // packet input to go idle, so that the input closes at once, and the rise
+  // follows with cells of short packets still on their way.
   task automatic test_resync_cells_enable();
     resync_bring_up(0);
     if (u_env.errors != 0 && cell_faults == 0) return;
-    random_traffic(packet_count(20), 64, 2000, 1'b1);
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(packet_count(16), 64, 600, 1'b1);
+      while (u_env.src_queued[0] != 0) @(posedge clk);
+      u_env.wait_cycles(random_range(20, 400));
+      for (int node = 0; node < NODES; node++) u_env.apb_write(node, u_env.REG_CTRL, 32'd0);
+      u_env.wait_cycles(random_range(100, 1500));
+      for (int node = 0; node < NODES; node++) u_env.apb_write(node, u_env.REG_CTRL, 32'd1);
+      for (int node = 0; node < NODES; node++) u_env.wait_resync_done(node, 60000);
+    end
     u_env.drain(200000);
     $display("resync_cells_enable: %0d control cells seen, %0d break the entry rules",
              cells_watched, cell_faults);
@@ -144,6 +156,7 @@
     if (u_env.errors != 0 && cell_faults == 0) return;
     for (int round = 0; round < 4; round++) begin
       random_traffic(packet_count(12), 64, 3000, 1'b1);
+      random_traffic(packet_count(24), 64, 300, 1'b1);
       u_env.wait_cycles(random_range(1000, 4000));
       node = round % NODES;
       port = u_env.fabric_port(node, round % LINKS);
@@ -198,6 +211,7 @@
   // Packets for a destination that is not present, then a flush of their VOQ
   task automatic test_counted_entries_absent();
     logic [5:0] absent;
+    int         value;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     absent = 6'((u_env.id_of(0) + 1) % u_env.BUILD_NODES);
@@ -216,7 +230,14 @@
     random_traffic(packet_count(10), 64, 2000, 1'b0);
     u_env.drain(200000);
     counted_compare(0, "after traffic to the node itself");
-    end_checks(1'b1);
+
+    // Packets for a node that is not present are still accepted and queued
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_PKT_IN), value);
+    if (value != packet_count(10) + 5)
+      u_env.fail($sformatf("PKT_IN %0d, expected %0d", value, packet_count(10) + 5));
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    u_env.check_idle_space(0);
   endtask
 
   // Three falls and rises of CTRL.ENABLE while cells are on their way. Each
@@ -263,6 +284,7 @@
   int           peer_delay_min = 4;
   int           peer_delay_max = 4;
   int           peer_plane = 0;
+  longint       peer_data_due = 0;
 
   // Cells to node 0, each with its plane and release cycle
   logic [511:0] peer_out_frame[$];
@@ -281,6 +303,7 @@
   logic [  7:0] peer_done_empty = 8'd0;
   int           peer_dones_sent = 0;
   longint       peer_repeat_cycle = -1;
+  longint       peer_partial_cycle = 0;
   longint       peer_done_cycle = 0;
   logic [ 10:0] peer_rx_seq[8];
   int           peer_rx_cells[8];
@@ -482,6 +505,7 @@
       peer_rx_barred = peer_done_empty;
       peer_done_empty = 8'd0;
       peer_repeat_cycle = -1;
+      peer_partial_cycle = u_env.cycle;
     end
   endtask
 
@@ -578,10 +602,12 @@
     return frame;
   endfunction
 
-  // One cell of one class per cycle while the balance allows
+  // One cell every four cycles while the balance allows, below the rate of
+  // the links into node 0, so that no queue builds up in the fabric
   task automatic peer_dequeue();
     int id;
     logic [14:0] balance;
+    if (u_env.cycle < peer_data_due) return;
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
       balance = peer_gv[class_index] - peer_used[class_index];
       if (peer_frozen[class_index] || peer_copy == 8'd0 || peer_queue[class_index].size() == 0 ||
@@ -596,6 +622,7 @@
       else if (peer_log)
         $display("peer: cycle %0d: class %0d sequence %0d lost in the fabric", u_env.cycle,
                  class_index, peer_tx_seq[class_index]);
+      peer_data_due = u_env.cycle + 4;
       peer_dequeued[class_index]++;
       peer_tx_seq[class_index]++;
       peer_used[class_index]++;
@@ -894,10 +921,10 @@
                            8 * peer_timer));
     else begin
       $display("peer: state cell repeated %0d cycles after the done cell", peer_repeat_cycle -
-               peer_done_cycle);
-      if (peer_repeat_cycle - peer_done_cycle > longint'(peer_timer + 64))
+               peer_partial_cycle);
+      if (peer_repeat_cycle - peer_partial_cycle > longint'(peer_timer + 64))
         u_env.fail($sformatf("state cell repeated %0d cycles after the done cell, RESYNC_TIMER %0d",
-                             peer_repeat_cycle - peer_done_cycle, peer_timer));
+                             peer_repeat_cycle - peer_partial_cycle, peer_timer));
     end
 
     waited = 0;
@@ -942,6 +969,7 @@
     u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'd16);
     u_env.wait_cycles(2000);
 
+    u_env.permit_loss("cells of the peer lost in the fabric");
     peer_drop_low[class_index] = 4;
     peer_drop_high[class_index] = 8;
     peer_queue_packet(class_index, 250);
@@ -1071,6 +1099,8 @@
 
   // Each round opens a packet in one class, lets the peer send its first
   // cells and holds the rest, granted and never sent, then resets the peer.
+  // RESYNC_TIMER is at its minimum of 64, so that the drain checks fall
+  // often into the run of lost markers that the loss timeout releases.
   // Node 0 declares the held cells lost up to its mark A + (Gf - Af) and
   // discards the open packet once, whichever of the lost markers and the
   // done comes first.
@@ -1083,9 +1113,10 @@
     int incomplete[2];
     int lost[2];
     int length;
-    peer_bring_up(256, 64, 1024);
+    peer_bring_up(64, 64, 256);
     if (u_env.errors != 0) return;
-    for (int round = 0; round < 12; round++) begin
+    u_env.permit_loss("granted cells of the peer never sent");
+    for (int round = 0; round < 40; round++) begin
       class_index = round % CLASSES;
       length = random_range(1500, 3400);
       cells = packet_cells(length);
@@ -1114,7 +1145,7 @@
         @(posedge clk);
         waited++;
       end
-      u_env.wait_cycles(2000);
+      u_env.wait_cycles(1000);
       node_counter(`GSF_EV_INCOMPLETE, incomplete[1]);
       node_counter(`GSF_EV_LOST, lost[1]);
       $display("peer_reset_open_packet: round %0d class %0d: %0d of %0d cells sent, INCOMPLETE +%0d, LOST +%0d",

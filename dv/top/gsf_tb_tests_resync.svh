@@ -884,31 +884,40 @@
   // The peer ends a resync of node 0 to peer with a done cell in which every
   // odd class has an empty entry, as an entry read with an uncorrectable error
   // is sent. Those classes must stay frozen and node 0 must repeat its state
-  // cell, which the peer answers with the whole done cell.
+  // cell, which the peer answers with the whole done cell. The drain is long
+  // enough for every packet to be queued at node 0 before the done.
   task automatic test_peer_partial_done();
     int          queued[8];
     int          waited;
-    int          lengths[3] = '{1500, 700, 3000};
+    int          lengths[3] = '{1500, 700, 1100};
     logic        complete;
     peer_bring_up(256, 64, 1024);
     if (u_env.errors != 0) return;
-    peer_drain = 1200;
+
+    // Packets of every class wait at node 0 while the relation is frozen
+    peer_drain = 6000;
+    peer_done_empty = 8'hAA & 8'((1 << CLASSES) - 1);
+    peer_resync_start();
+    waited = 0;
+    while (peer_own_state != PEER_OWN_DRAIN && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
       queued[class_index] = 0;
-      for (int index = 0; index < 6; index++) begin
-        u_env.send_to_id(0, PEER_ID, 3'(class_index), lengths[index%3]);
+      for (int index = 0; index < 3; index++) begin
+        u_env.send_to_id(0, PEER_ID, 3'(class_index), lengths[index]);
         queued[class_index]++;
       end
     end
-    while (u_env.src_queued[0] != 0) @(posedge clk);
-
-    peer_done_empty = 8'hAA & 8'((1 << CLASSES) - 1);
-    peer_resync_start();
     waited = 0;
     while (peer_rx_barred == 8'd0 && waited < 100000) begin
       @(posedge clk);
       waited++;
     end
+    if (u_env.src_queued[0] != 0)
+      u_env.fail($sformatf("%0d packets still at the input of node 0 at the done cell",
+                           u_env.src_queued[0]));
     $display("peer: cycle %0d: done cell sent with classes 0x%02h empty", u_env.cycle, peer_rx_barred);
 
     waited = 0;
@@ -934,7 +943,7 @@
       complete = 1'b1;
       for (int class_index = 0; class_index < CLASSES; class_index++)
         if (peer_rx_packets[class_index] < queued[class_index]) complete = 1'b0;
-    end while (!complete && waited < 200000);
+    end while (!complete && waited < 60000);
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
       $display("peer: class %0d: %0d of %0d packets, %0d cells received", class_index,
                peer_rx_packets[class_index], queued[class_index], peer_rx_cells[class_index]);

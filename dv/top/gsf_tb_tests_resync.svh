@@ -1108,8 +1108,9 @@
 
   // Each round opens a packet in one class, lets the peer send its first
   // cells and holds the rest, granted and never sent, then resets the peer.
-  // RESYNC_TIMER is at its minimum of 64, so that the drain checks fall
-  // often into the run of lost markers that the loss timeout releases.
+  // RESYNC_TIMER goes to its minimum of 64 after the bring-up, so that the
+  // drain checks fall often into the run of lost markers that the loss
+  // timeout releases.
   // Node 0 declares the held cells lost up to its mark A + (Gf - Af) and
   // discards the open packet once, whichever of the lost markers and the
   // done comes first.
@@ -1122,8 +1123,10 @@
     int incomplete[2];
     int lost[2];
     int length;
-    peer_bring_up(64, 64, 256);
+    peer_bring_up(256, 64, 256);
     if (u_env.errors != 0) return;
+    u_env.apb_write(0, RS_REG_RESYNC_TIMER, 32'd64);
+    peer_timer = 64;
     u_env.permit_loss("granted cells of the peer never sent");
     for (int round = 0; round < 40; round++) begin
       class_index = round % CLASSES;

@@ -962,7 +962,9 @@
   // class 1, and P1's last cell and those 3 are lost. The shaper of node 0 is
   // held at one grant of 8 cells, so Gf - Af is 4 when the peer answers the
   // freeze with an empty entry for class 1. After the done the peer sends the
-  // rest of P2 from the done's A, then P3.
+  // rest of P2 from the done's A, then P3. The lost marker of P1's last cell
+  // leaves the flow discarding, so the tail of P2 goes with no count up to
+  // its last cell.
   task automatic test_peer_no_state_entry();
     int value;
     int waited;
@@ -1026,7 +1028,7 @@
     if (incomplete != 1) u_env.fail($sformatf("INCOMPLETE %0d, expected 1", incomplete));
     if (crc_bad != 0) u_env.fail($sformatf("CRC_BAD %0d, expected 0", crc_bad));
     if (lost != 4) u_env.fail($sformatf("LOST %0d, expected 4", lost));
-    if (headless != 1) u_env.fail($sformatf("HEADLESS %0d, expected 1", headless));
+    if (headless != 0) u_env.fail($sformatf("HEADLESS %0d, expected 0", headless));
     if (u_env.scripted_out[0] != 1 || u_env.scripted_bad[0] != 0)
       u_env.fail($sformatf("%0d packets of the peer out with %0d bad, expected P3 alone",
                            u_env.scripted_out[0], u_env.scripted_bad[0]));

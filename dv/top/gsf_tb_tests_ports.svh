@@ -1,0 +1,804 @@
+// ============================================================================
+// gsf_tb_tests_ports.svh
+// Packet port, control cell, reset and accounting tests
+// ============================================================================
+
+  localparam logic [31:0] PORTS_VOQ_READ = 32'd1;
+  localparam logic [31:0] PORTS_VOQ_WRITE = 32'd2;
+  localparam logic [31:0] PORTS_VOQ_FLUSH = 32'd4;
+  localparam logic [11:0] PORTS_REG_QUANTUM0 = 12'h0A4;
+  localparam logic [11:0] PORTS_REG_WEIGHT0 = 12'h0AC;
+  localparam logic [11:0] PORTS_REG_REFRESH_TIME = 12'h0C4;
+  localparam logic [11:0] PORTS_REG_RESYNC_TIMER = 12'h0CC;
+  localparam logic [11:0] PORTS_REG_CTRL_GAP = 12'h0D0;
+  localparam int PORTS_LOSS_TIMEOUT = 1024;
+  localparam int PORTS_RESYNC_TIMER = 2048;
+
+  // Four messages of a resync, each within LOSS_TIMEOUT, the longest drain,
+  // and one repeat for each of freeze, state and resync request, because a
+  // failing link can take one copy of each with it.
+  localparam int PORTS_RESYNC_BOUND = 6 * PORTS_LOSS_TIMEOUT + 4 * PORTS_RESYNC_TIMER;
+
+  // ----------------------------------------------------------------------------
+  // Monitors
+  // ----------------------------------------------------------------------------
+
+  // Runs of s_axis_tready low under a waiting beat
+  logic   [NODES-1:0] ports_ready_watch = '0;
+  logic   [NODES-1:0] ports_inside = '0;
+  int                 ports_ready_run         [NODES];
+  int                 ports_ready_longest     [NODES];
+  longint             ports_ready_longest_at  [NODES];
+  logic   [NODES-1:0] ports_ready_longest_in = '0;
+  int                 ports_ready_long_runs   [NODES];
+
+  initial begin
+    for (int node = 0; node < NODES; node++) begin
+      ports_ready_run[node] = 0;
+      ports_ready_longest[node] = 0;
+      ports_ready_longest_at[node] = 0;
+      ports_ready_long_runs[node] = 0;
+    end
+  end
+
+  always @(posedge clk) begin : ports_ready_monitor
+    for (int node = 0; node < NODES; node++) begin
+      if (ports_ready_watch[node] && u_env.s_axis_tvalid[node] === 1'b1 &&
+          u_env.s_axis_tready[node] !== 1'b1) begin
+        ports_ready_run[node]++;
+        if (ports_ready_run[node] > ports_ready_longest[node]) begin
+          ports_ready_longest[node] = ports_ready_run[node];
+          ports_ready_longest_at[node] = u_env.cycle;
+          ports_ready_longest_in[node] = ports_inside[node];
+        end
+      end else begin
+        if (ports_ready_run[node] > 1) ports_ready_long_runs[node]++;
+        ports_ready_run[node] = 0;
+      end
+      if (u_env.s_axis_tvalid[node] === 1'b1 && u_env.s_axis_tready[node] === 1'b1)
+        ports_inside[node] = !u_env.s_axis_tlast[node];
+      if (!u_env.node_rst_n[node]) ports_inside[node] = 1'b0;
+    end
+  end
+
+  // Packet and link outputs at and after a reset
+  logic   [NODES-1:0] ports_reset_watch = '0;
+  logic   [NODES-1:0] ports_link_quiet = '0;
+  int                 ports_low_edges         [NODES];
+  int                 ports_resets_seen       [NODES];
+  int                 ports_first_ready       [NODES];
+  int                 ports_first_taken       [NODES];
+  int                 ports_words_bad         [NODES];
+
+  initial begin
+    for (int node = 0; node < NODES; node++) begin
+      ports_low_edges[node] = 0;
+      ports_resets_seen[node] = 0;
+      ports_first_ready[node] = 0;
+      ports_first_taken[node] = 0;
+      ports_words_bad[node] = 0;
+    end
+  end
+
+  function automatic logic ports_idle_word(input logic ctl, input logic [31:0] data);
+    return ctl ? data[7:0] == `GSF_K_IDLE : data == 32'd0;
+  endfunction
+
+  always @(posedge clk) begin : ports_reset_monitor
+    logic [31:0] word;
+    logic        first_edge;
+    for (int node = 0; node < NODES; node++) begin
+      first_edge = u_env.node_rst_n[node] && ports_low_edges[node] > 0;
+      if (ports_reset_watch[node]) begin
+
+        // First edge that samples rst_n high again
+        if (first_edge) begin
+          ports_resets_seen[node]++;
+          if (u_env.s_axis_tready[node] !== 1'b0) begin
+            ports_first_ready[node]++;
+            if (u_env.s_axis_tvalid[node] === 1'b1) ports_first_taken[node]++;
+            $display("ports: cycle %0d: node %0d s_axis_tready %0b tvalid %0b at the first edge after a reset of %0d cycles",
+                     u_env.cycle, node, u_env.s_axis_tready[node], u_env.s_axis_tvalid[node],
+                     ports_low_edges[node]);
+          end
+        end
+
+        // Idle words only, from the end of reset until the links are enabled
+        if (ports_link_quiet[node] || first_edge) begin
+          for (int link = 0; link < LINKS; link++) begin
+            word = u_env.pcs_tx_data[node][32*link+:32];
+            if (!ports_idle_word(u_env.pcs_tx_ctl[node][link], word)) begin
+              ports_words_bad[node]++;
+              if (ports_words_bad[node] <= 5)
+                $display("ports: cycle %0d: node %0d link %0d sends ctl %0b word 0x%08h before its links are enabled (rst_n %0b)",
+                         u_env.cycle, node, link, u_env.pcs_tx_ctl[node][link], word,
+                         u_env.node_rst_n[node]);
+            end
+          end
+        end
+      end
+
+      // The window opens at the second edge of reset, or at its end when shorter
+      if (!u_env.node_rst_n[node]) begin
+        ports_low_edges[node]++;
+        if (ports_low_edges[node] >= 2) ports_link_quiet[node] = 1'b1;
+      end else begin
+        if (first_edge) ports_link_quiet[node] = 1'b1;
+        ports_low_edges[node] = 0;
+      end
+      if (u_env.apb_psel[node] && u_env.apb_penable[node] && u_env.apb_pready[node] &&
+          u_env.apb_pwrite[node] && u_env.apb_paddr[node] == u_env.REG_LINK_ENABLE)
+        ports_link_quiet[node] = 1'b0;
+    end
+  end
+
+  // Control cells forged into node 0 and the answers they draw
+  localparam logic [5:0] PORTS_FORGED_MASK = 6'b000110;
+  logic   [511:0]     ports_template = '0;
+  logic               ports_template_valid = 1'b0;
+  logic               ports_ack_watch = 1'b0;
+  int                 ports_acks_seen = 0;
+
+  if (NODES > 1) begin : g_ports_forge
+    for (genvar plane = 0; plane < LINKS; plane++) begin : g_plane_watch
+      always @(posedge clk) begin
+        logic [511:0] frame;
+        logic [ 31:0] entry;
+
+        // Latest control cell from node 1 to node 0
+        if (u_env.g_plane[plane].u_fe.cell_out_valid[1]) begin
+          frame = u_env.g_plane[plane].u_fe.cell_out[512+:512];
+          if (frame[`GSF_HDR_DELIM] == `GSF_K_CTRL && frame[`GSF_HDR_DEST] == u_env.id_of(0)) begin
+            ports_template = frame;
+            ports_template_valid = 1'b1;
+          end
+        end
+
+        // Mask acknowledgements from node 0 that echo the forged mask
+        if (ports_ack_watch && u_env.g_plane[plane].u_fe.cell_out_valid[0]) begin
+          frame = u_env.g_plane[plane].u_fe.cell_out[0+:512];
+          if (frame[`GSF_HDR_DELIM] == `GSF_K_CTRL) begin
+            for (int index = 1; index <= 13 && index <= int'(frame[`GSF_HDR_BCNT]); index++) begin
+              entry = frame[64+32*index+:32];
+              if (entry[`GSF_ENT_TYPE] == 3'd4 && entry[`GSF_ENT_MASK] == PORTS_FORGED_MASK) begin
+                ports_acks_seen++;
+                $display("ports: cycle %0d: node 0 acknowledges forged mask 0x%02h on plane %0d to node id %0d",
+                         u_env.cycle, PORTS_FORGED_MASK, plane, frame[`GSF_HDR_DEST]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  function automatic int ports_counter_address(input int event_index);
+    return int'(u_env.REG_NODE_CNT) + 4 * event_index;
+  endfunction
+
+  task automatic ports_counter(input int node, input int event_index, output int value);
+    u_env.read_counter(node, 12'(ports_counter_address(event_index)), value);
+  endtask
+
+  // Lowest node identifier of the build that no node of the testbench carries
+  function automatic logic [5:0] ports_absent_id();
+    for (int id = 0; id < u_env.BUILD_NODES; id++) begin
+      if (u_env.u_sb.dest_index(6'(id)) < 0) return 6'(id);
+    end
+    return 6'd63;
+  endfunction
+
+  function automatic logic [63:0] ports_present(input logic [NODES-1:0] active);
+    logic [63:0] mask;
+    mask = 64'd0;
+    for (int node = 0; node < NODES; node++) if (active[node]) mask[u_env.id_of(node)] = 1'b1;
+    return mask;
+  endfunction
+
+  task automatic ports_program(input int node, input logic [NODES-1:0] active);
+    logic [63:0] mask;
+    mask = ports_present(active);
+    u_env.wait_init_done(node);
+    u_env.apb_write(node, u_env.REG_NODE_ID, {26'd0, u_env.id_of(node)});
+    u_env.apb_write(node, u_env.REG_PEER_PRESENT_LO, mask[31:0]);
+    u_env.apb_write(node, u_env.REG_PEER_PRESENT_HI, mask[63:32]);
+    u_env.apb_write(node, u_env.REG_LINK_ENABLE, '1);
+    u_env.apb_write(node, u_env.REG_CTRL, 32'd1);
+    u_env.node_enabled[node] = 1'b1;
+  endtask
+
+  // Bring-up of the active nodes only, the others held in reset
+  task automatic ports_bring_up(input logic [NODES-1:0] active, input logic [LINKS-1:0] links[NODES]);
+    for (int node = 0; node < NODES; node++) begin
+      u_env.reset_assert(node);
+      u_env.u_sb.node_present[node] = active[node];
+    end
+    u_env.wait_cycles(8);
+    for (int node = 0; node < NODES; node++) if (active[node]) u_env.reset_release(node);
+    for (int node = 0; node < NODES; node++) if (active[node]) ports_program(node, active);
+    for (int node = 0; node < NODES; node++)
+      if (active[node]) u_env.wait_links_up(node, links[node], 20000);
+    for (int node = 0; node < NODES; node++)
+      if (active[node]) u_env.wait_resync_done(node, 40000);
+  endtask
+
+  function automatic int ports_pick(input logic [NODES-1:0] active);
+    int choice;
+    do choice = random_range(0, NODES - 1); while (!active[choice]);
+    return choice;
+  endfunction
+
+  // Every active source kept busy while ports_load_run is set. Node 0 sends
+  // nothing to the destinations in ports_blocked.
+  logic             ports_load_run = 1'b0;
+  logic [NODES-1:0] ports_blocked = '0;
+
+  task automatic ports_load(input logic [NODES-1:0] active, input int min_length,
+                            input int max_length, input int depth);
+    while (ports_load_run) begin
+      for (int node = 0; node < NODES; node++) begin
+        if (active[node] && u_env.node_rst_n[node] && u_env.src_queued[node] < depth)
+          u_env.send(node, ports_pick(node == 0 ? active & ~ports_blocked : active),
+                     random_range(0, CLASSES - 1), random_range(min_length, max_length));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic ports_wait_input_idle(input int node, input int cycles);
+    int waited;
+    waited = 0;
+    while ((u_env.src_queued[node] != 0 || u_env.s_axis_tvalid[node] === 1'b1) && waited < cycles)
+    begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= cycles) u_env.fail($sformatf("node %0d input still busy after %0d cycles", node,
+                                               cycles));
+  endtask
+
+  // End checks over the active nodes
+  task automatic ports_end_checks(input logic [NODES-1:0] active, input logic lossless);
+    if (!lossless) u_env.wait_cycles(4000);
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    for (int node = 0; node < NODES; node++) begin
+      if (!active[node]) continue;
+      if (lossless) u_env.check_node_counters(node, 1'b1);
+      u_env.check_idle_space(node);
+      if (lossless) u_env.check_clean_interrupts(node);
+      else u_env.check_losses(node);
+    end
+  endtask
+
+  // PEER_RESYNC bit of one node identifier at one node
+  task automatic ports_resync_bit(input int node, input logic [5:0] id, output logic value);
+    logic [31:0] data;
+    u_env.apb_read(node, id < 32 ? u_env.REG_PEER_RESYNC_LO : u_env.REG_PEER_RESYNC_HI, data);
+    value = data[id[4:0]];
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Admission against the occupancy of every earlier packet
+  // ----------------------------------------------------------------------------
+  task automatic test_ports_admission_threshold();
+    logic [ 5:0] absent;
+    logic [31:0] occupancy;
+    int          threshold;
+    int          expect_occupancy;
+    int          expect_in;
+    int          expect_refused;
+    int          in_before;
+    int          refused_before;
+    int          in_count;
+    int          refused;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    absent = ports_absent_id();
+    threshold = 11;
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(int'(absent) * CLASSES));
+    u_env.apb_write(0, u_env.REG_VOQ_DATA, 32'(threshold));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_WRITE);
+    u_env.wait_voq_idle(0);
+    ports_counter(0, `GSF_EV_PKT_IN, in_before);
+    ports_counter(0, `GSF_EV_DROP_REFUSED, refused_before);
+
+    // Nothing leaves a VOQ of an absent destination
+    expect_occupancy = 0;
+    expect_in = 0;
+    expect_refused = 0;
+    for (int index = 0; index < 20; index++) begin
+      if (expect_occupancy < threshold) begin
+        expect_occupancy += packet_cells(64);
+        expect_in++;
+      end else begin
+        expect_refused++;
+      end
+      u_env.send_to_id(0, absent, 3'd0, 64);
+    end
+    ports_wait_input_idle(0, 10000);
+    u_env.wait_cycles(200);
+
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_READ);
+    u_env.wait_voq_idle(0);
+    u_env.apb_read(0, u_env.REG_VOQ_OCC, occupancy);
+    ports_counter(0, `GSF_EV_PKT_IN, in_count);
+    ports_counter(0, `GSF_EV_DROP_REFUSED, refused);
+    in_count -= in_before;
+    refused -= refused_before;
+    $display("ports admission: VOQ_OCC %0d DROP_REFUSED %0d PKT_IN %0d, expected %0d, %0d and %0d",
+             occupancy[15:0], refused, in_count, expect_occupancy, expect_refused, expect_in);
+    if (int'(occupancy[15:0]) != expect_occupancy)
+      u_env.fail($sformatf("VOQ_OCC %0d after twenty 64-byte packets at threshold %0d, expected %0d",
+                           occupancy[15:0], threshold, expect_occupancy));
+    if (refused != expect_refused)
+      u_env.fail($sformatf("DROP_REFUSED %0d, expected %0d", refused, expect_refused));
+    if (in_count != expect_in)
+      u_env.fail($sformatf("PKT_IN %0d, expected %0d", in_count, expect_in));
+
+    // Flush gives every slot back
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_FLUSH);
+    u_env.wait_voq_idle(0);
+    u_env.wait_cycles(2000);
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    u_env.check_idle_space(0);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Input ready after giants and runts
+  // ----------------------------------------------------------------------------
+  task automatic test_ports_tready_drops();
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    ports_ready_watch[0] = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      u_env.send(0, 0, round % CLASSES, round % 2 == 0 ? 9217 : 9300);
+      u_env.send(0, 0, round % CLASSES, 56);
+      u_env.send(0, 0, round % CLASSES, 63);
+      u_env.send(0, 0, round % CLASSES, 328);
+      u_env.send(0, 0, round % CLASSES, 200);
+      u_env.send(0, 0, (round + 1) % CLASSES, random_range(1, 8));
+      u_env.send(0, 0, (round + 1) % CLASSES, 300);
+      ports_wait_input_idle(0, 40000);
+    end
+    ports_ready_watch[0] = 1'b0;
+    u_env.drain(200000);
+    $display("ports tready: longest low run %0d cycles at cycle %0d (%0s a packet), %0d runs longer than one cycle",
+             ports_ready_longest[0], ports_ready_longest_at[0],
+             ports_ready_longest_in[0] ? "inside" : "between", ports_ready_long_runs[0]);
+    if (ports_ready_longest[0] > 1)
+      u_env.fail($sformatf(
+                 "s_axis_tready low for %0d cycles in a row %0s a packet at cycle %0d, %0d such runs",
+                 ports_ready_longest[0], ports_ready_longest_in[0] ? "inside" : "between",
+                 ports_ready_longest_at[0], ports_ready_long_runs[0]));
+    end_checks(1'b1);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Malformed control cells from a present source
+  // ----------------------------------------------------------------------------
+  task automatic ports_inject(input int plane, input logic [511:0] frame);
+    case (plane % LINKS)
+      0: u_env.g_plane[0].u_fe.enqueue(frame, 1, 0);
+      1: u_env.g_plane[1].u_fe.enqueue(frame, 1, 0);
+      2: u_env.g_plane[2].u_fe.enqueue(frame, 1, 0);
+      default: u_env.g_plane[3].u_fe.enqueue(frame, 1, 0);
+    endcase
+  endtask
+
+  task automatic test_ports_ctrl_malformed();
+    logic [511:0] frame;
+    int           forged;
+    int           wrong_dest;
+    int           count;
+    int           drop_before;
+    int           drop_after;
+    int           rx_before;
+    int           rx_after;
+    int           waited;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int node = 0; node < NODES; node++) u_env.src_gap[16*node+:16] = 16'd300;
+    traffic_run = 1'b1;
+    fork
+      background_traffic(3000);
+      begin
+        u_env.wait_cycles(3000);
+        waited = 0;
+        while (!ports_template_valid && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!ports_template_valid) u_env.fail("no control cell from node 1 to node 0 seen");
+        ports_counter(0, `GSF_EV_CTRL_DROP, drop_before);
+        ports_counter(0, `GSF_EV_CTRL_RX, rx_before);
+        ports_ack_watch = 1'b1;
+
+        // Mask opcode, the entries empty, the epochs of the latest real cell
+        forged = 0;
+        wrong_dest = 0;
+        for (int index = 0; index < 24 && ports_template_valid; index++) begin
+          frame = ports_template;
+          frame[`GSF_HDR_CLASS] = `GSF_OP_MASK;
+          frame[34:29] = PORTS_FORGED_MASK;
+          frame[`GSF_HDR_POS] = 2'b11;
+          frame[64+32+:416] = '0;
+          if (index % 2 == 0) begin
+            frame[`GSF_HDR_DEST] = index % 4 == 0 ? u_env.id_of(NODES - 1) : ports_absent_id();
+            count = index % 14;
+            wrong_dest++;
+          end else begin
+            count = 14 + (index * 23) % 50;
+          end
+          frame[`GSF_HDR_BCNT] = 6'(count);
+          $display("ports: cycle %0d: forged mask cell to node id %0d with %0d entries on plane %0d",
+                   u_env.cycle, frame[`GSF_HDR_DEST], count, index % LINKS);
+          ports_inject(index, frame);
+          forged++;
+          u_env.wait_cycles(400);
+        end
+        u_env.wait_cycles(3000);
+        ports_ack_watch = 1'b0;
+        ports_counter(0, `GSF_EV_CTRL_DROP, drop_after);
+        ports_counter(0, `GSF_EV_CTRL_RX, rx_after);
+        $display("ports ctrl: %0d forged cells (%0d to another node), CTRL_DROP +%0d, CTRL_RX +%0d, %0d answered",
+                 forged, wrong_dest, drop_after - drop_before, rx_after - rx_before,
+                 ports_acks_seen);
+        if (drop_after - drop_before != forged)
+          u_env.fail($sformatf("CTRL_DROP rose by %0d for %0d malformed control cells",
+                               drop_after - drop_before, forged));
+        if (ports_acks_seen != 0)
+          u_env.fail($sformatf("%0d mask acknowledgements answer malformed control cells",
+                               ports_acks_seen));
+        traffic_run = 1'b0;
+      end
+    join
+    every_flow_traffic();
+    u_env.drain(400000);
+    end_checks(1'b1);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Short resets of a looped node and of a remote node
+  // ----------------------------------------------------------------------------
+
+  // Reset with a beat waiting at the input, so the first edge after it offers a transfer
+  task automatic ports_short_reset(input int victim, input int cycles);
+    $display("ports: cycle %0d: node %0d reset for %0d cycles", u_env.cycle, victim, cycles);
+    u_env.reset_assert(victim);
+    u_env.send(victim, victim, 0, 200);
+    if (cycles > 1) u_env.wait_cycles(cycles - 1);
+    u_env.reset_release(victim);
+  endtask
+
+  task automatic ports_reset_verdict(input int node, input int resets);
+    if (ports_resets_seen[node] != resets)
+      u_env.fail($sformatf("node %0d: %0d resets seen at the ports, %0d made", node,
+                           ports_resets_seen[node], resets));
+    if (ports_first_ready[node] != 0)
+      u_env.fail($sformatf(
+                 "node %0d: s_axis_tready high at the first edge after %0d of %0d resets (%0d beats taken)",
+                 node, ports_first_ready[node], resets, ports_first_taken[node]));
+    if (ports_words_bad[node] != 0)
+      u_env.fail($sformatf("node %0d: %0d link words other than idle before LINK_ENABLE", node,
+                           ports_words_bad[node]));
+  endtask
+
+  task automatic test_ports_short_reset_looped();
+    int lengths[6];
+    lengths = '{1, 1, 2, 3, 4, 5};
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    ports_reset_watch[0] = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 12; index++)
+        u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(600, 3000));
+      ports_wait_input_idle(0, 200000);
+      u_env.wait_cycles(random_range(4, 40));
+      u_env.u_sb.mark_in_flight_lossy(0);
+      ports_short_reset(0, lengths[round]);
+      u_env.node_start(0);
+      u_env.wait_links_up(0, '1, 20000);
+      u_env.wait_resync_done(0, 60000);
+      u_env.u_sb.mark_in_flight_lossy(0);
+    end
+    for (int index = 0; index < 20; index++)
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 3000));
+    u_env.drain(400000);
+    ports_reset_watch[0] = 1'b0;
+    ports_reset_verdict(0, 6);
+    end_checks_lossy();
+  endtask
+
+  task automatic test_ports_short_reset_remote();
+    int victim;
+    int lengths[6];
+    lengths = '{1, 1, 2, 3, 4, 5};
+    victim = NODES > 2 ? 2 : 0;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    ports_reset_watch[victim] = 1'b1;
+    for (int node = 0; node < NODES; node++) u_env.src_gap[16*node+:16] = 16'd300;
+    traffic_run = 1'b1;
+    fork
+      background_traffic(3000);
+      begin
+        for (int round = 0; round < 6; round++) begin
+          u_env.wait_cycles(random_range(3000, 6000));
+          u_env.u_sb.open_loss_window(victim);
+          ports_short_reset(victim, lengths[round]);
+          u_env.node_start(victim);
+          for (int node = 0; node < NODES; node++) begin
+            u_env.wait_links_up(node, '1, 20000);
+            u_env.wait_resync_done(node, 80000);
+          end
+          u_env.u_sb.close_loss_window(victim);
+        end
+        u_env.wait_cycles(4000);
+        traffic_run = 1'b0;
+      end
+    join
+    every_flow_traffic();
+    u_env.drain(800000);
+    ports_reset_watch[victim] = 1'b0;
+    ports_reset_verdict(victim, 6);
+    end_checks_lossy();
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Destination reachable on one plane only, that plane lost at the node
+  // ----------------------------------------------------------------------------
+  task automatic test_ports_unreachable_peer();
+    int               plane;
+    logic [NODES-1:0] active;
+    logic [LINKS-1:0] links          [NODES];
+    logic [      5:0] ids            [3];
+    logic             busy;
+    logic             any_busy;
+    longint           failed_at;
+    longint           resync_at;
+    longint           settled_at;
+    int               value;
+    int               nobuf_before;
+    int               nobuf_after;
+    if (NODES < 3) begin
+      u_env.fail("needs three nodes");
+      return;
+    end
+
+    // Node 1 keeps plane 1 alone, the last node stays in reset
+    plane = 1;
+    active = '0;
+    for (int node = 0; node < 3; node++) active[node] = 1'b1;
+    for (int node = 0; node < NODES; node++) links[node] = '1;
+    links[1] = LINKS'(1) << plane;
+    for (int link = 0; link < LINKS; link++)
+      if (link != plane) u_env.link_alive[u_env.fabric_port(1, link)] = 1'b0;
+    ports_bring_up(active, links);
+    if (u_env.errors != 0) return;
+    for (int node = 0; node < 3; node++) ids[node] = u_env.id_of(node);
+
+    for (int node = 0; node < NODES; node++) u_env.src_gap[16*node+:16] = 16'd300;
+    ports_load_run = 1'b1;
+    fork
+      ports_load(active, 64, 3000, 4);
+      begin
+        u_env.wait_cycles(5000);
+        ports_counter(0, `GSF_EV_DROP_NOBUF, nobuf_before);
+
+        // Flows of node 1 wait from here, the others only until their resyncs end
+        u_env.u_sb.open_loss_window(1);
+        u_env.u_sb.open_loss_window(0);
+        $display("ports: cycle %0d: lane of node 0 link %0d lost", u_env.cycle, plane);
+        u_env.link_alive[u_env.fabric_port(0, plane)] = 1'b0;
+        failed_at = u_env.cycle;
+        ports_blocked[1] = 1'b1;
+
+        // Node 0 with itself and with node 2, both directions
+        do begin
+          any_busy = 1'b0;
+          ports_resync_bit(0, ids[0], busy);
+          any_busy |= busy;
+          ports_resync_bit(0, ids[2], busy);
+          any_busy |= busy;
+          ports_resync_bit(2, ids[0], busy);
+          any_busy |= busy;
+        end while (any_busy && u_env.cycle - failed_at < 4 * PORTS_RESYNC_BOUND && !u_env.apb_dead);
+        resync_at = u_env.cycle;
+        $display("ports: cycle %0d: resyncs of node 0 with itself and node 2 %0s after %0d cycles",
+                 u_env.cycle, any_busy ? "still running" : "done", resync_at - failed_at);
+        if (any_busy || resync_at - failed_at > PORTS_RESYNC_BOUND)
+          u_env.fail($sformatf(
+                     "resyncs of node 0 with itself and node 2 %0s after %0d cycles, bound %0d",
+                     any_busy ? "not done" : "done", resync_at - failed_at, PORTS_RESYNC_BOUND));
+        u_env.u_sb.close_loss_window(0);
+
+        // Traffic of node 0 with itself and node 2 goes on while node 1 stays unreachable
+        u_env.wait_cycles(30000);
+        ports_load_run = 1'b0;
+        u_env.wait_cycles(10);
+        for (int round = 0; round < 3; round++) begin
+          for (int class_index = 0; class_index < CLASSES; class_index++) begin
+            for (int source = 0; source < 3; source++) begin
+              for (int dest = 0; dest < 3; dest++)
+                if (source != 0 || dest != 1 || round == 0)
+                  u_env.send(source, dest, class_index, random_range(64, 2000));
+            end
+          end
+        end
+        settled_at = u_env.cycle;
+        while (u_env.u_sb.outstanding() > 0 && u_env.cycle - settled_at < 100000) u_env.wait_cycles(64);
+        $display("ports: cycle %0d: %0d packets of nodes 0 and 2 still out with node 1 unreachable",
+                 u_env.cycle, u_env.u_sb.outstanding());
+        if (u_env.u_sb.outstanding() > 0)
+          u_env.fail($sformatf(
+                     "%0d packets between node 0, itself and node 2 not delivered in %0d cycles while node 1 is unreachable",
+                     u_env.u_sb.outstanding(), u_env.cycle - settled_at));
+        ports_counter(0, `GSF_EV_DROP_NOBUF, nobuf_after);
+        if (nobuf_after != nobuf_before)
+          u_env.fail($sformatf("node 0 DROP_NOBUF rose by %0d while node 1 was unreachable",
+                               nobuf_after - nobuf_before));
+
+        // Lane back, node 1 reachable again
+        $display("ports: cycle %0d: lane of node 0 link %0d back", u_env.cycle, plane);
+        u_env.link_alive[u_env.fabric_port(0, plane)] = 1'b1;
+        u_env.wait_links_up(0, '1, 20000);
+        for (int node = 0; node < 3; node++) u_env.wait_resync_done(node, 80000);
+        u_env.u_sb.close_loss_window(1);
+        ports_blocked[1] = 1'b0;
+      end
+    join
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      for (int source = 0; source < 3; source++) begin
+        for (int dest = 0; dest < 3; dest++)
+          u_env.send(source, dest, class_index, random_range(64, 2000));
+      end
+    end
+    u_env.drain(600000);
+    ports_end_checks(active, 1'b0);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Egress accounting across short resets of one of two nodes
+  // ----------------------------------------------------------------------------
+  task automatic test_ports_accounting_resets();
+    logic [NODES-1:0] active;
+    logic [LINKS-1:0] links [NODES];
+    logic [     31:0] free_slots;
+    logic [     31:0] unreserved;
+    int               data_slots;
+    active = '0;
+    active[0] = 1'b1;
+    active[1] = 1'b1;
+    for (int node = 0; node < NODES; node++) links[node] = '1;
+    ports_bring_up(active, links);
+    if (u_env.errors != 0) return;
+
+    // Full rate both ways, so ingress drops for want of a slot are allowed
+    u_env.u_sb.loss_allowed = 1'b1;
+    ports_load_run = 1'b1;
+    fork
+      ports_load(active, 64, 9216, 8);
+      begin
+        for (int round = 0; round < 3; round++) begin
+          u_env.wait_cycles(random_range(6000, 10000));
+          u_env.u_sb.open_loss_window(1);
+          $display("ports: cycle %0d: node 1 reset, round %0d", u_env.cycle, round);
+          u_env.reset_node(1, random_range(2, 5));
+          ports_program(1, active);
+          u_env.wait_links_up(1, '1, 20000);
+          u_env.wait_resync_done(0, 80000);
+          u_env.wait_resync_done(1, 80000);
+          u_env.u_sb.close_loss_window(1);
+          $display("ports: cycle %0d: node 1 back, round %0d", u_env.cycle, round);
+        end
+        u_env.wait_cycles(12000);
+        ports_load_run = 1'b0;
+      end
+    join
+    u_env.u_sb.loss_allowed = 1'b0;
+    u_env.drain(800000);
+    u_env.wait_cycles(4000);
+
+    data_slots = u_env.IBUF_CELLS - `GSF_CTRL_SLOTS;
+    for (int node = 0; node < 2; node++) begin
+      u_env.apb_read(node, u_env.REG_EBUF_FREE, free_slots);
+      u_env.apb_read(node, u_env.REG_EBUF_UNRESERVED, unreserved);
+      $display("ports: node %0d at idle: EBUF_FREE %0d EBUF_UNRESERVED %0d", node,
+               free_slots[11:0], unreserved[11:0]);
+      if (int'(free_slots[11:0]) != data_slots || int'(unreserved[11:0]) != data_slots)
+        u_env.fail($sformatf("node %0d at idle: EBUF_FREE %0d EBUF_UNRESERVED %0d, expected %0d",
+                             node, free_slots[11:0], unreserved[11:0], data_slots));
+    end
+    ports_end_checks(active, 1'b0);
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Grants within the window across resyncs of every kind
+  // ----------------------------------------------------------------------------
+  task automatic ports_disturb(input int node);
+    int          link;
+    int          port;
+    int          dest;
+    logic [31:0] value;
+    link = random_range(0, LINKS - 1);
+    port = u_env.fabric_port(node, link);
+    case (random_range(0, 4))
+      0: begin
+        $display("ports: cycle %0d: lane of node %0d link %0d lost", u_env.cycle, node, link);
+        u_env.link_alive[port] = 1'b0;
+        u_env.wait_cycles(random_range(50, 600));
+        u_env.link_alive[port] = 1'b1;
+      end
+      1: begin
+        $display("ports: cycle %0d: node %0d link %0d removed", u_env.cycle, node, link);
+        set_link_enable(node, link, 1'b0);
+        u_env.wait_cycles(random_range(1500, 4000));
+        set_link_enable(node, link, 1'b1);
+      end
+      2: begin
+        dest = random_range(0, 1);
+        $display("ports: cycle %0d: node %0d flushes the VOQ to node %0d", u_env.cycle, node, dest);
+        u_env.wait_voq_idle(node);
+        u_env.apb_write(node, u_env.REG_VOQ_SEL, 32'(int'(u_env.id_of(dest)) * CLASSES +
+                                                    random_range(0, CLASSES - 1)));
+        u_env.apb_write(node, u_env.REG_VOQ_CMD, PORTS_VOQ_FLUSH);
+        u_env.wait_voq_idle(node);
+      end
+      3: begin
+        $display("ports: cycle %0d: node %0d CTRL.ENABLE toggled", u_env.cycle, node);
+        u_env.apb_write(node, u_env.REG_CTRL, 32'd0);
+        u_env.wait_cycles(random_range(100, 1500));
+        u_env.apb_write(node, u_env.REG_CTRL, 32'd1);
+      end
+      default: begin
+        $display("ports: cycle %0d: node %0d scheduling registers written", u_env.cycle, node);
+        u_env.apb_write(node, u_env.REG_SHAPER_RATE, 32'(random_range(16'h1800, 16'h4000)));
+        value = {8'(random_range(1, 16)), 8'(random_range(1, 16)), 8'(random_range(1, 16)),
+                 8'(random_range(1, 16))};
+        u_env.apb_write(node, PORTS_REG_WEIGHT0, {8'(random_range(1, 4)), 8'(random_range(1, 4)),
+                                                  8'(random_range(1, 4)), 8'(random_range(1, 4))});
+        u_env.apb_write(node, PORTS_REG_QUANTUM0, value);
+        u_env.apb_write(node, PORTS_REG_CTRL_GAP, 32'(random_range(0, 64)));
+        u_env.apb_write(node, PORTS_REG_REFRESH_TIME, 32'(random_range(256, 2048)));
+      end
+    endcase
+  endtask
+
+  task automatic test_ports_span_after_done();
+    logic [NODES-1:0] active;
+    logic [LINKS-1:0] links [NODES];
+    active = '0;
+    active[0] = 1'b1;
+    active[1] = 1'b1;
+    for (int node = 0; node < NODES; node++) links[node] = '1;
+    ports_bring_up(active, links);
+    if (u_env.errors != 0) return;
+
+    u_env.u_sb.loss_allowed = 1'b1;
+    ports_load_run = 1'b1;
+    fork
+      ports_load(active, 64, 3000, 8);
+      begin
+        for (int round = 0; round < 40; round++) begin
+          u_env.wait_cycles(random_range(500, 3000));
+          ports_disturb(random_range(0, 1));
+        end
+        for (int node = 0; node < 2; node++) u_env.apb_write(node, u_env.REG_CTRL, 32'd1);
+        for (int node = 0; node < 2; node++) begin
+          u_env.apb_write(node, u_env.REG_LINK_ENABLE, '1);
+          u_env.wait_links_up(node, '1, 20000);
+        end
+        for (int node = 0; node < 2; node++) u_env.wait_resync_done(node, 80000);
+        u_env.wait_cycles(6000);
+        ports_load_run = 1'b0;
+      end
+    join
+    u_env.u_sb.loss_allowed = 1'b0;
+    u_env.drain(800000);
+    ports_end_checks(active, 1'b0);
+  endtask

@@ -81,7 +81,8 @@
   end
 
   function automatic logic ports_idle_word(input logic ctl, input logic [31:0] data);
-    return ctl ? data[7:0] == `GSF_K_IDLE : data == 32'd0;
+    return ctl ? data[7:0] == `GSF_K_IDLE && data[`GSF_IDLE_STATE_LSB+:2] == `GSF_TRAIN_RESET :
+        data == 32'd0;
   endfunction
 
   always @(posedge clk) begin : ports_reset_monitor
@@ -367,12 +368,12 @@
     end
     ports_ready_watch[0] = 1'b0;
     u_env.drain(200000);
-    $display("ports tready: longest low run %0d cycles at cycle %0d (%0s a packet), %0d runs longer than one cycle",
+    $display("ports tready: longest low run %0d cycles ending at cycle %0d (%0s a packet), %0d runs longer than one cycle",
              ports_ready_longest[0], ports_ready_longest_at[0],
              ports_ready_longest_in[0] ? "inside" : "between", ports_ready_long_runs[0]);
     if (ports_ready_longest[0] > 1)
       u_env.fail($sformatf(
-                 "s_axis_tready low for %0d cycles in a row %0s a packet at cycle %0d, %0d such runs",
+                 "s_axis_tready low for %0d cycles in a row %0s a packet, ending at cycle %0d, %0d such runs",
                  ports_ready_longest[0], ports_ready_longest_in[0] ? "inside" : "between",
                  ports_ready_longest_at[0], ports_ready_long_runs[0]));
     end_checks(1'b1);
@@ -484,7 +485,7 @@
                  "node %0d: s_axis_tready high at the first edge after %0d of %0d resets (%0d beats taken)",
                  node, ports_first_ready[node], resets, ports_first_taken[node]));
     if (ports_words_bad[node] != 0)
-      u_env.fail($sformatf("node %0d: %0d link words other than idle before LINK_ENABLE", node,
+      u_env.fail($sformatf("node %0d: %0d link words other than idle in training state reset before LINK_ENABLE", node,
                            ports_words_bad[node]));
   endtask
 

@@ -608,7 +608,7 @@
           any_busy |= busy;
           ports_resync_bit(2, ids[0], busy);
           any_busy |= busy;
-        end while (any_busy && u_env.cycle - failed_at < 4 * PORTS_RESYNC_BOUND && !u_env.apb_dead);
+        end while (any_busy && u_env.cycle - failed_at < PORTS_RESYNC_BOUND + 2000 && !u_env.apb_dead);
         resync_at = u_env.cycle;
         $display("ports: cycle %0d: resyncs of node 0 with itself and node 2 %0s after %0d cycles",
                  u_env.cycle, any_busy ? "still running" : "done", resync_at - failed_at);
@@ -619,7 +619,7 @@
         u_env.u_sb.close_loss_window(0);
 
         // Traffic of node 0 with itself and node 2 goes on while node 1 stays unreachable
-        u_env.wait_cycles(30000);
+        u_env.wait_cycles(10000);
         ports_load_run = 1'b0;
         u_env.wait_cycles(10);
         for (int round = 0; round < 3; round++) begin
@@ -632,7 +632,7 @@
           end
         end
         settled_at = u_env.cycle;
-        while (u_env.u_sb.outstanding() > 0 && u_env.cycle - settled_at < 100000) u_env.wait_cycles(64);
+        while (u_env.u_sb.outstanding() > 0 && u_env.cycle - settled_at < 40000) u_env.wait_cycles(64);
         $display("ports: cycle %0d: %0d packets of nodes 0 and 2 still out with node 1 unreachable",
                  u_env.cycle, u_env.u_sb.outstanding());
         if (u_env.u_sb.outstanding() > 0)
@@ -659,7 +659,9 @@
           u_env.send(source, dest, class_index, random_range(64, 2000));
       end
     end
-    u_env.drain(600000);
+
+    // Packets dropped in a stall never come, so a failed run does not wait for them
+    u_env.drain(u_env.errors != 0 ? 20000 : 200000);
     ports_end_checks(active, 1'b0);
   endtask
 

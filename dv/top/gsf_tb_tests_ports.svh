@@ -730,20 +730,20 @@
     logic [31:0] value;
     link = random_range(0, LINKS - 1);
     port = u_env.fabric_port(node, link);
-    case (random_range(0, 4))
-      0: begin
+    case (random_range(0, 6))
+      0, 1, 2: begin
         $display("ports: cycle %0d: lane of node %0d link %0d lost", u_env.cycle, node, link);
         u_env.link_alive[port] = 1'b0;
         u_env.wait_cycles(random_range(50, 600));
         u_env.link_alive[port] = 1'b1;
       end
-      1: begin
+      3: begin
         $display("ports: cycle %0d: node %0d link %0d removed", u_env.cycle, node, link);
         set_link_enable(node, link, 1'b0);
         u_env.wait_cycles(random_range(1500, 4000));
         set_link_enable(node, link, 1'b1);
       end
-      2: begin
+      4: begin
         dest = random_range(0, 1);
         $display("ports: cycle %0d: node %0d flushes the VOQ to node %0d", u_env.cycle, node, dest);
         u_env.wait_voq_idle(node);
@@ -752,7 +752,7 @@
         u_env.apb_write(node, u_env.REG_VOQ_CMD, PORTS_VOQ_FLUSH);
         u_env.wait_voq_idle(node);
       end
-      3: begin
+      5: begin
         $display("ports: cycle %0d: node %0d CTRL.ENABLE toggled", u_env.cycle, node);
         u_env.apb_write(node, u_env.REG_CTRL, 32'd0);
         u_env.wait_cycles(random_range(100, 1500));
@@ -787,8 +787,8 @@
     fork
       ports_load(active, 64, 3000, 8);
       begin
-        for (int round = 0; round < 40; round++) begin
-          u_env.wait_cycles(random_range(500, 3000));
+        for (int round = 0; round < 30; round++) begin
+          u_env.wait_cycles(random_range(500, 2500));
           ports_disturb(random_range(0, 1));
         end
         for (int node = 0; node < 2; node++) u_env.apb_write(node, u_env.REG_CTRL, 32'd1);

@@ -20,6 +20,7 @@ module gsf_tb_top;
   logic   [     31:0] rng;
   longint             stray_ready;
   logic   [NODES-1:0] enabled;
+  logic   [NODES-1:0] input_open;
   int                 reset_cycles[NODES];
   int                 packets_override;
 
@@ -50,12 +51,16 @@ module gsf_tb_top;
 
   // Packet input must stay closed in reset, in initialization and until
   // enabled. The block takes reset one cycle after rst_n, so tready may
-  // still be high at the second edge that samples rst_n low.
+  // still be high at the second edge that samples rst_n low. A packet in
+  // progress when CTRL.ENABLE is cleared is still taken to its end.
   always @(posedge clk) begin
     for (int node = 0; node < NODES; node++) begin
       if (u_env.s_axis_tready[node] === 1'b1 &&
-          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 2 : !enabled[node]))
+          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 2 : !enabled[node] && !input_open[node]))
         stray_ready++;
+      if (u_env.s_axis_tvalid[node] === 1'b1 && u_env.s_axis_tready[node] === 1'b1)
+        input_open[node] = !u_env.s_axis_tlast[node];
+      if (!u_env.node_rst_n[node]) input_open[node] = 1'b0;
       reset_cycles[node] = u_env.node_rst_n[node] ? 0 : reset_cycles[node] + 1;
       if (!u_env.node_rst_n[node]) enabled[node] = 1'b0;
       if (u_env.apb_psel[node] && u_env.apb_penable[node] && u_env.apb_pready[node] &&
@@ -748,6 +753,7 @@ module gsf_tb_top;
   initial begin
     stray_ready = 0;
     enabled = '0;
+    input_open = '0;
     for (int node = 0; node < NODES; node++) reset_cycles[node] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_packet";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;

@@ -233,16 +233,19 @@
   endfunction
 
   // Every active source kept busy while ports_load_run is set. Node 0 sends
-  // nothing to the destinations in ports_blocked.
+  // nothing to the destinations in ports_blocked, and with ports_cross set
+  // no node sends to itself.
   logic             ports_load_run = 1'b0;
   logic [NODES-1:0] ports_blocked = '0;
+  logic             ports_cross = 1'b0;
 
   task automatic ports_load(input logic [NODES-1:0] active, input int min_length,
                             input int max_length, input int depth);
     while (ports_load_run) begin
       for (int node = 0; node < NODES; node++) begin
         if (active[node] && u_env.node_rst_n[node] && u_env.src_queued[node] < depth)
-          u_env.send(node, ports_pick(node == 0 ? active & ~ports_blocked : active),
+          u_env.send(node, ports_pick((node == 0 ? active & ~ports_blocked : active) &
+                                      ~(ports_cross ? NODES'(1) << node : '0)),
                      random_range(0, CLASSES - 1), random_range(min_length, max_length));
       end
       @(posedge clk);
@@ -668,7 +671,26 @@
   // ----------------------------------------------------------------------------
   // Egress accounting across short resets of one of two nodes
   // ----------------------------------------------------------------------------
-  task automatic test_ports_accounting_resets();
+  // Lanes of both nodes lost for 50 to 600 cycles at random while ports_lanes_run is set
+  logic ports_lanes_run = 1'b0;
+
+  task automatic ports_lane_losses();
+    int node;
+    int link;
+    while (ports_lanes_run) begin
+      u_env.wait_cycles(random_range(500, 2000));
+      if (!ports_lanes_run) break;
+      node = random_range(0, 1);
+      link = random_range(0, LINKS - 1);
+      if (!u_env.node_rst_n[node]) continue;
+      $display("ports: cycle %0d: lane of node %0d link %0d lost", u_env.cycle, node, link);
+      u_env.link_alive[u_env.fabric_port(node, link)] = 1'b0;
+      u_env.wait_cycles(random_range(50, 600));
+      u_env.link_alive[u_env.fabric_port(node, link)] = 1'b1;
+    end
+  endtask
+
+  task automatic test_ports_accounting_resets(input logic lanes);
     logic [NODES-1:0] active;
     logic [LINKS-1:0] links [NODES];
     logic [     31:0] free_slots;
@@ -683,9 +705,12 @@
 
     // Full rate both ways, so ingress drops for want of a slot are allowed
     u_env.u_sb.loss_allowed = 1'b1;
+    ports_cross = 1'b1;
     ports_load_run = 1'b1;
+    ports_lanes_run = lanes;
     fork
       ports_load(active, 64, 9216, 8);
+      ports_lane_losses();
       begin
         for (int round = 0; round < 3; round++) begin
           u_env.wait_cycles(random_range(6000, 10000));
@@ -693,16 +718,19 @@
           $display("ports: cycle %0d: node 1 reset, round %0d", u_env.cycle, round);
           u_env.reset_node(1, random_range(2, 5));
           ports_program(1, active);
-          u_env.wait_links_up(1, '1, 20000);
+          if (!lanes) u_env.wait_links_up(1, '1, 20000);
           u_env.wait_resync_done(0, 80000);
           u_env.wait_resync_done(1, 80000);
           u_env.u_sb.close_loss_window(1);
           $display("ports: cycle %0d: node 1 back, round %0d", u_env.cycle, round);
         end
         u_env.wait_cycles(12000);
+        ports_lanes_run = 1'b0;
         ports_load_run = 1'b0;
       end
     join
+    for (int node = 0; node < 2; node++) u_env.wait_links_up(node, '1, 20000);
+    ports_cross = 1'b0;
     u_env.u_sb.loss_allowed = 1'b0;
     u_env.drain(800000);
     u_env.wait_cycles(4000);

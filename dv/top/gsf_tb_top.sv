@@ -800,7 +800,8 @@ module gsf_tb_top;
       "ports_short_reset_looped": test_ports_short_reset_looped();
       "ports_short_reset_remote": test_ports_short_reset_remote();
       "ports_unreachable_peer": test_ports_unreachable_peer();
-      "ports_accounting_resets": test_ports_accounting_resets();
+      "ports_accounting_resets": test_ports_accounting_resets(1'b0);
+      "ports_accounting_lanes": test_ports_accounting_resets(1'b1);
       "ports_span_after_done": test_ports_span_after_done();
 `ifndef GSF_TB_NO_BIND
       "ded_free_pointer": test_ded_free_pointer();

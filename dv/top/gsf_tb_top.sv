@@ -20,6 +20,7 @@ module gsf_tb_top;
   logic   [     31:0] rng;
   longint             stray_ready;
   logic   [NODES-1:0] enabled;
+  logic   [NODES-1:0] input_open;
   int                 reset_cycles[NODES];
   int                 packets_override;
 
@@ -50,12 +51,16 @@ module gsf_tb_top;
 
   // Packet input must stay closed in reset, in initialization and until
   // enabled. The ready flop takes rst_n itself, so tready may still be high
-  // only at the first edge that samples rst_n low.
+  // only at the first edge that samples rst_n low. A packet in progress when
+  // CTRL.ENABLE is cleared is still taken to its end.
   always @(posedge clk) begin
     for (int node = 0; node < NODES; node++) begin
       if (u_env.s_axis_tready[node] === 1'b1 &&
-          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 1 : !enabled[node]))
+          (!u_env.node_rst_n[node] ? reset_cycles[node] >= 1 : !enabled[node] && !input_open[node]))
         stray_ready++;
+      if (u_env.s_axis_tvalid[node] === 1'b1 && u_env.s_axis_tready[node] === 1'b1)
+        input_open[node] = !u_env.s_axis_tlast[node];
+      if (!u_env.node_rst_n[node]) input_open[node] = 1'b0;
       reset_cycles[node] = u_env.node_rst_n[node] ? 0 : reset_cycles[node] + 1;
       if (!u_env.node_rst_n[node]) enabled[node] = 1'b0;
       if (u_env.apb_psel[node] && u_env.apb_penable[node] && u_env.apb_pready[node] &&
@@ -762,6 +767,7 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_credit.svh"
 `include "dv/top/gsf_tb_tests_link.svh"
 `include "dv/top/gsf_tb_tests_review.svh"
+`include "dv/top/gsf_tb_tests_ports.svh"
 `ifndef GSF_TB_NO_BIND
 `include "gsf_tb_tests_ded.svh"
 `include "gsf_tb_tests_sched.svh"
@@ -793,6 +799,7 @@ module gsf_tb_top;
   initial begin
     stray_ready = 0;
     enabled = '0;
+    input_open = '0;
     for (int node = 0; node < NODES; node++) reset_cycles[node] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_packet";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
@@ -836,6 +843,15 @@ module gsf_tb_top;
       "tx_all_links_start": test_tx_all_links_start();
       "lost_control_cell": test_lost_control_cell();
       "reserve_order": test_reserve_order();
+      "ports_admission_threshold": test_ports_admission_threshold();
+      "ports_tready_drops": test_ports_tready_drops();
+      "ports_ctrl_malformed": test_ports_ctrl_malformed();
+      "ports_short_reset_looped": test_ports_short_reset_looped();
+      "ports_short_reset_remote": test_ports_short_reset_remote();
+      "ports_unreachable_peer": test_ports_unreachable_peer();
+      "ports_accounting_resets": test_ports_accounting_resets(1'b0);
+      "ports_accounting_lanes": test_ports_accounting_resets(1'b1);
+      "ports_span_after_done": test_ports_span_after_done();
 `ifndef GSF_TB_NO_BIND
       "ded_free_pointer": test_ded_free_pointer();
       "ded_voq_link": test_ded_voq_link();

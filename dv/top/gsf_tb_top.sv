@@ -767,8 +767,8 @@ module gsf_tb_top;
 `include "dv/top/gsf_tb_tests_credit.svh"
 `include "dv/top/gsf_tb_tests_link.svh"
 `include "dv/top/gsf_tb_tests_review.svh"
-`include "dv/top/gsf_tb_tests_ports.svh"
 `ifndef GSF_TB_NO_BIND
+`include "dv/top/gsf_tb_tests_ports.svh"
 `include "gsf_tb_tests_ded.svh"
 `include "gsf_tb_tests_sched.svh"
 `include "gsf_tb_tests_ras.svh"
@@ -843,6 +843,7 @@ module gsf_tb_top;
       "tx_all_links_start": test_tx_all_links_start();
       "lost_control_cell": test_lost_control_cell();
       "reserve_order": test_reserve_order();
+`ifndef GSF_TB_NO_BIND
       "ports_admission_threshold": test_ports_admission_threshold();
       "ports_tready_drops": test_ports_tready_drops();
       "ports_ctrl_malformed": test_ports_ctrl_malformed();
@@ -852,7 +853,6 @@ module gsf_tb_top;
       "ports_accounting_resets": test_ports_accounting_resets(1'b0);
       "ports_accounting_lanes": test_ports_accounting_resets(1'b1);
       "ports_span_after_done": test_ports_span_after_done();
-`ifndef GSF_TB_NO_BIND
       "ded_free_pointer": test_ded_free_pointer();
       "ded_voq_link": test_ded_voq_link();
       "ded_window": test_ded_window();

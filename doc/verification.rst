@@ -489,11 +489,14 @@ covers.
        yet released at the port may be taken or dropped as beyond
      - Sections 8.2, 8.3, wraparound corner case
    * - ``reseq_owed_entry``
-     - The ``reseq`` stimulus with seed 13: a cell picked beyond the window
+     - The ``reseq`` stimulus with seed 16: a cell picked beyond the window
        and taken after A has moved on would land on an entry still owed to
        release. It is dropped as beyond and the owed cell is released, and
        the bound checker asserts in every resequencer test that no window
-       entry is written while still owed (``no_owed_overwrite``)
+       entry is written while still owed (``no_owed_overwrite``). The case
+       depends on the random reset values, and about one seed in eight
+       reaches it, so the seed is the one that reaches the cover point
+       ``owed_entry_kept`` on the present RTL
      - Section 8.2
    * - ``reseq_leave_hold``
      - The ``reseq`` stimulus with ``leave_ready`` low in 40% of the cycles

@@ -499,8 +499,11 @@ module tb_reseq;
       m_rel_ready      <= ($urandom % 100) < ready_percent;
       free_ready       <= ($urandom % 100) < ready_percent;
       // Leave backpressure comes only with release backpressure, because
-      // the phases at full release rate time their runs
-      leave_ready      <= (ready_percent >= 100) || (($urandom % 100) < leave_percent);
+      // the phases at full release rate time their runs. It draws no random
+      // number unless asked for, so the seeds of the other tests keep their
+      // streams.
+      leave_ready      <= (ready_percent >= 100) || (leave_percent >= 100) ||
+                          (($urandom % 100) < leave_percent);
       leave_ready_last <= leave_ready;
     end
   end

@@ -975,6 +975,119 @@ the next table.
      - 36
      - ``ctrl_skid_valid_reg`` to ``m_tx_desc``
 
+4.8 Small build on commit ee98b71, placed
+-----------------------------------------
+
+``make synth BUILD=small FLOW_CORES=4`` ran to its end on commit ee98b71 in
+32 minutes, beside three simulation builds. That commit holds the repairs
+of the control cell composition, the resync exchange, the spray discard,
+the egress scheduler's event path, the admission check, the dropped chain
+hand-over, the short reset and the malformed control cells. It counted
+23,969 flop bits, 337,119 cells after synthesis and 224,489 after
+placement, with 3,327,499 um2 of standard cells and 86 SRAM macros. The
+placement-stage figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Check
+     - Worst slack (ns)
+     - Total (ns)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -15.015
+     - -12,529.289
+     - 3,738
+   * - Hold, slow corner
+     - -0.383
+     - -14.346
+     - 102
+   * - Setup, fast corner
+     - 1.018
+     - 0.000
+     - 0
+   * - Hold, fast corner
+     - -0.180
+     - -9.316
+     - 144
+
+The worst path into each failing unit is given in the next table. The
+units whose logic did not change moved again by several nanoseconds
+against section 4.7 (the resequencer from -11.666 ns to -2.334 ns, the
+link transmitter from -0.956 ns to -4.059 ns), so a unit's figure here is
+not a measure of this round's changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 10 50
+
+   * - Unit
+     - Slack (ns)
+     - Failing
+     - Levels
+     - Worst setup path, slow corner
+   * - ``u_reasm``
+     - -15.015
+     - 396
+     - 52
+     - ``u_upd.p2_word_reg`` to the reassembly RAM's data input
+   * - ``u_peer_ctl``
+     - -9.201
+     - 1,059
+     - 45
+     - ``u_rx.buf_rd_half`` to ``u_owner.no_state_reg``
+   * - ``u_regs``
+     - -7.134
+     - 804
+     - 36
+     - ``s_apb_paddr`` to the counter RAM's write-back register
+   * - ``u_voq_mgr``
+     - -6.358
+     - 171
+     - 32
+     - Head RAM read data to the next-pointer RAM
+   * - ``u_credit_tbl``
+     - -5.552
+     - 103
+     - 53
+     - ``s2_source_reg`` to ``s3_ce_data_reg``
+   * - ``u_link_tx``
+     - -4.059
+     - 114
+     - 45
+     - ``u_link_rx.in_data_reg`` to ``start_wait``
+   * - ``u_ebuf_arb``
+     - -3.300
+     - 456
+     - 21
+     - Macro read data of bank 1 to the core's write-back flag
+   * - ``u_ibuf_arb``
+     - -3.124
+     - 458
+     - 22
+     - Macro read data of bank 1 to the core's write-back flag
+   * - ``u_egr_sched``
+     - -2.345
+     - 41
+     - 51
+     - ``s2_count_reg`` to ``unreserved``
+   * - ``u_reseq``
+     - -2.334
+     - 133
+     - 23
+     - ``u_rel.init_done`` to the start RAM's write-back register
+   * - ``u_seg``
+     - -0.415
+     - 3
+     - 34
+     - ``in_pkt_reg`` to ``ev_drop_giant``
+
+Spray (+1.342 ns), the link receivers (+2.238 ns) and the transmit
+scheduler (+4.436 ns) meet setup. The synthesized netlist of this run
+passed ``make gate``: the reset check with 152 valid flops and 10 port bits
+known for 3,014 cycles after reset, and the looped one-packet test.
+
 5 Where the cells go
 
 

@@ -1012,11 +1012,11 @@ placement-stage figures are given in this table.
      - -9.316
      - 144
 
-The worst path into each failing unit is given in the next table. The
-units whose logic did not change moved again by several nanoseconds
-against section 4.7 (the resequencer from -11.666 ns to -2.334 ns, the
-link transmitter from -0.956 ns to -4.059 ns), so a unit's figure here is
-not a measure of this round's changes.
+The worst path into each failing unit is given in the next table. Units
+moved again by several nanoseconds against section 4.7, those with no
+change to their logic included (the ingress buffer arbiter from -6.438 ns
+to -3.124 ns), so a unit's figure here is not a measure of this round's
+changes alone.
 
 .. list-table::
    :header-rows: 1

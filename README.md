@@ -212,8 +212,8 @@ release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 23,979 (commit 8af072c, the RTL of this release) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -11.666 ns after placement and `repair_design` on commit 9c04d36, the RTL of this release (4,665 failing endpoints) | `make synth BUILD=small` |
+| Flop bits, small build | at most 24,000 | 23,969 (commit ee98b71) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -15.015 ns after placement and `repair_design` on commit ee98b71 (3,738 failing endpoints) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.911 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
@@ -273,6 +273,15 @@ marked). Section 6 of the synthesis document gives each run's paths.
 | `link_tx` | small | fdf0e00 | Floorplan | 2.887 and 3.738 fast | Not placed |
 | `credit_tbl` | small | fdf0e00 | Floorplan | 2.491 and 3.575 fast | Not placed |
 | `reseq` | small | 60a603e | Floorplan | 2.580 and 3.606 fast | Not placed |
+| `peer_ctl` | small | ee98b71 | Floorplan | 0.86 | Not placed; worst path `u_done.done_peer` to the `cpool_pop` port |
+| `reasm` | small | ee98b71 | Floorplan | -0.53 | Not placed; fails from the `s_rel_valid` port to the `drop_ready` port, a path the resync discard's fence added |
+| `voq_mgr` | small | ee98b71 | Floorplan | 1.72 | Not placed |
+| `credit_tbl` | small | ee98b71 | Floorplan | 2.29 | Not placed |
+| `egr_sched` | small | ee98b71 | Floorplan | 2.39 | Not placed |
+| `reseq` | small | ee98b71 | Floorplan | 2.58 | Not placed |
+| `spray` | small | ee98b71 | Floorplan | 2.61 | Not placed |
+| `link_rx` | small | ee98b71 | Floorplan | 2.89 | Not placed |
+| `seg` | small | ee98b71 | Floorplan | 3.70 | Not placed |
 | `voq_mgr` | small, large | | | | Not laid out |
 | `peer_ctl` | large | | | | Not laid out |
 | `regs` | large | | | | Not laid out |
@@ -285,11 +294,11 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | The whole small build of this release (commit 9c04d36), placed and timed after `repair_design` by `make synth BUILD=small`, has -11.666 ns of setup slack at the slow corner (4,665 failing endpoints) and +2.669 ns at the fast corner, and -0.284 ns and -0.162 ns of hold before clock tree synthesis. On commit a002a49, the previous release, it had -13.236 ns (4,417 failing endpoints). Sections 4.6 and 4.7 of the synthesis document give the worst path into each unit. The peer controller now writes its entry RAM from registers, so that path, the worst of the previous release at 57 levels, no longer fails, and the peer controller's worst path is -7.030 ns. Spray chooses its link from a pairwise order of flops and the transmitter's `s_desc_ready` leaves a flop (-0.884 ns and -0.956 ns left), and the credit table's S2 logic is shortened from 37 to 24 levels. Not changed and failing: the resequencer's `now_reg` into its flow state RAM (-11.666 ns, 43 levels), reassembly's link RAM read data into `out_rd_slot` (-10.972 ns), the register file's APB address into its counter RAM (-8.475 ns), the segmenter's `in_pkt_reg` to `spare_data_reg` (-7.005 ns), the buffer arbiters' macro read data into their write-back flags, the credit table's cursor RAM read data into its write-back register, the VOQ manager's head RAM read data into its next-pointer RAM and the egress scheduler's grant RAM write-back. Units with no change to their logic moved by up to 8.6 ns between the two placements, so a unit's placement-stage figure is not stable to a few nanoseconds. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, the peer controller's `cpool_pop` through 9 levels, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
+| Timing not met | The whole small build of commit ee98b71, which holds the repairs of this release, placed and timed after `repair_design` by `make synth BUILD=small`, has -15.015 ns of setup slack at the slow corner (3,738 failing endpoints) and +1.018 ns at the fast corner, and -0.383 ns and -0.180 ns of hold before clock tree synthesis. The previous release (commit 9c04d36) had -11.666 ns (4,665 failing endpoints). Section 4.8 of the synthesis document gives the worst path into each unit. The worst runs from reassembly's update word `p2_word_reg` into its state RAM (52 levels), followed by the peer controller's receiver into the owner's `no_state_reg` (-9.201 ns), the register file's APB address into its counter RAM (-7.134 ns) and the VOQ manager's head RAM read data into its next-pointer RAM (-6.358 ns). Spray now meets setup (+1.342 ns). Units whose logic did not change moved by up to 3.3 ns between the two placements (the ingress buffer arbiter from -6.438 ns to -3.124 ns), and the resequencer, which gained only a ready input and three flags, from -11.666 ns to -2.334 ns, so a unit's placement-stage figure is not stable to a few nanoseconds. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
-| Layout | No unit finished `make pnr` on this release's RTL. The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed on the netlist of this release (commit 9c04d36) from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 151 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. It also passed on the netlist of commit a002a49 (150 valid flops). The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build has 23,979 flop bits on commit 8af072c (334,545 cells), within the 24,000 limit by 21 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The previous release had 23,943 (commit a002a49). The peer controller's registered entry write adds 37 bits, the transmitters' registered `s_desc_ready` 4, and the resequencer's window check saves 3 net. The repairs of the admission check and the drop hand-over add 7 bits in the VOQ manager (10 for the tail of a dropped chain in its drop buffer, less 3 for the splice queue that replaces a FIFO), counted from the unit's registers in a Yosys elaboration and not yet by `make synth`, which leaves 14 to spare. The spray unit's discard adds none, because a held descriptor with no link chosen marks it. Any further register must be paid for elsewhere |
+| Layout | No unit finished `make pnr` on this release's RTL, and none was routed after its repairs: they were laid out as far as the whole-design placement of `make synth BUILD=small` on commit ee98b71 and the floorplans of nine changed units on the same commit, whose figures the table under Unit layouts gives (slow corner, ideal clock, no wire load). The reassembly unit fails there from its `s_rel_valid` input port to its `drop_ready` output port (-0.53 ns against the port budgets of `syn/gsf.sdc`). The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed on the netlist of commit ee98b71 from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The segmenter, the `m_axis` skid buffer and the transmit word flops now also take `rst_n`, and the check passed on that reset structure. It also passed on the netlist of commit 9c04d36 (151 valid flops). The bound checkers and the other tests do not run at gate level |
+| Flop allocation | The small build has 23,969 flop bits on commit ee98b71 (337,119 cells), within the 24,000 limit by 31 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The previous release had 23,979 (commit 8af072c). Counted by the same step on each unit alone, the egress scheduler's arrival register in place of its accounting queue saves 41 bits, and the VOQ manager's dropped chain tail and splice queue add 16, the peer controller's set tracking, per-class done record and event flops 8, the resequencer's owed flags 3, reassembly's drop fence 3 and the credit table's repeat flag 1. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |

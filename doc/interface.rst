@@ -768,7 +768,8 @@ within 5 x NODES control cells. The opcodes are given in this table.
 A node sends control cells only to present peers, and entries for a peer that
 is not present are discarded. An entry word read from the batch RAM with an
 uncorrectable error is sent as an empty entry, and so is a grant in a cell
-that starts after a resync of its relation has started (section 7.8 step 1).
+that starts after a resync of its relation has started (section 7.8 step 1)
+or a grant ahead of the last done entry of a done cell (section 7.8 step 4).
 It holds the entries for one peer for up to
 ``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
 it holds 13 entries. Entries for both directions of a pair go into the same
@@ -1583,7 +1584,9 @@ reads with an uncorrectable error while S is not frozen toward D (section
    Gf, Af, Pf and Xf to zero, clears the reset mark, and sends a done cell
    with reverse epoch F and the A of each class. Grants resume from the
    opening reservation. A grant made before the last done entry is in the
-   batch is discarded, and the refresh sends it again.
+   batch is discarded, and the refresh sends it again. This holds for a
+   done cell sent again as a repair too, which is built while the relation
+   runs.
 5. S on a done cell accepts it only when frozen and its reverse epoch is the
    epoch that ends the resync it answered: the latest freeze epoch, or after
    a freeze with epoch 0 the epoch after the one S reported in its state

@@ -294,7 +294,8 @@ module gsf_peer_ctl_chk #(
   // The entries are read from the two halves written to the ingress buffer.
   // A state or done cell holds exactly one whole set of its own entries,
   // and no other cell holds any. A cell started while its relation is in
-  // resync carries no grant.
+  // resync carries no grant, and a done cell none ahead of its last done
+  // entry.
   localparam int HALF_WORDS = `GSF_HALF_W / 32;
   localparam logic [7:0] ALL_CLASSES = 8'((1 << CLASSES) - 1);
 
@@ -303,6 +304,7 @@ module gsf_peer_ctl_chk #(
   logic [7:0] state_classes;
   logic [7:0] done_classes;
   logic grant_seen;
+  logic grant_early;
   logic busy_at_start;
 
   always_ff @(posedge clk) begin
@@ -312,12 +314,14 @@ module gsf_peer_ctl_chk #(
       state_classes <= '0;
       done_classes  <= '0;
       grant_seen    <= 1'b0;
+      grant_early   <= 1'b0;
     end else if (buf_wr_valid && buf_wr_ready) begin
       automatic int unsigned states = state_count;
       automatic int unsigned dones = done_count;
       automatic logic [7:0] state_mask = state_classes;
       automatic logic [7:0] done_mask = done_classes;
       automatic logic grant = grant_seen;
+      automatic logic early = grant_early;
       for (int w = (buf_wr_half ? 0 : 1); w < HALF_WORDS; w++) begin
         automatic logic [31:0] word = buf_wr_data[w*32+:32];
         case (word[`GSF_ENT_TYPE])
@@ -329,7 +333,10 @@ module gsf_peer_ctl_chk #(
             dones++;
             done_mask[word[`GSF_ENT_CLASS]] = 1'b1;
           end
-          `GSF_ET_GRANT: grant = 1'b1;
+          `GSF_ET_GRANT: begin
+            grant = 1'b1;
+            if (dones < CLASSES) early = 1'b1;
+          end
           default: ;
         endcase
       end
@@ -338,6 +345,7 @@ module gsf_peer_ctl_chk #(
       state_classes <= state_mask;
       done_classes  <= done_mask;
       grant_seen    <= grant;
+      grant_early   <= early;
     end
     if (!rst_n) begin
       busy_at_start <= 1'b0;
@@ -368,6 +376,11 @@ module gsf_peer_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cell_valid && m_cell_ready |-> !(busy_at_start && grant_seen))
   else $error("gsf_peer_ctl_chk: grant sent in a cell started during a resync of its relation");
+
+  no_grant_ahead_of_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cell_valid && m_cell_ready && (cell_opcode == `GSF_OP_DONE) |-> !grant_early)
+  else $error("gsf_peer_ctl_chk: grant ahead of the last done entry of a done cell");
 
   // ----------------------------------------------------------------------------
   // Entry RAM write register

@@ -60,6 +60,7 @@ module gsf_peer_tx #(
   localparam integer SET_LIMIT = `GSF_CTRL_ENTRIES - CLASSES;
   localparam [3:0] SET_ROOM_MAX = SET_LIMIT[3:0];
   localparam HALF_WORDS = 7;
+  localparam integer LAST_CLASS = CLASSES - 1;
   localparam RAM_DEPTH = NODES * 16;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -308,9 +309,16 @@ module gsf_peer_tx #(
   // the cell started, because they were made before the resync, and so are
   // done entries in a cell of another opcode, which belong to an earlier
   // resync. Grant and done are the two entry types that end in 2'b10.
+  // A grant ahead of the last done entry of a DONE cell is emptied too.
+  // It entered while the DONE sequence ran, which a repair resend does with
+  // the relation idle, and the source zeroes its balance at the done entry.
+  reg done_passed_reg;
   wire [2:0] ram_type = ram_rdata[`GSF_ENT_TYPE];
   wire done_cell = (opcode_reg == `GSF_OP_DONE);
-  wire ram_stale = (ram_type[1:0] == 2'b10) && (ram_type[2] ? !done_cell : grant_stale_reg);
+  wire grant_stale = grant_stale_reg || (done_cell && !done_passed_reg);
+  wire ram_stale = (ram_type[1:0] == 2'b10) && (ram_type[2] ? !done_cell : grant_stale);
+  wire ram_done_last = capture_ram_reg && !ram_rd_uncorr && (ram_type == `GSF_ET_DONE)
+                     && (ram_rdata[`GSF_ENT_CLASS] == LAST_CLASS[`GSF_CLASS_W-1:0]);
   wire [31:0] ram_word = (ram_rd_uncorr || ram_stale) ? 32'd0 : ram_rdata;
   wire [31:0] capture_word = capture_ram_reg ? ram_word : first_word ? word0_reg : 32'd0;
   assign issue = (state_reg == ST_FILL) && (word_reg != (half_sel_reg ? 4'd14 : 4'd7));
@@ -391,6 +399,16 @@ module gsf_peer_tx #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      done_passed_reg <= 1'b0;
+    end else if (start_go) begin
+      done_passed_reg <= 1'b0;
+    end else if (ram_done_last) begin
+      done_passed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (pick_go) begin
       peer_reg <= pick_index;
     end
@@ -454,7 +472,7 @@ module gsf_peer_tx #(
     end else begin
       ev_request_reg <= ram_sent && (ram_type == `GSF_ET_REQUEST);
       ev_return_reg  <= ram_sent && (ram_type == `GSF_ET_RETURN);
-      ev_grant_reg   <= ram_sent && (ram_type == `GSF_ET_GRANT) && !grant_stale_reg;
+      ev_grant_reg   <= ram_sent && (ram_type == `GSF_ET_GRANT) && !grant_stale;
     end
   end
 

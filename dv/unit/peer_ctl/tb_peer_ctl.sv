@@ -300,6 +300,7 @@ module tb_peer_ctl;
   bit resync_open[NODES];
   int empties_out[NODES];
   int grants_late[NODES];
+  int grants_ahead[NODES];
 
   task automatic check_cell(reg [`GSF_IDESC_W-1:0] d);
     int slot;
@@ -368,6 +369,7 @@ module tb_peer_ctl;
       end else if (w == 0 && grant_free[peer]) begin
         empties_out[peer]++;
       end else if (w[31:29] == `GSF_ET_GRANT && grant_free[peer]) begin
+        if (d[`GSF_ID_CLASS] == `GSF_OP_DONE && done_n < CLASSES) grants_ahead[peer]++;
         // A grant leaves only from a cell started before the resync began,
         // or after the done entries of the resync
         if (resync_open[peer] && !done_seen && start_cycle[slot] > resync_cycle[peer])
@@ -1415,6 +1417,35 @@ module tb_peer_ctl;
     if (resync_open[peer]) fail("no DONE cell seen");
   endtask
 
+  // A STATE cell after the done asks for the DONE cell again while grants
+  // of the new epoch keep coming. The resend runs with the relation idle,
+  // and no grant leaves ahead of its done entries.
+  task automatic scenario_redone_grants();
+    int peer;
+    int at;
+    int dones;
+    peer = 7;
+    establish_all();
+    cfg_ctrl_gap = 8'd64;
+    owner_round(peer, 2, 1, 1, 70, 'hF, at);
+    wait_done_cell(peer, 1, 4000);
+    run_cycles(50);
+    grant_free[peer] = 1;
+    dones = done_cells[peer];
+    for (int k = 0; k < 2000 && done_cells[peer] == dones; k++) begin
+      if (k == 10) send_state(peer, 2, 1, 1, 70);
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 600 + k, 0, 2));
+      run_cycles(7);
+    end
+    settle(3000);
+    $display("INFO %0d grants emptied, %0d ahead of the done entries", empties_out[peer],
+             grants_ahead[peer]);
+    if (done_cells[peer] != dones + 1) fail("no repeated DONE cell");
+    if (grants_ahead[peer] != 0)
+      fail($sformatf("%0d grants ahead of the done entries of a DONE cell", grants_ahead[peer]));
+    if (empties_out[peer] == 0) fail("no grant was in the batch as the done entries went in");
+  endtask
+
   // State and done sets arrive while the batch of their peer fills with
   // other entries and mask acknowledgements. Each leaves whole, once, in a
   // cell of its own opcode.
@@ -1693,6 +1724,7 @@ module tb_peer_ctl;
       resync_cycle[p] = 0;
       empties_out[p]  = 0;
       grants_late[p]  = 0;
+      grants_ahead[p] = 0;
     end
     for (int f = 0; f < 64; f++) begin
       a_of_flow[f] = 0;
@@ -1737,6 +1769,7 @@ module tb_peer_ctl;
       "enable_low": scenario_enable_low();
       "sets_whole": scenario_sets_whole();
       "resync_stale_grants": scenario_stale_grants();
+      "resync_redone_grants": scenario_redone_grants();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

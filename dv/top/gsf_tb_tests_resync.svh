@@ -300,6 +300,7 @@
   int           peer_drain = 600;
   logic [ 10:0] peer_mark[8];
   logic [ 14:0] peer_granted[8];
+  logic [ 14:0] peer_accounted[8];
   logic [  7:0] peer_done_empty = 8'd0;
   int           peer_dones_sent = 0;
   longint       peer_repeat_cycle = -1;
@@ -357,6 +358,7 @@
     for (int index = 0; index < 8; index++) begin
       peer_mark[index] = 11'd0;
       peer_granted[index] = 15'd0;
+      peer_accounted[index] = 15'd0;
       peer_rx_seq[index] = 11'd0;
       peer_rx_cells[index] = 0;
       peer_rx_packets[index] = 0;
@@ -491,6 +493,7 @@
     peer_epoch = peer_freeze_epoch;
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
       peer_granted[class_index] = 15'd0;
+      peer_accounted[class_index] = 15'd0;
       if (peer_rx_seq[class_index] != peer_mark[class_index]) begin
         peer_rx_faults++;
         u_env.fail($sformatf("peer: class %0d reached sequence %0d, node 0 reported %0d", class_index,
@@ -515,6 +518,17 @@
     peer_granted[class_index] = demand;
     entries.push_back({`GSF_ET_GRANT, 3'(class_index), demand, 11'd0});
     peer_control(`GSF_OP_NONE, peer_word0(), entries);
+  endtask
+
+  // Grant refresh of every class with cells granted and not yet arrived
+  task automatic peer_grant_refresh();
+    logic [31:0] entries[$];
+    if (peer_own_state != PEER_OWN_RUN) return;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if (newer(peer_granted[class_index], peer_accounted[class_index]))
+        entries.push_back({`GSF_ET_GRANT, 3'(class_index), peer_granted[class_index], 11'd0});
+    end
+    if (entries.size() != 0) peer_control(`GSF_OP_NONE, peer_word0(), entries);
   endtask
 
   // ----------------------------------------------------------------------------
@@ -653,6 +667,7 @@
     end
     peer_rx_seq[class_index] = frame[`GSF_HDR_FSEQ] + 11'd1;
     peer_rx_cells[class_index]++;
+    peer_accounted[class_index]++;
     if (frame[41]) peer_rx_packets[class_index]++;
   endtask
 
@@ -820,6 +835,7 @@
       end
       if (u_env.cycle >= peer_refresh_due) begin
         peer_refresh_due = u_env.cycle + 2048;
+        peer_grant_refresh();
         for (int class_index = 0; class_index < CLASSES; class_index++) begin
           if (!peer_frozen[class_index] && peer_copy != 8'd0 &&
               newer(peer_demand[class_index], peer_gv[class_index]))

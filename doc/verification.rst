@@ -1758,6 +1758,128 @@ The specification gives no single outcome in two of these cases.
   does not say whether the last reserved cell is granted before a slot is
   given back.
 
+3.8 Control cell rules, resync and port rules
+---------------------------------------------
+
+These system tests were written from the specification without the RTL.
+A monitor on every plane decodes each control cell that a node hands to
+the fabric element and fails a cell that holds state or done entries
+unless it has their opcode and exactly one entry per class. Several tests
+use a scripted peer, a node that exists only in the testbench and follows
+sections 4 and 7.8 (freeze, state, done, resync request and grant
+refresh), whose cells can be chosen entry by entry. The tests are given in
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``top_resync_cells_enable_small``, ``_large``
+     - Looped node with its links up before the first rise of
+       ``CTRL.ENABLE``, then three falls and rises with packets on their
+       way. Every state and done set leaves whole in one cell of its own
+       opcode
+     - Sections 4.4, 4.5
+   * - ``top_resync_cells_lane_loss_small``, ``_large``
+     - Four small or three large nodes. Four rounds of traffic, each ended
+       by a lane loss of 200 to 600 cycles and the resyncs that follow,
+       with the same set rule
+     - Sections 4.4, 5.7, 7.8
+   * - ``top_resync_cells_cross_freeze_small``, ``_large``
+     - As the lane loss tests with ``RESYNC_TIMER`` 128, so every node is
+       frozen by its peers while it still owes them its own freezes
+     - Sections 4.4, 7.8
+   * - ``top_counted_entries_absent``
+     - Looped node. Five packets for a node that is not present and their
+       flush move no ``REQUEST``, ``RETURN`` or ``GRANT`` count, later
+       traffic moves each by the entries seen on the links, and the
+       packets for the absent node count in ``PKT_IN``
+     - Sections 4.5, 6.3, 9.7
+   * - ``top_counted_entries_toggle``
+     - Looped node. Three falls and rises of ``CTRL.ENABLE`` with cells on
+       their way. ``REQUEST``, ``RETURN`` and ``GRANT`` equal the entries
+       that left in cells
+     - Sections 4.5, 9.7
+   * - ``top_peer_partial_done_small``, ``_large``
+     - The scripted peer ends the resync of node to peer with a done cell
+       whose entries of some classes are empty. Those classes stay frozen,
+       the state cell is repeated every ``RESYNC_TIMER`` + 1 cycles, and
+       after the whole done cell every queued packet reaches the peer
+     - Section 7.8 steps 2 and 5
+   * - ``top_peer_no_state_entry``
+     - The peer sends one packet of 5 cells and the first 3 of 8 in one
+       class, loses the last cell of the first and those 3, and answers
+       the freeze with an empty state entry for that class. ``INCOMPLETE``
+       1, ``CRC_BAD`` 0, ``LOST`` 4 and ``HEADLESS`` 0
+     - Sections 7.8 steps 3 and 4, 8.4
+   * - ``top_peer_resync_repeat_small``, ``_large``
+     - The peer asks for a resync of peer to node twelve times, 200 to 500
+       cycles after each done (``CTRL_GAP`` 8, ``LOSS_TIMEOUT`` 512,
+       ``RESYNC_TIMER`` 128, 4 to 8 cycles of fabric delay). No grant
+       leaves from a freeze to its done entries, no done cell of an
+       earlier resync and none before the drain, and every packet of the
+       peer is delivered
+     - Section 7.8 steps 1, 3 and 4
+   * - ``top_peer_reset_open_packet``
+     - Forty rounds in which the peer, a source toward node 0, leaves a
+       packet open with the rest granted and never sent, then behaves as a
+       node leaving reset. ``INCOMPLETE`` rises by exactly one and
+       ``LOST`` by the cells never sent in every round
+     - Sections 7.8 step 4, 8.4
+   * - ``top_ports_admission_threshold``
+     - Looped node. Drop threshold 11 on a VOQ of an absent node and twenty
+       64-byte packets back to back: ``VOQ_OCC`` 12, ``DROP_REFUSED`` 14,
+       ``PKT_IN`` 6
+     - Section 6.2
+   * - ``top_ports_tready_drops``, ``_large``
+     - Looped node. Giants of 9,217 and 9,300 bytes, runts of 56 and 63
+       bytes, good packets of 328 and 200 bytes, a one-beat runt and a
+       300-byte packet, back to back. ``s_axis_tready`` is low only for
+       single cycles inside a packet and every packet and counter is right
+     - Sections 2.2, 6.1, 6.3
+   * - ``top_ports_ctrl_malformed``
+     - Four nodes under traffic. Twenty-four mask cells from a present
+       source, twelve for another node and twelve with 17 to 63 entries.
+       ``CTRL_DROP`` rises by 24 and none is acknowledged
+     - Section 4.5
+   * - ``top_ports_short_reset_looped``, ``_large``,
+       ``top_ports_short_reset_remote``
+     - Resets of 1, 1, 2, 3, 4 and 5 cycles of a looped node, or of one of
+       four nodes under traffic, with a beat offered from the first edge
+       after reset. No transfer at that edge, idle words in training state
+       reset until ``LINK_ENABLE``, no checker fires and every packet
+       matches the model
+     - Sections 10.1, 10.2
+   * - ``top_ports_unreachable_peer``
+     - Four nodes, one held in reset. Peer A is reachable on one plane
+       alone and node 0 loses that plane's lane. The resyncs of node 0 with
+       itself and with peer B end within 14,336 cycles, their traffic is
+       delivered while A stays unreachable, and node 0 counts no
+       ``DROP_NOBUF``
+     - Sections 6.8, 7.8
+   * - ``top_ports_accounting_resets``, ``_lanes``
+     - Two large nodes at full rate both ways with packets of 64 to 9,216
+       bytes, one reset for 2 to 5 cycles three times, with or without
+       lane losses every 500 to 2,000 cycles. No accounting event is lost
+       and at idle ``EBUF_UNRESERVED`` and ``EBUF_FREE`` are 2,016
+     - Sections 7.2, 7.8
+   * - ``top_ports_span_after_done``, ``_seed2``
+     - Two small nodes at full rate with thirty lane losses, link
+       removals, flushes, ``CTRL.ENABLE`` toggles and register writes. No
+       grant passes the 64-entry window and the space balances at idle
+     - Sections 7.4, 7.8
+
+The 14,336-cycle bound of ``top_ports_unreachable_peer`` is four messages
+of ``LOSS_TIMEOUT`` each, the longest drain of section 7.8 and one
+``RESYNC_TIMER`` repeat each for the resync request, the freeze and the
+state cell, because the failing link can take a copy of each. The
+accounting and span tests did not fail on the RTL before the repairs, so
+the egress scheduler's unit tests ``egr_sched_event_rate`` and
+``egr_sched_done_owed`` are the tests that show those two repairs.
+
 4 Model and proof runs
 ======================
 

@@ -1522,10 +1522,14 @@ for a peer that is not present. A source sends a
 resync request to every present peer when its own link fails, when
 ``CTRL.ENABLE`` rises, when a peer becomes present, and when it receives a
 grant with a wrong epoch while not frozen, and it repeats the request every
-``RESYNC_TIMER`` + 1 cycles until it receives a freeze. S also sends a resync
-request to D alone when the credit count word of one of its VOQs toward D
-reads with an uncorrectable error while S is not frozen toward D (section
-11.1). A resync runs in these steps.
+``RESYNC_TIMER`` + 1 cycles until it receives a freeze. No request is sent
+to a peer toward which S is frozen and whose done cell it has not yet
+taken, because the resync in progress already covers the trigger. Such a
+request would be ignored by D and repeated after the done, which would
+start one more resync for every trigger that comes during a resync. S also
+sends a resync request to D alone when the credit count word of one of its
+VOQs toward D reads with an uncorrectable error while S is not frozen toward
+D (section 11.1). A resync runs in these steps.
 
 1. D counts ``RESYNC`` and raises the ``RESYNC`` interrupt. When D holds an
    epoch it advances it by one (255 wraps to 1) and takes it as the freeze

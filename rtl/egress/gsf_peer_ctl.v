@@ -298,6 +298,11 @@ module gsf_peer_ctl #(
   wire              thaw_take = item_take && !item_header && cell_done
                               && (item_type == `GSF_ET_DONE) && item_class_ok;
 
+  // No resync request goes to a peer while frozen toward it, because the
+  // resync that froze the relation covers the trigger. The request would be
+  // ignored there and then repeated after the DONE, starting another one.
+  wire [NODES-1:0] ask_start = (all_start | resync_ask) & ~frozen_whole;
+
   gsf_peer_source #(
       .NODES   (NODES),
       .CLASSES (CLASSES),
@@ -308,7 +313,7 @@ module gsf_peer_ctl #(
       .rst_n           (rst_n),
       .cfg_peer_present(cfg_peer_present),
       .tick            (tick),
-      .ask_start       (all_start | (resync_ask & ~frozen_whole)),
+      .ask_start       (ask_start),
       .header_take     (header_take),
       .item_opcode     (item_opcode),
       .src             (src),

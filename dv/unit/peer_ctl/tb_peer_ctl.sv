@@ -1493,6 +1493,33 @@ module tb_peer_ctl;
     if (freeze_cells[1] == 0 || ask_cells[1] == 0) fail("new peer not resynced");
   endtask
 
+  // Source side: an own link failure while frozen toward one peer asks the
+  // other peers only, and nothing is asked of that peer after its DONE
+  task automatic scenario_ask_while_frozen();
+    int peer;
+    int other;
+    int asks;
+    int other_asks;
+    peer  = 5;
+    other = 2;
+    establish_all();
+    send_op(peer, `GSF_OP_FREEZE, 0, 2);
+    run_cycles(400);
+    if (!peer_resync[peer]) fail("FREEZE not taken");
+    asks       = ask_cells[peer];
+    other_asks = ask_cells[other];
+    resync_all = 1;
+    run_cycles(1);
+    resync_all = 0;
+    run_cycles(400);
+    if (ask_cells[other] == other_asks) fail("link failure: no resync request to a running peer");
+    if (ask_cells[peer] != asks) fail("resync request to a peer the node is frozen toward");
+    send_done(peer, 2, 50);
+    run_cycles(4 * cfg_resync_timer);
+    if (ask_cells[peer] != asks)
+      fail($sformatf("%0d resync requests to the peer after its DONE", ask_cells[peer] - asks));
+  endtask
+
   // CTRL.ENABLE cleared while both directions with one peer are in resync:
   // the STATE answer, the DONE after the drain and later entries still leave
   task automatic scenario_enable_low();
@@ -1737,6 +1764,7 @@ module tb_peer_ctl;
       "enable_low": scenario_enable_low();
       "sets_whole": scenario_sets_whole();
       "resync_stale_grants": scenario_stale_grants();
+      "resync_ask_while_frozen": scenario_ask_while_frozen();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

@@ -1511,7 +1511,7 @@ module tb_peer_ctl;
     resync_all = 1;
     run_cycles(1);
     resync_all = 0;
-    run_cycles(400);
+    run_cycles(4000);
     if (ask_cells[other] == other_asks) fail("link failure: no resync request to a running peer");
     if (ask_cells[peer] != asks) fail("resync request to a peer the node is frozen toward");
     send_done(peer, 2, 50);

@@ -311,6 +311,7 @@ goals and cover points listed there as known misses.
 | Discarded descriptors at the source | A data cell that the spray unit discards, because no up link may carry it, is counted only at its egress, where the loss timer declares its sequence lost (`LOST`). No source counter shows the discard |
 | Thaw of a relation after a partial done | Which classes are still frozen is kept per VOQ in the credit table, but the relation leaves the frozen state only when one done cell holds the entries of every class. If two repaired done cells each lose a different entry, one more state repeat leaves than needed. A state cell cut short by an uncorrectable read of its second half gets no entries for the classes it loses, and their marks read as those of a source with no epoch only at the done |
 | Old-epoch losses at a done | A loss of the old epoch still in the egress scheduler's leave queue when the done is applied would be counted in the new epoch and leave that flow's span short. The drain check waits until no release is owed to the flow, and leave entries are taken ahead of every credit entry, the done included, so the case cannot arise by this reasoning. No test or proof covers it |
+| Resync waits under continuing lane losses | `top_ports_accounting_lanes` waits up to 80,000 cycles for `PEER_RESYNC` to read 0 after each reset while lanes keep failing every 500 to 2,000 cycles. Each link failure legitimately starts a resync with every present peer once the one in progress has ended, so the relations are idle together only by timing. On its fixed seed the rounds end after 18,645, 40,439 and 59,701 cycles, and another seed or timing can make the test fail without a fault. A source no longer asks a peer it is frozen toward for a resync, which removed the resyncs that chained on one another |
 | Cover point `drop_write_late` | No stimulus reaches a receiver write's ten-cycle deadline: writes go ahead of reads in their bank and each bank grants one write per cycle, so a held write is granted within six cycles. The drop path it covers is untested |
 | Coverage exclusion | The default branch of the peer controller's mark state machine (`gsf_peer_mark.v` line 233) was excluded from coverage because its state register never holds codes 6 and 7 after reset. Every unit now takes its reset from a flop in `gsf_top`, so in the first simulated cycle a unit runs from its random initial state, and the `.ci/run` of commit aafbebe reached that branch in both builds. The exclusion is taken out, so the line counts as covered by that first cycle and not by any test of the state machine |
 | Two-port RAMs in reassembly | The reassembly RAM and the egress link RAM are two-port mirrored RAMs, so that one read-modify-write issues per cycle |

@@ -206,21 +206,21 @@ These work in the RTL and are covered by the tests named in the test plan
 Each figure names the make target and the test or report that measured it.
 The requirement's target is given beside it. The simulation and coverage
 figures come from `make test` and `make coverage` in the `.ci/run` of
-commit 3f947dc on a clean clone with an empty HOME (239 tests: 236 passing
-and three listed as known issues). Its RTL and testbench are those of this
+commit 9b3e31e on a clean clone with an empty HOME (291 tests: 287 passing
+and four listed as known issues). Its RTL and testbench are those of this
 release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 23,969 (commit ee98b71) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Flop bits, small build | at most 24,000 | 23,969 (commit ee98b71; the peer controller of this release adds 1, counted on the unit alone) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
 | Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -15.015 ns after placement and `repair_design` on commit ee98b71 (3,738 failing endpoints) | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.911 Gb/s (95.5%) | `make test`, `sys_quad_throughput` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.905 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.191 points | `make test`, `sys_quad_isolation` |
-| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.758% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.8% of lines (2,300 of 2,305), 98.6% of branches (1,917 of 1,944) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,280 of 2,305), 96.1% of branches (1,869 of 1,944) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 1,310 s for `.ci/run` of commit 3f947dc (mutants 1,310 s, test 1,147 s, formal 963 s, lint 392 s, elab 316 s, side by side, and coverage 4 s after the test) | `.ci/run` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.212 points | `make test`, `sys_quad_isolation` |
+| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.729% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,361 of 2,364), 98.7% of branches (1,950 of 1,976) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,337 of 2,364), 96.7% of branches (1,911 of 1,976) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,170 s for `.ci/run` of commit 9b3e31e (mutants 2,167 s, test 1,849 s, formal 1,425 s, lint 536 s, elab 402 s, side by side, and coverage 8 s after the test), run beside a one-core unit synthesis | `.ci/run` |
 
 In `sys_quad_isolation` the output of the oversubscribed egress runs
 without backpressure, so its shaper is the limit that the test sets, and the
@@ -298,7 +298,7 @@ goals and cover points listed there as known misses.
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
 | Layout | No unit finished `make pnr` on this release's RTL, and none was routed after its repairs: they were laid out as far as the whole-design placement of `make synth BUILD=small` on commit ee98b71 and the floorplans of nine changed units on the same commit, whose figures the table under Unit layouts gives (slow corner, ideal clock, no wire load). The reassembly unit fails there from its `s_rel_valid` input port to its `drop_ready` output port (-0.53 ns against the port budgets of `syn/gsf.sdc`). The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of commit ee98b71 from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The segmenter, the `m_axis` skid buffer and the transmit word flops now also take `rst_n`, and the check passed on that reset structure. It also passed on the netlist of commit 9c04d36 (151 valid flops). The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build has 23,969 flop bits on commit ee98b71 (337,119 cells), within the 24,000 limit by 31 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The previous release had 23,979 (commit 8af072c). Counted by the same step on each unit alone, the egress scheduler's arrival register in place of its accounting queue saves 41 bits, and the VOQ manager's dropped chain tail and splice queue add 16, the peer controller's set tracking, per-class done record and event flops 8, the resequencer's owed flags 3, reassembly's drop fence 3 and the credit table's repeat flag 1. Any further register must be paid for elsewhere |
+| Flop allocation | The small build has 23,969 flop bits on commit ee98b71 (337,119 cells), within the 24,000 limit by 31 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The peer controller of this release adds one more (`done_passed_reg`, counted by the same step on the unit alone), which makes 23,970. The previous release had 23,979 (commit 8af072c). Counted by the same step on each unit alone, the egress scheduler's arrival register in place of its accounting queue saves 41 bits, and the VOQ manager's dropped chain tail and splice queue add 16, the peer controller's set tracking, per-class done record and event flops 8, the resequencer's owed flags 3, reassembly's drop fence 3 and the credit table's repeat flag 1. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
@@ -325,4 +325,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit 3f947dc took about 1,310 s on 8 cores, within the half-hour aim, on a machine with nothing else running. Every formal task took under half of its 1,500 s limit, the longest being `gsf_egr_sched.init_space` at 652 s, followed by `gsf_egr_sched.ghost` (533 s) and `gsf_egr_sched.init_counts` (497 s). The proofs run at the test runner's priority: in the run of commit a4fea53, with the proofs at nice 10 beside the mutants, six resequencer tasks took 755 to 891 s. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit 9b3e31e took about 2,170 s on 8 cores, over the half-hour aim, with one unit synthesis running beside it. The mutants take longest, because M32's killing test `top_demand_cap` ran 2,165 s. The longest formal tasks were `gsf_egr_sched.init_counts` at 1,018 s, `gsf_egr_sched.ghost` at 983 s and `gsf_egr_sched.init_space` at 851 s, against their 1,500 s limit, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -325,4 +325,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit 9b3e31e took about 2,170 s on 8 cores, over the half-hour aim, with one unit synthesis running beside it. The mutants take longest, because M32's killing test `top_demand_cap` ran 2,165 s. The longest formal tasks were `gsf_egr_sched.init_counts` at 1,018 s, `gsf_egr_sched.ghost` at 983 s and `gsf_egr_sched.init_space` at 851 s, against their 1,500 s limit, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit 9b3e31e took about 2,170 s on 8 cores, over the half-hour aim, with one unit synthesis running beside it. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finished 2,165 s after the mutant run started. The longest formal tasks were `gsf_egr_sched.init_counts` at 1,018 s, `gsf_egr_sched.ghost` at 983 s and `gsf_egr_sched.init_space` at 851 s, against their 1,500 s limit, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |

@@ -113,7 +113,7 @@ FLOW       := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 synth:
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "synth: BUILD must be one of $(BUILDS)"; exit 1; }
 	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) synth
-	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) 3_4_place_resized
+	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) place_repair_timing
 	$(FLOW) GSF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=3_9_gsf_sta
 	python3 syn/report.py $(SYNTH_DIR) $(BUILD)

@@ -145,14 +145,14 @@ export PDN_TCL           = $(GSF_ROOT)/syn/pdn.tcl
 # ----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN = 0.2
 
-# The whole design is placed only to be timed. The floorplan's setup
-# repair, the timing- and routability-driven passes of global placement and
-# the flow's per-step timing reports are left out to shorten its run, so
-# synthesis buffers are removed and repair_design alone buffers and sizes
-# the placed netlist. sta.tcl writes the timing reports.
+# The whole design is placed and timed but not routed. Global placement is
+# timing-driven and the flow's post-placement timing repair runs after
+# detailed placement, as a layout would. The floorplan's setup repair, the
+# routability-driven pass and the per-step reports are left out to shorten
+# the run, so synthesis buffers are removed before placement. sta.tcl
+# writes the timing reports.
 ifeq ($(GSF_UNIT),)
 export REMOVE_ABC_BUFFERS     = 1
-export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_REPORT_METRICS    = 1
 endif

@@ -14,14 +14,15 @@ foreach name {gsf_timing.txt gsf_worst_paths.txt gsf_units.txt gsf_route.txt} {
 }
 
 # A unit is timed after routing with the flow's extracted parasitics. The
-# whole design is timed after placement and repair_design.
+# whole design is timed after placement and the flow's post-placement timing
+# repair.
 set layout [expr {[info exists ::env(GSF_UNIT)] && $::env(GSF_UNIT) ne ""}]
 if {$layout} {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
-  load_design 3_4_place_resized.odb 2_floorplan.sdc
+  load_design 3_6_place_repair_timing.odb 3_place.sdc
   estimate_parasitics -placement
 }
 
@@ -189,7 +190,7 @@ close $paths
 # Cells per unit
 # ----------------------------------------------------------------------------
 # Flops and macros keep their hierarchical names through synthesis, but
-# mapped logic and the buffers of repair_design do not. Such a cell is
+# mapped logic and the buffers of the placement repairs do not. Such a cell is
 # charged to the unit of the nearest named cell that it drives, or failing
 # that, of the nearest named cell that drives it.
 set block [ord::get_db_block]

@@ -3,8 +3,9 @@ Garryowen-SF Synthesis and Layout
 
 
 Both builds are synthesized in the stock OpenROAD flow for IHP SG13G2 with
-the PDK's SRAM macros, placed, buffered by the flow's ``repair_design`` and
-timed at the slow and fast corners at the 64 MHz core clock. The full design
+the PDK's SRAM macros, placed, repaired by the flow's placement-stage
+timing repair and timed at the slow and fast corners at the 64 MHz core
+clock. The full design
 has far more than 40,000 cells, so it is laid out and routed unit by unit
 from the same flow settings (``syn/config.mk``) and constraints
 (``syn/gsf.sdc``).
@@ -18,11 +19,15 @@ default) runs these steps with their outputs under ``build/synth/<build>``:
 1. The synthesis step of the flow (``make synth`` in ``$FLOW_HOME``,
    platform ``ihp-sg13g2``). Yosys reads the RTL through slang, flattens the
    design and maps it with the flow's ``abc`` speed script.
-2. The flow's floorplan and placement steps up to ``3_4_place_resized``:
-   floorplan, macro placement, power grid, global placement, pin placement
-   and ``repair_design``.
-3. ``syn/sta.tcl`` in OpenROAD, which loads the resized placement, estimates
-   parasitics from placement and writes the reports of this table.
+2. The flow's floorplan and placement steps up to
+   ``3_6_place_repair_timing`` (flow target ``place_repair_timing``):
+   floorplan, macro placement, power grid, timing-driven global placement,
+   pin placement, ``repair_design``, detailed placement and the
+   post-placement ``repair_timing``, which sizes, buffers and swaps cells
+   on failing setup and hold paths.
+3. ``syn/sta.tcl`` in OpenROAD, which loads the repaired placement,
+   estimates parasitics from placement and writes the reports of this
+   table.
 4. ``syn/report.py``, which prints the figures of section 4 and writes them
    to ``summary.txt``.
 
@@ -44,7 +49,7 @@ The reports that the target reads are given in this table, all under
      - Worst setup path per unit at the slow corner, with slack, failing
        endpoints and logic levels
    * - ``gsf_units.txt``
-     - Cells and standard-cell area per unit after ``repair_design``, and
+     - Cells and standard-cell area per unit after placement, and
        the SRAM macro count and area
    * - ``gsf_setup_<corner>.rpt``, ``gsf_hold_<corner>.rpt``
      - Full reports of the worst paths
@@ -55,11 +60,11 @@ macro count differs from the synthesized one, or when the small build holds
 more than 24,000 flop bits as counted by Yosys. A flop bit is one
 flip-flop cell (``sg13g2_*df*``) in ``synth_stat.txt``. Negative slack is
 reported and does not fail the target. Hold is reported but not judged
-here, because hold buffers are only inserted after clock tree synthesis.
+here, because the clock is still ideal.
 
 Flops and macros keep their hierarchical names through synthesis, so they
-give their unit directly. Mapped logic and the buffers of
-``repair_design`` have no such name, so ``syn/sta.tcl`` charges each of
+give their unit directly. Mapped logic and the buffers of the placement
+repairs have no such name, so ``syn/sta.tcl`` charges each of
 them to the unit of the nearest named cell that it drives, and logic that
 drives only ports to the nearest named cell that drives it. A unit's count
 therefore includes the logic in front of its registers that sits in a

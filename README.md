@@ -76,7 +76,7 @@ The targets are given in this table.
 | `make formal` | SymbiYosys proofs and reach runs of the resequencer, VOQ lists, credit table and egress scheduler, and the Verilator runs of their harnesses |
 | `make planted` | Deliberate test bugs of `dv/planted/planted.tsv` against the slot accounting checker (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
-| `make synth BUILD=small` or `BUILD=large` | Synthesis in the OpenROAD flow for IHP SG13G2 with the SRAM macros, placement up to `repair_design`, timing with placement parasitics at the slow and fast corners, and a summary per unit (outside CI) |
+| `make synth BUILD=small` or `BUILD=large` | Synthesis in the OpenROAD flow for IHP SG13G2 with the SRAM macros, timing-driven placement and the flow's post-placement timing repair, timing with placement parasitics at the slow and fast corners, and a summary per unit (outside CI) |
 | `make pnr` | Layout of each unit through the stock flow, from the same configuration and constraints, with a per-unit summary (outside CI) |
 | `make gate` | The small build's synthesized netlist in Icarus from unknown state: a reset check of every control output and interface valid, and the looped one-packet system test (outside CI) |
 

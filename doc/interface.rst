@@ -2177,7 +2177,8 @@ The fields of the control and status registers are given in this table.
    * - ``CTRL``
      - 1
      - RW
-     - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots.
+     - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots
+       (in every other idle slot for the buffer banks, section 11).
    * - ``NODE_ID``
      - 5:0
      - RW
@@ -2984,12 +2985,17 @@ tail, and the resequencer's ready queue, run starts and run ends. The
 running CRC-32 of a packet is not mirrored, so an error in it discards the
 packet as ``CRC_BAD``.
 
-In the ingress and egress buffers the corrected word waits for its
-write-back in the bank's read register, which the next read of the bank
-overwrites. A write-back is therefore dropped when a newer read of the
-bank is registered before the bank has an idle port cycle. The word keeps
-its single-bit error until the scrub pass or another read finds it again,
-and each of those finds is counted in ``ECC_CORR``.
+In the ingress and egress buffers a bank registers the stored word as read
+and corrects it behind that register, one cycle after the read. The
+corrected word waits for its write-back in the bank's read register, which
+the next read of the bank overwrites. A write-back is therefore dropped
+when the bank is read again in either of the two cycles after the read, or
+before the bank has an idle port cycle. The word keeps its single-bit error
+until the scrub pass or another read finds it again, and each of those
+finds is counted in ``ECC_CORR``. Because a word is checked two cycles
+after its read, the scrub of a buffer bank skips the cycle after every read
+of the bank and the cycle in which a word it read is found in error. A
+pass over an idle bank therefore takes two cycles per word.
 
 11.2 Payload errors at the transmitter
 --------------------------------------

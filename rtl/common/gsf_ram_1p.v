@@ -4,9 +4,10 @@
 // ============================================================================
 
 module gsf_ram_1p #(
-    parameter DEPTH    = 1024,
-    parameter DATA_W   = 32,
-    parameter READ_REG = 0
+    parameter DEPTH     = 1024,
+    parameter DATA_W    = 32,
+    parameter READ_REG  = 0,
+    parameter READ_CODE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -26,10 +27,11 @@ module gsf_ram_1p #(
   // One copy never sees a one-sided double error, so err_repair stays low
   /* verilator lint_off PINCONNECTEMPTY */
   gsf_ram_1p_core #(
-      .DEPTH   (DEPTH),
-      .DATA_W  (DATA_W),
-      .MIRROR  (0),
-      .READ_REG(READ_REG)
+      .DEPTH    (DEPTH),
+      .DATA_W   (DATA_W),
+      .MIRROR   (0),
+      .READ_REG (READ_REG),
+      .READ_CODE(READ_CODE)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

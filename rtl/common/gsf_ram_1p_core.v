@@ -13,11 +13,18 @@
 // With READ_REG set, the decoded word of every read is registered, and
 // that register is also the word of the write-back. rvalid, rdata and the
 // read error flags then come one cycle later, from flops.
+//
+// READ_CODE (with READ_REG) registers the stored code word straight off the
+// macro instead, and decodes it behind the register. The macro's slow
+// clock-to-out then meets no logic, and the answer keeps its latency but
+// leaves through the decoder. The write-back is decided a cycle later, from
+// the register, and is written to the address of the last read.
 module gsf_ram_1p_core #(
-    parameter DEPTH    = 1024,
-    parameter DATA_W   = 32,
-    parameter MIRROR   = 0,
-    parameter READ_REG = 0
+    parameter DEPTH     = 1024,
+    parameter DATA_W    = 32,
+    parameter MIRROR    = 0,
+    parameter READ_REG  = 0,
+    parameter READ_CODE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -38,24 +45,26 @@ module gsf_ram_1p_core #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam CODE_W = `GSF_ECC_W(DATA_W);
   localparam integer LAST_INDEX = DEPTH - 1;
+  localparam CODE_LATE = (READ_REG != 0) && (READ_CODE != 0);
 
   // ----------------------------------------------------------------------------
   // Port slot choice
   // ----------------------------------------------------------------------------
   reg               wb_pending_reg;
-  reg  [ADDR_W-1:0] wb_addr_reg;
-  reg  [DATA_W-1:0] wb_data_reg;
   reg  [ADDR_W-1:0] scrub_addr_reg;
+  wire [ADDR_W-1:0] wb_addr;
+  wire [DATA_W-1:0] wb_data;
 
   // Port access first, then a pending write-back, then a scrub read
+  wire              scrub_hold;
   wire              wb_go = !req && wb_pending_reg;
-  wire              scrub_go = !req && !wb_pending_reg && scrub_en;
+  wire              scrub_go = !req && !wb_pending_reg && scrub_en && !scrub_hold;
   wire              port_write = req && we;
 
   wire              sram_en = req || wb_go || scrub_go;
   wire              sram_we = port_write || wb_go;
-  wire [ADDR_W-1:0] sram_addr = req ? addr : wb_go ? wb_addr_reg : scrub_addr_reg;
-  wire [DATA_W-1:0] sram_wdata = req ? wdata : wb_data_reg;
+  wire [ADDR_W-1:0] sram_addr = req ? addr : wb_go ? wb_addr : scrub_addr_reg;
+  wire [DATA_W-1:0] sram_wdata = req ? wdata : wb_data;
   wire [CODE_W-1:0] sram_wcode;
   wire [CODE_W-1:0] code0;
   wire [CODE_W-1:0] code1;
@@ -126,6 +135,41 @@ module gsf_ram_1p_core #(
   // ----------------------------------------------------------------------------
   // Decode and copy choice
   // ----------------------------------------------------------------------------
+  wire [CODE_W-1:0] read_code0;
+  wire [CODE_W-1:0] read_code1;
+  wire              checked;
+
+  generate
+    if (CODE_LATE) begin : gen_code_reg
+      reg [CODE_W-1:0] code0_reg;
+      reg [CODE_W-1:0] code1_reg;
+      reg              checked_reg;
+
+      always @(posedge clk) begin
+        if (read_reg) begin
+          code0_reg <= code0;
+          code1_reg <= code1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          checked_reg <= 1'b0;
+        end else begin
+          checked_reg <= read_reg;
+        end
+      end
+
+      assign read_code0 = code0_reg;
+      assign read_code1 = code1_reg;
+      assign checked    = checked_reg;
+    end else begin : gen_code_direct
+      assign read_code0 = code0;
+      assign read_code1 = code1;
+      assign checked    = read_reg;
+    end
+  endgenerate
+
   wire [DATA_W-1:0] data0;
   wire [DATA_W-1:0] data1;
   wire              single0;
@@ -136,7 +180,7 @@ module gsf_ram_1p_core #(
   gsf_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec0 (
-      .code      (code0),
+      .code      (read_code0),
       .data      (data0),
       .err_single(single0),
       .err_double(double0)
@@ -145,7 +189,7 @@ module gsf_ram_1p_core #(
   gsf_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec1 (
-      .code      (code1),
+      .code      (read_code1),
       .data      (data1),
       .err_single(single1),
       .err_double(double1)
@@ -161,45 +205,103 @@ module gsf_ram_1p_core #(
   // ----------------------------------------------------------------------------
   // Write-back of corrected words
   // ----------------------------------------------------------------------------
-  // Port reads and scrub reads both schedule write-backs. One is held at a
-  // time, and an error found while one is pending is left to the next scrub
-  // pass.
-  // A port write to the address in this cycle or any later cycle before the
-  // write-back makes the corrected word stale, so the write-back is dropped.
-  // With READ_REG the holding register is the read register, so every read
-  // replaces the pending word. The write-back of the older word is then
-  // dropped unless it is made in the same cycle.
-  wire wb_set = read_reg && needs_fix && !(port_write && (addr == read_addr_reg));
-  wire wb_cancel = port_write && (addr == wb_addr_reg);
-  wire wb_take = read_reg && ((READ_REG != 0) || !wb_pending_reg || wb_go);
+  generate
+    if (CODE_LATE) begin : gen_wb_late
+      // The word and its address stay where the read left them, in the code
+      // register and read_addr_reg, until the next read is issued. A read in
+      // the cycle after this one, or a port write to its address, drops the
+      // write-back. The scrub therefore skips the cycle after each read, and
+      // the cycle in which the word it read is found to need a fix.
+      reg  keep_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_pending_reg <= 1'b0;
-    end else if ((READ_REG != 0) && read_reg) begin
-      wb_pending_reg <= wb_set;
-    end else if (wb_set && (!wb_pending_reg || wb_go)) begin
-      wb_pending_reg <= 1'b1;
-    end else if (wb_go || wb_cancel) begin
-      wb_pending_reg <= 1'b0;
-    end
-  end
+      wire read_issue = sram_en && !sram_we;
+      wire port_hit = port_write && (addr == read_addr_reg);
 
-  // The word is taken on every read that finds the holding register free,
-  // so its enable does not wait for the decode. It matters only once
-  // wb_pending_reg is set.
-  always @(posedge clk) begin
-    if (wb_take) begin
-      wb_addr_reg <= read_addr_reg;
-      wb_data_reg <= read_data;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          keep_reg <= 1'b0;
+        end else begin
+          keep_reg <= read_reg && !read_issue && !port_hit;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wb_pending_reg <= 1'b0;
+        end else if (read_issue || port_hit || wb_go) begin
+          wb_pending_reg <= 1'b0;
+        end else if (keep_reg && needs_fix) begin
+          wb_pending_reg <= 1'b1;
+        end
+      end
+
+      assign scrub_hold = read_reg || (keep_reg && needs_fix);
+      assign wb_addr    = read_addr_reg;
+      assign wb_data    = read_data;
+    end else begin : gen_wb_early
+      reg [ADDR_W-1:0] wb_addr_reg;
+      reg [DATA_W-1:0] wb_data_reg;
+
+      // Port reads and scrub reads both schedule write-backs. One is held at
+      // a time, and an error found while one is pending is left to the next
+      // scrub pass.
+      // A port write to the address in this cycle or any later cycle before
+      // the write-back makes the corrected word stale, so the write-back is
+      // dropped. With READ_REG the holding register is the read register, so
+      // every read replaces the pending word. The write-back of the older
+      // word is then dropped unless it is made in the same cycle.
+      wire wb_set = read_reg && needs_fix && !(port_write && (addr == read_addr_reg));
+      wire wb_cancel = port_write && (addr == wb_addr_reg);
+      wire wb_take = read_reg && ((READ_REG != 0) || !wb_pending_reg || wb_go);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wb_pending_reg <= 1'b0;
+        end else if ((READ_REG != 0) && read_reg) begin
+          wb_pending_reg <= wb_set;
+        end else if (wb_set && (!wb_pending_reg || wb_go)) begin
+          wb_pending_reg <= 1'b1;
+        end else if (wb_go || wb_cancel) begin
+          wb_pending_reg <= 1'b0;
+        end
+      end
+
+      // The word is taken on every read that finds the holding register
+      // free, so its enable does not wait for the decode. It matters only
+      // once wb_pending_reg is set.
+      always @(posedge clk) begin
+        if (wb_take) begin
+          wb_addr_reg <= read_addr_reg;
+          wb_data_reg <= read_data;
+        end
+      end
+
+      assign scrub_hold = 1'b0;
+      assign wb_addr    = wb_addr_reg;
+      assign wb_data    = wb_data_reg;
     end
-  end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Read port
   // ----------------------------------------------------------------------------
   generate
-    if (READ_REG != 0) begin : gen_read_reg
+    if (CODE_LATE) begin : gen_read_code
+      reg rvalid_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rvalid_reg <= 1'b0;
+        end else begin
+          rvalid_reg <= port_read_reg;
+        end
+      end
+
+      assign rvalid        = rvalid_reg;
+      assign rdata         = read_data;
+      assign rd_err_corr   = rvalid_reg && needs_fix;
+      assign rd_err_uncorr = rvalid_reg && both_bad;
+    end else if (READ_REG != 0) begin : gen_read_reg
       reg rvalid_reg;
       reg err_corr_reg;
       reg err_uncorr_reg;
@@ -217,7 +319,7 @@ module gsf_ram_1p_core #(
       end
 
       assign rvalid        = rvalid_reg;
-      assign rdata         = wb_data_reg;
+      assign rdata         = wb_data;
       assign rd_err_corr   = err_corr_reg;
       assign rd_err_uncorr = err_uncorr_reg;
     end else begin : gen_read_comb
@@ -252,9 +354,9 @@ module gsf_ram_1p_core #(
       err_uncorr <= 1'b0;
       err_repair <= 1'b0;
     end else begin
-      err_corr   <= read_reg && any_single;
-      err_uncorr <= read_reg && both_bad;
-      err_repair <= read_reg && one_bad;
+      err_corr   <= checked && any_single;
+      err_uncorr <= checked && both_bad;
+      err_repair <= checked && one_bad;
     end
   end
 

@@ -322,12 +322,13 @@ module gsf_ebuf_arb #(
       wire [ROW_W-1:0] bank_addr = init_write ? init_row_reg :
           writing_reg ? wr_slot_pick[ADDR_W-1:1] : rd_slot_pick[ADDR_W-1:1];
 
-      // The bank's read register is both every reader's answer and the
-      // word of a pending write-back
+      // The bank registers the code word off the macro and decodes it
+      // behind the register, so the answer carries the decoder
       gsf_ram_1p #(
-          .DEPTH   (BANK_CELLS),
-          .DATA_W  (HW),
-          .READ_REG(1)
+          .DEPTH    (BANK_CELLS),
+          .DATA_W   (HW),
+          .READ_REG (1),
+          .READ_CODE(1)
       ) u_half_ram (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -375,13 +376,13 @@ module gsf_ebuf_arb #(
   // ----------------------------------------------------------------------------
   // Responses, two cycles after the grant
   // ----------------------------------------------------------------------------
-  // The decoded word waits in its bank's read register, and each reader
-  // takes it through a select of the four banks held in flops. A bank is
-  // read at most once a cycle, so its register still holds the word in the
-  // cycle of the answer. The select is held twice, the second copy for the
-  // upper half of the word, so that each copy drives half the answer bits.
-  // The second copy loads only around an answer, which keeps synthesis from
-  // merging the two.
+  // The code word waits in its bank's read register and is decoded there,
+  // and each reader takes it through a select of the banks held in flops.
+  // A bank is read at most once a cycle, so its register still holds the
+  // word in the cycle of the answer. The select is held twice, the second
+  // copy for the upper half of the word, so that each copy drives half the
+  // answer bits. The second copy loads only around an answer, which keeps
+  // synthesis from merging the two.
   localparam LOWER_W = HW / 2;
 
   reg [        READERS-1:0] read_reg;

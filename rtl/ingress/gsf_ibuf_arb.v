@@ -361,13 +361,14 @@ module gsf_ibuf_arb #(
       wire pc_fwd = pc_hold_valid_reg && (pc_hold_half_reg == bank[0]) &&
           (pc_hold_slot_reg == read_slot);
 
-      // The read register of the bank is the answer and the word of a
-      // pending write-back
+      // The bank registers the code word off the macro and decodes it
+      // behind the register, so the answer carries the decoder
       /* verilator lint_off PINCONNECTEMPTY */
       gsf_ram_1p #(
-          .DEPTH   (IBUF_CELLS),
-          .DATA_W  (HALF_W),
-          .READ_REG(1)
+          .DEPTH    (IBUF_CELLS),
+          .DATA_W   (HALF_W),
+          .READ_REG (1),
+          .READ_CODE(1)
       ) u_ram (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -425,7 +426,7 @@ module gsf_ibuf_arb #(
   // Answers, one per link and cycle
   // ----------------------------------------------------------------------------
   // Each link holds the source of its answer in flops, so every answer bit
-  // is one AND-OR after the bank read registers and the holding registers.
+  // is one AND-OR after the bank decoders and the holding registers.
   // The source is held twice, the second copy for the upper half of the
   // word, so that each copy drives half the answer bits. The second copy
   // loads only around an answer, which keeps synthesis from merging the

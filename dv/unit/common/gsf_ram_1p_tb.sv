@@ -5,7 +5,7 @@
 
 // Every wrapper sees the same stimulus. Errors are injected through the
 // models' flip_bit task, in copy 0 of each and in copy 1 of the mirror.
-// The wrapper with a read register must answer as the plain single copy
+// The wrappers with a read register must answer as the plain single copy
 // did one cycle before.
 module gsf_ram_1p_tb;
 
@@ -37,6 +37,13 @@ module gsf_ram_1p_tb;
   wire              r_rd_err_uncorr;
   wire              r_err_corr;
   wire              r_err_uncorr;
+
+  wire              c_rvalid;
+  wire [DATA_W-1:0] c_rdata;
+  wire              c_rd_err_corr;
+  wire              c_rd_err_uncorr;
+  wire              c_err_corr;
+  wire              c_err_uncorr;
 
   wire              m_rvalid;
   wire [DATA_W-1:0] m_rdata;
@@ -88,6 +95,27 @@ module gsf_ram_1p_tb;
       .err_uncorr   (r_err_uncorr)
   );
 
+  gsf_ram_1p #(
+      .DEPTH    (DEPTH),
+      .DATA_W   (DATA_W),
+      .READ_REG (1),
+      .READ_CODE(1)
+  ) u_code (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (req),
+      .we           (we),
+      .addr         (addr),
+      .wdata        (wdata),
+      .rvalid       (c_rvalid),
+      .rdata        (c_rdata),
+      .rd_err_corr  (c_rd_err_corr),
+      .rd_err_uncorr(c_rd_err_uncorr),
+      .scrub_en     (scrub_en),
+      .err_corr     (c_err_corr),
+      .err_uncorr   (c_err_uncorr)
+  );
+
   gsf_ram_mirror_1p #(
       .DEPTH (DEPTH),
       .DATA_W(DATA_W)
@@ -120,6 +148,8 @@ module gsf_ram_1p_tb;
   integer s_uncorr_count;
   integer r_corr_count;
   integer r_uncorr_count;
+  integer c_corr_count;
+  integer c_uncorr_count;
   integer m_corr_count;
   integer m_uncorr_count;
   integer m_repair_count;
@@ -130,6 +160,8 @@ module gsf_ram_1p_tb;
     s_uncorr_count = 0;
     r_corr_count = 0;
     r_uncorr_count = 0;
+    c_corr_count = 0;
+    c_uncorr_count = 0;
     m_corr_count = 0;
     m_uncorr_count = 0;
     m_repair_count = 0;
@@ -146,6 +178,8 @@ module gsf_ram_1p_tb;
       s_uncorr_count = s_uncorr_count + s_err_uncorr;
       r_corr_count   = r_corr_count + r_err_corr;
       r_uncorr_count = r_uncorr_count + r_err_uncorr;
+      c_corr_count   = c_corr_count + c_err_corr;
+      c_uncorr_count = c_uncorr_count + c_err_uncorr;
       m_corr_count   = m_corr_count + m_err_corr;
       m_uncorr_count = m_uncorr_count + m_err_uncorr;
       m_repair_count = m_repair_count + m_err_repair;
@@ -227,15 +261,18 @@ module gsf_ram_1p_tb;
   // Read register against the plain single copy
   // ----------------------------------------------------------------------------
   // The correction flag is compared only while no write-back can have been
-  // dropped, because the registered wrapper drops one that a newer read
-  // replaces and then flags the word again.
+  // dropped, because the registered wrappers drop one that a newer read
+  // replaces and then flag the word again. The code register wrapper scrubs
+  // at half the rate, so it keeps such a word longer.
   reg              compare_corr;
+  reg              compare_code_corr;
   reg              s_rvalid_seen;
   reg [DATA_W-1:0] s_rdata_seen;
   reg              s_corr_seen;
   reg              s_uncorr_seen;
 
   initial compare_corr = 1'b1;
+  initial compare_code_corr = 1'b1;
 
   always @(posedge clk) begin
     s_rvalid_seen <= rst_n && s_rvalid;
@@ -250,6 +287,11 @@ module gsf_ram_1p_tb;
       if (r_rvalid && r_rdata !== s_rdata_seen) fail("registered read data");
       if (r_rvalid && r_rd_err_uncorr !== s_uncorr_seen) fail("registered rd_err_uncorr");
       if (r_rvalid && compare_corr && r_rd_err_corr !== s_corr_seen) fail("registered rd_err_corr");
+      if (c_rvalid !== s_rvalid_seen) fail("code register rvalid");
+      if (c_rvalid && c_rdata !== s_rdata_seen) fail("code register read data");
+      if (c_rvalid && c_rd_err_uncorr !== s_uncorr_seen) fail("code register rd_err_uncorr");
+      if (c_rvalid && compare_corr && compare_code_corr && c_rd_err_corr !== s_corr_seen)
+        fail("code register rd_err_corr");
     end
   end
 
@@ -305,6 +347,7 @@ module gsf_ram_1p_tb;
           choice = $urandom % CODE_W;
           u_single.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_registered.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
+          u_code.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_mirror.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
           u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit(inject_addr, $urandom % CODE_W);
         end
@@ -327,6 +370,8 @@ module gsf_ram_1p_tb;
   integer base_m_uncorr;
   integer base_m_repair;
   integer base_r_corr;
+  integer base_c_corr;
+  integer base_c_uncorr;
   reg [ADDR_W-1:0] target;
   reg [DATA_W-1:0] newer;
 
@@ -359,14 +404,17 @@ module gsf_ram_1p_tb;
     target   = 5;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, DATA_W + 2);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
     base_r_corr = r_corr_count;
+    base_c_corr = c_corr_count;
     read_check(target, 1, 0, 1, 0);
     repeat (3) idle;
     if (s_corr_count != base_s_corr + 1) fail("single copy err_corr count");
     if (r_corr_count != base_r_corr + 1) fail("registered err_corr count");
+    if (c_corr_count != base_c_corr + 1) fail("code register err_corr count");
     if (m_corr_count != base_m_corr + 1) fail("mirror err_corr count");
     read_check(target, 0, 0, 0, 0);
 
@@ -374,31 +422,47 @@ module gsf_ram_1p_tb;
     target = 17;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 0);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
+    base_c_corr = c_corr_count;
     scrub_en = 1'b1;
     repeat (DEPTH + 8) idle;
     scrub_en = 1'b0;
     idle;
     if (s_corr_count != base_s_corr + 1) fail("single copy scrub err_corr count");
     if (m_corr_count != base_m_corr + 1) fail("mirror scrub err_corr count");
+
+    // A second pass completes the code register wrapper's walk, and the
+    // write-backs leave every count at one find
+    scrub_en = 1'b1;
+    repeat (DEPTH + 8) idle;
+    scrub_en = 1'b0;
+    idle;
+    if (s_corr_count != base_s_corr + 1) fail("single copy scrub write-back");
+    if (m_corr_count != base_m_corr + 1) fail("mirror scrub write-back");
+    if (c_corr_count != base_c_corr + 1) fail("code register scrub err_corr count");
     read_check(target, 0, 0, 0, 0);
 
     // Double-bit error in copy 0: flagged by one copy, repaired by the mirror
     target = 33;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     base_s_uncorr = s_uncorr_count;
+    base_c_uncorr = c_uncorr_count;
     base_m_uncorr = m_uncorr_count;
     base_m_repair = m_repair_count;
     read_check(target, 0, 1, 1, 0);
     repeat (3) idle;
     if (s_uncorr_count != base_s_uncorr + 1) fail("single copy err_uncorr count");
+    if (c_uncorr_count != base_c_uncorr + 1) fail("code register err_uncorr count");
     if (m_uncorr_count != base_m_uncorr) fail("mirror err_uncorr on one-copy error");
     if (m_repair_count != base_m_repair + 1) fail("mirror err_repair count");
     read_check(target, 0, 1, 0, 0);
@@ -438,6 +502,7 @@ module gsf_ram_1p_tb;
     target = 9;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -456,6 +521,7 @@ module gsf_ram_1p_tb;
     target = 12;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 6);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -469,6 +535,24 @@ module gsf_ram_1p_tb;
     repeat (4) idle;
     read_check(target, 0, 0, 0, 0);
 
+    // Port write race: the port writes a word one or two cycles after
+    // reading it, before the code register wrapper has written it back
+    for (index = 0; index < 2; index = index + 1) begin
+      target = 27 + index;
+      u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
+      u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
+      u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
+      @(negedge clk);
+      req  = 1'b1;
+      we   = 1'b0;
+      addr = target;
+      if (index != 0) idle;
+      newer = random_data(0);
+      write_word(target, newer);
+      repeat (4) idle;
+      read_check(target, 0, 0, 0, 0);
+    end
+
     // The registered wrapper drops the write-back of a word that a newer
     // read replaces while the port stays busy, and the scrub then finds the
     // word again. The plain single copy has written it back by then.
@@ -478,7 +562,9 @@ module gsf_ram_1p_tb;
     target = 21;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
+    u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
     compare_corr = 1'b0;
+    compare_code_corr = 1'b0;
     @(negedge clk);
     req  = 1'b1;
     we   = 1'b0;
@@ -514,6 +600,7 @@ module gsf_ram_1p_tb;
       write_word(index[ADDR_W-1:0], random_data(0));
     end
     compare_corr = 1'b1;
+    compare_code_corr = 1'b1;
     random_traffic(2000, 1'b0);
 
     if (failures == 0) begin

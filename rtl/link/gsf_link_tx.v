@@ -128,11 +128,12 @@ module gsf_link_tx #(
   wire             replay_active;
   wire             credit_ok;
   wire             list_ok;
-  wire [SEQ_W-1:0] replay_left_next;
-  wire             replay_active_next;
-  wire             credit_ok_next;
-  wire             list_ok_next;
+  wire [SEQ_W-1:0] replay_left_quiet;
+  wire             replay_active_quiet;
+  wire             credit_ok_quiet;
+  wire             list_ok_quiet;
   wire             rewind;
+  wire             rewind_quiet;
   wire             list_idle;
   wire             replay_valid;
   wire [     DW:0] replay_entry;
@@ -355,53 +356,56 @@ module gsf_link_tx #(
   // Replay list
   // ----------------------------------------------------------------------------
   gsf_link_tx_list u_list (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .running           (running),
-      .state_run         (state_run),
-      .state_idle        (state_idle),
-      .flushing          (flushing),
-      .cfg_replay_timeout(cfg_replay_timeout),
-      .cfg_replay_limit  (cfg_replay_limit),
-      .lcw_rx_valid      (lcw_rx_valid),
-      .lcw_rx_ack        (lcw_rx_ack),
-      .lcw_rx_nak        (lcw_rx_nak),
-      .lcw_rx_limit      (lcw_rx_limit),
-      .launch_new        (launch_new),
-      .launch_replay     (launch_replay),
-      .write_need        (write_need_reg),
-      .write_addr        (cur_seq_reg[4:0]),
-      .write_fire        (write_fire),
-      .next_seq          (next_seq),
-      .ack_seq           (ack_seq),
-      .rel_seq           (rel_seq),
-      .launch_seq        (launch_seq),
-      .replay_active     (replay_active),
-      .credit_ok         (credit_ok),
-      .list_ok           (list_ok),
-      .replay_left_next  (replay_left_next),
-      .replay_active_next(replay_active_next),
-      .credit_ok_next    (credit_ok_next),
-      .list_ok_next      (list_ok_next),
-      .rewind            (rewind),
-      .list_idle         (list_idle),
-      .replay_valid      (replay_valid),
-      .replay_entry      (replay_entry),
-      .rp_req            (rp_req),
-      .rp_we             (rp_we),
-      .rp_addr           (rp_addr),
-      .rp_gnt            (rp_gnt),
-      .rp_rvalid         (rp_rvalid),
-      .rp_rdata          (rp_rdata),
-      .rp_runcorr        (rp_runcorr),
-      .rel_valid         (rel_valid),
-      .rel_ready         (rel_ready),
-      .rel_slot          (rel_slot),
-      .rel_ctrl          (rel_ctrl),
-      .replay_empty      (replay_empty),
-      .ev_replay         (list_ev_replay),
-      .ev_replay_limit   (list_ev_replay_limit),
-      .ev_cell_lost      (list_ev_cell_lost)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running            (running),
+      .state_run          (state_run),
+      .state_idle         (state_idle),
+      .flushing           (flushing),
+      .cfg_replay_timeout (cfg_replay_timeout),
+      .cfg_replay_limit   (cfg_replay_limit),
+      .lcw_rx_valid       (lcw_rx_valid),
+      .lcw_rx_ack         (lcw_rx_ack),
+      .lcw_rx_nak         (lcw_rx_nak),
+      .lcw_rx_limit       (lcw_rx_limit),
+      .launch_new         (launch_new),
+      .launch_replay      (launch_replay),
+      .launch_new_quiet   (launch_new_quiet),
+      .launch_replay_quiet(launch_replay_quiet),
+      .write_need         (write_need_reg),
+      .write_addr         (cur_seq_reg[4:0]),
+      .write_fire         (write_fire),
+      .next_seq           (next_seq),
+      .ack_seq            (ack_seq),
+      .rel_seq            (rel_seq),
+      .launch_seq         (launch_seq),
+      .replay_active      (replay_active),
+      .credit_ok          (credit_ok),
+      .list_ok            (list_ok),
+      .replay_left_quiet  (replay_left_quiet),
+      .replay_active_quiet(replay_active_quiet),
+      .credit_ok_quiet    (credit_ok_quiet),
+      .list_ok_quiet      (list_ok_quiet),
+      .rewind             (rewind),
+      .rewind_quiet       (rewind_quiet),
+      .list_idle          (list_idle),
+      .replay_valid       (replay_valid),
+      .replay_entry       (replay_entry),
+      .rp_req             (rp_req),
+      .rp_we              (rp_we),
+      .rp_addr            (rp_addr),
+      .rp_gnt             (rp_gnt),
+      .rp_rvalid          (rp_rvalid),
+      .rp_rdata           (rp_rdata),
+      .rp_runcorr         (rp_runcorr),
+      .rel_valid          (rel_valid),
+      .rel_ready          (rel_ready),
+      .rel_slot           (rel_slot),
+      .rel_ctrl           (rel_ctrl),
+      .replay_empty       (replay_empty),
+      .ev_replay          (list_ev_replay),
+      .ev_replay_limit    (list_ev_replay_limit),
+      .ev_cell_lost       (list_ev_cell_lost)
   );
 
   // ----------------------------------------------------------------------------
@@ -476,10 +480,19 @@ module gsf_link_tx #(
   // ----------------------------------------------------------------------------
   // The wait is computed on the next state of the transmitter and its replay
   // list and leaves from a flop. It therefore holds the wait of the present
-  // cycle, and the spray unit sees none of this unit's logic.
+  // cycle, and the spray unit sees none of this unit's logic. The next state
+  // is taken as if no LCW arrived, and a cycle that takes an LCW loads
+  // WAIT_MAX instead. The received ACK and NAK then stay off this path, at
+  // the cost of one blocked cycle per LCW.
+  wire           lcw_heard;
+  wire           prep_flush_quiet;
+  wire           launch_quiet;
+  wire           launch_new_quiet;
+  wire           launch_replay_quiet;
   wire           state_run_next;
   wire           new_ok_next;
   wire           wait_valid_next;
+  wire           wait_valid_quiet;
   wire           lcw_wait_next;
   reg  [    4:0] cur_left_next;
   wire [    4:0] cur_left;
@@ -489,9 +502,17 @@ module gsf_link_tx #(
   wire           wait_blocked;
   reg  [    4:0] start_wait_reg;
 
+  assign lcw_heard = lcw_rx_valid && running;
+  assign prep_flush_quiet = rewind_quiet || back_fire || (!replay_active && !new_ok);
+  assign launch_quiet = word_slot && !lcw_pending && prep_ready && !prep_flush_quiet &&
+      !write_need_reg;
+  assign launch_new_quiet = launch_quiet && !replay_active;
+  assign launch_replay_quiet = launch_quiet && replay_active;
+
   assign state_run_next = link_up && (state_run || (state_idle && !wait_valid_reg));
   assign new_ok_next = (link_state == `GSF_LINK_UP);
   assign wait_valid_next = accept || (wait_valid_reg && !launch_new && !back_fire);
+  assign wait_valid_quiet = accept || (wait_valid_reg && !launch_new_quiet && !back_fire);
 
   // A link control word counts from the cycle after its request
   assign lcw_wait_next = lcw_pending && !lcw_go && running;
@@ -502,7 +523,7 @@ module gsf_link_tx #(
     cur_left_next = cur_left;
     if (!running) begin
       cur_left_next = 5'd0;
-    end else if (launch) begin
+    end else if (launch_quiet) begin
       cur_left_next = 5'd15;
     end else if (cell_step) begin
       cur_left_next = cur_left - 5'd1;
@@ -512,12 +533,12 @@ module gsf_link_tx #(
   end
 
   assign first_left = (cur_left_next > {2'b00, FETCH_WAIT}) ? cur_left_next : {2'b00, FETCH_WAIT};
-  assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_next} +
-      (replay_active_next ? {1'b0, replay_left_next} : {(SEQ_W + 1) {1'b0}});
+  assign cells_ahead = {{SEQ_W{1'b0}}, wait_valid_quiet} +
+      (replay_active_quiet ? {1'b0, replay_left_quiet} : {(SEQ_W + 1) {1'b0}});
   assign wait_sum = {1'b0, first_left} + {5'd0, lcw_wait_next} +
       ((cells_ahead == {(SEQ_W + 1) {1'b0}}) ? 6'd0 : {1'b0, CELL_WORDS});
-  assign wait_blocked = !state_run_next || !new_ok_next || !credit_ok_next || !list_ok_next ||
-      (cells_ahead > {{SEQ_W{1'b0}}, 1'b1});
+  assign wait_blocked = lcw_heard || !state_run_next || !new_ok_next || !credit_ok_quiet ||
+      !list_ok_quiet || (cells_ahead > {{SEQ_W{1'b0}}, 1'b1});
 
   always @(posedge clk) begin
     if (!rst_n) begin

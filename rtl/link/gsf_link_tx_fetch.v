@@ -93,6 +93,7 @@ module gsf_link_tx_fetch (
   wire                   rd_room;
   wire                   prep_go;
   wire                   l_read;
+  wire                   r_due;
   wire                   r_read;
   wire                   rsp_live;
   wire                   rsp_l;
@@ -104,8 +105,11 @@ module gsf_link_tx_fetch (
   assign prep_go = running && !prep_block && !prep_valid_reg && source_ok && !lbuf_in_use &&
       (launch_mark || rd_room);
   assign l_read = prep_go && !launch_mark && !prep_flush;
-  assign r_read = running && prep_valid_reg && !prep_zero_reg && !prep_r_sent_reg &&
-      !rbuf_in_use && rd_room && !prep_flush;
+  // prep_ready leaves out the flush, which the launch checks itself, so that
+  // the start wait can use it without the LCW received in the same cycle
+  assign r_due = running && prep_valid_reg && !prep_zero_reg && !prep_r_sent_reg &&
+      !rbuf_in_use && rd_room;
+  assign r_read = r_due && !prep_flush;
 
   assign rsp_live = buf_rsp_valid && (tag0_owner_reg != TAG_NONE);
   assign rsp_l = rsp_live && !tag0_half_reg;
@@ -113,7 +117,7 @@ module gsf_link_tx_fetch (
   assign prep_uncorr_now = prep_uncorr_reg ||
       (rsp_live && buf_rsp_uncorr && (tag0_owner_reg == TAG_PREP));
   assign prep_ready = prep_valid_reg && (prep_zero_reg ||
-      ((lbuf_valid_reg || (prep_age_reg >= FETCH_WAIT)) && (prep_r_sent_reg || r_read)));
+      ((lbuf_valid_reg || (prep_age_reg >= FETCH_WAIT)) && (prep_r_sent_reg || r_due)));
   assign cur_uncorr = rsp_live && buf_rsp_uncorr && (tag0_owner_reg == TAG_CUR);
 
   // ----------------------------------------------------------------------------

@@ -25,6 +25,8 @@ module gsf_link_tx_list (
     // Cells launched and their entry writes
     input  wire       launch_new,
     input  wire       launch_replay,
+    input  wire       launch_new_quiet,
+    input  wire       launch_replay_quiet,
     input  wire       write_need,
     input  wire [4:0] write_addr,
     output wire       write_fire,
@@ -37,11 +39,12 @@ module gsf_link_tx_list (
     output wire                   replay_active,
     output wire                   credit_ok,
     output wire                   list_ok,
-    output wire [`GSF_LSEQ_W-1:0] replay_left_next,
-    output wire                   replay_active_next,
-    output wire                   credit_ok_next,
-    output wire                   list_ok_next,
+    output wire [`GSF_LSEQ_W-1:0] replay_left_quiet,
+    output wire                   replay_active_quiet,
+    output wire                   credit_ok_quiet,
+    output wire                   list_ok_quiet,
     output wire                   rewind,
+    output wire                   rewind_quiet,
     output wire                   list_idle,
 
     // Staged replay entry
@@ -169,10 +172,10 @@ module gsf_link_tx_list (
       launch_replay ? replay_seq_inc : replay_seq_reg;
 
   // Credit room and list room are computed on the next sequences and kept
-  // in flops, because they reach the buffer read request. The transmitter
-  // takes these next values and the cells left to replay into its start
-  // wait register.
-  reg replay_active_upd;
+  // in flops, because they reach the buffer read request.
+  reg  replay_active_upd;
+  wire credit_ok_next;
+  wire list_ok_next;
 
   assign credit_gap_next = next_seq_next - limit_next;
   assign listed_next = next_seq_next - rel_seq_next;
@@ -188,10 +191,43 @@ module gsf_link_tx_list (
     end
   end
 
-  assign credit_ok_next     = !state_idle && credit_gap_next[SEQ_W-1];
-  assign list_ok_next       = state_idle || !listed_next[SEQ_W-1];
-  assign replay_left_next   = state_idle ? {SEQ_W{1'b0}} : (next_seq_next - replay_seq_next);
-  assign replay_active_next = !state_idle && replay_active_upd;
+  assign credit_ok_next = !state_idle && credit_gap_next[SEQ_W-1];
+  assign list_ok_next   = state_idle || !listed_next[SEQ_W-1];
+
+  // ----------------------------------------------------------------------------
+  // Next state without the received LCW
+  // ----------------------------------------------------------------------------
+  // The transmitter's start wait is loaded from these, so that no received
+  // LCW field reaches it. They equal the next state in every cycle that
+  // takes no LCW, and the transmitter blocks the wait in the others.
+  reg              replay_active_upd_quiet;
+  wire [SEQ_W-1:0] next_seq_quiet;
+  wire [SEQ_W-1:0] replay_seq_quiet;
+  wire [SEQ_W-1:0] credit_gap_quiet;
+  wire [SEQ_W-1:0] listed_quiet;
+
+  assign rewind_quiet = running && timeout_rewind;
+  assign next_seq_quiet = launch_new_quiet ? (next_seq_reg + 1'b1) : next_seq_reg;
+  assign replay_seq_quiet = !running ? replay_seq_reg : rewind_quiet ? ack_seq_reg :
+      launch_replay_quiet ? replay_seq_inc : replay_seq_reg;
+  assign credit_gap_quiet = next_seq_quiet - limit_reg;
+  assign listed_quiet = next_seq_quiet - rel_seq_next;
+
+  always @(*) begin
+    replay_active_upd_quiet = replay_active_reg;
+    if (!running) begin
+      replay_active_upd_quiet = 1'b0;
+    end else if (rewind_quiet) begin
+      replay_active_upd_quiet = (ack_seq_reg != next_seq_reg);
+    end else if (launch_replay_quiet && (replay_seq_inc == next_seq_reg)) begin
+      replay_active_upd_quiet = 1'b0;
+    end
+  end
+
+  assign credit_ok_quiet     = !state_idle && credit_gap_quiet[SEQ_W-1];
+  assign list_ok_quiet       = state_idle || !listed_quiet[SEQ_W-1];
+  assign replay_left_quiet   = state_idle ? {SEQ_W{1'b0}} : (next_seq_quiet - replay_seq_quiet);
+  assign replay_active_quiet = !state_idle && replay_active_upd_quiet;
 
   always @(posedge clk) begin
     if (!rst_n || state_idle) begin

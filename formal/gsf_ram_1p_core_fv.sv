@@ -9,17 +9,18 @@
 // scrub reads change the macro output in the real core.
 
 // The refinement miter reads this core beside the real one, so there it
-// takes another name. READ_REG is accepted but not modelled, and every
-// proof that uses this core keeps it at 0.
+// takes another name. READ_REG and READ_CODE are accepted but not
+// modelled, and every proof that uses this core keeps them at 0.
 `ifdef FV_REFINE
 module gsf_ram_1p_core_abstract #(
 `else
 module gsf_ram_1p_core #(
 `endif
-    parameter DEPTH    = 1024,
-    parameter DATA_W   = 32,
-    parameter MIRROR   = 0,
-    parameter READ_REG = 0
+    parameter DEPTH     = 1024,
+    parameter DATA_W    = 32,
+    parameter MIRROR    = 0,
+    parameter READ_REG  = 0,
+    parameter READ_CODE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,

@@ -202,7 +202,7 @@ module gsf_ram_1p_refine_fv #(
   wire prop_store = !probe_written ||
                     ((u_real.u_copy0.u_model.mem[probe_reg] == probe_code) &&
                      (probe_copy1 == probe_code));
-  wire prop_writeback = !(u_real.wb_pending_reg && (u_real.wb_addr_reg == probe_reg)) ||
+  wire prop_writeback = !(u_real.wb_pending_reg && (u_real.wb_addr == probe_reg)) ||
                         !probe_written;
 
   // The last array read matches the real core's own record of it

@@ -1257,7 +1257,8 @@ is zero.
 Each cell goes to the qualifying link that can start it soonest. The start
 time counts the rest of the cell in transmission, a waiting control cell and
 pending LCWs. Ties are broken round-robin, starting after the link last
-chosen. A data cell is handed to a link only when that link can start it
+chosen. A link does not qualify in the cycle after its receiver takes an
+LCW, because its start time is then being updated. A data cell is handed to a link only when that link can start it
 within 16 cycles, so a link holds at most one waiting descriptor and queueing
 adds at most 16 cycles of skew between links. A descriptor offered to a link
 that stops qualifying before taking it is placed again. Control cells are

@@ -152,6 +152,7 @@ module gsf_link_tx_list (
   wire             release_skip;
   wire [SEQ_W-1:0] replay_seq_inc;
   wire [SEQ_W-1:0] replay_seq_next;
+  wire [SEQ_W-1:0] next_seq_inc;
   wire [SEQ_W-1:0] next_seq_next;
   wire [SEQ_W-1:0] rel_seq_next;
   wire [SEQ_W-1:0] limit_next;
@@ -165,20 +166,38 @@ module gsf_link_tx_list (
   assign release_skip = rp_rvalid && (flight_op_reg == OP_RELEASE) && rp_runcorr;
   assign replay_seq_inc = replay_seq_reg + 1'b1;
 
-  assign next_seq_next = launch_new ? (next_seq_reg + 1'b1) : next_seq_reg;
+  assign next_seq_inc = next_seq_reg + 1'b1;
+  assign next_seq_next = launch_new ? next_seq_inc : next_seq_reg;
   assign rel_seq_next = (rel_fire || release_skip) ? (rel_seq_reg + 1'b1) : rel_seq_reg;
   assign limit_next = lcw_take ? lcw_rx_limit : limit_reg;
   assign replay_seq_next = !running ? replay_seq_reg : rewind ? ack_new :
       launch_replay ? replay_seq_inc : replay_seq_reg;
 
   // Credit room and list room are computed on the next sequences and kept
-  // in flops, because they reach the buffer read request.
-  reg  replay_active_upd;
-  wire credit_ok_next;
-  wire list_ok_next;
+  // in flops, because they reach the buffer read request. Each difference
+  // is formed for both outcomes of the launch and of the LCW, and the
+  // choice comes last, so the launch and the received limit do not pass
+  // through a subtractor.
+  reg              replay_active_upd;
+  wire             credit_ok_next;
+  wire             list_ok_next;
+  wire [SEQ_W-1:0] gap_stay_old;
+  wire [SEQ_W-1:0] gap_step_old;
+  wire [SEQ_W-1:0] gap_stay_new;
+  wire [SEQ_W-1:0] gap_step_new;
+  wire [SEQ_W-1:0] listed_stay;
+  wire [SEQ_W-1:0] listed_step;
 
-  assign credit_gap_next = next_seq_next - limit_next;
-  assign listed_next = next_seq_next - rel_seq_next;
+  assign gap_stay_old = next_seq_reg - limit_reg;
+  assign gap_step_old = next_seq_inc - limit_reg;
+  assign gap_stay_new = next_seq_reg - lcw_rx_limit;
+  assign gap_step_new = next_seq_inc - lcw_rx_limit;
+  assign credit_gap_next = lcw_take ? (launch_new ? gap_step_new : gap_stay_new) :
+      (launch_new ? gap_step_old : gap_stay_old);
+
+  assign listed_stay = next_seq_reg - rel_seq_next;
+  assign listed_step = next_seq_inc - rel_seq_next;
+  assign listed_next = launch_new ? listed_step : listed_stay;
 
   always @(*) begin
     replay_active_upd = replay_active_reg;
@@ -199,19 +218,21 @@ module gsf_link_tx_list (
   // ----------------------------------------------------------------------------
   // The transmitter's start wait is loaded from these, so that no received
   // LCW field reaches it. They equal the next state in every cycle that
-  // takes no LCW, and the transmitter blocks the wait in the others.
+  // takes no LCW, and the transmitter blocks the wait in the others. A
+  // rewind here comes from the timer and stops any launch, so the cells
+  // left to replay are then the unacknowledged ones.
   reg              replay_active_upd_quiet;
-  wire [SEQ_W-1:0] next_seq_quiet;
-  wire [SEQ_W-1:0] replay_seq_quiet;
+  wire [SEQ_W-1:0] left_stay;
+  wire [SEQ_W-1:0] left_quiet;
   wire [SEQ_W-1:0] credit_gap_quiet;
   wire [SEQ_W-1:0] listed_quiet;
 
   assign rewind_quiet = running && timeout_rewind;
-  assign next_seq_quiet = launch_new_quiet ? (next_seq_reg + 1'b1) : next_seq_reg;
-  assign replay_seq_quiet = !running ? replay_seq_reg : rewind_quiet ? ack_seq_reg :
-      launch_replay_quiet ? replay_seq_inc : replay_seq_reg;
-  assign credit_gap_quiet = next_seq_quiet - limit_reg;
-  assign listed_quiet = next_seq_quiet - rel_seq_next;
+  assign left_stay = next_seq_reg - replay_seq_reg;
+  assign left_quiet = rewind_quiet ? unacked : launch_replay_quiet ? (left_stay - 1'b1) :
+      launch_new_quiet ? (left_stay + 1'b1) : left_stay;
+  assign credit_gap_quiet = launch_new_quiet ? gap_step_old : gap_stay_old;
+  assign listed_quiet = launch_new_quiet ? listed_step : listed_stay;
 
   always @(*) begin
     replay_active_upd_quiet = replay_active_reg;
@@ -226,7 +247,7 @@ module gsf_link_tx_list (
 
   assign credit_ok_quiet     = !state_idle && credit_gap_quiet[SEQ_W-1];
   assign list_ok_quiet       = state_idle || !listed_quiet[SEQ_W-1];
-  assign replay_left_quiet   = state_idle ? {SEQ_W{1'b0}} : (next_seq_quiet - replay_seq_quiet);
+  assign replay_left_quiet   = state_idle ? {SEQ_W{1'b0}} : left_quiet;
   assign replay_active_quiet = !state_idle && replay_active_upd_quiet;
 
   always @(posedge clk) begin

@@ -2179,7 +2179,7 @@ The fields of the control and status registers are given in this table.
      - 1
      - RW
      - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots
-       (in every other idle slot for the buffer banks, section 11).
+       (every third idle slot for the buffer banks, section 11).
    * - ``NODE_ID``
      - 5:0
      - RW
@@ -2994,9 +2994,9 @@ when the bank is read again in either of the two cycles after the read, or
 before the bank has an idle port cycle. The word keeps its single-bit error
 until the scrub pass or another read finds it again, and each of those
 finds is counted in ``ECC_CORR``. Because a word is checked two cycles
-after its read, the scrub of a buffer bank skips the cycle after every read
-of the bank and the cycle in which a word it read is found in error. A
-pass over an idle bank therefore takes two cycles per word.
+after its read, the scrub of a buffer bank skips the two cycles after every
+read of the bank, and a pass over an idle bank takes three cycles per
+word.
 
 11.2 Payload errors at the transmitter
 --------------------------------------

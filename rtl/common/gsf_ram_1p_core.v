@@ -210,8 +210,8 @@ module gsf_ram_1p_core #(
       // The word and its address stay where the read left them, in the code
       // register and read_addr_reg, until the next read is issued. A read in
       // the cycle after this one, or a port write to its address, drops the
-      // write-back. The scrub therefore skips the cycle after each read, and
-      // the cycle in which the word it read is found to need a fix.
+      // write-back. The scrub therefore skips the two cycles after each
+      // read, so that no decode result steers the macro's port.
       reg  keep_reg;
 
       wire read_issue = sram_en && !sram_we;
@@ -235,7 +235,7 @@ module gsf_ram_1p_core #(
         end
       end
 
-      assign scrub_hold = read_reg || (keep_reg && needs_fix);
+      assign scrub_hold = read_reg || keep_reg;
       assign wb_addr    = read_addr_reg;
       assign wb_data    = read_data;
     end else begin : gen_wb_early

@@ -263,7 +263,7 @@ module gsf_ram_1p_tb;
   // The correction flag is compared only while no write-back can have been
   // dropped, because the registered wrappers drop one that a newer read
   // replaces and then flag the word again. The code register wrapper scrubs
-  // at half the rate, so it keeps such a word longer.
+  // at a third of the rate, so it keeps such a word longer.
   reg              compare_corr;
   reg              compare_code_corr;
   reg              s_rvalid_seen;
@@ -434,10 +434,10 @@ module gsf_ram_1p_tb;
     if (s_corr_count != base_s_corr + 1) fail("single copy scrub err_corr count");
     if (m_corr_count != base_m_corr + 1) fail("mirror scrub err_corr count");
 
-    // A second pass completes the code register wrapper's walk, and the
+    // Two more passes complete the code register wrapper's walk, and the
     // write-backs leave every count at one find
     scrub_en = 1'b1;
-    repeat (DEPTH + 8) idle;
+    repeat (2 * DEPTH + 8) idle;
     scrub_en = 1'b0;
     idle;
     if (s_corr_count != base_s_corr + 1) fail("single copy scrub write-back");

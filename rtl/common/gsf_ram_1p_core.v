@@ -297,10 +297,13 @@ module gsf_ram_1p_core #(
         end
       end
 
+      // The error flags also follow scrub reads and are valid only with
+      // rvalid. An owner that times its answers by its own grant leaves
+      // rvalid open, and rvalid_reg is then removed.
       assign rvalid        = rvalid_reg;
       assign rdata         = read_data;
-      assign rd_err_corr   = rvalid_reg && needs_fix;
-      assign rd_err_uncorr = rvalid_reg && both_bad;
+      assign rd_err_corr   = checked && needs_fix;
+      assign rd_err_uncorr = checked && both_bad;
     end else if (READ_REG != 0) begin : gen_read_reg
       reg rvalid_reg;
       reg err_corr_reg;

@@ -606,6 +606,9 @@ module gsf_reseq_fv #(
   wire prop_clear_walk = (CLEAR == 0) || init_done || (bank_walked == {BANKS{1'b1}});
   wire prop_clear_kept = (CLEAR == 0) || !init_done || (bank_full == {BANKS{1'b1}});
 
+  // The release stage's own initialization flag is the inverse of init_done
+  wire prop_init_copy = (u_dut.u_rel.init_busy_reg != u_dut.u_rel.init_done_reg);
+
 `ifdef FORMAL
 
   // ----------------------------------------------------------------------------
@@ -658,6 +661,7 @@ module gsf_reseq_fv #(
       assert (prop_clear_whole);
       assert (prop_clear_walk);
       assert (prop_clear_kept);
+      assert (prop_init_copy);
     end
   end
 
@@ -777,6 +781,10 @@ module gsf_reseq_fv #(
   clear_kept :
   assert property (@(posedge clk) disable iff (!rst_n) prop_clear_kept)
   else $error("gsf_reseq_fv: window bank not wholly cleared after init_done");
+
+  init_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_init_copy)
+  else $error("gsf_reseq_fv: release initialization flags disagree");
 
 `endif
 

@@ -136,9 +136,9 @@ module gsf_reseq_rel #(
   // Every word of every RAM here is written with consistent ECC. The
   // flow-indexed RAMs take each word again on every pass of the low bits,
   // which does no harm.
-  // init_done_reg leaves the unit and init_busy_reg steers the RAMs here.
-  // The two are kept apart to halve the load on each, and init_busy_reg is
-  // the inverse so that synthesis does not merge them.
+  // init_done_reg leaves the unit and init_busy_reg steers the RAMs here,
+  // so each carries about half the load. The keep attribute stops synthesis
+  // from merging the two.
   reg  [INIT_W-1:0] init_index_reg;
   reg               init_done_reg;
   reg               init_busy_reg;
@@ -149,11 +149,18 @@ module gsf_reseq_rel #(
     if (!rst_n) begin
       init_index_reg <= {INIT_W{1'b0}};
       init_done_reg  <= 1'b0;
-      init_busy_reg  <= 1'b1;
-    end else if (init_busy) begin
+    end else if (!init_done_reg) begin
       init_index_reg <= init_index_reg + 1'b1;
       init_done_reg  <= (init_index_reg == INIT_LAST);
-      init_busy_reg  <= (init_index_reg != INIT_LAST);
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_reg <= 1'b1;
+    end else if (init_busy_reg) begin
+      init_busy_reg <= (init_index_reg != INIT_LAST);
     end
   end
 

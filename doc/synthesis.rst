@@ -3498,6 +3498,139 @@ commits, the large build of the unit was not timed, and no layout was run.
 The other system tests, Verible lint of the whole tree, coverage and the
 proofs were not run.
 
+6.16 Buffer bank read path, start wait and resequencer initialization
+---------------------------------------------------------------------
+
+In the whole small build of section 4.8 the worst paths of both buffer
+arbiters ran from a macro's ``A_DOUT`` through the SECDED decoder to the
+RAM core's write-back flag, and the 224 bits of each bank's read register
+took the decoder on the same path. The macro's clock-to-output delay at the
+slow corner is 7.33 ns for the 1024x64 macro of the ingress banks and
+6.47 ns for the 512x64 macro of the egress banks, before any wire. Both
+arbiters therefore set the new ``READ_CODE`` option of ``gsf_ram_1p``. The
+core then registers the stored code word as it leaves the macro and decodes
+it behind the register, so an answer keeps its latency and the decoder sits
+between the code register and the answer select. The write-back of a
+corrected word is decided from the code register one cycle later and is
+written to the address of the last read, which takes the place of the
+write-back address register. A read in either of the two cycles after a
+read, or a port write to its address, drops the write-back. The scrub skips
+those two cycles, so that no decode result reaches the macro's enable or
+address, and a scrub pass over an idle bank takes three cycles per word. The
+read error flags are qualified by the check cycle, and the arbiters leave
+``rvalid`` open, as before. Every wrapper without the option is unchanged.
+
+The link transmitter loaded its start wait register from the next state of
+its replay list, which runs from the LCW fields of the receiver's input
+register through the ACK compare, the rewind and the launch. The wait is
+now computed from the next state as if no LCW arrived, which equals the
+next state in every cycle that takes none, and a cycle that takes an LCW
+loads ``WAIT_MAX``. The spray unit therefore places no cell on a link in
+the cycle after its receiver takes an LCW (section 6.8 of the interface
+specification). The replay list forms the credit room, the list room and
+the cells left to replay for every outcome of the launch and of the LCW,
+and picks among them last, so neither passes through a subtractor on its
+way to ``credit_ok_reg``, ``list_ok_reg`` or the start wait.
+
+The resequencer's release stage drove its own RAM write selects and the
+unit's ``init_done`` from one flag. Its RAMs now take ``init_busy_reg``, a
+copy kept from merging by a keep attribute, so each flag carries about half
+the load. Synthesis names the copy after the first net it drives
+(``u_rel.g_bank[0].clear_here``).
+
+The units were synthesized and taken to ``2_1_floorplan.odb`` with the
+flow's ``floorplan`` step (``GSF_BUILD=small``, ``NUM_CORES=1``), before on
+commit f77fddd and after on commits 137bf43 (``ibuf_arb`` and
+``ebuf_arb``), fda197a (``link_tx``) and 2cca6cf (``reseq``). The databases were timed in OpenROAD at the slow corner with the
+unit constraints. Levels count every cell from the launching register or
+macro, the synthesis buffers included. The figures are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Unit
+     - Before
+     - After
+   * - Flop bits, as ``syn/report.py`` counts them
+     - ``ibuf_arb``
+     - 1,427
+     - 1,425
+   * - Flop bits
+     - ``ebuf_arb``
+     - 1,227
+     - 1,227
+   * - Flop bits
+     - ``link_tx``
+     - 800
+     - 800
+   * - Flop bits
+     - ``reseq``
+     - 1,746
+     - 1,747
+   * - Macro read data to its register, slack (ns) and levels
+     - ``ibuf_arb``
+     - 4.43, 21
+     - 7.65, 3
+   * - Macro read data to the write-back flag
+     - ``ibuf_arb``
+     - 4.64, 19
+     - none (23 levels from the code register, 11.13)
+   * - Macro read data to its register
+     - ``ebuf_arb``
+     - 5.39, 20
+     - 8.52, 3
+   * - Macro read data to the write-back flag
+     - ``ebuf_arb``
+     - 5.43, 19
+     - none (21 levels from the code register, 11.50)
+   * - Worst setup slack of the unit (ns)
+     - ``ibuf_arb``
+     - 2.81, ``seg_wr_ready``
+     - 0.23, ``tx_rsp_uncorr`` (24 levels)
+   * - Worst setup slack of the unit (ns)
+     - ``ebuf_arb``
+     - 2.73, ``rx_wr_ready``
+     - 0.44, ``out_rsp_data`` (20 levels)
+   * - ``lcw_rx_ack`` to the start wait, slack (ns) and levels
+     - ``link_tx``
+     - 6.68, 24
+     - none (8 levels from ``lcw_rx_valid``, 9.49)
+   * - ``lcw_rx_ack`` to ``credit_ok_reg``
+     - ``link_tx``
+     - 6.85, 25
+     - 7.51, 21
+   * - ``lcw_rx_ack`` to ``list_ok_reg``
+     - ``link_tx``
+     - 7.12, 24
+     - 8.04, 18
+   * - Worst setup slack of the unit (ns)
+     - ``link_tx``
+     - 2.68
+     - 2.70
+   * - Initialization flag to the start RAM's write-back register
+     - ``reseq``
+     - 11.50, 18
+     - 11.46, 20
+
+The unit's worst slack of both arbiters now falls on an answer port,
+because the answers leave through the decoder and the unit alone gives an
+output 30% of the period. In the whole design those answers end in
+registers of the link transmitters, reassembly and the peer controller.
+The egress answers reach the reassembly CRC pass through the decoder, and
+the ingress answers' uncorrectable flag reaches the transmitter's launch,
+so those two paths are the ones to watch in the next placed run. A flag
+copy shortens no path in a unit synthesized alone, because synthesis
+buffers every net there, and the resequencer figures show only that the
+copy is kept.
+
+The tests of ``dv/unit/common``, ``dv/unit/ibuf_arb``,
+``dv/unit/ebuf_arb``, ``dv/unit/link`` and ``dv/unit/reseq`` passed on the
+final commit. The 1P RAM testbench checks a ``READ_CODE`` wrapper against
+the plain one, with the write races of a port write one and two cycles
+after a read. The whole design was not synthesized or placed.
+
 7 Gate-level runs
 
 

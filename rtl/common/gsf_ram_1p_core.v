@@ -14,11 +14,14 @@
 // that register is also the word of the write-back. rvalid, rdata and the
 // read error flags then come one cycle later, from flops.
 //
-// READ_CODE (with READ_REG) registers the stored code word straight off the
-// macro instead, and decodes it behind the register. The macro's slow
-// clock-to-out then meets no logic, and the answer keeps its latency but
-// leaves through the decoder. The write-back is decided a cycle later, from
-// the register, and is written to the address of the last read.
+// READ_CODE registers the stored code word straight off the macro and
+// decodes it behind the register, so the macro's slow clock-to-out meets no
+// logic on the way to the write-back and the error pulses. The write-back
+// is decided a cycle later, from the register, and is written to the
+// address of the last read. With READ_REG the same register is the read
+// register, and the answer keeps its latency but leaves through the
+// decoder. Without it the answer is still decoded straight off the macro,
+// for an owner that takes it in the read cycle.
 module gsf_ram_1p_core #(
     parameter DEPTH     = 1024,
     parameter DATA_W    = 32,
@@ -45,7 +48,7 @@ module gsf_ram_1p_core #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam CODE_W = `GSF_ECC_W(DATA_W);
   localparam integer LAST_INDEX = DEPTH - 1;
-  localparam CODE_LATE = (READ_REG != 0) && (READ_CODE != 0);
+  localparam CODE_LATE = (READ_CODE != 0);
 
   // ----------------------------------------------------------------------------
   // Port slot choice
@@ -286,7 +289,7 @@ module gsf_ram_1p_core #(
   // Read port
   // ----------------------------------------------------------------------------
   generate
-    if (CODE_LATE) begin : gen_read_code
+    if (CODE_LATE && (READ_REG != 0)) begin : gen_read_code
       reg rvalid_reg;
 
       always @(posedge clk) begin
@@ -304,6 +307,40 @@ module gsf_ram_1p_core #(
       assign rdata         = read_data;
       assign rd_err_corr   = checked && needs_fix;
       assign rd_err_uncorr = checked && both_bad;
+    end else if (CODE_LATE) begin : gen_read_direct
+      wire [DATA_W-1:0] port_data0;
+      wire [DATA_W-1:0] port_data1;
+      wire              port_single0;
+      wire              port_single1;
+      wire              port_double0;
+      wire              port_double1;
+
+      gsf_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_port_dec0 (
+          .code      (code0),
+          .data      (port_data0),
+          .err_single(port_single0),
+          .err_double(port_double0)
+      );
+
+      gsf_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_port_dec1 (
+          .code      (code1),
+          .data      (port_data1),
+          .err_single(port_single1),
+          .err_double(port_double1)
+      );
+
+      wire port_both_bad = port_double0 && port_double1;
+      wire port_fix = !port_both_bad && (port_single0 || port_single1 ||
+          (port_double0 != port_double1));
+
+      assign rvalid        = port_read_reg;
+      assign rdata         = port_double0 ? port_data1 : port_data0;
+      assign rd_err_corr   = port_read_reg && port_fix;
+      assign rd_err_uncorr = port_read_reg && port_both_bad;
     end else if (READ_REG != 0) begin : gen_read_reg
       reg rvalid_reg;
       reg err_corr_reg;

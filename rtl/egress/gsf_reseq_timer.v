@@ -66,9 +66,12 @@ module gsf_reseq_timer #(
   wire              rd_uncorr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The code word is registered off the macro for the write-back, because
+  // the macro's clock-to-out left no time to decode into it
   gsf_ram_1p #(
-      .DEPTH (FLOWS),
-      .DATA_W(TM_W)
+      .DEPTH    (FLOWS),
+      .DATA_W   (TM_W),
+      .READ_CODE(1)
   ) u_timer_ram (
       .clk          (clk),
       .rst_n        (rst_n),

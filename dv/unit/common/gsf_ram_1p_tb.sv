@@ -6,7 +6,7 @@
 // Every wrapper sees the same stimulus. Errors are injected through the
 // models' flip_bit task, in copy 0 of each and in copy 1 of the mirror.
 // The wrappers with a read register must answer as the plain single copy
-// did one cycle before.
+// did one cycle before, and the one with the late write-back as it does.
 module gsf_ram_1p_tb;
 
   localparam DEPTH = 64;
@@ -44,6 +44,13 @@ module gsf_ram_1p_tb;
   wire              c_rd_err_uncorr;
   wire              c_err_corr;
   wire              c_err_uncorr;
+
+  wire              l_rvalid;
+  wire [DATA_W-1:0] l_rdata;
+  wire              l_rd_err_corr;
+  wire              l_rd_err_uncorr;
+  wire              l_err_corr;
+  wire              l_err_uncorr;
 
   wire              m_rvalid;
   wire [DATA_W-1:0] m_rdata;
@@ -116,6 +123,26 @@ module gsf_ram_1p_tb;
       .err_uncorr   (c_err_uncorr)
   );
 
+  gsf_ram_1p #(
+      .DEPTH    (DEPTH),
+      .DATA_W   (DATA_W),
+      .READ_CODE(1)
+  ) u_late (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (req),
+      .we           (we),
+      .addr         (addr),
+      .wdata        (wdata),
+      .rvalid       (l_rvalid),
+      .rdata        (l_rdata),
+      .rd_err_corr  (l_rd_err_corr),
+      .rd_err_uncorr(l_rd_err_uncorr),
+      .scrub_en     (scrub_en),
+      .err_corr     (l_err_corr),
+      .err_uncorr   (l_err_uncorr)
+  );
+
   gsf_ram_mirror_1p #(
       .DEPTH (DEPTH),
       .DATA_W(DATA_W)
@@ -150,6 +177,8 @@ module gsf_ram_1p_tb;
   integer r_uncorr_count;
   integer c_corr_count;
   integer c_uncorr_count;
+  integer l_corr_count;
+  integer l_uncorr_count;
   integer m_corr_count;
   integer m_uncorr_count;
   integer m_repair_count;
@@ -162,6 +191,8 @@ module gsf_ram_1p_tb;
     r_uncorr_count = 0;
     c_corr_count = 0;
     c_uncorr_count = 0;
+    l_corr_count = 0;
+    l_uncorr_count = 0;
     m_corr_count = 0;
     m_uncorr_count = 0;
     m_repair_count = 0;
@@ -180,6 +211,8 @@ module gsf_ram_1p_tb;
       r_uncorr_count = r_uncorr_count + r_err_uncorr;
       c_corr_count   = c_corr_count + c_err_corr;
       c_uncorr_count = c_uncorr_count + c_err_uncorr;
+      l_corr_count   = l_corr_count + l_err_corr;
+      l_uncorr_count = l_uncorr_count + l_err_uncorr;
       m_corr_count   = m_corr_count + m_err_corr;
       m_uncorr_count = m_uncorr_count + m_err_uncorr;
       m_repair_count = m_repair_count + m_err_repair;
@@ -292,6 +325,11 @@ module gsf_ram_1p_tb;
       if (c_rvalid && c_rd_err_uncorr !== s_uncorr_seen) fail("code register rd_err_uncorr");
       if (c_rvalid && compare_corr && compare_code_corr && c_rd_err_corr !== s_corr_seen)
         fail("code register rd_err_corr");
+      if (l_rvalid !== s_rvalid) fail("late write-back rvalid");
+      if (l_rvalid && l_rdata !== s_rdata) fail("late write-back read data");
+      if (l_rvalid && l_rd_err_uncorr !== s_rd_err_uncorr) fail("late write-back rd_err_uncorr");
+      if (l_rvalid && compare_corr && compare_code_corr && l_rd_err_corr !== s_rd_err_corr)
+        fail("late write-back rd_err_corr");
     end
   end
 
@@ -348,6 +386,7 @@ module gsf_ram_1p_tb;
           u_single.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_registered.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_code.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
+          u_late.u_core.u_copy0.u_model.flip_bit(inject_addr, choice);
           u_mirror.u_core.u_copy0.u_model.flip_bit(inject_addr, $urandom % CODE_W);
           u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit(inject_addr, $urandom % CODE_W);
         end
@@ -372,6 +411,8 @@ module gsf_ram_1p_tb;
   integer base_r_corr;
   integer base_c_corr;
   integer base_c_uncorr;
+  integer base_l_corr;
+  integer base_l_uncorr;
   reg [ADDR_W-1:0] target;
   reg [DATA_W-1:0] newer;
 
@@ -405,16 +446,19 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 3);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, DATA_W + 2);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
     base_r_corr = r_corr_count;
     base_c_corr = c_corr_count;
+    base_l_corr = l_corr_count;
     read_check(target, 1, 0, 1, 0);
     repeat (3) idle;
     if (s_corr_count != base_s_corr + 1) fail("single copy err_corr count");
     if (r_corr_count != base_r_corr + 1) fail("registered err_corr count");
     if (c_corr_count != base_c_corr + 1) fail("code register err_corr count");
+    if (l_corr_count != base_l_corr + 1) fail("late write-back err_corr count");
     if (m_corr_count != base_m_corr + 1) fail("mirror err_corr count");
     read_check(target, 0, 0, 0, 0);
 
@@ -423,10 +467,12 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, CODE_W - 1);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 0);
     base_s_corr = s_corr_count;
     base_m_corr = m_corr_count;
     base_c_corr = c_corr_count;
+    base_l_corr = l_corr_count;
     scrub_en = 1'b1;
     repeat (DEPTH + 8) idle;
     scrub_en = 1'b0;
@@ -443,6 +489,7 @@ module gsf_ram_1p_tb;
     if (s_corr_count != base_s_corr + 1) fail("single copy scrub write-back");
     if (m_corr_count != base_m_corr + 1) fail("mirror scrub write-back");
     if (c_corr_count != base_c_corr + 1) fail("code register scrub err_corr count");
+    if (l_corr_count != base_l_corr + 1) fail("late write-back scrub err_corr count");
     read_check(target, 0, 0, 0, 0);
 
     // Double-bit error in copy 0: flagged by one copy, repaired by the mirror
@@ -450,19 +497,23 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 1);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 30);
     base_s_uncorr = s_uncorr_count;
     base_c_uncorr = c_uncorr_count;
+    base_l_uncorr = l_uncorr_count;
     base_m_uncorr = m_uncorr_count;
     base_m_repair = m_repair_count;
     read_check(target, 0, 1, 1, 0);
     repeat (3) idle;
     if (s_uncorr_count != base_s_uncorr + 1) fail("single copy err_uncorr count");
     if (c_uncorr_count != base_c_uncorr + 1) fail("code register err_uncorr count");
+    if (l_uncorr_count != base_l_uncorr + 1) fail("late write-back err_uncorr count");
     if (m_uncorr_count != base_m_uncorr) fail("mirror err_uncorr on one-copy error");
     if (m_repair_count != base_m_repair + 1) fail("mirror err_repair count");
     read_check(target, 0, 1, 0, 0);
@@ -503,6 +554,7 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     u_mirror.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 2);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -522,6 +574,7 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 6);
     u_mirror.u_core.gen_mirror.u_copy1.u_model.flip_bit({26'd0, target}, 6);
     scrub_en = 1'b1;
     while (u_single.u_core.scrub_addr_reg != target) idle;
@@ -542,6 +595,7 @@ module gsf_ram_1p_tb;
       u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
       u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
       u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
+      u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 4);
       @(negedge clk);
       req  = 1'b1;
       we   = 1'b0;
@@ -563,6 +617,7 @@ module gsf_ram_1p_tb;
     u_single.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
     u_registered.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
     u_code.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
+    u_late.u_core.u_copy0.u_model.flip_bit({26'd0, target}, 5);
     compare_corr = 1'b0;
     compare_code_corr = 1'b0;
     @(negedge clk);

@@ -9,8 +9,9 @@
 // scrub reads change the macro output in the real core.
 
 // The refinement miter reads this core beside the real one, so there it
-// takes another name. READ_REG and READ_CODE are accepted but not
-// modelled, and every proof that uses this core keeps them at 0.
+// takes another name. READ_REG is accepted but not modelled, and every
+// proof that uses this core keeps it at 0. READ_CODE changes no port timing
+// without READ_REG, so it is accepted and ignored.
 `ifdef FV_REFINE
 module gsf_ram_1p_core_abstract #(
 `else

@@ -2179,7 +2179,8 @@ The fields of the control and status registers are given in this table.
      - 1
      - RW
      - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots
-       (every third idle slot for the buffer banks, section 11).
+       (every third idle slot for the buffer banks and the loss timer
+       FIFO, section 11).
    * - ``NODE_ID``
      - 5:0
      - RW
@@ -2996,7 +2997,8 @@ until the scrub pass or another read finds it again, and each of those
 finds is counted in ``ECC_CORR``. Because a word is checked two cycles
 after its read, the scrub of a buffer bank skips the two cycles after every
 read of the bank, and a pass over an idle bank takes three cycles per
-word.
+word. The resequencer's loss timer FIFO checks and writes back its words in
+the same way, although its reads are answered straight from the macro.
 
 11.2 Payload errors at the transmitter
 --------------------------------------

@@ -3532,6 +3532,14 @@ the cells left to replay for every outcome of the launch and of the LCW,
 and picks among them last, so neither passes through a subtractor on its
 way to ``credit_ok_reg``, ``list_ok_reg`` or the start wait.
 
+Without ``READ_REG`` the option keeps the answer decoded straight off the
+macro, for an owner that takes it in the read cycle, and moves only the
+write-back and the error pulses behind the code register. The
+resequencer's loss timer RAM sets it, because a placed run of the whole
+small build with timing-driven global placement, on commit f77fddd, found
+its worst path (-5.146 ns, 29 levels) from that macro's ``A_DOUT`` through
+the decoder into the core's write-back register.
+
 The resequencer's release stage drove its own RAM write selects and the
 unit's ``init_done`` from one flag. Its RAMs now take ``init_busy_reg``, a
 copy kept from merging by a keep attribute, so each flag carries about half
@@ -3541,7 +3549,7 @@ the load. Synthesis names the copy after the first net it drives
 The units were synthesized and taken to ``2_1_floorplan.odb`` with the
 flow's ``floorplan`` step (``GSF_BUILD=small``, ``NUM_CORES=1``), before on
 commit f77fddd and after on commits 137bf43 (``ibuf_arb`` and
-``ebuf_arb``), fda197a (``link_tx``) and 2cca6cf (``reseq``). The databases were timed in OpenROAD at the slow corner with the
+``ebuf_arb``), fda197a (``link_tx``) and 6a2729e (``reseq``). The databases were timed in OpenROAD at the slow corner with the
 unit constraints. Levels count every cell from the launching register or
 macro, the synthesis buffers included. The figures are given in this table.
 
@@ -3568,7 +3576,7 @@ macro, the synthesis buffers included. The figures are given in this table.
    * - Flop bits
      - ``reseq``
      - 1,746
-     - 1,747
+     - 1,749
    * - Macro read data to its register, slack (ns) and levels
      - ``ibuf_arb``
      - 4.43, 21
@@ -3612,7 +3620,15 @@ macro, the synthesis buffers included. The figures are given in this table.
    * - Initialization flag to the start RAM's write-back register
      - ``reseq``
      - 11.50, 18
-     - 11.46, 20
+     - 11.41, 19
+   * - Loss timer macro read data to the write-back register
+     - ``reseq``
+     - 7.65, 15
+     - none (9.63 and 3 levels to the code register)
+   * - Worst setup slack of the unit (ns)
+     - ``reseq``
+     - 2.58, ``m_rel_desc``
+     - 2.58, ``m_rel_desc``
 
 The unit's worst slack of both arbiters now falls on an answer port,
 because the answers leave through the decoder and the unit alone gives an

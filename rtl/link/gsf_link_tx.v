@@ -134,6 +134,8 @@ module gsf_link_tx #(
   wire             list_ok_quiet;
   wire             rewind;
   wire             rewind_quiet;
+  wire             launch_new_quiet;
+  wire             launch_replay_quiet;
   wire             list_idle;
   wire             replay_valid;
   wire [     DW:0] replay_entry;
@@ -487,8 +489,6 @@ module gsf_link_tx #(
   wire           lcw_heard;
   wire           prep_flush_quiet;
   wire           launch_quiet;
-  wire           launch_new_quiet;
-  wire           launch_replay_quiet;
   wire           state_run_next;
   wire           new_ok_next;
   wire           wait_valid_next;

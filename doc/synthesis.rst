@@ -3642,10 +3642,45 @@ buffers every net there, and the resequencer figures show only that the
 copy is kept.
 
 The tests of ``dv/unit/common``, ``dv/unit/ibuf_arb``,
-``dv/unit/ebuf_arb``, ``dv/unit/link`` and ``dv/unit/reseq`` passed on the
-final commit. The 1P RAM testbench checks a ``READ_CODE`` wrapper against
-the plain one, with the write races of a port write one and two cycles
-after a read. The whole design was not synthesized or placed.
+``dv/unit/ebuf_arb``, ``dv/unit/link`` and ``dv/unit/reseq`` passed with
+``make test COVERAGE=0``. The 1P RAM testbench checks a ``READ_CODE``
+wrapper with and without ``READ_REG`` against the plain one, with a port
+write one and two cycles after a read of a word in error. On commit 2cca6cf
+every ``top_ded_*`` test passed, and so did ``top_sec_every_ram``,
+``top_ras_scrub``, ``sys_loop_replay_backpressure``, ``sys_quad_link_death``,
+``sys_loop_wrap_skew`` and the target tests, whose figures are given in
+this table next to those of the previous release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Target test
+     - Before
+     - 2cca6cf
+   * - ``sys_quad_throughput``, egress payload (Gb/s)
+     - 3.905
+     - 3.908
+   * - ``sys_quad_isolation``, share deviation (points)
+     - 0.212
+     - 0.248
+   * - ``sys_quad_isolation``, other egresses (%)
+     - 99.729
+     - 99.723
+   * - ``sys_loop_latency``, 99.9th percentile (cycles)
+     - 76
+     - 76
+
+On commit 6a2729e, which adds the loss timer RAM's option,
+``sys_quad_throughput`` (3.908 Gb/s), ``sys_loop_latency`` (76 cycles),
+``top_sec_every_ram``, ``top_ras_scrub``, ``top_ded_ebuf``,
+``top_ded_payload``, ``top_ded_window`` and the three ``top_ded_reseq_*``
+tests passed. The resequencer proofs ``clear``, ``expiry``, ``arrival``,
+``order``, ``warm_arrival`` and ``warm_order``, the resequencer harness in
+Verilator, and the ``timer``, ``flow`` and ``window`` refinements of the
+1P core passed, and ``make elab`` and Verilator and slang lint pass on both
+builds. The whole design was not synthesized or placed, no layout was run,
+and coverage and the mutants were not run.
 
 7 Gate-level runs
 

@@ -1257,7 +1257,8 @@ is zero.
 Each cell goes to the qualifying link that can start it soonest. The start
 time counts the rest of the cell in transmission, a waiting control cell and
 pending LCWs. Ties are broken round-robin, starting after the link last
-chosen. A data cell is handed to a link only when that link can start it
+chosen. A link does not qualify in the cycle after its receiver takes an
+LCW, because its start time is then being updated. A data cell is handed to a link only when that link can start it
 within 16 cycles, so a link holds at most one waiting descriptor and queueing
 adds at most 16 cycles of skew between links. A descriptor offered to a link
 that stops qualifying before taking it is placed again. Control cells are
@@ -2177,7 +2178,9 @@ The fields of the control and status registers are given in this table.
    * - ``CTRL``
      - 1
      - RW
-     - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots.
+     - ``SCRUB_EN``. Lets every RAM wrapper scrub in its idle port slots
+       (every third idle slot for the buffer banks and the loss timer
+       FIFO, section 11).
    * - ``NODE_ID``
      - 5:0
      - RW
@@ -2984,12 +2987,18 @@ tail, and the resequencer's ready queue, run starts and run ends. The
 running CRC-32 of a packet is not mirrored, so an error in it discards the
 packet as ``CRC_BAD``.
 
-In the ingress and egress buffers the corrected word waits for its
-write-back in the bank's read register, which the next read of the bank
-overwrites. A write-back is therefore dropped when a newer read of the
-bank is registered before the bank has an idle port cycle. The word keeps
-its single-bit error until the scrub pass or another read finds it again,
-and each of those finds is counted in ``ECC_CORR``.
+In the ingress and egress buffers a bank registers the stored word as read
+and corrects it behind that register, one cycle after the read. The
+corrected word waits for its write-back in the bank's read register, which
+the next read of the bank overwrites. A write-back is therefore dropped
+when the bank is read again in either of the two cycles after the read, or
+before the bank has an idle port cycle. The word keeps its single-bit error
+until the scrub pass or another read finds it again, and each of those
+finds is counted in ``ECC_CORR``. Because a word is checked two cycles
+after its read, the scrub of a buffer bank skips the two cycles after every
+read of the bank, and a pass over an idle bank takes three cycles per
+word. The resequencer's loss timer FIFO checks and writes back its words in
+the same way, although its reads are answered straight from the macro.
 
 11.2 Payload errors at the transmitter
 --------------------------------------

@@ -10,16 +10,18 @@
 
 // The refinement miter reads this core beside the real one, so there it
 // takes another name. READ_REG is accepted but not modelled, and every
-// proof that uses this core keeps it at 0.
+// proof that uses this core keeps it at 0. READ_CODE changes no port timing
+// without READ_REG, so it is accepted and ignored.
 `ifdef FV_REFINE
 module gsf_ram_1p_core_abstract #(
 `else
 module gsf_ram_1p_core #(
 `endif
-    parameter DEPTH    = 1024,
-    parameter DATA_W   = 32,
-    parameter MIRROR   = 0,
-    parameter READ_REG = 0
+    parameter DEPTH     = 1024,
+    parameter DATA_W    = 32,
+    parameter MIRROR    = 0,
+    parameter READ_REG  = 0,
+    parameter READ_CODE = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,

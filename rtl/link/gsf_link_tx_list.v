@@ -25,6 +25,8 @@ module gsf_link_tx_list (
     // Cells launched and their entry writes
     input  wire       launch_new,
     input  wire       launch_replay,
+    input  wire       launch_new_quiet,
+    input  wire       launch_replay_quiet,
     input  wire       write_need,
     input  wire [4:0] write_addr,
     output wire       write_fire,
@@ -37,11 +39,12 @@ module gsf_link_tx_list (
     output wire                   replay_active,
     output wire                   credit_ok,
     output wire                   list_ok,
-    output wire [`GSF_LSEQ_W-1:0] replay_left_next,
-    output wire                   replay_active_next,
-    output wire                   credit_ok_next,
-    output wire                   list_ok_next,
+    output wire [`GSF_LSEQ_W-1:0] replay_left_quiet,
+    output wire                   replay_active_quiet,
+    output wire                   credit_ok_quiet,
+    output wire                   list_ok_quiet,
     output wire                   rewind,
+    output wire                   rewind_quiet,
     output wire                   list_idle,
 
     // Staged replay entry
@@ -149,6 +152,7 @@ module gsf_link_tx_list (
   wire             release_skip;
   wire [SEQ_W-1:0] replay_seq_inc;
   wire [SEQ_W-1:0] replay_seq_next;
+  wire [SEQ_W-1:0] next_seq_inc;
   wire [SEQ_W-1:0] next_seq_next;
   wire [SEQ_W-1:0] rel_seq_next;
   wire [SEQ_W-1:0] limit_next;
@@ -162,20 +166,38 @@ module gsf_link_tx_list (
   assign release_skip = rp_rvalid && (flight_op_reg == OP_RELEASE) && rp_runcorr;
   assign replay_seq_inc = replay_seq_reg + 1'b1;
 
-  assign next_seq_next = launch_new ? (next_seq_reg + 1'b1) : next_seq_reg;
+  assign next_seq_inc = next_seq_reg + 1'b1;
+  assign next_seq_next = launch_new ? next_seq_inc : next_seq_reg;
   assign rel_seq_next = (rel_fire || release_skip) ? (rel_seq_reg + 1'b1) : rel_seq_reg;
   assign limit_next = lcw_take ? lcw_rx_limit : limit_reg;
   assign replay_seq_next = !running ? replay_seq_reg : rewind ? ack_new :
       launch_replay ? replay_seq_inc : replay_seq_reg;
 
   // Credit room and list room are computed on the next sequences and kept
-  // in flops, because they reach the buffer read request. The transmitter
-  // takes these next values and the cells left to replay into its start
-  // wait register.
-  reg replay_active_upd;
+  // in flops, because they reach the buffer read request. Each difference
+  // is formed for both outcomes of the launch and of the LCW, and the
+  // choice comes last, so the launch and the received limit do not pass
+  // through a subtractor.
+  reg              replay_active_upd;
+  wire             credit_ok_next;
+  wire             list_ok_next;
+  wire [SEQ_W-1:0] gap_stay_old;
+  wire [SEQ_W-1:0] gap_step_old;
+  wire [SEQ_W-1:0] gap_stay_new;
+  wire [SEQ_W-1:0] gap_step_new;
+  wire [SEQ_W-1:0] listed_stay;
+  wire [SEQ_W-1:0] listed_step;
 
-  assign credit_gap_next = next_seq_next - limit_next;
-  assign listed_next = next_seq_next - rel_seq_next;
+  assign gap_stay_old = next_seq_reg - limit_reg;
+  assign gap_step_old = next_seq_inc - limit_reg;
+  assign gap_stay_new = next_seq_reg - lcw_rx_limit;
+  assign gap_step_new = next_seq_inc - lcw_rx_limit;
+  assign credit_gap_next = lcw_take ? (launch_new ? gap_step_new : gap_stay_new) :
+      (launch_new ? gap_step_old : gap_stay_old);
+
+  assign listed_stay = next_seq_reg - rel_seq_next;
+  assign listed_step = next_seq_inc - rel_seq_next;
+  assign listed_next = launch_new ? listed_step : listed_stay;
 
   always @(*) begin
     replay_active_upd = replay_active_reg;
@@ -188,10 +210,45 @@ module gsf_link_tx_list (
     end
   end
 
-  assign credit_ok_next     = !state_idle && credit_gap_next[SEQ_W-1];
-  assign list_ok_next       = state_idle || !listed_next[SEQ_W-1];
-  assign replay_left_next   = state_idle ? {SEQ_W{1'b0}} : (next_seq_next - replay_seq_next);
-  assign replay_active_next = !state_idle && replay_active_upd;
+  assign credit_ok_next = !state_idle && credit_gap_next[SEQ_W-1];
+  assign list_ok_next   = state_idle || !listed_next[SEQ_W-1];
+
+  // ----------------------------------------------------------------------------
+  // Next state without the received LCW
+  // ----------------------------------------------------------------------------
+  // The transmitter's start wait is loaded from these, so that no received
+  // LCW field reaches it. They equal the next state in every cycle that
+  // takes no LCW, and the transmitter blocks the wait in the others. A
+  // rewind here comes from the timer and stops any launch, so the cells
+  // left to replay are then the unacknowledged ones.
+  reg              replay_active_upd_quiet;
+  wire [SEQ_W-1:0] left_stay;
+  wire [SEQ_W-1:0] left_quiet;
+  wire [SEQ_W-1:0] credit_gap_quiet;
+  wire [SEQ_W-1:0] listed_quiet;
+
+  assign rewind_quiet = running && timeout_rewind;
+  assign left_stay = next_seq_reg - replay_seq_reg;
+  assign left_quiet = rewind_quiet ? unacked : launch_replay_quiet ? (left_stay - 1'b1) :
+      launch_new_quiet ? (left_stay + 1'b1) : left_stay;
+  assign credit_gap_quiet = launch_new_quiet ? gap_step_old : gap_stay_old;
+  assign listed_quiet = launch_new_quiet ? listed_step : listed_stay;
+
+  always @(*) begin
+    replay_active_upd_quiet = replay_active_reg;
+    if (!running) begin
+      replay_active_upd_quiet = 1'b0;
+    end else if (rewind_quiet) begin
+      replay_active_upd_quiet = (ack_seq_reg != next_seq_reg);
+    end else if (launch_replay_quiet && (replay_seq_inc == next_seq_reg)) begin
+      replay_active_upd_quiet = 1'b0;
+    end
+  end
+
+  assign credit_ok_quiet     = !state_idle && credit_gap_quiet[SEQ_W-1];
+  assign list_ok_quiet       = state_idle || !listed_quiet[SEQ_W-1];
+  assign replay_left_quiet   = state_idle ? {SEQ_W{1'b0}} : left_quiet;
+  assign replay_active_quiet = !state_idle && replay_active_upd_quiet;
 
   always @(posedge clk) begin
     if (!rst_n || state_idle) begin

@@ -189,6 +189,7 @@ module gsf_peer_ctl #(
   wire                    cell_reset;
   wire                    cell_held;
   wire                    cell_done;
+  wire                    cell_rev_ok;
   wire                    cell_state_first;
   wire [     CLASSES-1:0] class_seen;
   wire                    fill_go;
@@ -257,6 +258,7 @@ module gsf_peer_ctl #(
       .cell_reset        (cell_reset),
       .cell_held         (cell_held),
       .cell_done         (cell_done),
+      .cell_rev_ok       (cell_rev_ok),
       .cell_state_first  (cell_state_first),
       .class_seen        (class_seen),
       .fill_go           (fill_go),
@@ -278,7 +280,9 @@ module gsf_peer_ctl #(
       .ev_stale_epoch    (ev_stale_epoch)
   );
 
-  wire ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
+  // An acknowledgement is stored while it is offered, so the write does not
+  // wait for the item's ready. Repeating it while the entry waits is harmless.
+  wire ack_take = item_valid && !item_header && (item_type == `GSF_ET_MASK_ACK);
 
   // ----------------------------------------------------------------------------
   // Source side
@@ -326,6 +330,8 @@ module gsf_peer_ctl #(
       .rev_ok          (rev_ok),
       .src_frozen      (src_frozen),
       .src_thawing     (src_thawing),
+      .cell_rev_ok     (cell_rev_ok),
+      .cell_done       (cell_done),
       .thaw_take       (thaw_take),
       .thaw_class      (item_class[CLASS_IW-1:0]),
       .class_seen      (class_seen),

@@ -48,6 +48,7 @@ module gsf_peer_ctl_items #(
     output wire                    cell_reset,
     output wire                    cell_held,
     output wire                    cell_done,
+    output wire                    cell_rev_ok,
     output wire                    cell_state_first,
     output wire [     CLASSES-1:0] class_seen,
 
@@ -191,6 +192,7 @@ module gsf_peer_ctl_items #(
   assign cell_reset       = cell_reset_reg;
   assign cell_held        = cell_held_reg;
   assign cell_done        = cell_done_ok_reg;
+  assign cell_rev_ok      = cell_rev_ok_reg;
   assign cell_state_first = cell_first_reg;
 
   // ----------------------------------------------------------------------------

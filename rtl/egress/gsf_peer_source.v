@@ -27,6 +27,8 @@ module gsf_peer_source #(
     output wire                    rev_ok,
     output wire                    src_frozen,
     output wire                    src_thawing,
+    input  wire                    cell_rev_ok,
+    input  wire                    cell_done,
 
     // Done entries of an accepted DONE cell
     input wire                thaw_take,
@@ -128,8 +130,10 @@ module gsf_peer_source #(
   assign src_frozen  = frozen_reg[src];
   assign src_thawing = thawing_vec[src];
 
-  wire freeze_take = header_taken && (item_opcode == `GSF_OP_FREEZE) && freeze_new;
-  wire done_take = header_taken && done_accept;
+  // The header checks are taken from their registers. A FREEZE is new
+  // exactly when the reverse epoch check of its header failed.
+  wire freeze_take = header_taken && (item_opcode == `GSF_OP_FREEZE) && !cell_rev_ok;
+  wire done_take = header_taken && cell_done;
 
   // ----------------------------------------------------------------------------
   // Repeated FREEZE toward the credit table, lowest peer first

@@ -41,6 +41,7 @@ module gsf_peer_rx #(
     output wire [            2:0] item_opcode,
     output wire [`GSF_MASK_W-1:0] item_mask,
     output wire [           31:0] item_word,
+    output wire [           31:0] header_word,
     output wire                   header_taken,
 
     output wire ev_ctrl_rx,
@@ -143,15 +144,16 @@ module gsf_peer_rx #(
   // ----------------------------------------------------------------------------
   // Read-out
   // ----------------------------------------------------------------------------
-  // The half register shifts down one word per item taken, so the item is
-  // always its low word. The header stays there for one more cycle, in
-  // which no item is offered, because the resync state machines act on it
-  // from registers in that cycle.
+  // Word w sits in half w / 7 at position w mod 7. The header stays in the
+  // low word until the R half is read, and the epoch checks and the resync
+  // state machines take it from there. No item is offered in the cycle after
+  // the header is taken, because the state machines act on it then.
+  wire [3:0] word_offset = half_sel_reg ? (word_reg - 4'd7) : word_reg;
+  wire [2:0] word_pos = word_offset[2:0];
   wire [3:0] last_word = entries_reg;
   wire items_done = (word_reg > last_word);
   wire need_right = !half_sel_reg && (word_reg == 4'd7);
   wire item_take = item_valid && item_ready;
-  wire half_shift = (item_take && !item_header) || header_taken_reg;
 
   assign item_valid  = (state_reg == ST_ITEMS) && !items_done && !need_right && !header_taken_reg;
   assign item_header = (word_reg == 4'd0);
@@ -159,8 +161,9 @@ module gsf_peer_rx #(
   assign item_src    = src_reg;
   assign item_opcode = opcode_reg;
   assign item_mask   = mask_reg;
-  assign item_word   = half_reg[31:0];
+  assign item_word   = half_reg[word_pos*32+:32];
 
+  assign header_word  = half_reg[31:0];
   assign header_taken = header_taken_reg;
 
   always @(posedge clk) begin
@@ -231,8 +234,6 @@ module gsf_peer_rx #(
     end
     if ((state_reg == ST_WAIT) && buf_rsp_valid) begin
       half_reg <= buf_rsp_data;
-    end else if (half_shift) begin
-      half_reg <= {32'd0, half_reg[`GSF_HALF_W-1:32]};
     end
   end
 
@@ -269,7 +270,7 @@ module gsf_peer_rx #(
   assign ev_ctrl_drop = drop_pulse_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, link_index};
+  wire unused_ok = &{1'b0, link_index, word_offset[3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

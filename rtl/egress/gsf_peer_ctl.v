@@ -167,7 +167,6 @@ module gsf_peer_ctl #(
   wire [             2:0] item_opcode;
   wire [          MW-1:0] item_mask;
   wire [            31:0] item_word;
-  wire [            31:0] header_word;
   wire                    item_ready;
   wire                    header_taken;
 
@@ -175,10 +174,10 @@ module gsf_peer_ctl #(
   wire [             2:0] item_type = item_word[`GSF_ENT_TYPE];
   wire [`GSF_CLASS_W-1:0] item_class = item_word[`GSF_ENT_CLASS];
   wire [ `GSF_FSEQ_W-1:0] item_seq = item_word[`GSF_ENT_SEQ];
-  wire [          EW-1:0] item_fwd = header_word[`GSF_CC_EPOCH_FWD];
-  wire [          EW-1:0] item_rev = header_word[`GSF_CC_EPOCH_REV];
-  wire                    item_held = header_word[`GSF_CC_HELD_BIT];
-  wire [          EW-1:0] item_held_epoch = header_word[`GSF_CC_HELD_EPOCH];
+  wire [          EW-1:0] item_fwd = item_word[`GSF_CC_EPOCH_FWD];
+  wire [          EW-1:0] item_rev = item_word[`GSF_CC_EPOCH_REV];
+  wire                    item_held = item_word[`GSF_CC_HELD_BIT];
+  wire [          EW-1:0] item_held_epoch = item_word[`GSF_CC_HELD_EPOCH];
   wire                    item_class_ok = ({1'b0, item_class} < CLASS_LIMIT);
   wire [      FLOW_W-1:0] item_flow = {src, item_class[CLASS_IW-1:0]};
 
@@ -655,7 +654,6 @@ module gsf_peer_ctl #(
       .item_opcode     (item_opcode),
       .item_mask       (item_mask),
       .item_word       (item_word),
-      .header_word     (header_word),
       .header_taken    (header_taken),
       .ev_ctrl_rx      (ev_ctrl_rx),
       .ev_ctrl_drop    (ev_ctrl_drop)
@@ -678,7 +676,7 @@ module gsf_peer_ctl #(
   assign ev_resync   = ev_resync_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, cfg_node_id, mark_flow, header_word};
+  wire unused_ok = &{1'b0, cfg_node_id, mark_flow};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

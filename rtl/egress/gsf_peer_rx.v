@@ -41,7 +41,6 @@ module gsf_peer_rx #(
     output wire [            2:0] item_opcode,
     output wire [`GSF_MASK_W-1:0] item_mask,
     output wire [           31:0] item_word,
-    output wire [           31:0] header_word,
     output wire                   header_taken,
 
     output wire ev_ctrl_rx,
@@ -53,6 +52,8 @@ module gsf_peer_rx #(
   localparam integer NODE_COUNT = NODES;
   localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
   localparam [3:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
+  localparam REST_W = `GSF_HALF_W - 32;
+  localparam integer REST_WORDS = REST_W / 32;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_READ = 3'd1;
@@ -68,7 +69,8 @@ module gsf_peer_rx #(
   reg  [            3:0] entries_reg;
   reg                    half_sel_reg;
   reg  [            3:0] word_reg;
-  reg  [`GSF_HALF_W-1:0] half_reg;
+  reg  [           31:0] item_reg;
+  reg  [     REST_W-1:0] rest_reg;
   reg                    drop_reg;
   reg                    header_taken_reg;
 
@@ -144,16 +146,33 @@ module gsf_peer_rx #(
   // ----------------------------------------------------------------------------
   // Read-out
   // ----------------------------------------------------------------------------
-  // Word w sits in half w / 7 at position w mod 7. The header stays in the
-  // low word until the R half is read, and the epoch checks and the resync
-  // state machines take it from there. No item is offered in the cycle after
-  // the header is taken, because the state machines act on it then.
+  // Word w sits in half w / 7 at position w mod 7. The item is offered from
+  // its own register, so no word select lies in front of the checks. The
+  // register takes the first word of a half as it arrives and the next word
+  // of the rest as an item is taken. The header stays there for one more
+  // cycle, in which no item is offered, because the resync state machines
+  // act on it then.
   wire [3:0] word_offset = half_sel_reg ? (word_reg - 4'd7) : word_reg;
   wire [2:0] word_pos = word_offset[2:0];
   wire [3:0] last_word = entries_reg;
   wire items_done = (word_reg > last_word);
   wire need_right = !half_sel_reg && (word_reg == 4'd7);
   wire item_take = item_valid && item_ready;
+  wire item_next = (item_take && !item_header) || header_taken_reg;
+
+  // Word w + 1 of a half is word w of the rest, and word 1 follows the header
+  wire [2:0] rest_pos = header_taken_reg ? 3'd0 : word_pos;
+  reg [31:0] rest_word;
+  integer w_pick;
+
+  always @(*) begin
+    rest_word = 32'd0;
+    for (w_pick = 0; w_pick < REST_WORDS; w_pick = w_pick + 1) begin
+      if (rest_pos == w_pick[2:0]) begin
+        rest_word = rest_reg[w_pick*32+:32];
+      end
+    end
+  end
 
   assign item_valid  = (state_reg == ST_ITEMS) && !items_done && !need_right && !header_taken_reg;
   assign item_header = (word_reg == 4'd0);
@@ -161,9 +180,8 @@ module gsf_peer_rx #(
   assign item_src    = src_reg;
   assign item_opcode = opcode_reg;
   assign item_mask   = mask_reg;
-  assign item_word   = half_reg[word_pos*32+:32];
+  assign item_word   = item_reg;
 
-  assign header_word  = half_reg[31:0];
   assign header_taken = header_taken_reg;
 
   always @(posedge clk) begin
@@ -233,7 +251,10 @@ module gsf_peer_rx #(
       end
     end
     if ((state_reg == ST_WAIT) && buf_rsp_valid) begin
-      half_reg <= buf_rsp_data;
+      item_reg <= buf_rsp_data[31:0];
+      rest_reg <= buf_rsp_data[`GSF_HALF_W-1:32];
+    end else if (item_next) begin
+      item_reg <= rest_word;
     end
   end
 

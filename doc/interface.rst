@@ -1128,8 +1128,11 @@ threshold by less than one packet.
 
 A dropped packet has its chain returned to the free FIFO and increments one
 counter. The chains of dropped packets are joined into one list that is
-returned a slot at a time, so a dropped packet never holds the input. The causes are given in this table, in order of priority when
-several are detected at the same beat.
+returned a slot at a time, so a dropped packet never holds the input. A
+runt that holds a single slot can keep it for the first cell of the next
+packet, and a kept slot goes back to the free FIFO within a few cycles when
+no packet takes it. The causes are given in this table, in order of
+priority.
 
 .. list-table::
    :header-rows: 1
@@ -1141,6 +1144,9 @@ several are detected at the same beat.
    * - Destination or class outside the build
      - First beat
      - ``DROP_DEST``
+   * - Length below 64 bytes
+     - Last beat
+     - ``DROP_RUNT``
    * - Occupancy at or above the threshold
      - First beat
      - ``DROP_REFUSED``
@@ -1150,14 +1156,16 @@ several are detected at the same beat.
    * - No free data slot for a cell
      - Beat that needs the slot
      - ``DROP_NOBUF``
-   * - Length below 64 bytes
-     - Last beat
-     - ``DROP_RUNT``
 
-The first cause detected decides the counter, and the rest of the packet is
-accepted and discarded. A packet of one beat asks for no admission check and
-counts as ``DROP_RUNT`` whatever the occupancy. Clearing ``CTRL.ENABLE`` drops nothing, because a
-packet in progress is completed.
+The counter is that of the first row that applies to the packet, except
+that between a giant and a missing slot the cause detected first decides.
+A runt therefore counts as ``DROP_RUNT`` whatever its admission answer and
+its free slots, and the rest of any dropped packet is accepted and
+discarded. A packet of one beat asks for no admission check. A refusal or a
+missing slot is counted once the packet has passed 64 bytes, and a giant or
+a missing slot once the admission answer is an accept, so the counter can
+move a few cycles after the beat that decided it. Clearing ``CTRL.ENABLE``
+drops nothing, because a packet in progress is completed.
 
 6.4 VOQ lists and request cursor
 --------------------------------

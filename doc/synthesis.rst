@@ -3498,6 +3498,89 @@ commits, the large build of the unit was not timed, and no layout was run.
 The other system tests, Verible lint of the whole tree, coverage and the
 proofs were not run.
 
+6.16 Segmenter beat path
+------------------------
+
+In the whole small build placed on commit ee98b71 the worst path of the
+segmenter ran from ``in_pkt_reg`` to ``ev_drop_giant`` over 34 levels with
+-0.415 ns of slack at the slow corner (3 failing endpoints). The beat path
+was shortened in these ways, with no cycle added on the packet path, and the
+drop events keep the timing that section 6.3 of the interface specification
+gives:
+
+* The input buffer holds each beat's byte count in place of ``tkeep``, so
+  the count is taken at the port.
+* The packet length is counted in beats (``beats_reg``), because every beat
+  before the last is full. The runt and giant checks compare that count
+  with constants and need no adder.
+* The beat position, beat count, running CRC-32 and assembly register are
+  put back to their start values by every last beat, so ``in_pkt_reg`` no
+  longer selects in front of the data path.
+* The last beat's word with the packet CRC appended is formed once per byte
+  count and chosen by a single select behind the CRC-32 trees.
+* The drop event flops take the cause found in the beat and the cause held
+  from earlier side by side, so the beat enters two levels before them.
+* The payload CRC-16 of a cell with overflow bytes, of a cell with a zero
+  tail, and of a spilled cell are parallel trees behind the half's CRC, in
+  place of a chain of three.
+
+The unit was timed alone at the floorplan stage with the command of
+section 6.15 (``GSF_UNIT=seg``), on commit ee98b71 and on the changed RTL,
+and its register-to-register paths were listed with ``report_checks
+-from [all_registers -clock_pins]`` per endpoint group on
+``2_floorplan.odb``. The results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - ee98b71
+     - Changed RTL
+   * - Flop bits (``synth_stat.txt``)
+     - 1,247
+     - 1,247
+   * - Cells after synthesis
+     - 12,169
+     - 10,474
+   * - Worst setup slack, slow corner (ns)
+     - 3.70, ``lnk_wr_valid``
+     - 3.72, ``held_valid``
+   * - Levels into ``ev_drop_giant``
+     - 25
+     - 19
+   * - Levels into the other drop event flops
+     - 25
+     - 19 to 21
+   * - Levels into ``asm_reg`` and ``u_write.full_data_reg``
+     - 25
+     - 18
+   * - Levels into ``crc32_reg``
+     - 23
+     - 20
+   * - Levels into the link entry queue (CRC-16)
+     - 20 and 21
+     - 17
+   * - Most levels on the paths listed
+     - 27, into ``cells_reg``
+     - 22, into ``cells_reg``
+
+The worst paths of the unit alone end at output ports, which leave flops,
+so its slack is set by the 70% output budget. The flop count of the small
+build is unchanged, because the byte count (4 bits less per beat register)
+and the beat count (3 bits less) pay for the admission and runt hand-over
+state (11 bits). In the large build the held request VOQ is 3 bits wider.
+
+The unit tests ``seg``, ``seg_large``, ``voq_mgr`` and ``voq_mgr_large`` and
+the system tests ``sys_loop_*``, ``sys_large_drop*``,
+``sys_large_admission_b2b``, ``top_ports_tready_drops*``,
+``top_ports_admission_threshold`` and ``top_counts_sent`` (34 in all) passed
+on the changed RTL with ``make test COVERAGE=0``, and mutant M14 was proved
+equivalent again. Verilator lint and slang passed on both builds. The whole design was
+not synthesized or placed again, so the slack of the path from
+``in_pkt_reg`` to ``ev_drop_giant`` in the placed design is not known.
+Coverage, the proofs, the other mutants and the other tests were not run.
+
 7 Gate-level runs
 
 

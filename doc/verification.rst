@@ -289,7 +289,10 @@ covers.
    * - ``seg``, ``seg_large``
      - Segmentation of every length residue, CRC-32 and CRC-16, drop causes
        and their priority, backpressure, reset inside a long packet and a
-       beat in the first cycle after it
+       beat in the first cycle after it. Runts of one to eight beats,
+       refused or not, between long packets and giants with admission
+       answers two to five cycles late: ``s_axis_tready`` is never low two
+       cycles in a row inside a packet
      - Sections 2.2, 3.5, 6.1 to 6.3
    * - ``voq_mgr``, ``voq_mgr_large``
      - Lists, free FIFO and control pool against a list model. Splice,
@@ -785,6 +788,17 @@ with the scoreboard's checks.
      - Giants, runts of one to eight beats and good packets back to back:
        ``s_axis_tready`` is never low two cycles in a row inside a packet
      - Sections 2.2, 6.3
+   * - ``sys_loop_drop_handover_short``
+     - Runts of two beats ahead of packets of 200 to 1,500 bytes, with the
+       same bound on ``s_axis_tready``
+     - Sections 2.2, 6.1
+   * - ``sys_loop_drop_handover_refused``, ``sys_large_drop_handover_refused``
+     - Runts of one to eight beats to a VOQ at threshold 0 and to a present
+       destination, between refused and delivered packets and giants. Every
+       runt counts as ``DROP_RUNT``, ``DROP_REFUSED`` equals the packets of
+       64 bytes or more sent to the refusing VOQ, and ``s_axis_tready`` is
+       never low two cycles in a row inside a packet
+     - Sections 2.2, 6.1, 6.3
    * - ``sys_quad_uniform``, ``sys_hex_uniform``
      - Uniform random traffic between four or six nodes
      - Sections 6, 7, 8
@@ -2227,6 +2241,10 @@ the RAMs of one unit.
    * - Ingress drops
      - ``drop_runt``, ``drop_giant``, ``drop_refused``, ``drop_nobuf``,
        ``drop_dest``
+     - ``gsf_seg_chk``
+   * - Runt hand-over
+     - ``stale_answer`` (an admission answer still due to an ended runt),
+       ``parked_slot`` (a runt's slot kept for the next packet)
      - ``gsf_seg_chk``
    * - Link drops
      - ``drop_link_crc``, ``drop_link_seq``, ``drop_lcw_crc``,

@@ -44,11 +44,14 @@ module gsf_seg_chk #(
     input logic [              `GSF_SLOT_W-1:0] drop_tail,
     input logic [                          7:0] drop_cells,
     input logic                                 adm_wait,
+    input logic [                          1:0] adm_stale,
+    input logic                                 slot_parked,
+    input logic                                 park_now,
     input logic                                 in_pkt,
     input logic                                 in_valid,
     input logic                                 skid_valid,
     input logic                                 core_ready,
-    input logic [`GSF_NODE_W+`GSF_CLASS_W+72:0] skid_beat,
+    input logic [`GSF_NODE_W+`GSF_CLASS_W+68:0] skid_beat,
     input logic                                 ev_drop_runt,
     input logic                                 ev_drop_giant,
     input logic                                 ev_drop_refused,
@@ -157,7 +160,17 @@ module gsf_seg_chk #(
 
   one_admission :
   assert property (@(posedge clk) disable iff (!rst_n) adm_req_valid |-> !adm_wait)
-  else $error("gsf_seg_chk: second admission request outstanding");
+  else $error("gsf_seg_chk: request shown while an earlier packet's answer is due");
+
+  // The VOQ manager holds at most three requests, so the count of answers
+  // still due to ended runts never wraps
+  stale_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_stale == 2'd3 |=> adm_stale >= 2'd2)
+  else $error("gsf_seg_chk: count of stale admission answers wrapped");
+
+  one_parked_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) park_now |-> !slot_parked)
+  else $error("gsf_seg_chk: runt parked a slot over another");
 
   entry_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,5 +204,11 @@ module gsf_seg_chk #(
 
   drop_dest :
   cover property (@(posedge clk) disable iff (!rst_n) ev_drop_dest);
+
+  stale_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_stale != 2'd0);
+
+  parked_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) park_now);
 
 endmodule

@@ -155,6 +155,52 @@
     end_checks(1'b1);
   endtask
 
+  // Runts of one to eight beats, refused or not, between long packets and
+  // giants. The VOQ of an absent destination refuses every packet, so each
+  // packet of 64 bytes or more sent there counts as DROP_REFUSED and each
+  // runt as DROP_RUNT.
+  task automatic test_drop_handover_refused();
+    logic [5:0] absent;
+    int voq;
+    int refused;
+    int nobuf;
+    int expect_refused;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    absent = 6'((u_env.id_of(0) + 2) % u_env.BUILD_NODES);
+    voq = int'(absent) * CLASSES;
+    ingress_threshold(0, voq, 0);
+    expect_refused = 0;
+    for (int round = 0; round < 30; round++) begin
+      u_env.send_to_id(0, absent, 3'd0, random_range(17, 24));
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(200, 1500));
+      u_env.send_to_id(0, absent, 3'd0, random_range(9, 63));
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(9, 63));
+      u_env.send_to_id(0, absent, 3'd0, random_range(64, 700));
+      expect_refused++;
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(1, 63));
+      u_env.send_to_id(0, absent, 3'd0, random_range(1, 63));
+      if (round % 5 == 0) u_env.send(0, 0, random_range(0, CLASSES - 1), 9217 + round);
+      u_env.send(0, 0, random_range(0, CLASSES - 1), random_range(64, 300));
+    end
+    u_env.drain(400000);
+    $display("drop_handover_refused: longest tready low inside a packet %0d cycles",
+             ingress_stall_worst[0]);
+    if (ingress_stall_worst[0] > 1)
+      u_env.fail($sformatf("s_axis_tready low for %0d cycles in a row inside a packet",
+                           ingress_stall_worst[0]));
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_REFUSED), refused);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_DROP_NOBUF), nobuf);
+    $display("drop_handover_refused: DROP_REFUSED %0d, expected %0d", refused, expect_refused);
+    if (refused != expect_refused || nobuf != 0)
+      u_env.fail($sformatf("DROP_REFUSED %0d and DROP_NOBUF %0d, expected %0d and 0", refused,
+                           nobuf, expect_refused));
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    u_env.check_node_counters(0, 1'b0);
+    u_env.check_idle_space(0);
+  endtask
+
   // ----------------------------------------------------------------------------
   // A destination that no link reaches holds up no other
   // ----------------------------------------------------------------------------

@@ -901,6 +901,7 @@ module gsf_tb_top;
       "admission_back_to_back": test_admission_back_to_back();
       "drop_handover": test_drop_handover();
       "drop_handover_short": test_drop_handover_short();
+      "drop_handover_refused": test_drop_handover_refused();
       "unreachable_peer": test_unreachable_peer();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));

@@ -94,17 +94,19 @@ module gsf_seg #(
   localparam EXT_W = 96;
   localparam WIDE_W = HALF_W + EXT_W;
   localparam SPARE_W = 64;
-  localparam LEN_W = 14;
+  localparam BEATS_W = 11;
   localparam CELLS_W = 8;
-  localparam [LEN_W-1:0] MIN_BYTES = `GSF_PKT_MIN_BYTES;
-  localparam [LEN_W-1:0] MAX_BYTES = `GSF_PKT_MAX_BYTES;
+  localparam integer MIN_BEAT_COUNT = `GSF_PKT_MIN_BYTES / 8;
+  localparam integer MAX_BEAT_COUNT = `GSF_PKT_MAX_BYTES / 8;
+  localparam [BEATS_W-1:0] MIN_BEATS = MIN_BEAT_COUNT[BEATS_W-1:0];
+  localparam [BEATS_W-1:0] MAX_BEATS = MAX_BEAT_COUNT[BEATS_W-1:0];
   localparam [5:0] HALF_FILL = HALF_BYTES;
 
-  // Drop causes counted after the admission answer
+  // Drop causes waiting to be counted
   localparam [1:0] CAUSE_NONE = 2'd0;
   localparam [1:0] CAUSE_GIANT = 2'd1;
   localparam [1:0] CAUSE_NOBUF = 2'd2;
-  localparam [1:0] CAUSE_RUNT = 2'd3;
+  localparam [1:0] CAUSE_REFUSED = 2'd3;
 
   // ----------------------------------------------------------------------------
   // Input skid buffer
@@ -113,8 +115,9 @@ module gsf_seg #(
   // skid register when the main one is held, and the segmenter works on the
   // main register a cycle later. The enable gate is applied here, at the
   // port, with the next value of CTRL.ENABLE, so the port sees the same
-  // cycle as without the buffer.
-  localparam BEAT_W = 64 + 8 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
+  // cycle as without the buffer. A beat is held with its byte count in place
+  // of tkeep.
+  localparam BEAT_W = 64 + 4 + 1 + `GSF_NODE_W + `GSF_CLASS_W;
 
   reg in_valid_reg;
   reg [BEAT_W-1:0] in_beat_reg;
@@ -123,8 +126,18 @@ module gsf_seg #(
   reg ready_reg;
   reg port_pkt_reg;
 
+  reg [3:0] port_bytes;
+  integer lane;
+
+  always @(*) begin
+    port_bytes = 4'd0;
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      port_bytes = port_bytes + {3'd0, s_axis_tkeep[lane]};
+    end
+  end
+
   wire [BEAT_W-1:0] port_beat = {
-    s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tdest, s_axis_tuser
+    s_axis_tdata, port_bytes, s_axis_tlast, s_axis_tdest, s_axis_tuser
   };
   wire port_fire = s_axis_tvalid && ready_reg;
   wire core_ready;
@@ -158,65 +171,60 @@ module gsf_seg #(
   end
 
   wire [            63:0] in_data;
-  wire [             7:0] in_keep;
+  wire [             3:0] keep_bytes;
   wire                    in_last;
   wire [ `GSF_NODE_W-1:0] in_dest;
   wire [`GSF_CLASS_W-1:0] in_user;
 
-  assign {in_data, in_keep, in_last, in_dest, in_user} = in_beat_reg;
+  assign {in_data, keep_bytes, in_last, in_dest, in_user} = in_beat_reg;
   assign s_axis_tready = ready_reg;
 
   // ----------------------------------------------------------------------------
   // Packet state
   // ----------------------------------------------------------------------------
-  reg                   in_pkt_reg;
-  reg                   drop_reg;
-  reg     [        2:0] beat_pos_reg;
-  reg     [  LEN_W-1:0] bytes_reg;
-  reg     [       31:0] crc32_reg;
-  reg     [ HALF_W-1:0] asm_reg;
-  reg     [    SIW-1:0] cur_slot_reg;
-  reg     [    SIW-1:0] head_slot_reg;
-  reg     [CELLS_W-1:0] cells_reg;
-  reg     [  VOQ_W-1:0] voq_reg;
+  reg                in_pkt_reg;
+  reg                drop_reg;
+  reg  [        2:0] beat_pos_reg;
+  reg  [BEATS_W-1:0] beats_reg;
+  reg  [       31:0] crc32_reg;
+  reg  [ HALF_W-1:0] asm_reg;
+  reg  [    SIW-1:0] cur_slot_reg;
+  reg  [    SIW-1:0] head_slot_reg;
+  reg  [CELLS_W-1:0] cells_reg;
+  reg  [  VOQ_W-1:0] voq_reg;
 
-  reg                   adm_req_valid_reg;
-  reg     [        1:0] cause_pend_reg;
-  reg                   adm_wait_reg;
-  reg                   fin_pending_reg;
-  reg                   fin_drop_reg;
-  reg                   fin_adm_wait_reg;
-  reg     [        2:0] fin_mask_reg;
+  reg                adm_req_valid_reg;
+  reg                adm_req_stale_reg;
+  reg                adm_req_next_reg;
+  reg  [  VOQ_W-1:0] adm_voq_reg;
+  reg  [        1:0] cause_pend_reg;
+  reg                adm_wait_reg;
+  reg  [        1:0] adm_stale_reg;
+  reg                fin_pending_reg;
+  reg                fin_drop_reg;
+  reg                fin_adm_wait_reg;
+  reg  [        2:0] fin_mask_reg;
 
-  reg                   spl_valid_reg;
-  reg                   drop_valid_reg;
-  reg     [    SIW-1:0] out_head_reg;
-  reg     [    SIW-1:0] out_tail_reg;
-  reg     [CELLS_W-1:0] out_cells_reg;
-  reg     [  VOQ_W-1:0] out_voq_reg;
+  reg                spl_valid_reg;
+  reg                drop_valid_reg;
+  reg  [    SIW-1:0] out_head_reg;
+  reg  [    SIW-1:0] out_tail_reg;
+  reg  [CELLS_W-1:0] out_cells_reg;
+  reg  [  VOQ_W-1:0] out_voq_reg;
 
   // ----------------------------------------------------------------------------
   // Beat decode
   // ----------------------------------------------------------------------------
-  wire                  first_beat = !in_pkt_reg;
-  wire    [        2:0] pos = first_beat ? 3'd0 : beat_pos_reg;
-  wire                  high_half = (pos >= 3'd4);
-  wire    [ HALF_W-1:0] asm_cur = first_beat ? {HALF_W{1'b0}} : asm_reg;
-  wire    [       31:0] crc_base = first_beat ? `GSF_CRC32_INIT : crc32_reg;
-  wire    [  LEN_W-1:0] bytes_base = first_beat ? {LEN_W{1'b0}} : bytes_reg;
-
-  reg     [        3:0] keep_bytes;
-  integer               lane;
-
-  always @(*) begin
-    keep_bytes = 4'd0;
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      keep_bytes = keep_bytes + {3'd0, in_keep[lane]};
-    end
-  end
+  // Position, beat count, CRC and assembly register are put back to their
+  // start values by every last beat, so no first-beat select sits in front
+  // of the data path.
+  wire               first_beat = !in_pkt_reg;
+  wire [        2:0] pos = beat_pos_reg;
+  wire               high_half = (pos >= 3'd4);
+  wire [       31:0] crc_base = crc32_reg;
 
   // CRC-32 over 1 to 8 bytes of the beat
-  wire [32*9-1:0] crc_parts;
+  wire [   32*9-1:0] crc_parts;
   assign crc_parts[31:0] = crc_base;
 
   genvar part;
@@ -232,26 +240,27 @@ module gsf_seg #(
     end
   endgenerate
 
-  wire [     31:0] crc_beat = crc_parts[32*8+:32];
-  wire [     31:0] crc_fcs = crc_parts[32*keep_bytes+:32] ^ `GSF_CRC32_XOROUT;
+  wire [31:0] crc_beat = crc_parts[32*8+:32];
 
-  // Beat bytes with the packet CRC appended after the last byte
-  reg  [EXT_W-1:0] ext_data;
-  reg  [      5:0] ext_bytes;
-  reg  [     63:0] keep_mask;
+  // Last beat with the packet CRC placed after its last byte, one word per
+  // byte count so that a single select follows the CRC trees
+  wire [EXT_W*9-1:0] last_words;
 
-  always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      keep_mask[8*lane+:8] = (lane < keep_bytes) ? 8'hFF : 8'h00;
+  generate
+    for (part = 0; part <= 8; part = part + 1) begin : gen_last
+      localparam [63:0] LANE_MASK = (part == 8) ? {64{1'b1}} : ((64'd1 << (8 * part)) - 64'd1);
+      assign last_words[EXT_W*part+:EXT_W] = {32'd0, in_data & LANE_MASK} |
+          ({64'd0, crc_parts[32*part+:32] ^ `GSF_CRC32_XOROUT} << (8 * part));
     end
-    if (in_last) begin
-      ext_data  = {32'd0, in_data & keep_mask} | ({64'd0, crc_fcs} << (8 * keep_bytes));
-      ext_bytes = {2'd0, keep_bytes} + 6'd4;
-    end else begin
-      ext_data  = {32'd0, in_data};
-      ext_bytes = 6'd8;
-    end
-  end
+  endgenerate
+
+  wire [EXT_W-1:0] ext_data = in_last ? last_words[EXT_W*keep_bytes+:EXT_W] : {32'd0, in_data};
+  wire [5:0] ext_bytes = in_last ? {2'd0, keep_bytes} + 6'd4 : 6'd8;
+
+  // Every beat before the last is full, so the length is counted in beats.
+  // The count stops at its top value and a long giant can't pass for a runt.
+  wire long_now = (beats_reg >= MIN_BEATS) || ((beats_reg == MIN_BEATS - 1'b1) && keep_bytes[3]);
+  wire over_max = (beats_reg > MAX_BEATS) || ((beats_reg == MAX_BEATS) && (keep_bytes != 4'd0));
 
   // Byte offset inside the current half
   reg [5:0] half_offset;
@@ -269,7 +278,7 @@ module gsf_seg #(
   end
 
   wire [WIDE_W-1:0] ext_shifted = {{HALF_W{1'b0}}, ext_data} << (8 * half_offset);
-  wire [WIDE_W-1:0] wide = {{EXT_W{1'b0}}, asm_cur} | ext_shifted;
+  wire [WIDE_W-1:0] wide = {{EXT_W{1'b0}}, asm_reg} | ext_shifted;
   wire [HALF_W-1:0] half_data = wide[HALF_W-1:0];
   wire [EXT_W-1:0] over_data = wide[WIDE_W-1:HALF_W];
   wire [5:0] fill = half_offset + ext_bytes;
@@ -287,73 +296,115 @@ module gsf_seg #(
   wire [1:0] job_count;
   wire [1:0] lq_left;
 
+  // The last beat of a runt stores nothing
+  wire short_last = in_last && !long_now;
   wire spill = in_last && high_half && overflow;
-  wire need_full = (pos == 3'd3) || (pos == 3'd6) || in_last;
-  wire need_spare = in_last && overflow;
-  wire need_zero = in_last && (high_half ? overflow : !overflow);
-  wire [1:0] need_entries = spill ? 2'd2 : (in_last || (pos == 3'd6)) ? 2'd1 : 2'd0;
+  wire need_full = !short_last && ((pos == 3'd3) || (pos == 3'd6) || in_last);
+  wire need_spare = !short_last && in_last && overflow;
+  wire need_zero = !short_last && in_last && (high_half ? overflow : !overflow);
+  wire [1:0] need_entries = short_last ? 2'd0 : spill ? 2'd2 :
+      (in_last || (pos == 3'd6)) ? 2'd1 : 2'd0;
 
   wire room = (!need_full || full_free) && (!need_spare || spare_free) &&
       (!need_zero || zero_free) &&
       ({1'b0, lq_left} + {1'b0, job_count} + {1'b0, need_entries} <= 3'd2);
 
+  // Answers are returned in order. Those still due to runts that have ended
+  // are counted here and dropped as they arrive. A request shown for a runt
+  // that ends first stays shown until taken, and the next packet's request
+  // waits behind it, so a runt never holds the next packet.
+  wire rsp_own = adm_rsp_valid && (adm_stale_reg == 2'd0);
+  wire rsp_stale = adm_rsp_valid && (adm_stale_reg != 2'd0);
+  wire adm_taken = adm_req_valid_reg && adm_req_ready;
+  wire adm_own_pending = (adm_req_valid_reg && !adm_req_stale_reg) || adm_req_next_reg;
+
   // A packet ends only into a free hand-over register, and a new one starts
-  // only once the previous admission answer is in.
+  // only once the previous admission answer is in. A dropped packet that
+  // holds no slot, and a runt that holds one, need no hand-over. The runt
+  // parks its slot for the next packet's first cell.
   wire fin_free = !fin_pending_reg && !spl_valid_reg && !drop_valid_reg;
-  wire adm_settled = !adm_req_valid_reg && (!adm_wait_reg || adm_rsp_valid);
-  wire room_all = room && (!in_last || first_beat || fin_free);
+  wire adm_settled = !adm_own_pending && (!adm_wait_reg || rsp_own);
+  wire refused_cur;
+  wire no_handover = (short_last && (cells_reg <= {{(CELLS_W - 1) {1'b0}}, 1'b1})) ||
+      ((drop_reg || refused_cur) && (cells_reg == {CELLS_W{1'b0}}));
+  wire room_all = room && (!in_last || first_beat || fin_free || no_handover);
 
-  // A packet of one beat is counted at its beat, so it waits a cycle when
-  // the count of the packet before is released by that cycle's answer
-  wire count_clash = in_last && adm_rsp_valid && adm_rsp_accept && (cause_pend_reg != CAUSE_NONE);
-
-  assign core_ready = room_all && (in_pkt_reg || (adm_settled && !count_clash));
+  assign core_ready = room_all && (in_pkt_reg || adm_settled);
 
   wire beat = in_valid_reg && core_ready;
 
   // ----------------------------------------------------------------------------
   // Drop decisions in this beat
   // ----------------------------------------------------------------------------
-  wire [LEN_W-1:0] bytes_next = bytes_base + {{(LEN_W - 4) {1'b0}}, keep_bytes};
   // The free FIFO is popped a cycle after its slot is taken, so a take in
   // that cycle uses the entry behind the head
   reg free_pop_reg;
   wire slot_valid = free_pop_reg ? free_second_valid : free_valid;
   wire [SIW-1:0] new_slot = free_pop_reg ? free_second_slot[SIW-1:0] : free_slot[SIW-1:0];
 
+  // Parked slot of a runt, taken by the next first beat
+  reg slot_parked_reg;
+  wire park_take = first_beat && slot_parked_reg;
+  wire slot_ready = park_take || slot_valid;
+  wire [SIW-1:0] first_slot = slot_parked_reg ? head_slot_reg : new_slot;
+
   wire dest_bad = ({{(32 - `GSF_NODE_W) {1'b0}}, in_dest} >= NODES) ||
       ({{(32 - `GSF_CLASS_W) {1'b0}}, in_user} >= CLASSES);
   // An answer arriving after the last beat belongs to the finished packet
-  wire refused_cur = adm_rsp_valid && !adm_rsp_accept && !fin_adm_wait_reg;
+  assign refused_cur = rsp_own && !adm_rsp_accept && !fin_adm_wait_reg;
 
   wire dropping = first_beat ? dest_bad : (drop_reg || refused_cur);
   wire keep = beat && !dropping;
-  wire giant_now = keep && (bytes_next > MAX_BYTES);
-  wire runt_now = keep && !giant_now && in_last && (bytes_next < MIN_BYTES);
+  wire giant_now = keep && over_max;
+  wire runt_now = keep && !giant_now && in_last && !long_now;
   wire want_slot = keep && !giant_now && !runt_now &&
       (first_beat || ((pos == 3'd6) && !in_last) || spill);
-  wire nobuf_now = want_slot && !slot_valid;
-  wire take_slot = want_slot && slot_valid;
-  wire store = keep && !giant_now && !runt_now && !(first_beat && !slot_valid);
+  wire nobuf_now = want_slot && !slot_ready;
+  wire take_slot = want_slot && slot_ready;
+  wire store = keep && !giant_now && !runt_now && !(first_beat && !slot_ready);
   wire first_cell = (cells_reg == {{(CELLS_W - 1) {1'b0}}, 1'b1});
+  wire last_beat = beat && in_last;
 
   // ----------------------------------------------------------------------------
   // Drop counters
   // ----------------------------------------------------------------------------
-  // A refusal outranks the causes found later in the packet, so those are
-  // counted only once the admission answer is an accept. A packet of one
-  // beat is a runt and asks for no admission, so it never holds the next
-  // packet's first beat.
+  // A runt is counted at its last beat whatever its answer, and its request
+  // is dropped or its answer marked stale. A refusal or a missing slot is
+  // held until the packet has passed 64 bytes, and a giant or a missing slot
+  // until the answer is an accept. Inside a packet, a drop with no cause
+  // held is a destination outside the build.
   reg adm_acc_reg;
-  wire [1:0] cause_now = giant_now ? CAUSE_GIANT : nobuf_now ? CAUSE_NOBUF :
-      runt_now ? CAUSE_RUNT : CAUSE_NONE;
-  wire rsp_this = adm_rsp_valid && !first_beat;
-  wire       cause_count_now = (cause_now != CAUSE_NONE) &&
-      (first_beat ? in_last : (adm_acc_reg || (rsp_this && adm_rsp_accept)));
-  wire cause_hold = (cause_now != CAUSE_NONE) && !cause_count_now && !(rsp_this && !adm_rsp_accept);
-  wire cause_release = adm_rsp_valid && adm_rsp_accept && (cause_pend_reg != CAUSE_NONE);
-  wire [1:0] cause_counted = cause_count_now ? cause_now : cause_release ? cause_pend_reg :
-      CAUSE_NONE;
+  wire runt_end = last_beat && !long_now &&
+      (first_beat ? !dest_bad : (!drop_reg || (cause_pend_reg != CAUSE_NONE)));
+  wire adm_cancel = runt_end && !first_beat;
+  wire stale_add = (adm_taken && adm_req_stale_reg) ||
+      (adm_cancel && ((adm_taken && !adm_req_stale_reg) || (adm_wait_reg && !rsp_own)));
+
+  // A cause held between packets is still waiting for its answer, so only
+  // this cycle's answer is read there
+  wire accepted = (in_pkt_reg && adm_acc_reg) || (rsp_own && adm_rsp_accept);
+  wire pend_long = first_beat || (beat ? long_now : (beats_reg >= MIN_BEATS));
+  wire [1:0] carried = (rsp_own && !adm_rsp_accept) ? CAUSE_REFUSED : cause_pend_reg;
+  reg carried_due;
+
+  always @(*) begin
+    case (carried)
+      CAUSE_REFUSED: carried_due = pend_long;
+      CAUSE_GIANT:   carried_due = accepted;
+      CAUSE_NOBUF:   carried_due = accepted && pend_long;
+      default:       carried_due = 1'b0;
+    endcase
+  end
+
+  wire [1:0] fresh = giant_now ? CAUSE_GIANT : nobuf_now ? CAUSE_NOBUF : CAUSE_NONE;
+  wire fresh_due = accepted && (giant_now || (nobuf_now && long_now));
+
+  // A cause found in this beat and one carried from earlier never meet, so
+  // each counter ORs the two and the beat enters late on its path
+  wire count_refused = (carried == CAUSE_REFUSED) && pend_long;
+  wire count_giant = accepted && ((carried == CAUSE_GIANT) || giant_now);
+  wire count_nobuf = accepted &&
+      (((carried == CAUSE_NOBUF) && pend_long) || (nobuf_now && long_now));
 
   // Hand-over once the answer is in and every half of the packet is written
   wire fin_go = fin_pending_reg && !fin_adm_wait_reg && (fin_mask_reg == 3'd0) &&
@@ -373,11 +424,16 @@ module gsf_seg #(
   reg ev_nobuf_reg;
   reg ev_dest_reg;
 
-  wire last_beat = beat && in_last;
-
   // A packet of one beat holds no cell and is counted at that beat, so it
   // takes no hand-over and never waits for the one before
-  wire fin_beat = last_beat && !first_beat;
+  wire fin_beat = last_beat && !first_beat && !no_handover;
+  wire park_now = last_beat && !first_beat && short_last &&
+      (cells_reg == {{(CELLS_W - 1) {1'b0}}, 1'b1});
+
+  // A parked slot goes back through the hand-over register once that is
+  // free and the runt's writes have drained
+  wire park_return = slot_parked_reg && !(beat && first_beat) && fin_free && !fin_beat &&
+      !buf_wr_valid && (write_next == 3'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -385,12 +441,15 @@ module gsf_seg #(
       drop_reg          <= 1'b0;
       beat_pos_reg      <= 3'd0;
       adm_req_valid_reg <= 1'b0;
+      adm_req_stale_reg <= 1'b0;
+      adm_req_next_reg  <= 1'b0;
       adm_wait_reg      <= 1'b0;
       fin_pending_reg   <= 1'b0;
       fin_drop_reg      <= 1'b0;
       fin_adm_wait_reg  <= 1'b0;
       fin_mask_reg      <= 3'd0;
       cause_pend_reg    <= CAUSE_NONE;
+      adm_stale_reg     <= 2'd0;
       adm_acc_reg       <= 1'b0;
       spl_valid_reg     <= 1'b0;
       drop_valid_reg    <= 1'b0;
@@ -402,32 +461,48 @@ module gsf_seg #(
       ev_dest_reg       <= 1'b0;
     end else begin
       ev_pkt_in_reg  <= 1'b0;
-      ev_refused_reg <= adm_rsp_valid && !adm_rsp_accept;
-      ev_runt_reg    <= (cause_counted == CAUSE_RUNT);
-      ev_giant_reg   <= (cause_counted == CAUSE_GIANT);
-      ev_nobuf_reg   <= (cause_counted == CAUSE_NOBUF);
+      ev_runt_reg    <= runt_end;
+      ev_refused_reg <= count_refused;
+      ev_giant_reg   <= count_giant;
+      ev_nobuf_reg   <= count_nobuf;
+      ev_dest_reg    <= beat && first_beat && dest_bad;
 
-      if (adm_rsp_valid) begin
-        adm_acc_reg    <= adm_rsp_accept;
+      // Held drop cause
+      if (carried_due || adm_cancel) begin
         cause_pend_reg <= CAUSE_NONE;
+      end else begin
+        cause_pend_reg <= carried;
       end
-      if (cause_hold) begin
-        cause_pend_reg <= cause_now;
+      if ((fresh != CAUSE_NONE) && !fresh_due) begin
+        cause_pend_reg <= fresh;
       end
-      ev_dest_reg <= beat && first_beat && dest_bad;
+      if (rsp_own) begin
+        adm_acc_reg <= adm_rsp_accept;
+      end
+      adm_stale_reg <= adm_stale_reg + {1'b0, stale_add} - {1'b0, rsp_stale};
 
       // Admission request and answer
-      if (adm_req_valid_reg && adm_req_ready) begin
-        adm_req_valid_reg <= 1'b0;
-        adm_wait_reg      <= 1'b1;
+      if (adm_taken) begin
+        adm_req_valid_reg <= adm_req_next_reg;
+        adm_req_stale_reg <= 1'b0;
+        adm_req_next_reg  <= 1'b0;
+        if (!adm_req_stale_reg) begin
+          adm_wait_reg <= 1'b1;
+        end
       end
-      if (adm_rsp_valid) begin
+      if (rsp_own) begin
         adm_wait_reg <= 1'b0;
+      end
+      if (adm_cancel) begin
+        adm_req_valid_reg <= adm_req_valid_reg && !adm_req_ready;
+        adm_req_stale_reg <= adm_req_valid_reg && !adm_req_ready;
+        adm_req_next_reg  <= 1'b0;
+        adm_wait_reg      <= 1'b0;
       end
       if (refused_cur || giant_now || runt_now || nobuf_now) begin
         drop_reg <= 1'b1;
       end
-      if (adm_rsp_valid && fin_adm_wait_reg) begin
+      if (rsp_own && fin_adm_wait_reg) begin
         fin_adm_wait_reg <= 1'b0;
         if (!adm_rsp_accept) begin
           fin_drop_reg <= 1'b1;
@@ -442,6 +517,9 @@ module gsf_seg #(
       if (drop_valid_reg && drop_ready) begin
         drop_valid_reg <= 1'b0;
       end
+      if (park_return) begin
+        drop_valid_reg <= 1'b1;
+      end
       if (fin_go) begin
         fin_pending_reg <= 1'b0;
         if (!fin_drop_reg) begin
@@ -454,19 +532,24 @@ module gsf_seg #(
       if (fin_beat) begin
         fin_pending_reg  <= 1'b1;
         fin_drop_reg     <= drop_reg || refused_cur || giant_now || runt_now || nobuf_now;
-        fin_adm_wait_reg <= (adm_req_valid_reg || adm_wait_reg) && !adm_rsp_valid;
+        fin_adm_wait_reg <= !adm_cancel && (adm_own_pending || adm_wait_reg) && !rsp_own;
         fin_mask_reg     <= write_next;
       end
 
       // Beat position and packet boundaries
       if (beat) begin
         in_pkt_reg   <= !in_last;
-        beat_pos_reg <= (pos == 3'd6) ? 3'd0 : pos + 3'd1;
+        beat_pos_reg <= (in_last || (pos == 3'd6)) ? 3'd0 : pos + 3'd1;
         if (first_beat) begin
-          drop_reg    <= dest_bad || !slot_valid || runt_now;
+          drop_reg    <= dest_bad || !slot_ready || runt_now;
           adm_acc_reg <= 1'b0;
           if (!dest_bad && !in_last) begin
-            adm_req_valid_reg <= 1'b1;
+            if (adm_req_valid_reg && !adm_req_ready) begin
+              adm_req_next_reg <= 1'b1;
+            end else begin
+              adm_req_valid_reg <= 1'b1;
+              adm_req_stale_reg <= 1'b0;
+            end
           end
         end
       end
@@ -474,25 +557,40 @@ module gsf_seg #(
   end
 
   always @(posedge clk) begin
+    if (park_return) begin
+      out_head_reg  <= head_slot_reg;
+      out_tail_reg  <= head_slot_reg;
+      out_cells_reg <= {{(CELLS_W - 1) {1'b0}}, 1'b1};
+    end
     if (fin_beat) begin
       out_head_reg  <= head_slot_reg;
       out_tail_reg  <= (spill && take_slot) ? new_slot : cur_slot_reg;
       out_cells_reg <= cells_reg + {{(CELLS_W - 1) {1'b0}}, take_slot};
       out_voq_reg   <= voq_reg;
     end
-    if (beat) begin
-      bytes_reg <= bytes_next;
+    if (!rst_n || (beat && in_last)) begin
+      beats_reg <= {BEATS_W{1'b0}};
+      crc32_reg <= `GSF_CRC32_INIT;
+      asm_reg   <= {HALF_W{1'b0}};
+    end else if (beat) begin
+      beats_reg <= beats_reg + {{(BEATS_W - 1) {1'b0}}, (beats_reg != {BEATS_W{1'b1}})};
       crc32_reg <= crc_beat;
       asm_reg   <= ((pos == 3'd3) || (pos == 3'd6)) ? {{(HALF_W - EXT_W) {1'b0}}, over_data} :
           half_data;
-      if (first_beat) begin
-        voq_reg <= {in_dest[NODE_IW-1:0], in_user[CLASS_IW-1:0]};
+    end
+    if (adm_taken && adm_req_next_reg) begin
+      adm_voq_reg <= voq_reg;
+    end
+    if (beat && first_beat) begin
+      voq_reg <= {in_dest[NODE_IW-1:0], in_user[CLASS_IW-1:0]};
+      if (!adm_req_valid_reg || adm_req_ready) begin
+        adm_voq_reg <= {in_dest[NODE_IW-1:0], in_user[CLASS_IW-1:0]};
       end
     end
     if (take_slot) begin
-      cur_slot_reg <= new_slot;
+      cur_slot_reg <= first_beat ? first_slot : new_slot;
       if (first_beat) begin
-        head_slot_reg <= new_slot;
+        head_slot_reg <= first_slot;
         cells_reg     <= {{(CELLS_W - 1) {1'b0}}, 1'b1};
       end else begin
         cells_reg <= cells_reg + 1'b1;
@@ -503,7 +601,7 @@ module gsf_seg #(
   end
 
   assign adm_req_valid = adm_req_valid_reg;
-  assign adm_req_voq   = voq_reg;
+  assign adm_req_voq   = adm_voq_reg;
 
   assign spl_valid     = spl_valid_reg;
   assign spl_voq       = out_voq_reg;
@@ -523,9 +621,15 @@ module gsf_seg #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_pop_reg <= 1'b0;
+      free_pop_reg    <= 1'b0;
+      slot_parked_reg <= 1'b0;
     end else begin
-      free_pop_reg <= take_slot;
+      free_pop_reg <= take_slot && !park_take;
+      if (park_now) begin
+        slot_parked_reg <= 1'b1;
+      end else if ((take_slot && park_take) || park_return) begin
+        slot_parked_reg <= 1'b0;
+      end
     end
   end
 

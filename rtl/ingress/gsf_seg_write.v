@@ -293,10 +293,13 @@ module gsf_seg_write #(
     job_b_reg    <= entry_b;
   end
 
-  // Half, overflow bytes, then the zero tail of the cell
+  // The half, the half and its overflow bytes, and the half with the zero
+  // tail of the cell are three parallel trees after c16a. The spilled cell's
+  // own CRC, its overflow bytes and a zero tail, does not need c16a at all.
   wire [CRC16_W-1:0] c16a;
   wire [CRC16_W-1:0] c16b;
   wire [CRC16_W-1:0] c16z;
+  wire [CRC16_W-1:0] c16s;
 
   gsf_crc16 #(
       .DATA_W(HALF_W)
@@ -309,7 +312,7 @@ module gsf_seg_write #(
   gsf_crc16 #(
       .DATA_W(HALF_W)
   ) u_crc16_over (
-      .crc_in (job_high_reg ? `GSF_CRC16_INIT : c16a),
+      .crc_in (c16a),
       .data   ({{(HALF_W - SPARE_W) {1'b0}}, spare_data_reg}),
       .crc_out(c16b)
   );
@@ -317,9 +320,17 @@ module gsf_seg_write #(
   gsf_crc16 #(
       .DATA_W(HALF_W)
   ) u_crc16_zero (
-      .crc_in (job_high_reg ? c16b : c16a),
+      .crc_in (c16a),
       .data   ({HALF_W{1'b0}}),
       .crc_out(c16z)
+  );
+
+  gsf_crc16 #(
+      .DATA_W(2 * HALF_W)
+  ) u_crc16_spill (
+      .crc_in (`GSF_CRC16_INIT),
+      .data   ({{(2 * HALF_W - SPARE_W) {1'b0}}, spare_data_reg}),
+      .crc_out(c16s)
   );
 
   always @(posedge clk) begin
@@ -330,7 +341,7 @@ module gsf_seg_write #(
 
   wire [CRC16_W-1:0] job_a_crc = job_high_reg ? c16a : job_over_reg ? c16b : c16z;
   wire [ENTRY_W-1:0] push_a = {job_a_crc, job_a_reg};
-  wire [ENTRY_W-1:0] push_b = {c16z, job_b_reg};
+  wire [ENTRY_W-1:0] push_b = {c16s, job_b_reg};
 
   // ----------------------------------------------------------------------------
   // Link entry queue

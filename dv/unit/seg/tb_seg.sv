@@ -11,7 +11,8 @@ module tb_seg #(
     parameter NAME       = "seg"
 );
 
-  localparam VOQ_W = $clog2(NODES * CLASSES);
+  localparam VOQS = NODES * CLASSES;
+  localparam VOQ_W = $clog2(VOQS);
   localparam SW = `GSF_SLOT_W;
   localparam CTRL_SLOTS = `GSF_CTRL_SLOTS;
   localparam DATA_SLOTS = IBUF_CELLS - CTRL_SLOTS;
@@ -186,8 +187,10 @@ module tb_seg #(
     p.dest = dest;
     p.cls = cls;
     p.queued = 1'b0;
+    // A refusal outranks giant and nobuf, and a runt counts as a runt
     if (dest >= NODES || cls >= CLASSES) p.outcome = OUT_DEST;
     else if (len < 64) p.outcome = OUT_RUNT;
+    else if (refused_voq[dest*CLASSES+cls]) p.outcome = OUT_REFUSED;
     else if (len > 9216) p.outcome = OUT_GIANT;
     else p.outcome = OUT_OK;
     for (int i = 0; i < len; i++) begin
@@ -223,21 +226,20 @@ module tb_seg #(
   int            adm_lat;
   bit            starve;
   bit            stall_free_run;
+  // VOQs whose admission check refuses every packet in the present phase
+  bit            refused_voq    [      VOQS];
 
   int            cyc;
   int            errors;
   string         first_error;
-  int            cur_pkt;
-  // Packets whose first beat was taken with a destination and class of the
-  // build, in order. The segmenter works a cycle behind the port, so an
-  // admission request can follow the first beat of the next packet.
-  int            adm_queue      [         $];
   int            send_pkt;
   int            send_byte;
   int            stalls;
   int            in_flight_pkt;
   int            ev_count       [         6];
   int            spl_count;
+  int            stall_run;
+  int            stall_worst;
 
   function automatic void fail(input string msg);
     if (errors == 0) first_error = msg;
@@ -247,6 +249,10 @@ module tb_seg #(
 
   function automatic bit chance(input int pct);
     return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic void choose_refused(input int pct);
+    foreach (refused_voq[voq]) refused_voq[voq] = chance(pct);
   endfunction
 
   // Walk a chain and hand its slots back to the pool
@@ -356,8 +362,9 @@ module tb_seg #(
       s_axis_tdata  = '0;
       for (int b = 0; b < n; b++) s_axis_tdata[8*b+:8] = pkt_data[send_pkt][send_byte+b];
     end
-    // Sinks
-    adm_req_ready     = stall_free_run || chance(ready_pct);
+    // Sinks. The VOQ manager holds at most three admission requests, in its
+    // buffer and two pipeline stages.
+    adm_req_ready     = (stall_free_run || chance(ready_pct)) && (rsp_due.size() < 3);
     lnk_wr_ready      = stall_free_run || chance(ready_pct);
     buf_wr_ready      = stall_free_run || chance(ready_pct);
     // Like the VOQ manager, take a splice or drop only with no entry pending
@@ -375,6 +382,12 @@ module tb_seg #(
   task automatic observe();
     axis_hold = s_axis_tvalid && !s_axis_tready;
     if (s_axis_tvalid && !s_axis_tready && stall_free_run) stalls++;
+    if (s_axis_tvalid && !s_axis_tready && send_byte > 0) begin
+      stall_run++;
+      if (stall_run > stall_worst) stall_worst = stall_run;
+    end else begin
+      stall_run = 0;
+    end
     if (ev_pkt_in) ev_count[0]++;
     if (ev_drop_runt) ev_count[1]++;
     if (ev_drop_giant) ev_count[2]++;
@@ -388,32 +401,14 @@ module tb_seg #(
     if (starve && send_pkt < pkts.size() && pkts[send_pkt].outcome == OUT_OK)
       pkts[send_pkt].outcome = OUT_OK_OR_NOBUF;
     if (adm_req_valid && adm_req_ready) begin
-      int   lat;
-      bit   accept;
-      pkt_t p;
-      if (adm_queue.size() == 0) begin
-        fail("admission request with no packet started");
-        cur_pkt = 0;
-      end else cur_pkt = adm_queue.pop_front();
-      p = pkts[cur_pkt];
-      if (adm_req_voq != VOQ_W'(p.dest * CLASSES + p.cls)) fail("admission voq");
-      accept = 1'b1;
-      // A refusal outranks runt, giant and nobuf
-      if (p.outcome != OUT_DEST && p.outcome != OUT_OK_OR_NOBUF && chance(refuse_pct)) begin
-        accept = 1'b0;
-        pkts[cur_pkt].outcome = OUT_REFUSED;
-      end
+      int lat;
       lat = cyc + 2 + $urandom % adm_lat;
       if (lat <= rsp_last) lat = rsp_last + 1;
       rsp_last = lat;
       rsp_due.push_back(lat);
-      rsp_accept.push_back(accept);
+      rsp_accept.push_back(!refused_voq[adm_req_voq]);
     end
     if (s_axis_tvalid && s_axis_tready) begin
-      // A packet of one beat asks for no admission
-      if (send_byte == 0 && !s_axis_tlast && pkts[send_pkt].dest < NODES &&
-          pkts[send_pkt].cls < CLASSES)
-        adm_queue.push_back(send_pkt);
       send_byte += 8;
       if (s_axis_tlast) begin
         send_pkt++;
@@ -530,6 +525,9 @@ module tb_seg #(
     ready_pct = 100;
     refuse_pct = 0;
     adm_lat = 1;
+    stall_run = 0;
+    stall_worst = 0;
+    choose_refused(0);
     foreach (ev_count[i]) ev_count[i] = 0;
     for (int s = CTRL_SLOTS; s < IBUF_CELLS; s++) pool.push_back(s);
     cfg_enable = 1'b0;
@@ -586,6 +584,7 @@ module tb_seg #(
     ready_pct = 60;
     refuse_pct = 15;
     adm_lat = 6;
+    choose_refused(refuse_pct);
     for (int i = 0; i < 400; i++) begin
       int kind;
       kind = $urandom % 20;
@@ -606,8 +605,35 @@ module tb_seg #(
     run_all();
     $display("random run done at cycle %0d", cyc);
 
+    // Runts of one to eight beats, refused or not, between long packets and
+    // giants, with every sink ready. Inside a packet tready is low for single
+    // cycles only.
+    stall_free_run = 1'b1;
+    ready_pct = 100;
+    refuse_pct = 40;
+    adm_lat = 4;
+    choose_refused(refuse_pct);
+    stall_run   = 0;
+    stall_worst = 0;
+    for (int i = 0; i < 300; i++) begin
+      int kind;
+      kind = $urandom % 16;
+      if (kind < 7) make_packet(1 + $urandom % 63, $urandom % NODES, $urandom % CLASSES);
+      else if (kind < 9) make_packet(9 + $urandom % 16, $urandom % NODES, $urandom % CLASSES);
+      else if (kind == 9) make_packet(9217 + $urandom % 20, $urandom % NODES, $urandom % CLASSES);
+      else make_packet(64 + $urandom % 400, $urandom % NODES, $urandom % CLASSES);
+    end
+    run_all();
+    if (stall_worst > 1)
+      fail($sformatf("tready low %0d cycles in a row inside a packet after runts", stall_worst));
+    $display("runt run done at cycle %0d, longest tready low inside a packet %0d", cyc,
+             stall_worst);
+
     // Free slots withheld in bursts: nobuf drops
+    stall_free_run = 1'b0;
+    ready_pct = 60;
     refuse_pct = 0;
+    choose_refused(refuse_pct);
     for (int i = 0; i < 60; i++)
     make_packet(64 + $urandom % 600, $urandom % NODES, $urandom % CLASSES);
     while (send_pkt < pkts.size()) begin
@@ -623,6 +649,7 @@ module tb_seg #(
     // first cycle after reset
     ready_pct  = 70;
     refuse_pct = 10;
+    choose_refused(refuse_pct);
     for (int i = 0; i < 4; i++) begin
       make_packet(3000 + $urandom % 2000, $urandom % NODES, $urandom % CLASSES);
     end
@@ -638,7 +665,6 @@ module tb_seg #(
       owned[s] = 1'b0;
     end
     rsp_due.delete();
-    adm_queue.delete();
     rsp_accept.delete();
     rsp_last = 0;
     foreach (ev_count[i]) ev_count[i] = 0;

@@ -3576,8 +3576,8 @@ the system tests ``sys_loop_*``, ``sys_large_drop*``,
 ``sys_large_admission_b2b``, ``top_ports_tready_drops*``,
 ``top_ports_admission_threshold`` and ``top_counts_sent`` (34 in all) passed
 on the changed RTL with ``make test COVERAGE=0``, and mutant M14 was proved
-equivalent again. Verilator lint and slang passed on both builds. The whole design was
-not synthesized or placed again, so the slack of the path from
+equivalent again. Verilator lint and slang passed on both builds. The whole
+design was not synthesized or placed again, so the slack of the path from
 ``in_pkt_reg`` to ``ev_drop_giant`` in the placed design is not known.
 Coverage, the proofs, the other mutants and the other tests were not run.
 

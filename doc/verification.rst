@@ -1840,6 +1840,19 @@ this table.
        300-byte packet, back to back. ``s_axis_tready`` is low only for
        single cycles inside a packet and every packet and counter is right
      - Sections 2.2, 6.1, 6.3
+   * - ``top_ports_tready_mix``, ``_seed2``, ``_large``, ``_large_seed2``
+     - Looped node, 400 packets back to back with ``s_axis_tvalid`` held
+       high. A seeded mix of runts of every length from 1 to 63 bytes,
+       giants of 9,217 to 9,600 bytes, good packets of 64 to 1,518 bytes,
+       packets for an absent node's VOQ at threshold 0 and for another at
+       a threshold of 2 to 40 cells, and in the small build packets for a
+       node or class outside the build. ``s_axis_tready`` is never low
+       two cycles in a row, ``PKT_IN``, ``PKT_OUT`` and every drop counter
+       equal the counts that sections 6.2 and 6.3 give the stimulus, the
+       egress discard and cell drop counters stay at zero, ``VOQ_OCC`` of
+       both absent VOQs matches, and every good packet is delivered in
+       order
+     - Sections 2.2, 6.1, 6.2, 6.3, 9.7
    * - ``top_ports_ctrl_malformed``
      - Four nodes under traffic. Twenty-four mask cells from a present
        source, twelve for another node and twelve with 17 to 63 entries.

@@ -383,6 +383,352 @@
   endtask
 
   // ----------------------------------------------------------------------------
+  // Input ready under a random mix of drops
+  // ----------------------------------------------------------------------------
+  localparam int MIX_PACKETS_MAX = 2048;
+
+  // Outcome of a packet at the ingress
+  localparam int MIX_IN = 0;
+  localparam int MIX_RUNT = 1;
+  localparam int MIX_GIANT = 2;
+  localparam int MIX_REFUSED = 3;
+  localparam int MIX_DEST = 4;
+  localparam int MIX_OUTCOMES = 5;
+
+  // Where a packet is sent
+  localparam int MIX_OWN = 0;
+  localparam int MIX_CLOSED = 1;
+  localparam int MIX_LIMITED = 2;
+  localparam int MIX_OUTSIDE = 3;
+
+  logic   mix_watch = 1'b0;
+  int     mix_total = 0;
+  int     mix_packet = 0;
+  int     mix_beat = 0;
+  logic   mix_started = 1'b0;
+  int     mix_valid_gaps = 0;
+  int     mix_run = 0;
+  int     mix_run_packet = 0;
+  int     mix_run_beat = 0;
+  longint mix_run_start = 0;
+  int     mix_single = 0;
+  int     mix_long = 0;
+  int     mix_longest = 0;
+  int     mix_outcome       [MIX_PACKETS_MAX];
+  int     mix_length        [MIX_PACKETS_MAX];
+  int     mix_long_after    [MIX_OUTCOMES];
+  int     mix_longest_after [MIX_OUTCOMES];
+  int     mix_long_beats    [10];
+  string  mix_longest_text = "";
+
+  initial begin
+    for (int outcome = 0; outcome < MIX_OUTCOMES; outcome++) begin
+      mix_long_after[outcome] = 0;
+      mix_longest_after[outcome] = 0;
+    end
+    for (int beats = 0; beats < 10; beats++) mix_long_beats[beats] = 0;
+  end
+
+  function automatic string mix_name(input int outcome);
+    case (outcome)
+      MIX_IN: return "accepted";
+      MIX_RUNT: return "runt";
+      MIX_GIANT: return "giant";
+      MIX_REFUSED: return "refused";
+      default: return "outside the build";
+    endcase
+  endfunction
+
+  // A run of two or more is charged to the packet that ended ahead of it
+  task automatic mix_close_run();
+    int    previous;
+    int    length;
+    string text;
+    if (mix_run == 1) mix_single++;
+    if (mix_run >= 2) begin
+      mix_long++;
+      previous = mix_run_packet > 0 ? mix_outcome[mix_run_packet-1] : MIX_IN;
+      length = mix_run_packet > 0 ? mix_length[mix_run_packet-1] : 0;
+      mix_long_after[previous]++;
+      if (mix_run > mix_longest_after[previous]) mix_longest_after[previous] = mix_run;
+      mix_long_beats[(length + 7) / 8 > 9 ? 9 : (length + 7) / 8]++;
+      text = $sformatf(
+          "cycle %0d: tready low %0d cycles at beat %0d of packet %0d (%0s, %0d bytes) after packet %0d (%0s, %0d bytes)",
+          mix_run_start, mix_run, mix_run_beat, mix_run_packet,
+          mix_name(mix_outcome[mix_run_packet]), mix_length[mix_run_packet], mix_run_packet - 1,
+          mix_name(previous), length);
+      if (mix_run > mix_longest) begin
+        mix_longest = mix_run;
+        mix_longest_text = text;
+      end
+      if (mix_long <= 10) $display("ports tready mix: %0s", text);
+    end
+    mix_run = 0;
+  endtask
+
+  always @(posedge clk) begin : mix_ready_monitor
+    if (mix_watch && u_env.node_rst_n[0]) begin
+      if (mix_started && mix_packet < mix_total && u_env.s_axis_tvalid[0] !== 1'b1)
+        mix_valid_gaps++;
+      if (u_env.s_axis_tvalid[0] === 1'b1 && u_env.s_axis_tready[0] !== 1'b1) begin
+        if (mix_run == 0) begin
+          mix_run_packet = mix_packet;
+          mix_run_beat = mix_beat;
+          mix_run_start = u_env.cycle;
+        end
+        mix_run++;
+      end else if (mix_run > 0) begin
+        mix_close_run();
+      end
+      if (u_env.s_axis_tvalid[0] === 1'b1 && u_env.s_axis_tready[0] === 1'b1) begin
+        mix_started = 1'b1;
+        if (u_env.s_axis_tlast[0]) begin
+          mix_packet++;
+          mix_beat = 0;
+        end else begin
+          mix_beat++;
+        end
+      end
+    end
+  end
+
+  // Absent node identifiers, lowest first
+  function automatic logic [5:0] mix_absent_id(input int rank);
+    int found;
+    found = 0;
+    for (int id = 0; id < u_env.BUILD_NODES; id++) begin
+      if (u_env.u_sb.dest_index(6'(id)) < 0) begin
+        if (found == rank) return 6'(id);
+        found++;
+      end
+    end
+    return 6'd63;
+  endfunction
+
+  task automatic mix_voq_write(input int voq, input int threshold);
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(voq));
+    u_env.apb_write(0, u_env.REG_VOQ_DATA, 32'(threshold));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_WRITE);
+    u_env.wait_voq_idle(0);
+  endtask
+
+  task automatic mix_voq_occupancy(input int voq, output int occupancy);
+    logic [31:0] data;
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(voq));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_READ);
+    u_env.wait_voq_idle(0);
+    u_env.apb_read(0, u_env.REG_VOQ_OCC, data);
+    occupancy = int'(data[15:0]);
+  endtask
+
+  task automatic mix_voq_flush(input int voq);
+    u_env.apb_write(0, u_env.REG_VOQ_SEL, 32'(voq));
+    u_env.apb_write(0, u_env.REG_VOQ_CMD, PORTS_VOQ_FLUSH);
+    u_env.wait_voq_idle(0);
+  endtask
+
+  // Counter check by the increase since the start of the traffic
+  task automatic mix_expect_counter(input int event_index, input string name, input int baseline,
+                                    input int expected);
+    int value;
+    ports_counter(0, event_index, value);
+    $display("ports tready mix: %-12s %0d, expected %0d", name, value - baseline, expected);
+    if (value - baseline != expected)
+      u_env.fail($sformatf("%0s rose by %0d, expected %0d", name, value - baseline, expected));
+  endtask
+
+  task automatic test_ports_tready_mix(input int packets);
+    logic [ 5:0] closed_id;
+    logic [ 5:0] limited_id;
+    logic [ 5:0] tdest;
+    logic [ 2:0] class_index;
+    int          closed_voq;
+    int          limited_voq;
+    int          limited_threshold;
+    int          limited_occupancy;
+    int          occupancy;
+    int          target;
+    int          length;
+    int          outcome;
+    int          pick;
+    int          deck      [63];
+    int          deck_left;
+    int          swap;
+    int          chosen;
+    int          counts    [MIX_OUTCOMES];
+    int          own_in;
+    int          baseline  [`GSF_EV_COUNT];
+    longint      beats;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    if (packets > MIX_PACKETS_MAX) packets = MIX_PACKETS_MAX;
+
+    // Two VOQs of absent nodes, nothing ever leaves them
+    closed_id = mix_absent_id(0);
+    limited_id = mix_absent_id(1);
+    closed_voq = int'(closed_id) * CLASSES;
+    limited_voq = int'(limited_id) * CLASSES + CLASSES - 1;
+    limited_threshold = random_range(2, 40);
+    mix_voq_write(closed_voq, 0);
+    mix_voq_write(limited_voq, limited_threshold);
+    $display("ports tready mix: VOQ %0d (node id %0d) threshold 0, VOQ %0d (node id %0d) threshold %0d",
+             closed_voq, closed_id, limited_voq, limited_id, limited_threshold);
+    for (int index = 0; index < `GSF_EV_COUNT; index++) ports_counter(0, index, baseline[index]);
+
+    // Stimulus and its expected outcome
+    for (int index = 0; index < MIX_OUTCOMES; index++) counts[index] = 0;
+    own_in = 0;
+    limited_occupancy = 0;
+    deck_left = 0;
+    beats = 0;
+    u_env.src_gap[15:0] = 16'd1000;
+    for (int index = 0; index < packets; index++) begin
+      pick = random_range(0, 99);
+      if (pick < 50) target = MIX_OWN;
+      else if (pick < 68) target = MIX_CLOSED;
+      else if (pick < 88) target = MIX_LIMITED;
+      else target = u_env.BUILD_NODES < 64 ? MIX_OUTSIDE : MIX_OWN;
+
+      // Every runt length from 1 to 63 bytes once per deck
+      pick = random_range(0, 99);
+      if (pick < 38) begin
+        if (deck_left == 0) begin
+          for (int entry = 0; entry < 63; entry++) deck[entry] = entry + 1;
+          deck_left = 63;
+        end
+        chosen = random_range(0, deck_left - 1);
+        length = deck[chosen];
+        swap = deck[deck_left-1];
+        deck[deck_left-1] = deck[chosen];
+        deck[chosen] = swap;
+        deck_left--;
+      end else if (pick < 46) begin
+        length = random_range(0, 3) == 0 ? random_range(9217, 9224) : random_range(9217, 9600);
+      end else begin
+        case (random_range(0, 19))
+          0: length = 64;
+          1: length = 1518;
+          default: length = random_range(64, 1518);
+        endcase
+      end
+
+      case (target)
+        MIX_CLOSED: begin
+          tdest = closed_id;
+          class_index = 3'd0;
+        end
+        MIX_LIMITED: begin
+          tdest = limited_id;
+          class_index = 3'(CLASSES - 1);
+        end
+        MIX_OUTSIDE: begin
+          if (random_range(0, 1) == 0) begin
+            tdest = 6'(random_range(u_env.BUILD_NODES, 63));
+            class_index = 3'(random_range(0, CLASSES - 1));
+          end else begin
+            tdest = u_env.id_of(0);
+            class_index = 3'(random_range(CLASSES, 7));
+          end
+        end
+        default: begin
+          tdest = u_env.id_of(0);
+          class_index = 3'(random_range(0, CLASSES - 1));
+        end
+      endcase
+
+      // Destination first, a one-beat packet takes no admission check, and
+      // a refusal at the first beat decides the counter of a later runt or giant
+      occupancy = target == MIX_CLOSED ? 0 : limited_occupancy;
+      if (target == MIX_OUTSIDE) outcome = MIX_DEST;
+      else if (length <= 8) outcome = MIX_RUNT;
+      else if (target == MIX_CLOSED) outcome = MIX_REFUSED;
+      else if (target == MIX_LIMITED && occupancy >= limited_threshold) outcome = MIX_REFUSED;
+      else if (length > `GSF_PKT_MAX_BYTES) outcome = MIX_GIANT;
+      else if (length < `GSF_PKT_MIN_BYTES) outcome = MIX_RUNT;
+      else outcome = MIX_IN;
+      if (outcome == MIX_IN && target == MIX_LIMITED)
+        limited_occupancy += u_env.u_sb.packet_cells(length);
+      if (outcome == MIX_IN && target == MIX_OWN) own_in++;
+      counts[outcome]++;
+      mix_outcome[index] = outcome;
+      mix_length[index] = length;
+      beats += (length + 7) / 8;
+      u_env.send_to_id(0, tdest, class_index, length);
+    end
+    $display("ports tready mix: %0d packets, %0d accepted (%0d for the own node), %0d runts, %0d giants, %0d refused, %0d outside the build",
+             packets, counts[MIX_IN], own_in, counts[MIX_RUNT], counts[MIX_GIANT],
+             counts[MIX_REFUSED], counts[MIX_DEST]);
+
+    // Back to back from here, tvalid held high
+    mix_total = packets;
+    mix_watch = 1'b1;
+    u_env.src_gap[15:0] = 16'd0;
+    ports_wait_input_idle(0, int'(2 * beats) + 10000);
+    mix_watch = 1'b0;
+    if (mix_run > 0) mix_close_run();
+    u_env.drain(400000);
+
+    // Ready
+    $display("ports tready mix: %0d packets taken, %0d cycles without tvalid, %0d single low cycles, %0d runs of two or more, longest %0d",
+             mix_packet, mix_valid_gaps, mix_single, mix_long, mix_longest);
+    for (int index = 0; index < MIX_OUTCOMES; index++)
+      if (mix_long_after[index] != 0)
+        $display("ports tready mix: %0d long runs after a packet %0s, longest %0d cycles",
+                 mix_long_after[index], mix_name(index), mix_longest_after[index]);
+    for (int beats = 1; beats < 10; beats++)
+      if (mix_long_beats[beats] != 0)
+        $display("ports tready mix: %0d long runs after a packet of %0d%0s beats", mix_long_beats[beats],
+                 beats, beats == 9 ? " or more" : "");
+    if (mix_long != 0) $display("ports tready mix: longest at %0s", mix_longest_text);
+    if (mix_packet != packets)
+      u_env.fail($sformatf("%0d of %0d packets taken at the input", mix_packet, packets));
+    if (mix_valid_gaps != 0)
+      u_env.fail($sformatf("stimulus left tvalid low for %0d cycles inside the mix", mix_valid_gaps));
+    if (mix_long != 0)
+      u_env.fail($sformatf(
+                 "s_axis_tready low for two or more cycles in a row %0d times (longest %0d), where only single cycles of internal backpressure are allowed",
+                 mix_long, mix_longest));
+
+    // Counters of every ingress and egress packet event
+    mix_expect_counter(`GSF_EV_PKT_IN, "PKT_IN", baseline[`GSF_EV_PKT_IN], counts[MIX_IN]);
+    mix_expect_counter(`GSF_EV_DROP_RUNT, "DROP_RUNT", baseline[`GSF_EV_DROP_RUNT], counts[MIX_RUNT]);
+    mix_expect_counter(`GSF_EV_DROP_GIANT, "DROP_GIANT", baseline[`GSF_EV_DROP_GIANT],
+                       counts[MIX_GIANT]);
+    mix_expect_counter(`GSF_EV_DROP_REFUSED, "DROP_REFUSED", baseline[`GSF_EV_DROP_REFUSED],
+                       counts[MIX_REFUSED]);
+    mix_expect_counter(`GSF_EV_DROP_NOBUF, "DROP_NOBUF", baseline[`GSF_EV_DROP_NOBUF], 0);
+    mix_expect_counter(`GSF_EV_DROP_DEST, "DROP_DEST", baseline[`GSF_EV_DROP_DEST], counts[MIX_DEST]);
+    mix_expect_counter(`GSF_EV_PKT_OUT, "PKT_OUT", baseline[`GSF_EV_PKT_OUT], own_in);
+    mix_expect_counter(`GSF_EV_CRC_BAD, "CRC_BAD", baseline[`GSF_EV_CRC_BAD], 0);
+    mix_expect_counter(`GSF_EV_INCOMPLETE, "INCOMPLETE", baseline[`GSF_EV_INCOMPLETE], 0);
+    mix_expect_counter(`GSF_EV_HEADLESS, "HEADLESS", baseline[`GSF_EV_HEADLESS], 0);
+    mix_expect_counter(`GSF_EV_DUPLICATE, "DUPLICATE", baseline[`GSF_EV_DUPLICATE], 0);
+    mix_expect_counter(`GSF_EV_STALE, "STALE", baseline[`GSF_EV_STALE], 0);
+    mix_expect_counter(`GSF_EV_BEYOND, "BEYOND", baseline[`GSF_EV_BEYOND], 0);
+    mix_expect_counter(`GSF_EV_LOST, "LOST", baseline[`GSF_EV_LOST], 0);
+    mix_expect_counter(`GSF_EV_CTRL_DROP, "CTRL_DROP", baseline[`GSF_EV_CTRL_DROP], 0);
+    mix_expect_counter(`GSF_EV_WRITE_LATE, "WRITE_LATE", baseline[`GSF_EV_WRITE_LATE], 0);
+
+    // Occupancy of both absent VOQs, then their slots back
+    mix_voq_occupancy(closed_voq, occupancy);
+    $display("ports tready mix: VOQ_OCC %0d and %0d, expected 0 and %0d", occupancy,
+             limited_occupancy, limited_occupancy);
+    if (occupancy != 0) u_env.fail($sformatf("VOQ_OCC %0d at threshold 0", occupancy));
+    mix_voq_occupancy(limited_voq, occupancy);
+    if (occupancy != limited_occupancy)
+      u_env.fail($sformatf("VOQ_OCC %0d at threshold %0d, expected %0d", occupancy,
+                           limited_threshold, limited_occupancy));
+    mix_voq_flush(closed_voq);
+    mix_voq_flush(limited_voq);
+    u_env.wait_cycles(2000);
+
+    u_env.u_sb.final_check();
+    u_env.check_fabric();
+    u_env.check_idle_space(0);
+    u_env.check_clean_interrupts(0);
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Malformed control cells from a present source
   // ----------------------------------------------------------------------------
   task automatic ports_inject(input int plane, input logic [511:0] frame);

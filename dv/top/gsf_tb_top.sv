@@ -846,6 +846,7 @@ module gsf_tb_top;
 `ifndef GSF_TB_NO_BIND
       "ports_admission_threshold": test_ports_admission_threshold();
       "ports_tready_drops": test_ports_tready_drops();
+      "ports_tready_mix": test_ports_tready_mix(packet_count(400));
       "ports_ctrl_malformed": test_ports_ctrl_malformed();
       "ports_short_reset_looped": test_ports_short_reset_looped();
       "ports_short_reset_remote": test_ports_short_reset_remote();

@@ -66,7 +66,7 @@ module gsf_reasm_upd #(
   localparam OP_W = RDW + CRC_W + 2;
   localparam CELL_BITS = `GSF_PAYLOAD_W;
 
-  // Reassembly word {state, cells, running CRC, tail, head}
+  // Reassembly word {state, cells, advanced CRC, tail, head}
   localparam CNT_W = 8;
   localparam RS_HEAD_LSB = 0;
   localparam RS_TAIL_LSB = SW;
@@ -159,6 +159,10 @@ module gsf_reasm_upd #(
   localparam [CRC_W-1:0] FIRST_BASE = init_advanced(0);
   localparam [64*CRC_W-1:0] RESIDUES = residue_table(0);
 
+  // Counts one and two cells short of MAX_CELLS
+  localparam [CNT_W-1:0] FULL_CELLS = MAX_CELLS - 8'd1;
+  localparam [CNT_W-1:0] NEAR_CELLS = MAX_CELLS - 8'd2;
+
   // ----------------------------------------------------------------------------
   // Issue
   // ----------------------------------------------------------------------------
@@ -167,6 +171,9 @@ module gsf_reasm_upd #(
   reg               p2_valid_reg;
   reg  [  OP_W-1:0] p2_op_reg;
   reg  [  RS_W-1:0] p2_word_reg;
+  reg               p2_bcnt_ok_reg;
+  reg               p2_crc_hit_reg;
+  reg               p2_full_reg;
   reg               p3_valid_reg;
   reg  [FLOW_W-1:0] p3_flow_reg;
   reg  [  RS_W-1:0] p3_word_reg;
@@ -323,23 +330,20 @@ module gsf_reasm_upd #(
   wire                tainted = op_bad || (!op_first && (old_state == ST_TAINT));
   wire    [CNT_W-1:0] cells_more = old_cells + CNT_ONE;
 
-  // Running CRC carried over one cell of zeros, then the cell term added
-  reg     [CRC_W-1:0] old_advanced;
+  // The word keeps its running CRC already carried over one cell of zeros.
+  // The end check then needs no advance, and the advance for the next cell
+  // runs beside the decisions instead of ahead of them.
+  wire    [CRC_W-1:0] crc_next = (op_first ? FIRST_BASE : old_crc) ^ op_cell_crc;
+  reg     [CRC_W-1:0] crc_advanced;
   integer             row;
   always @(*) begin
     for (row = 0; row < CRC_W; row = row + 1) begin
-      old_advanced[row] = ^(old_crc & ADVANCE_ROWS[row*CRC_W+:CRC_W]);
+      crc_advanced[row] = ^(crc_next & ADVANCE_ROWS[row*CRC_W+:CRC_W]);
     end
   end
 
-  wire [CRC_W-1:0] crc_next = (op_first ? FIRST_BASE : old_advanced) ^ op_cell_crc;
-  wire [CRC_W-1:0] crc_expect = RESIDUES[op_bcnt*CRC_W+:CRC_W];
-
-  // Middle cells are full, a last cell carries at least the CRC bytes and a
-  // single cell also one byte of packet
-  wire bcnt_ok = (op_bcnt != {BW{1'b0}}) && (op_bcnt <= CELL_BYTES) &&
-                 (op_last ? (!op_first || (op_bcnt > CRC_BYTES)) : (op_bcnt == CELL_BYTES));
-  wire good_end = op_last && bcnt_ok && !tainted && (crc_next == crc_expect);
+  wire bcnt_ok = p2_bcnt_ok_reg;
+  wire good_end = op_last && bcnt_ok && !tainted && p2_crc_hit_reg;
 
   // Output bytes once the CRC is stripped, which can reach back one cell
   wire [BW-1:0] tail_obytes = (op_last && (op_bcnt < CRC_BYTES)) ?
@@ -357,10 +361,7 @@ module gsf_reasm_upd #(
                ((op_last && !good_end) || (!op_last && !bcnt_ok));
 
   reg [1:0] new_state;
-  reg [SW-1:0] new_head;
-  reg [SW-1:0] new_tail;
-  reg [CNT_W-1:0] new_cells;
-  reg [CRC_W-1:0] new_crc;
+  reg word_load;
   reg chain_we;
   reg [BW-1:0] chain_obytes_next;
   reg chain_eop_next;
@@ -376,10 +377,7 @@ module gsf_reasm_upd #(
 
   always @(*) begin
     new_state         = old_state;
-    new_head          = old_head;
-    new_tail          = old_tail;
-    new_cells         = old_cells;
-    new_crc           = old_crc;
+    word_load         = 1'b0;
     chain_we          = 1'b0;
     chain_obytes_next = CELL_BYTES;
     chain_eop_next    = 1'b0;
@@ -440,10 +438,7 @@ module gsf_reasm_upd #(
         new_state  = ST_DROP;
       end else begin
         new_state = open_state;
-        new_head  = op_slot;
-        new_tail  = op_slot;
-        new_cells = CNT_ONE;
-        new_crc   = crc_next;
+        word_load = 1'b1;
       end
     end else if (cell_has_slot && is_open) begin
       chain_we          = 1'b1;
@@ -458,16 +453,14 @@ module gsf_reasm_upd #(
           disc_cells = cells_more;
           crc_bad    = 1'b1;
         end
-      end else if (!bcnt_ok || (cells_more >= MAX_CELLS)) begin
+      end else if (!bcnt_ok || p2_full_reg) begin
         disc_go    = 1'b1;
         disc_cells = cells_more;
         crc_bad    = 1'b1;
         new_state  = ST_DROP;
       end else begin
         new_state = tainted ? ST_TAINT : ST_OPEN;
-        new_tail  = op_slot;
-        new_cells = cells_more;
-        new_crc   = crc_next;
+        word_load = 1'b1;
       end
     end else if (cell_has_slot) begin
       disc_go    = 1'b1;
@@ -478,7 +471,55 @@ module gsf_reasm_upd #(
     end
   end
 
+  // Open packet fields
+  wire [   SW-1:0] new_head = (word_load && op_first) ? op_slot : old_head;
+  wire [   SW-1:0] new_tail = word_load ? op_slot : old_tail;
+  wire [CNT_W-1:0] new_cells = !word_load ? old_cells : op_first ? CNT_ONE : cells_more;
+  wire [CRC_W-1:0] new_crc = word_load ? crc_advanced : old_crc;
+
   assign new_word = {new_state, new_cells, new_crc, new_tail, new_head};
+
+  // ----------------------------------------------------------------------------
+  // Cell checks for P1
+  // ----------------------------------------------------------------------------
+  // The byte count, CRC and length checks are made in P1 and registered, so
+  // the decisions start from flops. A word forwarded from P2 is checked on
+  // both of its candidate values, and its decision only selects the answer.
+  wire [BW-1:0] p1_bcnt = p1_op_reg[`GSF_RD_BCNT];
+  wire [1:0] p1_pos = p1_op_reg[`GSF_RD_POS];
+  wire p1_first = p1_pos[`GSF_POS_FIRST];
+  wire p1_last = p1_pos[`GSF_POS_LAST];
+  wire [CRC_W-1:0] p1_cell_crc = p1_op_reg[RDW+1+:CRC_W];
+
+  // Middle cells are full, a last cell carries at least the CRC bytes and a
+  // single cell also one byte of packet
+  wire p1_bcnt_ok = (p1_bcnt != {BW{1'b0}}) && (p1_bcnt <= CELL_BYTES) &&
+                    (p1_last ? (!p1_first || (p1_bcnt > CRC_BYTES)) : (p1_bcnt == CELL_BYTES));
+
+  // CRC check as base == residue ^ cell term
+  wire [CRC_W-1:0] p1_target = RESIDUES[p1_bcnt*CRC_W+:CRC_W] ^ p1_cell_crc;
+  wire base_hit = (FIRST_BASE == p1_target);
+  wire keep_hit = (old_crc == p1_target);
+  wire load_hit = (crc_advanced == p1_target);
+  wire p3_hit = (p3_word_reg[RS_CRC_LSB+:CRC_W] == p1_target);
+  wire ram_hit = (rs_rdata[RS_CRC_LSB+:CRC_W] == p1_target);
+  wire word_hit = forward_p2 ? (word_load ? load_hit : keep_hit) : forward_p3 ? p3_hit : ram_hit;
+  wire p1_crc_hit = p1_first ? base_hit : word_hit;
+
+  // Length limit, one more cell would reach MAX_CELLS
+  wire load_full = !op_first && (old_cells >= NEAR_CELLS);
+  wire p3_full = (p3_word_reg[RS_CNT_LSB+:CNT_W] >= FULL_CELLS);
+  wire ram_full = (rs_rdata[RS_CNT_LSB+:CNT_W] >= FULL_CELLS);
+  wire p1_full = forward_p2 ? (word_load ? load_full : p2_full_reg) :
+                 forward_p3 ? p3_full : ram_full;
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      p2_bcnt_ok_reg <= p1_bcnt_ok;
+      p2_crc_hit_reg <= p1_crc_hit;
+      p2_full_reg    <= p1_full;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Registered decision

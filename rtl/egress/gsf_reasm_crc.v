@@ -89,35 +89,45 @@ module gsf_reasm_crc #(
   // ----------------------------------------------------------------------------
   // Cell queue
   // ----------------------------------------------------------------------------
-  reg [              PTR_W-1:0] wr_ptr_reg;
-  reg [              PTR_W-1:0] rd_ptr_reg;
-  reg [              PTR_W-1:0] left_ptr_reg;
-  reg [              PTR_W-1:0] right_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] left_ptr_reg;
+  reg [PTR_W-1:0] right_ptr_reg;
   reg [QUEUE_DEPTH*ENTRY_W-1:0] entry_reg;
-  reg [  QUEUE_DEPTH*CRC_W-1:0] entry_crc_reg;
-  reg [        QUEUE_DEPTH-1:0] entry_bad_reg;
+  reg [QUEUE_DEPTH*CRC_W-1:0] entry_crc_reg;
+  reg [QUEUE_DEPTH-1:0] entry_bad_reg;
 
-  reg                           room_reg;
+  reg room_reg;
 
   // A release and a drop of the same cycle both enter, the release first.
   // Room is worked out from the next pointers. A drop also waits until no
   // release is offered or RELEASES_AHEAD releases have entered since it
   // was offered, so it never overtakes a lost marker of its flow.
-  reg [                    2:0] fence_reg;
+  reg [2:0] fence_reg;
+  reg drop_taken_reg;
 
-  assign drop_ready  = open && room_reg && (!s_rel_valid || (fence_reg == RELEASES_AHEAD));
+  // The drop is loaded from the held offer and acknowledged a cycle later
+  // from a flop, so no path runs from s_rel_valid to drop_ready. The offer
+  // stays valid and unchanged until then.
+  wire drop_load = drop_valid && !drop_taken_reg && open && room_reg &&
+                   (!s_rel_valid || (fence_reg == RELEASES_AHEAD));
+
+  assign drop_ready  = drop_taken_reg;
   assign s_rel_ready = open && room_reg;
 
-  wire drop_load = drop_valid && drop_ready;
   wire rel_load = s_rel_valid && s_rel_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fence_reg <= 3'd0;
-    end else if (!drop_valid || drop_load) begin
-      fence_reg <= 3'd0;
-    end else if (rel_load && (fence_reg != RELEASES_AHEAD)) begin
-      fence_reg <= fence_reg + 3'd1;
+      fence_reg      <= 3'd0;
+      drop_taken_reg <= 1'b0;
+    end else begin
+      drop_taken_reg <= drop_load;
+      if (!drop_valid || drop_load || drop_taken_reg) begin
+        fence_reg <= 3'd0;
+      end else if (rel_load && (fence_reg != RELEASES_AHEAD)) begin
+        fence_reg <= fence_reg + 3'd1;
+      end
     end
   end
 

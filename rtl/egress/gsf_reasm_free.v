@@ -118,17 +118,19 @@ module gsf_reasm_free #(
   reg [ADDR_W-1:0] init_index_reg;
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
-  reg [ADDR_W:0] count_reg;
+  reg [ADDR_W:0] free_total_reg;
   reg fetch_reg;
   reg turn_reg;
   reg [STAGE*SW-1:0] stage_slot_reg;
   reg [STAGE_CW-1:0] stage_count_reg;
+  reg [STAGE_CW-1:0] taken;
 
   wire [SOURCES-1:0] push_req = source_valid & ~source_ctrl;
   wire [SOURCES-1:0] push_grant;
   wire [SOURCE_IW-1:0] push_index;
   wire [STAGE_CW:0] stage_booked = {1'b0, stage_count_reg} + {{STAGE_CW{1'b0}}, fetch_reg};
-  wire fetch_want = init_done_reg && (stage_booked < STAGE_FULL) && (count_reg != 0);
+  wire fifo_filled = (free_total_reg != {{(ADDR_W - STAGE_CW) {1'b0}}, stage_booked});
+  wire fetch_want = init_done_reg && (stage_booked < STAGE_FULL) && fifo_filled;
   wire push_want = init_done_reg && (|push_req);
 
   // Pushes and refills take turns when both wait
@@ -215,9 +217,19 @@ module gsf_reasm_free #(
       .err_repair   (ecc_repair)
   );
 
+  // An entry that is uncorrectable in both copies names no known slot. It is
+  // dropped and the slot it held leaks until reset. The free total loses it
+  // as the read answers, and free_lost takes it out of the scheduler's
+  // unreserved space a cycle later, from a flop.
+  wire entry_lost = ram_rvalid && ram_rd_uncorr;
+  wire fill = ram_rvalid && !entry_lost;
+
   // ----------------------------------------------------------------------------
   // Pointers and initial fill
   // ----------------------------------------------------------------------------
+  wire [ADDR_W:0] inflow = {{ADDR_W{1'b0}}, push_go} + {{ADDR_W{1'b0}}, fill};
+  wire [ADDR_W:0] outflow = {{(ADDR_W + 1 - STAGE_CW) {1'b0}}, taken} + {{ADDR_W{1'b0}}, fetch_reg};
+
   // Every entry is written, not only the data slots, so the scrub never reads
   // a word without valid check bits. The entries past the data slots are
   // overwritten by pushes before any fetch reaches them.
@@ -227,15 +239,15 @@ module gsf_reasm_free #(
       init_index_reg <= {ADDR_W{1'b0}};
       wr_ptr_reg     <= {ADDR_W{1'b0}};
       rd_ptr_reg     <= {ADDR_W{1'b0}};
-      count_reg      <= {(ADDR_W + 1) {1'b0}};
+      free_total_reg <= {(ADDR_W + 1) {1'b0}};
       fetch_reg      <= 1'b0;
       turn_reg       <= 1'b0;
     end else if (!init_done_reg) begin
       init_index_reg <= init_index_reg + 1'b1;
       if (init_index_reg == LAST_INDEX[ADDR_W-1:0]) begin
-        init_done_reg <= 1'b1;
-        wr_ptr_reg    <= DATA_SLOTS[ADDR_W-1:0];
-        count_reg     <= DATA_COUNT[ADDR_W:0];
+        init_done_reg  <= 1'b1;
+        wr_ptr_reg     <= DATA_SLOTS[ADDR_W-1:0];
+        free_total_reg <= DATA_COUNT[ADDR_W:0];
       end
     end else begin
       fetch_reg <= fetch_go;
@@ -248,11 +260,7 @@ module gsf_reasm_free #(
       if (fetch_go) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
-      if (push_go && !fetch_go) begin
-        count_reg <= count_reg + 1'b1;
-      end else if (fetch_go && !push_go) begin
-        count_reg <= count_reg - 1'b1;
-      end
+      free_total_reg <= free_total_reg + inflow - outflow;
     end
   end
 
@@ -267,7 +275,6 @@ module gsf_reasm_free #(
   reg [LINKS-1:0] offer;
   reg [LINKS*STAGE_IW-1:0] offer_rank;
   reg [STAGE_CW-1:0] ahead;
-  reg [STAGE_CW-1:0] taken;
   integer link_index;
 
   always @(*) begin
@@ -307,13 +314,6 @@ module gsf_reasm_free #(
 
   assign dslot_valid = answer_valid_reg;
   assign dslot = answer_slot_reg;
-
-  // An entry that is uncorrectable in both copies names no known slot. It is
-  // dropped and the slot it held leaks until reset. The free count loses it
-  // with fetch_reg, and free_lost takes it out of the scheduler's unreserved
-  // space a cycle later, from a flop.
-  wire entry_lost = ram_rvalid && ram_rd_uncorr;
-  wire fill = ram_rvalid && !entry_lost;
 
   wire [STAGE_CW-1:0] stage_kept = stage_count_reg - taken;
   wire [STAGE*SW-1:0] stage_shifted = stage_slot_reg >> (taken * SW);
@@ -408,9 +408,6 @@ module gsf_reasm_free #(
   // ----------------------------------------------------------------------------
   // Free data slots: FIFO, staged and in flight
   // ----------------------------------------------------------------------------
-  wire [ADDR_W:0] held = {{(ADDR_W + 1 - STAGE_CW) {1'b0}}, stage_count_reg}
-                       + {{ADDR_W{1'b0}}, fetch_reg};
-
   reg free_lost_reg;
 
   always @(posedge clk) begin
@@ -421,7 +418,7 @@ module gsf_reasm_free #(
     end
   end
 
-  assign free_count = {{(SW - ADDR_W) {1'b0}}, count_reg + held};
+  assign free_count = {{(SW - ADDR_W) {1'b0}}, free_total_reg};
   assign free_lost  = free_lost_reg;
   assign init_done  = init_done_reg;
 

@@ -118,7 +118,9 @@ module gsf_egr_sched #(
 
   // Space after one cycle's counts, stopped at zero, as {seen, floor, owed,
   // sum}. Seen is the space that the next cycle's reservation sees. Cells
-  // taken that find no space stay owed, at most all ones.
+  // taken that find no space stay owed, at most all ones. Cells are owed
+  // only when the sum is stopped at zero, and then nothing is seen, so seen
+  // is formed from the counts in one three-way difference beside the sum.
   localparam SPACE_W = 2 * (CW + 1) + LOST_W + 1;
 
   function automatic [SPACE_W-1:0] space_step;
@@ -131,7 +133,7 @@ module gsf_egr_sched #(
     reg [CW:0] sum;
     reg [CW:0] shortfall;
     reg [LOST_W-1:0] owed_next;
-    reg [CW:0] next_down;
+    reg [CW+2:0] left;
     reg [CW:0] seen;
     begin
       down = down_kept + {{CW{1'b0}}, lost};
@@ -140,8 +142,8 @@ module gsf_egr_sched #(
       shortfall = down - up;
       owed_next = !floor ? {LOST_W{1'b0}} :
           (|shortfall[CW:LOST_W]) ? {LOST_W{1'b1}} : shortfall[LOST_W-1:0];
-      next_down = ahead + {{(CW + 1 - LOST_W) {1'b0}}, owed_next};
-      seen = (sum < next_down) ? {(CW + 1) {1'b0}} : (sum - next_down);
+      left = {2'b00, up} - {2'b00, down} - {2'b00, ahead};
+      seen = (floor || left[CW+2]) ? {(CW + 1) {1'b0}} : left[CW:0];
       space_step = {seen, floor, owed_next, sum};
     end
   endfunction
@@ -842,10 +844,12 @@ module gsf_egr_sched #(
   // A free entry lost in both copies and a cell that arrives past its
   // flow's reservation both take a slot from unreserved space. When the
   // count is at zero the slot is owed and taken from the next slots freed,
-  // and reservations wait until then.
+  // and reservations wait until then. Only a reservation reserves and only
+  // an arrival or a return takes, so the cells reserved and taken by one op
+  // never meet and are merged with an OR rather than an adder.
   wire [CW:0] unreserved_up = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg}
                             + {{(CW - 1) {1'b0}}, space_cells_reg} + {1'b0, last_release_reg};
-  wire [CW:0] unreserved_down = {{(CW - 7) {1'b0}}, last_reserve_reg} + {1'b0, last_taken_reg}
+  wire [CW:0] unreserved_down = ({{(CW - 7) {1'b0}}, last_reserve_reg} | {1'b0, last_taken_reg})
                               + {{(CW + 1 - LOST_W) {1'b0}}, lost_owed_reg};
   wire [CW:0] unreserved_held = {{(CW + 1 - UNRES_W) {1'b0}}, unreserved_reg};
   wire unreserved_short = (unreserved_held < unreserved_down);
@@ -858,7 +862,7 @@ module gsf_egr_sched #(
 
   // Next counts, worked out with and without a loss in this cycle and
   // chosen by space_lost last, because it is a unit input
-  wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} + {1'b0, taken_next};
+  wire [CW:0] space_ahead = {{(CW - 7) {1'b0}}, reserve_next} | {1'b0, taken_next};
   wire [SPACE_W-1:0] kept_step = space_step(unreserved_up, unreserved_down, 1'b0, space_ahead);
   wire [SPACE_W-1:0] lost_step = space_step(unreserved_up, unreserved_down, 1'b1, space_ahead);
   wire [SPACE_W-1:0] space_next = space_lost ? lost_step : kept_step;

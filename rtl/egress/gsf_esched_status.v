@@ -57,13 +57,17 @@ module gsf_esched_status #(
   // Reservation and grant wants
   // ----------------------------------------------------------------------------
   wire [CW-1:0] need_raw = ahead(demand, reserved);
-  wire [CW-1:0] grant_end = newer(reserved, demand) ? demand : reserved;
-  wire [CW-1:0] avail = ahead(grant_end, granted);
+
+  // Cells left to grant, from both candidate ends side by side
+  wire          end_is_demand = newer(reserved, demand);
+  wire          avail_any = end_is_demand ? newer(demand, granted) : newer(reserved, granted);
+  wire [CW-1:0] avail_end = end_is_demand ? (demand - granted) : (reserved - granted);
+  wire [CW-1:0] avail = avail_any ? avail_end : {CW{1'b0}};
   wire [CW-1:0] span = granted - left;
   wire [CW-1:0] room = span[CW-1] ? WINDOW : (span >= WINDOW) ? {CW{1'b0}} : (WINDOW - span);
 
   assign need         = (need_raw < DEMAND_CAP) ? need_raw : DEMAND_CAP;
   assign want_reserve = !frozen && (need != {CW{1'b0}});
-  assign want_grant   = !frozen && (avail != {CW{1'b0}}) && ((room >= CREDIT) || (room >= avail));
+  assign want_grant   = !frozen && avail_any && ((room >= CREDIT) || (room >= avail));
 
 endmodule

@@ -135,50 +135,104 @@ module gsf_esched_update #(
   wire [     CW-1:0] owed = ahead(old_granted, old_accounted);
   assign owed_cells = (owed > {{(CW - XW) {1'b0}}, {XW{1'b1}}}) ? {XW{1'b1}} : owed[XW-1:0];
 
-  // Cells of an arrival, or lost cells of a leave, that the reservation
-  // covers
-  wire [CW-1:0] covered = minimum(count, held);
+  // Lost cells of a leave that the reservation covers. The accounted count
+  // after an arrival or a leave is either that count plus the cells or the
+  // whole reservation, which avoids an add behind the compare.
   wire [CW-1:0] lost_cells = {{(CW - XW) {1'b0}}, seq};
   wire [CW-1:0] lost_covered = minimum(lost_cells, held);
+  wire [CW-1:0] accounted_full = newer(old_reserved, old_accounted) ? old_reserved : old_accounted;
+  wire [CW-1:0] accounted_count = (count < held) ? (old_accounted + count) : accounted_full;
+  wire [CW-1:0] accounted_lost = (lost_cells < held) ? (old_accounted + lost_cells) : accounted_full;
 
   // Cells accounted and not yet out of the window
   wire [CW-1:0] unreleased = ahead(old_accounted, old_left);
   wire [CW-1:0] carried = minimum(unreleased, WINDOW);
 
   // Return: used point in count, given-up count modulo 2,048 in seq
-  wire          return_new = newer(count, old_point);
+  wire return_new = newer(count, old_point);
   wire [XW-1:0] given_step = seq - old_given;
   wire [CW-1:0] given_cells = {{(CW - XW) {1'b0}}, given_step};
-  wire [CW-1:0] return_granted = later(count, old_granted);
-  wire [CW-1:0] return_reserved = later(return_granted, old_reserved);
-  wire [CW-1:0] return_rise = return_reserved - old_reserved;
+  // The later-of steps are resolved from three compares made side by side,
+  // and the cells taken from both candidate rises, to keep the return off
+  // the free space update's critical path
+  wire [CW-1:0] rise_count = count - old_reserved;
+  wire [CW-1:0] rise_granted = old_granted - old_reserved;
+  wire count_past_granted = newer(count, old_granted);
+  wire count_past_reserved = (rise_count != {CW{1'b0}}) && !rise_count[CW-1];
+  wire granted_past_reserved = (rise_granted != {CW{1'b0}}) && !rise_granted[CW-1];
+  wire return_raises = count_past_granted ? count_past_reserved : granted_past_reserved;
+  wire [CW-1:0] return_granted = count_past_granted ? count : old_granted;
+  wire [CW-1:0] return_reserved = return_raises ? return_granted : old_reserved;
+  wire [CW-1:0] return_rise = !return_raises ? {CW{1'b0}} :
+      count_past_granted ? rise_count : rise_granted;
+  wire [CW:0] over_count = {1'b0, rise_count} - {1'b0, given_cells};
+  wire [CW:0] over_granted = {1'b0, rise_granted} - {1'b0, given_cells};
+  wire [CW:0] return_over = count_past_granted ? over_count : over_granted;
+  wire return_takes = return_raises && !return_over[CW];
+
+  // Demand after a return, from the same side by side compares
+  wire count_past_demand = newer(count, old_demand);
+  wire granted_past_demand = newer(old_granted, old_demand);
+  wire reserved_past_demand = newer(old_reserved, old_demand);
+  wire return_demand_moves = !return_raises ? reserved_past_demand :
+      count_past_granted ? count_past_demand : granted_past_demand;
+
+  // Left count after a return. The given-up cells leave the span up to the
+  // granted count, so the sum is either the granted count itself or the
+  // left count plus every given-up cell.
+  wire [CW-1:0] span_count = count - old_left;
+  wire [CW-1:0] span_granted = old_granted - old_left;
+  wire [CW-1:0] return_span = count_past_granted ? span_count : span_granted;
+  wire [CW-1:0] left_given = old_left + given_cells;
+  wire [CW-1:0] return_left = return_span[CW-1] ? old_left :
+      (return_span < given_cells) ? return_granted : left_given;
 
   // Reservation and grant sizes
   wire [CW-1:0] need_raw = ahead(old_demand, old_reserved);
-  assign need = minimum(need_raw, DEMAND_CAP);
-  // Grants stop at the reservation and never pass the demand
-  wire [CW-1:0] grant_end = newer(old_reserved, old_demand) ? old_demand : old_reserved;
-  wire [CW-1:0] avail = ahead(grant_end, old_granted);
+  wire need_short = (need_raw < DEMAND_CAP);
+  assign need = need_short ? need_raw : DEMAND_CAP;
+  // A reservation that covers the whole need ends at the demand
+  wire [CW-1:0] reserved_after = need_short ? old_demand : (old_reserved + DEMAND_CAP);
+  // Grants stop at the reservation and never pass the demand. The cells
+  // left to grant come from both candidate ends side by side.
+  wire end_is_demand = newer(old_reserved, old_demand);
+  wire [CW-1:0] grant_end = end_is_demand ? old_demand : old_reserved;
+  wire avail_any = end_is_demand ? newer(
+      old_demand, old_granted
+  ) : newer(
+      old_reserved, old_granted
+  );
+  wire [CW-1:0] avail_end = end_is_demand ? (old_demand - old_granted) :
+      (old_reserved - old_granted);
+  wire [CW-1:0] avail = avail_any ? avail_end : {CW{1'b0}};
   wire [CW-1:0] span = old_granted - old_left;
   wire [CW-1:0] room = span[CW-1] ? WINDOW : (span >= WINDOW) ? {CW{1'b0}} : (WINDOW - span);
   wire [CW-1:0] token_cells = (!shaper_on || (tokens > {1'b0, WINDOW})) ? WINDOW : tokens[CW-1:0];
   wire [CW-1:0] weight_cells = (class_credits > 8'd8) ? WINDOW : {4'd0, class_credits, 3'b000};
   wire [CW-1:0] grant_limit = minimum(minimum(room, token_cells), weight_cells);
-  wire [CW-1:0] grant_cells = (avail <= grant_limit) ? avail : {grant_limit[CW-1:3], 3'b000};
-  // Credits charged to the class, a short last grant counting as one
-  wire [CW-1:0] grant_units = grant_cells + (CREDIT - 1'b1);
+  wire grant_whole = (avail <= grant_limit);
+  wire [CW-1:0] grant_part = {grant_limit[CW-1:3], 3'b000};
+  wire [CW-1:0] grant_cells = grant_whole ? avail : grant_part;
+
+  // Granted count and credits charged to the class, a short last grant
+  // counting as one. Both are formed for a whole and a partial grant before
+  // the compare picks one, and a whole grant ends at the grant end.
+  wire [CW-1:0] granted_whole = avail_any ? grant_end : old_granted;
+  wire [CW-1:0] granted_part = old_granted + grant_part;
+  wire [CW-1:0] avail_units = avail + (CREDIT - 1'b1);
+  wire [CW-1:0] grant_after = grant_whole ? granted_whole : granted_part;
+  wire [7:0] grant_units = grant_whole ? avail_units[10:3] : grant_limit[10:3];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          unused_units = &{1'b0, grant_units[CW-1:11], grant_units[2:0]};
+  wire unused_units = &{1'b0, avail_units[CW-1:11], avail_units[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [CW-1:0] new_demand;
-  reg  [CW-1:0] new_accounted;
-  reg  [CW-1:0] new_point;
-  reg  [XW-1:0] new_given;
-  reg           new_frozen;
-  reg           new_no_state;
-  reg  [CW-1:0] given_left;
+  reg [CW-1:0] new_demand;
+  reg [CW-1:0] new_accounted;
+  reg [CW-1:0] new_point;
+  reg [XW-1:0] new_given;
+  reg new_frozen;
+  reg new_no_state;
 
   always @(*) begin
     new_demand    = old_demand;
@@ -194,7 +248,6 @@ module gsf_esched_update #(
     reserve_cells = {CW{1'b0}};
     release_cells = {CW{1'b0}};
     taken_cells   = {CW{1'b0}};
-    given_left    = {CW{1'b0}};
     block_now     = 1'b0;
     shaper_cells  = {CW{1'b0}};
     grant_credits = 8'd0;
@@ -203,12 +256,12 @@ module gsf_esched_update #(
       // A cell past the reservation was sent before a reset of this node.
       // It is not counted and takes its slot from unreserved space.
       OP_ACCT: begin
-        new_accounted = old_accounted + covered;
-        taken_cells   = count - covered;
+        new_accounted = accounted_count;
+        taken_cells   = (count > held) ? (count - held) : {CW{1'b0}};
       end
       OP_LEAVE: begin
         new_left      = old_left + count;
-        new_accounted = old_accounted + lost_covered;
+        new_accounted = accounted_lost;
         release_cells = lost_covered;
       end
       // Credit entries of a frozen flow belong to the old epoch
@@ -224,22 +277,20 @@ module gsf_esched_update #(
           new_accounted = old_accounted + given_cells;
           new_granted   = return_granted;
           new_reserved  = return_reserved;
-          new_demand    = later(return_reserved, old_demand);
-          if (given_cells >= return_rise) begin
+          new_demand    = return_demand_moves ? return_reserved : old_demand;
+          if (!return_takes) begin
             release_cells = given_cells - return_rise;
           end else begin
-            taken_cells = return_rise - given_cells;
+            taken_cells = return_over[CW-1:0];
           end
           // Given-up cells never enter the window, so they leave the span
-          given_left = return_granted - old_left;
-          given_left = given_left[CW-1] ? {CW{1'b0}} : minimum(given_left, given_cells);
-          new_left   = old_left + given_left;
+          new_left = return_left;
         end
       end
       OP_RESERVE: begin
         if (!old_frozen && !held_back && (need != {CW{1'b0}})) begin
           if ({{(CW - UNRES_W) {1'b0}}, unreserved} >= need) begin
-            new_reserved  = old_reserved + need;
+            new_reserved  = reserved_after;
             reserve_cells = need;
           end else begin
             block_now = 1'b1;
@@ -248,9 +299,9 @@ module gsf_esched_update #(
       end
       OP_GRANT: begin
         if (!old_frozen && (grant_cells != {CW{1'b0}})) begin
-          new_granted   = old_granted + grant_cells;
+          new_granted   = grant_after;
           shaper_cells  = grant_cells;
-          grant_credits = grant_units[10:3];
+          grant_credits = grant_units;
           grant_out     = 1'b1;
         end
       end

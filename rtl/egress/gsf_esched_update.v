@@ -142,7 +142,8 @@ module gsf_esched_update #(
   wire [CW-1:0] lost_covered = minimum(lost_cells, held);
   wire [CW-1:0] accounted_full = newer(old_reserved, old_accounted) ? old_reserved : old_accounted;
   wire [CW-1:0] accounted_count = (count < held) ? (old_accounted + count) : accounted_full;
-  wire [CW-1:0] accounted_lost = (lost_cells < held) ? (old_accounted + lost_cells) : accounted_full;
+  wire [CW-1:0] accounted_lost =
+      (lost_cells < held) ? (old_accounted + lost_cells) : accounted_full;
 
   // Cells accounted and not yet out of the window
   wire [CW-1:0] unreleased = ahead(old_accounted, old_left);

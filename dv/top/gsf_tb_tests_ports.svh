@@ -636,15 +636,13 @@
         end
       endcase
 
-      // Destination first, a one-beat packet takes no admission check, and
-      // a refusal at the first beat decides the counter of a later runt or giant
+      // A runt counts as such whatever its admission answer
       occupancy = target == MIX_CLOSED ? 0 : limited_occupancy;
       if (target == MIX_OUTSIDE) outcome = MIX_DEST;
-      else if (length <= 8) outcome = MIX_RUNT;
+      else if (length < `GSF_PKT_MIN_BYTES) outcome = MIX_RUNT;
       else if (target == MIX_CLOSED) outcome = MIX_REFUSED;
       else if (target == MIX_LIMITED && occupancy >= limited_threshold) outcome = MIX_REFUSED;
       else if (length > `GSF_PKT_MAX_BYTES) outcome = MIX_GIANT;
-      else if (length < `GSF_PKT_MIN_BYTES) outcome = MIX_RUNT;
       else outcome = MIX_IN;
       if (outcome == MIX_IN && target == MIX_LIMITED)
         limited_occupancy += u_env.u_sb.packet_cells(length);

@@ -34,6 +34,10 @@ gold-nomatch *launch_seq
 gate-nomatch *launch_seq
 gold-nomatch *need_fetch
 gate-nomatch *need_fetch
+gold-nomatch *left_stay
+gold-nomatch *left_quiet
+gate-nomatch *left_stay
+gate-nomatch *left_quiet
 
 [strategy sat]
 use sat

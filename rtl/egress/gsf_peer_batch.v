@@ -44,8 +44,8 @@ module gsf_peer_batch #(
     output wire              state_last,
     output wire [PEER_W-1:0] state_peer,
 
-    // Received headers, a cycle after they are taken, and mask acknowledgements
-    input wire                   header_taken,
+    // Received headers and mask acknowledgements
+    input wire                   header_take,
     input wire [     PEER_W-1:0] src,
     input wire [            2:0] item_opcode,
     input wire [`GSF_MASK_W-1:0] item_mask,
@@ -524,7 +524,7 @@ module gsf_peer_batch #(
       if (sel_ack && ack_room) begin
         ack_due_reg[ack_peer] <= 1'b0;
       end
-      if (header_taken) begin
+      if (header_take) begin
         peer_mask_reg[src] <= item_mask;
         if (item_opcode == `GSF_OP_MASK) begin
           ack_due_reg[src] <= 1'b1;

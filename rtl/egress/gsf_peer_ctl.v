@@ -168,7 +168,6 @@ module gsf_peer_ctl #(
   wire [          MW-1:0] item_mask;
   wire [            31:0] item_word;
   wire                    item_ready;
-  wire                    header_taken;
 
   wire [      PEER_W-1:0] src = item_src[PEER_W-1:0];
   wire [             2:0] item_type = item_word[`GSF_ENT_TYPE];
@@ -182,6 +181,7 @@ module gsf_peer_ctl #(
   wire [      FLOW_W-1:0] item_flow = {src, item_class[CLASS_IW-1:0]};
 
   wire                    item_take;
+  wire                    header_take;
   wire                    item_to_ece;
   wire                    item_arm;
   wire [             1:0] item_arm_kind;
@@ -189,8 +189,6 @@ module gsf_peer_ctl #(
   wire                    cell_reset;
   wire                    cell_held;
   wire                    cell_done;
-  wire                    cell_rev_ok;
-  wire                    cell_state_first;
   wire [     CLASSES-1:0] class_seen;
   wire                    fill_go;
   wire [    CLASS_IW-1:0] fill_class;
@@ -205,7 +203,6 @@ module gsf_peer_ctl #(
   wire                    src_frozen;
   wire                    src_thawing;
   wire                    fwd_ok;
-  wire                    fwd_match;
   wire                    src_idle;
   wire                    src_freezing;
   wire                    src_reset;
@@ -238,8 +235,8 @@ module gsf_peer_ctl #(
       .item_word         (item_word),
       .item_class_ok     (item_class_ok),
       .item_take         (item_take),
+      .header_take       (header_take),
       .fwd_ok            (fwd_ok),
-      .fwd_match         (fwd_match),
       .rev_ok            (rev_ok),
       .done_accept       (done_accept),
       .freeze_new        (freeze_new),
@@ -258,8 +255,6 @@ module gsf_peer_ctl #(
       .cell_reset        (cell_reset),
       .cell_held         (cell_held),
       .cell_done         (cell_done),
-      .cell_rev_ok       (cell_rev_ok),
-      .cell_state_first  (cell_state_first),
       .class_seen        (class_seen),
       .fill_go           (fill_go),
       .fill_class        (fill_class),
@@ -280,9 +275,7 @@ module gsf_peer_ctl #(
       .ev_stale_epoch    (ev_stale_epoch)
   );
 
-  // An acknowledgement is stored while it is offered, so the write does not
-  // wait for the item's ready. Repeating it while the entry waits is harmless.
-  wire ack_take = item_valid && !item_header && (item_type == `GSF_ET_MASK_ACK);
+  wire ack_take = item_take && !item_header && (item_type == `GSF_ET_MASK_ACK);
 
   // ----------------------------------------------------------------------------
   // Source side
@@ -321,7 +314,7 @@ module gsf_peer_ctl #(
       .cfg_peer_present(cfg_peer_present),
       .tick            (tick),
       .ask_start       (ask_start),
-      .header_taken    (header_taken),
+      .header_take     (header_take),
       .item_opcode     (item_opcode),
       .src             (src),
       .item_rev        (item_rev),
@@ -330,8 +323,6 @@ module gsf_peer_ctl #(
       .rev_ok          (rev_ok),
       .src_frozen      (src_frozen),
       .src_thawing     (src_thawing),
-      .cell_rev_ok     (cell_rev_ok),
-      .cell_done       (cell_done),
       .thaw_take       (thaw_take),
       .thaw_class      (item_class[CLASS_IW-1:0]),
       .class_seen      (class_seen),
@@ -380,7 +371,7 @@ module gsf_peer_ctl #(
   wire [ NODES-1:0] owner_busy;
 
   // A resync request from a peer starts its relation as owner
-  wire              request_take = header_taken && (item_opcode == `GSF_OP_RESYNC_REQ);
+  wire              request_take = header_take && (item_opcode == `GSF_OP_RESYNC_REQ);
 
   assign owner_start = all_start | (({{(NODES - 1) {1'b0}}, 1'b1} << src) & {NODES{request_take}});
 
@@ -394,15 +385,13 @@ module gsf_peer_ctl #(
       .cfg_loss_timeout(cfg_loss_timeout),
       .tick            (tick),
       .owner_start     (owner_start),
-      .header_taken    (header_taken),
-      .cell_state_first(cell_state_first),
+      .header_take     (header_take),
       .item_opcode     (item_opcode),
       .src             (src),
       .item_fwd        (item_fwd),
       .item_held       (item_held),
       .item_held_epoch (item_held_epoch),
       .fwd_ok          (fwd_ok),
-      .fwd_match       (fwd_match),
       .src_idle        (src_idle),
       .src_freezing    (src_freezing),
       .src_reset       (src_reset),
@@ -575,7 +564,7 @@ module gsf_peer_ctl #(
       .state_due       (state_due),
       .state_last      (state_last),
       .state_peer      (state_peer),
-      .header_taken    (header_taken),
+      .header_take     (header_take),
       .src             (src),
       .item_opcode     (item_opcode),
       .item_mask       (item_mask),
@@ -654,7 +643,6 @@ module gsf_peer_ctl #(
       .item_opcode     (item_opcode),
       .item_mask       (item_mask),
       .item_word       (item_word),
-      .header_taken    (header_taken),
       .ev_ctrl_rx      (ev_ctrl_rx),
       .ev_ctrl_drop    (ev_ctrl_drop)
   );
@@ -662,18 +650,8 @@ module gsf_peer_ctl #(
   // ----------------------------------------------------------------------------
   // Status
   // ----------------------------------------------------------------------------
-  reg ev_resync_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_resync_reg <= 1'b0;
-    end else begin
-      ev_resync_reg <= start_go;
-    end
-  end
-
   assign peer_resync = owner_busy | frozen;
-  assign ev_resync   = ev_resync_reg;
+  assign ev_resync   = start_go;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, cfg_node_id, mark_flow};

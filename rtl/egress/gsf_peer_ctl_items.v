@@ -22,10 +22,10 @@ module gsf_peer_ctl_items #(
     input  wire [           31:0] item_word,
     input  wire                   item_class_ok,
     output wire                   item_take,
+    output wire                   header_take,
 
     // Relation state of the item's source
     input wire fwd_ok,
-    input wire fwd_match,
     input wire rev_ok,
     input wire done_accept,
     input wire freeze_new,
@@ -48,8 +48,6 @@ module gsf_peer_ctl_items #(
     output wire                    cell_reset,
     output wire                    cell_held,
     output wire                    cell_done,
-    output wire                    cell_rev_ok,
-    output wire                    cell_state_first,
     output wire [     CLASSES-1:0] class_seen,
 
     // Classes missing from a first state cell, carried as with no epoch
@@ -116,7 +114,7 @@ module gsf_peer_ctl_items #(
   reg cell_fwd_ok_reg;
   reg cell_rev_ok_reg;
   reg cell_done_ok_reg;
-  reg cell_first_reg;
+  reg cell_state_ok_reg;
   reg cell_reset_reg;
   reg cell_held_reg;
   reg [EW-1:0] item_fwd_epoch_reg;
@@ -130,7 +128,6 @@ module gsf_peer_ctl_items #(
   wire ice_free = !m_ice_valid_reg || m_ice_ready;
   assign ece_free = !m_ece_valid_reg || m_ece_ready;
 
-  wire cell_state_ok;
   wire [CENT_W-1:0] internal_ice_entry;
   wire item_to_ice;
   wire item_stale;
@@ -149,7 +146,7 @@ module gsf_peer_ctl_items #(
       .cell_fwd_ok  (cell_fwd_ok_reg),
       .cell_rev_ok  (cell_rev_ok_reg),
       .cell_done_ok (cell_done_ok_reg),
-      .cell_state_ok(cell_state_ok),
+      .cell_state_ok(cell_state_ok_reg),
       .cell_held    (cell_held_reg),
       .freeze_new   (freeze_new),
       .class_ok     (item_class_ok),
@@ -167,10 +164,9 @@ module gsf_peer_ctl_items #(
       .entry        (item_entry)
   );
 
-  wire header_take = item_take && item_header;
-
-  assign item_ready = route_ready && !fill_want;
-  assign item_take  = item_valid && item_ready;
+  assign item_ready  = route_ready && !fill_want;
+  assign item_take   = item_valid && item_ready;
+  assign header_take = item_take && item_header;
 
   always @(posedge clk) begin
     if (header_take) begin
@@ -179,21 +175,16 @@ module gsf_peer_ctl_items #(
       cell_fwd_ok_reg    <= fwd_ok;
       cell_rev_ok_reg    <= rev_ok || done_accept;
       cell_done_ok_reg   <= done_accept;
-      cell_first_reg     <= (item_opcode == `GSF_OP_STATE) && src_freezing && fwd_match;
+      cell_state_ok_reg  <= (item_opcode == `GSF_OP_STATE) && src_freezing && fwd_ok;
       cell_reset_reg     <= src_reset;
       cell_held_reg      <= item_held;
     end
   end
 
-  // A first STATE cell echoing epoch 0 only names the epoch to freeze with,
-  // so its entries are not used
-  assign cell_state_ok    = cell_first_reg && (item_fwd_epoch_reg != {EW{1'b0}});
-  assign fwd_epoch        = item_fwd_epoch_reg;
-  assign cell_reset       = cell_reset_reg;
-  assign cell_held        = cell_held_reg;
-  assign cell_done        = cell_done_ok_reg;
-  assign cell_rev_ok      = cell_rev_ok_reg;
-  assign cell_state_first = cell_first_reg;
+  assign fwd_epoch  = item_fwd_epoch_reg;
+  assign cell_reset = cell_reset_reg;
+  assign cell_held  = cell_held_reg;
+  assign cell_done  = cell_done_ok_reg;
 
   // ----------------------------------------------------------------------------
   // Classes of the cell
@@ -208,10 +199,10 @@ module gsf_peer_ctl_items #(
 
   wire [CLASSES-1:0] item_bit = {{(CLASSES - 1) {1'b0}}, 1'b1} << item_class[CLASS_IW-1:0];
   wire seen_done = cell_done_ok_reg && (item_type == `GSF_ET_DONE);
-  wire seen_state = cell_state_ok && (item_type == `GSF_ET_STATE);
+  wire seen_state = cell_state_ok_reg && (item_type == `GSF_ET_STATE);
   wire seen_here = !item_header && item_class_ok && (seen_done || seen_state);
   wire header_state = (item_opcode == `GSF_OP_STATE) && src_freezing && fwd_ok;
-  wire fill_cell = item_header ? header_state : cell_state_ok;
+  wire fill_cell = item_header ? header_state : cell_state_ok_reg;
   wire [CLASSES-1:0] fill_seen = class_seen_reg | (item_bit & {CLASSES{seen_here}});
   wire [CLASSES-1:0] fill_missing = ~fill_seen;
 
@@ -256,26 +247,12 @@ module gsf_peer_ctl_items #(
   // ----------------------------------------------------------------------------
   // Credit entry epochs
   // ----------------------------------------------------------------------------
-  // Registered, so the resync state machines act on them a cycle after the
-  // entry is taken
   wire entry_take = item_take && !item_header;
   wire credit_entry = (item_type == `GSF_ET_REQUEST) || (item_type == `GSF_ET_RETURN);
-  reg  wrong_forward_reg;
-  reg  wrong_reverse_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wrong_forward_reg <= 1'b0;
-      wrong_reverse_reg <= 1'b0;
-    end else begin
-      wrong_forward_reg <= entry_take && credit_entry && !cell_fwd_ok_reg;
-      wrong_reverse_reg <= entry_take && (item_type == `GSF_ET_GRANT) && !cell_rev_ok_reg
-                         && !src_frozen;
-    end
-  end
-
-  assign wrong_forward = wrong_forward_reg;
-  assign wrong_reverse = wrong_reverse_reg;
+  assign wrong_forward = entry_take && credit_entry && !cell_fwd_ok_reg;
+  assign wrong_reverse = entry_take && (item_type == `GSF_ET_GRANT) && !cell_rev_ok_reg
+                       && !src_frozen;
 
   // ----------------------------------------------------------------------------
   // Repeated FREEZE

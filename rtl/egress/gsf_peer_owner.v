@@ -16,16 +16,14 @@ module gsf_peer_owner #(
     input wire             tick,
     input wire [NODES-1:0] owner_start,
 
-    // Header of the received cell being handled, taken a cycle before
-    input  wire                    header_taken,
-    input  wire                    cell_state_first,
+    // Header of the received cell being handled
+    input  wire                    header_take,
     input  wire [             2:0] item_opcode,
     input  wire [      PEER_W-1:0] src,
     input  wire [`GSF_EPOCH_W-1:0] item_fwd,
     input  wire                    item_held,
     input  wire [`GSF_EPOCH_W-1:0] item_held_epoch,
     output wire                    fwd_ok,
-    output wire                    fwd_match,
     output wire                    src_idle,
     output wire                    src_freezing,
     output wire                    src_reset,
@@ -125,8 +123,7 @@ module gsf_peer_owner #(
   // ----------------------------------------------------------------------------
   wire [EW-1:0] src_epoch = own_epoch_reg[src];
 
-  assign fwd_match    = (item_fwd == src_epoch);
-  assign fwd_ok       = fwd_match && (src_epoch != {EW{1'b0}});
+  assign fwd_ok       = (item_fwd == src_epoch) && (src_epoch != {EW{1'b0}});
   assign src_idle     = idle_vec[src];
   assign src_freezing = (owner_state_reg[src] == RS_FREEZE);
   assign src_reset    = reset_mark_reg[src];
@@ -136,10 +133,8 @@ module gsf_peer_owner #(
   wire redone_ok = src_idle && (src_epoch != {EW{1'b0}})
                     && ((item_fwd == src_epoch) || (item_fwd == {EW{1'b0}}));
 
-  // The first STATE cell is known from the checks made as its header was
-  // taken. A relation freezing then is still freezing with the same epoch.
-  wire state_header = header_taken && (item_opcode == `GSF_OP_STATE);
-  wire state_first = state_header && cell_state_first;
+  wire state_header = header_take && (item_opcode == `GSF_OP_STATE);
+  wire state_first = state_header && src_freezing && (item_fwd == src_epoch);
 
   // ----------------------------------------------------------------------------
   // Start and FREEZE picks, lowest peer first

@@ -5,8 +5,8 @@
 `include "gsf_defs.vh"
 
 // One cell is handled at a time. The first item handed on is the header
-// (word 0 with the epochs), then every entry in order. Only one half is
-// held, so the R half is read once the L entries are handed on.
+// (first set, word 0 with the epochs), then every entry in order. Only one
+// half is held, so the R half is read once the L entries are handed on.
 module gsf_peer_rx #(
     parameter NODES = 16,
     parameter LINKS = 4
@@ -41,7 +41,6 @@ module gsf_peer_rx #(
     output wire [            2:0] item_opcode,
     output wire [`GSF_MASK_W-1:0] item_mask,
     output wire [           31:0] item_word,
-    output wire                   header_taken,
 
     output wire ev_ctrl_rx,
     output wire ev_ctrl_drop
@@ -52,8 +51,6 @@ module gsf_peer_rx #(
   localparam integer NODE_COUNT = NODES;
   localparam [`GSF_NODE_W:0] NODE_LIMIT = NODE_COUNT[`GSF_NODE_W:0];
   localparam [3:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
-  localparam REST_W = `GSF_HALF_W - 32;
-  localparam integer REST_WORDS = REST_W / 32;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_READ = 3'd1;
@@ -69,10 +66,8 @@ module gsf_peer_rx #(
   reg  [            3:0] entries_reg;
   reg                    half_sel_reg;
   reg  [            3:0] word_reg;
-  reg  [           31:0] item_reg;
-  reg  [     REST_W-1:0] rest_reg;
+  reg  [`GSF_HALF_W-1:0] half_reg;
   reg                    drop_reg;
-  reg                    header_taken_reg;
 
   // ----------------------------------------------------------------------------
   // Descriptor choice
@@ -83,6 +78,7 @@ module gsf_peer_rx #(
   // and the arbiter runs again.
   reg                    pick_valid_reg;
   reg  [      LINKS-1:0] pick_grant_reg;
+  reg  [     LINK_W-1:0] pick_index_reg;
 
   wire [      LINKS-1:0] link_grant;
   wire [     LINK_W-1:0] link_index;
@@ -115,23 +111,13 @@ module gsf_peer_rx #(
   always @(posedge clk) begin
     if (pick_go) begin
       pick_grant_reg <= link_grant;
+      pick_index_reg <= link_index;
     end
   end
 
   assign s_ctrl_ready = offer ? pick_grant_reg : {LINKS{1'b0}};
 
-  // One-hot select of the picked descriptor
-  reg     [`GSF_ECDESC_W-1:0] desc;
-  integer                     l_pick;
-
-  always @(*) begin
-    desc = {`GSF_ECDESC_W{1'b0}};
-    for (l_pick = 0; l_pick < LINKS; l_pick = l_pick + 1) begin
-      desc = desc | ({`GSF_ECDESC_W{pick_grant_reg[l_pick]}}
-                     & s_ctrl_desc[l_pick*`GSF_ECDESC_W+:`GSF_ECDESC_W]);
-    end
-  end
-
+  wire [`GSF_ECDESC_W-1:0] desc = s_ctrl_desc[pick_index_reg*`GSF_ECDESC_W+:`GSF_ECDESC_W];
   wire [`GSF_NODE_W-1:0] desc_src = desc[`GSF_EC_SRC];
   wire [3:0] desc_entries = desc[`GSF_EC_ENTRIES];
   wire [2:0] desc_opcode = desc[`GSF_EC_OP];
@@ -146,51 +132,20 @@ module gsf_peer_rx #(
   // ----------------------------------------------------------------------------
   // Read-out
   // ----------------------------------------------------------------------------
-  // Word w sits in half w / 7 at position w mod 7. The item is offered from
-  // its own register, so no word select lies in front of the checks. The
-  // register takes the first word of a half as it arrives and the next word
-  // of the rest as an item is taken. The header stays there for one more
-  // cycle, in which no item is offered, because the resync state machines
-  // act on it then.
+  // Word w sits in half w / 7 at position w mod 7
   wire [3:0] word_offset = half_sel_reg ? (word_reg - 4'd7) : word_reg;
   wire [2:0] word_pos = word_offset[2:0];
   wire [3:0] last_word = entries_reg;
   wire items_done = (word_reg > last_word);
   wire need_right = !half_sel_reg && (word_reg == 4'd7);
-  wire item_take = item_valid && item_ready;
-  wire item_next = (item_take && !item_header) || header_taken_reg;
 
-  // Word w + 1 of a half is word w of the rest, and word 1 follows the header
-  wire [2:0] rest_pos = header_taken_reg ? 3'd0 : word_pos;
-  reg [31:0] rest_word;
-  integer w_pick;
-
-  always @(*) begin
-    rest_word = 32'd0;
-    for (w_pick = 0; w_pick < REST_WORDS; w_pick = w_pick + 1) begin
-      if (rest_pos == w_pick[2:0]) begin
-        rest_word = rest_reg[w_pick*32+:32];
-      end
-    end
-  end
-
-  assign item_valid  = (state_reg == ST_ITEMS) && !items_done && !need_right && !header_taken_reg;
+  assign item_valid  = (state_reg == ST_ITEMS) && !items_done && !need_right;
   assign item_header = (word_reg == 4'd0);
   assign item_last   = (word_reg == last_word);
   assign item_src    = src_reg;
   assign item_opcode = opcode_reg;
   assign item_mask   = mask_reg;
-  assign item_word   = item_reg;
-
-  assign header_taken = header_taken_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      header_taken_reg <= 1'b0;
-    end else begin
-      header_taken_reg <= item_take && item_header;
-    end
-  end
+  assign item_word   = half_reg[word_pos*32+:32];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,7 +168,7 @@ module gsf_peer_rx #(
           end
         end
         ST_ITEMS: begin
-          if (items_done || (item_take && (word_reg == last_word))) begin
+          if (items_done || (item_valid && item_ready && (word_reg == last_word))) begin
             state_reg <= ST_FREE;
           end else if (need_right) begin
             state_reg <= ST_READ;
@@ -243,7 +198,7 @@ module gsf_peer_rx #(
       if ((state_reg == ST_ITEMS) && need_right) begin
         half_sel_reg <= 1'b1;
       end
-      if (item_take) begin
+      if (item_valid && item_ready) begin
         word_reg <= word_reg + 4'd1;
       end
       if ((state_reg == ST_WAIT) && buf_rsp_valid && buf_rsp_uncorr) begin
@@ -251,10 +206,7 @@ module gsf_peer_rx #(
       end
     end
     if ((state_reg == ST_WAIT) && buf_rsp_valid) begin
-      item_reg <= buf_rsp_data[31:0];
-      rest_reg <= buf_rsp_data[`GSF_HALF_W-1:32];
-    end else if (item_next) begin
-      item_reg <= rest_word;
+      half_reg <= buf_rsp_data;
     end
   end
 
@@ -287,11 +239,11 @@ module gsf_peer_rx #(
     end
   end
 
-  assign ev_ctrl_rx   = rx_pulse_reg;
-  assign ev_ctrl_drop = drop_pulse_reg;
+  assign ev_ctrl_rx = rx_pulse_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, link_index, word_offset[3]};
+  wire unused_ok = &{1'b0, word_offset[3]};
   /* verilator lint_on UNUSEDSIGNAL */
+  assign ev_ctrl_drop = drop_pulse_reg;
 
 endmodule

@@ -17,8 +17,8 @@ module gsf_peer_source #(
     input wire             tick,
     input wire [NODES-1:0] ask_start,
 
-    // Header of the received cell being handled, taken a cycle before
-    input  wire                    header_taken,
+    // Header of the received cell being handled
+    input  wire                    header_take,
     input  wire [             2:0] item_opcode,
     input  wire [      PEER_W-1:0] src,
     input  wire [`GSF_EPOCH_W-1:0] item_rev,
@@ -27,8 +27,6 @@ module gsf_peer_source #(
     output wire                    rev_ok,
     output wire                    src_frozen,
     output wire                    src_thawing,
-    input  wire                    cell_rev_ok,
-    input  wire                    cell_done,
 
     // Done entries of an accepted DONE cell
     input wire                thaw_take,
@@ -100,19 +98,8 @@ module gsf_peer_source #(
     end
   end
 
-  // The last done entry is registered, and the relation thaws a cycle after
-  // it is taken
-  reg                done_whole_reg;
   wire [CLASSES-1:0] class_bit = {{(CLASSES - 1) {1'b0}}, 1'b1} << thaw_class;
-  wire               done_whole = done_whole_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_whole_reg <= 1'b0;
-    end else begin
-      done_whole_reg <= thaw_take && ((class_seen | class_bit) == ALL_CLASSES);
-    end
-  end
+  wire               done_whole = thaw_take && ((class_seen | class_bit) == ALL_CLASSES);
 
   // ----------------------------------------------------------------------------
   // Header checks
@@ -120,9 +107,9 @@ module gsf_peer_source #(
   // held_epoch_reg is the epoch in which the relation runs, or ran before the
   // freeze. A FREEZE with that epoch is a late copy, but epoch 0 never names
   // a running relation, so a reset owner's FREEZE is always answered.
-  wire [EW-1:0] src_held = held_epoch_reg[src];
-  wire [EW-1:0] src_freeze = freeze_epoch_reg[src];
-  wire [EW-1:0] src_end = (src_freeze != {EW{1'b0}}) ? src_freeze : next_epoch(src_held);
+  wire [     EW-1:0] src_held = held_epoch_reg[src];
+  wire [     EW-1:0] src_freeze = freeze_epoch_reg[src];
+  wire [     EW-1:0] src_end = (src_freeze != {EW{1'b0}}) ? src_freeze : next_epoch(src_held);
 
   assign freeze_new  = (item_rev == {EW{1'b0}}) || (item_rev != src_held);
   assign done_accept = frozen_reg[src] && (item_opcode == `GSF_OP_DONE) && (item_rev == src_end);
@@ -130,10 +117,8 @@ module gsf_peer_source #(
   assign src_frozen  = frozen_reg[src];
   assign src_thawing = thawing_vec[src];
 
-  // The header checks are taken from their registers. A FREEZE is new
-  // exactly when the reverse epoch check of its header failed.
-  wire freeze_take = header_taken && (item_opcode == `GSF_OP_FREEZE) && !cell_rev_ok;
-  wire done_take = header_taken && cell_done;
+  wire freeze_take = header_take && (item_opcode == `GSF_OP_FREEZE) && freeze_new;
+  wire done_take = header_take && done_accept;
 
   // ----------------------------------------------------------------------------
   // Repeated FREEZE toward the credit table, lowest peer first

@@ -200,25 +200,15 @@ module gsf_peer_tx #(
 
   // Only this unit pops the control pool, so a slot seen in the cycle before
   // is still there. The pool picks among its free slots afresh when one is
-  // returned, so the pop must fall in the cycle that takes the slot. The pop
-  // leaves from a flop a cycle after the start, and the slot is taken then.
-  // The readiness of the picked peer is taken as an AND-OR over the one-hot
+  // returned, so the pop must fall in the cycle that takes the slot. The
+  // readiness of the picked peer is taken as an AND-OR over the one-hot
   // building vector, from flops alone.
-  reg  pop_reg;
   wire picked_ready = |(ready_vec & building);
 
   assign start_go   = (state_reg == ST_PICK) && picked_ready && pool_valid_reg;
   assign start      = start_go;
   assign start_peer = peer_reg;
-  assign cpool_pop  = pop_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pop_reg <= 1'b0;
-    end else begin
-      pop_reg <= start_go;
-    end
-  end
+  assign cpool_pop  = start_go;
 
   // ----------------------------------------------------------------------------
   // Entry RAM
@@ -429,12 +419,10 @@ module gsf_peer_tx #(
       dest_reg        <= peer_reg;
       word0_reg       <= start_word0;
       mask_reg        <= start_mask;
+      slot_reg        <= cpool_slot;
       crc_reg         <= `GSF_CRC16_INIT;
     end else if (crc_step) begin
       crc_reg <= crc_next;
-    end
-    if (pop_reg) begin
-      slot_reg <= cpool_slot;
     end
     if (capture_reg) begin
       half_reg <= {capture_word, half_reg[`GSF_HALF_W-1:32]};

@@ -1857,9 +1857,9 @@ raises the ``ECC_UNCORR`` interrupt.
 
 The registers are 32 bits wide on word-aligned byte offsets of the 12-bit
 ``s_apb_paddr``, and ``s_apb_paddr[1:0]`` are ignored. A write completes in
-the first cycle of its access phase. A read has three wait states, in which
+the first cycle of its access phase. A read has two wait states, in which
 ``s_apb_pready`` is low and ``s_apb_prdata`` is zero, and completes in the
-fourth cycle of its access phase. A read returns the value that the register
+third cycle of its access phase. A read returns the value that the register
 holds in the first cycle of its access phase. The port accepts an access
 from the first cycle after reset, and the setup phase of the next access can
 follow the completing cycle directly. ``s_apb_pready``, ``s_apb_pslverr``
@@ -1887,25 +1887,25 @@ this table. An access to an unmapped offset has the same wait states.
      - Write wait states
    * - RW
      - Read and write.
-     - 3
+     - 2
      - 0
    * - RO
      - Read only. A write is ignored without an error.
-     - 3
+     - 2
      - 0
    * - W1C
      - Read. Writing 1 to a bit clears it, writing 0 leaves it. An event
        that sets a bit in the cycle of the clearing write sets it again.
-     - 3
+     - 2
      - 0
    * - WO
      - Write only, reads as zero. Writing 1 to a bit starts an action.
-     - 3
+     - 2
      - 0
    * - CNT
      - Counter. Read, and a write with any strobe set clears it to zero
        whatever the write data (section 9.7).
-     - 3
+     - 2
      - 0
 
 9.2 Address map

@@ -2152,42 +2152,6 @@ about half an hour on the shared machine. A layout of ``small/regs`` was
 started from commit 39c8ff0 with ``make pnr PNR_RUNS="small/regs"
 FLOW_CORES=1`` and had not finished when this section was written.
 
-The register file's worst whole-design path in section 4.8 ran from
-``s_apb_paddr`` through the counter index decode into the counter RAM and
-its write-back register (36 levels). The address, the counter index and the
-counter read and clear requests are now loaded into flops in the setup
-phase, so the access phase decodes from flops and a counter read issues in
-the first access cycle. Reads therefore take three wait states. The unit
-was timed alone at the floorplan stage of the small build before and after
-this change, with the figures in this table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Figure (``regs``, small, floorplan, slow corner)
-     - Before
-     - After
-     - Unit
-   * - Worst setup slack, outputs included
-     - 2.97
-     - 3.08
-     - ns
-   * - Worst path from an input port to a flop
-     - 6.74
-     - 7.36
-     - ns
-   * - Worst path into the counter RAM's write-back register
-     - 6.74, from ``s_apb_paddr`` (24 cells)
-     - 7.56, from the RAM's read data
-     - ns
-   * - Flop bits, as counted by Yosys
-     - 1,642
-     - 1,630
-     - bits
-
-The whole design was not placed again after this change.
-
 6.7 Ingress buffer read path
 ----------------------------
 

@@ -39,6 +39,6 @@ bind gsf_regs gsf_regs_chk #(
     .int_status     (int_status_reg),
     .int_enable     (int_enable),
     .pend           (u_counters.pend_reg),
-    .cnt_rd_go      (cnt_read_reg),
-    .cnt_clr_go     (cnt_clear_reg)
+    .cnt_rd_go      (cnt_rd_go),
+    .cnt_clr_go     (cnt_clr_go)
 );

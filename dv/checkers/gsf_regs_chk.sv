@@ -68,11 +68,11 @@ module gsf_regs_chk #(
       s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready)
   else $error("gsf_regs_chk: wait state in a write");
 
-  apb_read_three_waits :
+  apb_read_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready ##1 !s_apb_pready ##1
-      !s_apb_pready ##1 s_apb_pready)
-  else $error("gsf_regs_chk: a read did not complete after exactly three wait states");
+      s_apb_pready)
+  else $error("gsf_regs_chk: a read did not complete after exactly two wait states");
 
   apb_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready)

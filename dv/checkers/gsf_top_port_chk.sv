@@ -239,11 +239,11 @@ module gsf_top_port_chk #(
       s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready)
   else $error("gsf_top_port_chk: APB write with a wait state");
 
-  apb_read_three_waits :
+  apb_read_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready ##1 !s_apb_pready ##1
-      !s_apb_pready ##1 s_apb_pready)
-  else $error("gsf_top_port_chk: APB read without exactly three wait states");
+      s_apb_pready)
+  else $error("gsf_top_port_chk: APB read without exactly two wait states");
 
   apb_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel |-> !$isunknown(

@@ -114,7 +114,6 @@ module gsf_regs #(
   localparam ECC_BASE = LINK_BASE + LINKS * LINK_EVENTS;
   localparam COUNT = ECC_BASE + 3 * ECC_SOURCES;
   localparam INDEX_W = $clog2(COUNT);
-  localparam PEND_W = 8;
   localparam NW = `GSF_NODE_W;
 
   // Sources holding mirrored words: VOQ, CREDIT and REASM
@@ -145,41 +144,26 @@ module gsf_regs #(
   // ----------------------------------------------------------------------------
   // APB phases and byte lanes
   // ----------------------------------------------------------------------------
+  wire [11:0] addr = {s_apb_paddr[11:2], 2'b00};
   wire setup = s_apb_psel && !s_apb_penable;
   wire access = rst_n && s_apb_psel && s_apb_penable;
   wire wr_access = access && s_apb_pwrite;
   wire rd_access = access && !s_apb_pwrite;
-  wire [11:0] setup_addr = {s_apb_paddr[11:2], 2'b00};
   wire [31:0] lane_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
 
-  // The address is registered in the setup phase, and APB holds it through
-  // the access phase, so the access phase decodes from a flop
-  reg [11:2] addr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      addr_reg <= 10'd0;
-    end else if (setup) begin
-      addr_reg <= s_apb_paddr[11:2];
-    end
-  end
-
-  wire [11:0] addr = {addr_reg, 2'b00};
-
   // ----------------------------------------------------------------------------
   // Counter address decode
   // ----------------------------------------------------------------------------
-  wire [2:0] cnt_link = setup_addr[8:6] - 3'd4;
-  wire [3:0] cnt_event = setup_addr[5:2];
-  wire [1:0] cnt_group = setup_addr[6:5];
-  wire [2:0] cnt_source = setup_addr[4:2];
+  wire [2:0] cnt_link = addr[8:6] - 3'd4;
+  wire [3:0] cnt_event = addr[5:2];
+  wire [1:0] cnt_group = addr[6:5];
+  wire [2:0] cnt_source = addr[4:2];
 
-  wire node_cnt = (setup_addr >= A_NODE_CNT) && (setup_addr <= A_NODE_CNT_END);
-  wire link_cnt = (setup_addr >= A_LINK_CNT) && (setup_addr <= A_LINK_CNT_END) &&
-      (cnt_event < LINK_EVENTS);
-  wire ecc_cnt = (setup_addr >= A_ECC_CNT) && (setup_addr <= A_ECC_CNT_END);
+  wire node_cnt = (addr >= A_NODE_CNT) && (addr <= A_NODE_CNT_END);
+  wire link_cnt = (addr >= A_LINK_CNT) && (addr <= A_LINK_CNT_END) && (cnt_event < LINK_EVENTS);
+  wire ecc_cnt = (addr >= A_ECC_CNT) && (addr <= A_ECC_CNT_END);
   wire cnt_mapped = node_cnt || link_cnt || ecc_cnt;
   wire link_present = ({29'd0, cnt_link} < LINKS);
   wire source_counts = (cnt_group != 2'd2) || MIRRORED[cnt_source];
@@ -189,7 +173,7 @@ module gsf_regs #(
 
   always @(*) begin
     if (node_cnt) begin
-      cnt_index = setup_addr[2+:INDEX_W];
+      cnt_index = addr[2+:INDEX_W];
     end else if (link_cnt) begin
       cnt_index = LINK_BASE[INDEX_W-1:0] + ({{(INDEX_W - 3) {1'b0}}, cnt_link} << 3) +
           ({{(INDEX_W - 3) {1'b0}}, cnt_link} << 1) + {{(INDEX_W - 4) {1'b0}}, cnt_event};
@@ -198,49 +182,28 @@ module gsf_regs #(
     end
   end
 
-  // Counter requests leave flops in the first access cycle. A clear lands in
-  // the cycle it always did, and a read issues one cycle after its setup.
-  reg [INDEX_W-1:0] cnt_index_reg;
-  reg               cnt_read_reg;
-  reg               cnt_clear_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cnt_index_reg <= {INDEX_W{1'b0}};
-      cnt_read_reg  <= 1'b0;
-      cnt_clear_reg <= 1'b0;
-    end else begin
-      if (setup) begin
-        cnt_index_reg <= cnt_index;
-      end
-      cnt_read_reg  <= setup && !s_apb_pwrite && cnt_live;
-      cnt_clear_reg <= setup && s_apb_pwrite && cnt_live && (s_apb_pstrb != 4'd0);
-    end
-  end
-
   // ----------------------------------------------------------------------------
   // Counters
   // ----------------------------------------------------------------------------
-  wire [ COUNT-1:0] cnt_inc = {ecc_repair & MIRRORED, ecc_uncorr, ecc_corr, ev_link, ev_node};
-  wire [PEND_W-1:0] cnt_pend;
-  wire [      31:0] cnt_base;
-  wire              cnt_saturated;
-  wire              cnt_uncorr;
+  wire [COUNT-1:0] cnt_inc = {ecc_repair & MIRRORED, ecc_uncorr, ecc_corr, ev_link, ev_node};
+  wire [31:0] cnt_value;
+  wire cnt_saturated;
+  wire cnt_uncorr;
+  wire cnt_rd_go = rst_n && setup && !s_apb_pwrite && cnt_live;
+  wire cnt_clr_go = wr_access && cnt_live && (s_apb_pstrb != 4'd0);
 
   gsf_regs_counters #(
       .COUNT  (COUNT),
-      .INDEX_W(INDEX_W),
-      .PEND_W (PEND_W)
+      .INDEX_W(INDEX_W)
   ) u_counters (
       .clk       (clk),
       .rst_n     (rst_n),
       .inc       (cnt_inc),
-      .rd_go     (cnt_read_reg),
-      .rd_index  (cnt_index_reg),
-      .rd_pend   (cnt_pend),
-      .rd_base   (cnt_base),
-      .clr_go    (cnt_clear_reg),
-      .clr_index (cnt_index_reg),
+      .rd_go     (cnt_rd_go),
+      .rd_index  (cnt_index),
+      .rd_value  (cnt_value),
+      .clr_go    (cnt_clr_go),
+      .clr_index (cnt_index),
       .scrub_en  (scrub_en),
       .saturated (cnt_saturated),
       .err_uncorr(cnt_uncorr)
@@ -335,7 +298,7 @@ module gsf_regs #(
   // enable_reg takes it one cycle later, at the end of the access phase.
   reg  enable_next_reg;
 
-  wire ctrl_setup_write = setup && s_apb_pwrite && (setup_addr == A_CTRL) && s_apb_pstrb[0];
+  wire ctrl_setup_write = setup && s_apb_pwrite && (addr == A_CTRL) && s_apb_pstrb[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -491,8 +454,10 @@ module gsf_regs #(
   wire [11:0] ebuf_unreserved_word = init_seen_reg ? ebuf_unreserved : 12'd0;
 
   reg  [31:0] read_word;
+  reg         read_mapped;
 
   always @(*) begin
+    read_mapped = 1'b1;
     case (addr)
       A_ID:              read_word = ID_VALUE;
       A_VERSION:         read_word = VERSION_VALUE;
@@ -536,31 +501,12 @@ module gsf_regs #(
       default: begin
         if ((addr >= A_LINK_STATUS) && (addr <= A_LINK_STATUS_END)) begin
           read_word = link_status_word;
-        end else begin
+        end else if (cnt_mapped) begin
           read_word = 32'd0;
+        end else begin
+          read_word   = 32'd0;
+          read_mapped = 1'b0;
         end
-      end
-    endcase
-  end
-
-  // A write completes in its first access cycle, so the map is decoded from
-  // the setup address for both directions
-  reg setup_mapped;
-
-  always @(*) begin
-    case (setup_addr)
-      A_ID, A_VERSION, A_BUILD, A_BUFFERS, A_CTRL, A_NODE_ID, A_STATUS, A_PEER_PRESENT_LO,
-          A_PEER_PRESENT_HI, A_PEER_RESYNC_LO, A_PEER_RESYNC_HI, A_IBUF_FREE, A_EBUF_FREE,
-          A_EBUF_UNRESERVED, A_LINK_ENABLE, A_INT_STATUS, A_INT_ENABLE, A_STRICT_LEVEL,
-          A_QUANTUM0, A_QUANTUM1, A_WEIGHT0, A_WEIGHT1, A_SHAPER_RATE, A_SHAPER_BURST,
-          A_AGE_TIME, A_REFRESH_TIME, A_LOSS_TIMEOUT, A_RESYNC_TIMER, A_CTRL_GAP,
-          A_REPLAY_TIMEOUT, A_ACK_TIMER, A_RX_TIMEOUT, A_REPLAY_LIMIT, A_CRC_WINDOW,
-          A_CRC_THRESHOLD, A_VOQ_SEL, A_VOQ_DATA, A_VOQ_OCC, A_VOQ_CMD: begin
-        setup_mapped = 1'b1;
-      end
-      default: begin
-        setup_mapped = cnt_mapped ||
-            ((setup_addr >= A_LINK_STATUS) && (setup_addr <= A_LINK_STATUS_END));
       end
     endcase
   end
@@ -568,59 +514,45 @@ module gsf_regs #(
   // ----------------------------------------------------------------------------
   // Read data registers
   // ----------------------------------------------------------------------------
-  // A read takes three wait states. The first access cycle takes the
-  // register word, or the pending count of a counter while its RAM read
-  // issues. The second takes the counter's RAM word, the third adds the two
-  // and the fourth drives the result. A register word passes through the
-  // same saturating add with a zero count. A write raises pready and pslverr
-  // from its setup phase.
-  reg               rd_wait_reg;
-  reg               rd_sum_reg;
-  reg               rd_last_reg;
-  reg               read_cnt_reg;
-  reg               read_mapped_reg;
-  reg  [      31:0] read_base_reg;
-  reg  [PEND_W-1:0] read_pend_reg;
-  reg  [      31:0] prdata_reg;
-  reg               pready_reg;
-  reg               pslverr_reg;
+  // A read takes two wait states. The register word is taken in the first
+  // access cycle, while the counter pipeline registers the RAM word read in
+  // the setup phase. The counter sum is added in the second access cycle and
+  // the word is driven in the third. prdata_reg is zero in every other cycle.
+  // pready and pslverr are registered too. A write raises them from its
+  // setup phase.
+  reg         rd_wait_reg;
+  reg         rd_last_reg;
+  reg  [31:0] read_word_reg;
+  reg         read_cnt_reg;
+  reg         read_mapped_reg;
+  reg  [31:0] prdata_reg;
+  reg         pready_reg;
+  reg         pslverr_reg;
 
-  wire              rd_first = rd_access && !rd_wait_reg && !rd_sum_reg && !rd_last_reg;
-  wire              rd_second = rd_access && rd_wait_reg;
-  wire              rd_third = rd_access && rd_sum_reg;
-  wire              write_done = setup && s_apb_pwrite;
-  wire [      32:0] read_sum = {1'b0, read_base_reg} + {{(33 - PEND_W) {1'b0}}, read_pend_reg};
-  wire [      31:0] read_value = read_sum[32] ? 32'hFFFF_FFFF : read_sum[31:0];
+  wire        rd_first = rd_access && !rd_wait_reg && !rd_last_reg;
+  wire        rd_second = rd_access && rd_wait_reg;
+  wire        write_done = setup && s_apb_pwrite;
+  wire [31:0] cnt_word = read_cnt_reg ? cnt_value : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_wait_reg     <= 1'b0;
-      rd_sum_reg      <= 1'b0;
       rd_last_reg     <= 1'b0;
+      read_word_reg   <= 32'd0;
       read_cnt_reg    <= 1'b0;
       read_mapped_reg <= 1'b0;
-      read_base_reg   <= 32'd0;
-      read_pend_reg   <= {PEND_W{1'b0}};
       prdata_reg      <= 32'd0;
       pready_reg      <= 1'b0;
       pslverr_reg     <= 1'b0;
     end else begin
-      rd_wait_reg  <= rd_first;
-      rd_sum_reg   <= rd_second;
-      rd_last_reg  <= rd_third;
-      read_cnt_reg <= rd_first && cnt_read_reg;
-      if (setup) begin
-        read_mapped_reg <= setup_mapped;
-      end
-      if (rd_first) begin
-        read_base_reg <= read_word;
-        read_pend_reg <= cnt_read_reg ? cnt_pend : {PEND_W{1'b0}};
-      end else if (rd_second && read_cnt_reg) begin
-        read_base_reg <= cnt_base;
-      end
-      prdata_reg  <= rd_third ? read_value : 32'd0;
-      pready_reg  <= write_done || rd_third;
-      pslverr_reg <= (write_done && !setup_mapped) || (rd_third && !read_mapped_reg);
+      rd_wait_reg     <= rd_first;
+      rd_last_reg     <= rd_second;
+      read_word_reg   <= rd_first ? read_word : 32'd0;
+      read_cnt_reg    <= rd_first && cnt_mapped && cnt_live;
+      read_mapped_reg <= rd_first && read_mapped;
+      prdata_reg      <= rd_second ? (read_word_reg | cnt_word) : 32'd0;
+      pready_reg      <= write_done || rd_second;
+      pslverr_reg     <= (write_done && !read_mapped) || (rd_second && !read_mapped_reg);
     end
   end
 

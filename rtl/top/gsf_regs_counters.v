@@ -6,8 +6,7 @@
 
 module gsf_regs_counters #(
     parameter COUNT   = 89,
-    parameter INDEX_W = $clog2(COUNT),
-    parameter PEND_W  = 8
+    parameter INDEX_W = $clog2(COUNT)
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,13 +14,14 @@ module gsf_regs_counters #(
     // One increment per counter and cycle
     input wire [COUNT-1:0] inc,
 
-    // Read and clear, from registered APB decode
+    // Read issued in the APB setup phase, value two cycles later
     input  wire               rd_go,
     input  wire [INDEX_W-1:0] rd_index,
-    output wire [ PEND_W-1:0] rd_pend,
-    output wire [       31:0] rd_base,
-    input  wire               clr_go,
-    input  wire [INDEX_W-1:0] clr_index,
+    output wire [       31:0] rd_value,
+
+    // Clear in the APB access phase
+    input wire               clr_go,
+    input wire [INDEX_W-1:0] clr_index,
 
     // RAM scrub and reports
     input  wire scrub_en,
@@ -29,11 +29,13 @@ module gsf_regs_counters #(
     output wire err_uncorr
 );
 
-  // The scan folds one counter per cycle except in cycles taken by an APB
-  // read or clear, and an APB transfer takes at least two cycles, so one
-  // counter is visited at least every 2 * COUNT + 1 cycles: 179 in the small
-  // build (89 counters) and 219 in the large (109). One event per cycle at
-  // most, so a PEND_W of 8 never overflows.
+  // Pending accumulator width. The scan folds one counter per cycle except
+  // in cycles taken by an APB read or clear, and an APB transfer takes at
+  // least two cycles, so one counter is visited at least every
+  // 2 * COUNT + 1 cycles: 179 in the small build (89 counters) and 219 in
+  // the large (109). One event per cycle at most, so 8 bits never overflow.
+  localparam PEND_W = 8;
+
   localparam integer LAST_INDEX = COUNT - 1;
   localparam [31:0] ALL_ONES = 32'hFFFF_FFFF;
 
@@ -63,6 +65,9 @@ module gsf_regs_counters #(
   reg w1_valid_reg;
   reg [INDEX_W-1:0] w1_index_reg;
   reg [31:0] w1_value_reg;
+
+  reg [31:0] rd_base_reg;
+  reg [PEND_W-1:0] rd_pend_reg;
 
   reg saturated_reg;
 
@@ -155,6 +160,7 @@ module gsf_regs_counters #(
   wire fwd_w1 = w1_valid_reg && (w1_index_reg == s1_index_reg);
   wire [31:0] s1_ram = fwd_s2 ? s2_value : fwd_w1 ? w1_value_reg : ram_rdata;
   wire [31:0] s1_base = s1_fresh_reg ? 32'd0 : s1_ram;
+  wire [PEND_W-1:0] s1_pend = pend_reg[s1_index_reg*PEND_W+:PEND_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -204,12 +210,22 @@ module gsf_regs_counters #(
   end
 
   // ----------------------------------------------------------------------------
+  // Read value
+  // ----------------------------------------------------------------------------
+  // The stage 1 word and pending count are registered before the add, which
+  // keeps the RAM read, SECDED decode and forwarding apart from the sum and
+  // the APB read mux. The snapshot is still the one of stage 1.
+  always @(posedge clk) begin
+    rd_base_reg <= s1_base;
+    rd_pend_reg <= s1_pend;
+  end
+
+  wire [32:0] rd_sum = {1'b0, rd_base_reg} + {{(33 - PEND_W) {1'b0}}, rd_pend_reg};
+
+  // ----------------------------------------------------------------------------
   // Outputs
   // ----------------------------------------------------------------------------
-  // The pending count is taken in the cycle of rd_go and the RAM word in the
-  // next, which together give the count at the end of the cycle before rd_go
-  assign rd_pend   = pend_reg[rd_index*PEND_W+:PEND_W];
-  assign rd_base   = s1_base;
+  assign rd_value  = rd_sum[32] ? ALL_ONES : rd_sum[31:0];
   assign saturated = saturated_reg;
 
 endmodule

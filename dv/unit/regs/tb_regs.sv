@@ -550,8 +550,8 @@ module tb_regs #(
   // APB driver
   // ----------------------------------------------------------------------------
   // Inputs change at the falling edge, outputs are sampled 1 ns later.
-  // A read has three wait states and a write none.
-  localparam integer READ_WAITS = 3;
+  // A read has two wait states and a write none.
+  localparam integer READ_WAITS = 2;
   localparam integer WRITE_WAITS = 0;
 
   // Called 1 ns into the first access cycle. Returns in the cycle that

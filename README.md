@@ -187,7 +187,7 @@ These work in the RTL and are covered by the tests named in the test plan
   first edge after it.
 - A received control cell for another node or with more than 13 entries is
   discarded whole and counted as `CTRL_DROP`.
-- APB4 register file with three wait states on every read, saturating counters
+- APB4 register file with two wait states on every read, saturating counters
   in SECDED RAM, interrupts and link state machines. Every output port of
   the block (`s_axis_tready`, `m_axis_*`, the APB read data and response,
   `irq`, `pcs_tx_*`) is driven from a flop.

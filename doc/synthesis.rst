@@ -1093,6 +1093,65 @@ scheduler (+4.436 ns) meet setup. The synthesized netlist of this run
 passed ``make gate``: the reset check with 152 valid flops and 10 port bits
 known for 3,014 cycles after reset, and the looped one-packet test.
 
+4.9 Small build placed with timing repair
+-----------------------------------------
+
+From this release ``make synth`` places the whole design with timing-driven
+global placement and runs the flow's detailed placement and post-placement
+timing repair before it times the result (section 1). The steps before
+``repair_design`` had left the long nets between the SRAM macros and their
+logic unsized, so the figures of sections 4.5 to 4.8 overstate the path
+delays by several nanoseconds. Two runs of the new steps were completed in
+this round, each beside simulation builds and unit layouts on 8 cores, and
+took about 85 and 45 minutes. Their figures at the slow and fast corners
+are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Commit
+     - Slow setup (ns)
+     - Failing
+     - Slow hold (ns)
+     - Fast setup (ns)
+   * - f77fddd (release RTL of section 4.8 plus one flop)
+     - -0.931
+     - 52
+     - +0.006
+     - +6.070
+   * - 2286559 (RAM read code register, start wait, resequencer flag)
+     - -0.166
+     - 2
+     - +0.008
+     - +6.061
+
+Fast-corner hold is +0.001 ns in both runs. On commit f77fddd the failing
+endpoints were the resequencer's loss timer RAM write-back (-0.931 ns, 45
+endpoints, the macro's read data decoded into the write-back register), the
+VOQ manager's head RAM read data into the next-pointer RAM's address
+(-0.111 ns), reassembly's state RAM read data into ``p2_word_reg``
+(-0.017 ns) and the APB address into the counter RAM's enable
+(-0.003 ns). The SRAM macros take about 5.2 ns from clock to read data at
+the slow corner, so a path that starts at a macro has about 10 ns for its
+wires and logic.
+
+Commit 2286559 adds the ``READ_CODE`` option of the one-port RAM core,
+which registers the code word off the macro and decodes it behind the
+register, to the loss timer RAM and both buffer arbiters. Its two failing
+endpoints are the egress buffer arbiter's write-back, from the code
+register through the decoder and encoder to a macro's data input
+(-0.166 ns, 29 levels), and the resequencer's run sequence into a window
+RAM's write data (-0.040 ns, 43 levels). The worst paths of the other units
+had between +0.076 ns (reassembly, initialization index into the state
+RAM's enable) and +10 ns.
+
+Commit cb1c8c8, which adds the peer controller, segmenter, register file,
+reassembly and egress scheduler changes, was synthesized by the same target with 23,967 flop bits and 335,918 cells.
+Its run was stopped in timing-driven global placement to leave the machine
+to the release's CI run, so it has no placement-stage figure. Its peer controller and register
+file changes were backed out before release.
+
 5 Where the cells go
 
 

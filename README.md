@@ -206,21 +206,21 @@ These work in the RTL and are covered by the tests named in the test plan
 Each figure names the make target and the test or report that measured it.
 The requirement's target is given beside it. The simulation and coverage
 figures come from `make test` and `make coverage` in the `.ci/run` of
-commit 9b3e31e on a clean clone with an empty HOME (291 tests: 287 passing
-and four listed as known issues). Its RTL and testbench are those of this
+commit 6aa0c7b on a clean clone with an empty HOME (297 tests: 294 passing
+and three listed as known issues). Its RTL and testbench are those of this
 release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 23,969 (commit ee98b71; the peer controller of this release adds 1, counted on the unit alone) | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -15.015 ns after placement and `repair_design` on commit ee98b71 (3,738 failing endpoints) | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.905 Gb/s (95.3%) | `make test`, `sys_quad_throughput` |
+| Flop bits, small build | at most 24,000 | 23,967 on commit cb1c8c8; its peer controller change (+4 bits) and register file change (-12 bits), counted on each unit alone, were backed out before release, which gives 23,975 for the release RTL by the same counts | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -0.166 ns after placement and timing repair on commit 2286559 (2 failing endpoints), which holds this release's RAM read code register, start wait and resequencer changes but not its segmenter, reassembly and egress scheduler changes; the release RTL was not placed | `make synth BUILD=small` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.906 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.212 points | `make test`, `sys_quad_isolation` |
-| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.729% | `make test`, `sys_quad_isolation` |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,361 of 2,364), 98.7% of branches (1,950 of 1,976) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.9% of lines (2,337 of 2,364), 96.7% of branches (1,911 of 1,976) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,170 s for `.ci/run` of commit 9b3e31e (mutants 2,167 s, test 1,849 s, formal 1,425 s, lint 536 s, elab 402 s, side by side, and coverage 8 s after the test), run beside a one-core unit synthesis | `.ci/run` |
+| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.193 points | `make test`, `sys_quad_isolation` |
+| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.946% | `make test`, `sys_quad_isolation` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,377 of 2,380), 98.8% of branches (2,072 of 2,098) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.7% of lines (2,349 of 2,379), 96.7% of branches (2,026 of 2,096) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,095 s for `.ci/run` of commit 6aa0c7b (mutants 2,093 s, test 1,770 s, formal 1,293 s, lint 574 s, elab 435 s, side by side, and coverage 8 s after the test), run alone | `.ci/run` |
 
 In `sys_quad_isolation` the output of the oversubscribed egress runs
 without backpressure, so its shaper is the limit that the test sets, and the
@@ -246,19 +246,21 @@ A unit counts as clean when every net is routed with no DRC violation and
 no setup or hold slack is negative at either corner. The runs of this
 release and the clean runs of earlier commits are given in this table,
 with slack in ns as the flow's reports print it (slow corner unless
-marked). Section 6 of the synthesis document gives each run's paths.
+marked). Section 6 of the synthesis document gives each run's paths. The RTL of
+`spray`, `tx_sched` and `link_rx` is unchanged since commit f77fddd, and
+the RAM wrapper that `replay_ram` uses has since gained an option that
+`replay_ram` does not set.
 
 | Unit | Build | Commit | Stage reached | Worst setup slack | Result |
 |------|-------|--------|---------------|-------------------|--------|
+| `spray` | small | f77fddd | `make pnr` finished | 2.450 and 3.609 fast | Clean |
+| `replay_ram` | small | f77fddd | `make pnr` finished | 2.909 and 3.741 fast | Clean |
+| `tx_sched` | small | f77fddd | `make pnr` finished | 1.397 and 3.185 fast | Clean |
+| `link_rx` | small | f77fddd | `make pnr` finished | 1.448 and 3.203 fast | Clean |
 | `credit_tbl` | small | 18d16af | `make pnr` finished | 0.978 (0.11 under the present pick exception) | Clean |
-| `link_rx` | small | de8271c | `make pnr` finished | 1.577 | Clean |
 | `link_tx` | small | 8d3b4d3 | `make pnr` finished | 1.143 | Clean |
-| `spray` | small | 3299fe3 | `make pnr` finished | positive | Clean under the constraints of that commit |
-| `replay_ram`, `tx_sched` | small | 3299fe3, 3e2eb36 | `make pnr` finished | positive | Clean under the constraints of those commits |
 | `tx_sched` | large | b03e026 | Detailed routing, initial pass | 0.938 and 3.229 fast at placement | Stopped at 10% of the initial pass |
-| `tx_sched` | small | 950bbc6 | Placement | 1.899 and 3.331 fast | Not routed |
 | `link_tx` | small | 950bbc6 | Placement | 2.654 and 3.645 fast | Not routed |
-| `spray` | small | fa4581f | Placement | 3.173 and 3.865 fast | Not routed |
 | `seg` | small | fffe10a | Detailed routing, first optimization pass | 2.68 after global routing | Stopped, 14,079 violations after the initial pass |
 | `regs` | small | fffe10a | Detailed routing, second optimization pass | 1.41 after global routing | Stopped, 5,753 violations after the first optimization pass |
 | `credit_tbl` | small | 38e2eac | Detailed routing, first optimization pass | 0.13 after global routing | Stopped, 9,770 violations after the initial pass |
@@ -269,7 +271,6 @@ marked). Section 6 of the synthesis document gives each run's paths.
 | `ebuf_arb` | small | 5952748 | Floorplan | 2.692 and 3.647 fast | Not placed |
 | `reasm` | small | f57e2ca | Placement | -6.502 and 0.202 fast | Fails on `space_lost`, since registered |
 | `peer_ctl` | small | bcdd396 | Floorplan | 2.607 and 3.618 fast | Not placed; most levels on any path 21, on the entry RAM's write 13 |
-| `spray` | small | 3205c83 | Floorplan | 3.176 and 3.849 fast | Not placed |
 | `link_tx` | small | fdf0e00 | Floorplan | 2.887 and 3.738 fast | Not placed |
 | `credit_tbl` | small | fdf0e00 | Floorplan | 2.491 and 3.575 fast | Not placed |
 | `reseq` | small | 60a603e | Floorplan | 2.580 and 3.606 fast | Not placed |
@@ -279,8 +280,6 @@ marked). Section 6 of the synthesis document gives each run's paths.
 | `credit_tbl` | small | ee98b71 | Floorplan | 2.29 | Not placed |
 | `egr_sched` | small | ee98b71 | Floorplan | 2.39 | Not placed |
 | `reseq` | small | ee98b71 | Floorplan | 2.58 | Not placed |
-| `spray` | small | ee98b71 | Floorplan | 2.61 | Not placed |
-| `link_rx` | small | ee98b71 | Floorplan | 2.89 | Not placed |
 | `seg` | small | ee98b71 | Floorplan | 3.70 | Not placed |
 | `voq_mgr` | small, large | | | | Not laid out |
 | `peer_ctl` | large | | | | Not laid out |
@@ -294,11 +293,13 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | The whole small build of commit ee98b71, which holds the repairs of this release, placed and timed after `repair_design` by `make synth BUILD=small`, has -15.015 ns of setup slack at the slow corner (3,738 failing endpoints) and +1.018 ns at the fast corner, and -0.383 ns and -0.180 ns of hold before clock tree synthesis. The previous release (commit 9c04d36) had -11.666 ns (4,665 failing endpoints). Section 4.8 of the synthesis document gives the worst path into each unit. The worst runs from reassembly's update word `p2_word_reg` into its state RAM (52 levels), followed by the peer controller's receiver into the owner's `no_state_reg` (-9.201 ns), the register file's APB address into its counter RAM (-7.134 ns) and the VOQ manager's head RAM read data into its next-pointer RAM (-6.358 ns). Spray now meets setup (+1.342 ns). Units whose logic did not change moved by up to 3.3 ns between the two placements (the ingress buffer arbiter from -6.438 ns to -3.124 ns), and the resequencer, which gained only a ready input and three flags, from -11.666 ns to -2.334 ns, so a unit's placement-stage figure is not stable to a few nanoseconds. `repair_design` runs no timing repair, so these figures are pessimistic. Reassembly's `free_count` still leaves through about 17 cells of logic, and the scheduler pick ports are the one named exception to the unit rule of section 2 of the synthesis document |
+| Timing not met | `make synth BUILD=small` now places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document). Commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) was synthesized by this target (23,967 flop bits), but its placement was stopped in timing-driven global placement to leave the machine to the release's CI run, so it has no timing figure. Under the same steps commit f77fddd, the RTL of the previous state of this release, had -0.931 ns with 52 failing endpoints, and commit 2286559, which holds the RAM read code register, the start wait and the resequencer flag change, -0.166 ns with 2 (section 4.9). Hold is met at both corners after the repair and fast-corner setup has about 6 ns to spare. The paths with least margin start at SRAM macro outputs, which take about 5.2 ns from the clock at the slow corner. Several deep paths were cut in the unit only as far as unit-alone timing shows: reassembly's state RAM write data still runs through the packet decision, the word select and the SECDED encoder (24 levels unit alone), the VOQ manager's head RAM read data still reaches the next-pointer RAM's address in the same cycle, and the egress scheduler still has paths of about 42 levels into `unreserved` unit alone. A whole-design figure from placement is not a sign-off figure, because the clock is ideal and the wires are estimated. The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
+| Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. In the whole design of commit 2286559 the worst paths that start at these registers had +0.112 ns (ingress, a write-back into a macro) and -0.166 ns (egress, a write-back through the decoder and encoder into a macro) |
+| Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. In the whole design of commit 2286559, which has neither change, the peer controller's worst path had +2.597 ns and the register file's +0.565 ns |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
-| Layout | No unit finished `make pnr` on this release's RTL, and none was routed after its repairs: they were laid out as far as the whole-design placement of `make synth BUILD=small` on commit ee98b71 and the floorplans of nine changed units on the same commit, whose figures the table under Unit layouts gives (slow corner, ideal clock, no wire load). The reassembly unit fails there from its `s_rel_valid` input port to its `drop_ready` output port (-0.53 ns against the port budgets of `syn/gsf.sdc`). The table under Unit layouts gives the stage each run reached and its figures. Detailed routing of the units took longer than the time left: `small/seg` (commit fffe10a) was stopped with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. Every run was stopped to leave the machine to the release's CI run. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing) in the incremental route after repair. `ibuf_arb` misses setup at placement by 0.104 ns on commit 5952748 (answer select to `tx_rsp_data[37]` through a 224-load buffer tree); its fix on 7c0eb25 was not placed. `ebuf_arb` was timed at the floorplan stage only on its new floorplan line, so whether it now routes is not known. Reassembly misses by 6.502 ns at placement on commit f57e2ca on `space_lost`, which now leaves a flop (ee0b481), and was not placed again. `voq_mgr` and `peer_ctl` of both builds and `regs` of the large build were not laid out. The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed on the netlist of commit ee98b71 from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The segmenter, the `m_axis` skid buffer and the transmit word flops now also take `rst_n`, and the check passed on that reset structure. It also passed on the netlist of commit 9c04d36 (151 valid flops). The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build has 23,969 flop bits on commit ee98b71 (337,119 cells), within the 24,000 limit by 31 bits, counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. The peer controller of this release adds one more (`done_passed_reg`, counted by the same step on the unit alone), which makes 23,970. The previous release had 23,979 (commit 8af072c). Counted by the same step on each unit alone, the egress scheduler's arrival register in place of its accounting queue saves 41 bits, and the VOQ manager's dropped chain tail and splice queue add 16, the peer controller's set tracking, per-class done record and event flops 8, the resequencer's owed flags 3, reassembly's drop fence 3 and the credit table's repeat flag 1. Any further register must be paid for elsewhere |
+| Layout | Four units of the small build finished `make pnr` clean on commit f77fddd, each with every net routed, no DRC violation and no negative slack at either corner: `spray`, `replay_ram`, `tx_sched` and `link_rx` (table under Unit layouts). The other eleven units of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not yet pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed on the netlist of commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
+| Flop allocation | The small build had 23,967 flop bits on commit cb1c8c8 (335,918 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. That commit also held a peer controller change (+4 bits) and a register file change (-12 bits) that were backed out before release, so the release RTL has 23,975 bits by the counts of each unit alone, within the 24,000 limit by 25 bits. The previous release had 23,969 (commit ee98b71). Counted on each unit alone, the ingress buffer arbiter saves 2 bits, the segmenter's admission and runt state is paid for by its narrower beat records, reassembly adds 4 (registered update checks and drop acknowledgement) and the resequencer 3 (its own copy of the initialization flag). Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
@@ -324,4 +325,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit 9b3e31e took about 2,170 s on 8 cores, over the half-hour aim, with one unit synthesis running beside it. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finished 2,165 s after the mutant run started. The longest formal tasks were `gsf_egr_sched.init_counts` at 1,018 s, `gsf_egr_sched.ghost` at 983 s and `gsf_egr_sched.init_space` at 851 s, against their 1,500 s limit, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, so `make formal` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit 6aa0c7b took about 2,095 s on 8 cores with nothing else running, over the half-hour aim. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finishes last. The longest formal tasks were `gsf_egr_sched.init_space` at 912 s, `gsf_egr_sched.init_counts` at 876 s and `gsf_egr_sched.ghost` at 781 s against their 1,500 s limit. Beside a whole-design placement the first took 1,279 s, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, and a run of this release beside a whole-design placement and a gate-level run had one Verilator build killed for lack of memory, so `make ci` needs a machine that is not loaded far beyond CI's own work |

@@ -1120,7 +1120,7 @@ are given in this table.
      - 52
      - +0.006
      - +6.070
-   * - 2286559 (RAM read code register, start wait, resequencer flag)
+   * - bef171d (RAM read code register, start wait, resequencer flag)
      - -0.166
      - 2
      - +0.008
@@ -1136,7 +1136,8 @@ VOQ manager's head RAM read data into the next-pointer RAM's address
 the slow corner, so a path that starts at a macro has about 10 ns for its
 wires and logic.
 
-Commit 2286559 adds the ``READ_CODE`` option of the one-port RAM core,
+Commit bef171d (timed on a copy whose documents differ) adds the
+``READ_CODE`` option of the one-port RAM core,
 which registers the code word off the macro and decodes it behind the
 register, to the loss timer RAM and both buffer arbiters. Its two failing
 endpoints are the egress buffer arbiter's write-back, from the code

@@ -295,7 +295,7 @@ goals and cover points listed there as known misses.
 |------|--------|
 | Timing not met | `make synth BUILD=small` now places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document). Commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) was synthesized by this target (23,967 flop bits), but its placement was stopped in timing-driven global placement to leave the machine to the release's CI run, so it has no timing figure. Under the same steps commit f77fddd, the RTL of the previous state of this release, had -0.931 ns with 52 failing endpoints, and commit bef171d, which holds the RAM read code register, the start wait and the resequencer flag change, -0.166 ns with 2 (section 4.9). Hold is met at both corners after the repair and fast-corner setup has about 6 ns to spare. The paths with least margin start at SRAM macro outputs, which take about 5.2 ns from the clock at the slow corner. Several deep paths were cut in the unit only as far as unit-alone timing shows: reassembly's state RAM write data still runs through the packet decision, the word select and the SECDED encoder (24 levels unit alone), the VOQ manager's head RAM read data still reaches the next-pointer RAM's address in the same cycle, and the egress scheduler still has paths of about 42 levels into `unreserved` unit alone. A whole-design figure from placement is not a sign-off figure, because the clock is ideal and the wires are estimated. The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
 | Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. In the whole design of commit bef171d the worst paths that start at these registers had +0.112 ns (ingress, a write-back into a macro) and -0.166 ns (egress, a write-back through the decoder and encoder into a macro) |
-| Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. In the whole design of commit bef171d, which has neither change, the peer controller's worst path had +2.597 ns and the register file's +0.565 ns |
+| Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit bef171d, which has neither change, the peer controller's worst path had +2.597 ns and the register file's +0.565 ns |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
 | Layout | Four units of the small build finished `make pnr` clean on commit f77fddd, each with every net routed, no DRC violation and no negative slack at either corner: `spray`, `replay_ram`, `tx_sched` and `link_rx` (table under Unit layouts). The other eleven units of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not yet pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |

@@ -11,6 +11,7 @@ bind gsf_regs gsf_regs_chk #(
 ) u_gsf_regs_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .unit_rst_n     (unit_rst_n),
     .s_apb_psel     (s_apb_psel),
     .s_apb_penable  (s_apb_penable),
     .s_apb_pwrite   (s_apb_pwrite),

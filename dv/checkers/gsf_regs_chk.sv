@@ -12,6 +12,7 @@ module gsf_regs_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic unit_rst_n,
 
     // APB
     input logic        s_apb_psel,
@@ -148,8 +149,18 @@ module gsf_regs_chk #(
   else $error("gsf_regs_chk: VOQ command before initialization");
 
   response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ind_rsp_valid |-> (voq_state == VC_RSP))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_rst_n && ind_rsp_valid |-> (voq_state == VC_RSP))
   else $error("gsf_regs_chk: ind_rsp without a request waiting for it");
+
+  // ----------------------------------------------------------------------------
+  // Units in reset
+  // ----------------------------------------------------------------------------
+  // At the first edge after reset the units still show their old state
+  units_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !unit_rst_n |=> !init_done && (pend == '0) && (int_status == '0))
+  else $error("gsf_regs_chk: a unit output was taken while the units were in reset");
 
   // ----------------------------------------------------------------------------
   // Link states

@@ -14,6 +14,7 @@ module gsf_regs #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire unit_rst_n,
 
     // APB4 slave
     input  wire        s_apb_psel,
@@ -105,6 +106,52 @@ module gsf_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ----------------------------------------------------------------------------
+  // Unit outputs
+  // ----------------------------------------------------------------------------
+  // The units enter and leave reset one cycle after this file, so at the
+  // first edge after a reset of one cycle they still present their state
+  // from before it. Their outputs are taken at reset values while
+  // unit_rst_n is low.
+  localparam TRAIN_W = LINKS * `GSF_IDLE_STATE_W;
+  localparam PEER_W = LINKS * `GSF_NODE_W;
+  localparam PLANE_W = LINKS * `GSF_PLANE_W;
+  localparam LINK_EV_W = LINKS * `GSF_LEV_COUNT;
+
+  wire                      live_init_done;
+  wire                      live_flush_ready;
+  wire                      live_ind_req_ready;
+  wire                      live_ind_rsp_valid;
+  wire [       TRAIN_W-1:0] live_peer_train_state;
+  wire [         LINKS-1:0] live_rx_activity;
+  wire [        PEER_W-1:0] live_peer_node_id;
+  wire [       PLANE_W-1:0] live_peer_plane;
+  wire [         LINKS-1:0] live_replay_empty;
+  wire                      live_mask_acked;
+  wire [         NODES-1:0] live_peer_resync;
+  wire [ `GSF_EV_COUNT-1:0] live_ev_node;
+  wire [     LINK_EV_W-1:0] live_ev_link;
+  wire [`GSF_ECC_COUNT-1:0] live_ecc_corr;
+  wire [`GSF_ECC_COUNT-1:0] live_ecc_uncorr;
+  wire [`GSF_ECC_COUNT-1:0] live_ecc_repair;
+
+  assign live_init_done        = init_done && unit_rst_n;
+  assign live_flush_ready      = flush_ready && unit_rst_n;
+  assign live_ind_req_ready    = ind_req_ready && unit_rst_n;
+  assign live_ind_rsp_valid    = ind_rsp_valid && unit_rst_n;
+  assign live_peer_train_state = peer_train_state & {TRAIN_W{unit_rst_n}};
+  assign live_rx_activity      = rx_activity & {LINKS{unit_rst_n}};
+  assign live_peer_node_id     = peer_node_id & {PEER_W{unit_rst_n}};
+  assign live_peer_plane       = peer_plane & {PLANE_W{unit_rst_n}};
+  assign live_replay_empty     = replay_empty | {LINKS{!unit_rst_n}};
+  assign live_mask_acked       = mask_acked && unit_rst_n;
+  assign live_peer_resync      = peer_resync & {NODES{unit_rst_n}};
+  assign live_ev_node          = ev_node & {`GSF_EV_COUNT{unit_rst_n}};
+  assign live_ev_link          = ev_link & {LINK_EV_W{unit_rst_n}};
+  assign live_ecc_corr         = ecc_corr & {`GSF_ECC_COUNT{unit_rst_n}};
+  assign live_ecc_uncorr       = ecc_uncorr & {`GSF_ECC_COUNT{unit_rst_n}};
+  assign live_ecc_repair       = ecc_repair & {`GSF_ECC_COUNT{unit_rst_n}};
+
+  // ----------------------------------------------------------------------------
   // Constants
   // ----------------------------------------------------------------------------
   localparam NODE_EVENTS = `GSF_EV_COUNT;
@@ -185,7 +232,9 @@ module gsf_regs #(
   // ----------------------------------------------------------------------------
   // Counters
   // ----------------------------------------------------------------------------
-  wire [COUNT-1:0] cnt_inc = {ecc_repair & MIRRORED, ecc_uncorr, ecc_corr, ev_link, ev_node};
+  wire [COUNT-1:0] cnt_inc = {
+    live_ecc_repair & MIRRORED, live_ecc_uncorr, live_ecc_corr, live_ev_link, live_ev_node
+  };
   wire [31:0] cnt_value;
   wire cnt_saturated;
   wire cnt_uncorr;
@@ -230,7 +279,7 @@ module gsf_regs #(
   wire [63:0] quantum_view;
   wire [63:0] weight_view;
 
-  assign resync_view[NODES-1:0] = peer_resync;
+  assign resync_view[NODES-1:0] = live_peer_resync;
 
   generate
     if (NODES < 64) begin : gen_node_pad
@@ -318,7 +367,7 @@ module gsf_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       init_seen_reg <= 1'b0;
-    end else if (init_done) begin
+    end else if (live_init_done) begin
       init_seen_reg <= 1'b1;
     end
   end
@@ -348,14 +397,14 @@ module gsf_regs #(
       .voq_occ          (voq_occ),
       .voq_busy         (voq_busy),
       .flush_valid      (flush_valid),
-      .flush_ready      (flush_ready),
+      .flush_ready      (live_flush_ready),
       .flush_voq        (flush_voq),
       .ind_req_valid    (ind_req_valid),
-      .ind_req_ready    (ind_req_ready),
+      .ind_req_ready    (live_ind_req_ready),
       .ind_req_write    (ind_req_write),
       .ind_req_voq      (ind_req_voq),
       .ind_req_wdata    (ind_req_wdata),
-      .ind_rsp_valid    (ind_rsp_valid),
+      .ind_rsp_valid    (live_ind_rsp_valid),
       .ind_rsp_threshold(ind_rsp_threshold),
       .ind_rsp_occupancy(ind_rsp_occupancy)
   );
@@ -384,13 +433,13 @@ module gsf_regs #(
       .pcs_rx_data      (pcs_rx_data),
       .pcs_tx_ready     (pcs_tx_ready),
       .pcs_lane_up      (pcs_lane_up),
-      .peer_train_state (peer_train_state),
-      .rx_activity      (rx_activity),
-      .peer_node_id     (peer_node_id),
-      .peer_plane       (peer_plane),
-      .replay_empty     (replay_empty),
-      .mask_acked       (mask_acked),
-      .ev_link          (ev_link),
+      .peer_train_state (live_peer_train_state),
+      .rx_activity      (live_rx_activity),
+      .peer_node_id     (live_peer_node_id),
+      .peer_plane       (live_peer_plane),
+      .replay_empty     (live_replay_empty),
+      .mask_acked       (live_mask_acked),
+      .ev_link          (live_ev_link),
       .link_state       (link_state),
       .train_state      (train_state),
       .link_admit       (link_admit),
@@ -410,17 +459,18 @@ module gsf_regs #(
     int_cause = {INT_W{1'b0}};
     for (link = 0; link < LINKS; link = link + 1) begin
       int_cause[link] = enter_down[link];
-      int_cause[INT_NO_SLOT] = int_cause[INT_NO_SLOT] || ev_link[link*LINK_EVENTS+`GSF_LEV_NO_SLOT];
+      int_cause[INT_NO_SLOT] = int_cause[INT_NO_SLOT] ||
+          live_ev_link[link*LINK_EVENTS+`GSF_LEV_NO_SLOT];
       int_cause[INT_UNDERRUN] = int_cause[INT_UNDERRUN] ||
-          ev_link[link*LINK_EVENTS+`GSF_LEV_UNDERRUN];
+          live_ev_link[link*LINK_EVENTS+`GSF_LEV_UNDERRUN];
     end
-    int_cause[INT_BEYOND]     = ev_node[`GSF_EV_BEYOND];
-    int_cause[INT_ECC_UNCORR] = (|ecc_uncorr) || cnt_uncorr;
-    int_cause[INT_ECC_REPAIR] = |(ecc_repair & MIRRORED);
-    int_cause[INT_WRITE_LATE] = ev_node[`GSF_EV_WRITE_LATE];
-    int_cause[INT_RESYNC]     = ev_node[`GSF_EV_RESYNC];
-    int_cause[INT_INIT_DONE]  = init_done && !init_seen_reg;
-    int_cause[INT_LOST]       = ev_node[`GSF_EV_LOST];
+    int_cause[INT_BEYOND]     = live_ev_node[`GSF_EV_BEYOND];
+    int_cause[INT_ECC_UNCORR] = (|live_ecc_uncorr) || cnt_uncorr;
+    int_cause[INT_ECC_REPAIR] = |(live_ecc_repair & MIRRORED);
+    int_cause[INT_WRITE_LATE] = live_ev_node[`GSF_EV_WRITE_LATE];
+    int_cause[INT_RESYNC]     = live_ev_node[`GSF_EV_RESYNC];
+    int_cause[INT_INIT_DONE]  = live_init_done && !init_seen_reg;
+    int_cause[INT_LOST]       = live_ev_node[`GSF_EV_LOST];
     int_cause[INT_SATURATED]  = cnt_saturated;
   end
 

@@ -383,9 +383,11 @@ module gsf_top #(
   // crosses the die in the cycle that uses it. These units enter and leave
   // reset one cycle after rst_n. The register file alone takes rst_n from
   // the port, because an APB write in the first cycle after reset must
-  // complete without a wait state. The keep attributes stop synthesis from
-  // merging the copies. The copies of the link pairs are made in
-  // gsf_top_links.
+  // complete without a wait state. It also takes a copy of the unit reset,
+  // and ignores every unit output while that copy is low, because after a
+  // reset of one cycle the units still present their old state at the
+  // first edge. The keep attributes stop synthesis from merging the copies.
+  // The copies of the link pairs are made in gsf_top_links.
   //
   // The flops behind s_axis_tready, m_axis_tvalid and the transmit words
   // also take rst_n itself. Otherwise a reset of one cycle would leave them
@@ -405,7 +407,8 @@ module gsf_top #(
   localparam RESET_EGR_SCHED  = 10;
   localparam RESET_PEER_CTL   = 11;
   localparam RESET_TOP        = 12;
-  localparam RESET_UNITS      = 13;
+  localparam RESET_REGS       = 13;
+  localparam RESET_UNITS      = 14;
 
   reg  [RESET_UNITS-1:0]      unit_rst_n_reg;
 
@@ -1197,6 +1200,7 @@ module gsf_top #(
   ) u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
+      .unit_rst_n         (unit_rst_n_reg[RESET_REGS]),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),

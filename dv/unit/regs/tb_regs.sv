@@ -77,6 +77,10 @@ module tb_regs #(
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
+  // The units of the top level take their reset from a flop of rst_n
+  logic unit_rst_n = 1'b0;
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   logic                         psel = 1'b0;
   logic                         penable = 1'b0;
   logic                         pwrite = 1'b0;
@@ -153,6 +157,7 @@ module tb_regs #(
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .unit_rst_n        (unit_rst_n),
       .s_apb_psel        (psel),
       .s_apb_penable     (penable),
       .s_apb_pwrite      (pwrite),
@@ -280,8 +285,9 @@ module tb_regs #(
     link_counter_addr = 12'h500 + 64 * link + 4 * event_index;
   endfunction
 
-  // Event vector in model order
-  wire [COUNTERS-1:0] model_inc = {ecc_repair, ecc_uncorr, ecc_corr, ev_link, ev_node};
+  // Event vector in model order. Units in reset present no events.
+  wire [COUNTERS-1:0] model_inc = {ecc_repair, ecc_uncorr, ecc_corr, ev_link, ev_node} &
+      {COUNTERS{unit_rst_n}};
 
   // ----------------------------------------------------------------------------
   // Spec model: register map
@@ -501,15 +507,15 @@ module tb_regs #(
         cause[k] = (link_state[k*3+:3] == S_DOWN) && (last_state[k*3+:3] != S_DOWN);
         if (cause[k]) down_cycle[k] = cycle;
       end
-      cause[8]  = ev_node[12];
-      cause[9]  = any_link_event(E_NO_SLOT);
-      cause[10] = (|ecc_uncorr) || dut.u_counters.err_uncorr;
-      cause[11] = ecc_repair[0] || ecc_repair[1] || ecc_repair[6];
-      cause[12] = any_link_event(E_UNDERRUN);
-      cause[13] = ev_node[24];
-      cause[14] = ev_node[17];
-      cause[15] = init_done && !init_was;
-      cause[16] = ev_node[13];
+      cause[8]  = unit_rst_n && ev_node[12];
+      cause[9]  = unit_rst_n && any_link_event(E_NO_SLOT);
+      cause[10] = (unit_rst_n && (|ecc_uncorr)) || dut.u_counters.err_uncorr;
+      cause[11] = unit_rst_n && (ecc_repair[0] || ecc_repair[1] || ecc_repair[6]);
+      cause[12] = unit_rst_n && any_link_event(E_UNDERRUN);
+      cause[13] = unit_rst_n && ev_node[24];
+      cause[14] = unit_rst_n && ev_node[17];
+      cause[15] = unit_rst_n && init_done && !init_was;
+      cause[16] = unit_rst_n && ev_node[13];
       if (access && pwrite && (paddr & 12'hFFC) == R_INT_STATUS) begin
         model_status = model_status & ~(pwdata[17:0] & strobe_bits[17:0]);
       end
@@ -522,7 +528,7 @@ module tb_regs #(
             int_valid;
       end
       last_state = link_state;
-      init_was   = init_was || init_done;
+      init_was   = init_was || (unit_rst_n && init_done);
     end
   end
 
@@ -664,6 +670,7 @@ module tb_regs #(
   // Random events
   // ----------------------------------------------------------------------------
   integer event_percent = 0;
+  logic [7:0] ecc_corr_force = '0;
   logic [7:0] ecc_uncorr_force = '0;
   logic [7:0] ecc_repair_force = '0;
   logic [COUNTERS-1:0] event_enable = '1;
@@ -681,7 +688,7 @@ module tb_regs #(
     end
     ev_node <= draw[NODE_EVENTS-1:0] | node_event_force;
     ev_link <= draw[NODE_EVENTS+:LINKS*LINK_EVENTS] | link_event_force;
-    ecc_corr <= draw[NODE_EVENTS+LINKS*LINK_EVENTS+:SOURCES];
+    ecc_corr <= draw[NODE_EVENTS+LINKS*LINK_EVENTS+:SOURCES] | ecc_corr_force;
     ecc_uncorr <= draw[NODE_EVENTS+LINKS*LINK_EVENTS+SOURCES+:SOURCES] | ecc_uncorr_force;
     ecc_repair <= (draw[NODE_EVENTS+LINKS*LINK_EVENTS+2*SOURCES+:SOURCES] & 8'b0100_0011) |
         ecc_repair_force;
@@ -698,6 +705,7 @@ module tb_regs #(
   integer flush_count = 0;
   logic [VOQ_W-1:0] last_flush;
   integer ready_percent = 50;
+  logic stale_rsp = 1'b0;
 
   always @(negedge clk) begin
     ind_req_ready <= init_done && (($urandom % 100) < ready_percent) && (rsp_delay < 0);
@@ -705,7 +713,8 @@ module tb_regs #(
   end
 
   always @(posedge clk) begin
-    ind_rsp_valid <= 1'b0;
+    ind_rsp_valid <= stale_rsp;
+    if (stale_rsp) ind_rsp_threshold <= 16'hA5A5;
     if (rst_n && ind_req_valid && ind_req_ready) begin
       rsp_delay = 1 + ($urandom % 4);
       rsp_write = ind_req_write;
@@ -1770,6 +1779,74 @@ module tb_regs #(
   endtask
 
   // ----------------------------------------------------------------------------
+  // Test: units still running at the first edge after reset
+  // ----------------------------------------------------------------------------
+  // The units leave reset one cycle after the register file. At the first
+  // edge after reset they still show init_done, a VOQ response and a pulse
+  // on every event line, none of which may be taken.
+  task automatic set_stale_events(input logic on);
+    begin
+      node_event_force = {NODE_EVENTS{on}};
+      link_event_force = {(LINKS * LINK_EVENTS) {on}};
+      ecc_corr_force   = {8{on}};
+      ecc_uncorr_force = {8{on}};
+      ecc_repair_force = {8{on}} & 8'b0100_0011;
+    end
+  endtask
+
+  task automatic test_unit_reset;
+    integer length;
+    integer k;
+    logic [11:0] a;
+    begin
+      for (length = 1; length <= 3; length++) begin
+        // Running node
+        init_done = 1'b1;
+        event_percent = 40;
+        apb_write(R_INT_ENABLE, 32'h3_FFFF);
+        apb_write(R_VOQ_SEL, 32'd1);
+        idle(300);
+        expect_read(R_STATUS, 32'd1, 32'd1, "INIT_DONE before the reset");
+
+        // Reset with a VOQ response still arriving from the old state
+        stale_rsp = 1'b1;
+        do_reset(length);
+        event_percent = 0;
+        stale_rsp = 1'b0;
+        set_stale_events(1'b1);
+        if (unit_rst_n !== 1'b0) fail("unit reset copy not low at the first edge");
+        @(negedge clk);
+        set_stale_events(1'b0);
+        init_done = 1'b0;
+
+        // Nothing from before the reset is seen
+        expect_read(R_STATUS, 32'd0, 32'd1, $sformatf("INIT_DONE after a %0d-cycle reset", length));
+        expect_read(R_INT_STATUS, 32'd0, 32'h3_FFFF,
+                    $sformatf("INT_STATUS after a %0d-cycle reset", length));
+        expect_read(R_VOQ_CMD, 32'd0, 32'hFFFF_FFFF, "VOQ_CMD after reset");
+        expect_read(R_VOQ_DATA, 32'd0, 32'hFFFF_FFFF, "VOQ_DATA after reset");
+        if (irq !== 1'b0) fail("irq after reset");
+        for (k = 0; k < 1024; k++) begin
+          a = k * 4;
+          if (counter_at(a) >= 0) begin
+            if (model_cnt[counter_at(a)] != 32'd0) fail($sformatf("model counts %h", a));
+            check_counter(a, $sformatf("after a %0d-cycle reset", length));
+          end
+        end
+
+        // Initialization ends later
+        idle(50);
+        expect_read(R_STATUS, 32'd0, 32'd1, "INIT_DONE while initializing");
+        init_done = 1'b1;
+        idle(2);
+        expect_read(R_STATUS, 32'd1, 32'd1, "INIT_DONE after initialization");
+        expect_read(R_INT_STATUS, 32'h0_8000, 32'h3_FFFF, "INIT_DONE cause");
+        apb_write(R_INT_STATUS, 32'h3_FFFF);
+      end
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Sequence
   // ----------------------------------------------------------------------------
   initial begin
@@ -1794,6 +1871,7 @@ module tb_regs #(
     if (group == "all" || group == "voq") test_voq();
     if (group == "all" || group == "links") test_links();
     if (group == "all" || group == "reset") test_mid_reset();
+    if (group == "all" || group == "unit_reset") test_unit_reset();
 
     idle(5);
     $display("tb_regs: %0d cycles", cycle);

@@ -689,6 +689,12 @@ covers.
    * - ``regs_reset``
      - Reset in mid-access and an access in the first cycle after it
      - Sections 9.1, 10.1
+   * - ``regs_unit_reset``
+     - Resets of one to three cycles while the unit side still shows
+       ``init_done``, a VOQ response and every event at the first edge
+       after it: none is taken, and ``INIT_DONE`` and its cause follow
+       the later end of initialization
+     - Sections 9.7, 9.8, 10.1, 10.2
    * - ``regs_apb_wait``
      - Wait states of reads and writes of every access type, back-to-back
        transfers with ``s_apb_psel`` held high
@@ -754,6 +760,13 @@ with the scoreboard's checks.
      - Resets of one to five cycles with cells in flight, a packet offered
        at the first edge after each, outputs at their reset values there
      - Section 10.1
+   * - ``sys_loop_reset_edge_phases``, ``sys_large_reset_edge_phases``
+     - Sixteen resets of one edge in mid-traffic, one at each phase of a
+       cell on link 0. ``STATUS`` read six cycles later shows
+       ``INIT_DONE`` clear, it is set within the bound, only idle words in
+       training state reset leave before it, and every counter reads zero
+       then. After the restart the link counters match the fabric
+     - Sections 5, 9.7, 10.1 to 10.3
    * - ``sys_quad_malformed_ctrl``
      - The fabric elements give every mask cell of one node another
        destination, then 14 to 63 entries, during a link removal and

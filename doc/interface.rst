@@ -718,8 +718,8 @@ A message that is due for a peer leaves in one of the next five cells to
 that peer, because at most one cell of each other opcode goes first. Peers
 are served round-robin, so at most NODES - 1 cells to other peers come
 between two cells to a peer with a message due, unless that peer is waiting
-for the rest of its state or done entries. A due message therefore leaves
-within 5 x NODES control cells. The opcodes are given in this table.
+for the rest of its done entries. A due message therefore leaves within 5 x
+NODES control cells. The opcodes are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -773,13 +773,22 @@ or a grant ahead of the last done entry of a done cell (section 7.8 step 4).
 It holds the entries for one peer for up to
 ``CTRL_GAP`` cycles so that several share a cell, and a cell leaves as soon as
 it holds 13 entries. Entries for both directions of a pair go into the same
-cell, in the order they were made, except that a state entry can pass an
-older grant. While a state or done set is only partly in the batch, the cell
-waits for the rest of it, and other entries for that peer use only the room
-the set does not need. A cell with an opcode other than 0 does not wait for
-``CTRL_GAP``, and a state cell leaves when it holds the entry of the last
-class. No
-control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
+cell in the order they were made, except that the state set of a state cell
+is placed ahead of the other entries of the cell.
+
+While a state set is in the batch of a peer, whole or in part, the other
+entries for that peer use only the room that the set does not need. A
+request, return or grant that finds no such room makes the cell leave
+without the set, and the set enters a later cell whole. Requests and returns for the peer can come
+between the state entries of one set, while a relation thaws (section 7.8
+step 5), so a partial state set never holds back the entries of its peer.
+While a done set is only partly in the batch, the cell waits for the rest of
+it, which comes from the done sequence alone, and other entries for that
+peer use only the room the set does not need. A cell with an opcode other
+than 0 does not wait for ``CTRL_GAP``, and a state cell leaves when it holds
+the entry of the last class.
+
+No control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
 After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze
 covers every class of the relation. A received control cell is discarded whole and counted as
 ``CTRL_DROP`` when its source is not below NODES or not present, when its
@@ -790,7 +799,9 @@ uncorrectable error. Every control cell accepted by its link receiver
 ``CTRL_TX``.
 
 Each link receiver hands its control cells to a queue of its own, and the
-peer controller takes cells from the queues round-robin. A control cell that
+peer controller takes cells from the queues round-robin. Received entries
+wait for the done sequence of section 7.8 only while it reads the marks of
+its peer's flows, never while its done entries wait for room in a batch. A control cell that
 finds its queue full is discarded whole, its slot goes back to the control
 pool, and it is counted as ``CTRL_RX`` and ``CTRL_DROP``. It is not held in
 the receiver, because a data cell behind it would then find no room and be

@@ -659,6 +659,19 @@ covers.
        repeats, and mask cells between: every state and done set leaves
        whole, once, in a cell of its own opcode, and none leaves elsewhere
      - Sections 4.4, 4.5
+   * - ``peer_ctl_resync_thaw_state_room``
+     - Source side: a state set repeated while two classes have thawed, with
+       requests and returns of those classes between its entries and the
+       batch nearly full. The batch leaves ahead of the set, no entry stops
+       at the port and the set leaves whole
+     - Sections 4.5, 7.8
+   * - ``peer_ctl_resync_redone_thaw``
+     - Both directions of one pair: a state set partly in a nearly full
+       batch while the peer asks for the done cell again. Grants fill the
+       room beside the set, requests from another peer reach the egress
+       scheduler while the repeated done waits, and the done cell follows
+       the state cell
+     - Sections 4.5, 7.8
    * - ``peer_ctl_resync_stale_grants``
      - Grants every other cycle around a resync request: no grant leaves in
        a cell started after the resync started until the done entries, and

@@ -127,7 +127,15 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .entry_peer     (u_batch.u_tx.ent_index),
     .entry_room     (u_batch.u_tx.peer_room),
     .entry_wr_valid (u_batch.u_tx.wr_valid_reg),
+    .entry_wr_set   (u_batch.u_tx.wr_set),
     .entry_wr_addr  ({u_batch.u_tx.wr_peer_reg, u_batch.u_tx.wr_entry}),
     .entry_rd_req   (u_batch.u_tx.ram_rd_req),
-    .entry_rd_addr  ({u_batch.u_tx.peer_reg, u_batch.u_tx.entry_index})
+    .entry_rd_addr  ({u_batch.u_tx.peer_reg, u_batch.u_tx.rd_word}),
+    .state_open     (u_batch.state_open_reg),
+    .ice_waiting    (u_batch.ice_skid_valid_reg),
+    .ece_waiting    (u_batch.ece_skid_valid_reg),
+    .build_idle     (!u_batch.u_tx.build_active),
+    .cells_opened   (u_batch.u_tx.opened_reg),
+    .done_busy      (done_busy),
+    .done_entry_due (done_entry_due)
 );

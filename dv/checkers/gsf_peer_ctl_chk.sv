@@ -83,9 +83,17 @@ module gsf_peer_ctl_chk #(
     input logic [      PEER_W-1:0] entry_peer,
     input logic [       NODES-1:0] entry_room,
     input logic                    entry_wr_valid,
+    input logic                    entry_wr_set,
     input logic [      PEER_W+3:0] entry_wr_addr,
     input logic                    entry_rd_req,
-    input logic [      PEER_W+3:0] entry_rd_addr
+    input logic [      PEER_W+3:0] entry_rd_addr,
+    input logic [       NODES-1:0] state_open,
+    input logic                    ice_waiting,
+    input logic                    ece_waiting,
+    input logic                    build_idle,
+    input logic                    cells_opened,
+    input logic                    done_busy,
+    input logic                    done_entry_due
 );
 
   // ----------------------------------------------------------------------------
@@ -389,15 +397,56 @@ module gsf_peer_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> entry_room[entry_peer])
   else $error("gsf_peer_ctl_chk: entry taken for a full batch or the peer being built");
 
+  // State entries take the top words of a batch, one per class, and the
+  // other entries stay below them while a state set is open
+  localparam int SET_BASE = 16 - CLASSES;
+
+  wire [PEER_W-1:0] entry_wr_peer = entry_wr_addr[PEER_W+3:4];
+
   entry_write_in_batch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_wr_valid |-> (entry_wr_addr[3:0] < `GSF_CTRL_ENTRIES))
+      entry_wr_valid |-> (entry_wr_set ? (entry_wr_addr[3:0] >= SET_BASE)
+                                       : (entry_wr_addr[3:0] < `GSF_CTRL_ENTRIES)))
   else $error("gsf_peer_ctl_chk: entry word written past the batch");
+
+  entry_write_beside_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr_valid && !entry_wr_set && state_open[entry_wr_peer]
+      |-> (entry_wr_addr[3:0] < `GSF_CTRL_ENTRIES - CLASSES))
+  else $error("gsf_peer_ctl_chk: entry word written into the room of an open state set");
 
   entry_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(entry_wr_valid && entry_rd_req && (entry_rd_addr == entry_wr_addr)))
   else $error("gsf_peer_ctl_chk: entry word read in the cycle of its write");
+
+  // ----------------------------------------------------------------------------
+  // Progress of the credit entry ports
+  // ----------------------------------------------------------------------------
+  // An entry held at a port waits for its own peer's batch, which is built
+  // at once when forced or full, or leaves after CTRL_GAP (at most 255
+  // cycles, stretched by up to 13 entries that join it). Cycles with the
+  // builder busy, no pool slot, no cell sent yet or the DONE sequence
+  // waiting on the resequencer, the egress scheduler or reassembly do not
+  // count.
+  localparam int STALL_BOUND = 256 + 16;
+
+  wire stall_counts = build_idle && cpool_valid && cells_opened && !(done_busy && !done_entry_due);
+  int unsigned ice_stall;
+  int unsigned ece_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stall_counts || !ice_waiting) ice_stall <= 0;
+    else ice_stall <= ice_stall + 1;
+    if (!rst_n || !stall_counts || !ece_waiting) ece_stall <= 0;
+    else ece_stall <= ece_stall + 1;
+  end
+
+  entry_port_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ice_stall <= STALL_BOUND) && (ece_stall <= STALL_BOUND))
+  else $error("gsf_peer_ctl_chk: a credit entry held at its port for %0d idle cycles",
+              (ice_stall > ece_stall) ? ice_stall : ece_stall);
 
   // ----------------------------------------------------------------------------
   // Dropped control cells and entries

@@ -244,27 +244,37 @@ module gsf_peer_batch #(
   // State and done sets
   // ----------------------------------------------------------------------------
   // A batch holds at most one state or done set, and the set enters whole
-  // before the cell starts. A set starts only on its opcode's turn and in a
-  // batch with room for all of it and no other set. While it is partly in,
-  // the peer is held and other entries for the peer take only room the set
-  // does not need. The DONE sequence serves one peer at a time, so one flag
-  // marks its set as partly in.
+  // before its cell starts. A set starts only on its opcode's turn and in a
+  // batch with room for all of it and no other set.
+  //
+  // State entries share the ingress port with requests and returns that can
+  // stand ahead of the rest of the set, so a state set never holds its
+  // peer. It is kept in the top words of the batch, apart from the count,
+  // and cells without it can leave meanwhile. Other entries for the peer
+  // fill only the room beside the set, and one that finds none sends the
+  // batch without the set.
+  //
+  // Done entries come from the DONE sequence alone and enter in order. While
+  // a done set is partly in, the peer is held and other entries for the
+  // peer take only room the set does not need. The DONE sequence serves one
+  // peer at a time, so one flag marks its set as partly in.
   reg [NODES-1:0] state_open_reg;
   reg [NODES-1:0] done_open_reg;
   reg done_partial_reg;
   wire [NODES-1:0] peer_room;
   wire [NODES-1:0] set_room;
+  wire [NODES-1:0] side_room;
 
   wire [NODES-1:0] done_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << done_peer;
   wire [NODES-1:0] done_here = done_busy ? done_onehot : {NODES{1'b0}};
   wire [NODES-1:0] state_partial = state_open_reg & ~state_due;
   wire [NODES-1:0] done_partial = done_partial_reg ? done_here : {NODES{1'b0}};
-  wire [NODES-1:0] set_partial = state_partial | done_partial;
   wire [NODES-1:0] set_held = state_open_reg | state_due | done_open_reg;
   wire [NODES-1:0] set_start = peer_room & set_room & ~set_held;
 
   // Room for other entries, and admission of state entries per peer
-  wire [NODES-1:0] other_room = peer_room & (set_room | ~set_partial);
+  wire [NODES-1:0] side_full = state_open_reg & ~side_room;
+  wire [NODES-1:0] other_room = peer_room & (set_room | ~done_partial) & ~side_full;
   wire [NODES-1:0] state_wait = done_cell_due | done_here | ~state_turn;
   wire [NODES-1:0] state_admit = state_partial | (set_start & ~state_wait);
 
@@ -280,8 +290,20 @@ module gsf_peer_batch #(
   wire [NODES-1:0] done_waiting = (done_entry_due && !done_partial_reg) ? done_here : {NODES{1'b0}};
   wire [NODES-1:0] set_blocked = (state_waiting | done_waiting) & ~set_room;
 
-  // A peer's cell waits while its state or done set is only partly in
-  wire [NODES-1:0] hold_peer = set_partial;
+  // An entry held in a skid register for want of room beside a state set
+  // makes its peer's batch leave without the set. The checks use flops
+  // alone, as the cell start and the pool pop follow from them.
+  wire [2:0] ice_skid_type = ice_skid_reg[`GSF_CE_TYPE];
+  wire ice_skid_credit = (ice_skid_type == `GSF_ET_REQUEST) || (ice_skid_type == `GSF_ET_RETURN);
+  wire [NODES-1:0] ece_skid_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << ece_skid_reg[`GSF_CE_PEER];
+  wire ece_skid_grant = ece_skid_valid_reg && (ece_skid_reg[`GSF_CE_TYPE] == `GSF_ET_GRANT);
+  wire [NODES-1:0] ice_side_wait = (ice_skid_valid_reg && ice_skid_credit) ? (skid_onehot & ~frozen)
+                                                                         : {NODES{1'b0}};
+  wire [NODES-1:0] ece_side_wait = ece_skid_grant ? (ece_skid_onehot & ~owner_busy) : {NODES{1'b0}};
+  wire [NODES-1:0] side_blocked = (ice_side_wait | ece_side_wait) & side_full;
+
+  // A peer's cell waits while its done set is only partly in
+  wire [NODES-1:0] hold_peer = done_partial;
 
   reg turn_reg;
   reg ent_valid;
@@ -377,16 +399,20 @@ module gsf_peer_batch #(
     end
   end
 
-  // Sets in the batch of a peer, until its next cell starts
+  wire tx_state = (tx_opcode == `GSF_OP_STATE);
+
+  // Sets in the batch of a peer, until the cell that carries them starts
   always @(posedge clk) begin
     if (!rst_n) begin
       state_open_reg   <= {NODES{1'b0}};
       done_open_reg    <= {NODES{1'b0}};
       done_partial_reg <= 1'b0;
     end else begin
-      if (tx_start) begin
+      if (tx_start && tx_state) begin
         state_open_reg[tx_peer] <= 1'b0;
-        done_open_reg[tx_peer]  <= 1'b0;
+      end
+      if (tx_start) begin
+        done_open_reg[tx_peer] <= 1'b0;
       end
       if (sel_ice && ent_take && ice_state) begin
         state_open_reg[ice_index] <= 1'b1;
@@ -407,12 +433,11 @@ module gsf_peer_batch #(
   // earlier resync, so it neither forces a cell nor sets the opcode
   wire [NODES-1:0] done_due = (done_cell_due | done_open_reg) & ~owner_busy;
   wire [NODES-1:0] force_cell = advert_due_reg | freeze_cell_due | done_due | ask_due | state_due
-                              | set_blocked;
-  wire tx_state = (tx_opcode == `GSF_OP_STATE);
+                              | set_blocked | side_blocked;
 
-  // One opcode per cell. Done and state entries in the batch fix the
-  // opcode, as they entered on its turn. Otherwise the next waiting opcode
-  // after the peer's last one goes.
+  // One opcode per cell. A done set or a whole state set in the batch fixes
+  // the opcode, as it entered on its turn. Otherwise the next waiting
+  // opcode after the peer's last one goes.
   wire [TURNS-1:0] tx_bare = {
     advert_due_reg[tx_peer], ask_due[tx_peer], freeze_cell_due[tx_peer], 2'b00
   };
@@ -424,7 +449,7 @@ module gsf_peer_batch #(
     tx_turn = TURN_DONE;
     if (done_due[tx_peer]) begin
       tx_opcode = `GSF_OP_DONE;
-    end else if (state_due[tx_peer] || state_open_reg[tx_peer]) begin
+    end else if (state_due[tx_peer]) begin
       tx_opcode = `GSF_OP_STATE;
       tx_turn   = TURN_STATE;
     end else if (tx_bare == {TURNS{1'b0}}) begin
@@ -462,10 +487,12 @@ module gsf_peer_batch #(
       .cfg_enable       (cfg_enable),
       .cfg_ctrl_gap     (cfg_ctrl_gap),
       .ent_write        (ent_take),
+      .ent_set          (sel_ice && ice_state),
       .ent_peer         (ent_peer),
       .ent_word         (ent_word),
       .peer_room        (peer_room),
       .set_room         (set_room),
+      .side_room        (side_room),
       .force_cell       (force_cell),
       .hold_peer        (hold_peer),
       .peer_present     (cfg_peer_present),

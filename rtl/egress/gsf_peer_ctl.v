@@ -195,6 +195,7 @@ module gsf_peer_ctl #(
   wire [          EW-1:0] fill_epoch;
   wire                    ece_free;
   wire                    arm_idle;
+  wire                    done_checking;
   wire                    done_busy;
 
   wire                    freeze_new;
@@ -216,8 +217,10 @@ module gsf_peer_ctl #(
   wire                    internal_ece;
   wire [      CENT_W-1:0] internal_ece_entry;
 
-  // The DONE sequence owns the job port while it runs
-  wire                    arm_for_items = arm_idle && !done_busy;
+  // The DONE sequence owns the job port only while it checks the flows.
+  // Its later steps wait for batch room, which can wait for received
+  // entries to be taken.
+  wire                    arm_for_items = arm_idle && !done_checking;
 
   gsf_peer_ctl_items #(
       .CLASSES (CLASSES),
@@ -504,6 +507,7 @@ module gsf_peer_ctl #(
       .done_abort        (done_abort),
       .done_busy         (done_busy),
       .arm_idle          (arm_idle),
+      .done_checking     (done_checking),
       .done_query        (done_query),
       .done_query_flow   (done_query_flow),
       .done_answer       (done_answer),

@@ -36,6 +36,7 @@ module gsf_peer_done #(
 
     // Check jobs
     input  wire                       arm_idle,
+    output wire                       done_checking,
     output reg                        done_query,
     output reg  [PEER_W+CLASS_IW-1:0] done_query_flow,
     input  wire                       done_answer,
@@ -231,6 +232,7 @@ module gsf_peer_done #(
   assign done_abort  = (done_state_reg == DS_QUERY) && done_answer && done_last
                      && !done_all_reached && !done_resend_reg;
   assign done_busy = (done_state_reg != DS_IDLE);
+  assign done_checking = (done_state_reg == DS_QUERY);
 
   assign drop_valid = (done_state_reg == DS_DROP) && drop_reg;
   assign drop_flow = {done_peer_reg, done_class_reg};

@@ -173,11 +173,11 @@ module gsf_peer_source #(
       if (state_last) begin
         state_due_reg[state_peer] <= 1'b1;
       end
-      if (tx_start) begin
+      if (tx_start && (tx_opcode == `GSF_OP_STATE)) begin
         state_due_reg[tx_peer] <= 1'b0;
-        if (tx_opcode == `GSF_OP_RESYNC_REQ) begin
-          ask_due_reg[tx_peer] <= 1'b0;
-        end
+      end
+      if (tx_start && (tx_opcode == `GSF_OP_RESYNC_REQ)) begin
+        ask_due_reg[tx_peer] <= 1'b0;
       end
 
       // FREEZE and DONE

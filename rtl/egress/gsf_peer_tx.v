@@ -15,10 +15,12 @@ module gsf_peer_tx #(
 
     // Entry words into the batches
     input  wire                   ent_write,
+    input  wire                   ent_set,
     input  wire [`GSF_NODE_W-1:0] ent_peer,
     input  wire [           31:0] ent_word,
     output wire [      NODES-1:0] peer_room,
     output wire [      NODES-1:0] set_room,
+    output wire [      NODES-1:0] side_room,
 
     // Cell contents supplied by the controller for the peer being started
     input  wire [                          NODES-1:0] force_cell,
@@ -59,6 +61,9 @@ module gsf_peer_tx #(
   localparam [3:0] MAX_ENTRIES = `GSF_CTRL_ENTRIES;
   localparam integer SET_LIMIT = `GSF_CTRL_ENTRIES - CLASSES;
   localparam [3:0] SET_ROOM_MAX = SET_LIMIT[3:0];
+  localparam integer SET_BASE = 16 - CLASSES;
+  localparam [3:0] SET_FIRST = SET_BASE[3:0];
+  localparam [3:0] SET_WORDS = CLASSES[3:0];
   localparam HALF_WORDS = 7;
   localparam integer LAST_CLASS = CLASSES - 1;
   localparam RAM_DEPTH = NODES * 16;
@@ -106,9 +111,9 @@ module gsf_peer_tx #(
     end
   end
 
-  // A peer is held while a state or done set is only partly in its batch.
-  // The batcher keeps room for the rest of the set, so a held batch never
-  // holds 13 entries.
+  // A peer is held while a done set is only partly in its batch. The
+  // batcher keeps room for the rest of the set, so a held batch never holds
+  // 13 entries.
   always @(*) begin
     for (p_ready = 0; p_ready < NODES; p_ready = p_ready + 1) begin
       ready_vec[p_ready] = present_reg[p_ready] && !hold_peer[p_ready]
@@ -128,7 +133,7 @@ module gsf_peer_tx #(
         if (finish && (peer_reg == p_seq[PEER_W-1:0])) begin
           count_reg[p_seq] <= 4'd0;
           age_reg[p_seq]   <= 8'd0;
-        end else if (ent_take && (ent_index == p_seq[PEER_W-1:0])) begin
+        end else if (ent_take && !ent_set && (ent_index == p_seq[PEER_W-1:0])) begin
           count_reg[p_seq] <= count_reg[p_seq] + 4'd1;
         end else if ((count_reg[p_seq] != 4'd0) && (age_reg[p_seq] != 8'hFF)) begin
           age_reg[p_seq] <= age_reg[p_seq] + 8'd1;
@@ -157,17 +162,20 @@ module gsf_peer_tx #(
   // candidate entry beside its choice
   reg [NODES-1:0] not_full;
   reg [NODES-1:0] whole_set_fits;
+  reg [NODES-1:0] beside_set;
   integer p_room;
 
   always @(*) begin
     for (p_room = 0; p_room < NODES; p_room = p_room + 1) begin
       not_full[p_room]       = (count_reg[p_room] != MAX_ENTRIES);
       whole_set_fits[p_room] = (count_reg[p_room] <= SET_ROOM_MAX);
+      beside_set[p_room]     = (count_reg[p_room] < SET_ROOM_MAX);
     end
   end
 
   assign peer_room = not_full & ~building;
   assign set_room  = whole_set_fits;
+  assign side_room = beside_set;
 
   // Cells start after the first CTRL.ENABLE and carry on while it is low,
   // so a resync in progress when the enable is cleared still completes
@@ -215,6 +223,7 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   reg  [ 3:0] word_reg;
   reg  [ 3:0] entries_reg;
+  reg  [ 2:0] opcode_reg;
   wire        ram_rd_req;
   wire        issue;
   wire        ram_rvalid;
@@ -222,16 +231,21 @@ module gsf_peer_tx #(
   wire        ram_rd_corr;
   wire        ram_rd_uncorr;
 
-  // Word w of the payload holds entry w - 1
+  // Word w of the payload holds entry w - 1. A state cell reads its set
+  // first, from the top words of the peer's batch, and then wraps to the
+  // other entries at word 0.
+  wire        set_cell = (opcode_reg == `GSF_OP_STATE);
   wire [ 3:0] entry_index = word_reg - 4'd1;
+  wire [ 3:0] rd_word = set_cell ? entry_index + SET_FIRST : entry_index;
   assign ram_rd_req = issue && (word_reg != 4'd0) && (entry_index < entries_reg);
 
   // The entry word is written a cycle after its batch count moves, from
   // registers, so the choice of entry and the SECDED encoder are not in one
   // cycle. The count then already includes the entry, so its word is the
-  // one below the count. No read can reach that word in the write's cycle,
-  // because a peer's cell reads its first entry three cycles after the
-  // pick, and entries for the picked peer are refused from the pick on.
+  // one below the count. A state entry goes to the set word of its class
+  // and leaves the count alone. No read can reach that word in the write's
+  // cycle, because a peer's cell reads its first entry three cycles after
+  // the pick, and entries for the picked peer are refused from the pick on.
   reg              wr_valid_reg;
   reg [PEER_W-1:0] wr_peer_reg;
   reg [      31:0] wr_word_reg;
@@ -263,7 +277,9 @@ module gsf_peer_tx #(
     end
   end
 
-  wire [3:0] wr_entry = wr_count - 4'd1;
+  wire [`GSF_CLASS_W-1:0] wr_class = wr_word_reg[`GSF_ENT_CLASS];
+  wire wr_set = (wr_word_reg[`GSF_ENT_TYPE] == `GSF_ET_STATE);
+  wire [3:0] wr_entry = wr_set ? SET_FIRST + {1'b0, wr_class} : wr_count - 4'd1;
 
   gsf_ram_2p #(
       .DEPTH (RAM_DEPTH),
@@ -272,7 +288,7 @@ module gsf_peer_tx #(
       .clk          (clk),
       .rst_n        (rst_n),
       .rd_req       (ram_rd_req),
-      .rd_addr      ({peer_reg, entry_index}),
+      .rd_addr      ({peer_reg, rd_word}),
       .rvalid       (ram_rvalid),
       .rdata        (ram_rdata),
       .rd_err_corr  (ram_rd_corr),
@@ -288,7 +304,6 @@ module gsf_peer_tx #(
   // ----------------------------------------------------------------------------
   // Cell build
   // ----------------------------------------------------------------------------
-  reg [2:0] opcode_reg;
   reg [PEER_W-1:0] dest_reg;
   reg [31:0] word0_reg;
   reg [`GSF_MASK_W-1:0] mask_reg;
@@ -413,7 +428,7 @@ module gsf_peer_tx #(
       peer_reg <= pick_index;
     end
     if (start_go) begin
-      entries_reg     <= count_reg[peer_reg];
+      entries_reg     <= count_reg[peer_reg] + ((start_opcode == `GSF_OP_STATE) ? SET_WORDS : 4'd0);
       opcode_reg      <= start_opcode;
       grant_stale_reg <= start_grant_stale;
       dest_reg        <= peer_reg;

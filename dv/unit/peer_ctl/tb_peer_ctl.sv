@@ -1432,10 +1432,13 @@ module tb_peer_ctl;
     run_cycles(50);
     grant_free[peer] = 1;
     dones = done_cells[peer];
+    // One grant every nine cycles keeps a batch of CTRL_GAP cycles within
+    // the room of a done set, so the done entries join a batch of grants
+    // and do not send it ahead of them
     for (int k = 0; k < 2000 && done_cells[peer] == dones; k++) begin
       if (k == 10) send_state(peer, 2, 1, 1, 70);
       ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 600 + k, 0, 2));
-      run_cycles(7);
+      run_cycles(9);
     end
     settle(3000);
     $display("INFO %0d grants emptied, %0d ahead of the done entries", empties_out[peer],
@@ -1499,6 +1502,131 @@ module tb_peer_ctl;
       if (peer_resync[peer]) fail($sformatf("round %0d: still in resync", round));
     end
     $display("INFO %0d whole sets sent, %0d set errors", sets_whole_out - sets_before, set_errors);
+  endtask
+
+  // Source side: FREEZE from the peer, a whole state cell in answer, then a
+  // DONE cell with the entries of classes 0 and 1 only. The relation stays
+  // frozen with those two classes thawed, and the credit table model stops,
+  // so the scenario gives the state entries itself.
+  task automatic thaw_two_classes(int peer, int epoch);
+    reg [31:0] words[$];
+    int states;
+    int at;
+    states = state_cells[peer];
+    send_op(peer, `GSF_OP_FREEZE, 0, epoch);
+    at = cycle;
+    while (state_cells[peer] == states && cycle - at < 4000) run_cycles(1);
+    if (state_cells[peer] == states) fail("no state cell for the FREEZE");
+    credit_model = 0;
+    words.delete();
+    words.push_back({`GSF_ET_DONE, 3'd0, 15'd0, 11'd80});
+    words.push_back({`GSF_ET_DONE, 3'd1, 15'd0, 11'd81});
+    receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, epoch, words);
+    run_cycles(100);
+    if (!peer_resync[peer]) fail("relation left frozen with classes 2 and 3 missing");
+  endtask
+
+  function automatic [CW-1:0] state_entry(int peer, int cls);
+    return make_ce(`GSF_ET_STATE, peer, cls, 15'h4000, 300 + cls, 0);
+  endfunction
+
+  // A repeated state set meets requests and returns of the thawed classes
+  // on the same port while the batch of its peer is nearly full. Requests
+  // that find no room beside the set send the batch ahead of it, and the
+  // set still leaves whole.
+  task automatic scenario_thaw_state_room();
+    int peer;
+    int states;
+    int cells;
+    int at;
+    peer = 9;
+    establish_all();
+    cfg_ctrl_gap = 8'd255;
+    thaw_two_classes(peer, 2);
+
+    for (int k = 0; k < 8; k++)
+      ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 100 + k, 200 + k, 0));
+    ice_q.push_back(state_entry(peer, 0));
+    for (int k = 0; k < 4; k++)
+      ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 120 + k, 220 + k, 0));
+    for (int c = 1; c < CLASSES; c++) begin
+      ice_q.push_back(state_entry(peer, c));
+      ice_q.push_back(make_ce(`GSF_ET_RETURN, peer, c % 2, 130 + c, c, 0));
+    end
+    states = state_cells[peer];
+    cells = cells_per_peer[peer];
+    at = cycle;
+    while ((ice_q.size() != 0 || s_ice_valid || state_cells[peer] == states) && cycle - at < 2000)
+      run_cycles(1);
+    if (ice_q.size() != 0 || s_ice_valid) fail("credit entries stopped behind the state set");
+    if (state_cells[peer] != states + 1) fail("state set not sent once");
+    if (cells_per_peer[peer] < cells + 2) fail("batch not sent ahead of the state set");
+
+    send_done(peer, 2, 90);
+    settle(3000);
+    if (peer_resync[peer]) fail("relation still in resync after a whole DONE cell");
+  endtask
+
+  // Both directions of one pair at once. The controller thaws toward the
+  // peer with a state set partly in a nearly full batch, and the peer asks
+  // for the DONE cell of the other direction again. The repeated DONE waits
+  // for the state cell, grants for the peer fill the room beside the set,
+  // and requests received from another peer keep reaching the egress
+  // scheduler meanwhile.
+  task automatic scenario_redone_thaw();
+    reg [31:0] words[$];
+    int peer;
+    int other;
+    int states;
+    int dones;
+    int at;
+    peer = 9;
+    other = 4;
+    establish_all();
+    cfg_ctrl_gap = 8'd255;
+    thaw_two_classes(peer, 2);
+
+    for (int k = 0; k < 4; k++) begin
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 700 + k, 0, 1));
+      ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 100 + k, 200 + k, 0));
+    end
+    ice_q.push_back(state_entry(peer, 0));
+    ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, 1, 110, 210, 0));
+    ice_q.push_back(state_entry(peer, 1));
+    at = cycle;
+    while ((ice_q.size() != 0 || s_ice_valid || ece_q.size() != 0 || s_ece_valid)
+           && cycle - at < 1000)
+      run_cycles(1);
+
+    states = state_cells[peer];
+    dones = done_cells[peer];
+    send_state(peer, 1, 1, 1, 0);
+    for (int k = 0; k < 4; k++) ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k, 710 + k, 0, 1));
+    run_cycles(300);
+    for (int k = 0; k < 3; k++) begin
+      words.delete();
+      words.push_back({`GSF_ET_REQUEST, 3'(k), 15'(40 + k), 11'(10 + k)});
+      stage_ece.push_back(make_ce(`GSF_ET_REQUEST, other, k, 40 + k, 10 + k, 1));
+      receive_cell(other, `GSF_OP_NONE, 6'h0F, 1, 1, words);
+    end
+    at = cycle;
+    while ((rx_q[other%LINKS].size() != 0 || exp_ece_ce.size() != 0) && cycle - at < 300)
+      run_cycles(1);
+    if (rx_q[other%LINKS].size() != 0 || exp_ece_ce.size() != 0)
+      fail("received requests held up while the repeated DONE waits");
+    if (done_cells[peer] != dones) fail("repeated DONE cell left while the state set was partly in");
+    if (ece_q.size() != 0 || s_ece_valid) fail("grants stopped beside the state set");
+
+    for (int c = 2; c < CLASSES; c++) ice_q.push_back(state_entry(peer, c));
+    at = cycle;
+    while ((state_cells[peer] == states || done_cells[peer] == dones) && cycle - at < 2000)
+      run_cycles(1);
+    if (state_cells[peer] != states + 1) fail("state set not sent once");
+    if (done_cells[peer] != dones + 1) fail("no repeated DONE cell after the state cell");
+
+    send_done(peer, 2, 90);
+    settle(3000);
+    if (peer_resync[peer]) fail("relation still in resync after a whole DONE cell");
   endtask
 
   // Every trigger of the specification starts both directions
@@ -1798,6 +1926,8 @@ module tb_peer_ctl;
       "resync_stale_grants": scenario_stale_grants();
       "resync_redone_grants": scenario_redone_grants();
       "resync_ask_while_frozen": scenario_ask_while_frozen();
+      "resync_thaw_state_room": scenario_thaw_state_room();
+      "resync_redone_thaw": scenario_redone_thaw();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

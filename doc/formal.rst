@@ -1308,12 +1308,12 @@ only the wrapper output is matched. eqy then proves each output bit with
 ======= ================================= ===========
 Mutant  Result                            Wall time
 ======= ================================= ===========
-M21     proved equivalent (31 partitions) 162 s
-M24     proved equivalent (31 partitions) 162 s
+M21     proved equivalent (30 partitions) 15 s
+M24     proved equivalent (30 partitions) 12 s
 ======= ================================= ===========
 
 The same run on M06, which changes the query condition of the same file,
-fails (the wrapper output is not equivalent, 112 s), so the wrapper does
+fails (the wrapper output is not equivalent, 9 s), so the wrapper does
 observe a real fault of this file. These runs are not part of ``make
 formal``.
 

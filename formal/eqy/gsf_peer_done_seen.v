@@ -35,7 +35,7 @@ module gsf_peer_done_seen #(
     output wire [           127:0] seen
 );
 
-  localparam SEEN_W = 1 + 2 * PEER_W + 5 + 2 * (PEER_W + CLASS_IW) + `GSF_CENT_W + 4 + 32;
+  localparam SEEN_W = 1 + 2 * PEER_W + 6 + 2 * (PEER_W + CLASS_IW) + `GSF_CENT_W + 4 + 32;
 
   // The harness starts every run in reset, which the proof cannot assume
   // from the ports alone. The initial value is read by the formal tools only.
@@ -55,6 +55,7 @@ module gsf_peer_done_seen #(
   wire                       done_resend;
   wire                       done_abort;
   wire                       done_busy;
+  wire                       done_checking;
   wire                       done_query;
   wire [PEER_W+CLASS_IW-1:0] done_query_flow;
   wire                       internal_ece;
@@ -85,6 +86,7 @@ module gsf_peer_done_seen #(
       .done_abort        (done_abort),
       .done_busy         (done_busy),
       .arm_idle          (arm_idle),
+      .done_checking     (done_checking),
       .done_query        (done_query),
       .done_query_flow   (done_query_flow),
       .done_answer       (done_answer),
@@ -116,6 +118,7 @@ module gsf_peer_done_seen #(
     done_finish && done_resend,
     done_abort,
     done_busy,
+    done_checking,
     done_query,
     done_query ? done_query_flow : {(PEER_W + CLASS_IW) {1'b0}},
     internal_ece,

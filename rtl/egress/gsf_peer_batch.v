@@ -291,13 +291,15 @@ module gsf_peer_batch #(
   wire [NODES-1:0] set_blocked = (state_waiting | done_waiting) & ~set_room;
 
   // An entry held in a skid register for want of room beside a state set
-  // makes its peer's batch leave without the set. The checks use flops
-  // alone, as the cell start and the pool pop follow from them.
+  // makes its peer's batch leave without the set. The cell start and the
+  // pool pop follow from this, so it is decoded from the skid registers
+  // alone. A request or return to be dropped can force a cell for a cycle
+  // before it is taken, which only sends the batch early.
   wire [2:0] ice_skid_type = ice_skid_reg[`GSF_CE_TYPE];
   wire ice_skid_credit = (ice_skid_type == `GSF_ET_REQUEST) || (ice_skid_type == `GSF_ET_RETURN);
   wire [NODES-1:0] ece_skid_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << ece_skid_reg[`GSF_CE_PEER];
   wire ece_skid_grant = ece_skid_valid_reg && (ece_skid_reg[`GSF_CE_TYPE] == `GSF_ET_GRANT);
-  wire [NODES-1:0] ice_side_wait = (ice_skid_valid_reg && ice_skid_credit) ? (skid_onehot & ~frozen)
+  wire [NODES-1:0] ice_side_wait = (ice_skid_valid_reg && ice_skid_credit) ? skid_onehot
                                                                          : {NODES{1'b0}};
   wire [NODES-1:0] ece_side_wait = ece_skid_grant ? (ece_skid_onehot & ~owner_busy) : {NODES{1'b0}};
   wire [NODES-1:0] side_blocked = (ice_side_wait | ece_side_wait) & side_full;

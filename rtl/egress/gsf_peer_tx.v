@@ -236,7 +236,8 @@ module gsf_peer_tx #(
   // other entries at word 0.
   wire        set_cell = (opcode_reg == `GSF_OP_STATE);
   wire [ 3:0] entry_index = word_reg - 4'd1;
-  wire [ 3:0] rd_word = set_cell ? entry_index + SET_FIRST : entry_index;
+  wire [ 3:0] rd_offset = set_cell ? SET_FIRST - 4'd1 : 4'hF;
+  wire [ 3:0] rd_word = word_reg + rd_offset;
   assign ram_rd_req = issue && (word_reg != 4'd0) && (entry_index < entries_reg);
 
   // The entry word is written a cycle after its batch count moves, from

@@ -778,15 +778,16 @@ is placed ahead of the other entries of the cell.
 
 While a state set is in the batch of a peer, whole or in part, the other
 entries for that peer use only the room that the set does not need. A
-request, return or grant that finds no such room makes the cell leave
-without the set, and the set enters a later cell whole. Requests and returns for the peer can come
-between the state entries of one set, while a relation thaws (section 7.8
-step 5), so a partial state set never holds back the entries of its peer.
-While a done set is only partly in the batch, the cell waits for the rest of
-it, which comes from the done sequence alone, and other entries for that
-peer use only the room the set does not need. A cell with an opcode other
-than 0 does not wait for ``CTRL_GAP``, and a state cell leaves when it holds
-the entry of the last class.
+request, return or grant that finds no such room makes the cell leave at
+once. A state set still partly in the batch stays behind for a later cell,
+which it enters whole, so it never holds back the entries of its peer. This
+matters while a relation thaws (section 7.8 step 5), when requests and
+returns for the peer can come between the state entries of one set. While a
+done set is only partly in the batch, the cell waits for the rest of it,
+which comes from the done sequence alone, and other entries for that peer
+use only the room the set does not need. A cell with an opcode other than 0
+does not wait for ``CTRL_GAP``, and a state cell leaves when it holds the
+entry of the last class.
 
 No control cell is sent between reset and the first rise of ``CTRL.ENABLE``.
 After that, cells are sent whatever the value of ``CTRL.ENABLE``. A freeze
@@ -801,11 +802,11 @@ uncorrectable error. Every control cell accepted by its link receiver
 Each link receiver hands its control cells to a queue of its own, and the
 peer controller takes cells from the queues round-robin. Received entries
 wait for the done sequence of section 7.8 only while it reads the marks of
-its peer's flows, never while its done entries wait for room in a batch. A control cell that
-finds its queue full is discarded whole, its slot goes back to the control
-pool, and it is counted as ``CTRL_RX`` and ``CTRL_DROP``. It is not held in
-the receiver, because a data cell behind it would then find no room and be
-dropped. Nothing is lost for good, because every control cell content is
+its peer's flows, never while its done entries wait for room in a batch. A
+control cell that finds its queue full is discarded whole, its slot goes
+back to the control pool, and it is counted as ``CTRL_RX`` and
+``CTRL_DROP``. It is not held in the receiver, because a data cell behind it
+would then find no room and be dropped. Nothing is lost for good, because every control cell content is
 repaired when a cell is lost. Counts are cumulative and refreshed (sections
 4.3 and 7.6), and freeze, state and mask cells are repeated every
 ``RESYNC_TIMER`` + 1 cycles until answered (section 7.8).

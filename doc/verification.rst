@@ -1843,6 +1843,33 @@ this table.
        node leaving reset. ``INCOMPLETE`` rises by exactly one and
        ``LOST`` by the cells never sent in every round
      - Sections 7.8 step 4, 8.4
+   * - ``top_peer_resync_storm_<seed>``
+     - Large looped node with the scripted peer (``CTRL_GAP`` 255,
+       ``RESYNC_TIMER`` 64, ``LOSS_TIMEOUT`` 512). The node's input runs
+       at the port rate, three packets in four for the peer, and the peer
+       keeps packets waiting in every class. Thirty rounds, 0 to 1,000
+       cycles apart, in which the peer freezes the node, asks it for a
+       resync, or both, and drains for ``LOSS_TIMEOUT`` plus 0 to 200
+       cycles. Each round must end within 8 x ``LOSS_TIMEOUT`` + 5 x
+       (``RESYNC_TIMER`` + 1) cycles with ``PEER_RESYNC`` 0, data cells
+       must flow both ways within 4 x ``LOSS_TIMEOUT`` + ``RESYNC_TIMER``
+       + 1 cycles after it, and ``CTRL_TX`` and ``CTRL_RX`` must rise in
+       every round. The peer takes the node's cells in any order within
+       the 64-entry window. At the end every packet of the peer is out,
+       ``PKT_IN`` equals the packets out to the node itself plus those at
+       the peer, and the ingress is idle
+     - Sections 4.4, 4.5, 7.8
+   * - ``top_pair_resync_storm_<seed>``
+     - Nodes 0 and 1 of the three-node large build (the third held in
+       reset) at the port rate both ways for 80,000 cycles, with lanes of
+       both lost for 50 to 600 cycles every 500 to 2,000 cycles and node 1
+       reset every 8,000 to 20,000 cycles (``CTRL_GAP`` 255,
+       ``RESYNC_TIMER`` 64, ``LOSS_TIMEOUT`` 1,024). Once lanes stay up,
+       ``PEER_RESYNC`` must read 0 within 8 x ``LOSS_TIMEOUT`` + 5 x
+       (``RESYNC_TIMER`` + 1) cycles and the ingress must empty. Then 40
+       packets each way must all be delivered, with ``CTRL_TX`` and
+       ``CTRL_RX`` rising on both nodes
+     - Sections 4.5, 5.7, 7.8, 10.4
    * - ``top_ports_admission_threshold``
      - Looped node. Drop threshold 11 on a VOQ of an absent node and twenty
        64-byte packets back to back: ``VOQ_OCC`` 12, ``DROP_REFUSED`` 14,

@@ -276,7 +276,7 @@
   localparam int         PEER_OWN_FREEZE = 1;
   localparam int         PEER_OWN_DRAIN = 2;
   localparam int         PEER_OWN_RUN = 3;
-  localparam int         PEER_PACKETS = 512;
+  localparam int         PEER_PACKETS = 4096;
 
   logic         peer_on = 1'b0;
   logic         peer_log = 1'b0;
@@ -311,6 +311,11 @@
   int           peer_rx_packets[8];
   int           peer_rx_faults = 0;
   logic [  7:0] peer_rx_barred = 8'd0;
+
+  // With peer_rx_sprayed set, cells of node 0 may arrive in any order within
+  // the 64-entry window, as cells sprayed over several planes do under load
+  logic         peer_rx_sprayed = 1'b0;
+  logic [ 63:0] peer_rx_window[8];
 
   // Source side, relation peer to node 0
   logic [  7:0] peer_copy = 8'd0;
@@ -360,6 +365,7 @@
       peer_granted[index] = 15'd0;
       peer_accounted[index] = 15'd0;
       peer_rx_seq[index] = 11'd0;
+      peer_rx_window[index] = 64'd0;
       peer_rx_cells[index] = 0;
       peer_rx_packets[index] = 0;
       peer_tx_seq[index] = 11'd0;
@@ -653,9 +659,14 @@
   // Cells from node 0
   // ----------------------------------------------------------------------------
   task automatic peer_take_data(input logic [511:0] frame);
-    int class_index;
+    int          class_index;
+    logic [10:0] ahead;
     class_index = int'(frame[`GSF_HDR_CLASS]);
-    if (frame[`GSF_HDR_FSEQ] != peer_rx_seq[class_index]) begin
+    ahead = frame[`GSF_HDR_FSEQ] - peer_rx_seq[class_index];
+    if (peer_rx_sprayed && ahead < 11'd64 && !peer_rx_window[class_index][frame[`GSF_HDR_FSEQ]%64])
+    begin
+      peer_rx_window[class_index][frame[`GSF_HDR_FSEQ]%64] = 1'b1;
+    end else if (frame[`GSF_HDR_FSEQ] != peer_rx_seq[class_index]) begin
       peer_rx_faults++;
       u_env.fail($sformatf("peer: class %0d cell with sequence %0d, expected %0d", class_index,
                            frame[`GSF_HDR_FSEQ], peer_rx_seq[class_index]));
@@ -665,7 +676,14 @@
       u_env.fail($sformatf("peer: class %0d data cell sequence %0d while the class has no done entry",
                            class_index, frame[`GSF_HDR_FSEQ]));
     end
-    peer_rx_seq[class_index] = frame[`GSF_HDR_FSEQ] + 11'd1;
+    if (peer_rx_sprayed) begin
+      while (peer_rx_window[class_index][peer_rx_seq[class_index]%64]) begin
+        peer_rx_window[class_index][peer_rx_seq[class_index]%64] = 1'b0;
+        peer_rx_seq[class_index]++;
+      end
+    end else begin
+      peer_rx_seq[class_index] = frame[`GSF_HDR_FSEQ] + 11'd1;
+    end
     peer_rx_cells[class_index]++;
     peer_accounted[class_index]++;
     if (frame[41]) peer_rx_packets[class_index]++;

@@ -779,6 +779,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_takes.svh"
 `include "gsf_tb_tests_resync.svh"
 `include "gsf_tb_tests_ingress.svh"
+`include "gsf_tb_tests_deadlock.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -904,6 +905,8 @@ module gsf_tb_top;
       "drop_handover_short": test_drop_handover_short();
       "drop_handover_refused": test_drop_handover_refused();
       "unreachable_peer": test_unreachable_peer();
+      "peer_resync_storm": test_peer_resync_storm();
+      "pair_resync_storm": test_pair_resync_storm();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -789,6 +789,13 @@ uncorrectable error. Every control cell accepted by its link receiver
 (section 5.3) is counted as ``CTRL_RX``, and every one handed to a link as
 ``CTRL_TX``.
 
+A control cell is counted as ``CTRL_TX`` when the spray unit first hands it
+to a link, and its request, return and grant entries are counted with it as
+``REQUEST``, ``RETURN`` and ``GRANT``. A control cell that the spray unit
+discards (section 6.8) is not counted, and neither are its entries. A cell
+that a link hands back stays counted once, whether it is placed again or
+discarded.
+
 Each link receiver hands its control cells to a queue of its own, and the
 peer controller takes cells from the queues round-robin. A control cell that
 finds its queue full is discarded whole, its slot goes back to the control
@@ -1296,7 +1303,8 @@ discarded control cell has its slot returned to the control pool, and its
 content is repaired by the refresh and repeats of section 4.5. While no
 link is up at all, a control cell waits instead, so the cells of a resync
 started before training ends are not lost. The slots of discards share
-the release port of link 0 and wait while link 0 releases.
+the release port of link 0. Link 0 goes first, but a discarded slot that
+is already offered keeps the port until it is taken.
 
 6.9 Flush
 ---------

@@ -52,6 +52,8 @@ module gsf_peer_ctl #(
     output wire                    m_cell_valid,
     input  wire                    m_cell_ready,
     output wire [`GSF_IDESC_W-1:0] m_cell_desc,
+    input  wire                    spray_held,
+    input  wire                    spray_discard,
 
     // Received control cells
     input  wire [              LINKS-1:0] s_ctrl_valid,
@@ -588,8 +590,11 @@ module gsf_peer_ctl #(
       .m_cell_valid    (m_cell_valid),
       .m_cell_ready    (m_cell_ready),
       .m_cell_desc     (m_cell_desc),
+      .spray_held      (spray_held),
+      .spray_discard   (spray_discard),
       .peer_mask       (peer_mask),
       .mask_acked      (mask_acked),
+      .ev_ctrl_tx      (ev_ctrl_tx),
       .ev_request      (ev_request),
       .ev_return       (ev_return),
       .ev_grant        (ev_grant),
@@ -597,17 +602,6 @@ module gsf_peer_ctl #(
       .ecc_uncorr      (tx_ecc_uncorr)
   );
 
-  reg ev_ctrl_tx_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_ctrl_tx_reg <= 1'b0;
-    end else begin
-      ev_ctrl_tx_reg <= m_cell_valid && m_cell_ready;
-    end
-  end
-
-  assign ev_ctrl_tx = ev_ctrl_tx_reg;
   assign ecc_corr   = tx_ecc_corr || mark_ecc_corr;
   assign ecc_uncorr = tx_ecc_uncorr || mark_ecc_uncorr;
   assign ecc_repair = 1'b0;

@@ -43,8 +43,11 @@ module gsf_peer_tx #(
     output wire                    m_cell_valid,
     input  wire                    m_cell_ready,
     output wire [`GSF_IDESC_W-1:0] m_cell_desc,
+    input  wire                    spray_held,
+    input  wire                    spray_discard,
 
-    // Credit entries placed in cells
+    // Cells and credit entries handed to a link
+    output wire ev_ctrl_tx,
     output wire ev_request,
     output wire ev_return,
     output wire ev_grant,
@@ -185,7 +188,10 @@ module gsf_peer_tx #(
     end
   end
 
-  assign pick_go = !build_active && opened_reg && cpool_valid && (ready_reg != {NODES{1'b0}});
+  wire count_busy;
+
+  assign pick_go = !build_active && opened_reg && cpool_valid && (ready_reg != {NODES{1'b0}})
+      && !count_busy;
 
   gsf_rr_arb #(
       .N(NODES)
@@ -457,28 +463,73 @@ module gsf_peer_tx #(
   assign m_cell_desc  = desc;
 
   // ----------------------------------------------------------------------------
-  // Entries sent
+  // Cells and entries sent
   // ----------------------------------------------------------------------------
-  wire ram_sent = capture_ram_reg && !ram_rd_uncorr;
-  reg  ev_request_reg;
-  reg  ev_return_reg;
-  reg  ev_grant_reg;
+  // The counts of a cell are held while the spray unit holds the cell and
+  // are then reported one a cycle, or dropped if the cell is discarded. No
+  // cell is picked until they are gone, so only one cell is ever counted.
+  wire       ram_sent = capture_ram_reg && !ram_rd_uncorr;
+  reg        cell_left_reg;
+  reg  [3:0] request_left_reg;
+  reg  [3:0] return_left_reg;
+  reg  [3:0] grant_left_reg;
+  reg        report_reg;
+
+  wire       report_cell = report_reg && cell_left_reg;
+  wire       report_request = report_reg && (request_left_reg != 4'd0);
+  wire       report_return = report_reg && (return_left_reg != 4'd0);
+  wire       report_grant = report_reg && (grant_left_reg != 4'd0);
+
+  assign count_busy = spray_held || cell_left_reg || (request_left_reg != 4'd0)
+      || (return_left_reg != 4'd0) || (grant_left_reg != 4'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_request_reg <= 1'b0;
-      ev_return_reg  <= 1'b0;
-      ev_grant_reg   <= 1'b0;
+      report_reg <= 1'b0;
     end else begin
-      ev_request_reg <= ram_sent && (ram_type == `GSF_ET_REQUEST);
-      ev_return_reg  <= ram_sent && (ram_type == `GSF_ET_RETURN);
-      ev_grant_reg   <= ram_sent && (ram_type == `GSF_ET_GRANT) && !grant_stale;
+      report_reg <= (state_reg == ST_IDLE) && !spray_held;
     end
   end
 
-  assign ev_request = ev_request_reg;
-  assign ev_return  = ev_return_reg;
-  assign ev_grant   = ev_grant_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cell_left_reg    <= 1'b0;
+      request_left_reg <= 4'd0;
+      return_left_reg  <= 4'd0;
+      grant_left_reg   <= 4'd0;
+    end else if (spray_discard) begin
+      cell_left_reg    <= 1'b0;
+      request_left_reg <= 4'd0;
+      return_left_reg  <= 4'd0;
+      grant_left_reg   <= 4'd0;
+    end else begin
+      if (finish) begin
+        cell_left_reg <= 1'b1;
+      end else if (report_cell) begin
+        cell_left_reg <= 1'b0;
+      end
+      if (ram_sent && (ram_type == `GSF_ET_REQUEST)) begin
+        request_left_reg <= request_left_reg + 4'd1;
+      end else if (report_request) begin
+        request_left_reg <= request_left_reg - 4'd1;
+      end
+      if (ram_sent && (ram_type == `GSF_ET_RETURN)) begin
+        return_left_reg <= return_left_reg + 4'd1;
+      end else if (report_return) begin
+        return_left_reg <= return_left_reg - 4'd1;
+      end
+      if (ram_sent && (ram_type == `GSF_ET_GRANT) && !grant_stale) begin
+        grant_left_reg <= grant_left_reg + 4'd1;
+      end else if (report_grant) begin
+        grant_left_reg <= grant_left_reg - 4'd1;
+      end
+    end
+  end
+
+  assign ev_ctrl_tx = report_cell;
+  assign ev_request = report_request;
+  assign ev_return  = report_return;
+  assign ev_grant   = report_grant;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, pick_grant, ram_rvalid, ram_rd_corr};

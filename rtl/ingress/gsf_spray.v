@@ -29,7 +29,9 @@ module gsf_spray #(
     output wire [      `GSF_SLOT_W-1:0] m_free_slot,
     output wire                         m_free_ctrl,
     input  wire [          LINKS*5-1:0] tx_start_wait,
-    output wire [            NODES-1:0] dest_unreachable
+    output wire [            NODES-1:0] dest_unreachable,
+    output wire                         ctrl_held,
+    output wire                         ctrl_discard
 );
 
   localparam DW = `GSF_IDESC_W;
@@ -48,6 +50,7 @@ module gsf_spray #(
   // free FIFO or the control pool.
   reg              out_valid_reg;
   reg              out_orphan_reg;
+  reg              out_fresh_reg;
   reg  [LINKS-1:0] out_link_reg;
   reg  [   DW-1:0] out_desc_reg;
 
@@ -271,12 +274,14 @@ module gsf_spray #(
     if (!rst_n) begin
       out_valid_reg  <= 1'b0;
       out_orphan_reg <= 1'b0;
+      out_fresh_reg  <= 1'b0;
       out_link_reg   <= {LINKS{1'b0}};
       rr_ptr_reg     <= {LINK_IW{1'b0}};
     end else begin
       if (load) begin
         out_valid_reg  <= 1'b1;
         out_orphan_reg <= 1'b0;
+        out_fresh_reg  <= take_ctrl || (take_orphan && out_fresh_reg);
         out_link_reg   <= winner;
         if (winner != {LINKS{1'b0}}) begin
           rr_ptr_reg <= rr_next;
@@ -320,5 +325,16 @@ module gsf_spray #(
   end
 
   assign dest_unreachable = unreachable_reg;
+
+  // ----------------------------------------------------------------------------
+  // Control cell fate
+  // ----------------------------------------------------------------------------
+  // A control cell from the ctrl source is held from the cycle after it is
+  // taken until the cycle after it is handed to a link or freed. The peer
+  // controller keeps its counts for that long. A discard is flagged for at
+  // least one cycle before the hold ends. A control cell handed back by a
+  // link is not fresh, because it was counted when it was first handed on.
+  assign ctrl_held    = ctrl_skid_valid_reg || (out_valid_reg && out_fresh_reg);
+  assign ctrl_discard = discard && out_fresh_reg;
 
 endmodule

@@ -238,6 +238,9 @@ module gsf_top #(
   wire                        spray_free_ready;
   wire [SW-1:0]               spray_free_slot;
   wire                        spray_free_ctrl;
+  wire [LINKS-1:0]            tx_rel_ready;
+  wire                        spray_ctrl_held;
+  wire                        spray_ctrl_discard;
   wire                        cpool_valid;
   wire [SW-1:0]               cpool_slot;
   wire                        cpool_pop;
@@ -691,16 +694,31 @@ module gsf_top #(
       .m_free_slot      (spray_free_slot),
       .m_free_ctrl      (spray_free_ctrl),
       .tx_start_wait    (tx_start_wait),
-      .dest_unreachable (dest_unreachable)
+      .dest_unreachable (dest_unreachable),
+      .ctrl_held        (spray_ctrl_held),
+      .ctrl_discard     (spray_ctrl_discard)
   );
 
   // Slots of descriptors that the spray unit discards share the release
-  // port of link 0, which goes first
+  // port of link 0. Link 0 goes first, but a discarded slot already offered
+  // keeps the port until it is taken, so the port never changes its slot
+  // while it waits for ready.
+  reg  rel_spray_reg;
+  wire rel_spray = rel_spray_reg || (spray_free_valid && !tx_rel_valid[0]);
+
+  always @(posedge clk) begin
+    if (!unit_rst_n_reg[RESET_SPRAY]) begin
+      rel_spray_reg <= 1'b0;
+    end else begin
+      rel_spray_reg <= rel_spray && spray_free_valid && !rel_ready[0];
+    end
+  end
+
   assign rel_valid = {tx_rel_valid[LINKS-1:1], tx_rel_valid[0] || spray_free_valid};
-  assign rel_slot = {tx_rel_slot[LINKS*SW-1:SW], tx_rel_valid[0] ? tx_rel_slot[0+:SW] :
-      spray_free_slot};
-  assign rel_ctrl = {tx_rel_ctrl[LINKS-1:1], tx_rel_valid[0] ? tx_rel_ctrl[0] : spray_free_ctrl};
-  assign spray_free_ready = rel_ready[0] && !tx_rel_valid[0];
+  assign rel_slot = {tx_rel_slot[LINKS*SW-1:SW], rel_spray ? spray_free_slot : tx_rel_slot[0+:SW]};
+  assign rel_ctrl = {tx_rel_ctrl[LINKS-1:1], rel_spray ? spray_free_ctrl : tx_rel_ctrl[0]};
+  assign spray_free_ready = rel_ready[0] && rel_spray;
+  assign tx_rel_ready = {rel_ready[LINKS-1:1], rel_ready[0] && !rel_spray};
 
   gsf_ibuf_arb #(
       .LINKS      (LINKS),
@@ -766,7 +784,7 @@ module gsf_top #(
       .tx_rsp_uncorr      (tx_rsp_uncorr),
       .tx_rsp_data        (tx_rsp_data),
       .rel_valid          (tx_rel_valid),
-      .rel_ready          (rel_ready),
+      .rel_ready          (tx_rel_ready),
       .rel_slot           (tx_rel_slot),
       .rel_ctrl           (tx_rel_ctrl),
       .pcs_tx_data        (pcs_tx_data),
@@ -1133,6 +1151,8 @@ module gsf_top #(
       .m_cell_valid     (pc_cell_valid),
       .m_cell_ready     (pc_cell_ready),
       .m_cell_desc      (pc_cell_desc),
+      .spray_held       (spray_ctrl_held),
+      .spray_discard    (spray_ctrl_discard),
       .s_ctrl_valid     (ctrl_queue_valid),
       .s_ctrl_ready     (ctrl_queue_ready),
       .s_ctrl_desc      (ctrl_queue_desc),

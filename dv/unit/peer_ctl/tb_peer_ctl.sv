@@ -49,6 +49,8 @@ module tb_peer_ctl;
   wire                           m_cell_valid;
   reg                            m_cell_ready;
   wire [       `GSF_IDESC_W-1:0] m_cell_desc;
+  reg                            spray_held;
+  reg                            spray_discard;
   reg  [              LINKS-1:0] s_ctrl_valid;
   wire [              LINKS-1:0] s_ctrl_ready;
   reg  [LINKS*`GSF_ECDESC_W-1:0] s_ctrl_desc;
@@ -76,6 +78,9 @@ module tb_peer_ctl;
   wire                           mask_acked;
   wire [              NODES-1:0] peer_resync;
   wire                           ev_ctrl_tx;
+  wire                           ev_request;
+  wire                           ev_return;
+  wire                           ev_grant;
   wire                           ev_ctrl_rx;
   wire                           ev_stale_epoch;
   wire                           ev_resync;
@@ -136,6 +141,8 @@ module tb_peer_ctl;
       .m_cell_valid    (m_cell_valid),
       .m_cell_ready    (m_cell_ready),
       .m_cell_desc     (m_cell_desc),
+      .spray_held      (spray_held),
+      .spray_discard   (spray_discard),
       .s_ctrl_valid    (s_ctrl_valid),
       .s_ctrl_ready    (s_ctrl_ready),
       .s_ctrl_desc     (s_ctrl_desc),
@@ -180,6 +187,9 @@ module tb_peer_ctl;
       .ev_stale_epoch  (ev_stale_epoch),
       .ev_resync       (ev_resync),
       .ev_ctrl_drop    (ev_ctrl_drop),
+      .ev_request      (ev_request),
+      .ev_return       (ev_return),
+      .ev_grant        (ev_grant),
       .ecc_corr        (ecc_corr),
       .ecc_uncorr      (ecc_uncorr),
       .ecc_repair      (ecc_repair)
@@ -542,7 +552,14 @@ module tb_peer_ctl;
         if (buf_wr_half) ibuf_r[buf_wr_slot] = buf_wr_data;
         else ibuf_l[buf_wr_slot] = buf_wr_data;
       end
-      if (m_cell_valid && m_cell_ready) check_cell(m_cell_desc);
+      if (m_cell_valid && m_cell_ready) begin
+        spray_take(m_cell_desc);
+        check_cell(m_cell_desc);
+      end
+      if (ev_ctrl_tx) counted[0]++;
+      if (ev_request) counted[1]++;
+      if (ev_return) counted[2]++;
+      if (ev_grant) counted[3]++;
 
       // Received side
       for (int l = 0; l < LINKS; l++) begin
@@ -637,6 +654,66 @@ module tb_peer_ctl;
   end
 
   // ----------------------------------------------------------------------------
+  // Spray unit model
+  // ----------------------------------------------------------------------------
+  // A cell handed on is held for spray_wait_max cycles at most and then
+  // handed to a link, or discarded in discard_pct cases, when its counts must
+  // not appear. Index 0 counts cells, then requests, returns and grants.
+  int spray_wait_max;
+  int discard_pct;
+  bit spray_cell;
+  bit spray_drop;
+  int spray_left;
+  int held_counts[4];
+  int expect_counts[4];
+  int counted[4];
+  int spray_drops;
+
+  task automatic spray_take(reg [`GSF_IDESC_W-1:0] d);
+    reg [447:0] payload;
+    reg [31:0] w;
+    int slot;
+    int n;
+    if (spray_cell) fail("cell handed on while the spray unit holds the one before");
+    slot = d[`GSF_ID_SLOT];
+    n = d[`GSF_ID_BCNT];
+    payload = {ibuf_r[slot], ibuf_l[slot]};
+    held_counts = '{1, 0, 0, 0};
+    for (int k = 1; k <= 13 && k <= n; k++) begin
+      w = payload[k*32+:32];
+      case (w[31:29])
+        `GSF_ET_REQUEST: held_counts[1]++;
+        `GSF_ET_RETURN:  held_counts[2]++;
+        `GSF_ET_GRANT:   held_counts[3]++;
+        default: ;
+      endcase
+    end
+    spray_cell = 1;
+    spray_drop = ($urandom_range(99) < discard_pct);
+    spray_left = $urandom_range(spray_wait_max);
+  endtask
+
+  task automatic spray_step();
+    spray_held = spray_cell;
+    spray_discard = spray_cell && spray_drop && (spray_left == 0);
+    if (spray_cell && spray_left != 0) spray_left--;
+    else if (spray_cell) begin
+      spray_cell = 0;
+      if (spray_drop) spray_drops++;
+      else for (int k = 0; k < 4; k++) expect_counts[k] += held_counts[k];
+    end
+  endtask
+
+  task automatic check_counts();
+    string names[4] = '{"CTRL_TX", "REQUEST", "RETURN", "GRANT"};
+    for (int k = 0; k < 4; k++) begin
+      $display("INFO %0s counted %0d, expected %0d", names[k], counted[k], expect_counts[k]);
+      if (counted[k] != expect_counts[k])
+        fail($sformatf("%0s counted %0d, expected %0d", names[k], counted[k], expect_counts[k]));
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------
   // Environment step
   // ----------------------------------------------------------------------------
   reg [CW-1:0] ice_q[$];
@@ -663,6 +740,7 @@ module tb_peer_ctl;
     cpool_slot   = 1024 + (next_slot % 32);
     buf_wr_ready = ($urandom_range(99) < wr_ready_pct);
     m_cell_ready = ($urandom_range(99) < cell_ready_pct);
+    spray_step();
 
     // Received cells
     for (int l = 0; l < LINKS; l++) begin
@@ -798,6 +876,31 @@ module tb_peer_ctl;
     if (max_wait > 64 + NODES * 30)
       fail($sformatf("an entry waited %0d cycles for its cell", max_wait));
     if (cells_out >= entries_out) fail("no batching seen");
+  endtask
+
+  // The spray unit holds each cell for a while and discards some. Only the
+  // cells handed to a link and the entries in them are counted.
+  task automatic scenario_counts();
+    int p;
+    for (int k = 0; k < 4; k++) begin
+      expect_counts[k] = 0;
+      counted[k] = 0;
+    end
+    spray_wait_max = 30;
+    discard_pct = 30;
+    repeat (30000) begin
+      if ($urandom_range(99) < 10) begin
+        p = $urandom_range(NODES - 1);
+        push_random_entry(p);
+      end
+      run_cycles(1);
+    end
+    for (int k = 0; k < 40; k++) push_random_entry(3);
+    settle(8000);
+    run_cycles(100);
+    $display("INFO %0d cells, %0d discarded", cells_out, spray_drops);
+    if (spray_drops == 0 || expect_counts[0] == 0) fail("no cell discarded or none sent");
+    check_counts();
   endtask
 
   // A request and a grant for the same peer share one cell
@@ -1720,6 +1823,14 @@ module tb_peer_ctl;
     next_slot = 0;
     wr_ready_pct = 70;
     cell_ready_pct = 60;
+    spray_wait_max = 2;
+    discard_pct = 0;
+    spray_cell = 0;
+    spray_drop = 0;
+    spray_left = 0;
+    spray_drops = 0;
+    spray_held = 0;
+    spray_discard = 0;
     max_wait = 0;
     cells_out = 0;
     entries_out = 0;
@@ -1776,6 +1887,7 @@ module tb_peer_ctl;
     end
     case (scenario)
       "compose": scenario_compose();
+      "counts":  scenario_counts();
       "pair":    scenario_pair();
       "receive": scenario_receive();
       "mask":    scenario_mask();

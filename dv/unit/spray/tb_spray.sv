@@ -44,6 +44,8 @@ module tb_spray;
   wire                m_free_ctrl;
   reg  [ LINKS*5-1:0] tx_start_wait;
   wire [   NODES-1:0] dest_unreachable;
+  wire                ctrl_held;
+  wire                ctrl_discard;
 
   gsf_spray #(
       .NODES(NODES),
@@ -70,7 +72,9 @@ module tb_spray;
       .m_free_slot     (m_free_slot),
       .m_free_ctrl     (m_free_ctrl),
       .tx_start_wait   (tx_start_wait),
-      .dest_unreachable(dest_unreachable)
+      .dest_unreachable(dest_unreachable),
+      .ctrl_held       (ctrl_held),
+      .ctrl_discard    (ctrl_discard)
   );
 
   // ----------------------------------------------------------------------------
@@ -159,6 +163,13 @@ module tb_spray;
   int          discards;
   int          discards_ctrl;
 
+  // Fate of control cells from the control source. The output register
+  // holds one of them while out_fresh is set.
+  bit          out_fresh;
+  int          fresh_taken;
+  int          fresh_sent;
+  int          fresh_dropped;
+
   // Input skid registers, by source: control, handed back, data
   bit          skid_valid[3];
   bit [DW-1:0] skid_desc [3];
@@ -222,6 +233,15 @@ module tb_spray;
     bit freed;
     bit new_discard;
 
+    // A control cell from the control source is held until it is handed on
+    // or freed, and flagged while it waits to be freed
+    if (ctrl_held != (skid_valid[0] || (out_fresh && ((m_tx_valid != 0) || orphan || discard))))
+      fail($sformatf("ctrl_held %0b wrong", ctrl_held));
+    if (ctrl_discard != (discard && out_fresh))
+      fail($sformatf("ctrl_discard %0b wrong", ctrl_discard));
+    if (handed && out_fresh) fresh_sent++;
+    if (discard && m_free_ready && out_fresh) fresh_dropped++;
+
     // The discard made earlier, until the release port takes it
     if (m_free_valid != discard) fail($sformatf("m_free_valid %0b, expected %0b", m_free_valid,
                                                 discard));
@@ -277,7 +297,10 @@ module tb_spray;
       cand_valid[x] = skid_valid[x] || in_valid[x];
       cand_desc[x]  = skid_valid[x] ? skid_desc[x] : in_desc[x];
     end
-    if (in_valid[0] && !skid_valid[0]) void'(ctrl_q.pop_front());
+    if (in_valid[0] && !skid_valid[0]) begin
+      void'(ctrl_q.pop_front());
+      fresh_taken++;
+    end
     if (in_valid[1] && !skid_valid[1]) void'(back_q.pop_front());
     if (in_valid[2] && !skid_valid[2]) void'(data_q.pop_front());
 
@@ -313,6 +336,7 @@ module tb_spray;
       else if (cand_valid[1] && (u_back != 0 || dead(cand_desc[1]))) src = 1;
       else if (cand_valid[2] && (u_data != 0 || dead(cand_desc[2]))) src = 2;
     end
+    if (src >= 0 && src < 3) out_fresh = (src == 0);
     if (src >= 0 && src < 3 && (src == 0 ? u_ctrl : src == 1 ? u_back : u_data) == 0) begin
       new_discard = 1'b1;
       discard_desc = cand_desc[src];
@@ -512,6 +536,56 @@ module tb_spray;
     free_drop = 0;
   endtask
 
+  // Control cells from the control source and handed back, to destinations
+  // that links reach and to one that none reaches, while links leave and
+  // rejoin admission. Every control cell from the control source is handed
+  // on or freed exactly once, and handed-back ones are never reported.
+  task automatic run_fate();
+    int dead_fresh;
+    free_drop = 40;
+    ready_drop = 20;
+    peer_mask[1*MW+:MW] = 6'b000001;
+    link_admit[0] = 1'b0;
+    run(3);
+    dead_fresh = 0;
+    for (int k = 0; k < 300; k++) begin
+      if (k % 3 == 0) begin
+        ctrl_q.push_back(make_desc((k % 2) ? 1 : 4, 1'b1));
+        dead_fresh += k % 2;
+      end
+      if (k % 7 == 0) back_q.push_back(make_desc((k % 2) ? 1 : 5, 1'b1));
+      data_q.push_back(make_desc(3 + k % 4, 1'b0));
+    end
+    drain(40000);
+    if (fresh_dropped != dead_fresh)
+      fail($sformatf("%0d control cells reported discarded, expected %0d", fresh_dropped,
+                     dead_fresh));
+    if (fresh_sent + fresh_dropped != fresh_taken)
+      fail($sformatf("%0d control cells taken, %0d handed on and %0d discarded", fresh_taken,
+                     fresh_sent, fresh_dropped));
+
+    // Links leave and rejoin admission while control cells wait on them
+    force_ready = 1'b0;
+    for (int k = 0; k < 3000; k++) begin
+      if (ctrl_q.size() < 2 && ($urandom % 100) < 20)
+        ctrl_q.push_back(make_desc($urandom % NODES, 1'b1));
+      if (back_q.size() < 2 && ($urandom % 100) < 5)
+        back_q.push_back(make_desc($urandom % NODES, 1'b1));
+      if (data_q.size() < 4) data_q.push_back(make_desc($urandom % NODES, 1'b0));
+      if (($urandom % 100) < 5) link_admit[$urandom%LINKS] ^= 1'b1;
+      drive();
+    end
+    link_admit = '1;
+    ready_drop = 0;
+    free_drop = 0;
+    drain(20000);
+    run(4);
+    if (ctrl_held) fail("ctrl_held set with the unit empty");
+    if (fresh_sent + fresh_dropped != fresh_taken)
+      fail($sformatf("%0d control cells taken, %0d handed on and %0d discarded", fresh_taken,
+                     fresh_sent, fresh_dropped));
+  endtask
+
   // Random load, masks, admission and jitter
   task automatic run_random();
     jitter = 3;
@@ -553,6 +627,10 @@ module tb_spray;
     discard_desc = '0;
     discards = 0;
     discards_ctrl = 0;
+    out_fresh = 1'b0;
+    fresh_taken = 0;
+    fresh_sent = 0;
+    fresh_dropped = 0;
     m_free_ready = 1'b1;
     rst_n = 1'b0;
     link_admit = '1;
@@ -584,6 +662,7 @@ module tb_spray;
       "withdraw": run_withdraw();
       "random":   run_random();
       "unreachable": run_unreachable();
+      "fate":     run_fate();
       default:    fail("unknown scenario");
     endcase
     if (scenario == "withdraw" && withdrawals == 0) fail("no offer was withdrawn");

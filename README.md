@@ -167,8 +167,8 @@ These work in the RTL and are covered by the tests named in the test plan
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, each state or done set whole in one cell of its
   own opcode, grants of a relation in resync dropped or sent empty, the
-  `REQUEST`, `RETURN` and `GRANT` counters counting entries placed in
-  cells, the waiting opcodes of each peer taken in turn
+  `CTRL_TX`, `REQUEST`, `RETURN` and `GRANT` counters counting the cells
+  that the spray unit hands to a link and the entries in them, the waiting opcodes of each peer taken in turn
   so every message leaves within five cells to its peer, control cells
   that carry on while `CTRL.ENABLE` is low, epochs per relation, plane
   masks and their acknowledgement, and the resync exchange: every trigger of the

@@ -416,6 +416,11 @@ covers.
        while no link is admitted, a withdrawn offer for a destination left
        unreachable is discarded
      - Sections 6.8, 12
+   * - ``spray_fate``, ``spray_large_fate``
+     - Every control cell from the peer controller is reported held until
+       it is handed to a link or freed, and a discard shows before the hold
+       ends. Control cells handed back are never reported
+     - Sections 4.5, 6.8
    * - ``ibuf_arb``, ``ibuf_arb_large``
      - Transmitter reads within the 7-cycle deadline with every link
        requesting together, writers held behind reads, reset during
@@ -584,6 +589,11 @@ covers.
    * - ``peer_ctl_compose``
      - Entries batched per peer up to 13 per cell
      - Section 4.5
+   * - ``peer_ctl_counts``
+     - The spray side holds each cell up to 30 cycles and discards three in
+       ten. ``CTRL_TX``, ``REQUEST``, ``RETURN`` and ``GRANT`` equal the
+       cells handed on and the entries in them
+     - Sections 4.5, 9.7
    * - ``peer_ctl_pair``
      - A request and a grant for one peer share a cell
      - Section 4.5
@@ -1817,6 +1827,13 @@ this table.
        their way. ``REQUEST``, ``RETURN`` and ``GRANT`` equal the entries
        that left in cells
      - Sections 4.5, 9.7
+   * - ``top_ctrl_counts_one_plane``, ``_large``
+     - Four small or three large nodes. Node 1 keeps one plane, and node 0
+       loses its lane on that plane for 3,000 cycles with packets queued
+       both ways. Node 0's ``CTRL_TX``, ``REQUEST``, ``RETURN`` and
+       ``GRANT`` equal the control cells and entries that the planes
+       accepted from it
+     - Sections 4.5, 6.8, 9.7
    * - ``top_peer_partial_done_small``, ``_large``
      - The scripted peer ends the resync of node to peer with a done cell
        whose entries of some classes are empty. Those classes stay frozen,

@@ -16,9 +16,11 @@
   int     cell_faults = 0;
   int     cells_watched = 0;
   int     entries_seen[64*8];
+  int     ctrl_cells_seen[64];
   logic   cell_log = 1'b0;
 
   initial for (int index = 0; index < 64 * 8; index++) entries_seen[index] = 0;
+  initial for (int index = 0; index < 64; index++) ctrl_cells_seen[index] = 0;
 
   function automatic string cell_text(input logic [511:0] frame);
     string text;
@@ -65,6 +67,7 @@
   task automatic cell_watch(input logic [511:0] frame);
     logic [31:0] word;
     cells_watched++;
+    ctrl_cells_seen[frame[`GSF_HDR_SRC]]++;
     if (cell_log) $display("resync: cycle %0d: %0s", u_env.cycle, cell_text(frame));
     cell_set_check(frame, `GSF_ET_STATE, `GSF_OP_STATE, "state");
     cell_set_check(frame, `GSF_ET_DONE, `GSF_OP_DONE, "done");
@@ -206,6 +209,61 @@
         u_env.fail($sformatf("%0s: node %0d %0s counted %0d but %0d entries left in cells", step,
                              node, counted_name[index], value, seen));
     end
+  endtask
+
+  // A peer keeps one plane and node 0 loses its lane on that plane for 3,000
+  // cycles with packets queued both ways, so the spray unit of node 0
+  // discards the control cells for the peer. CTRL_TX and the entry counters
+  // must count only what the planes accepted from node 0.
+  task automatic test_ctrl_counts_one_plane();
+    int lone;
+    int plane;
+    int port;
+    int value;
+    int cells_base;
+    lone  = 1;
+    plane = 2;
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+    for (int link = 0; link < LINKS; link++) if (link != plane) set_link_enable(lone, link, 1'b0);
+    wait_mask_acked(lone, 20000);
+    for (int link = 0; link < LINKS; link++)
+      if (link != plane) wait_link_state(lone, link, `GSF_LINK_DISABLED, 40000);
+    u_env.wait_cycles(2000);
+
+    counted_mark(0);
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_CTRL_TX), value);
+    cells_base = ctrl_cells_seen[u_env.id_of(0)] - value;
+
+    for (int packet = 0; packet < 24; packet++) begin
+      u_env.send(0, lone, packet % CLASSES, random_range(64, 1500));
+      u_env.send(lone, 0, packet % CLASSES, random_range(64, 1500));
+    end
+    u_env.wait_cycles(500);
+    u_env.u_sb.open_loss_window(lone);
+    u_env.u_sb.mark_all_lossy();
+    port = u_env.fabric_port(0, plane);
+    u_env.link_alive[port] = 1'b0;
+    u_env.wait_cycles(3000);
+    u_env.u_sb.mark_all_lossy();
+    u_env.link_alive[port] = 1'b1;
+    u_env.wait_links_up(0, '1, 20000);
+    for (int node = 0; node < NODES; node++) u_env.wait_resync_done(node, 80000);
+    u_env.u_sb.mark_all_lossy();
+    u_env.drain(400000);
+    u_env.wait_cycles(4000);
+
+    u_env.read_counter(0, u_env.REG_NODE_CNT + 12'(4 * `GSF_EV_CTRL_TX), value);
+    $display("counted_entries: node 0 CTRL_TX counted %0d, %0d control cells left on links",
+             value, ctrl_cells_seen[u_env.id_of(0)] - cells_base);
+    if (value != ctrl_cells_seen[u_env.id_of(0)] - cells_base)
+      u_env.fail($sformatf("node 0 CTRL_TX %0d but %0d control cells left on links", value,
+                           ctrl_cells_seen[u_env.id_of(0)] - cells_base));
+    counted_compare(0, "after the lane loss on the peer's one plane");
+    for (int link = 0; link < LINKS; link++) if (link != plane) set_link_enable(lone, link, 1'b1);
+    u_env.wait_links_up(lone, '1, 20000);
+    for (int node = 0; node < NODES; node++) u_env.wait_resync_done(node, 80000);
+    end_checks_lossy();
   endtask
 
   // Packets for a destination that is not present, then a flush of their VOQ

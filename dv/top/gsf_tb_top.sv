@@ -904,6 +904,7 @@ module gsf_tb_top;
       "drop_handover_short": test_drop_handover_short();
       "drop_handover_refused": test_drop_handover_refused();
       "unreachable_peer": test_unreachable_peer();
+      "ctrl_counts_one_plane": test_ctrl_counts_one_plane();
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

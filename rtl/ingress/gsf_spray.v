@@ -330,10 +330,9 @@ module gsf_spray #(
   // Control cell fate
   // ----------------------------------------------------------------------------
   // A control cell from the ctrl source is held from the cycle after it is
-  // taken until the cycle after it is handed to a link or freed. The peer
-  // controller keeps its counts for that long. A discard is flagged for at
-  // least one cycle before the hold ends. A control cell handed back by a
-  // link is not fresh, because it was counted when it was first handed on.
+  // taken until the cycle after it is handed to a link or freed, and a
+  // discard shows for at least one cycle of that. One handed back by a link
+  // is not fresh, as it was counted when it was first handed on.
   assign ctrl_held    = ctrl_skid_valid_reg || (out_valid_reg && out_fresh_reg);
   assign ctrl_discard = discard && out_fresh_reg;
 

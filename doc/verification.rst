@@ -1834,6 +1834,11 @@ this table.
        ``GRANT`` equal the control cells and entries that the planes
        accepted from it
      - Sections 4.5, 6.8, 9.7
+   * - ``top_ctrl_counts_plane_zero``, ``_large``
+     - As ``top_ctrl_counts_one_plane`` on plane 0, so the slots that the
+       spray unit discards share release port 0 with the cells freed by
+       the failed link, and the port must hold each slot until it is taken
+     - Sections 4.5, 6.8, 9.7
    * - ``top_peer_partial_done_small``, ``_large``
      - The scripted peer ends the resync of node to peer with a done cell
        whose entries of some classes are empty. Those classes stay frozen,

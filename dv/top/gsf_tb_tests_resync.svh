@@ -214,15 +214,14 @@
   // A peer keeps one plane and node 0 loses its lane on that plane for 3,000
   // cycles with packets queued both ways, so the spray unit of node 0
   // discards the control cells for the peer. CTRL_TX and the entry counters
-  // must count only what the planes accepted from node 0.
-  task automatic test_ctrl_counts_one_plane();
+  // must count only what the planes accepted from node 0. On plane 0 the
+  // discarded slots meet the releases of the failed link on its port.
+  task automatic test_ctrl_counts_one_plane(input int plane);
     int lone;
-    int plane;
     int port;
     int value;
     int cells_base;
     lone  = 1;
-    plane = 2;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
     for (int link = 0; link < LINKS; link++) if (link != plane) set_link_enable(lone, link, 1'b0);

@@ -904,7 +904,8 @@ module gsf_tb_top;
       "drop_handover_short": test_drop_handover_short();
       "drop_handover_refused": test_drop_handover_refused();
       "unreachable_peer": test_unreachable_peer();
-      "ctrl_counts_one_plane": test_ctrl_counts_one_plane();
+      "ctrl_counts_one_plane": test_ctrl_counts_one_plane(2);
+      "ctrl_counts_plane_zero": test_ctrl_counts_one_plane(0);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

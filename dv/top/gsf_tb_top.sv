@@ -909,6 +909,8 @@ module gsf_tb_top;
       "reset_edge_phases": test_reset_edge_phases();
       "peer_resync_storm": test_peer_resync_storm();
       "pair_resync_storm": test_pair_resync_storm();
+      "ctrl_counts_one_plane": test_ctrl_counts_one_plane(2);
+      "ctrl_counts_plane_zero": test_ctrl_counts_one_plane(0);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -1907,6 +1907,70 @@ accounting and span tests did not fail on the RTL before the repairs, so
 the egress scheduler's unit tests ``egr_sched_event_rate`` and
 ``egr_sched_done_owed`` are the tests that show those two repairs.
 
+3.9 One-edge resets, control cell counts and lane losses
+---------------------------------------------------------
+
+These system tests were written from the specification without the RTL. A
+monitor on every link of every node counts the new control cells that the
+node starts and, once the PCS has taken a whole cell, its request, return
+and grant entries. A cell is new when it carries the next link sequence, or
+sequence 0 after an idle word outside the ready state, so replays are not
+counted. A monitor on every plane counts the control cells that the
+fabric element accepts from each node and the new ones it starts toward
+each node. The counters are read after 256 cycles without a control cell
+on the node's links and are used only when none moves in the 256 cycles
+after the reads either, so nothing counted is still on its way. The tests
+are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``top_reset_one_edge_looped_small``, ``_large``
+     - Looped node carrying traffic, reset twice for exactly one edge. The
+       first access starts in the first cycle after the reset and reads
+       ``STATUS.INIT_DONE`` 0, and the next reads the ``INIT_DONE`` cause
+       0. ``INIT_DONE`` reads 1 within 2,048 (4,096) cycles with the cause
+       set and ``IBUF_FREE``, ``EBUF_FREE`` and ``EBUF_UNRESERVED`` at the
+       data slots, and until then every link word is zero or an idle word
+       in training state reset. After the restart ``CTRL_TX``, ``CTRL_RX``,
+       ``REQUEST``, ``RETURN``, ``GRANT`` and each link's ``CELL_TX`` and
+       ``CELL_RX`` equal the monitors' counts since the planes dropped the
+       node's links, and ``NO_SLOT`` is 0
+     - Sections 5.5, 9.7, 10.1 to 10.3
+   * - ``top_reset_one_edge_remote_small``, ``_large``
+     - The same for node 2 of four small nodes (three large) under traffic
+       between every pair
+     - Sections 9.7, 10.1 to 10.4
+   * - ``top_counts_one_plane_peer_small``, ``_large``
+     - Node 1 has the lane of plane 1 only and the other nodes stay in
+       reset. Node 0 loses that lane for 3,000 cycles with nothing granted
+       toward node 1, and packets both ways are queued during the loss.
+       The lane is dropped after 256 cycles with no cell on node 0's links,
+       so no cell is cut or waiting on the failing link. ``CTRL_TX`` of
+       each node equals its new control cells on the links, and
+       ``REQUEST``, ``RETURN`` and ``GRANT`` the entries in them
+     - Sections 4.5, 6.8, 9.7
+   * - ``top_release_last_plane_small``, ``_large``
+     - Two nodes under traffic both ways, node 1 with the lane of plane 0
+       only. Node 0 loses the lane of link 0 six times, for 300 to 1,500
+       cycles, while cells for node 1 are picked. No checker fires and
+       every packet outside the loss windows is delivered
+     - Sections 5.7, 6.8
+   * - ``top_release_lane_losses_small``, ``_large``
+     - Every node under traffic between every pair. Twelve losses of one
+       lane of a random node, 200 to 1,500 cycles each, each starting 300
+       to 1,500 cycles after the last ended, so links are still training
+       when the next one fails. With the links trained again, packets on
+       every flow are delivered, with the same checks
+     - Sections 5.7, 6.8
+   * - ``top_release_all_but_one_small``, ``_large``
+     - As the lane loss test, with every lane of the node but one lost
+     - Sections 5.7, 6.8
+
 4 Model and proof runs
 ======================
 

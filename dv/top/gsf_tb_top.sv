@@ -779,6 +779,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_takes.svh"
 `include "gsf_tb_tests_resync.svh"
 `include "gsf_tb_tests_ingress.svh"
+`include "gsf_tb_tests_reset_counts.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -904,6 +905,11 @@ module gsf_tb_top;
       "drop_handover_short": test_drop_handover_short();
       "drop_handover_refused": test_drop_handover_refused();
       "unreachable_peer": test_unreachable_peer();
+      "reset_one_edge": test_reset_one_edge();
+      "counts_one_plane_peer": test_counts_one_plane_peer();
+      "release_last_plane": test_release_last_plane();
+      "release_lane_losses": test_release_lane_losses(1'b0);
+      "release_all_but_one": test_release_lane_losses(1'b1);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -781,6 +781,7 @@ module gsf_tb_top;
 `include "gsf_tb_tests_ingress.svh"
 `include "gsf_tb_tests_init.svh"
 `include "gsf_tb_tests_deadlock.svh"
+`include "gsf_tb_tests_reset_counts.svh"
 `endif
 
 `ifndef GSF_TB_NO_BIND
@@ -911,6 +912,11 @@ module gsf_tb_top;
       "pair_resync_storm": test_pair_resync_storm();
       "ctrl_counts_one_plane": test_ctrl_counts_one_plane(2);
       "ctrl_counts_plane_zero": test_ctrl_counts_one_plane(0);
+      "reset_one_edge": test_reset_one_edge();
+      "counts_one_plane_peer": test_counts_one_plane_peer();
+      "release_last_plane": test_release_last_plane();
+      "release_lane_losses": test_release_lane_losses(1'b0);
+      "release_all_but_one": test_release_lane_losses(1'b1);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

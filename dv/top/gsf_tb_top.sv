@@ -631,7 +631,9 @@ module gsf_tb_top;
 
   // Every node sends half its port to node 0 and half to the others. Node 0 is
   // shaped to half the port rate, so it is oversubscribed 4:1 while the other
-  // egresses run below their rate.
+  // egresses run below their rate. The plusargs iso_ready_pct, iso_max_len,
+  // iso_shaper_rate, iso_cycles and iso_print change the load for runs
+  // outside CI, and their defaults give the CI test.
   task automatic test_isolation();
     longint start_cycle;
     longint start_pair  [NODES];
@@ -644,9 +646,20 @@ module gsf_tb_top;
     real    deviation;
     real    kept;
     int     voq;
+    int     ready_pct;
+    int     shaper_rate;
+    int     load_cycles;
+    int     max_length;
+    int     print_step;
+    if (!$value$plusargs("iso_ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("iso_max_len=%d", max_length)) max_length = 1518;
+    if (!$value$plusargs("iso_shaper_rate=%h", shaper_rate)) shaper_rate = 32'h0000_1249;
+    if (!$value$plusargs("iso_cycles=%d", load_cycles)) load_cycles = packet_count(120000);
+    if (!$value$plusargs("iso_print=%d", print_step)) print_step = 0;
     u_env.bring_up_all();
     if (u_env.errors != 0) return;
-    u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'h0000_1249);
+    u_env.apb_write(0, u_env.REG_SHAPER_RATE, 32'(shaper_rate));
+    if (ready_pct < 100) u_env.sink_stall[15:0] = 16'(10 * (100 - ready_pct));
     voq = u_env.id_of(0) * CLASSES;
     for (int node = 0; node < NODES; node++) begin
       u_env.apb_write(node, u_env.REG_VOQ_SEL, 32'(voq));
@@ -655,13 +668,13 @@ module gsf_tb_top;
       u_env.wait_voq_idle(node);
     end
 
-    isolation_load(u_env.cycle + 40000);
+    isolation_load(u_env.cycle + 40000, max_length, 0);
     start_cycle = u_env.cycle;
     for (int node = 0; node < NODES; node++) start_pair[node] = u_env.u_sb.pair_bytes[node];
     start_offered = isolation_offered();
     start_out = 0;
     for (int node = 1; node < NODES; node++) start_out += u_env.sink_bytes[node];
-    isolation_load(u_env.cycle + packet_count(120000));
+    isolation_load(u_env.cycle + load_cycles, max_length, print_step);
 
     hot_bytes = 0;
     for (int node = 0; node < NODES; node++)
@@ -696,18 +709,33 @@ module gsf_tb_top;
     return total;
   endfunction
 
-  task automatic isolation_load(input longint end_cycle);
-    int dest;
+  // Cumulative bytes at node 0 per source, every print_step cycles
+  task automatic isolation_load(input longint end_cycle, input int max_length,
+                                input int print_step);
+    int     dest;
+    longint from_cycle;
+    longint print_cycle;
+    string  line;
+    from_cycle  = u_env.cycle;
+    print_cycle = from_cycle;
     while (u_env.cycle < end_cycle) begin
+      if (print_step > 0 && u_env.cycle >= print_cycle) begin
+        line = $sformatf("isolation: cycle %0d bytes", u_env.cycle - from_cycle);
+        for (int node = 0; node < NODES; node++)
+          line = {line, $sformatf(" %0d", u_env.u_sb.pair_bytes[node])};
+        $display("%0s", line);
+        print_cycle += print_step;
+      end
+
       for (int node = 0; node < NODES; node++) begin
         if (u_env.src_queued[node] < 16) begin
           dest = random_range(0, 2 * NODES - 3);
           if (dest >= NODES - 1) begin
             u_env.u_sb.refusal_allowed = 1'b1;
-            u_env.send(node, 0, 0, random_range(64, 1518));
+            u_env.send(node, 0, 0, random_range(64, max_length));
             u_env.u_sb.refusal_allowed = 1'b0;
           end else begin
-            u_env.send(node, dest + 1, random_range(0, CLASSES - 1), random_range(64, 1518));
+            u_env.send(node, dest + 1, random_range(0, CLASSES - 1), random_range(64, max_length));
           end
         end
       end

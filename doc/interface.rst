@@ -1582,9 +1582,13 @@ D (section 11.1). A resync runs in these steps.
    running and no cell or lost marker still to be released to reassembly.
    A flow that is idle short of its mark has its timer armed again up to
    the mark. When every flow has reached its mark D goes on with step 4.
-   The drain therefore lasts at least ``LOSS_TIMEOUT`` cycles and, for flows
-   that reach their marks, at most twice ``LOSS_TIMEOUT`` plus
-   ``RESYNC_TIMER`` + 1 cycles.
+   The drain therefore lasts at least ``LOSS_TIMEOUT`` cycles. When every
+   flow of S has reached its mark by the time D checks, D starts step 4 at
+   most 2 x ``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` + 7 x CLASSES + 5 cycles
+   after the cycle in which it took the state cell. This bound assumes that
+   the check is not held up by data cells arriving at the resequencer, by
+   request or state entries of another peer or by the check or done
+   sequence of another peer, because each of these goes ahead of the check.
 4. D carries each flow of S into the new epoch. When S holds an epoch, the
    opening reservation of the flow is the smaller of its Rf - Af at this
    point and the demand not yet used that S reported, and the rest returns
@@ -1635,12 +1639,13 @@ packet queued on it included, and at the latest from the next scan pass
 (section 7.7). Six messages lie on the way: the resync request, the freeze,
 the state cell, the done cell, the fresh request and its first grant. Each
 reaches its peer within ``LOSS_TIMEOUT`` cycles, and the drain of step 3
-adds at most twice ``LOSS_TIMEOUT`` plus ``RESYNC_TIMER`` + 1 cycles. With
-no control cell lost, the VOQ can therefore be dequeued again within 8 x
-``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` + 1 cycles of the read. Each lost resync
-request, freeze or state cell adds up to ``RESYNC_TIMER`` + 1 cycles, and
-each lost request or grant up to ``REFRESH_TIME`` cycles. Reservation waits
-for free egress space (section 7.3) are not included.
+adds at most 2 x ``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` + 7 x CLASSES + 5
+cycles. With no control cell lost, the VOQ can therefore be dequeued again
+within 8 x ``LOSS_TIMEOUT`` + ``RESYNC_TIMER`` + 7 x CLASSES + 5 cycles of
+the read. Each lost resync request, freeze or state cell adds up to
+``RESYNC_TIMER`` + 1 cycles, and each lost request or grant up to
+``REFRESH_TIME`` cycles. Reservation waits for free egress space (section
+7.3) are not included.
 
 7.9 Credit table pipeline
 -------------------------

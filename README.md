@@ -307,7 +307,6 @@ goals and cover points listed there as known misses.
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` + 1 cycles (2,049), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
-| Drain bound | Section 7.8 of the interface specification bounds the drain of a flow that reaches its mark by twice `LOSS_TIMEOUT` plus `RESYNC_TIMER` + 1 cycles. The owner's loss period runs `LOSS_TIMEOUT` + 1 cycles and the drain waits for two of them, and the check itself takes a few cycles, so the true maximum lies a few cycles above that figure. It has not been derived exactly, and no test measures it |
 | Discarded descriptors at the source | A data cell that the spray unit discards, because no up link may carry it, is counted only at its egress, where the loss timer declares its sequence lost (`LOST`). No source counter shows the discard |
 | Thaw of a relation after a partial done | Which classes are still frozen is kept per VOQ in the credit table, but the relation leaves the frozen state only when one done cell holds the entries of every class. If two repaired done cells each lose a different entry, one more state repeat leaves than needed. A state cell cut short by an uncorrectable read of its second half gets no entries for the classes it loses, and their marks read as those of a source with no epoch only at the done |
 | Old-epoch losses at a done | A loss of the old epoch still in the egress scheduler's leave queue when the done is applied would be counted in the new epoch and leave that flow's span short. The drain check waits until no release is owed to the flow, and leave entries are taken ahead of every credit entry, the done included, so the case cannot arise by this reasoning. No test or proof covers it |

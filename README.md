@@ -216,21 +216,39 @@ release.
 | Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -0.166 ns after placement and timing repair on commit bef171d (2 failing endpoints), which holds this release's RAM read code register, start wait and resequencer changes but not its segmenter, reassembly and egress scheduler changes; the release RTL was not placed | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.906 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.193 points | `make test`, `sys_quad_isolation` |
+| Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.193 points | `make test`, `sys_quad_isolation` |
 | Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.946% | `make test`, `sys_quad_isolation` |
+| Isolation with egress space as the limit, the same sources with the shaper off (`SHAPER_RATE` 0), the egress's `m_axis_tready` high in a random 60% of cycles and packets of 64 to 9,216 bytes, small build, 4 nodes, `+rng` seeds 1 to 9: shortest window, doubled from 120,000 cycles, in which every source's share of the packet bytes delivered there stays within 2 points of 25% in every window of that length during 3,000,000 cycles of load after 40,000 cycles of warm-up | at most 2 points | 480,000 cycles (7.5 ms), worst deviation 1.812 points. Windows of 240,000 cycles reached 2.919 points and windows of 120,000 cycles 3.988 points | `sys_quad_isolation` with the plusargs below the table, outside CI, on commit e567d6b |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,377 of 2,380), 98.8% of branches (2,072 of 2,098) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.7% of lines (2,349 of 2,379), 96.7% of branches (2,026 of 2,096) | `make coverage` |
 | CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,095 s for `.ci/run` of commit 6aa0c7b (mutants 2,093 s, test 1,770 s, formal 1,293 s, lint 574 s, elab 435 s, side by side, and coverage 8 s after the test), run alone | `.ci/run` |
 
-In `sys_quad_isolation` the output of the oversubscribed egress runs
-without backpressure, so its shaper is the limit that the test sets, and the
-packets are 64 to 1,518 bytes. The test does not read `RESERVE_WAIT`, so it
-does not show whether egress space also held reservations back during the
-window. Reservations are whole requests picked round-robin over the sources
-(section 7.3 of the interface specification). When egress space rather than
-the shaper limits the grants, each source therefore gets equal picks, not
-equal cells, and with packets of mixed size up to 9,216 bytes the shares
-settle only over many reservations.
+In `sys_quad_isolation` every node sends half of its input to node 0 and
+half to the other egresses. In the CI test the output of node 0 runs without
+backpressure, so its shaper is the limit, and the packets are 64 to 1,518
+bytes. The test does not read `RESERVE_WAIT`, so it does not show whether
+egress space also held reservations back during the window. Reservations
+are whole requests picked round-robin over the sources (section 7.3 of the
+interface specification). When egress space rather than the shaper limits
+the grants, each source therefore gets equal picks, not equal cells, and
+with packets of mixed size its share stays within 2 points only over a
+longer window. For that case the test was run from the four-node build with
+the commands below, one run per seed (`+rng`). It printed each source's
+cumulative bytes at node 0 every 20,000 cycles, and every window of each
+length that starts and ends at one of those prints was evaluated.
+
+```
+make test TEST_FILTER='^sys_quad_isolation$' COVERAGE=0 OPT_FAST=-O1
+build/test/verilator_gsf_tb_top_9f6a299c/obj/sim +verilator+rand+reset+2 +verilator+seed+1 \
+  +test=isolation +max_cycles=4000000 +rng=<seed> +iso_ready_pct=60 +iso_max_len=9216 \
+  +iso_shaper_rate=0 +iso_cycles=3000000 +iso_print=20000
+```
+
+A tenth run (`+rng=10`) is not counted, because its scoreboard found a
+packet of the class 3 flow from node 0 to node 3 delivered while an earlier
+packet of that flow never arrived, with no `LOST` counted. The failure
+comes again at cycle 899,351 when the run is repeated, and its cause has not
+been found.
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,

@@ -544,6 +544,11 @@
     one_plane_bring_up(plane);
     if (u_env.errors != 0) return;
     port = u_env.fabric_port(0, plane);
+
+    // A quarter of the port rate each, so node 1's one link carries the load
+    // both ways with room to spare and no packet is dropped for want of a
+    // free slot outside the loss windows
+    for (int node = 0; node < 2; node++) u_env.src_gap[16*node+:16] = 16'd750;
     ports_load_run = 1'b1;
     fork
       ports_load(one_plane_active(), 64, 3000, 4);

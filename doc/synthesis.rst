@@ -1102,9 +1102,9 @@ timing repair before it times the result (section 1). The steps before
 ``repair_design`` had left the long nets between the SRAM macros and their
 logic unsized, so the figures of sections 4.5 to 4.8 overstate the path
 delays by several nanoseconds. Two runs of the new steps were completed in
-this round, each beside simulation builds and unit layouts on 8 cores, and
-took about 85 and 45 minutes. Their figures at the slow and fast corners
-are given in this table.
+one round, each beside simulation builds and unit layouts on 8 cores, and
+took about 85 and 45 minutes, and two more in the next, about an hour
+each. Their figures at the slow and fast corners are given in this table.
 
 .. list-table::
    :header-rows: 1
@@ -1125,6 +1125,16 @@ are given in this table.
      - 2
      - +0.008
      - +6.061
+   * - 566b2b7 (previous release)
+     - -0.045
+     - 2
+     - +0.009
+     - +6.617
+   * - e3c4caa (this release's RTL)
+     - +0.050
+     - 0
+     - +0.006
+     - +6.551
 
 Fast-corner hold is +0.001 ns in both runs. On commit f77fddd the failing
 endpoints were the resequencer's loss timer RAM write-back (-0.931 ns, 45
@@ -1147,11 +1157,18 @@ RAM's write data (-0.040 ns, 43 levels). The worst paths of the other units
 had between +0.076 ns (reassembly, initialization index into the state
 RAM's enable) and +10 ns.
 
-Commit cb1c8c8, which adds the peer controller, segmenter, register file,
-reassembly and egress scheduler changes, was synthesized by the same target with 23,967 flop bits and 335,918 cells.
-Its run was stopped in timing-driven global placement to leave the machine
-to the release's CI run, so it has no placement-stage figure. Its peer controller and register
-file changes were backed out before release.
+Commit 566b2b7 (23,975 flop bits, 335,698 cells) failed at two endpoints,
+the two mirrored copies of the VOQ manager's next-pointer RAM, whose read
+enable follows the head RAM's read data through its SECDED decoder and the
+list-empty test in the same cycle (-0.045 ns, 37 levels). Commit e3c4caa
+(23,988 flop bits, 334,985 cells) adds the register file's unit reset
+input, the spray unit's control cell report and the peer controller's
+state set placement, and has no failing endpoint. Its worst paths are
+reassembly's link RAM read data into the output read slot (+0.050 ns),
+the same VOQ manager path (+0.064 ns) and the ingress buffer arbiter's
+write-back from its code register into a macro (+0.073 ns). The VOQ
+manager path is unchanged in the RTL, so its margin depends on placement.
+Hold is met at both corners, by +0.001 ns at the fast corner.
 
 5 Where the cells go
 

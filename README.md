@@ -115,7 +115,10 @@ These work in the RTL and are covered by the tests named in the test plan
 - Soonest-start spray with per-destination plane masks, each input taken
   through a one-entry skid register so that every ready comes from a flop.
   A descriptor that no up link may carry is discarded and its slot freed,
-  so a destination that no link reaches holds up no other.
+  so a destination that no link reaches holds up no other. The unit tells
+  the peer controller whether a control cell it took was handed to a link
+  or discarded, and a discarded slot offered on release port 0 keeps the
+  port until the VOQ manager takes it.
 - Link transmitter and receiver: training, framing, CRC-16, go-back-N with
   ACK, NAK, replay timeout and credit limit, zero-payload resend of a cell
   whose buffer read was uncorrectable. Reserved bits of idle words and link
@@ -166,7 +169,8 @@ These work in the RTL and are covered by the tests named in the test plan
   event is lost at any rate.
 - Peer controller composing control cells of up to 13 entries per peer
   with 64-cycle batching, each state or done set whole in one cell of its
-  own opcode, grants of a relation in resync dropped or sent empty, the
+  own opcode, state sets kept apart from the other entries of a batch so
+  that an entry held for want of room sends the batch without the set, grants of a relation in resync dropped or sent empty, the
   `CTRL_TX`, `REQUEST`, `RETURN` and `GRANT` counters counting the cells
   that the spray unit hands to a link and the entries in them, the waiting opcodes of each peer taken in turn
   so every message leaves within five cells to its peer, control cells
@@ -181,7 +185,10 @@ These work in the RTL and are covered by the tests named in the test plan
   its content, so data cells never wait behind control cells.
 - Every unit takes its reset from a flop of its own in `gsf_top`, so no
   reset net crosses the die, and the register file takes `rst_n` itself,
-  so an APB write completes in the first cycle after reset. The segmenter
+  so an APB write completes in the first cycle after reset. It takes
+  every unit output at its reset value while its own copy of the unit
+  reset is low, so after a reset of one cycle it counts no event and sees
+  no `init_done` from before the reset. The segmenter
   and the output flops of the packet and link ports take `rst_n` as well,
   so a reset of one cycle leaves every output at its reset value at the
   first edge after it.
@@ -212,13 +219,13 @@ release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 23,967 on commit cb1c8c8; its peer controller change (+4 bits) and register file change (-12 bits), counted on each unit alone, were backed out before release, which gives 23,975 for the release RTL by the same counts | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build | 0 ns or more | -0.166 ns after placement and timing repair on commit bef171d (2 failing endpoints), which holds this release's RAM read code register, start wait and resequencer changes but not its segmenter, reassembly and egress scheduler changes; the release RTL was not placed | `make synth BUILD=small` |
+| Flop bits, small build | at most 24,000 | 23,988 on commit e3c4caa, whose RTL is this release's | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build, whole design after placement and timing repair (ideal clock, estimated wires) | 0 ns or more | +0.050 ns on commit e3c4caa, whose RTL is this release's, with no failing endpoint. Hold is met at both corners (+0.006 ns slow, +0.001 ns fast) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.906 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.193 points | `make test`, `sys_quad_isolation` |
 | Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.946% | `make test`, `sys_quad_isolation` |
-| Isolation with egress space as the limit, the same sources with the shaper off (`SHAPER_RATE` 0), the egress's `m_axis_tready` high in a random 60% of cycles and packets of 64 to 9,216 bytes, small build, 4 nodes, `+rng` seeds 1 to 9: shortest window, doubled from 120,000 cycles, in which every source's share of the packet bytes delivered there stays within 2 points of 25% in every window of that length during 3,000,000 cycles of load after 40,000 cycles of warm-up | at most 2 points | 480,000 cycles (7.5 ms), worst deviation 1.812 points. Windows of 240,000 cycles reached 2.919 points and windows of 120,000 cycles 3.988 points | `sys_quad_isolation` with the plusargs below the table, outside CI, on commit e567d6b |
+| Isolation with egress space as the limit, the same sources with the shaper off (`SHAPER_RATE` 0), the egress's `m_axis_tready` high in a random 60% of cycles and packets of 64 to 9,216 bytes, small build, 4 nodes, `+rng` seeds 1 to 10: shortest window, doubled from 120,000 cycles, in which every source's share of the packet bytes delivered there stays within 2 points of 25% in every window of that length during 3,000,000 cycles of load after 40,000 cycles of warm-up | at most 2 points | 480,000 cycles (7.5 ms), worst deviation 1.812 points. Windows of 240,000 cycles reached 3.232 points and windows of 120,000 cycles 4.046 points | `sys_quad_isolation` with the plusargs below the table, outside CI, on commit e567d6b |
 | Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,377 of 2,380), 98.8% of branches (2,072 of 2,098) | `make coverage` |
 | Line and branch coverage of the RTL, large build | at least 90% each | 98.7% of lines (2,349 of 2,379), 96.7% of branches (2,026 of 2,096) | `make coverage` |
 | CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,095 s for `.ci/run` of commit 6aa0c7b (mutants 2,093 s, test 1,770 s, formal 1,293 s, lint 574 s, elab 435 s, side by side, and coverage 8 s after the test), run alone | `.ci/run` |
@@ -244,11 +251,12 @@ build/test/verilator_gsf_tb_top_9f6a299c/obj/sim +verilator+rand+reset+2 +verila
   +iso_shaper_rate=0 +iso_cycles=3000000 +iso_print=20000
 ```
 
-A tenth run (`+rng=10`) is not counted, because its scoreboard found a
-packet of the class 3 flow from node 0 to node 3 delivered while an earlier
-packet of that flow never arrived, with no `LOST` counted. The failure
-comes again at cycle 899,351 when the run is repeated, and its cause has not
-been found.
+The run with `+rng=10` ends with a scoreboard error at cycle 899,351,
+because in this mode node 0's ingress buffer fills with packets of up to
+9,216 bytes and one packet to node 3 is dropped as `DROP_NOBUF`, which
+section 6.3 of the interface specification allows and the test, written
+for the CI mode, does not expect. Its byte prints cover the whole load and
+are counted in the figure.
 
 `sys_loop_latency` also prints the added latency seen at the ports (last
 input beat to last output beat, with skew minus without) for reference,
@@ -265,12 +273,23 @@ no setup or hold slack is negative at either corner. The runs of this
 release and the clean runs of earlier commits are given in this table,
 with slack in ns as the flow's reports print it (slow corner unless
 marked). Section 6 of the synthesis document gives each run's paths. The RTL of
-`spray`, `tx_sched` and `link_rx` is unchanged since commit f77fddd, and
-the RAM wrapper that `replay_ram` uses has since gained an option that
-`replay_ram` does not set.
+`tx_sched` and `link_rx` is unchanged since commit f77fddd, that of
+`link_tx`, `voq_mgr`, `reasm`, `ibuf_arb` and the units timed at the
+floorplan stage on commit 566b2b7 is unchanged since that commit, and the
+RAM wrapper that `replay_ram` uses has since gained an option that
+`replay_ram` does not set. The spray unit's RTL changed in this release.
 
 | Unit | Build | Commit | Stage reached | Worst setup slack | Result |
 |------|-------|--------|---------------|-------------------|--------|
+| `link_tx` | small | 566b2b7 | `make pnr` finished | 1.782 and 3.333 fast | Clean |
+| `voq_mgr` | small | 566b2b7 | `make pnr` finished | 0.447 and 2.691 fast | Clean |
+| `reasm` | small | 566b2b7 | Detailed routing, initial pass | 0.51 after clock tree synthesis | Stopped with 24,278 violations after the initial pass |
+| `ibuf_arb` | small | 566b2b7 | Clock tree synthesis | -2.80 | Stopped; fails at `tx_rsp_data`, the read answers that leave through the SECDED decoder |
+| `egr_sched` | small | 566b2b7 | Floorplan | 2.20 | Not placed |
+| `seg` | small | 566b2b7 | Floorplan | 3.72 | Not placed |
+| `credit_tbl` | small | 566b2b7 | Floorplan | 2.29 | Not placed |
+| `reseq` | small | 566b2b7 | Floorplan | 2.58 | Not placed |
+| `ebuf_arb` | small | 566b2b7 | Floorplan | 0.44 | Not placed |
 | `spray` | small | f77fddd | `make pnr` finished | 2.450 and 3.609 fast | Clean |
 | `replay_ram` | small | f77fddd | `make pnr` finished | 2.909 and 3.741 fast | Clean |
 | `tx_sched` | small | f77fddd | `make pnr` finished | 1.397 and 3.185 fast | Clean |
@@ -299,7 +318,7 @@ the RAM wrapper that `replay_ram` uses has since gained an option that
 | `egr_sched` | small | ee98b71 | Floorplan | 2.39 | Not placed |
 | `reseq` | small | ee98b71 | Floorplan | 2.58 | Not placed |
 | `seg` | small | ee98b71 | Floorplan | 3.70 | Not placed |
-| `voq_mgr` | small, large | | | | Not laid out |
+| `voq_mgr` | large | | | | Not laid out |
 | `peer_ctl` | large | | | | Not laid out |
 | `regs` | large | | | | Not laid out |
 
@@ -311,13 +330,13 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing not met | `make synth BUILD=small` now places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document). Commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) was synthesized by this target (23,967 flop bits), but its placement was stopped in timing-driven global placement to leave the machine to the release's CI run, so it has no timing figure. Under the same steps commit f77fddd, the RTL of the previous state of this release, had -0.931 ns with 52 failing endpoints, and commit bef171d, which holds the RAM read code register, the start wait and the resequencer flag change, -0.166 ns with 2 (section 4.9). Hold is met at both corners after the repair and fast-corner setup has about 6 ns to spare. The paths with least margin start at SRAM macro outputs, which take about 5.2 ns from the clock at the slow corner. Several deep paths were cut in the unit only as far as unit-alone timing shows: reassembly's state RAM write data still runs through the packet decision, the word select and the SECDED encoder (24 levels unit alone), the VOQ manager's head RAM read data still reaches the next-pointer RAM's address in the same cycle, and the egress scheduler still has paths of about 42 levels into `unreserved` unit alone. A whole-design figure from placement is not a sign-off figure, because the clock is ideal and the wires are estimated. The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
+| Timing sign-off | `make synth BUILD=small` places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document) and times it with an ideal clock and placement-estimated wires. On commit e3c4caa, the RTL of this release, every setup and hold check passes at both corners, with +0.050 ns of setup slack at the slow corner (section 4.9). This is not a sign-off figure: the whole design has not been routed, and the clock tree and routed parasitics are timed only in the unit layouts. Three paths hold less than 0.1 ns: reassembly's link RAM read data into the output read slot, the VOQ manager's head RAM read data into the next-pointer RAM's read enable (the same RTL failed by 0.045 ns on commit 566b2b7, so its margin depends on placement), and the ingress buffer arbiter's write-back into a macro. The VOQ manager path breaks the rule that a RAM's read data is registered before it steers another RAM, and reassembly's state RAM write data still runs through the packet decision, the word select and the SECDED encoder (24 levels unit alone). The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
 | Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. In the whole design of commit bef171d the worst paths that start at these registers had +0.112 ns (ingress, a write-back into a macro) and -0.166 ns (egress, a write-back through the decoder and encoder into a macro) |
-| Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit bef171d, which has neither change, the peer controller's worst path had +2.597 ns and the register file's +0.565 ns |
+| Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit e3c4caa, which has neither change, the peer controller's worst path has +1.161 ns and the register file's +1.434 ns |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
-| Layout | Four units of the small build finished `make pnr` clean on commit f77fddd, each with every net routed, no DRC violation and no negative slack at either corner: `spray`, `replay_ram`, `tx_sched` and `link_rx` (table under Unit layouts). The other eleven units of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not yet pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed on the netlist of commit cb1c8c8 (the release RTL with the peer controller and register file changes that were backed out) from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build had 23,967 flop bits on commit cb1c8c8 (335,918 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts. That commit also held a peer controller change (+4 bits) and a register file change (-12 bits) that were backed out before release, so the release RTL has 23,975 bits by the counts of each unit alone, within the 24,000 limit by 25 bits. The previous release had 23,969 (commit ee98b71). Counted on each unit alone, the ingress buffer arbiter saves 2 bits, the segmenter's admission and runt state is paid for by its narrower beat records, reassembly adds 4 (registered update checks and drop acknowledgement) and the resequencer 3 (its own copy of the initialization flag). Any further register must be paid for elsewhere |
+| Layout | Six units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), and `link_tx` and `voq_mgr` (commit 566b2b7). The spray unit was clean on commit f77fddd, before this release's change to it. `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `seg`, `credit_tbl`, `reseq`, `egr_sched`, `regs` and `peer_ctl` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed on the netlist of commit e3c4caa, the RTL of this release, from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
+| Flop allocation | The small build has 23,988 flop bits on commit e3c4caa (334,985 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts, within the 24,000 limit by 12 bits. The previous release had 23,975 (commit 566b2b7). The register file's own copy of the unit reset adds 1 bit, the spray unit's control cell report 1, the hold of release port 0 on a discarded slot 1, and the peer controller's counts of the control cell in the spray unit 10. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
@@ -325,6 +344,8 @@ goals and cover points listed there as known misses.
 | Replay start | The replay RAM's grant and read data are registered, so fetching a replay entry takes two cycles more. Under the worst contention for the replay RAM a back-to-back replayed cell can start about a cycle late. The specification gives no cycle budget for replay start and no test measures it |
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` + 1 cycles (2,049), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
+| Control cell rate | The peer controller now picks the next control cell only after the spray unit has handed the previous one to a link or discarded it and its counts have been reported, one entry a cycle, which can delay a cell by up to about 13 cycles beyond the previous one's wait in the spray unit. `sys_quad_throughput` measured 3.908 Gb/s after the change and `sys_quad_ctrl_burst` passes, but no test measures the highest control cell rate that the links can need, one cell for every request and every grant entry |
+| Lane losses at the release port | While `top_release_lane_losses` was written, an earlier version that waited for recovery after each loss left one packet undelivered at cycle 150,000 before the test runner's wall-clock limit stopped it, so the packet and its cause were not identified. The committed test does not show it, and no other test has |
 | Discarded descriptors at the source | A data cell that the spray unit discards, because no up link may carry it, is counted only at its egress, where the loss timer declares its sequence lost (`LOST`). No source counter shows the discard |
 | Thaw of a relation after a partial done | Which classes are still frozen is kept per VOQ in the credit table, but the relation leaves the frozen state only when one done cell holds the entries of every class. If two repaired done cells each lose a different entry, one more state repeat leaves than needed. A state cell cut short by an uncorrectable read of its second half gets no entries for the classes it loses, and their marks read as those of a source with no epoch only at the done |
 | Old-epoch losses at a done | A loss of the old epoch still in the egress scheduler's leave queue when the done is applied would be counted in the new epoch and leave that flow's span short. The drain check waits until no release is owed to the flow, and leave entries are taken ahead of every credit entry, the done included, so the case cannot arise by this reasoning. No test or proof covers it |

@@ -3850,6 +3850,66 @@ so the slack of the path from ``in_pkt_reg`` to ``ev_drop_giant`` in the
 placed design is not known. Coverage, the proofs, the other mutants and the
 other tests were not run.
 
+6.18 Unit layouts of commit 566b2b7
+-----------------------------------
+
+Seven units of the small build were timed alone at the floorplan stage on
+commit 566b2b7 (``make floorplan`` of the flow with ``GSF_UNIT`` set, one
+core each), and four were started through ``make pnr``. The results are
+given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Unit
+     - Stage reached
+     - Worst setup slack and path, slow corner
+   * - ``link_tx``
+     - ``make pnr`` finished
+     - +1.782 ns (+3.333 ns fast), ``u_list.next_seq`` to ``replay_empty``
+       over 5 levels. Hold +0.451 ns slow and +0.180 ns fast
+   * - ``voq_mgr``
+     - ``make pnr`` finished
+     - +0.447 ns (+2.691 ns fast), ``u_free.cpool_free_reg`` to
+       ``cpool_slot`` over 18 levels. Hold +0.160 ns slow and +0.046 ns
+       fast
+   * - ``reasm``
+     - Detailed routing, initial pass
+     - +0.51 ns after clock tree synthesis. Stopped with 24,278 violations
+       after the router's initial pass
+   * - ``ibuf_arb``
+     - Detailed routing, pin access
+     - -2.80 ns after clock tree synthesis at ``tx_rsp_data``, the read
+       answers decoded behind the code register. Stopped
+   * - ``egr_sched``
+     - Floorplan
+     - +2.20 ns
+   * - ``seg``
+     - Floorplan
+     - +3.72 ns
+   * - ``credit_tbl``
+     - Floorplan
+     - +2.29 ns
+   * - ``reseq``
+     - Floorplan
+     - +2.58 ns
+   * - ``ebuf_arb``
+     - Floorplan
+     - +0.44 ns
+
+The spray unit, whose control cell report is new in commit e3c4caa, was
+laid out on that commit through ``make pnr``. It finished with every net
+routed, no DRC violation, +2.608 ns of setup slack at the slow corner and
++3.661 ns at the fast corner, and hold met by +0.615 ns and +0.204 ns.
+
+The finished layouts of ``link_tx`` and ``voq_mgr`` have every net routed
+and no DRC violation. The
+VOQ manager's control pool pick (``cpool_slot``) leaves the unit from a
+search over the pool's free bits, not from a flop, and still meets the 70%
+output budget of a unit alone. Its RTL, and that of the other units in the
+table, is unchanged in commit e3c4caa.
+
 7 Gate-level runs
 
 
@@ -3901,6 +3961,9 @@ boundaries, the shaper change, the read registers of the buffer RAMs and
 the reset copies. The netlist of this release (commit 9c04d36, section
 4.7, 334,545 cells and 23,979 flop bits) passed both runs as well, the
 reset check with 151 valid flops and 10 port bits known for 3,014 cycles.
+The netlist of commit e3c4caa (section 4.9, 334,985 cells and 23,988 flop
+bits) passed both runs, the reset check with 152 valid flops and 10 port
+bits known for 3,014 cycles.
 
 8 Limits
 

@@ -213,7 +213,7 @@ These work in the RTL and are covered by the tests named in the test plan
 Each figure names the make target and the test or report that measured it.
 The requirement's target is given beside it. The simulation and coverage
 figures come from `make test` and `make coverage` in the `.ci/run` of
-commit 6aa0c7b on a clean clone with an empty HOME (297 tests: 294 passing
+commit fbc4e84 on a clean clone with an empty HOME (328 tests: 325 passing
 and three listed as known issues). Its RTL and testbench are those of this
 release.
 
@@ -221,14 +221,14 @@ release.
 |----------|--------|----------|--------|
 | Flop bits, small build | at most 24,000 | 23,988 on commit e3c4caa, whose RTL is this release's | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
 | Worst setup slack at 64 MHz, slow corner, small build, whole design after placement and timing repair (ideal clock, estimated wires) | 0 ns or more | +0.050 ns on commit e3c4caa, whose RTL is this release's, with no failing endpoint. Hold is met at both corners (+0.006 ns slow, +0.001 ns fast) | `make synth BUILD=small` |
-| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.906 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
+| Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.908 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
-| Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.193 points | `make test`, `sys_quad_isolation` |
-| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.946% | `make test`, `sys_quad_isolation` |
+| Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.173 points | `make test`, `sys_quad_isolation` |
+| Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.745% | `make test`, `sys_quad_isolation` |
 | Isolation with egress space as the limit, the same sources with the shaper off (`SHAPER_RATE` 0), the egress's `m_axis_tready` high in a random 60% of cycles and packets of 64 to 9,216 bytes, small build, 4 nodes, `+rng` seeds 1 to 10: shortest window, doubled from 120,000 cycles, in which every source's share of the packet bytes delivered there stays within 2 points of 25% in every window of that length during 3,000,000 cycles of load after 40,000 cycles of warm-up | at most 2 points | 480,000 cycles (7.5 ms), worst deviation 1.812 points. Windows of 240,000 cycles reached 3.232 points and windows of 120,000 cycles 4.046 points | `sys_quad_isolation` with the plusargs below the table, outside CI, on commit e567d6b |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,377 of 2,380), 98.8% of branches (2,072 of 2,098) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.7% of lines (2,349 of 2,379), 96.7% of branches (2,026 of 2,096) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,095 s for `.ci/run` of commit 6aa0c7b (mutants 2,093 s, test 1,770 s, formal 1,293 s, lint 574 s, elab 435 s, side by side, and coverage 8 s after the test), run alone | `.ci/run` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,399 of 2,402), 98.7% of branches (2,089 of 2,116) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.8% of lines (2,371 of 2,401), 96.9% of branches (2,048 of 2,114) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,113 s for `.ci/run` of commit fbc4e84 (mutants 2,112 s, test 1,840 s, formal 1,218 s, lint 479 s, elab 453 s, side by side, and coverage 10 s after the test), run alone | `.ci/run` |
 
 In `sys_quad_isolation` every node sends half of its input to node 0 and
 half to the other egresses. In the CI test the output of node 0 runs without
@@ -277,14 +277,16 @@ marked). Section 6 of the synthesis document gives each run's paths. The RTL of
 `link_tx`, `voq_mgr`, `reasm`, `ibuf_arb` and the units timed at the
 floorplan stage on commit 566b2b7 is unchanged since that commit, and the
 RAM wrapper that `replay_ram` uses has since gained an option that
-`replay_ram` does not set. The spray unit's RTL changed in this release.
+`replay_ram` does not set. `spray`, whose RTL changed in this release, was
+laid out again on commit e3c4caa.
 
 | Unit | Build | Commit | Stage reached | Worst setup slack | Result |
 |------|-------|--------|---------------|-------------------|--------|
+| `spray` | small | e3c4caa | `make pnr` finished | 2.608 and 3.661 fast | Clean |
 | `link_tx` | small | 566b2b7 | `make pnr` finished | 1.782 and 3.333 fast | Clean |
 | `voq_mgr` | small | 566b2b7 | `make pnr` finished | 0.447 and 2.691 fast | Clean |
 | `reasm` | small | 566b2b7 | Detailed routing, initial pass | 0.51 after clock tree synthesis | Stopped with 24,278 violations after the initial pass |
-| `ibuf_arb` | small | 566b2b7 | Clock tree synthesis | -2.80 | Stopped; fails at `tx_rsp_data`, the read answers that leave through the SECDED decoder |
+| `ibuf_arb` | small | 566b2b7 | Detailed routing, pin access | -2.80 after clock tree synthesis | Stopped, fails at `tx_rsp_data`, the read answers that leave through the SECDED decoder |
 | `egr_sched` | small | 566b2b7 | Floorplan | 2.20 | Not placed |
 | `seg` | small | 566b2b7 | Floorplan | 3.72 | Not placed |
 | `credit_tbl` | small | 566b2b7 | Floorplan | 2.29 | Not placed |
@@ -334,7 +336,7 @@ goals and cover points listed there as known misses.
 | Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. In the whole design of commit bef171d the worst paths that start at these registers had +0.112 ns (ingress, a write-back into a macro) and -0.166 ns (egress, a write-back through the decoder and encoder into a macro) |
 | Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit e3c4caa, which has neither change, the peer controller's worst path has +1.161 ns and the register file's +1.434 ns |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
-| Layout | Six units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), and `link_tx` and `voq_mgr` (commit 566b2b7). The spray unit was clean on commit f77fddd, before this release's change to it. `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `seg`, `credit_tbl`, `reseq`, `egr_sched`, `regs` and `peer_ctl` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | Six units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), `link_tx` and `voq_mgr` (commit 566b2b7), and `spray` (commit e3c4caa). `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `reasm` (commit 566b2b7) was stopped with 24,278 violations after the router's initial pass, with +0.51 ns after clock tree synthesis. `seg`, `credit_tbl`, `reseq`, `egr_sched`, `regs` and `peer_ctl` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of commit e3c4caa, the RTL of this release, from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
 | Flop allocation | The small build has 23,988 flop bits on commit e3c4caa (334,985 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts, within the 24,000 limit by 12 bits. The previous release had 23,975 (commit 566b2b7). The register file's own copy of the unit reset adds 1 bit, the spray unit's control cell report 1, the hold of release port 0 on a discarded slot 1, and the peer controller's counts of the control cell in the spray unit 10. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
@@ -363,4 +365,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit 6aa0c7b took about 2,095 s on 8 cores with nothing else running, over the half-hour aim. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finishes last. The longest formal tasks were `gsf_egr_sched.init_space` at 912 s, `gsf_egr_sched.init_counts` at 876 s and `gsf_egr_sched.ghost` at 781 s against their 1,500 s limit. Beside a whole-design placement the first took 1,279 s, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, and a run of this release beside a whole-design placement and a gate-level run had one Verilator build killed for lack of memory, so `make ci` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit fbc4e84 took about 2,113 s on 8 cores with nothing else running, over the half-hour aim. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finishes last. The longest formal tasks were `gsf_egr_sched.init_space` at 870 s and `gsf_egr_sched.init_counts` at 781 s against their 1,500 s limit. Beside a whole-design placement the first took 1,279 s, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, and a run of this release beside a whole-design placement and a gate-level run had one Verilator build killed for lack of memory, so `make ci` needs a machine that is not loaded far beyond CI's own work |

@@ -135,6 +135,7 @@ bind gsf_peer_ctl gsf_peer_ctl_chk #(
     .ice_waiting    (u_batch.ice_skid_valid_reg),
     .ece_waiting    (u_batch.ece_skid_valid_reg),
     .build_idle     (!u_batch.u_tx.build_active),
+    .count_busy     (u_batch.u_tx.count_busy),
     .cells_opened   (u_batch.u_tx.opened_reg),
     .done_busy      (done_busy),
     .done_entry_due (done_entry_due)

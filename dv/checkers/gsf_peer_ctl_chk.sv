@@ -91,6 +91,7 @@ module gsf_peer_ctl_chk #(
     input logic                    ice_waiting,
     input logic                    ece_waiting,
     input logic                    build_idle,
+    input logic                    count_busy,
     input logic                    cells_opened,
     input logic                    done_busy,
     input logic                    done_entry_due
@@ -426,12 +427,15 @@ module gsf_peer_ctl_chk #(
   // An entry held at a port waits for its own peer's batch, which is built
   // at once when forced or full, or leaves after CTRL_GAP (at most 255
   // cycles, stretched by up to 13 entries that join it). Cycles with the
-  // builder busy, no pool slot, no cell sent yet or the DONE sequence
+  // builder busy, no pool slot, no cell sent yet, the last cell still in
+  // the spray unit or its counts not yet reported, or the DONE sequence
   // waiting on the resequencer, the egress scheduler or reassembly do not
-  // count.
+  // count. The spray unit holds a control cell for as long as no link is
+  // up.
   localparam int STALL_BOUND = 256 + 16;
 
-  wire stall_counts = build_idle && cpool_valid && cells_opened && !(done_busy && !done_entry_due);
+  wire stall_counts = build_idle && !count_busy && cpool_valid && cells_opened
+                    && !(done_busy && !done_entry_due);
   int unsigned ice_stall;
   int unsigned ece_stall;
 

@@ -40,9 +40,11 @@ module gsf_peer_batch #(
     input  wire [ NODES-1:0] done_cell_due,
     input  wire [ NODES-1:0] freeze_cell_due,
     input  wire [ NODES-1:0] ask_due,
-    input  wire [ NODES-1:0] state_due,
-    output wire              state_last,
-    output wire [PEER_W-1:0] state_peer,
+    input  wire [          NODES-1:0] state_due,
+    output wire                       state_last,
+    output wire [         PEER_W-1:0] state_peer,
+    input  wire [`GSF_CE_STAMP_W-1:0] state_stamp,
+    input  wire                       set_drop,
 
     // Received headers and mask acknowledgements
     input wire                   header_take,
@@ -93,7 +95,6 @@ module gsf_peer_batch #(
   localparam CENT_W = `GSF_CENT_W;
   localparam [MW-1:0] ALL_PLANES = (1 << LINKS) - 1;
   localparam integer LAST_CLASS = CLASSES - 1;
-  localparam UNUSED_W = `GSF_ENT_UNUSED_W;
 
   // Opcode turns in serving order
   localparam integer TURN_COUNT = 5;
@@ -107,23 +108,18 @@ module gsf_peer_batch #(
   // ----------------------------------------------------------------------------
   // Entry formats
   // ----------------------------------------------------------------------------
-  // The peer field is dropped, as the batch address carries it. The demand
-  // not yet used of a state entry stops at its 9-bit field.
+  // The peer field is dropped, as the batch address carries it, and so is
+  // the stamp of a state entry
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [31:0] entry_word;
     input [CENT_W-1:0] ce;
     reg [2:0] kind;
-    reg [`GSF_COUNT_W-2:0] unused;
-    reg [UNUSED_W-1:0] unused_field;
     begin
       kind = ce[`GSF_CE_TYPE];
-      unused = ce[`GSF_CE_UNUSED];
-      unused_field = (unused > {{(`GSF_COUNT_W - 1 - UNUSED_W) {1'b0}}, {UNUSED_W{1'b1}}}) ?
-          {UNUSED_W{1'b1}} : unused[UNUSED_W-1:0];
       entry_word = {kind, ce[`GSF_CE_CLASS], ce[`GSF_CE_COUNT], ce[`GSF_CE_SEQ]};
       if (kind == `GSF_ET_STATE) begin
         entry_word = {
-          kind, ce[`GSF_CE_CLASS], ce[`GSF_CE_INSIDE_BIT], unused_field, 5'd0, ce[`GSF_CE_SEQ]
+          kind, ce[`GSF_CE_CLASS], ce[`GSF_CE_INSIDE_BIT], ce[`GSF_CE_UNUSED], 5'd0, ce[`GSF_CE_SEQ]
         };
       end
     end
@@ -229,9 +225,11 @@ module gsf_peer_batch #(
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
   // Requests and returns stop while frozen, and grants while the relation
-  // is in resync
+  // is in resync. A state entry is kept only while frozen and stamped with
+  // the freeze epoch in force.
+  wire ice_fresh = frozen[ice_index] && (ice_entry[`GSF_CE_STAMP] == state_stamp);
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
-                && ((ice_credit && !frozen[ice_index]) || ice_state);
+                && (ice_credit ? !frozen[ice_index] : (ice_state && ice_fresh));
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]
                 && (ece_type == `GSF_ET_GRANT) && !owner_busy[ece_index];
 
@@ -281,12 +279,14 @@ module gsf_peer_batch #(
   wire [NODES-1:0] state_wait = done_cell_due | done_here | ~state_turn;
   wire [NODES-1:0] state_admit = state_partial | (set_start & ~state_wait);
 
-  wire ice_hold = ice_state && ({1'b0, ice_peer} < NODE_LIMIT) && !state_admit[ice_index];
+  wire ice_hold = ice_state && ice_keep && !state_admit[ice_index];
   wire done_room = done_partial_reg ? peer_room[done_peer]
                                     : (set_start[done_peer] && done_turn[done_peer]);
 
   // A set that finds no room for itself makes its peer's batch leave
-  // first. The state entry waits in the ingress skid register.
+  // first. The state entry waits in the ingress skid register. One that is
+  // to be dropped can force a cell for a cycle before it is taken, which
+  // only sends the batch early.
   wire [NODES-1:0] skid_onehot = {{(NODES - 1) {1'b0}}, 1'b1} << ice_skid_reg[`GSF_CE_PEER];
   wire skid_state = ice_skid_valid_reg && (ice_skid_reg[`GSF_CE_TYPE] == `GSF_ET_STATE);
   wire [NODES-1:0] state_waiting = skid_state ? (skid_onehot & ~state_partial) : {NODES{1'b0}};
@@ -421,6 +421,9 @@ module gsf_peer_batch #(
       end
       if (sel_ice && ent_take && ice_state) begin
         state_open_reg[ice_index] <= 1'b1;
+      end
+      if (set_drop) begin
+        state_open_reg[src] <= 1'b0;
       end
       if (sel_done) begin
         done_open_reg[done_peer] <= 1'b1;

@@ -287,6 +287,8 @@ module gsf_peer_ctl #(
   // ----------------------------------------------------------------------------
   wire state_last;
   wire [PEER_W-1:0] state_peer;
+  wire [`GSF_CE_STAMP_W-1:0] state_stamp;
+  wire set_drop;
   wire tx_start;
   wire [PEER_W-1:0] tx_peer;
   reg [2:0] tx_opcode;
@@ -338,6 +340,8 @@ module gsf_peer_ctl #(
       .refreeze_sent   (internal_ice),
       .state_last      (state_last),
       .state_peer      (state_peer),
+      .state_stamp     (state_stamp),
+      .set_drop        (set_drop),
       .tx_start        (tx_start),
       .tx_peer         (tx_peer),
       .tx_opcode       (tx_opcode),
@@ -570,6 +574,8 @@ module gsf_peer_ctl #(
       .state_due       (state_due),
       .state_last      (state_last),
       .state_peer      (state_peer),
+      .state_stamp     (state_stamp),
+      .set_drop        (set_drop),
       .header_take     (header_take),
       .src             (src),
       .item_opcode     (item_opcode),

@@ -43,8 +43,10 @@ module gsf_peer_source #(
     input  wire                    refreeze_sent,
 
     // Cell composition toward one peer
-    input  wire                    state_last,
-    input  wire [      PEER_W-1:0] state_peer,
+    input  wire                       state_last,
+    input  wire [         PEER_W-1:0] state_peer,
+    output wire [`GSF_CE_STAMP_W-1:0] state_stamp,
+    output wire                       set_drop,
     input  wire                    tx_start,
     input  wire [      PEER_W-1:0] tx_peer,
     input  wire [             2:0] tx_opcode,
@@ -121,6 +123,19 @@ module gsf_peer_source #(
   wire done_take = header_take && done_accept;
 
   // ----------------------------------------------------------------------------
+  // State sets that no longer answer the freeze
+  // ----------------------------------------------------------------------------
+  // A state set answers the freeze epoch it was read for. When the frozen
+  // flag or the freeze epoch of its relation moves, the set in the batch is
+  // dropped, whole or in part, and state entries still on their way are
+  // dropped at the batch port by their stamp.
+  wire epoch_moves = (freeze_take || done_take)
+                   && (!frozen_reg[src] || (item_rev != src_freeze));
+
+  assign set_drop    = epoch_moves || done_whole;
+  assign state_stamp = freeze_epoch_reg[state_peer][`GSF_CE_STAMP_W-1:0];
+
+  // ----------------------------------------------------------------------------
   // Repeated FREEZE toward the credit table, lowest peer first
   // ----------------------------------------------------------------------------
   always @(*) begin
@@ -175,6 +190,9 @@ module gsf_peer_source #(
       end
       if (tx_start && (tx_opcode == `GSF_OP_STATE)) begin
         state_due_reg[tx_peer] <= 1'b0;
+      end
+      if (set_drop) begin
+        state_due_reg[src] <= 1'b0;
       end
       if (tx_start && (tx_opcode == `GSF_OP_RESYNC_REQ)) begin
         ask_due_reg[tx_peer] <= 1'b0;

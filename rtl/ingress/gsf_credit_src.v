@@ -39,12 +39,14 @@ module gsf_credit_src #(
     // Freeze sequencer, one class at a time
     input  wire               fz_accept,
     input  wire [NODE_IW-1:0] fz_peer,
-    input  wire               fz_repeat,
-    input  wire               fz_issue,
-    output wire               fz_active,
-    output wire               fz_again,
-    output wire               fz_ready,
-    output wire [  VOQ_W-1:0] fz_voq,
+    input  wire                         fz_repeat,
+    input  wire [`GSF_CE_STAMP_W-1:0] fz_epoch,
+    input  wire                         fz_issue,
+    output wire                         fz_active,
+    output wire                         fz_again,
+    output wire                         fz_ready,
+    output wire [            VOQ_W-1:0] fz_voq,
+    output wire [`GSF_CE_STAMP_W-1:0] fz_stamp,
 
     // Scan over the VOQs and refresh passes
     input  wire [     15:0] cfg_refresh_time,
@@ -169,6 +171,10 @@ module gsf_credit_src #(
   reg [         2:0] fz_wait_reg;
   reg                fz_repeat_reg;
 
+  // Low bits of the freeze epoch, which the peer controller matches to its
+  // own before it keeps a state entry
+  reg [`GSF_CE_STAMP_W-1:0] fz_stamp_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fz_active_reg <= 1'b0;
@@ -194,10 +200,17 @@ module gsf_credit_src #(
     end
   end
 
+  always @(posedge clk) begin
+    if (fz_accept) begin
+      fz_stamp_reg <= fz_epoch;
+    end
+  end
+
   assign fz_active = fz_active_reg;
   assign fz_again  = fz_repeat_reg;
   assign fz_ready  = fz_active_reg && (fz_wait_reg == 3'd0);
   assign fz_voq    = {fz_peer_reg, fz_class_reg};
+  assign fz_stamp  = fz_stamp_reg;
 
   // ----------------------------------------------------------------------------
   // Scan and refresh timer

@@ -275,12 +275,14 @@ module gsf_credit_tbl #(
 
   wire [2:0] ce_type = ce_head[`GSF_CE_TYPE];
   // The epoch field is informative and the small build uses only the low
-  // peer and class bits
+  // peer and class bits. A FREEZE brings the low bits of its epoch in the
+  // sequence field as well, because the entry buffer keeps no epoch bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GSF_NODE_W-1:0] ce_peer_field = ce_head[`GSF_CE_PEER];
   wire [`GSF_CLASS_W-1:0] ce_class_field = ce_head[`GSF_CE_CLASS];
   wire [`GSF_EPOCH_W-1:0] ce_epoch_field = ce_head[`GSF_CE_EPOCH];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [`GSF_CE_STAMP_W-1:0] ce_stamp_field = ce_head[`GSF_CE_SEQ_STAMP];
   wire [NODE_IW-1:0] ce_peer = ce_peer_field[NODE_IW-1:0];
   wire [CLASS_IW-1:0] ce_class = ce_class_field[CLASS_IW-1:0];
   wire [VOQ_W-1:0] ce_voq = {ce_peer, ce_class};
@@ -309,6 +311,7 @@ module gsf_credit_tbl #(
   wire fz_ready;
   wire fz_again;
   wire [VOQ_W-1:0] fz_voq;
+  wire [`GSF_CE_STAMP_W-1:0] fz_stamp;
   wire scan_issue;
   wire scan_want;
   wire [VOQ_W-1:0] scan_index;
@@ -344,11 +347,13 @@ module gsf_credit_tbl #(
       .fz_accept       (fz_accept),
       .fz_peer         (ce_peer),
       .fz_repeat       (ce_head[`GSF_CE_REPEAT_BIT]),
+      .fz_epoch        (ce_stamp_field),
       .fz_again        (fz_again),
       .fz_issue        (fz_issue),
       .fz_active       (fz_active),
       .fz_ready        (fz_ready),
       .fz_voq          (fz_voq),
+      .fz_stamp        (fz_stamp),
       .cfg_refresh_time(cfg_refresh_time),
       .scan_issue      (scan_issue),
       .scan_want       (scan_want),
@@ -418,6 +423,7 @@ module gsf_credit_tbl #(
       s0_valid    = 1'b1;
       s0_op       = OP_FREEZE;
       s0_voq      = fz_voq;
+      s0_count    = {{(CW - `GSF_CE_STAMP_W) {1'b0}}, fz_stamp};
       s0_flag     = fz_again;
       s0_ce_tok   = 1'b1;
       s0_fz_issue = 1'b1;

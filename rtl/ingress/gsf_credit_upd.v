@@ -498,12 +498,13 @@ module gsf_credit_upd #(
   // Credit entry
   // ----------------------------------------------------------------------------
   // RETURN carries the used count and the low bits of the given-up count.
-  // STATE carries the in_packet bit and the demand not yet used, which can't
-  // pass 384 cells but is clipped to its field all the same.
+  // STATE carries the in_packet bit, the freeze stamp that a FREEZE op brings
+  // in its count, and the demand not yet used, which can't pass 384 cells
+  // but is clipped to its field all the same.
   wire [CW-1:0] unused_full = covered;
   wire [UNUSED_W-1:0] unused_field = (unused_full > UNUSED_MAX) ? {UNUSED_W{1'b1}} :
       unused_full[UNUSED_W-1:0];
-  wire [CW-1:0] state_field = {in_packet, {(CW - 1 - UNUSED_W) {1'b0}}, unused_field};
+  wire [CW-1:0] state_field = {in_packet, arg_count[CW-2-UNUSED_W:0], unused_field};
   wire [CW-1:0] ce_count_field = (ce_out_type == `GSF_ET_RETURN) ? used :
       (ce_out_type == `GSF_ET_STATE) ? state_field : demand;
   wire [NODE_IW-1:0] s2_peer = voq[VOQ_W-1:CLASS_IW];

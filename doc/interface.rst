@@ -1579,9 +1579,16 @@ D (section 11.1). A resync runs in these steps.
    state entry per class with the demand not yet used, the inside-a-packet
    bit and the next flow sequence. It repeats the state cell every
    ``RESYNC_TIMER`` + 1 cycles while frozen, echoing the latest freeze, and
-   answers a repeated freeze with the state cell again. A state cell already
-   queued when the done is taken can still leave, and the done that answers
-   it is ignored. A freeze whose epoch equals S's current epoch is a late
+   answers a repeated freeze with the state cell again. The state entries of
+   a state cell are read while S is frozen with the freeze epoch that the
+   cell echoes, after that freeze was taken, so each next flow sequence is
+   past every cell dequeued toward D before it. State entries read for
+   another freeze epoch, or read while S was not frozen, are not sent. A
+   state set not yet in a cell is dropped when S takes a freeze with a new
+   epoch or a done that changes its freeze epoch, and when S leaves the
+   frozen state. A state cell already being sent when the done is taken
+   still leaves, and the done that answers it is ignored.
+   A freeze whose epoch equals S's current epoch is a late
    copy and is ignored. Epoch 0 means no epoch and no relation ever runs in
    it, so a freeze with epoch 0 from a reset owner is always answered.
 3. When F is 0, D on the state cell sets F to one past the epoch S reported

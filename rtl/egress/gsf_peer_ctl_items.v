@@ -263,7 +263,7 @@ module gsf_peer_ctl_items #(
   assign internal_ice_entry = REPEAT_FLAG | make_ce(
       `GSF_ET_FREEZE,
       refreeze_epoch,
-      {{(`GSF_FSEQ_W - `GSF_CE_STAMP_W) {1'b0}}, refreeze_epoch[`GSF_CE_STAMP_W-1:0]},
+      {{(`GSF_FSEQ_W - `GSF_CE_STAMP_W) {1'b0}}, `GSF_EPOCH_STAMP(refreeze_epoch)},
       {`GSF_COUNT_W{1'b0}},
       {`GSF_CLASS_W{1'b0}},
       {{(`GSF_NODE_W - PEER_W) {1'b0}}, refreeze_peer}

@@ -63,7 +63,7 @@ module gsf_peer_route (
           `GSF_ET_FREEZE,
           header_rev,
           {(`GSF_FSEQ_W - `GSF_CE_STAMP_W) {1'b0}},
-          header_rev[`GSF_CE_STAMP_W-1:0],
+          `GSF_EPOCH_STAMP(header_rev),
           {`GSF_COUNT_W{1'b0}},
           {`GSF_CLASS_W{1'b0}},
           item_src

@@ -128,12 +128,17 @@ module gsf_peer_source #(
   // A state set answers the freeze epoch it was read for. When the frozen
   // flag or the freeze epoch of its relation moves, the set in the batch is
   // dropped, whole or in part, and state entries still on their way are
-  // dropped at the batch port by their stamp.
+  // dropped at the batch port by their stamp. Reads are answered in order,
+  // so an entry read before the move reaches the port before the relation
+  // can move again, and the stamp need only tell the epoch apart from the
+  // next one and from 0.
   wire epoch_moves = (freeze_take || done_take)
                    && (!frozen_reg[src] || (item_rev != src_freeze));
 
   assign set_drop    = epoch_moves || done_whole;
-  assign state_stamp = freeze_epoch_reg[state_peer][`GSF_CE_STAMP_W-1:0];
+  wire [EW-1:0] state_epoch = freeze_epoch_reg[state_peer];
+
+  assign state_stamp = `GSF_EPOCH_STAMP(state_epoch);
 
   // ----------------------------------------------------------------------------
   // Repeated FREEZE toward the credit table, lowest peer first

@@ -188,15 +188,17 @@
 `define GSF_CE_TYPE         45:43
 `define GSF_CENT_W          46
 // A state entry from the credit table carries the inside-a-packet bit in
-// the top count bit, the low bits of the freeze epoch it was read for, and
-// the demand not yet used (Dv - Uv), clipped to its entry field
+// the top count bit, the stamp of the freeze epoch it was read for, and the
+// demand not yet used (Dv - Uv), clipped to its entry field. The stamp tells
+// epoch 0 and any two neighbouring epochs apart.
 `define GSF_CE_INSIDE_BIT   23
 `define GSF_CE_STAMP        22:18
 `define GSF_CE_STAMP_W      5
 `define GSF_CE_UNUSED       17:9
+`define GSF_EPOCH_STAMP(e)  {|(e), e[3:0]}
 // A FREEZE that repeats a state cell sets the low count bit, so the credit
 // table leaves every VOQ that has had its done entry as it is. A FREEZE
-// carries the low bits of its epoch in the sequence field too.
+// carries the stamp of its epoch in the sequence field.
 `define GSF_CE_REPEAT_BIT   9
 `define GSF_CE_SEQ_STAMP    28:24
 

@@ -171,8 +171,8 @@ module gsf_credit_src #(
   reg [         2:0] fz_wait_reg;
   reg                fz_repeat_reg;
 
-  // Low bits of the freeze epoch, which the peer controller matches to its
-  // own before it keeps a state entry
+  // Stamp of the freeze epoch, which the peer controller matches to its own
+  // before it keeps a state entry
   reg [`GSF_CE_STAMP_W-1:0] fz_stamp_reg;
 
   always @(posedge clk) begin

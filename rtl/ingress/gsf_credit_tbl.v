@@ -275,8 +275,8 @@ module gsf_credit_tbl #(
 
   wire [2:0] ce_type = ce_head[`GSF_CE_TYPE];
   // The epoch field is informative and the small build uses only the low
-  // peer and class bits. A FREEZE brings the low bits of its epoch in the
-  // sequence field as well, because the entry buffer keeps no epoch bits.
+  // peer and class bits. A FREEZE brings its epoch stamp in the sequence
+  // field instead, because the entry buffer keeps no epoch bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GSF_NODE_W-1:0] ce_peer_field = ce_head[`GSF_CE_PEER];
   wire [`GSF_CLASS_W-1:0] ce_class_field = ce_head[`GSF_CE_CLASS];

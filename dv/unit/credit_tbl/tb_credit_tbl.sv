@@ -211,6 +211,8 @@ module tb_credit_tbl;
   int last_state_count[VOQS];
   int state_inside[VOQS];
   int state_unused[VOQS];
+  // Stamp of every FREEZE taken, in order, for each VOQ it reads
+  int stamp_q[VOQS][$];
   int e_demand[VOQS];
   int e_granted[VOQS];
   bit sched_bal[VOQS];
@@ -317,6 +319,10 @@ module tb_credit_tbl;
       if (ce_waiting.size() == 0) fail("entry taken that was never accepted");
       e = ce_waiting.pop_front();
       v = e[`GSF_CE_PEER] * CLASSES + e[`GSF_CE_CLASS];
+      if (e[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
+        for (int c = 0; c < CLASSES; c++)
+          stamp_q[e[`GSF_CE_PEER] * CLASSES + c].push_back(e[`GSF_CE_SEQ] & 31);
+      end
       if (e[`GSF_CE_TYPE] == `GSF_ET_GRANT) begin
         if (!r_frozen[v] && newer(e[`GSF_CE_COUNT], r_granted[v])) begin
           int bal_prev = balance_of(r_granted[v], r_used[v]);
@@ -382,7 +388,11 @@ module tb_credit_tbl;
         last_state_count[v] = count;
         state_inside[v]     = count[14];
         state_unused[v]     = count & 511;
-        if (((count >> 9) & 31) != 0) fail("STATE entry with count bits 13:9 set");
+        if (stamp_q[v].size() == 0) fail($sformatf("STATE entry for VOQ %0d with no FREEZE", v));
+        else if (((count >> 9) & 31) != stamp_q[v][0])
+          fail($sformatf("STATE entry for VOQ %0d stamped %0d, its FREEZE %0d", v,
+                         (count >> 9) & 31, stamp_q[v][0]));
+        if (stamp_q[v].size() != 0) void'(stamp_q[v].pop_front());
       end
       default: fail("unexpected entry type out");
     endcase
@@ -499,14 +509,24 @@ module tb_credit_tbl;
   endtask
 
   function automatic bit [EW-1:0] entry(input int kind, input int v, input int count,
-                                        input int seq);
+                                        input int seq, input int epoch = 0);
     bit [EW-1:0] e = '0;
     e[`GSF_CE_TYPE]  = kind[2:0];
     e[`GSF_CE_PEER]  = v / CLASSES;
     e[`GSF_CE_CLASS] = v % CLASSES;
     e[`GSF_CE_COUNT] = count[14:0];
     e[`GSF_CE_SEQ]   = seq[10:0];
+    e[`GSF_CE_EPOCH] = epoch[7:0];
     return e;
+  endfunction
+
+  // FREEZE entry as the peer controller sends it, with the stamp of its
+  // epoch (whether it is 0, and its low four bits) in sequence bits 4:0
+  function automatic bit [EW-1:0] freeze_entry(input int peer, input int epoch,
+                                               input bit repeated = 1'b0);
+    bit [4:0] stamp = {epoch[7:0] != 0, epoch[3:0]};
+    return entry(`GSF_ET_FREEZE, peer * CLASSES, repeated ? 1 << (`GSF_CE_REPEAT_BIT - 9) : 0,
+                 stamp, epoch);
   endfunction
 
   task automatic egress_grant(input int chunk);
@@ -1037,7 +1057,7 @@ module tb_credit_tbl;
     // FREEZE accepted in the same cycle as a dequeue of the peer
     @(negedge clk);
     clear_pulses();
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    ce_queue.push_back(freeze_entry(peer, 37));
     drive_ce();
     dequeue(v0 + 1);
     step(100);
@@ -1153,7 +1173,7 @@ module tb_credit_tbl;
     if (voq_cells[v].size() != 55) fail($sformatf("%0d cells queued", voq_cells[v].size()));
 
     // Resync as the peer runs it
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    ce_queue.push_back(freeze_entry(peer, 200));
     settle();
     for (int c = 0; c < CLASSES; c++) r_frozen[v0+c] = 1'b1;
     if (states_seen[v] != 1) fail("STATE missing");
@@ -1192,7 +1212,7 @@ module tb_credit_tbl;
   task automatic run_done_freeze();
     int peer = 5;
     int v0 = peer * CLASSES;
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    ce_queue.push_back(freeze_entry(peer, 17));
     settle();
     if (!dest_frozen[peer]) fail("first freeze not taken");
     if (states_seen[v0] != 1) fail("first STATE missing");
@@ -1200,9 +1220,9 @@ module tb_credit_tbl;
     // Done for every class with the next freeze right behind it
     for (int c = 0; c < CLASSES; c++) begin
       r_fseq[v0+c] = 10 + c;
-      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 10 + c));
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 10 + c, 17));
     end
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    ce_queue.push_back(freeze_entry(peer, 18));
     settle();
     if (!dest_frozen[peer]) fail("FREEZE behind a DONE cleared by the DONE's thaw");
     for (int c = 0; c < CLASSES; c++) begin
@@ -1225,16 +1245,17 @@ module tb_credit_tbl;
   task automatic run_repeat_freeze();
     int peer = 6;
     int v0 = peer * CLASSES;
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 0, 0));
+    ce_queue.push_back(freeze_entry(peer, 0));
     settle();
     if (!dest_frozen[peer]) fail("first freeze not taken");
     for (int c = 0; c < 2; c++) begin
       r_fseq[v0+c] = 40 + c;
-      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 40 + c));
+      ce_queue.push_back(entry(`GSF_ET_DONE, v0 + c, 0, 40 + c, 9));
     end
     settle();
     if (dest_frozen[peer]) fail("peer not thawed by the done entries of classes 0 and 1");
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 1 << (`GSF_CE_REPEAT_BIT - 9), 0));
+    // The done cell moved the relation from freeze epoch 0 to 9
+    ce_queue.push_back(freeze_entry(peer, 9, 1'b1));
     settle();
     if (dest_frozen[peer]) fail("repeat FREEZE froze the peer again");
     for (int c = 0; c < CLASSES; c++)
@@ -1246,10 +1267,39 @@ module tb_credit_tbl;
     ce_queue.push_back(entry(`GSF_ET_DONE, v0, 0, 50));
     ce_queue.push_back(entry(`GSF_ET_DONE, v0 + 2, 0, 52));
     settle();
-    ce_queue.push_back(entry(`GSF_ET_FREEZE, v0, 1 << (`GSF_CE_REPEAT_BIT - 9), 0));
+    ce_queue.push_back(freeze_entry(peer, 9, 1'b1));
     settle();
     if (last_state_seq[v0] != 40) fail("done entry taken by a class already running");
     if (last_state_seq[v0+2] != 52) fail("done entry of a frozen class not taken");
+  endtask
+
+  // FREEZE entries for three peers back to back, each read stamped with its
+  // own epoch while the one ahead is still being read, then repeats for two
+  // of them
+  task automatic run_freeze_peers();
+    int peers[3] = '{2, 7, 11};
+    int epochs[3] = '{1, 51, 255};
+    for (int k = 0; k < 3; k++) begin
+      void'(enqueue(peers[k] * CLASSES + k, 10 + k));
+      step(100);
+    end
+    settle();
+    for (int k = 0; k < 3; k++) ce_queue.push_back(freeze_entry(peers[k], epochs[k]));
+    ce_queue.push_back(freeze_entry(peers[1], epochs[1], 1'b1));
+    ce_queue.push_back(freeze_entry(peers[0], epochs[0], 1'b1));
+    settle();
+    for (int k = 0; k < 3; k++) begin
+      if (!dest_frozen[peers[k]]) fail($sformatf("peer %0d not frozen", peers[k]));
+      for (int c = 0; c < CLASSES; c++) begin
+        int v = peers[k] * CLASSES + c;
+        int reads = (k == 2) ? 1 : 2;
+        if (states_seen[v] != reads)
+          fail($sformatf("%0d STATE entries for VOQ %0d, expected %0d", states_seen[v], v,
+                         reads));
+        if (stamp_q[v].size() != 0) fail($sformatf("FREEZE for VOQ %0d not answered", v));
+        if (c == k && state_unused[v] != 10 + k) fail("STATE unused demand");
+      end
+    end
   endtask
 
   // A grant beyond demand leaves balance with no cell, which ages out
@@ -1372,6 +1422,7 @@ module tb_credit_tbl;
       "flush_pick": run_flush_pick();
       "done_freeze": run_done_freeze();
       "repeat_freeze": run_repeat_freeze();
+      "freeze_peers": run_freeze_peers();
       "resync":  run_resync();
       "ded":     run_ded();
       "aging":   run_aging();

@@ -235,19 +235,19 @@ module tb_peer_ctl;
     return e;
   endfunction
 
-  // Entry word of a request, grant or return
+  // Count field of a state entry from the credit table: inside bit, the
+  // stamp that the FREEZE entry starting the read carried in its sequence
+  // bits 4:0, and the demand not yet used, already clipped to 9 bits
+  function automatic [14:0] state_count_of(int in_packet, int stamp, int unused);
+    return {in_packet[0], stamp[4:0], unused[8:0]};
+  endfunction
+
+  // Entry word of a credit entry as it leaves in a cell
   function automatic [31:0] word_of(reg [CW-1:0] e);
     reg [14:0] count;
     count = e[`GSF_CE_COUNT];
     if (e[`GSF_CE_TYPE] == `GSF_ET_STATE)
-      return {
-        e[`GSF_CE_TYPE],
-        e[`GSF_CE_CLASS],
-        count[14],
-        (count[13:0] > 511) ? 9'd511 : count[8:0],
-        5'd0,
-        e[`GSF_CE_SEQ]
-      };
+      return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], count[14], count[8:0], 5'd0, e[`GSF_CE_SEQ]};
     return {e[`GSF_CE_TYPE], e[`GSF_CE_CLASS], e[`GSF_CE_COUNT], e[`GSF_CE_SEQ]};
   endfunction
 
@@ -276,7 +276,6 @@ module tb_peer_ctl;
 
   // Expected entries per peer and the cycle each was accepted
   int exp_word[NODES][$];
-  int exp_state[NODES][$];
   int exp_time[NODES][$];
   int max_wait;
   int cells_out;
@@ -301,6 +300,29 @@ module tb_peer_ctl;
   int set_errors;
   int sets_whole_out;
 
+  // State sets read by the credit table model, one record per read. The
+  // words of a read differ from those of the peer's other reads, so a
+  // state cell shows which read it carries.
+  int read_peer[$];
+  int read_epoch[$];
+  int read_stamp[$];
+  int read_issue[$];
+  int read_number[$];
+  int read_taken_first[$];
+  int read_taken_last[$];
+  int read_start[$];
+  int read_of_word[NODES][int];
+  int reads_of[NODES];
+  int last_read_of[NODES];
+  int last_read_out[NODES];
+  int thaw_cycle[NODES];
+  int done_entry_cycle[NODES];
+  int ice_freeze_cycle[NODES];
+  int ice_freeze_stamp[NODES];
+  int state_log_read[NODES][$];
+  int state_log_start[NODES][$];
+  int state_base;
+
   // Grants that may be emptied or dropped: from the start of a resync of
   // their relation until its DONE cell, no grant may leave
   bit grant_free[NODES];
@@ -319,6 +341,7 @@ module tb_peer_ctl;
     int state_n;
     int done_n;
     bit done_seen;
+    int cell_read;
     reg [447:0] payload;
     reg [31:0] w;
     slot = d[`GSF_ID_SLOT];
@@ -363,6 +386,7 @@ module tb_peer_ctl;
     state_n = 0;
     done_n = 0;
     done_seen = 0;
+    cell_read = -1;
     for (int k = 1; k <= 13; k++) begin
       w = payload[k*32+:32];
       if (k > n) begin
@@ -393,13 +417,15 @@ module tb_peer_ctl;
           if (w[28:26] != state_n) set_fail(peer, d[`GSF_ID_CLASS], "state entry out of class order");
           state_n++;
         end
-        // State entries keep their own order, because they can pass an
-        // older grant for the same peer
+        // State entries are matched to the read that made them, because
+        // they can pass an older grant for the same peer
         if (w[31:29] == `GSF_ET_STATE) begin
           entries_out++;
-          if (exp_state[peer].size() == 0) fail($sformatf("unexpected state entry %h to peer %0d", w, peer));
-          else if (w != exp_state[peer].pop_front())
-            fail($sformatf("peer %0d state entry %h out of order", peer, w));
+          if (!read_of_word[peer].exists(int'(w)))
+            fail($sformatf("unexpected state entry %h to peer %0d", w, peer));
+          else if (cell_read < 0) cell_read = read_of_word[peer][int'(w)];
+          else if (read_of_word[peer][int'(w)] != cell_read)
+            set_fail(peer, d[`GSF_ID_CLASS], "state entries of two reads in one cell");
           continue;
         end
         entries_out++;
@@ -425,6 +451,8 @@ module tb_peer_ctl;
     if (d[`GSF_ID_CLASS] != `GSF_OP_DONE && done_n != 0)
       set_fail(peer, d[`GSF_ID_CLASS], $sformatf("%0d done entries in another cell", done_n));
     if (state_n == CLASSES || done_n == CLASSES) sets_whole_out++;
+    if (d[`GSF_ID_CLASS] == `GSF_OP_STATE && cell_read >= 0)
+      check_state_set(peer, cell_read, payload[7:0], start_cycle[slot]);
     if (d[`GSF_ID_CLASS] == `GSF_OP_DONE && grant_free[peer]) resync_open[peer] = 0;
     ibuf_l.delete(slot);
     ibuf_r.delete(slot);
@@ -434,6 +462,58 @@ module tb_peer_ctl;
     set_errors++;
     fail($sformatf("peer %0d, opcode %0d: %s", peer, opcode, what));
   endtask
+
+  // A state cell echoing freeze epoch F carries a set read for F, and a
+  // cell that starts after the relation thawed carries no set read before
+  // the thaw. Each read leaves at most once, and in the order of the reads.
+  task automatic check_state_set(int peer, int id, int echo, int started);
+    if ($test$plusargs("trace_sets"))
+      $display("TRACE cycle %0d peer %0d state cell started %0d echo %0d read %0d epoch %0d",
+               cycle, peer, started, echo, id, read_epoch[id],
+               " issued %0d taken %0d to %0d thaw %0d", read_issue[id], read_taken_first[id],
+               read_taken_last[id], thaw_cycle[peer]);
+    if (read_epoch[id] != echo)
+      set_fail(peer, `GSF_OP_STATE, $sformatf(
+               "state cell echoing epoch %0d carries the set read for epoch %0d", echo,
+               read_epoch[id]));
+    if (read_issue[id] < thaw_cycle[peer] && started > thaw_cycle[peer])
+      set_fail(peer, `GSF_OP_STATE, $sformatf(
+               "state cell started at %0d, after the thaw at %0d, carries a set read at %0d",
+               started, thaw_cycle[peer], read_issue[id]));
+    if (id <= last_read_out[peer])
+      set_fail(peer, `GSF_OP_STATE, "state set sent again or after a newer one");
+    last_read_out[peer] = id;
+    read_start[id] = started;
+    state_log_read[peer].push_back(id);
+    state_log_start[peer].push_back(started);
+  endtask
+
+  // One read of the credit table model for a FREEZE entry of the given
+  // epoch, and the entry of one class of it
+  function automatic int new_read(int peer, int epoch, int stamp);
+    read_peer.push_back(peer);
+    read_epoch.push_back(epoch);
+    read_stamp.push_back(stamp);
+    read_issue.push_back(cycle);
+    read_number.push_back(reads_of[peer]);
+    read_taken_first.push_back(-1);
+    read_taken_last.push_back(-1);
+    read_start.push_back(-1);
+    reads_of[peer]++;
+    last_read_of[peer] = read_peer.size() - 1;
+    return read_peer.size() - 1;
+  endfunction
+
+  function automatic [CW-1:0] read_entry(int id, int cls);
+    reg [CW-1:0] e;
+    int n;
+    n = read_number[id];
+    e = make_ce(`GSF_ET_STATE, read_peer[id], cls,
+                state_count_of((n + cls) & 1, read_stamp[id], (37 * n + 11 * cls) % 512),
+                state_base + CLASSES * n + cls, 0);
+    read_of_word[read_peer[id]][int'(word_of(e))] = id;
+    return e;
+  endfunction
 
   // ----------------------------------------------------------------------------
   // Egress side: received cells
@@ -523,10 +603,19 @@ module tb_peer_ctl;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (s_ice_valid && s_ice_ready) last_ice_state = (s_ice[`GSF_CE_TYPE] == `GSF_ET_STATE);
       if (s_ice_valid && s_ice_ready && s_ice[`GSF_CE_TYPE] == `GSF_ET_STATE) begin
+        int peer;
+        int word;
+        int id;
         ice_taken = 1;
-        if (s_ice[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ice[`GSF_CE_PEER]])
-          exp_state[s_ice[`GSF_CE_PEER]].push_back(word_of(s_ice));
+        peer = s_ice[`GSF_CE_PEER];
+        word = word_of(s_ice);
+        if (peer < NODES && read_of_word[peer].exists(word)) begin
+          id = read_of_word[peer][word];
+          if (read_taken_first[id] < 0) read_taken_first[id] = cycle;
+          read_taken_last[id] = cycle;
+        end
       end else if (s_ice_valid && s_ice_ready) begin
         ice_taken = 1;
         if (s_ice[`GSF_CE_PEER] < NODES && cfg_peer_present[s_ice[`GSF_CE_PEER]]) begin
@@ -583,17 +672,20 @@ module tb_peer_ctl;
         slot_busy.delete(free_slot);
         freed++;
       end
+      // A relation thaws at the done entry of its last class, which the
+      // credit table sees one cycle or more later
+      if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_DONE) begin
+        done_entry_cycle[m_ice[`GSF_CE_PEER]] = cycle;
+        if (m_ice[`GSF_CE_CLASS] == CLASSES - 1) thaw_cycle[m_ice[`GSF_CE_PEER]] = cycle;
+      end
       // FREEZE entries come between the others, so they are checked apart
       if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_FREEZE) begin
         ice_freeze_seen[m_ice[`GSF_CE_PEER]]++;
         ice_freeze_epoch[m_ice[`GSF_CE_PEER]] = m_ice[`GSF_CE_EPOCH];
         if (m_ice[`GSF_CE_REPEAT_BIT]) ice_freeze_repeat[m_ice[`GSF_CE_PEER]]++;
-        // The credit table model answers with one state entry per class
-        if (credit_model)
-          for (int c = 0; c < CLASSES; c++)
-          ice_q.push_back(make_ce(`GSF_ET_STATE, m_ice[`GSF_CE_PEER], c,
-                                  state_count[m_ice[`GSF_CE_PEER]*CLASSES+c],
-                                  state_seq[m_ice[`GSF_CE_PEER]*CLASSES+c], 0));
+        else ice_freeze_cycle[m_ice[`GSF_CE_PEER]] = cycle;
+        ice_freeze_stamp[m_ice[`GSF_CE_PEER]] = m_ice[`GSF_CE_SEQ] & 31;
+        if (credit_model) model_answer(m_ice);
       end else if (m_ice_valid && m_ice_ready && m_ice[`GSF_CE_TYPE] == `GSF_ET_DONE && !strict_done) begin
         ice_done_q.push_back(m_ice);
       end else if (m_ice_valid && m_ice_ready) begin
@@ -720,8 +812,72 @@ module tb_peer_ctl;
   reg [CW-1:0] ece_q[$];
   int rd_stall;
 
+  // Credit table model answers, each due at a cycle, kept in order
+  reg [CW-1:0] model_q[$];
+  int model_due_q[$];
+  int model_last_due;
+  int plan_delay[CLASSES];
+  int plan_peer;
+  bit plan_armed;
+  bit last_ice_state;
+
+  // Background grants and credit entries toward one peer
+  int feed_peer;
+  int grant_feed_pct;
+  int credit_feed_pct;
+  int feed_count;
+
+  // The credit table answers a FREEZE entry with one state entry per class.
+  // A plan armed for a peer sets how long each class of the answer to its
+  // next repeated FREEZE entry takes.
+  task automatic model_answer(reg [CW-1:0] freeze);
+    int peer;
+    int id;
+    int due;
+    bit planned;
+    peer = freeze[`GSF_CE_PEER];
+    id = new_read(peer, freeze[`GSF_CE_EPOCH], freeze[`GSF_CE_SEQ] & 31);
+    planned = plan_armed && (plan_peer == peer) && freeze[`GSF_CE_REPEAT_BIT];
+    if ($test$plusargs("trace_sets"))
+      $display("TRACE cycle %0d peer %0d read %0d for FREEZE %h", cycle, peer, id, freeze);
+    if (planned) plan_armed = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      due = cycle + (planned ? plan_delay[c] : 0);
+      if (due < model_last_due) due = model_last_due;
+      model_last_due = due;
+      model_q.push_back(read_entry(id, c));
+      model_due_q.push_back(due);
+    end
+  endtask
+
+  // The credit table reads for one FREEZE at a time into a short output
+  // FIFO, so a FREEZE entry waits at its input while a whole set is still
+  // to be taken
+  function automatic bit model_full();
+    int pending;
+    if (!credit_model || !m_ice_valid || m_ice[`GSF_CE_TYPE] != `GSF_ET_FREEZE) return 0;
+    pending = model_q.size() + (s_ice_valid && s_ice[`GSF_CE_TYPE] == `GSF_ET_STATE);
+    foreach (ice_q[k]) if (ice_q[k][`GSF_CE_TYPE] == `GSF_ET_STATE) pending++;
+    return pending > CLASSES;
+  endfunction
+
   task automatic env_step();
     // Credit entry sources
+    while (model_q.size() > 0 && model_due_q[0] <= cycle) begin
+      ice_q.push_back(model_q.pop_front());
+      void'(model_due_q.pop_front());
+    end
+    if (feed_peer >= 0 && $urandom_range(99) < grant_feed_pct) begin
+      ece_q.push_back(make_ce(`GSF_ET_GRANT, feed_peer, feed_count % CLASSES, 1000 + feed_count,
+                              0, 0));
+      feed_count++;
+    end
+    if (feed_peer >= 0 && $urandom_range(99) < credit_feed_pct) begin
+      ice_q.push_back(make_ce(($urandom_range(1) ? `GSF_ET_REQUEST : `GSF_ET_RETURN), feed_peer,
+                              $urandom_range(CLASSES - 1), 2000 + feed_count,
+                              $urandom_range(2047), 0));
+      feed_count++;
+    end
     if (ice_taken) s_ice_valid = 0;
     if (ece_taken) s_ece_valid = 0;
     ice_taken = 0;
@@ -756,7 +912,7 @@ module tb_peer_ctl;
       void'(rsp_delay_q.pop_front());
     end
     free_ready = ($urandom_range(3) != 0);
-    m_ice_ready = ($urandom_range(3) != 0);
+    m_ice_ready = ($urandom_range(3) != 0) && !model_full();
     m_ece_ready = ($urandom_range(3) != 0);
     arm_ready = ($urandom_range(1) != 0);
     nxt_req_ready = ($urandom_range(1) != 0);
@@ -789,8 +945,6 @@ module tb_peer_ctl;
   int resync_events;
   int m_ice_count;
   int m_ece_count;
-  int state_count[64];
-  int state_seq[64];
   int owed_of[64];
   int mark_due_q[$];
   int mark_flow_q[$];
@@ -815,9 +969,10 @@ module tb_peer_ctl;
 
   function automatic bit quiet();
     if (ice_q.size() != 0 || ece_q.size() != 0 || s_ice_valid || s_ece_valid) return 0;
+    if (model_q.size() != 0) return 0;
     for (int l = 0; l < LINKS; l++) if (rx_q[l].size() != 0) return 0;
     if (slot_busy.size() != 0 || exp_ice_ce.size() != 0 || exp_ece_ce.size() != 0) return 0;
-    for (int p = 0; p < NODES; p++) if (exp_word[p].size() != 0 || exp_state[p].size() != 0) return 0;
+    for (int p = 0; p < NODES; p++) if (exp_word[p].size() != 0) return 0;
     return 1;
   endfunction
 
@@ -1092,9 +1247,8 @@ module tb_peer_ctl;
   task automatic models_on(int seq_base);
     credit_model = 1;
     arm_strict   = 0;
+    state_base   = seq_base;
     for (int f = 0; f < 64; f++) begin
-      state_count[f] = 15'h4000;
-      state_seq[f]   = seq_base + f;
       flow_idle[f]   = 1;
       a_of_flow[f]   = 0;
       owed_of[f]     = 0;
@@ -1629,10 +1783,6 @@ module tb_peer_ctl;
     if (!peer_resync[peer]) fail("relation left frozen with classes 2 and 3 missing");
   endtask
 
-  function automatic [CW-1:0] state_entry(int peer, int cls);
-    return make_ce(`GSF_ET_STATE, peer, cls, 15'h4000, 300 + cls, 0);
-  endfunction
-
   // A repeated state set meets requests and returns of the thawed classes
   // on the same port while the batch of its peer is nearly full. Requests
   // that find no room beside the set send the batch ahead of it, and the
@@ -1642,18 +1792,20 @@ module tb_peer_ctl;
     int states;
     int cells;
     int at;
+    int set;
     peer = 9;
     establish_all();
     cfg_ctrl_gap = 8'd255;
     thaw_two_classes(peer, 2);
 
+    set = new_read(peer, 2, ice_freeze_stamp[peer]);
     for (int k = 0; k < 8; k++)
       ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 100 + k, 200 + k, 0));
-    ice_q.push_back(state_entry(peer, 0));
+    ice_q.push_back(read_entry(set, 0));
     for (int k = 0; k < 4; k++)
       ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 120 + k, 220 + k, 0));
     for (int c = 1; c < CLASSES; c++) begin
-      ice_q.push_back(state_entry(peer, c));
+      ice_q.push_back(read_entry(set, c));
       ice_q.push_back(make_ce(`GSF_ET_RETURN, peer, c % 2, 130 + c, c, 0));
     end
     states = state_cells[peer];
@@ -1683,19 +1835,21 @@ module tb_peer_ctl;
     int states;
     int dones;
     int at;
+    int set;
     peer = 9;
     other = 4;
     establish_all();
     cfg_ctrl_gap = 8'd255;
     thaw_two_classes(peer, 2);
+    set = new_read(peer, 2, ice_freeze_stamp[peer]);
 
     for (int k = 0; k < 4; k++) begin
       ece_q.push_back(make_ce(`GSF_ET_GRANT, peer, k % CLASSES, 700 + k, 0, 1));
       ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, k % 2, 100 + k, 200 + k, 0));
     end
-    ice_q.push_back(state_entry(peer, 0));
+    ice_q.push_back(read_entry(set, 0));
     ice_q.push_back(make_ce(`GSF_ET_REQUEST, peer, 1, 110, 210, 0));
-    ice_q.push_back(state_entry(peer, 1));
+    ice_q.push_back(read_entry(set, 1));
     at = cycle;
     while ((ice_q.size() != 0 || s_ice_valid || ece_q.size() != 0 || s_ece_valid)
            && cycle - at < 1000)
@@ -1720,7 +1874,7 @@ module tb_peer_ctl;
     if (done_cells[peer] != dones) fail("repeated DONE cell left while the state set was partly in");
     if (ece_q.size() != 0 || s_ece_valid) fail("grants stopped beside the state set");
 
-    for (int c = 2; c < CLASSES; c++) ice_q.push_back(state_entry(peer, c));
+    for (int c = 2; c < CLASSES; c++) ice_q.push_back(read_entry(set, c));
     at = cycle;
     while ((state_cells[peer] == states || done_cells[peer] == dones) && cycle - at < 2000)
       run_cycles(1);
@@ -1730,6 +1884,281 @@ module tb_peer_ctl;
     send_done(peer, 2, 90);
     settle(3000);
     if (peer_resync[peer]) fail("relation still in resync after a whole DONE cell");
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // State sets across a thaw or a new freeze epoch
+  // ----------------------------------------------------------------------------
+  task automatic wait_state_cell(int peer, int since, int limit);
+    int start;
+    start = cycle;
+    while (state_cells[peer] <= since && cycle - start < limit) run_cycles(1);
+    if (state_cells[peer] <= since) fail($sformatf("no state cell to peer %0d", peer));
+  endtask
+
+  // The read that answers the next repeated FREEZE entry for the peer
+  task automatic wait_repeat_read(int peer, int limit, output int id);
+    int repeats;
+    int start;
+    repeats = ice_freeze_repeat[peer];
+    start = cycle;
+    while (ice_freeze_repeat[peer] == repeats && cycle - start < limit) run_cycles(1);
+    if (ice_freeze_repeat[peer] == repeats)
+      fail($sformatf("no repeated FREEZE entry for peer %0d", peer));
+    id = last_read_of[peer];
+  endtask
+
+  task automatic wait_thaw(int peer, int since, int limit);
+    int start;
+    start = cycle;
+    while (thaw_cycle[peer] == since && cycle - start < limit) run_cycles(1);
+    if (thaw_cycle[peer] == since) fail($sformatf("relation with peer %0d did not thaw", peer));
+  endtask
+
+  // Requests and returns are dropped while their relation is frozen, so a
+  // freeze is sent only once every one offered has entered the batch
+  function automatic bit credit_waiting();
+    foreach (ice_q[k]) if (ice_q[k][`GSF_CE_TYPE] != `GSF_ET_STATE) return 1;
+    if (s_ice_valid && s_ice[`GSF_CE_TYPE] != `GSF_ET_STATE) return 1;
+    return !s_ice_ready && !last_ice_state;
+  endfunction
+
+  task automatic wait_credit_taken(int limit);
+    int start;
+    start = cycle;
+    while (credit_waiting() && cycle - start < limit) run_cycles(1);
+    if (credit_waiting()) fail("requests and returns not taken before the freeze");
+  endtask
+
+  // First state cell to the peer after `since` of them, and the read it
+  // carries
+  task automatic first_state_read(int peer, int since, int limit, output int id);
+    wait_state_cell(peer, since, limit);
+    id = (state_log_read[peer].size() > 0) ? state_log_read[peer][$] : -1;
+  endtask
+
+  // Read carried by the first state cell to the peer that started after
+  // the given cycle
+  function automatic int read_started_after(int peer, int at);
+    foreach (state_log_start[peer][k])
+      if (state_log_start[peer][k] > at) return state_log_read[peer][k];
+    return -1;
+  endfunction
+
+  task automatic wait_state_after(int peer, int at, int limit, output int id);
+    int start;
+    start = cycle;
+    while (read_started_after(peer, at) < 0 && cycle - start < limit) run_cycles(1);
+    id = read_started_after(peer, at);
+    if (id < 0) fail($sformatf("no state cell to peer %0d started after cycle %0d", peer, at));
+  endtask
+
+  task automatic wait_done_entry(int peer, int since, int limit);
+    int start;
+    start = cycle;
+    while (done_entry_cycle[peer] == since && cycle - start < limit) run_cycles(1);
+    if (done_entry_cycle[peer] == since) fail($sformatf("done cell to peer %0d not taken", peer));
+  endtask
+
+  // State cells to the peer that started after the given cycle
+  function automatic int cells_started_after(int peer, int at);
+    int n;
+    n = 0;
+    foreach (state_log_start[peer][k]) if (state_log_start[peer][k] > at) n++;
+    return n;
+  endfunction
+
+  // Source side: a done cell is taken while the set that answers a
+  // repeated FREEZE entry is still coming from the credit table, or partly
+  // in the batch. Requests and returns then fill the batch, and within a
+  // few hundred cycles a grant and the next freeze arrive with a new epoch.
+  // Grants for the other direction keep the batch nearly full throughout.
+  // The first state cell echoing the new epoch carries a set read after
+  // its FREEZE entry reached the credit table.
+  task automatic scenario_stale_state_freeze();
+    reg [31:0] words[$];
+    int peer;
+    int epoch;
+    int stale;
+    int fresh;
+    int early;
+    int states;
+    int thaws;
+    int late_rounds;
+    int split_rounds;
+    peer = 14;
+    establish_all();
+    cfg_ctrl_gap = 8'd255;
+    feed_peer = peer;
+    late_rounds = 0;
+    split_rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      epoch = 2 + 2 * round;
+      grant_feed_pct = 12;
+      states = state_cells[peer];
+      send_op(peer, `GSF_OP_FREEZE, 0, epoch);
+      wait_state_cell(peer, states, 2000);
+
+      // Classes below `early` of the next repeated read come soon, the
+      // others only after the next freeze has been taken
+      early = round % CLASSES;
+      for (int c = 0; c < CLASSES; c++)
+        plan_delay[c] = (c < early) ? $urandom_range(10, 80) : $urandom_range(600, 700);
+      plan_peer  = peer;
+      plan_armed = 1;
+      wait_repeat_read(peer, 4 * cfg_resync_timer, stale);
+      thaws = thaw_cycle[peer];
+      send_done(peer, epoch, 40);
+      wait_thaw(peer, thaws, 1000);
+
+      credit_feed_pct = 30;
+      run_cycles($urandom_range(100, 250));
+      credit_feed_pct = 0;
+      wait_credit_taken(2000);
+
+      // Grant of the new epoch, then the next freeze on the same link
+      words.delete();
+      words.push_back({`GSF_ET_GRANT, 3'(round % CLASSES), 15'(100 + round), 11'd0});
+      stage_ice.push_back(make_ce(`GSF_ET_GRANT, peer, round % CLASSES, 100 + round, 0, epoch));
+      receive_cell(peer, `GSF_OP_NONE, 6'h0F, 1, epoch, words);
+      states = state_cells[peer];
+      send_op(peer, `GSF_OP_FREEZE, 0, epoch + 1);
+      first_state_read(peer, states, 3000, fresh);
+      if (fresh < 0 || read_epoch[fresh] != epoch + 1 || read_issue[fresh] < ice_freeze_cycle[peer])
+        fail($sformatf("round %0d: first state cell for epoch %0d not read after its FREEZE entry",
+                       round, epoch + 1));
+      if (read_taken_last[stale] > ice_freeze_cycle[peer]) late_rounds++;
+      if (read_taken_first[stale] >= 0 && read_taken_first[stale] < ice_freeze_cycle[peer]
+          && read_taken_last[stale] > ice_freeze_cycle[peer])
+        split_rounds++;
+
+      grant_feed_pct = 0;
+      thaws = thaw_cycle[peer];
+      send_done(peer, epoch + 1, 60);
+      wait_thaw(peer, thaws, 1000);
+      settle(3000);
+      if (peer_resync[peer]) fail($sformatf("round %0d: still in resync", round));
+    end
+    $display("INFO %0d rounds with a stale set taken after the next freeze, %0d split across it",
+             late_rounds, split_rounds);
+    if (late_rounds == 0 || split_rounds == 0)
+      fail("no stale set came from the credit table across the next freeze");
+  endtask
+
+  // Source side: a done cell is taken while the set that answers a
+  // repeated FREEZE entry is still on its way. No state cell leaves after
+  // the thaw, and the next freeze is answered with a set of its own.
+  task automatic scenario_stale_state_thaw();
+    int peer;
+    int epoch;
+    int stale;
+    int fresh;
+    int states;
+    int thaws;
+    int latency;
+    int in_flight;
+    peer = 10;
+    establish_all();
+    in_flight = 0;
+    for (int round = 0; round < 6; round++) begin
+      epoch = 2 + round;
+      states = state_cells[peer];
+      send_op(peer, `GSF_OP_FREEZE, 0, epoch);
+      first_state_read(peer, states, 2000, fresh);
+      if (fresh < 0 || read_epoch[fresh] != epoch || read_issue[fresh] < ice_freeze_cycle[peer])
+        fail($sformatf("round %0d: first state cell for epoch %0d not read after its FREEZE entry",
+                       round, epoch));
+
+      latency = (round % 3 == 0) ? $urandom_range(5, 30) : $urandom_range(40, 200);
+      for (int c = 0; c < CLASSES; c++) plan_delay[c] = latency + 3 * c;
+      plan_peer  = peer;
+      plan_armed = 1;
+      wait_repeat_read(peer, 4 * cfg_resync_timer, stale);
+      thaws = thaw_cycle[peer];
+      send_done(peer, epoch, 40);
+      wait_thaw(peer, thaws, 1000);
+      run_cycles(4 * cfg_resync_timer);
+      if (read_taken_last[stale] > thaw_cycle[peer]) in_flight++;
+      if (read_start[stale] > thaw_cycle[peer])
+        fail($sformatf("round %0d: the set read before the thaw left after it", round));
+      if (cells_started_after(peer, thaw_cycle[peer]) != 0)
+        fail($sformatf("round %0d: %0d state cells after the thaw", round,
+                       cells_started_after(peer, thaw_cycle[peer])));
+      settle(3000);
+      if (peer_resync[peer]) fail($sformatf("round %0d: still in resync", round));
+    end
+    $display("INFO %0d rounds with the repeated set still on its way at the thaw", in_flight);
+    if (in_flight == 0) fail("no repeated set was on its way at the thaw");
+  endtask
+
+  // Source side: a freeze with epoch 0 is answered, and the done cell that
+  // moves the relation to the epoch after the held one is taken while a
+  // repeated set for epoch 0 is on its way or partly in the batch. The done
+  // cell holds the entries of classes 0 and 1 only in every other round,
+  // which leaves the relation frozen in the new epoch until a whole one.
+  task automatic scenario_stale_state_zero();
+    reg [31:0] words[$];
+    int peer;
+    int held;
+    int stale;
+    int fresh;
+    int early;
+    int states;
+    int thaws;
+    int dones;
+    int done_at;
+    int after_done;
+    peer = 15;
+    establish_all();
+    held = 1;
+    after_done = 0;
+    for (int round = 0; round < 6; round++) begin
+      states = state_cells[peer];
+      send_op(peer, `GSF_OP_FREEZE, 0, 0);
+      first_state_read(peer, states, 2000, fresh);
+      if (state_word0[peer][23:16] != held || state_word0[peer][7:0] != 0)
+        fail($sformatf("round %0d: state cell word 0 %h", round, state_word0[peer]));
+
+      early = round % 3;
+      for (int c = 0; c < CLASSES; c++)
+        plan_delay[c] = (c < early) ? c : $urandom_range(80, 160);
+      plan_peer  = peer;
+      plan_armed = 1;
+      wait_repeat_read(peer, 4 * cfg_resync_timer, stale);
+      dones = done_entry_cycle[peer];
+      thaws = thaw_cycle[peer];
+      if (round % 2 == 0) begin
+        words.delete();
+        words.push_back({`GSF_ET_DONE, 3'd0, 15'd0, 11'd80});
+        words.push_back({`GSF_ET_DONE, 3'd1, 15'd0, 11'd81});
+        receive_cell(peer, `GSF_OP_DONE, 6'h0F, 0, held + 1, words);
+        wait_done_entry(peer, dones, 1000);
+        done_at = done_entry_cycle[peer];
+        // Still frozen in the new epoch: the next state cell carries a set
+        // read for it
+        wait_state_after(peer, done_at, 3 * cfg_resync_timer, fresh);
+        if (fresh < 0 || read_epoch[fresh] != held + 1)
+          fail($sformatf("round %0d: state cell after the split done not read for epoch %0d",
+                         round, held + 1));
+        send_done(peer, held + 1, 90);
+      end else begin
+        send_done(peer, held + 1, 90);
+        wait_done_entry(peer, dones, 1000);
+        done_at = done_entry_cycle[peer];
+      end
+      if (read_taken_last[stale] > done_at) after_done++;
+      wait_thaw(peer, thaws, 2000);
+      run_cycles(3 * cfg_resync_timer);
+      if (read_start[stale] > done_at)
+        fail($sformatf("round %0d: the set read for epoch 0 left after the done", round));
+      if (cells_started_after(peer, thaw_cycle[peer]) != 0)
+        fail($sformatf("round %0d: state cell after the thaw", round));
+      settle(3000);
+      if (peer_resync[peer]) fail($sformatf("round %0d: still in resync", round));
+      held++;
+    end
+    $display("INFO %0d rounds with the epoch 0 set taken after the done", after_done);
+    if (after_done == 0) fail("no set for epoch 0 was on its way at the done");
   endtask
 
   // Every trigger of the specification starts both directions
@@ -1854,10 +2283,11 @@ module tb_peer_ctl;
     nxt_rsp_valid = 0;
     ice_q.delete();
     ece_q.delete();
+    model_q.delete();
+    model_due_q.delete();
     for (int k = 0; k < NODES; k++) begin
       exp_word[k].delete();
       exp_time[k].delete();
-      exp_state[k].delete();
     end
     for (int l = 0; l < LINKS; l++) rx_q[l].delete();
     ibuf_l.delete();
@@ -1996,6 +2426,24 @@ module tb_peer_ctl;
       a_of_flow[f] = 0;
       flow_idle[f] = 0;
     end
+    for (int p = 0; p < NODES; p++) begin
+      reads_of[p]         = 0;
+      last_read_of[p]     = -1;
+      last_read_out[p]    = -1;
+      thaw_cycle[p]       = -1;
+      done_entry_cycle[p] = -1;
+      ice_freeze_cycle[p] = -1;
+      ice_freeze_stamp[p] = 0;
+    end
+    state_base = 300;
+    model_last_due = 0;
+    plan_armed = 0;
+    plan_peer = -1;
+    last_ice_state = 0;
+    feed_peer = -1;
+    grant_feed_pct = 0;
+    credit_feed_pct = 0;
+    feed_count = 0;
     repeat (5) @(negedge clk);
     rst_n = 1;
     run_cycles(20);
@@ -2040,6 +2488,9 @@ module tb_peer_ctl;
       "resync_ask_while_frozen": scenario_ask_while_frozen();
       "resync_thaw_state_room": scenario_thaw_state_room();
       "resync_redone_thaw": scenario_redone_thaw();
+      "resync_stale_state_freeze": scenario_stale_state_freeze();
+      "resync_stale_state_thaw": scenario_stale_state_thaw();
+      "resync_stale_state_zero": scenario_stale_state_zero();
       default:   fail({"unknown scenario ", scenario});
     endcase
     if (failures == 0) $display("TEST PASS peer_ctl_%s", scenario);

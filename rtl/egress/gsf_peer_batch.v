@@ -43,6 +43,7 @@ module gsf_peer_batch #(
     input  wire [          NODES-1:0] state_due,
     output wire                       state_last,
     output wire [         PEER_W-1:0] state_peer,
+    input  wire                       state_frozen,
     input  wire [`GSF_CE_STAMP_W-1:0] state_stamp,
     input  wire                       set_drop,
 
@@ -225,9 +226,9 @@ module gsf_peer_batch #(
   wire ice_credit = (ice_type == `GSF_ET_REQUEST) || (ice_type == `GSF_ET_RETURN);
 
   // Requests and returns stop while frozen, and grants while the relation
-  // is in resync. A state entry is kept only while frozen and stamped with
-  // the freeze epoch in force.
-  wire ice_fresh = frozen[ice_index] && (ice_entry[`GSF_CE_STAMP] == state_stamp);
+  // is in resync. A state entry is kept only while its relation is frozen,
+  // thawing classes included, and stamped with the freeze epoch in force.
+  wire ice_fresh = state_frozen && (ice_entry[`GSF_CE_STAMP] == state_stamp);
   wire ice_keep = ({1'b0, ice_peer} < NODE_LIMIT) && cfg_peer_present[ice_index]
                 && (ice_credit ? !frozen[ice_index] : (ice_state && ice_fresh));
   wire ece_keep = ({1'b0, ece_peer} < NODE_LIMIT) && cfg_peer_present[ece_index]

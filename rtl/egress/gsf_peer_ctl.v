@@ -287,6 +287,7 @@ module gsf_peer_ctl #(
   // ----------------------------------------------------------------------------
   wire state_last;
   wire [PEER_W-1:0] state_peer;
+  wire state_frozen;
   wire [`GSF_CE_STAMP_W-1:0] state_stamp;
   wire set_drop;
   wire tx_start;
@@ -340,6 +341,7 @@ module gsf_peer_ctl #(
       .refreeze_sent   (internal_ice),
       .state_last      (state_last),
       .state_peer      (state_peer),
+      .state_frozen    (state_frozen),
       .state_stamp     (state_stamp),
       .set_drop        (set_drop),
       .tx_start        (tx_start),
@@ -574,6 +576,7 @@ module gsf_peer_ctl #(
       .state_due       (state_due),
       .state_last      (state_last),
       .state_peer      (state_peer),
+      .state_frozen    (state_frozen),
       .state_stamp     (state_stamp),
       .set_drop        (set_drop),
       .header_take     (header_take),

@@ -45,6 +45,7 @@ module gsf_peer_source #(
     // Cell composition toward one peer
     input  wire                       state_last,
     input  wire [         PEER_W-1:0] state_peer,
+    output wire                       state_frozen,
     output wire [`GSF_CE_STAMP_W-1:0] state_stamp,
     output wire                       set_drop,
     input  wire                    tx_start,
@@ -138,7 +139,8 @@ module gsf_peer_source #(
   assign set_drop    = epoch_moves || done_whole;
   wire [EW-1:0] state_epoch = freeze_epoch_reg[state_peer];
 
-  assign state_stamp = `GSF_EPOCH_STAMP(state_epoch);
+  assign state_frozen = frozen_reg[state_peer];
+  assign state_stamp  = `GSF_EPOCH_STAMP(state_epoch);
 
   // ----------------------------------------------------------------------------
   // Repeated FREEZE toward the credit table, lowest peer first

@@ -1698,6 +1698,16 @@ pipeline, and S3 clears the VOQ's balance bit at the transmit scheduler.
 No unit keeps a copy of a credit word across cycles. The priority order is
 internal, and only the absence of a lost update is visible.
 
+A freeze is answered one class a cycle, in the order the freezes came, and
+every state entry carries a stamp of the freeze epoch it was read for:
+whether the epoch is 0, and its low four bits. The peer controller keeps a
+state entry only while its relation is frozen and the stamp matches the
+freeze epoch in force. Unless the owner is reset while the entry is on its
+way, the relation can only leave the frozen state, move to the next epoch
+or move to 0 before the entry arrives, because any further move needs a
+state cell read after it. The stamp tells each of these from the epoch the
+entry was read for.
+
 8 Egress
 ========
 

@@ -348,6 +348,11 @@ covers.
        classes keep their sequences and ignore a later done entry, every
        class answers with a state entry, the frozen class takes its done
      - Sections 7.8, 12
+   * - ``credit_tbl_freeze_peers``
+     - Freezes for three peers back to back with epochs 1, 51 and 255, then
+       repeated freezes for two of them. Every state entry carries the
+       stamp of the freeze that started its read
+     - Sections 7.8, 7.9
    * - ``credit_tbl_resync``
      - Freeze, state and done toward one peer while dequeues are in flight.
        The state entries carry the demand not yet used and the inside bit,
@@ -682,6 +687,27 @@ covers.
        scheduler while the repeated done waits, and the done cell follows
        the state cell
      - Sections 4.5, 7.8
+   * - ``peer_ctl_resync_stale_state_freeze``
+     - Source side, eight rounds: a done is taken while the set that
+       answers a repeated freeze is still coming from the credit table or
+       partly in the batch, requests and returns then fill the batch, and a
+       grant and the next freeze with a new epoch follow within a few
+       hundred cycles. The first state cell that echoes the new epoch
+       carries a set read after its freeze entry reached the credit table
+     - Sections 4.5, 7.8
+   * - ``peer_ctl_resync_stale_state_thaw``
+     - Source side, six rounds: the set that answers a repeated freeze is
+       still on its way at the thaw. No state cell starts after the thaw,
+       and the next freeze is answered with a set read after it
+     - Section 7.8
+   * - ``peer_ctl_resync_stale_state_zero``
+     - Source side, six rounds: a freeze with epoch 0 is answered, and the
+       done that moves the relation to the epoch after the held one is
+       taken while a set read for epoch 0 is on its way or partly in the
+       batch. Every other done cell holds two classes only. No set read for
+       epoch 0 leaves after the done, and the state cells that follow carry
+       sets read for the new epoch
+     - Section 7.8
    * - ``peer_ctl_resync_stale_grants``
      - Grants every other cycle around a resync request: no grant leaves in
        a cell started after the resync started until the done entries, and

@@ -1702,11 +1702,11 @@ A freeze is answered one class a cycle, in the order the freezes came, and
 every state entry carries a stamp of the freeze epoch it was read for:
 whether the epoch is 0, and its low four bits. The peer controller keeps a
 state entry only while its relation is frozen and the stamp matches the
-freeze epoch in force. Unless the owner is reset while the entry is on its
-way, the relation can only leave the frozen state, move to the next epoch
-or move to 0 before the entry arrives, because any further move needs a
-state cell read after it. The stamp tells each of these from the epoch the
-entry was read for.
+freeze epoch in force. The stamp tells an epoch apart from 0 and from the
+next epoch. Before an entry arrives, its relation can leave the frozen
+state or move to one of these two, and any further move needs a state cell
+read after the entry, unless the owner is reset while an older state entry
+of the relation is on its way too.
 
 8 Egress
 ========

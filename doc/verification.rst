@@ -2045,6 +2045,19 @@ are given in this table.
    * - ``top_release_all_but_one_small``, ``_large``
      - As the lane loss test, with every lane of the node but one lost
      - Sections 5.7, 6.8
+   * - ``top_all_lanes_loss_small_<seed>``, ``_large_<seed>``
+     - Looped node at the port rate in every class, with packets of 64 to
+       1,518 bytes. Every lane is lost at once three times, for 600 to
+       1,200 cycles each. The next loss starts 0 to 3,000 cycles after the
+       links are up again, often while the resync of the last one still
+       runs. Once every resync has ended the load stops and the backlog
+       drains, and then six packets of every class must all be delivered.
+       No checker fires, and every link ends up with ``CAUSE`` 1
+     - Sections 5.7, 6.8, 7.8
+   * - ``top_mixed_lanes_loss_small_<seed>``, ``_large_<seed>``
+     - As above, with three losses of one random lane placed among the
+       three losses of every lane in random order
+     - Sections 5.7, 6.8, 7.8
 
 4 Model and proof runs
 ======================

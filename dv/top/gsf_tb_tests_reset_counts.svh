@@ -618,3 +618,104 @@
     u_env.drain(u_env.errors != 0 ? 20000 : 100000);
     end_checks_lossy();
   endtask
+
+  // ----------------------------------------------------------------------------
+  // Every lane of a looped node at once
+  // ----------------------------------------------------------------------------
+  localparam int LANES_WHOLE_LOSSES = 3;
+  localparam int LANES_SINGLE_LOSSES = 3;
+
+  // Node 0 loses every lane together, or the lane of one link when single is
+  // set, for 600 to 1,200 cycles, and its links must train again
+  task automatic lanes_drop(input logic single);
+    int link;
+    int length;
+    link = random_range(0, LINKS - 1);
+    length = random_range(600, 1200);
+    if (single)
+      $display("lanes: cycle %0d: node 0 loses the lane of link %0d for %0d cycles", u_env.cycle,
+               link, length);
+    else
+      $display("lanes: cycle %0d: node 0 loses every lane for %0d cycles", u_env.cycle, length);
+    for (int index = 0; index < LINKS; index++)
+      if (!single || index == link) u_env.link_alive[u_env.fabric_port(0, index)] = 1'b0;
+    u_env.wait_cycles(length);
+    for (int index = 0; index < LINKS; index++)
+      u_env.link_alive[u_env.fabric_port(0, index)] = 1'b1;
+    u_env.wait_links_up(0, '1, 20000);
+    $display("lanes: cycle %0d: node 0 links up again", u_env.cycle);
+  endtask
+
+  // A looped node at the full port rate in every class loses every lane at
+  // once, three times. The mixed form puts three losses of one lane among
+  // them in random order. A loss of every lane starts a resync while no link
+  // is up, and the next loss comes 0 to 3,000 cycles after the links are up
+  // again, often before that resync has ended. Once the last resync is over
+  // the load stops, the backlog drains and the loss window closes, and then
+  // every packet of every class must be delivered.
+  task automatic test_all_lanes_loss(input logic mixed);
+    logic [NODES-1:0] active;
+    logic             single   [LANES_WHOLE_LOSSES+LANES_SINGLE_LOSSES];
+    logic             kept;
+    int               rounds;
+    int               other;
+    logic [     31:0] status;
+    if (NODES != 1) begin
+      u_env.fail("needs the looped node");
+      return;
+    end
+    active = '1;
+
+    // Order of the losses
+    rounds = mixed ? LANES_WHOLE_LOSSES + LANES_SINGLE_LOSSES : LANES_WHOLE_LOSSES;
+    for (int round = 0; round < rounds; round++) single[round] = round >= LANES_WHOLE_LOSSES;
+    for (int round = rounds - 1; round > 0; round--) begin
+      other = random_range(0, round);
+      kept = single[round];
+      single[round] = single[other];
+      single[other] = kept;
+    end
+
+    u_env.bring_up_all();
+    if (u_env.errors != 0) return;
+
+    // The port rate exceeds what the egress shaper grants, so the ingress
+    // buffer fills and packets of the load may be refused or dropped
+    u_env.u_sb.refusal_allowed = 1'b1;
+    ports_load_run = 1'b1;
+    fork
+      ports_load(active, 64, 1518, 8);
+      begin
+        u_env.wait_cycles(random_range(2000, 5000));
+        u_env.u_sb.open_loss_window(0);
+        for (int round = 0; round < rounds && u_env.errors == 0; round++) begin
+          if (round != 0) u_env.wait_cycles(random_range(0, 3000));
+          lanes_drop(single[round]);
+        end
+        u_env.wait_resync_done(0, 80000);
+        $display("lanes: cycle %0d: node 0 resyncs done", u_env.cycle);
+        u_env.wait_cycles(2000);
+        ports_load_run = 1'b0;
+      end
+    join
+    u_env.u_sb.refusal_allowed = 1'b0;
+    if (u_env.errors != 0) return;
+
+    // Backlog out, then every packet must arrive
+    ports_wait_input_idle(0, 20000);
+    u_env.drain(200000);
+    u_env.u_sb.close_loss_window(0);
+    $display("lanes: cycle %0d: loss window closed", u_env.cycle);
+    for (int round = 0; round < 6; round++)
+      for (int class_index = 0; class_index < CLASSES; class_index++)
+        u_env.send(0, 0, class_index, random_range(64, 1518));
+    u_env.drain(u_env.errors != 0 ? 20000 : 200000);
+    end_checks_lossy();
+
+    // Every link went down on lane loss and is up again
+    for (int link = 0; link < LINKS; link++) begin
+      link_state(0, link, status);
+      if (status[2:0] != `GSF_LINK_UP || status[14:12] != 3'd1)
+        u_env.fail($sformatf("node 0 link %0d status 0x%08h at the end", link, status));
+    end
+  endtask

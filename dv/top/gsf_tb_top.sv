@@ -945,6 +945,8 @@ module gsf_tb_top;
       "release_last_plane": test_release_last_plane();
       "release_lane_losses": test_release_lane_losses(1'b0);
       "release_all_but_one": test_release_lane_losses(1'b1);
+      "all_lanes_loss": test_all_lanes_loss(1'b0);
+      "mixed_lanes_loss": test_all_lanes_loss(1'b1);
 `endif
       default: u_env.fail($sformatf("unknown test %0s", test_name));
     endcase

@@ -67,7 +67,8 @@ module gsf_ram_1p_core #(
   wire              sram_en = req || wb_go || scrub_go;
   wire              sram_we = port_write || wb_go;
   wire [ADDR_W-1:0] sram_addr = req ? addr : wb_go ? wb_addr : scrub_addr_reg;
-  wire [DATA_W-1:0] sram_wdata = req ? wdata : wb_data;
+  wire [DATA_W-1:0] sram_wdata = (req || CODE_LATE) ? wdata : wb_data;
+  wire [CODE_W-1:0] port_wcode;
   wire [CODE_W-1:0] sram_wcode;
   wire [CODE_W-1:0] code0;
   wire [CODE_W-1:0] code1;
@@ -76,7 +77,7 @@ module gsf_ram_1p_core #(
       .DATA_W(DATA_W)
   ) u_enc (
       .data(sram_wdata),
-      .code(sram_wcode)
+      .code(port_wcode)
   );
 
   // ----------------------------------------------------------------------------
@@ -175,6 +176,11 @@ module gsf_ram_1p_core #(
 
   wire [DATA_W-1:0] data0;
   wire [DATA_W-1:0] data1;
+  // Only the late write-back uses the corrected code words
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CODE_W-1:0] fixed0;
+  wire [CODE_W-1:0] fixed1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire              single0;
   wire              single1;
   wire              double0;
@@ -185,6 +191,7 @@ module gsf_ram_1p_core #(
   ) u_dec0 (
       .code      (read_code0),
       .data      (data0),
+      .code_fixed(fixed0),
       .err_single(single0),
       .err_double(double0)
   );
@@ -194,6 +201,7 @@ module gsf_ram_1p_core #(
   ) u_dec1 (
       .code      (read_code1),
       .data      (data1),
+      .code_fixed(fixed1),
       .err_single(single1),
       .err_double(double1)
   );
@@ -238,9 +246,12 @@ module gsf_ram_1p_core #(
         end
       end
 
+      // The corrected code word of the copy that decodes is written back
+      // as it is, so the write-back does not run through the encoder too
       assign scrub_hold = read_reg || keep_reg;
       assign wb_addr    = read_addr_reg;
       assign wb_data    = read_data;
+      assign sram_wcode = req ? port_wcode : (double0 ? fixed1 : fixed0);
     end else begin : gen_wb_early
       reg [ADDR_W-1:0] wb_addr_reg;
       reg [DATA_W-1:0] wb_data_reg;
@@ -282,6 +293,7 @@ module gsf_ram_1p_core #(
       assign scrub_hold = 1'b0;
       assign wb_addr    = wb_addr_reg;
       assign wb_data    = wb_data_reg;
+      assign sram_wcode = port_wcode;
     end
   endgenerate
 
@@ -315,23 +327,29 @@ module gsf_ram_1p_core #(
       wire              port_double0;
       wire              port_double1;
 
+      /* verilator lint_off PINCONNECTEMPTY */
       gsf_secded_dec #(
           .DATA_W(DATA_W)
       ) u_port_dec0 (
           .code      (code0),
           .data      (port_data0),
+          .code_fixed(),
           .err_single(port_single0),
           .err_double(port_double0)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
+      /* verilator lint_off PINCONNECTEMPTY */
       gsf_secded_dec #(
           .DATA_W(DATA_W)
       ) u_port_dec1 (
           .code      (code1),
           .data      (port_data1),
+          .code_fixed(),
           .err_single(port_single1),
           .err_double(port_double1)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       wire port_both_bad = port_double0 && port_double1;
       wire port_fix = !port_both_bad && (port_single0 || port_single1 ||

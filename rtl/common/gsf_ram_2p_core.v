@@ -139,23 +139,29 @@ module gsf_ram_2p_core #(
   wire              double0;
   wire              double1;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   gsf_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec0 (
       .code      (code0),
       .data      (data0),
+      .code_fixed(),
       .err_single(single0),
       .err_double(double0)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   gsf_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec1 (
       .code      (code1),
       .data      (data1),
+      .code_fixed(),
       .err_single(single1),
       .err_double(double1)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire both_bad = double0 && double1;
   wire one_bad = double0 != double1;

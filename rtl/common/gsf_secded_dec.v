@@ -13,6 +13,7 @@ module gsf_secded_dec #(
 ) (
     input  wire [`GSF_ECC_W(DATA_W)-1:0] code,
     output wire [            DATA_W-1:0] data,
+    output wire [`GSF_ECC_W(DATA_W)-1:0] code_fixed,
     output wire                          err_single,
     output wire                          err_double
 );
@@ -86,6 +87,19 @@ module gsf_secded_dec #(
       assign data[i] = data_in[i] ^ (parity && (syndrome == POSITION));
     end
   endgenerate
+
+  // Code word with the one flipped bit put back, check and parity bits
+  // included, so a corrected word can be written back without encoding
+  genvar k;
+  generate
+    for (k = 0; k < CHECK_W; k = k + 1) begin : gen_check_fix
+      localparam [CHECK_W-1:0] POSITION = 1 << k;
+      assign code_fixed[DATA_W+k] = check_in[k] ^ (parity && (syndrome == POSITION));
+    end
+  endgenerate
+
+  assign code_fixed[DATA_W-1:0] = data;
+  assign code_fixed[CODE_W-1]   = code[CODE_W-1] ^ (parity && (syndrome == {CHECK_W{1'b0}}));
 
   // A full-length code has no syndrome past its last position
   wire syndrome_valid;

@@ -1,8 +1,0 @@
-# running in gsf_ram_refine_code/model/
-read_rtlil design_prep.il
-hierarchy -smtcheck
-delete */t:$print
-formalff -assume
-dffunmap
-stat
-write_smt2 -wires design_smt2.smt2

@@ -1130,11 +1130,21 @@ each. Their figures at the slow and fast corners are given in this table.
      - 2
      - +0.009
      - +6.617
-   * - e3c4caa (this release's RTL)
+   * - e3c4caa (previous release)
      - +0.050
      - 0
      - +0.006
      - +6.551
+   * - 6f14041 (freeze stamp of state entries)
+     - -1.758
+     - 2
+     - +0.001
+     - +6.276
+   * - 4346f84 (this release's RTL)
+     - +0.008
+     - 0
+     - +0.004
+     - +6.912
 
 Fast-corner hold is +0.001 ns in both runs. On commit f77fddd the failing
 endpoints were the resequencer's loss timer RAM write-back (-0.931 ns, 45
@@ -1169,6 +1179,24 @@ the same VOQ manager path (+0.064 ns) and the ingress buffer arbiter's
 write-back from its code register into a macro (+0.073 ns). The VOQ
 manager path is unchanged in the RTL, so its margin depends on placement.
 Hold is met at both corners, by +0.001 ns at the fast corner.
+
+Commit 6f14041 (23,993 flop bits, 336,229 cells) adds the freeze stamp of
+the credit table's state entries, five flop bits in the freeze sequencer.
+It failed at two endpoints, both write-backs from a buffer arbiter's code
+register through the decoder, the port's write data select and the
+encoder into a macro: the egress arbiter's by 1.758 ns (38 levels) and the
+ingress arbiter's by 0.000 ns. The RTL of these paths is that of commit
+e3c4caa, where they had +0.073 ns or more, so their margin depended on
+placement. Commit 4346f84 writes the corrected code word of the copy that
+decodes straight back, without the encoder (the decoder gives the code
+word with its flipped bit put back), and has 23,993 flop bits, 342,125
+cells and no failing endpoint. Its worst paths are reassembly's free RAM
+read data into ``free_total_reg`` (+0.008 ns, 29 levels), the egress
+arbiter's write path from a link receiver's select into a macro
+(+0.415 ns), the resequencer's window RAM read data into its output FIFO
+(+0.482 ns) and the peer controller's receive path into the classes seen
+(+0.587 ns). The ingress arbiter's worst path has +4.136 ns. Hold is met
+at both corners, by +0.000 ns at the fast corner.
 
 5 Where the cells go
 
@@ -3910,6 +3938,59 @@ search over the pool's free bits, not from a flop, and still meets the 70%
 output budget of a unit alone. Its RTL, and that of the other units in the
 table, is unchanged in commit e3c4caa.
 
+6.19 Unit layouts of this release
+---------------------------------
+
+The units whose RTL changed in this release, the peer controller and the
+credit table, were timed alone at the floorplan stage, and the small
+build's were started through ``make pnr``. The segmenter and the
+resequencer, unchanged since commit 566b2b7, were started through
+``make pnr`` on commit b59a9a8. The results are given in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 26 38
+
+   * - Unit
+     - Build
+     - Commit
+     - Stage reached
+     - Worst setup slack and path, slow corner
+   * - ``seg``
+     - Small
+     - b59a9a8
+     - ``make pnr`` finished
+     - +2.896 ns (+3.712 ns fast), every net routed, no DRC violation.
+       Hold +0.360 ns slow and +0.173 ns fast
+   * - ``reseq``
+     - Small
+     - b59a9a8
+     - Detailed routing, second optimization pass
+     - Stopped with 10,594 violations to leave the cores to the
+       whole-design run
+   * - ``credit_tbl``
+     - Small
+     - 8d6e9c9
+     - Detailed routing
+     - Floorplan +2.45 ns. The router reached no violation after its
+       sixth pass
+   * - ``peer_ctl``
+     - Small
+     - 6f14041
+     - Detailed routing, third pass
+     - Floorplan +1.18 ns (8d6e9c9), the picked peer's readiness into
+       ``cpool_pop``. 10,811 violations at 80% of the third pass
+   * - ``peer_ctl``
+     - Large
+     - 6f14041
+     - Floorplan
+     - -5.91 ns, the picked-peer register through the 64 peers' readiness
+       into ``cpool_pop`` (-5.14 ns on commit b59a9a8, the same path)
+
+The credit table's RTL of commit 8d6e9c9 and the peer controller's of
+commit 6f14041 are those of this release. Commit 4346f84 changes only the
+write-back of RAMs with the ``READ_CODE`` option, which neither unit uses.
+
 7 Gate-level runs
 
 
@@ -3963,7 +4044,8 @@ the reset copies. The netlist of this release (commit 9c04d36, section
 reset check with 151 valid flops and 10 port bits known for 3,014 cycles.
 The netlist of commit e3c4caa (section 4.9, 334,985 cells and 23,988 flop
 bits) passed both runs, the reset check with 152 valid flops and 10 port
-bits known for 3,014 cycles.
+bits known for 3,014 cycles, and so did the netlist of commit 4346f84
+(342,125 cells and 23,993 flop bits).
 
 8 Limits
 

@@ -219,8 +219,8 @@ release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
-| Flop bits, small build | at most 24,000 | 23,988 on commit e3c4caa, whose RTL is this release's | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
-| Worst setup slack at 64 MHz, slow corner, small build, whole design after placement and timing repair (ideal clock, estimated wires) | 0 ns or more | +0.050 ns on commit e3c4caa, whose RTL is this release's, with no failing endpoint. Hold is met at both corners (+0.006 ns slow, +0.001 ns fast) | `make synth BUILD=small` |
+| Flop bits, small build | at most 24,000 | 23,993 on commit 4346f84, whose RTL is this release's | synthesis step of `make synth BUILD=small`, counted as `syn/report.py` counts |
+| Worst setup slack at 64 MHz, slow corner, small build, whole design after placement and timing repair (ideal clock, estimated wires) | 0 ns or more | +0.008 ns on commit 4346f84, whose RTL is this release's, with no failing endpoint. Hold is met at both corners (+0.004 ns slow, +0.000 ns fast) | `make synth BUILD=small` |
 | Egress payload, small build, 4 nodes, one of four links down | at least 95% of 4.096 Gb/s | 3.908 Gb/s (95.4%) | `make test`, `sys_quad_throughput` |
 | Resequencing latency at the 99.9th percentile with 64 cycles of link skew, receiver hand-off to release | at most 96 cycles | 76 cycles | `make test`, `sys_loop_latency` |
 | Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.173 points | `make test`, `sys_quad_isolation` |
@@ -274,14 +274,21 @@ release and the clean runs of earlier commits are given in this table,
 with slack in ns as the flow's reports print it (slow corner unless
 marked). Section 6 of the synthesis document gives each run's paths. The RTL of
 `tx_sched` and `link_rx` is unchanged since commit f77fddd, that of
-`link_tx`, `voq_mgr`, `reasm`, `ibuf_arb` and the units timed at the
-floorplan stage on commit 566b2b7 is unchanged since that commit, and the
-RAM wrapper that `replay_ram` uses has since gained an option that
-`replay_ram` does not set. `spray`, whose RTL changed in this release, was
-laid out again on commit e3c4caa.
+`link_tx`, `voq_mgr`, `seg`, `reseq`, `reasm`, `ibuf_arb` and the units
+timed at the floorplan stage on commit 566b2b7 is unchanged since that
+commit, except that the buffer arbiters' write-back of a corrected word
+changed in commit 4346f84, and the RAM wrapper that `replay_ram` uses has
+since gained an option that `replay_ram` does not set. `spray` was laid
+out on commit e3c4caa. The credit table's RTL of commit 8d6e9c9 and the
+peer controller's of commit 6f14041 are this release's.
 
 | Unit | Build | Commit | Stage reached | Worst setup slack | Result |
 |------|-------|--------|---------------|-------------------|--------|
+| `seg` | small | b59a9a8 | `make pnr` finished | 2.896 and 3.712 fast | Clean |
+| `credit_tbl` | small | 8d6e9c9 | Detailed routing | 2.45 at the floorplan | Not finished, no violation left after the router's sixth pass |
+| `peer_ctl` | small | 6f14041 | Detailed routing, third pass | 1.18 at the floorplan | Not finished, 10,811 violations at 80% of the third pass |
+| `peer_ctl` | large | 6f14041 | Floorplan | -5.91 | Fails from the picked-peer register through the 64 peers' readiness to `cpool_pop` (-5.14 on commit b59a9a8) |
+| `reseq` | small | b59a9a8 | Detailed routing, second optimization pass | | Stopped with 10,594 violations |
 | `spray` | small | e3c4caa | `make pnr` finished | 2.608 and 3.661 fast | Clean |
 | `link_tx` | small | 566b2b7 | `make pnr` finished | 1.782 and 3.333 fast | Clean |
 | `voq_mgr` | small | 566b2b7 | `make pnr` finished | 0.447 and 2.691 fast | Clean |
@@ -332,13 +339,13 @@ goals and cover points listed there as known misses.
 
 | Item | Reason |
 |------|--------|
-| Timing sign-off | `make synth BUILD=small` places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document) and times it with an ideal clock and placement-estimated wires. On commit e3c4caa, the RTL of this release, every setup and hold check passes at both corners, with +0.050 ns of setup slack at the slow corner (section 4.9). This is not a sign-off figure: the whole design has not been routed, and the clock tree and routed parasitics are timed only in the unit layouts. Three paths hold less than 0.1 ns: reassembly's link RAM read data into the output read slot, the VOQ manager's head RAM read data into the next-pointer RAM's read enable (the same RTL failed by 0.045 ns on commit 566b2b7, so its margin depends on placement), and the ingress buffer arbiter's write-back into a macro. The VOQ manager path breaks the rule that a RAM's read data is registered before it steers another RAM, and reassembly's state RAM write data still runs through the packet decision, the word select and the SECDED encoder (24 levels unit alone). The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
-| Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. In the whole design of commit bef171d the worst paths that start at these registers had +0.112 ns (ingress, a write-back into a macro) and -0.166 ns (egress, a write-back through the decoder and encoder into a macro) |
+| Timing sign-off | `make synth BUILD=small` places the whole design with timing-driven global placement and the flow's post-placement timing repair (section 1 of the synthesis document) and times it with an ideal clock and placement-estimated wires. On commit 4346f84, the RTL of this release, every setup and hold check passes at both corners, with +0.008 ns of setup slack at the slow corner (section 4.9). This is not a sign-off figure: the whole design has not been routed, and the clock tree and routed parasitics are timed only in the unit layouts. The worst path is reassembly's free RAM read data into `free_total_reg` (29 levels). On commit 6f14041, before the buffer arbiters' write-back was changed, the egress arbiter's write-back failed by 1.758 ns with RTL that had +0.073 ns or more on commit e3c4caa, so margins under about 0.5 ns depend on placement: reassembly's path, the egress arbiter's write path (+0.415 ns), the resequencer's window RAM read data into its output FIFO (+0.482 ns) and the peer controller's receive path (+0.587 ns). The VOQ manager's head RAM read data still steers the next-pointer RAM's read enable (+0.698 ns), against the rule that a RAM's read data is registered before it steers another RAM. The scheduler pick ports and the buffer arbiters' read answers (next row) are the exceptions to the unit rule of section 2 of the synthesis document |
+| Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. A corrected word is now written back as the decoder's repaired code word, without the encoder, and in the whole design of commit 4346f84 the worst paths of the egress and ingress arbiters have +0.415 and +4.136 ns |
 | Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit e3c4caa, which has neither change, the peer controller's worst path has +1.161 ns and the register file's +1.434 ns |
-| Large build timing | `make synth BUILD=large` ran on commit d92e96a in the previous round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros). This round's run, on commit fffe10a, was stopped in synthesis after 40 minutes to leave memory and cores to the unit layouts and tests, so the large build still has no placement-stage timing |
-| Layout | Six units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), `link_tx` and `voq_mgr` (commit 566b2b7), and `spray` (commit e3c4caa). `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `reasm` (commit 566b2b7) was stopped with 24,278 violations after the router's initial pass, with +0.51 ns after clock tree synthesis. `seg`, `credit_tbl`, `reseq`, `egr_sched`, `regs` and `peer_ctl` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. Earlier detailed routing runs of the larger units took longer than the time left and were stopped: `small/seg` (commit fffe10a) with 14,079 violations after the router's initial pass, `small/regs` (fffe10a) with 5,753 after its first optimization pass, `small/credit_tbl` (38e2eac) with 9,770 and `small/reseq` (05849c5) with 15,769 after the initial pass, and `large/egr_sched` (ee0b481) and `large/tx_sched` (b03e026) inside the initial pass. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
-| Gate level | `make gate` passed on the netlist of commit e3c4caa, the RTL of this release, from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
-| Flop allocation | The small build has 23,988 flop bits on commit e3c4caa (334,985 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts, within the 24,000 limit by 12 bits. The previous release had 23,975 (commit 566b2b7). The register file's own copy of the unit reset adds 1 bit, the spray unit's control cell report 1, the hold of release port 0 on a discarded slot 1, and the peer controller's counts of the control cell in the spray unit 10. Any further register must be paid for elsewhere |
+| Large build timing | `make synth BUILD=large` ran on commit d92e96a in an earlier round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros), so the large build has no placement-stage timing. Unit alone at the floorplan stage the large build's peer controller fails by 5.91 ns on commit 6f14041 (5.14 ns on commit b59a9a8) from the picked-peer register through the readiness of 64 peers to the control pool pop, a path the small build meets with +1.18 ns. It has not been pipelined |
+| Layout | Seven units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), `link_tx` and `voq_mgr` (commit 566b2b7), `spray` (commit e3c4caa) and `seg` (commit b59a9a8, +2.896 ns). The credit table (commit 8d6e9c9) reached no violation in detailed routing and the peer controller (commit 6f14041) had 10,811 violations in the router's third pass when this release was made. `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers on commit 566b2b7, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `reasm` (commit 566b2b7) was stopped with 24,278 violations after the router's initial pass, and `reseq` (commit b59a9a8) with 10,594 in its second optimization pass. `egr_sched` and `regs` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Gate level | `make gate` passed on the netlist of commit 4346f84, the RTL of this release, from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
+| Flop allocation | The small build has 23,993 flop bits on commit 4346f84 (342,125 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts, within the 24,000 limit by 7 bits. The previous release had 23,988 (commit e3c4caa). The credit table's freeze sequencer holds the stamp of the freeze it answers in 5 bits. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
 | Unreserved space after a dropped free entry | A reservation leaves two slots of unreserved space for slots taken without a reservation (a free FIFO entry lost in both copies, or a cell that arrives past its flow's reservation), and no reservation is made while such a take is owed. Reservations stay within the free slots as long as at most two such takes occur between a reservation and the next slot freed (sections 7.2 and 11.3 of the interface specification). `top_ras_efree_two_takes` loses two entries beside a full reservation and passes. `top_ras_efree_third_take` (listed) loses a third while `EBUF_UNRESERVED` is 0 and 22 granted cells are still in the fabric: for 3,700 cycles the slot checker sees one cell more reserved than the free slots hold, the last cell of the packet is dropped as `NO_SLOT`, its sequence is declared lost and the packet is discarded as `INCOMPLETE`, which is the outcome section 11.3 now states, and every other packet is delivered. No guard of fixed size removes this, because granted cells can't be recalled, so the rule rests on the bound of section 11.3. The unit tests `egr_sched_lost_twice`, `egr_sched_lost_reserve` and `egr_sched_lost_late` reach two takes, a take beside a reservation and a late cell before any slot is freed. `top_ras_efree_unreserved_zero` and `top_ras_efree_owed` were written for one guard slot and no longer reach their states (listed) |
 | Resequencer repair | A ready-queue word or run end lost in both copies is rebuilt. A waiting repair takes the next issue slot, and the checker's `repair_bound` (16 cycles) holds in `reseq_ded` seeds 1 to 12. If the flow's run start is also lost in both copies during the repair, the cells owed to the flow are skipped without lost markers and their slots leak (section 11.3 of the interface specification). A cell is now also measured from the oldest sequence its flow still owes to release, and one 64 or more past it is dropped as `BEYOND`, so no owed entry is replaced (`reseq_owed_entry` passes, and the checker's `no_owed_overwrite` asserts it). A repair now shares the start RAM's read port with the arrivals and takes their turn for one cycle. A set of the next expected sequence waits only for queued runs, so a run already picked can still be releasing cells from before the set, and a cell arriving then is measured from that run and can be dropped. The system sets the sequence only after a drain of at least the loss timeout, and no test reaches this case |
@@ -347,6 +354,7 @@ goals and cover points listed there as known misses.
 | Bring-up freeze | When the nodes are enabled one after another, a node's first freeze to a peer whose link is still training is lost in the fabric and sent again after `RESYNC_TIMER` + 1 cycles (2,049), so a relation's resync can start up to that much later. The fabric-element model reports the loss as a dropped cell in every four-node test |
 | Reassembly and output rate | With 64 interleaved flows reassembly takes 0.963 cells per cycle (`reasm_rate` on commit f57e2ca, limit 0.95), because splicing onto the output list and cell chaining share the one write port of the egress link RAM. `reasm_rate` also counts the output's beats per cycle while a cell is queued: 0.983 with one flow, 0.969 with four and with 64, and 1.000 with eight flows of 110-cell packets, the same before and after the read request was moved onto flops |
 | Control cell rate | The peer controller now picks the next control cell only after the spray unit has handed the previous one to a link or discarded it and its counts have been reported, one entry a cycle, which can delay a cell by up to about 13 cycles beyond the previous one's wait in the spray unit. `sys_quad_throughput` measured 3.908 Gb/s after the change and `sys_quad_ctrl_burst` passes, but no test measures the highest control cell rate that the links can need, one cell for every request and every grant entry |
+| Freeze stamp | A state entry is matched to its relation's freeze epoch by a five-bit stamp, whether the epoch is 0 and its low four bits (section 7.9 of the interface specification), because full epochs would cost 8 flop bits in every stage of the credit entry path. Reads are answered in order, so while an entry is on its way its relation can move only to the next epoch, to 0 or out of the frozen state, unless the owner is reset while an older state entry of the relation is on its way too. Then the relation can return to the entry's stamp before it arrives, and the entry would leave for a freeze taken after it was read. No test reaches this case |
 | Lane losses at the release port | While `top_release_lane_losses` was written, an earlier version that waited for recovery after each loss left one packet undelivered at cycle 150,000 before the test runner's wall-clock limit stopped it, so the packet and its cause were not identified. The committed test does not show it, and no other test has |
 | Discarded descriptors at the source | A data cell that the spray unit discards, because no up link may carry it, is counted only at its egress, where the loss timer declares its sequence lost (`LOST`). No source counter shows the discard |
 | Thaw of a relation after a partial done | Which classes are still frozen is kept per VOQ in the credit table, but the relation leaves the frozen state only when one done cell holds the entries of every class. If two repaired done cells each lose a different entry, one more state repeat leaves than needed. A state cell cut short by an uncorrectable read of its second half gets no entries for the classes it loses, and their marks read as those of a source with no epoch only at the done |

@@ -3971,15 +3971,16 @@ resequencer, unchanged since commit 566b2b7, were started through
    * - ``credit_tbl``
      - Small
      - 8d6e9c9
-     - Detailed routing
-     - Floorplan +2.45 ns. The router reached no violation after its
-       sixth pass
+     - Detailed routing, second run
+     - Floorplan +2.45 ns. The first detailed routing ended with no
+       violation after 7,539 s. Stopped with 30 violations in the fifth
+       pass of the second run
    * - ``peer_ctl``
      - Small
      - 6f14041
-     - Detailed routing, third pass
+     - Detailed routing, fifth pass
      - Floorplan +1.18 ns (8d6e9c9), the picked peer's readiness into
-       ``cpool_pop``. 10,811 violations at 80% of the third pass
+       ``cpool_pop``. Stopped with 245 violations at 80% of the fifth pass
    * - ``peer_ctl``
      - Large
      - 6f14041

@@ -213,9 +213,11 @@ These work in the RTL and are covered by the tests named in the test plan
 Each figure names the make target and the test or report that measured it.
 The requirement's target is given beside it. The simulation and coverage
 figures come from `make test` and `make coverage` in the `.ci/run` of
-commit fbc4e84 on a clean clone with an empty HOME (328 tests: 325 passing
-and three listed as known issues). Its RTL and testbench are those of this
-release.
+commit 0b70691 on a clean clone with an empty HOME (348 tests: 343 passing,
+three listed as known issues, and the two six-node tests, whose C++ compile
+was killed for lack of memory beside two unit layouts and which then passed
+when run alone in the same clone, before `make coverage` was run there). Its
+RTL and testbench are those of this release.
 
 | Quantity | Target | Measured | Source |
 |----------|--------|----------|--------|
@@ -226,9 +228,9 @@ release.
 | Isolation with the shaper as the limit, four sources oversubscribing one egress 4:1, deviation of each source's share of the packet bytes delivered there from 25%, over 120,000 cycles (1.875 ms) after 40,000 cycles of load, with the egress's shaper set to half the port rate (`SHAPER_RATE` 0x1249) | at most 2 points | 0.173 points | `make test`, `sys_quad_isolation` |
 | Isolation, bytes delivered to the other egresses against bytes accepted for them, over the same 120,000 cycles | at least 95% | 99.745% | `make test`, `sys_quad_isolation` |
 | Isolation with egress space as the limit, the same sources with the shaper off (`SHAPER_RATE` 0), the egress's `m_axis_tready` high in a random 60% of cycles and packets of 64 to 9,216 bytes, small build, 4 nodes, `+rng` seeds 1 to 10: shortest window, doubled from 120,000 cycles, in which every source's share of the packet bytes delivered there stays within 2 points of 25% in every window of that length during 3,000,000 cycles of load after 40,000 cycles of warm-up | at most 2 points | 480,000 cycles (7.5 ms), worst deviation 1.812 points. Windows of 240,000 cycles reached 3.232 points and windows of 120,000 cycles 4.046 points | `sys_quad_isolation` with the plusargs below the table, outside CI, on commit e567d6b |
-| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,399 of 2,402), 98.7% of branches (2,089 of 2,116) | `make coverage` |
-| Line and branch coverage of the RTL, large build | at least 90% each | 98.8% of lines (2,371 of 2,401), 96.9% of branches (2,048 of 2,114) | `make coverage` |
-| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,113 s for `.ci/run` of commit fbc4e84 (mutants 2,112 s, test 1,840 s, formal 1,218 s, lint 479 s, elab 453 s, side by side, and coverage 10 s after the test), run alone | `.ci/run` |
+| Line and branch coverage of the RTL, small build | at least 90% each | 99.9% of lines (2,397 of 2,400), 98.7% of branches (2,096 of 2,124) | `make coverage` |
+| Line and branch coverage of the RTL, large build | at least 90% each | 98.7% of lines (2,369 of 2,399), 96.8% of branches (2,055 of 2,122) | `make coverage` |
+| CI wall time on 8 cores, clean clone | about half an hour (aim) | about 2,113 s for `.ci/run` of commit fbc4e84 run alone. The `.ci/run` of commit 0b70691 ran beside two unit layouts and took about 3,350 s (mutants 3,345 s, test 2,821 s, formal 1,995 s, lint 670 s, elab 530 s) | `.ci/run` |
 
 In `sys_quad_isolation` every node sends half of its input to node 0 and
 half to the other egresses. In the CI test the output of node 0 runs without
@@ -285,8 +287,8 @@ peer controller's of commit 6f14041 are this release's.
 | Unit | Build | Commit | Stage reached | Worst setup slack | Result |
 |------|-------|--------|---------------|-------------------|--------|
 | `seg` | small | b59a9a8 | `make pnr` finished | 2.896 and 3.712 fast | Clean |
-| `credit_tbl` | small | 8d6e9c9 | Detailed routing | 2.45 at the floorplan | Not finished, no violation left after the router's sixth pass |
-| `peer_ctl` | small | 6f14041 | Detailed routing, third pass | 1.18 at the floorplan | Not finished, 10,811 violations at 80% of the third pass |
+| `credit_tbl` | small | 8d6e9c9 | Detailed routing, second run | 2.45 at the floorplan | Stopped. The first detailed routing ended with no violation after 7,539 s, and the second run had 30 violations in its fifth pass |
+| `peer_ctl` | small | 6f14041 | Detailed routing, fifth pass | 1.18 at the floorplan | Stopped with 245 violations at 80% of the fifth pass |
 | `peer_ctl` | large | 6f14041 | Floorplan | -5.91 | Fails from the picked-peer register through the 64 peers' readiness to `cpool_pop` (-5.14 on commit b59a9a8) |
 | `reseq` | small | b59a9a8 | Detailed routing, second optimization pass | | Stopped with 10,594 violations |
 | `spray` | small | e3c4caa | `make pnr` finished | 2.608 and 3.661 fast | Clean |
@@ -343,7 +345,7 @@ goals and cover points listed there as known misses.
 | Buffer arbiter answers | The ingress and egress buffer arbiters register the code word read off each macro and decode it behind that register (the RAM core's `READ_CODE` option), so the macro's clock-to-output time meets no logic. Their read answers keep their latency but now leave the unit through the SECDED decoder, so the decoder's delay falls in the cycle of the unit that takes the answer (the link transmitter's fetch and reassembly's CRC pass), against the unit rule that an output leaves a flop with at most a gate or two after it. Unit alone at the floorplan stage the arbiters' worst slack fell from 2.81 and 2.73 ns to 0.23 and 0.44 ns at these outputs. A corrected word is now written back as the decoder's repaired code word, without the encoder, and in the whole design of commit 4346f84 the worst paths of the egress and ingress arbiters have +0.415 and +4.136 ns |
 | Peer controller and register file timing changes | Two timing changes were backed out before release. The peer controller's registered header checks, resync event and control pool pop cut its deepest receive path from 45 to about 30 levels, and the register file's registered APB address and counter request moved the counter read into the first access cycle (three read wait states). On the RTL that held both, `sys_quad_grant_aging` ended with one ingress control cell slot still held when it checked the slot accounting at idle (control 31 of 32). On the previous release's RTL the test fails with the register file change alone and passes without it, and the cause was not found in the time left. The peer controller change was backed out first, before the register file change was found to be the cause, and was not restored because the three-node and large-build system tests had not run on it. In the whole design of commit e3c4caa, which has neither change, the peer controller's worst path has +1.161 ns and the register file's +1.434 ns |
 | Large build timing | `make synth BUILD=large` ran on commit d92e96a in an earlier round through synthesis (43 minutes), macro placement and both global placement passes and was stopped in `repair_design` (31,584 flop bits, 437,182 cells, 117 SRAM macros), so the large build has no placement-stage timing. Unit alone at the floorplan stage the large build's peer controller fails by 5.91 ns on commit 6f14041 (5.14 ns on commit b59a9a8) from the picked-peer register through the readiness of 64 peers to the control pool pop, a path the small build meets with +1.18 ns. It has not been pipelined |
-| Layout | Seven units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), `link_tx` and `voq_mgr` (commit 566b2b7), `spray` (commit e3c4caa) and `seg` (commit b59a9a8, +2.896 ns). The credit table (commit 8d6e9c9) reached no violation in detailed routing and the peer controller (commit 6f14041) had 10,811 violations in the router's third pass when this release was made. `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers on commit 566b2b7, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `reasm` (commit 566b2b7) was stopped with 24,278 violations after the router's initial pass, and `reseq` (commit b59a9a8) with 10,594 in its second optimization pass. `egr_sched` and `regs` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
+| Layout | Seven units of the small build have finished `make pnr` clean, each with every net routed, no DRC violation and no negative slack at either corner, on RTL that this release still holds: `tx_sched`, `link_rx` and `replay_ram` (commit f77fddd), `link_tx` and `voq_mgr` (commit 566b2b7), `spray` (commit e3c4caa) and `seg` (commit b59a9a8, +2.896 ns). The credit table (commit 8d6e9c9) ended its first detailed routing with no violation and was stopped with 30 violations in the second, and the peer controller (commit 6f14041) was stopped with 245 violations in the router's fifth pass, to leave memory to CI. `ibuf_arb` was stopped after clock tree synthesis with -2.80 ns at its read answers on commit 566b2b7, which leave through the SECDED decoder (row Buffer arbiter answers), and `ebuf_arb` has the same output path. `reasm` (commit 566b2b7) was stopped with 24,278 violations after the router's initial pass, and `reseq` (commit b59a9a8) with 10,594 in its second optimization pass. `egr_sched` and `regs` of the small build and the four units of the large build were not laid out on this release's RTL, so the release does not pass `make pnr`. `small/egr_sched` (ee0b481) stopped in global routing with the router's error GRT-0183 (heap underflow in 3D maze routing). The power grid step reported 62 places without a via from Metal1 to TopMetal1 on the small build |
 | Gate level | `make gate` passed on the netlist of commit 4346f84, the RTL of this release, from the synthesis step of `make synth BUILD=small`: the X-start reset check, with 152 valid flops and 10 port bits known for 3,014 cycles after reset, and the looped one-packet test. The bound checkers and the other tests do not run at gate level |
 | Flop allocation | The small build has 23,993 flop bits on commit 4346f84 (342,125 cells), counted by Yosys in the synthesis step of `make synth BUILD=small` as `syn/report.py` counts, within the 24,000 limit by 7 bits. The previous release had 23,988 (commit e3c4caa). The credit table's freeze sequencer holds the stamp of the freeze it answers in 5 bits. Any further register must be paid for elsewhere |
 | All links starting at once, large build (`top_tx_all_links_start_large`) | The test holds the six links of node 0 at their next cell start and needs every one there within 200 cycles. It passes on its fixed seed on the release RTL and has left `dv/known_issues.list`. The hold also stops the control cells that carry the looped node's grants to its own VOQs, and control cells to one peer leave at least `CTRL_GAP` (64) cycles apart, so a hold that starts with no balance and no grant in flight needs at least 320 cycles. Earlier RTL waited up to 527 cycles with other `+rng` values in a copy of the test (not committed), so the 200-cycle bound does not follow from the specification and a change of seed or timing can make the test fail again |
@@ -373,4 +375,4 @@ goals and cover points listed there as known misses.
 | File length | Seven RTL files are longer than the split point of about 600 lines that the house style sets, counting ports, declarations and comments: `gsf_top.v` (1,222 lines), `gsf_egr_sched.v` (1,041), `gsf_voq_mgr.v` (891), `gsf_reseq.v` (868), `gsf_credit_tbl.v` (867), `gsf_reseq_rel.v` (847) and `gsf_peer_ctl.v` (614). The link receiver, register file, segmenter, peer controller and reassembly output were split into submodules in this release, each split checked equivalent to the old unit by a Yosys induction proof at both builds' parameters outside the repository, and the link pairs of `gsf_top.v` moved to `gsf_top_links.v` |
 | Icarus | Icarus runs the system testbench without the bound checkers (seven system tests); most unit testbenches use SystemVerilog that only Verilator takes |
 | Test run time under load | The test runner gives every test 900 s of wall-clock time. The four-node tests take a few minutes each on an idle machine, but on a machine loaded far beyond its cores they took 1,230 to 1,660 s and then fail as time-outs |
-| CI time | `.ci/run` of commit fbc4e84 took about 2,113 s on 8 cores with nothing else running, over the half-hour aim. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finishes last. The longest formal tasks were `gsf_egr_sched.init_space` at 870 s and `gsf_egr_sched.init_counts` at 781 s against their 1,500 s limit. Beside a whole-design placement the first took 1,279 s, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, and a run of this release beside a whole-design placement and a gate-level run had one Verilator build killed for lack of memory, so `make ci` needs a machine that is not loaded far beyond CI's own work |
+| CI time | `.ci/run` of commit fbc4e84 took about 2,113 s on 8 cores with nothing else running, over the half-hour aim. The run of commit 0b70691 beside two unit layouts took about 3,350 s, its longest formal task (`gsf_egr_sched.init_space`) took 1,132 s of its 1,500 s limit, and the six-node build's C++ compile was killed for lack of memory. The mutants take longest: M32, whose killing test is the four-node `top_demand_cap`, finishes last. The longest formal tasks were `gsf_egr_sched.init_space` at 870 s and `gsf_egr_sched.init_counts` at 781 s against their 1,500 s limit. Beside a whole-design placement the first took 1,279 s, so under load these proofs have little margin. A run of an earlier release beside several layouts and two whole-design runs, with 1 GB of memory free, ran out of time on every resequencer proof, and a run of this release beside a whole-design placement and a gate-level run had one Verilator build killed for lack of memory, so `make ci` needs a machine that is not loaded far beyond CI's own work |
